@@ -1,0 +1,297 @@
+Microarchitecture
+=================
+
+Kellyville-SMT renames, dispatches, issues and commits micro-ops for up to
+four hardware threads. Execution units, the LSU and the caches sit outside
+it. This note describes the units inside ``kv_engine`` and the contract on
+each internal interface. What is seen at the top's ports is specified in
+``interface.rst``.
+
+Every size comes from ``kv_pkg``. A build picks its configuration with a
+define in its file list: none for the product, ``KV_CFG_PNR`` for place and
+route, ``KV_CFG_FORMAL`` for the proofs.
+
+.. list-table:: Configurations
+   :header-rows: 1
+
+   * - parameter
+     - product
+     - place and route
+     - formal
+   * - threads
+     - 4
+     - 2
+     - 2
+   * - architectural registers per class
+     - 32
+     - 32
+     - 8
+   * - integer / FP physical registers
+     - 320 / 256
+     - 160 / 128
+     - 24 / 24
+   * - reorder buffer entries
+     - 256
+     - 128
+     - 16
+   * - checkpoints
+     - 32
+     - 16
+     - 4
+   * - integer, memory and FP queue entries
+     - 2 x 32, 40, 32
+     - 2 x 16, 20, 16
+     - 2 x 8, 8, 8
+   * - load and store ids
+     - 64, 48
+     - 32, 24
+     - 8, 8
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - unit
+     - work
+   * - TS
+     - ``kv_thread_select``
+     - choose up to two threads and six slots, check every resource, assign
+       reorder buffer, load and store ids, reserve checkpoints
+   * - RN1
+     - ``kv_rename``
+     - CAM lookups against the map at the start of the cycle, take pre-picked
+       tags
+   * - RN2
+     - ``kv_rename``
+     - bypass from older slots and from the thread's previous group, map
+       write, checkpoint snapshot command
+   * - DS
+     - ``kv_dispatch``, ``kv_rob``
+     - write the queues and the reorder buffer, read ready bits, bind ports
+   * - SEL
+     - schedulers
+     - wakeup and select in one cycle
+   * - RR
+     - ``kv_regread``
+     - read-port mapping, register file read, bypass, operands flopped
+   * - EX
+     - outside
+     - issue port driven from flops
+   * - CM
+     - ``kv_rob``
+     - commit
+
+A group taken in TS in cycle c is on ``kv_ts_if`` (flopped) in c+1 (RN1),
+in RN2 in c+2, on ``kv_ds_if`` (flopped) in c+3 (DS), and its entries are
+valid in their queues from c+4, when they can first be selected. A micro-op
+selected in cycle S is in RR in S+1 and drives its issue port in S+2.
+
+Nothing after TS back-pressures. TS reserves every resource that a
+micro-op will use, and every later unit accepts what it is given.
+
+Groups
+------
+
+``kv_ts_if.slot`` holds up to six slots, packed from slot 0, the first
+thread's micro-ops first and then the second thread's, each in program
+order. ``last`` marks the last slot of a thread in the group. A slot
+carries its reorder buffer id, load id (loads), store id (stores), target
+queue and, on the branch that ends a thread's group, the reserved
+checkpoint.
+
+Rename clears ``uop.src*.valid`` for an integer x0 source and
+``uop.dst.valid`` for an integer x0 destination. A source whose valid is
+clear reads as zero everywhere downstream. ``kv_ds_if.slot`` adds the
+physical source tags, the new destination tag and the old mapping of the
+destination.
+
+A slot of thread t that is in TS, RN1, RN2 or DS in a cycle where
+``flush.kill[t].valid`` is set is dropped there and writes nothing. Every
+micro-op in the rename pipeline is younger than any branch that can
+resolve, so no age compare is needed.
+
+Resources and counters
+----------------------
+
+Per thread and resource, dispatch keeps monotonic allocation and release
+counters. In-flight counts are their difference.
+
+- Reorder buffer, load ids and store ids: the tail moves by TS's grant in
+  the TS cycle, so ``kv_credit_if`` shows it in the next cycle. Commit
+  frees reorder buffer entries and load ids. A store id is freed when the
+  LSU reports the store drained.
+- Registers: allocation moves by the grant, and commit of a micro-op with
+  a destination of the class moves the commit count.
+- A mispredict restore reloads the allocation state stored with the
+  checkpoint (``kv_ckpt_if.restore_state``). A full flush sets allocation
+  to the commit counts, and the store tail to the committed stores.
+- Queue occupancy per thread is recounted from the entries' valid bits
+  every cycle (``kv_iq_if.occ``). TS adds its own grants still in RN1, RN2
+  and DS.
+
+The reorder buffer, load ids and store ids are split by mode into one,
+two or four equal queues. Thread t's queue starts at t times the queue
+size. An id is the index plus a wrap bit that flips when the thread's
+pointer passes the end of its queue, and ``kv_pkg::rob_younger`` compares
+two ids of one thread. A mode change happens only when the engine is idle,
+and ``cfg.repartition`` is asserted for one cycle before the new mode is
+in force, so every unit resets its pointers to the new queue bases.
+
+Free lists
+----------
+
+Each class has a free bit vector and a queue of ``PREPICK_DEPTH`` pre-picked
+tags, refilled every cycle by find-first logic over ``FREE_BANKS`` banks
+interleaved by the low tag bits. RN1 takes ``pop_count`` tags from the head
+of ``prepick_tag`` and names the owner thread and reorder buffer id of each.
+TS never grants more tags than ``prepick_count`` less what it granted in the
+previous cycle and RN1 has not yet taken.
+
+Each register records its owner, the reorder buffer id of the micro-op that
+allocated it and an in-flight bit, set at the RN1 take and cleared when that
+micro-op commits. Commit frees the old tag of every committed micro-op with
+a destination. In the restore cycle the free list frees every in-flight
+register of the killed thread that is younger than ``kill.rob`` (or every
+one, for a full flush). Tags taken by squashed groups still in the rename
+pipeline are in-flight with younger ids, so the same compare frees them.
+
+At reset, thread t's architectural register a maps to physical register
+t x ``ARCH_REGS`` + a in each class, for every thread whatever the mode, and
+every other register is free.
+
+Map and checkpoints
+-------------------
+
+``kv_rename`` holds the two CAMs (``kv_map_cam``). Each physical register
+has an owner thread, an architectural name and a valid bit. The registered
+valid and owner vectors are exported on ``kv_map_if``.
+
+The checkpoint store takes a snapshot command from RN2 on ``kv_ckpt_if``.
+In the following cycle it copies the registered valid vector of both
+classes, masked to entries owned by the thread, so the snapshot is the map
+after the group's write. The command also carries the allocation state
+after the group.
+
+In the restore cycle (``flush.kill[t].valid``), the store drives
+``kv_map_if`` restore masks and values: for every entry owned by t, valid
+from snapshot ``flush.ckpt[t]`` when ``flush.restore_ckpt[t]`` is set, or
+from the committed vector for a full flush. The map applies the restore
+below its own RN2 writes, so an allocation to another thread in the same
+cycle keeps its write. The restored checkpoint and every younger
+checkpoint of the thread are freed, and a full flush frees all of the
+thread's checkpoints. ``flush.ckpt_free`` frees the checkpoint of a branch
+that resolved correctly.
+
+The committed vector is set for each committed new tag and cleared for
+each committed old tag.
+
+Schedulers and wakeup
+---------------------
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - port
+     - queue
+     - work
+     - wakeup
+   * - 0, 2
+     - A, B
+     - ALU, branch
+     - S
+   * - 1
+     - A
+     - ALU, multiply, integer to FP
+     - S, S+2, S+3
+   * - 3
+     - B
+     - ALU, divide
+     - S, divide on the late bus
+   * - 4, 5
+     - memory
+     - load
+     - S+3, speculative
+   * - 6
+     - memory
+     - store
+     - none
+   * - 7, 8
+     - FP
+     - FP, FP to integer
+     - S+3, divide on the late bus
+
+Dispatch steers multiply and integer-to-FP micro-ops to queue A and divide
+to queue B. TS decides the queue of ALU and branch micro-ops. Dispatch binds
+an ALU micro-op to the port of its pair with fewer bound entries
+(``kv_iq_if.port_occ``), and every other micro-op to the only port that
+takes it. Loads alternate between ports 4 and 5 by the same rule.
+
+A wakeup (``wakeup_t``) names the class and tag and carries a shadow mask.
+Channel i of ``kv_wake_if.wake`` belongs to writeback bus i. A wakeup in
+cycle W makes a matching source ready for select in W+1. Dispatch keeps a
+ready bit and mask per physical register, clears it for each new
+destination tag in DS, and catches the wakeups of the DS cycle itself.
+
+A late-bus result in cycle X is written to the register file at the end of
+X and broadcast by ``kv_regread`` on its wakeup channel in X+1.
+
+Each scheduler keeps one result slot reservation per port, so no two
+fixed-latency results of a port are due in one cycle, and a flopped
+oldest-skipped bit per port that masks longer-latency requests until the
+skipped micro-op issues. The integer divider and the FP divider each take
+one micro-op at a time. The scheduler selects no divide while an earlier one
+has neither returned on its late bus nor been killed.
+
+Shadow slots and replay
+-----------------------
+
+A load selected at S opens a shadow slot at S+3 with its speculative
+wakeup, whose mask is the OR of the load's sources' masks and its own slot.
+Every wakeup carries the OR of its producer's source masks. The LSU status
+(``ld_status``) arrives at S+4 and the replay controller acts at S+5 on
+``kv_wake_if``:
+
+- ``close_mask``: the load hit. Every mask clears the bit, including masks
+  captured in the same cycle (wakeups and DS ready reads).
+- ``cancel_mask``: the load missed or had a bank conflict. Every source and
+  ready bit whose mask has the bit becomes not ready. Micro-ops in select
+  or RR whose mask has the bit are killed and return to waiting in their
+  queues. Wakeups of the same cycle and pending delay-line wakeups that
+  carry the bit are dropped, and so is any shadow slot that a dropped load
+  would have opened.
+
+A slot is held from S+3 through S+5 and is free from S+6. A scheduler
+never frees an entry whose mask has a live slot. A missed load's memory
+queue entry is freed, since the LSU completes it on the late bus. A load
+with a bank conflict returns to ready in its queue.
+
+Flush
+-----
+
+``kv_flush_ctrl`` flops its decision at the end of the resolving cycle R.
+In R+1 (the restore cycle) it drives ``kv_flush_if`` and the top's kill,
+redirect and trap ports. Every unit then:
+
+- drops the thread's micro-ops younger than ``kill.rob`` (everything, for
+  ``kill.all``) from queues, the select of the cycle, RR, the issue ports,
+  delay lines and shadow slots;
+- drops writebacks and resolutions of the cycle that fall in the killed
+  range (``kv_pkg::is_killed``);
+- returns the credits of what it dropped through the recount or the
+  restored allocation state.
+
+TS takes nothing from a thread in its restore cycle and puts it first in
+R+2. The reorder buffer does not commit the thread in the restore cycle.
+
+Commit
+------
+
+``kv_commit_if`` carries the committed slots of the cycle with their new
+and old tags, per-thread counts and head events. A head event (exception,
+memory-order violation, accepted interrupt) is raised in the cycle the
+faulting or interrupted micro-op is at the head with everything older
+committed, and the flush controller recovers in the next cycle. The
+reorder buffer raises no head event for a thread in its restore cycle.

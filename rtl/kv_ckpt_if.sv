@@ -1,0 +1,61 @@
+// Checkpoint allocation, snapshot and restore.
+interface kv_ckpt_if;
+  import kv_pkg::*;
+
+  // Store to thread select, registered
+  ckpt_id_t     [NUM_BRANCH_PORTS-1:0] free_id;
+  logic         [CKPT_COUNT_W-1:0]     free_count;
+  logic         [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;
+
+  // Thread select reserves in TS
+  logic         [1:0]                  alloc_valid;
+  ckpt_id_t     [1:0]                  alloc_id;
+  tid_t         [1:0]                  alloc_tid;
+  rob_id_t      [1:0]                  alloc_rob;
+
+  // Rename writes the snapshot in RN2
+  logic         [1:0]                  snap_valid;
+  ckpt_id_t     [1:0]                  snap_id;
+  tid_t         [1:0]                  snap_tid;
+  alloc_state_t [1:0]                  snap_state;
+
+  // Store to dispatch, in the restore cycle
+  logic         [NUM_THREADS-1:0]      restore_valid;
+  alloc_state_t [NUM_THREADS-1:0]      restore_state;
+
+  modport store(
+      output free_id,
+      output free_count,
+      output used,
+      input alloc_valid,
+      input alloc_id,
+      input alloc_tid,
+      input alloc_rob,
+      input snap_valid,
+      input snap_id,
+      input snap_tid,
+      input snap_state,
+      output restore_valid,
+      output restore_state
+  );
+
+  modport ts(
+      input free_id,
+      input free_count,
+      input used,
+      output alloc_valid,
+      output alloc_id,
+      output alloc_tid,
+      output alloc_rob
+  );
+
+  modport rn(
+      output snap_valid,
+      output snap_id,
+      output snap_tid,
+      output snap_state
+  );
+
+  modport ds(input restore_valid, input restore_state);
+
+endinterface

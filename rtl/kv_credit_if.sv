@@ -1,0 +1,60 @@
+// Resource counts between dispatch's allocation counters and thread select.
+interface kv_credit_if;
+  import kv_pkg::*;
+
+  // Allocation state per thread, registered
+  rob_id_t [NUM_THREADS-1:0]                   rob_tail;
+  logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0]  rob_free;
+  lq_id_t  [NUM_THREADS-1:0]                   lq_tail;
+  logic    [NUM_THREADS-1:0][LQ_ID_W-1:0]      lq_free;
+  sq_id_t  [NUM_THREADS-1:0]                   sq_tail;
+  logic    [NUM_THREADS-1:0][SQ_ID_W-1:0]      sq_free;
+  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     int_inflight;
+  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     fp_inflight;
+  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     int_alloc;
+  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     fp_alloc;
+
+  // Grants of thread select, in the TS cycle
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_rob;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_lq;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_sq;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_int;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_fp;
+
+  modport ds(
+      output rob_tail,
+      output rob_free,
+      output lq_tail,
+      output lq_free,
+      output sq_tail,
+      output sq_free,
+      output int_inflight,
+      output fp_inflight,
+      output int_alloc,
+      output fp_alloc,
+      input grant_rob,
+      input grant_lq,
+      input grant_sq,
+      input grant_int,
+      input grant_fp
+  );
+
+  modport ts(
+      input rob_tail,
+      input rob_free,
+      input lq_tail,
+      input lq_free,
+      input sq_tail,
+      input sq_free,
+      input int_inflight,
+      input fp_inflight,
+      input int_alloc,
+      input fp_alloc,
+      output grant_rob,
+      output grant_lq,
+      output grant_sq,
+      output grant_int,
+      output grant_fp
+  );
+
+endinterface

@@ -1,0 +1,303 @@
+// Kellyville-SMT rename, dispatch, issue, replay and commit engine.
+module kv_engine
+  import kv_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+
+    // FRONT END
+    input  uop_t        [NUM_THREADS-1:0][WIDTH-1:0]  fe_uop,
+    input  logic        [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
+    output logic        [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
+    output redirect_t   [NUM_THREADS-1:0]             fe_redirect,
+
+    // ISSUE PORTS
+    output issue_t      [NUM_ISSUE_PORTS-1:0]         iss,
+
+    // WRITEBACK AND LSU EVENTS
+    input  wb_t         [NUM_WB-1:0]                  wb,
+    input  ld_status_t  [NUM_LOAD_PORTS-1:0]          ld_status,
+    input  st_done_t                                  st_done,
+    input  order_viol_t                               order_viol,
+    input  logic        [NUM_THREADS-1:0][1:0]        st_drained,
+    input  tmask_t                                    miss_pending,
+
+    // KILL, COMMIT AND TRAP
+    output kill_t       [NUM_THREADS-1:0]             kill,
+    output commit_t     [WIDTH-1:0]                   cm,
+    output st_release_t [NUM_STORE_RELEASE-1:0]       st_release,
+    output trap_t       [NUM_THREADS-1:0]             trap,
+    input  logic        [NUM_THREADS-1:0][XLEN-1:0]   trap_vector,
+    input  tmask_t                                    irq,
+
+    // APB
+    input  logic                                      psel,
+    input  logic                                      penable,
+    input  logic                                      pwrite,
+    input  logic        [APB_ADDR_W-1:0]              paddr,
+    input  logic        [APB_DATA_W-1:0]              pwdata,
+    output logic        [APB_DATA_W-1:0]              prdata,
+    output logic                                      pready,
+    output logic                                      pslverr
+);
+
+  // INTERFACES
+  kv_cfg_if u_cfg_if ();
+  kv_flush_if u_flush_if ();
+  kv_wb_if u_wb_if ();
+  kv_ts_if u_ts_if ();
+  kv_ds_if u_ds_if ();
+  kv_fl_if u_int_fl_if ();
+  kv_fl_if u_fp_fl_if ();
+  kv_ckpt_if u_ckpt_if ();
+  kv_map_if u_map_if ();
+  kv_credit_if u_credit_if ();
+  kv_iq_if u_iq_a_if ();
+  kv_iq_if u_iq_b_if ();
+  kv_iq_if u_iq_mem_if ();
+  kv_iq_if u_iq_fp_if ();
+  kv_wake_if u_wake_if ();
+  kv_sel_if #(.PORTS(2)) u_sel_a_if ();
+  kv_sel_if #(.PORTS(2)) u_sel_b_if ();
+  kv_sel_if #(.PORTS(3)) u_sel_mem_if ();
+  kv_sel_if #(.PORTS(2)) u_sel_fp_if ();
+  kv_commit_if u_commit_if ();
+  kv_perf_if u_perf_if ();
+
+  // OUTSIDE RESULTS
+  assign u_wb_if.wb = wb;
+  assign u_wb_if.ld_status = ld_status;
+  assign u_wb_if.st_done = st_done;
+  assign u_wb_if.order_viol = order_viol;
+  assign u_wb_if.st_drained = st_drained;
+  assign u_wb_if.miss_pending = miss_pending;
+
+  assign kill = u_flush_if.kill;
+
+  // RENAME PATH
+  kv_thread_select u_thread_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_uop(fe_uop),
+      .fe_count(fe_count),
+      .fe_take(fe_take),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .wbus(u_wb_if.unit),
+      .int_fl(u_int_fl_if.ts),
+      .fp_fl(u_fp_fl_if.ts),
+      .ckpt(u_ckpt_if.ts),
+      .credit(u_credit_if.ts),
+      .iq_a(u_iq_a_if.ts),
+      .iq_b(u_iq_b_if.ts),
+      .iq_mem(u_iq_mem_if.ts),
+      .iq_fp(u_iq_fp_if.ts),
+      .ts_out(u_ts_if.ts),
+      .perf(u_perf_if.ts)
+  );
+
+  kv_rename u_rename (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .ts_in(u_ts_if.rn),
+      .int_fl(u_int_fl_if.rn),
+      .fp_fl(u_fp_fl_if.rn),
+      .ckpt(u_ckpt_if.rn),
+      .map(u_map_if.map),
+      .ds_out(u_ds_if.rn)
+  );
+
+  kv_checkpoint_store u_checkpoint_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .ckpt(u_ckpt_if.store),
+      .map(u_map_if.store),
+      .commit(u_commit_if.unit)
+  );
+
+  kv_free_list #(
+      .RCLASS(RC_INT),
+      .NUM_REGS(INT_PREGS)
+  ) u_int_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .fl(u_int_fl_if.fl),
+      .commit(u_commit_if.unit)
+  );
+
+  kv_free_list #(
+      .RCLASS(RC_FP),
+      .NUM_REGS(FP_PREGS)
+  ) u_fp_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .fl(u_fp_fl_if.fl),
+      .commit(u_commit_if.unit)
+  );
+
+  kv_dispatch u_dispatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .ds_in(u_ds_if.ds),
+      .credit(u_credit_if.ds),
+      .ckpt(u_ckpt_if.ds),
+      .commit(u_commit_if.unit),
+      .wbus(u_wb_if.unit),
+      .wake(u_wake_if.sink),
+      .iq_a(u_iq_a_if.ds),
+      .iq_b(u_iq_b_if.ds),
+      .iq_mem(u_iq_mem_if.ds),
+      .iq_fp(u_iq_fp_if.ds)
+  );
+
+  // SCHEDULERS
+  wakeup_t [1:0] wake_int_a;
+  wakeup_t [1:0] wake_int_b;
+  wakeup_t [1:0] wake_mem;
+  wakeup_t [1:0] wake_fp;
+  wakeup_t [1:0] wake_late;
+  shadow_t       close_mask;
+  shadow_t       cancel_mask;
+
+  assign u_wake_if.wake_int_a = wake_int_a;
+  assign u_wake_if.wake_int_b = wake_int_b;
+  assign u_wake_if.wake_mem = wake_mem;
+  assign u_wake_if.wake_fp = wake_fp;
+  assign u_wake_if.wake_late = wake_late;
+  assign u_wake_if.close_mask = close_mask;
+  assign u_wake_if.cancel_mask = cancel_mask;
+
+  kv_int_sched #(
+      .QUEUE(IQ_A)
+  ) u_int_sched_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .iq(u_iq_a_if.iq),
+      .wake(u_wake_if.sink),
+      .wbus(u_wb_if.unit),
+      .wake_out(wake_int_a),
+      .sel(u_sel_a_if.sched)
+  );
+
+  kv_int_sched #(
+      .QUEUE(IQ_B)
+  ) u_int_sched_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .iq(u_iq_b_if.iq),
+      .wake(u_wake_if.sink),
+      .wbus(u_wb_if.unit),
+      .wake_out(wake_int_b),
+      .sel(u_sel_b_if.sched)
+  );
+
+  kv_mem_sched u_mem_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .iq(u_iq_mem_if.iq),
+      .wake(u_wake_if.sink),
+      .wbus(u_wb_if.unit),
+      .wake_out(wake_mem),
+      .close_mask(close_mask),
+      .cancel_mask(cancel_mask),
+      .sel(u_sel_mem_if.sched),
+      .perf(u_perf_if.replay)
+  );
+
+  kv_fp_sched u_fp_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .iq(u_iq_fp_if.iq),
+      .wake(u_wake_if.sink),
+      .wbus(u_wb_if.unit),
+      .wake_out(wake_fp),
+      .sel(u_sel_fp_if.sched)
+  );
+
+  // REGISTER READ
+  kv_regread u_regread (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .sel_a(u_sel_a_if.rr),
+      .sel_b(u_sel_b_if.rr),
+      .sel_mem(u_sel_mem_if.rr),
+      .sel_fp(u_sel_fp_if.rr),
+      .wbus(u_wb_if.unit),
+      .wake(u_wake_if.sink),
+      .wake_late(wake_late),
+      .iss(iss),
+      .perf(u_perf_if.rr)
+  );
+
+  // COMMIT AND RECOVERY
+  logic rob_idle;
+
+  assign u_cfg_if.idle = rob_idle;
+
+  kv_rob u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .ds_in(u_ds_if.ds),
+      .wbus(u_wb_if.unit),
+      .irq(irq),
+      .commit(u_commit_if.rob),
+      .cm_report(cm),
+      .st_release(st_release),
+      .idle(rob_idle)
+  );
+
+  kv_flush_ctrl u_flush_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .wbus(u_wb_if.unit),
+      .commit(u_commit_if.unit),
+      .trap_vector(trap_vector),
+      .flush(u_flush_if.ctrl),
+      .redirect(fe_redirect),
+      .trap(trap)
+  );
+
+  // CONTROL
+  kv_ctrl_apb u_ctrl_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cfg(u_cfg_if.ctrl),
+      .perf(u_perf_if.ctrl)
+  );
+
+  kv_perf_counters u_perf_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .commit(u_commit_if.unit),
+      .perf(u_perf_if.counters)
+  );
+
+endmodule

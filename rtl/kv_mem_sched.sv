@@ -1,0 +1,29 @@
+// Memory scheduler with load shadow slots and replay.
+module kv_mem_sched
+  import kv_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    kv_cfg_if.unit cfg,
+    kv_flush_if.unit flush,
+    kv_iq_if.iq iq,
+    kv_wake_if.sink wake,
+    kv_wb_if.unit wbus,
+    output wakeup_t [1:0] wake_out,
+    output shadow_t close_mask,
+    output shadow_t cancel_mask,
+    kv_sel_if.sched sel,
+    kv_perf_if.replay perf
+);
+
+  assign iq.occ = '0;
+  assign iq.free_count = '0;
+  assign iq.port_occ = '0;
+  assign wake_out = '0;
+  assign close_mask = '0;
+  assign cancel_mask = '0;
+  assign sel.uop = '0;
+  assign perf.replay_miss = '0;
+  assign perf.replay_bank = '0;
+
+endmodule
