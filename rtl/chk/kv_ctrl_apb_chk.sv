@@ -1,0 +1,1 @@
+// Assertions bound to kv_ctrl_apb.
