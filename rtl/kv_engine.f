@@ -13,17 +13,11 @@ kv_wake_if.sv
 kv_sel_if.sv
 kv_commit_if.sv
 kv_perf_if.sv
-kv_thread_select.sv
-kv_rename.sv
-kv_checkpoint_store.sv
-kv_free_list.sv
-kv_dispatch.sv
-kv_int_sched.sv
-kv_mem_sched.sv
-kv_fp_sched.sv
-kv_regread.sv
-kv_rob.sv
-kv_flush_ctrl.sv
-kv_ctrl_apb.sv
-kv_perf_counters.sv
+-F lists/rename.f
+-F lists/checkpoint.f
+-F lists/dispatch.f
+-F lists/sched.f
+-F lists/memsched.f
+-F lists/backend.f
+-F lists/control.f
 kv_engine.sv

@@ -1,0 +1,2 @@
++define+KV_CFG_PNR
+-F kv_engine.f

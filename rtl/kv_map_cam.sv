@@ -1,0 +1,3 @@
+// Map CAM of one register class.
+module kv_map_cam;
+endmodule

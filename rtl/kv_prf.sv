@@ -1,0 +1,3 @@
+// Multi-ported register file wrapper.
+module kv_prf;
+endmodule

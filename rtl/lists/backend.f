@@ -1,0 +1,3 @@
+../kv_prf.sv
+../kv_regread.sv
+../kv_rob.sv

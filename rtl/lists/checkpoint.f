@@ -1,0 +1,2 @@
+../kv_checkpoint_store.sv
+../kv_free_list.sv

@@ -1,0 +1,2 @@
+../kv_thread_select.sv
+../kv_dispatch.sv

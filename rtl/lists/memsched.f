@@ -1,0 +1,1 @@
+../kv_mem_sched.sv

@@ -1,0 +1,2 @@
+../kv_map_cam.sv
+../kv_rename.sv

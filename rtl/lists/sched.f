@@ -1,0 +1,2 @@
+../kv_int_sched.sv
+../kv_fp_sched.sv
