@@ -108,6 +108,12 @@ clear reads as zero everywhere downstream. ``kv_ds_if.slot`` adds the
 physical source tags, the new destination tag and the old mapping of the
 destination.
 
+A micro-op that arrives with an exception, or of class ``UC_NONE``, is
+dispatched as done. It takes a reorder buffer entry and nothing else: no
+register, queue entry, load or store id, or checkpoint, and rename clears
+its source and destination valids. It still ends its thread's group when
+it needs a checkpoint.
+
 A slot of thread t that is in TS, RN1, RN2 or DS in a cycle where
 ``flush.kill[t].valid`` is set is dropped there and writes nothing. Every
 micro-op in the rename pipeline is younger than any branch that can
@@ -131,6 +137,9 @@ counters. In-flight counts are their difference.
 - Queue occupancy per thread is recounted from the entries' valid bits
   every cycle (``kv_iq_if.occ``). TS adds its own grants still in RN1, RN2
   and DS.
+
+The checkpoint store records, with each checkpoint that TS reserves, the
+thread's allocation state after the group (``kv_ckpt_if.alloc_state``).
 
 The reorder buffer, load ids and store ids are split by mode into one,
 two or four equal queues. Thread t's queue starts at t times the queue
@@ -172,8 +181,7 @@ valid and owner vectors are exported on ``kv_map_if``.
 The checkpoint store takes a snapshot command from RN2 on ``kv_ckpt_if``.
 In the following cycle it copies the registered valid vector of both
 classes, masked to entries owned by the thread, so the snapshot is the map
-after the group's write. The command also carries the allocation state
-after the group.
+after the group's write. The allocation state came with the reservation in TS.
 
 In the restore cycle (``flush.kill[t].valid``), the store drives
 ``kv_map_if`` restore masks and values: for every entry owned by t, valid

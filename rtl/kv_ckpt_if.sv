@@ -12,12 +12,12 @@ interface kv_ckpt_if;
   ckpt_id_t     [1:0]                  alloc_id;
   tid_t         [1:0]                  alloc_tid;
   rob_id_t      [1:0]                  alloc_rob;
+  alloc_state_t [1:0]                  alloc_state;  // thread's allocation state after the group
 
-  // Rename writes the snapshot in RN2
+  // Rename commands the snapshot in RN2, the store copies the map in the next cycle
   logic         [1:0]                  snap_valid;
   ckpt_id_t     [1:0]                  snap_id;
   tid_t         [1:0]                  snap_tid;
-  alloc_state_t [1:0]                  snap_state;
 
   // Store to dispatch, in the restore cycle
   logic         [NUM_THREADS-1:0]      restore_valid;
@@ -31,10 +31,10 @@ interface kv_ckpt_if;
       input alloc_id,
       input alloc_tid,
       input alloc_rob,
+      input alloc_state,
       input snap_valid,
       input snap_id,
       input snap_tid,
-      input snap_state,
       output restore_valid,
       output restore_state
   );
@@ -46,14 +46,14 @@ interface kv_ckpt_if;
       output alloc_valid,
       output alloc_id,
       output alloc_tid,
-      output alloc_rob
+      output alloc_rob,
+      output alloc_state
   );
 
   modport rn(
       output snap_valid,
       output snap_id,
-      output snap_tid,
-      output snap_state
+      output snap_tid
   );
 
   modport ds(input restore_valid, input restore_state);

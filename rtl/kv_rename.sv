@@ -22,7 +22,6 @@ module kv_rename
   assign ckpt.snap_valid = '0;
   assign ckpt.snap_id = '0;
   assign ckpt.snap_tid = '0;
-  assign ckpt.snap_state = '0;
   assign map.int_valid = '0;
   assign map.int_owner = '0;
   assign map.fp_valid = '0;

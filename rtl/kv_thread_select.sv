@@ -27,6 +27,7 @@ module kv_thread_select
   assign ckpt.alloc_id = '0;
   assign ckpt.alloc_tid = '0;
   assign ckpt.alloc_rob = '0;
+  assign ckpt.alloc_state = '0;
   assign credit.grant_rob = '0;
   assign credit.grant_lq = '0;
   assign credit.grant_sq = '0;
