@@ -1,0 +1,33 @@
+# Commands of the simulator, synthesis, router and equivalence checker.
+# The Makefile calls only the variables below.
+
+SIMULATOR      := poppy
+SYNTHESIS      := gatesyn
+ROUTER         := laypnr
+EQUIVALENCE    := eqcheck
+
+# Simulation: file lists, then top, seed and plusargs are appended.
+SIM_CMD        = poppy sim --threads 1
+SIM_SEED_OPT   = --seed
+SIM_TOP_OPT    = --top
+SIM_FILES_OPT  = -F
+SIM_DEFINE_OPT = +define+
+# Registers of the named module start from a random value drawn from the seed.
+SIM_RANDOM_INIT = -initreg random:$(1)
+
+# Synthesis lint of each shipped build: no latch, loop, undriven or multiply driven net.
+ELAB_CMD       = gatesyn lint --top kv_engine --rules chip --no-latches -F $(1)
+
+# Full synthesis (make synth), run from $(SYN_DIR).
+SYNTH_CMD      = gatesyn --top kv_engine --threads $(NPROC) --same-polarity
+SYNTH_LIB_OPT  = --lib
+SYNTH_SDC_OPT  = --sdc
+SYNTH_OUT_OPT  = -o
+
+# Equivalence of a netlist with its RTL
+EQUIV_CMD      = eqcheck --config
+
+# Place and route through the stock flow
+ROUTER_EXE     = /usr/local/bin/laypnr
+
+TOOL_VERSIONS  = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
