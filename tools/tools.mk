@@ -12,8 +12,8 @@ SIM_SEED_OPT   = --seed
 SIM_TOP_OPT    = --top
 SIM_FILES_OPT  = -F
 SIM_DEFINE_OPT = +define+
-# Registers of the named module start from a random value drawn from the seed.
-SIM_RANDOM_INIT = -initreg random:$(1)
+# The named module runs in two states from a random start drawn from the seed.
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Synthesis lint of each shipped build: no latch, loop, undriven or multiply driven net.
 ELAB_CMD       = gatesyn lint --top kv_engine --rules chip --no-latches -F $(1)
