@@ -1,0 +1,29 @@
+# Core clock, 360 MHz
+set clock_period 2778
+create_clock -name core_clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 100 [get_clocks core_clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set result_inputs [get_ports {wb*}]
+set front_inputs [get_ports {fe_uop* fe_count*}]
+
+# Inputs from the outside units' flops
+set_input_delay -clock core_clk -max 500 $data_inputs
+set_input_delay -clock core_clk -min 50 $data_inputs
+set_input_delay -clock core_clk -max 500 [get_ports rst_n]
+set_input_delay -clock core_clk -min 50 [get_ports rst_n]
+
+# Writeback buses carry results computed in the same cycle from the issue
+# flops, so they arrive late and only the bypass mux and the register file
+# write are left behind them.
+set_input_delay -clock core_clk -max 1700 $result_inputs
+set_input_delay -clock core_clk -min 50 $result_inputs
+
+# The front end's offer comes from its flops; the take goes back the same cycle.
+set_input_delay -clock core_clk -max 300 $front_inputs
+set_input_delay -clock core_clk -min 50 $front_inputs
+
+set_output_delay -clock core_clk -max 700 [all_outputs]
+set_output_delay -clock core_clk -min -50 [all_outputs]
+
+set_load 2 [all_outputs]
