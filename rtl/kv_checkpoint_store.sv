@@ -11,14 +11,349 @@ module kv_checkpoint_store
     kv_commit_if.unit commit
 );
 
-  assign ckpt.free_id = '0;
-  assign ckpt.free_count = '0;
-  assign ckpt.used = '0;
-  assign ckpt.restore_valid = '0;
-  assign ckpt.restore_state = '0;
-  assign map.int_restore_mask = '0;
-  assign map.int_restore_value = '0;
-  assign map.fp_restore_mask = '0;
-  assign map.fp_restore_value = '0;
+  localparam int unsigned SNAP_W = INT_PREGS + FP_PREGS;
+  localparam int unsigned STATE_W = $bits(alloc_state_t);
+
+  typedef logic [CKPT_COUNT_W-1:0] ccount_t;
+
+  // CHECKPOINT TABLE
+  logic    [CHECKPOINTS-1:0] used_q;
+  tid_t    [CHECKPOINTS-1:0] ckpt_tid_q;
+  rob_id_t [CHECKPOINTS-1:0] ckpt_rob_q;
+
+  // RESTORE REQUESTS
+  logic [NUM_THREADS-1:0] ckpt_restore;
+  logic [NUM_THREADS-1:0] full_restore;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ckpt_restore[t] = flush.kill[t].valid && flush.restore_ckpt[t];
+      full_restore[t] = flush.kill[t].valid && !flush.restore_ckpt[t];
+    end
+  end
+
+  // FREE AND ALLOCATE
+  // A restore frees its own checkpoint and every checkpoint whose branch lies
+  // in the killed range. A full flush frees all of the thread's checkpoints,
+  // including those of branches that will never resolve.
+  logic [CHECKPOINTS-1:0] restore_free;
+  logic [CHECKPOINTS-1:0] resolve_free;
+  logic [CHECKPOINTS-1:0] alloc_set;
+  logic [CHECKPOINTS-1:0] used_next;
+  tid_t [CHECKPOINTS-1:0] ckpt_tid_next;
+
+  always_comb begin
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      restore_free[c] = used_q[c] && (full_restore[ckpt_tid_q[c]] ||
+          is_killed(flush.kill[ckpt_tid_q[c]], ckpt_rob_q[c]) ||
+          (ckpt_restore[ckpt_tid_q[c]] && (flush.ckpt[ckpt_tid_q[c]] == ckpt_id_t'(c))));
+      resolve_free[c] = 1'b0;
+      for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+        if (flush.ckpt_free[i] && (flush.ckpt_free_id[i] == ckpt_id_t'(c))) begin
+          resolve_free[c] = 1'b1;
+        end
+      end
+      alloc_set[c] = 1'b0;
+      ckpt_tid_next[c] = ckpt_tid_q[c];
+      for (int k = 0; k < 2; k++) begin
+        if (ckpt.alloc_valid[k] && (ckpt.alloc_id[k] == ckpt_id_t'(c))) begin
+          alloc_set[c] = 1'b1;
+          ckpt_tid_next[c] = ckpt.alloc_tid[k];
+        end
+      end
+    end
+    used_next = (used_q & ~restore_free & ~resolve_free) | alloc_set;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else begin
+      used_q <= used_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (ckpt.alloc_valid[k]) begin
+        ckpt_rob_q[ckpt.alloc_id[k]] <= ckpt.alloc_rob[k];
+      end
+    end
+    ckpt_tid_q <= ckpt_tid_next;
+  end
+
+  // FREE IDS AND COUNTS
+  // The lowest and the highest free entry are offered, so the two ids differ
+  // whenever two entries are free.
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_next;
+  ccount_t                         free_count_next;
+  ccount_t [NUM_THREADS-1:0]       used_count_next;
+
+  always_comb begin
+    free_id_next = '0;
+    for (int c = CHECKPOINTS - 1; c >= 0; c--) begin
+      if (!used_next[c]) begin
+        free_id_next[0] = ckpt_id_t'(c);
+      end
+    end
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      if (!used_next[c]) begin
+        free_id_next[1] = ckpt_id_t'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    free_count_next = '0;
+    used_count_next = '0;
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      free_count_next = free_count_next + ccount_t'(!used_next[c]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        used_count_next[t] = used_count_next[t] +
+            ccount_t'(used_next[c] && (ckpt_tid_next[c] == tid_t'(t)));
+      end
+    end
+  end
+
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_q;
+  ccount_t                         free_count_q;
+  ccount_t [NUM_THREADS-1:0]       used_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_id_q[0] <= '0;
+      free_id_q[1] <= ckpt_id_t'(CHECKPOINTS - 1);
+      free_count_q <= ccount_t'(CHECKPOINTS);
+      used_count_q <= '0;
+    end else begin
+      free_id_q    <= free_id_next;
+      free_count_q <= free_count_next;
+      used_count_q <= used_count_next;
+    end
+  end
+
+  assign ckpt.free_id    = free_id_q;
+  assign ckpt.free_count = free_count_q;
+  assign ckpt.used       = used_count_q;
+
+  // ALLOCATION STATE
+  logic     [1:0]                           state_we;
+  ckpt_id_t [1:0]                           state_waddr;
+  logic     [1:0][STATE_W-1:0]              state_wdata;
+  ckpt_id_t [NUM_THREADS-1:0]               state_raddr;
+  logic     [NUM_THREADS-1:0][STATE_W-1:0]  state_rdata;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      state_we[k]    = ckpt.alloc_valid[k];
+      state_waddr[k] = ckpt.alloc_id[k];
+      state_wdata[k] = ckpt.alloc_state[k];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state_raddr[t] = flush.ckpt[t];
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH(CHECKPOINTS),
+      .DATA_W(STATE_W),
+      .WRITE_PORTS(2),
+      .READ_PORTS(NUM_THREADS)
+  ) u_state_ram (
+      .clk(clk),
+      .we(state_we),
+      .waddr(state_waddr),
+      .wdata(state_wdata),
+      .raddr(state_raddr),
+      .rdata(state_rdata)
+  );
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ckpt.restore_valid[t] = ckpt_restore[t];
+      ckpt.restore_state[t] = alloc_state_t'(state_rdata[t]);
+    end
+  end
+
+  // SNAPSHOT COPY
+  // The map vectors a cycle after the RN2 command already hold the group's
+  // write. A copy for a thread killed in the copy cycle is dropped.
+  logic     [1:0] snap_valid_q;
+  ckpt_id_t [1:0] snap_id_q;
+  tid_t     [1:0] snap_tid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_valid_q <= '0;
+    end else begin
+      snap_valid_q <= ckpt.snap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snap_id_q  <= ckpt.snap_id;
+    snap_tid_q <= ckpt.snap_tid;
+  end
+
+  logic     [1:0]             snap_we;
+  ckpt_id_t [1:0]             snap_waddr;
+  logic     [1:0][SNAP_W-1:0] snap_wdata;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      snap_we[k]    = snap_valid_q[k] && !flush.kill[snap_tid_q[k]].valid;
+      snap_waddr[k] = snap_id_q[k];
+      for (int p = 0; p < INT_PREGS; p++) begin
+        snap_wdata[k][p] = map.int_valid[p] && (map.int_owner[p] == snap_tid_q[k]);
+      end
+      for (int p = 0; p < FP_PREGS; p++) begin
+        snap_wdata[k][INT_PREGS+p] = map.fp_valid[p] && (map.fp_owner[p] == snap_tid_q[k]);
+      end
+    end
+  end
+
+  // RESTORE READ
+  // Read port 0 serves the lowest thread with a checkpoint restore and port 1
+  // the highest one. They name the same thread when only one restores.
+  tid_t     [1:0]             read_tid;
+  ckpt_id_t [1:0]             snap_raddr;
+  logic     [1:0][SNAP_W-1:0] snap_rdata;
+
+  always_comb begin
+    read_tid = '0;
+    for (int t = NUM_THREADS - 1; t >= 0; t--) begin
+      if (ckpt_restore[t]) begin
+        read_tid[0] = tid_t'(t);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (ckpt_restore[t]) begin
+        read_tid[1] = tid_t'(t);
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      snap_raddr[k] = flush.ckpt[read_tid[k]];
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH(CHECKPOINTS),
+      .DATA_W(SNAP_W),
+      .WRITE_PORTS(2),
+      .READ_PORTS(2)
+  ) u_snap_ram (
+      .clk(clk),
+      .we(snap_we),
+      .waddr(snap_waddr),
+      .wdata(snap_wdata),
+      .raddr(snap_raddr),
+      .rdata(snap_rdata)
+  );
+
+  // COMMITTED VECTOR
+  logic [INT_PREGS-1:0] int_committed_q;
+  logic [FP_PREGS-1:0]  fp_committed_q;
+  logic [INT_PREGS-1:0] int_commit_set;
+  logic [INT_PREGS-1:0] int_commit_clear;
+  logic [FP_PREGS-1:0]  fp_commit_set;
+  logic [FP_PREGS-1:0]  fp_commit_clear;
+  logic [WIDTH-1:0]     int_slot;
+  logic [WIDTH-1:0]     fp_slot;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      int_slot[i] = commit.cm[i].valid && commit.cm[i].dst_valid &&
+          (commit.cm[i].dst_class == RC_INT);
+      fp_slot[i] = commit.cm[i].valid && commit.cm[i].dst_valid &&
+          (commit.cm[i].dst_class == RC_FP);
+    end
+  end
+
+  // A tag can be set by one slot and cleared by a younger slot of the same
+  // group, and the clear must win. The reverse order cannot happen, because
+  // a tag released this cycle is not yet allocated again.
+  always_comb begin
+    int_commit_set   = '0;
+    int_commit_clear = '0;
+    fp_commit_set    = '0;
+    fp_commit_clear  = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int p = 0; p < INT_PREGS; p++) begin
+        if (int_slot[i] && (commit.cm[i].dst_tag == ptag_t'(p))) begin
+          int_commit_set[p] = 1'b1;
+        end
+        if (int_slot[i] && (commit.old_tag[i] == ptag_t'(p))) begin
+          int_commit_clear[p] = 1'b1;
+        end
+      end
+      for (int p = 0; p < FP_PREGS; p++) begin
+        if (fp_slot[i] && (commit.cm[i].dst_tag == ptag_t'(p))) begin
+          fp_commit_set[p] = 1'b1;
+        end
+        if (fp_slot[i] && (commit.old_tag[i] == ptag_t'(p))) begin
+          fp_commit_clear[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < INT_PREGS; p++) begin
+        int_committed_q[p] <= reset_mapped(p);
+      end
+      for (int p = 0; p < FP_PREGS; p++) begin
+        fp_committed_q[p] <= reset_mapped(p);
+      end
+    end else begin
+      int_committed_q <= (int_committed_q | int_commit_set) & ~int_commit_clear;
+      fp_committed_q  <= (fp_committed_q | fp_commit_set) & ~fp_commit_clear;
+    end
+  end
+
+  // RESTORE DRIVE
+  logic [NUM_THREADS-1:0][INT_PREGS-1:0] int_thread_mask;
+  logic [NUM_THREADS-1:0][FP_PREGS-1:0]  fp_thread_mask;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < INT_PREGS; p++) begin
+        int_thread_mask[t][p] = flush.kill[t].valid && (map.int_owner[p] == tid_t'(t));
+      end
+      for (int p = 0; p < FP_PREGS; p++) begin
+        fp_thread_mask[t][p] = flush.kill[t].valid && (map.fp_owner[p] == tid_t'(t));
+      end
+    end
+  end
+
+  always_comb begin
+    map.int_restore_mask = '0;
+    map.fp_restore_mask  = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      map.int_restore_mask = map.int_restore_mask | int_thread_mask[t];
+      map.fp_restore_mask  = map.fp_restore_mask | fp_thread_mask[t];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < INT_PREGS; p++) begin
+      if (!ckpt_restore[map.int_owner[p]]) begin
+        map.int_restore_value[p] = int_committed_q[p];
+      end else if (map.int_owner[p] == read_tid[0]) begin
+        map.int_restore_value[p] = snap_rdata[0][p];
+      end else begin
+        map.int_restore_value[p] = snap_rdata[1][p];
+      end
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      if (!ckpt_restore[map.fp_owner[p]]) begin
+        map.fp_restore_value[p] = fp_committed_q[p];
+      end else if (map.fp_owner[p] == read_tid[0]) begin
+        map.fp_restore_value[p] = snap_rdata[0][INT_PREGS+p];
+      end else begin
+        map.fp_restore_value[p] = snap_rdata[1][INT_PREGS+p];
+      end
+    end
+  end
 
 endmodule

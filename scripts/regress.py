@@ -51,6 +51,9 @@ def command(test, seed, extra, defines, rtl):
     words += [files_opt, os.path.join(ROOT, test["list"])]
     words += [env["KV_TOP_OPT"], test["top"], env["KV_SEED_OPT"], str(seed)]
     args = list(test["args"])
+    for word in [arg for arg in args if arg.startswith("@define=")]:
+        args.remove(word)
+        words.insert(len(shlex.split(env["KV_SIM"])), env["KV_DEFINE_OPT"] + word.split("=", 1)[1])
     if "@random_init" in args:
         args.remove("@random_init")
         words += shlex.split(env["KV_RANDOM_INIT"].format(seed=seed, module="kv_engine"))

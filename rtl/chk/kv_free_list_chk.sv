@@ -1,1 +1,101 @@
 // Assertions bound to kv_free_list.
+module kv_free_list_chk
+  import kv_pkg::*;
+#(
+    parameter kv_pkg::rclass_e RCLASS = kv_pkg::RC_INT,
+    parameter int unsigned NUM_REGS = kv_pkg::INT_PREGS
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic    [TAKE_W-1:0]                 pop_count,
+    input logic    [$clog2(PREPICK_DEPTH+1)-1:0] prepick_count,
+    input ptag_t   [PREPICK_DEPTH-1:0]          prepick_tag,
+    input logic    [NUM_REGS-1:0]               avail_q,
+    input logic    [NUM_REGS-1:0]               inflight_q,
+    input logic    [NUM_REGS-1:0]               commit_free,
+    input logic    [NUM_REGS-1:0]               recover,
+    input logic    [WIDTH-1:0]                  commit_slot,
+    input ptag_t   [WIDTH-1:0]                  old_tag
+);
+
+  // FREE VECTOR
+  logic [NUM_REGS-1:0] queued;
+  logic                queue_dup;
+  logic                queue_range;
+
+  always_comb begin
+    queued      = '0;
+    queue_dup   = 1'b0;
+    queue_range = 1'b1;
+    for (int j = 0; j < PREPICK_DEPTH; j++) begin
+      if (j < int'(prepick_count)) begin
+        if (int'(prepick_tag[j]) >= NUM_REGS) begin
+          queue_range = 1'b0;
+        end
+        for (int p = 0; p < NUM_REGS; p++) begin
+          if (prepick_tag[j] == ptag_t'(p)) begin
+            queue_dup = queue_dup || queued[p];
+            queued[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  logic [NUM_REGS-1:0] free_vec;
+  assign free_vec = avail_q | queued;
+
+  // RELEASES OF ONE CYCLE
+  logic old_tag_dup;
+
+  always_comb begin
+    old_tag_dup = 1'b0;
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int j = i + 1; j < WIDTH; j++) begin
+        if (commit_slot[i] && commit_slot[j] && (old_tag[i] == old_tag[j])) begin
+          old_tag_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  a_free_not_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_vec & inflight_q) == '0)
+  else $error("free list %0d: a tag is both free and in flight", RCLASS);
+
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((commit_free | recover) & free_vec) == '0 && !old_tag_dup)
+  else $error("free list %0d: a released tag was already free", RCLASS);
+
+  a_pop_within_prepick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pop_count) <= int'(prepick_count) && int'(pop_count) <= WIDTH)
+  else $error("free list %0d: pop_count %0d over prepick_count %0d", RCLASS, pop_count,
+               prepick_count);
+
+  a_prepick_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_dup && queue_range && (avail_q & queued) == '0 &&
+      prepick_count <= ($clog2(PREPICK_DEPTH+1))'(PREPICK_DEPTH))
+  else $error("free list %0d: pre-pick queue holds a tag twice or out of range", RCLASS);
+
+endmodule
+
+bind kv_free_list kv_free_list_chk #(
+    .RCLASS(RCLASS),
+    .NUM_REGS(NUM_REGS)
+) u_free_list_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pop_count(fl.pop_count),
+    .prepick_count(fl.prepick_count),
+    .prepick_tag(fl.prepick_tag),
+    .avail_q(avail_q),
+    .inflight_q(inflight_q),
+    .commit_free(commit_free),
+    .recover(recover),
+    .commit_slot(commit_slot),
+    .old_tag(commit.old_tag)
+);

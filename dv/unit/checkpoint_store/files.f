@@ -1,0 +1,1 @@
+tb_checkpoint_store.sv

@@ -1,0 +1,1 @@
+tb_free_list.sv
