@@ -1,14 +1,15 @@
 // APB register block: mode, policy, caps, status and counter reads.
 module kv_ctrl_apb
   import kv_pkg::*;
+  import kv_ctrl_regs_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    input  logic psel,
-    input  logic penable,
-    input  logic pwrite,
-    input  logic [APB_ADDR_W-1:0] paddr,
-    input  logic [APB_DATA_W-1:0] pwdata,
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
     output logic [APB_DATA_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
@@ -16,19 +17,237 @@ module kv_ctrl_apb
     kv_perf_if.ctrl perf
 );
 
-  assign prdata = '0;
-  assign pready = 1'b1;
-  assign pslverr = 1'b0;
-  assign cfg.mode = MODE_SMT1;
-  assign cfg.active = tmask_t'(1);
-  assign cfg.policy = POLICY_RR;
-  assign cfg.cap_int_reg = '0;
-  assign cfg.cap_fp_reg = '0;
-  assign cfg.cap_iq = '0;
-  assign cfg.cap_ckpt = '0;
-  assign cfg.drain = 1'b0;
-  assign cfg.repartition = 1'b0;
-  assign perf.rd_addr = '0;
-  assign perf.clear = 1'b0;
+  localparam int unsigned DRAIN_CYCLES = 4;  // TS to the reorder buffer
+  localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 1);
+
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_WAIT,
+    DRAIN_SWITCH
+  } drain_state_e;
+
+  // REGISTERS
+  mode_e                              mode_written;  // MODE as last written
+  mode_e                              mode_in_force;
+  tmask_t                             active;
+  policy_e                            policy;
+  logic         [      CAP_REG_W-1:0] cap_int_reg;
+  logic         [      CAP_REG_W-1:0] cap_fp_reg;
+  logic         [       CAP_IQ_W-1:0] cap_iq_a;
+  logic         [       CAP_IQ_W-1:0] cap_iq_b;
+  logic         [       CAP_IQ_W-1:0] cap_iq_mem;
+  logic         [       CAP_IQ_W-1:0] cap_iq_fp;
+  logic         [     CAP_CKPT_W-1:0] cap_ckpt;
+  logic                               counter_clear;
+  drain_state_e                       drain_state;
+  logic         [  DRAIN_COUNT_W-1:0] drain_count;
+
+  // ACCESS DECODE
+  logic                               access;
+  logic                               read_access;
+  logic                               write_access;
+  logic                               reg_hit;
+  logic                               reg_writable;
+  logic         [     APB_DATA_W-1:0] reg_rdata;
+  logic                               write_illegal;
+  logic                               error;
+  logic                               write_ok;
+  logic         [STATUS_ACTIVE_W-1:0] status_active;
+
+  // No transfer completes while the block is in reset.
+  assign pready = rst_n;
+  assign access = psel && penable && rst_n;
+  assign read_access = access && !pwrite;
+  assign write_access = access && pwrite;
+
+  // The counters latch CYCLES_HI when they see the CYCLES_LO address, so the
+  // address is shown to them only in the access phase of a read.
+  assign perf.rd_addr = read_access ? paddr : '0;
+
+  assign status_active = STATUS_ACTIVE_W'(active);
+
+  // Write data above the widest field is ignored.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [APB_DATA_W-1:CAP_REG_W] pwdata_ignored;
+  // verilator lint_on UNUSEDSIGNAL
+  assign pwdata_ignored = pwdata[APB_DATA_W-1:CAP_REG_W];
+
+  always_comb begin
+    reg_hit = 1'b1;
+    reg_writable = 1'b0;
+    reg_rdata = '0;
+    unique case (paddr)
+      ADDR_ID: reg_rdata = ID_VALUE;
+      ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
+      ADDR_MODE: begin
+        reg_writable = 1'b1;
+        reg_rdata[MODE_W-1:0] = mode_written;
+      end
+      ADDR_POLICY: begin
+        reg_writable = 1'b1;
+        reg_rdata[POLICY_W-1:0] = policy;
+      end
+      ADDR_STATUS: begin
+        reg_rdata[STATUS_BUSY] = drain_state != DRAIN_IDLE;
+        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force;
+        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] = status_active;
+        reg_rdata[STATUS_IDLE] = cfg.idle;
+      end
+      ADDR_COUNTER_CTRL: reg_writable = 1'b1;
+      ADDR_CAP_INT_REG: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_REG_W-1:0] = cap_int_reg;
+      end
+      ADDR_CAP_FP_REG: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_REG_W-1:0] = cap_fp_reg;
+      end
+      ADDR_CAP_IQ_A: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_a;
+      end
+      ADDR_CAP_IQ_B: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_b;
+      end
+      ADDR_CAP_IQ_MEM: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_mem;
+      end
+      ADDR_CAP_IQ_FP: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_fp;
+      end
+      ADDR_CAP_CKPT: begin
+        reg_writable = 1'b1;
+        reg_rdata[CAP_CKPT_W-1:0] = cap_ckpt;
+      end
+      default: reg_hit = 1'b0;
+    endcase
+  end
+
+  // ERRORS
+  always_comb begin
+    write_illegal = 1'b0;
+    if (paddr == ADDR_MODE) begin
+      unique case (pwdata[MODE_W-1:0])
+        MODE_SMT1, MODE_SMT2: write_illegal = drain_state != DRAIN_IDLE;
+        MODE_SMT4: write_illegal = (NUM_THREADS < 4) || (drain_state != DRAIN_IDLE);
+        default: write_illegal = 1'b1;
+      endcase
+    end else if (paddr == ADDR_POLICY) begin
+      write_illegal = pwdata[POLICY_W-1:0] == 2'd3;
+    end
+  end
+
+  assign error = pwrite ? (!reg_writable || write_illegal) : !(reg_hit || perf.rd_hit);
+  assign write_ok = write_access && !error;
+
+  // READ DATA
+  always_comb begin
+    prdata = '0;
+    if (read_access && !error) begin
+      prdata = reg_hit ? reg_rdata : perf.rd_data;
+    end
+  end
+
+  assign pslverr = access && error;
+
+  // WRITES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_written <= MODE_SMT1;
+      policy <= POLICY_RR;
+      cap_int_reg <= CAP_INT_REG_RESET;
+      cap_fp_reg <= CAP_FP_REG_RESET;
+      cap_iq_a <= CAP_IQ_INT_RESET;
+      cap_iq_b <= CAP_IQ_INT_RESET;
+      cap_iq_mem <= CAP_IQ_MEM_RESET;
+      cap_iq_fp <= CAP_IQ_FP_RESET;
+      cap_ckpt <= CAP_CKPT_RESET;
+      counter_clear <= 1'b0;
+    end else begin
+      counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
+      if (write_ok) begin
+        unique case (paddr)
+          ADDR_MODE: mode_written <= mode_e'(pwdata[MODE_W-1:0]);
+          ADDR_POLICY: policy <= policy_e'(pwdata[POLICY_W-1:0]);
+          ADDR_CAP_INT_REG: cap_int_reg <= pwdata[CAP_REG_W-1:0];
+          ADDR_CAP_FP_REG: cap_fp_reg <= pwdata[CAP_REG_W-1:0];
+          ADDR_CAP_IQ_A: cap_iq_a <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_B: cap_iq_b <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_MEM: cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_FP: cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_CKPT: cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // MODE DRAIN
+  // The reorder buffer shows a group four cycles after thread select took
+  // it, so idle is only trusted from the fifth drain cycle on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state <= DRAIN_IDLE;
+      drain_count <= '0;
+      mode_in_force <= MODE_SMT1;
+      active <= mode_active(MODE_SMT1);
+    end else begin
+      unique case (drain_state)
+        DRAIN_IDLE: begin
+          drain_count <= '0;
+          if (write_ok && paddr == ADDR_MODE) begin
+            drain_state <= DRAIN_WAIT;
+          end
+        end
+        DRAIN_WAIT: begin
+          if (drain_count != DRAIN_COUNT_W'(DRAIN_CYCLES)) begin
+            drain_count <= drain_count + 1'b1;
+          end else if (cfg.idle) begin
+            drain_state <= DRAIN_SWITCH;
+          end
+        end
+        DRAIN_SWITCH: begin
+          drain_state <= DRAIN_IDLE;
+          mode_in_force <= mode_written;
+          active <= mode_active(mode_written);
+        end
+        default: drain_state <= DRAIN_IDLE;
+      endcase
+    end
+  end
+
+  // CONFIGURATION OUT
+  // A cap wider than its consumer saturates rather than wrapping to a small
+  // limit.
+  function automatic logic [PCOUNT_W-1:0] cap_reg_out(input logic [CAP_REG_W-1:0] value);
+    if (CAP_REG_W > PCOUNT_W && (value >> PCOUNT_W) != '0) begin
+      return '1;
+    end
+    return PCOUNT_W'(value);
+  endfunction
+
+  function automatic logic [CKPT_COUNT_W-1:0] cap_ckpt_out(input logic [CAP_CKPT_W-1:0] value);
+    if (CAP_CKPT_W > CKPT_COUNT_W && (value >> CKPT_COUNT_W) != '0) begin
+      return '1;
+    end
+    return CKPT_COUNT_W'(value);
+  endfunction
+
+  assign cfg.mode = mode_in_force;
+  assign cfg.active = active;
+  assign cfg.policy = policy;
+  assign cfg.cap_int_reg = cap_reg_out(cap_int_reg);
+  assign cfg.cap_fp_reg = cap_reg_out(cap_fp_reg);
+  assign cfg.cap_iq[IQ_A] = cap_iq_a;
+  assign cfg.cap_iq[IQ_B] = cap_iq_b;
+  assign cfg.cap_iq[IQ_MEM] = cap_iq_mem;
+  assign cfg.cap_iq[IQ_FP] = cap_iq_fp;
+  assign cfg.cap_ckpt = cap_ckpt_out(cap_ckpt);
+  assign cfg.drain = drain_state != DRAIN_IDLE;
+  assign cfg.repartition = drain_state == DRAIN_SWITCH;
+  assign perf.clear = counter_clear;
 
 endmodule

@@ -1,1 +1,57 @@
 // Assertions bound to kv_perf_counters.
+module kv_perf_counters_chk
+  import kv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [APB_ADDR_W-1:0] rd_addr,
+    input logic rd_hit,
+    input logic [63:0] cycles,
+    input logic [31:0] issue_used,
+    input logic [31:0] horizontal_waste,
+    input logic [31:0] vertical_waste
+);
+
+  localparam logic [APB_ADDR_W-1:0] THREAD_END = APB_ADDR_W'(12'h200 + 12'h80 * NUM_THREADS);
+
+  a_hit_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_addr[1:0] == 2'b00);
+
+  a_hit_mapped_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_addr < THREAD_END);
+
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear |=> cycles == '0 && issue_used == '0 && horizontal_waste == '0
+              && vertical_waste == '0);
+
+  a_cycles_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      clear
+  ) |-> cycles == $past(
+      cycles
+  ) + 1);
+
+  // Every cycle adds either the nine ports to used and horizontal waste, or
+  // one to vertical waste, so the sums stay tied to the cycle count.
+  a_slot_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(issue_used + horizontal_waste)
+    == 32'(NUM_ISSUE_PORTS * (cycles[31:0] - vertical_waste)));
+
+endmodule
+
+bind kv_perf_counters kv_perf_counters_chk u_kv_perf_counters_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(perf.clear),
+    .rd_addr(perf.rd_addr),
+    .rd_hit(perf.rd_hit),
+    .cycles(cycles),
+    .issue_used(issue_used),
+    .horizontal_waste(horizontal_waste),
+    .vertical_waste(vertical_waste)
+);

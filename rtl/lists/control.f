@@ -1,3 +1,4 @@
+../kv_ctrl_regs_pkg.sv
 ../kv_flush_ctrl.sv
 ../kv_ctrl_apb.sv
 ../kv_perf_counters.sv

@@ -1,0 +1,1 @@
+tb_ctrl_apb.sv

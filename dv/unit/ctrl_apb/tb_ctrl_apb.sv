@@ -1,0 +1,815 @@
+// Unit testbench of the APB register block and the performance counters.
+module tb_ctrl_apb;
+  import kv_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 150000;
+  localparam int unsigned RANDOM_TRANSFERS = 3000;
+
+  typedef logic [APB_ADDR_W-1:0] addr_t;
+  typedef logic [APB_DATA_W-1:0] data_t;
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // DUT
+  logic  psel;
+  logic  penable;
+  logic  pwrite;
+  addr_t paddr;
+  data_t pwdata;
+  data_t prdata;
+  logic  pready;
+  logic  pslverr;
+
+  kv_cfg_if cfg_if ();
+  kv_perf_if perf_if ();
+  kv_commit_if commit_if ();
+
+  kv_ctrl_apb u_ctrl_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cfg(cfg_if.ctrl),
+      .perf(perf_if.ctrl)
+  );
+
+  kv_perf_counters u_perf_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_if.unit),
+      .commit(commit_if.unit),
+      .perf(perf_if.counters)
+  );
+
+  // EVENT SOURCE
+  // Counted events are drawn at every falling edge while enabled.
+  logic events_on = 1'b0;
+
+  task automatic drive_events();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      perf_if.renamed[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
+      commit_if.count[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
+      perf_if.replay_miss[t] = events_on && ($urandom_range(0, 3) == 0);
+      perf_if.replay_bank[t] = events_on && ($urandom_range(0, 3) == 0);
+      if (!events_on || $urandom_range(0, 11) == 0) begin
+        perf_if.stall[t] = STALL_NONE;
+      end else begin
+        perf_if.stall[t] = stall_e'($urandom_range(0, NUM_STALL_CAUSES - 1));
+      end
+    end
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      // Whole idle cycles are made common so vertical waste moves.
+      perf_if.issued[p] = events_on && ($urandom_range(0, 1) == 0);
+      perf_if.issued_tid[p] = tid_t'($urandom_range(0, NUM_THREADS - 1));
+    end
+    if (events_on && $urandom_range(0, 3) == 0) begin
+      perf_if.issued = '0;
+    end
+  endtask
+
+  logic idle_random = 1'b0;  // idle toggles at random
+  logic idle_level = 1'b1;
+
+  always @(negedge clk) begin
+    drive_events();
+    cfg_if.idle = idle_random ? ($urandom_range(0, 3) != 0) : idle_level;
+  end
+
+  // REFERENCE MODEL
+  typedef enum int {
+    M_IDLE,
+    M_WAIT,
+    M_SWITCH
+  } m_drain_e;
+
+  mode_e              m_mode_written;
+  mode_e              m_mode;
+  policy_e            m_policy;
+  logic        [ 9:0] m_cap_int_reg;
+  logic        [ 9:0] m_cap_fp_reg;
+  logic        [ 5:0] m_cap_iq               [    NUM_IQS];
+  logic        [ 5:0] m_cap_ckpt;
+  m_drain_e           m_drain;
+  int unsigned        m_drain_cycles;
+  logic               m_clear_armed;
+  logic        [63:0] m_cycles;
+  logic        [31:0] m_cycles_hi;
+  logic        [31:0] m_issue_used;
+  logic        [31:0] m_horizontal;
+  logic        [31:0] m_vertical;
+  logic        [31:0] m_renamed              [NUM_THREADS];
+  logic        [31:0] m_issued               [NUM_THREADS];
+  logic        [31:0] m_committed            [NUM_THREADS];
+  logic        [31:0] m_replay_miss          [NUM_THREADS];
+  logic        [31:0] m_replay_bank          [NUM_THREADS];
+  logic        [31:0] m_stall                [NUM_THREADS] [NUM_STALL_CAUSES];
+  int unsigned        m_repartitions = 0;
+  logic               m_forced_cycles = 1'b0;
+  logic        [63:0] m_forced_value;
+
+  function automatic tmask_t m_active();
+    return mode_active(m_mode);
+  endfunction
+
+  task automatic model_clear_counters();
+    m_cycles = '0;
+    m_cycles_hi = '0;
+    m_issue_used = '0;
+    m_horizontal = '0;
+    m_vertical = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      m_renamed[t] = '0;
+      m_issued[t] = '0;
+      m_committed[t] = '0;
+      m_replay_miss[t] = '0;
+      m_replay_bank[t] = '0;
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        m_stall[t][c] = '0;
+      end
+    end
+  endtask
+
+  task automatic model_reset();
+    m_mode_written = MODE_SMT1;
+    m_mode = MODE_SMT1;
+    m_policy = POLICY_RR;
+    m_cap_int_reg = 10'(INT_PREGS - NUM_THREADS * ARCH_REGS);
+    m_cap_fp_reg = 10'(FP_PREGS - NUM_THREADS * ARCH_REGS);
+    m_cap_iq[IQ_A] = 6'(INT_IQ_ENTRIES);
+    m_cap_iq[IQ_B] = 6'(INT_IQ_ENTRIES);
+    m_cap_iq[IQ_MEM] = 6'(MEM_IQ_ENTRIES);
+    m_cap_iq[IQ_FP] = 6'(FP_IQ_ENTRIES);
+    m_cap_ckpt = 6'(CHECKPOINTS);
+    m_drain = M_IDLE;
+    m_drain_cycles = 0;
+    m_clear_armed = 1'b0;
+    model_clear_counters();
+  endtask
+
+  function automatic logic is_thread_counter(input addr_t addr, output int thread,
+                                             output int offset);
+    thread = 0;
+    offset = 0;
+    if (int'(addr) < 'h200 || int'(addr) >= 'h200 + 'h80 * NUM_THREADS) begin
+      return 1'b0;
+    end
+    thread = (int'(addr) - 'h200) / 'h80;
+    offset = (int'(addr) - 'h200) % 'h80;
+    return 1'b1;
+  endfunction
+
+  // Register map as software sees it.
+  function automatic void model_read(input addr_t addr, output data_t data, output logic err);
+    int thread;
+    int offset;
+    data = '0;
+    err  = 1'b0;
+    if (addr[1:0] != 2'b00) begin
+      err = 1'b1;
+    end else if (is_thread_counter(addr, thread, offset)) begin
+      case (offset)
+        'h00: data = m_renamed[thread];
+        'h04: data = m_issued[thread];
+        'h08: data = m_committed[thread];
+        'h0C: data = m_replay_miss[thread];
+        'h10: data = m_replay_bank[thread];
+        default: begin
+          if (offset >= 'h20 && offset < 'h20 + 4 * NUM_STALL_CAUSES) begin
+            data = m_stall[thread][(offset-'h20)/4];
+          end else begin
+            err = 1'b1;
+          end
+        end
+      endcase
+    end else begin
+      case (addr)
+        12'h000: data = 32'h4B56_0100;
+        12'h004: data = {16'(ROB_ENTRIES), 8'(CHECKPOINTS), 4'(WIDTH), 4'(NUM_THREADS)};
+        12'h008: data = 32'(m_mode_written);
+        12'h00C: data = 32'(m_policy);
+        12'h010: begin
+          data[0]   = m_drain != M_IDLE;
+          data[2:1] = m_mode;
+          data[7:4] = 4'(m_active());
+          data[8]   = cfg_if.idle;
+        end
+        12'h014: data = '0;
+        12'h020: data = 32'(m_cap_int_reg);
+        12'h024: data = 32'(m_cap_fp_reg);
+        12'h028: data = 32'(m_cap_iq[IQ_A]);
+        12'h02C: data = 32'(m_cap_iq[IQ_B]);
+        12'h030: data = 32'(m_cap_iq[IQ_MEM]);
+        12'h034: data = 32'(m_cap_iq[IQ_FP]);
+        12'h038: data = 32'(m_cap_ckpt);
+        12'h100: data = m_cycles[31:0];
+        12'h104: data = m_cycles_hi;
+        12'h108: data = m_issue_used;
+        12'h10C: data = m_horizontal;
+        12'h110: data = m_vertical;
+        default: err = 1'b1;
+      endcase
+    end
+  endfunction
+
+  function automatic logic model_mode_legal(input data_t value);
+    case (value[1:0])
+      2'd0, 2'd1: return 1'b1;
+      2'd2: return NUM_THREADS >= 4;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic model_write_err(input addr_t addr, input data_t value);
+    case (addr)
+      12'h008: return !model_mode_legal(value) || m_drain != M_IDLE;
+      12'h00C: return value[1:0] == 2'd3;
+      12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h038: return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic model_write(input addr_t addr, input data_t value);
+    case (addr)
+      12'h008: begin
+        m_mode_written = mode_e'(value[1:0]);
+        m_drain = M_WAIT;
+        m_drain_cycles = 0;
+      end
+      12'h00C: m_policy = policy_e'(value[1:0]);
+      12'h014: m_clear_armed = value[0];
+      12'h020: m_cap_int_reg = value[9:0];
+      12'h024: m_cap_fp_reg = value[9:0];
+      12'h028: m_cap_iq[IQ_A] = value[5:0];
+      12'h02C: m_cap_iq[IQ_B] = value[5:0];
+      12'h030: m_cap_iq[IQ_MEM] = value[5:0];
+      12'h034: m_cap_iq[IQ_FP] = value[5:0];
+      12'h038: m_cap_ckpt = value[5:0];
+      default: ;
+    endcase
+  endtask
+
+  // A cap wider than the consumer's count saturates.
+  function automatic logic [31:0] cap_out(input logic [31:0] value, input int unsigned width);
+    if (value >= (32'd1 << width)) begin
+      return (32'd1 << width) - 1;
+    end
+    return value;
+  endfunction
+
+  task automatic check(input logic ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Outputs that the model predicts in every cycle.
+  task automatic check_outputs();
+    check(cfg_if.mode == m_mode, $sformatf("cfg.mode %0d, expected %0d", cfg_if.mode, m_mode));
+    check(cfg_if.active == m_active(), $sformatf(
+          "cfg.active %b, expected %b", cfg_if.active, m_active()));
+    check(cfg_if.policy == m_policy, $sformatf(
+          "cfg.policy %0d, expected %0d", cfg_if.policy, m_policy));
+    check(32'(cfg_if.cap_int_reg) == cap_out(32'(m_cap_int_reg), PCOUNT_W), $sformatf(
+          "cfg.cap_int_reg %0d", cfg_if.cap_int_reg));
+    check(32'(cfg_if.cap_fp_reg) == cap_out(32'(m_cap_fp_reg), PCOUNT_W), $sformatf(
+          "cfg.cap_fp_reg %0d", cfg_if.cap_fp_reg));
+    for (int q = 0; q < NUM_IQS; q++) begin
+      check(32'(cfg_if.cap_iq[q]) == cap_out(32'(m_cap_iq[q]), IQ_COUNT_W), $sformatf(
+            "cfg.cap_iq[%0d] %0d", q, cfg_if.cap_iq[q]));
+    end
+    check(32'(cfg_if.cap_ckpt) == cap_out(32'(m_cap_ckpt), CKPT_COUNT_W), $sformatf(
+          "cfg.cap_ckpt %0d", cfg_if.cap_ckpt));
+    check(cfg_if.drain == (m_drain != M_IDLE), $sformatf("cfg.drain %b", cfg_if.drain));
+    check(cfg_if.repartition == (m_drain == M_SWITCH), $sformatf(
+          "cfg.repartition %b", cfg_if.repartition));
+  endtask
+
+  task automatic model_count(input tmask_t active);
+    logic [3:0] used;
+    used = 4'($countones(perf_if.issued));
+    m_issue_used += 32'(used);
+    if (used != 0) begin
+      m_horizontal += 32'(NUM_ISSUE_PORTS - used);
+    end else begin
+      m_vertical += 1;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (active[t]) begin
+        m_renamed[t] += 32'(perf_if.renamed[t]);
+        m_committed[t] += 32'(commit_if.count[t]);
+        m_replay_miss[t] += 32'(perf_if.replay_miss[t]);
+        m_replay_bank[t] += 32'(perf_if.replay_bank[t]);
+        if (perf_if.stall[t] != STALL_NONE) begin
+          m_stall[t][perf_if.stall[t]] += 1;
+        end
+        for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+          if (perf_if.issued[p] && perf_if.issued_tid[p] == tid_t'(t)) begin
+            m_issued[t] += 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Bus monitor and model step, once per cycle on the sampled values.
+  always @(posedge clk) begin
+    data_t  exp_data;
+    logic   exp_err;
+    logic   clear_now;
+    logic   write_done;
+    tmask_t active;
+    active = m_active();
+    if (!rst_n) begin
+      check(pready === 1'b0, "pready high in reset");
+      model_reset();
+    end else begin
+      check(!$isunknown({pready, pslverr, prdata}), "APB output unknown");
+      check(!$isunknown(
+            {
+              cfg_if.mode,
+              cfg_if.active,
+              cfg_if.policy,
+              cfg_if.drain,
+              cfg_if.repartition,
+              cfg_if.cap_int_reg,
+              cfg_if.cap_fp_reg,
+              cfg_if.cap_iq,
+              cfg_if.cap_ckpt,
+              perf_if.clear
+            }
+            ), "cfg output unknown");
+      check(pready === 1'b1, "pready low out of reset");
+      check_outputs();
+
+      // Counters move first on the values that this cycle shows.
+      clear_now = m_clear_armed;
+      m_clear_armed = 1'b0;
+
+      // Transfer completing in this cycle, judged on the state before it
+      write_done = 1'b0;
+      if (psel && penable) begin
+        if (pwrite) begin
+          exp_err = model_write_err(paddr, pwdata);
+          check(pslverr == exp_err, $sformatf(
+                "write %h: pslverr %b, expected %b", paddr, pslverr, exp_err));
+          write_done = !exp_err;
+        end else begin
+          model_read(paddr, exp_data, exp_err);
+          check(pslverr == exp_err, $sformatf(
+                "read %h: pslverr %b, expected %b", paddr, pslverr, exp_err));
+          if (!exp_err) begin
+            check(prdata == exp_data, $sformatf("read %h: %h, expected %h", paddr, prdata, exp_data
+                  ));
+          end
+          if (paddr == 12'h100) begin
+            m_cycles_hi = m_cycles[63:32];
+          end
+        end
+      end
+
+      // Mode drain
+      case (m_drain)
+        M_WAIT: begin
+          m_drain_cycles++;
+          if (m_drain_cycles >= 5 && cfg_if.idle) begin
+            m_drain = M_SWITCH;
+          end
+        end
+        M_SWITCH: begin
+          m_mode  = m_mode_written;
+          m_drain = M_IDLE;
+          m_repartitions++;
+        end
+        default: ;
+      endcase
+
+      if (write_done) begin
+        model_write(paddr, pwdata);
+      end
+
+      // Counters
+      if (clear_now) begin
+        model_clear_counters();
+      end else begin
+        m_cycles += 1;
+        model_count(active);
+      end
+      if (m_forced_cycles) begin
+        m_cycles = m_forced_value;
+        m_forced_cycles = 1'b0;
+      end
+    end
+  end
+
+  // APB DRIVER
+  // Every sequence step starts at a falling edge.
+  task automatic apb_idle_bus();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr_t'($urandom);
+    pwdata = $urandom;
+  endtask
+
+  task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
+                          output data_t rdata, output logic err);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? wdata : $urandom;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    while (!pready) begin
+      @(posedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    apb_idle_bus();
+  endtask
+
+  task automatic apb_write(input addr_t addr, input data_t wdata, input logic exp_err);
+    data_t rdata;
+    logic  err;
+    apb_xfer(1'b1, addr, wdata, rdata, err);
+    check(err == exp_err, $sformatf("write %h: pslverr %b, test expected %b", addr, err, exp_err));
+  endtask
+
+  task automatic apb_read(input addr_t addr, output data_t rdata, input logic exp_err);
+    logic err;
+    apb_xfer(1'b0, addr, '0, rdata, err);
+    check(err == exp_err, $sformatf("read %h: pslverr %b, test expected %b", addr, err, exp_err));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // ADDRESS LISTS
+  addr_t mapped[$];
+  addr_t read_only[$];
+  addr_t writable[$];
+  addr_t unmapped[$];
+
+  task automatic build_lists();
+    data_t data;
+    logic  err;
+    addr_t candidates[$];
+    candidates = '{12'h000, 12'h004, 12'h010, 12'h100, 12'h104, 12'h108, 12'h10C, 12'h110};
+    foreach (candidates[i]) read_only.push_back(candidates[i]);
+    writable = '{
+        12'h008,
+        12'h00C,
+        12'h014,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h038
+    };
+    for (int t = 0; t < 4; t++) begin
+      for (int offset = 0; offset < 'h80; offset += 4) begin
+        addr_t addr;
+        addr = addr_t'('h200 + 'h80 * t + offset);
+        if (t < NUM_THREADS && (offset <= 'h10 || (offset >= 'h20
+                                                   && offset < 'h20 + 4 * NUM_STALL_CAUSES))) begin
+          read_only.push_back(addr);
+        end else begin
+          unmapped.push_back(addr);
+        end
+      end
+    end
+    foreach (read_only[i]) mapped.push_back(read_only[i]);
+    foreach (writable[i]) mapped.push_back(writable[i]);
+    foreach (mapped[i]) begin
+      for (int low = 1; low < 4; low++) unmapped.push_back(mapped[i] | addr_t'(low));
+    end
+    candidates = '{
+        12'h018,
+        12'h01C,
+        12'h03C,
+        12'h040,
+        12'h0FC,
+        12'h114,
+        12'h180,
+        12'h1FC,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+    foreach (candidates[i]) unmapped.push_back(candidates[i]);
+    foreach (unmapped[i]) begin
+      model_read(unmapped[i], data, err);
+      check(err, $sformatf("address list: %h is mapped", unmapped[i]));
+    end
+  endtask
+
+  task automatic read_all();
+    data_t data;
+    foreach (mapped[i]) apb_read(mapped[i], data, 1'b0);
+  endtask
+
+  // SEQUENCES
+  task automatic reset_for(input int unsigned count);
+    rst_n = 1'b0;
+    wait_cycles(count);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic seq_first_access();
+    data_t data;
+    // Setup phase in the last reset cycle, access phase in the first cycle after.
+    rst_n = 1'b0;
+    apb_idle_bus();
+    wait_cycles(2);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h000;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h4B56_0100, "ID read in first cycle after reset");
+    @(negedge clk);
+    apb_idle_bus();
+    apb_read(12'h004, data, 1'b0);
+  endtask
+
+  task automatic seq_registers();
+    data_t data;
+    read_all();
+    for (int round = 0; round < 8; round++) begin
+      foreach (writable[i]) begin
+        if (writable[i] == 12'h008) continue;
+        if (writable[i] == 12'h00C) begin
+          apb_write(writable[i], {$urandom & 32'hFFFF_FFFC} | 32'($urandom_range(0, 2)), 1'b0);
+        end else if (writable[i] == 12'h014) begin
+          apb_write(writable[i], $urandom & 32'hFFFF_FFFE, 1'b0);
+        end else begin
+          apb_write(writable[i], $urandom, 1'b0);
+        end
+        apb_read(writable[i], data, 1'b0);
+      end
+    end
+    apb_read(12'h014, data, 1'b0);
+    check(data == '0, "COUNTER_CTRL reads zero");
+  endtask
+
+  task automatic seq_errors();
+    data_t data;
+    foreach (read_only[i]) begin
+      apb_write(read_only[i], $urandom, 1'b1);
+    end
+    foreach (unmapped[i]) begin
+      apb_write(unmapped[i], $urandom, 1'b1);
+      apb_read(unmapped[i], data, 1'b1);
+    end
+    apb_write(12'h008, 32'h3, 1'b1);
+    apb_write(12'h008, 32'hFFFF_FFFF, 1'b1);
+    if (NUM_THREADS < 4) begin
+      apb_write(12'h008, 32'h2, 1'b1);
+    end
+    apb_write(12'h00C, 32'h3, 1'b1);
+    apb_write(12'h00C, 32'h7, 1'b1);
+    check(m_drain == M_IDLE, "illegal mode write started a drain");
+    read_all();
+  endtask
+
+  task automatic wait_drain_done();
+    int unsigned limit;
+    limit = 0;
+    while (cfg_if.drain && limit < 1000) begin
+      @(negedge clk);
+      limit++;
+    end
+    check(!cfg_if.drain, "drain never ended");
+  endtask
+
+  task automatic seq_drain(input mode_e mode, input int unsigned idle_low_cycles);
+    data_t data;
+    int unsigned repartitions_before;
+    repartitions_before = m_repartitions;
+    idle_level = idle_low_cycles == 0;
+    apb_write(12'h008, 32'(mode), 1'b0);
+    apb_read(12'h010, data, 1'b0);
+    check(data[0], "busy not set during drain");
+    apb_write(12'h008, 32'(MODE_SMT1), 1'b1);
+    apb_write(12'h00C, 32'($urandom_range(0, 2)), 1'b0);
+    if (idle_low_cycles > 0) begin
+      wait_cycles(idle_low_cycles);
+      check(cfg_if.drain && m_repartitions == repartitions_before, "drain ended while not idle");
+      idle_level = 1'b1;
+    end
+    wait_drain_done();
+    check(m_repartitions == repartitions_before + 1, "no repartition");
+    apb_read(12'h010, data, 1'b0);
+    check(!data[0] && data[2:1] == mode, "mode not in force after drain");
+    apb_read(12'h008, data, 1'b0);
+  endtask
+
+  task automatic seq_modes();
+    events_on = 1'b1;
+    seq_drain(MODE_SMT2, 30);
+    seq_drain(MODE_SMT1, 0);
+    if (NUM_THREADS >= 4) begin
+      seq_drain(MODE_SMT4, 7);
+    end
+    seq_drain(MODE_SMT2, 0);
+  endtask
+
+  task automatic seq_counters();
+    data_t data;
+    events_on = 1'b1;
+    wait_cycles(200);
+    read_all();
+    apb_write(12'h014, 32'h0, 1'b0);
+    read_all();
+    apb_write(12'h014, 32'h1, 1'b0);
+    apb_read(12'h100, data, 1'b0);
+    check(data == '0, "CYCLES_LO not zero in first read after clear");
+    read_all();
+    wait_cycles(50);
+    read_all();
+  endtask
+
+  // The cycle counter is preset by force, since its upper half would take
+  // 2^32 cycles to move. Assertions pause until a clear, because the jump
+  // breaks the checker's tie between slot counts and cycles.
+  task automatic seq_cycles_high();
+    data_t data;
+    $assertoff;
+    force u_perf_counters.cycles = 64'h0000_0005_FFFF_FFF0;
+    m_forced_value  = 64'h0000_0005_FFFF_FFF0;
+    m_forced_cycles = 1'b1;
+    @(negedge clk);
+    release u_perf_counters.cycles;
+    apb_read(12'h100, data, 1'b0);
+    apb_read(12'h104, data, 1'b0);
+    check(data == 32'h5, "CYCLES_HI did not latch 5");
+    wait_cycles(20);
+    apb_read(12'h104, data, 1'b0);
+    check(data == 32'h5, "CYCLES_HI moved without a CYCLES_LO read");
+    apb_read(12'h100, data, 1'b0);
+    apb_read(12'h104, data, 1'b0);
+    check(data == 32'h6, "CYCLES_HI did not latch 6");
+    apb_write(12'h014, 32'h1, 1'b0);
+    wait_cycles(2);
+    $asserton;
+  endtask
+
+  task automatic seq_reset_in_transfer();
+    data_t data;
+    apb_write(12'h00C, 32'(POLICY_ICOUNT), 1'b0);
+
+    // Reset during the access phase, master gives up in reset
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h00C;
+    pwdata = 32'(POLICY_ICOUNT_GATE);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    wait_cycles(2);
+    apb_idle_bus();
+    wait_cycles(1);
+    rst_n = 1'b1;
+    apb_read(12'h00C, data, 1'b0);
+    check(data == 32'(POLICY_RR), "write completed in reset");
+
+    // Master holds the access phase through reset, so it completes after it
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h020;
+    pwdata = 32'h55;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "held write not completed after reset");
+    @(negedge clk);
+    apb_idle_bus();
+    apb_read(12'h020, data, 1'b0);
+    check(data == 32'h55, "held write lost");
+  endtask
+
+  task automatic seq_reset_in_drain();
+    data_t data;
+    idle_level = 1'b0;
+    apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
+    wait_cycles(12);
+    check(cfg_if.drain, "no drain repartitions_before reset");
+    rst_n = 1'b0;
+    apb_idle_bus();
+    wait_cycles(1);
+    psel  = 1'b1;
+    paddr = 12'h010;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && prdata[2:0] == 3'b000, "STATUS after reset in drain");
+    @(negedge clk);
+    apb_idle_bus();
+    idle_level = 1'b1;
+    apb_read(12'h008, data, 1'b0);
+    check(data == 32'(MODE_SMT1), "MODE after reset in drain");
+  endtask
+
+  task automatic seq_random();
+    data_t data;
+    logic  err;
+    addr_t addr;
+    idle_random = 1'b1;
+    events_on   = 1'b1;
+    for (int n = 0; n < RANDOM_TRANSFERS; n++) begin
+      int unsigned pick;
+      pick = $urandom_range(0, 99);
+      if (pick < 55) begin
+        addr = mapped[$urandom_range(0, mapped.size()-1)];
+      end else if (pick < 70) begin
+        addr = unmapped[$urandom_range(0, unmapped.size()-1)];
+      end else if (pick < 80) begin
+        addr = 12'h008;
+      end else if (pick < 85) begin
+        addr = 12'h014;
+      end else begin
+        addr = addr_t'($urandom);
+      end
+      if ($urandom_range(0, 2) == 0) begin
+        data = $urandom;
+        if ($urandom_range(0, 1) == 0) begin
+          data[31:2] = '0;
+        end
+        apb_xfer(1'b1, addr, data, data, err);
+      end else begin
+        apb_xfer(1'b0, addr, '0, data, err);
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        wait_cycles($urandom_range(1, 8));
+      end
+      if ($urandom_range(0, 499) == 0) begin
+        reset_for($urandom_range(1, 3));
+      end
+    end
+    idle_random = 1'b0;
+    idle_level  = 1'b1;
+    wait_drain_done();
+    read_all();
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'bx;
+    penable = 1'bx;
+    pwrite = 1'bx;
+    paddr = 'x;
+    pwdata = 'x;
+    @(negedge clk);
+    @(negedge clk);
+    build_lists();
+    seq_first_access();
+    seq_registers();
+    seq_errors();
+    seq_modes();
+    seq_counters();
+    seq_cycles_high();
+    seq_reset_in_transfer();
+    seq_reset_in_drain();
+    seq_random();
+    check(m_repartitions > 4, "too few mode changes");
+    wait_cycles(4);
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED ctrl_apb");
+    $finish;
+  end
+
+endmodule

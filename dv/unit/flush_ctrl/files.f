@@ -1,0 +1,1 @@
+tb_flush_ctrl.sv
