@@ -794,4 +794,18 @@ its architectural registers, so it resumes where it stopped when it is
 activated again. POLICY and the caps take effect in the cycle after the
 write.
 
+Field bits outside a register's fields are ignored on write and read as
+zero. MODE reads back the value last written and STATUS shows the mode in
+force. MODE and POLICY legality is judged on bits [1:0]. ``prdata`` is zero
+whenever ``pslverr`` is set. A cap wider than the configuration can use
+saturates to the largest value the engine holds.
+
+A MODE write accepted in cycle W raises the drain from W+1. The engine
+checks for idle from W+5 onward, switches the partition in the cycle after
+it first finds the engine idle, and the new mode is in force, with busy
+clear, from the cycle after that. Thread counters count only while their
+thread is active. A write of 1 to COUNTER_CTRL zeroes every counter at the
+end of the following cycle, so events of those two cycles are not counted.
+Reading CYCLES_LO latches the upper half for CYCLES_HI.
+
 The C header ``include/kv_regs.h`` gives the same map for software.
