@@ -63,6 +63,19 @@ $(BUILD)/sw/%.elf: sw/%.c sw/crt0.S sw/link.ld
 $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=8 $< $@
 
+# PROTOCOL MODELS (outside CI)
+MODELS := replay_pipe replay_msg
+model_replay_pipe_OPTS := --deadlock-detection off
+model_replay_msg_OPTS := --deadlock-detection stuck
+
+model: $(addprefix $(BUILD)/model/,$(MODELS))
+	for name in $(MODELS); do $(BUILD)/model/$$name || exit 1; done
+
+$(BUILD)/model/%: model/%.m
+	mkdir -p $(dir $@)
+	rumur $(model_$*_OPTS) $< -o $@.c
+	cc -O2 -mcx16 -o $@ $@.c -lpthread
+
 tool-versions:
 	$(TOOL_VERSIONS)
 

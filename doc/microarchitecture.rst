@@ -271,7 +271,11 @@ Every wakeup carries the OR of its producer's source masks. The LSU status
   carry the bit are dropped, and so is any shadow slot that a dropped load
   would have opened.
 
-A slot is held from S+3 through S+5 and is free from S+6. A scheduler
+A slot is held from S+3 through S+5 and is free from S+6. The slot of a
+load is fixed by its port and by a three-phase rotation of its select
+cycle, so a slot is reused at exactly S+6 and needs no free list. A status
+that arrives in its load's kill cycle is ignored, and a cancel drops the
+loads it kills before they open a slot. A scheduler
 never frees an entry whose mask has a live slot. A missed load's memory
 queue entry is freed, since the LSU completes it on the late bus. A load
 with a bank conflict returns to ready in its queue.
