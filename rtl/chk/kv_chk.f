@@ -6,6 +6,7 @@ kv_free_list_chk.sv
 kv_dispatch_chk.sv
 kv_int_sched_chk.sv
 kv_mem_sched_chk.sv
+kv_replay_ctrl_chk.sv
 kv_fp_sched_chk.sv
 kv_regread_chk.sv
 kv_rob_chk.sv

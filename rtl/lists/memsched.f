@@ -1,1 +1,3 @@
+../kv_mem_sched_age.sv
+../kv_replay_ctrl.sv
 ../kv_mem_sched.sv

@@ -1,0 +1,1 @@
+tb_mem_sched.sv
