@@ -1,0 +1,2 @@
+tb_rename_pkg.sv
+tb_rename.sv
