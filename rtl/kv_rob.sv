@@ -1,35 +1,624 @@
-// Reorder buffer and commit.
+// Reorder buffer: per-thread queues, completion, commit and store release.
 module kv_rob
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_ds_if.ds ds_in,
     kv_wb_if.unit wbus,
-    input  tmask_t irq,
+    input tmask_t irq,
     kv_commit_if.rob commit,
     output commit_t [WIDTH-1:0] cm_report,
     output st_release_t [NUM_STORE_RELEASE-1:0] st_release,
     output logic idle
 );
 
-  assign commit.cm = '0;
-  assign commit.old_tag = '0;
-  assign commit.count = '0;
-  assign commit.int_count = '0;
-  assign commit.fp_count = '0;
-  assign commit.load_count = '0;
-  assign commit.store_count = '0;
-  assign commit.head_exc = '0;
-  assign commit.head_refetch = '0;
-  assign commit.head_irq = '0;
-  assign commit.head_cause = '0;
-  assign commit.head_tval = '0;
-  assign commit.head_pc = '0;
-  assign cm_report = '0;
-  assign st_release = '0;
-  assign idle = 1'b1;
+  localparam int unsigned COMPLETIONS = NUM_WB + 1;  // writeback buses and store completion
+  localparam int unsigned ST_DONE_SRC = NUM_WB;
+  localparam int unsigned HEAD_PORT = WIDTH;  // first payload read port of the heads
+  localparam int unsigned READ_PORTS = WIDTH + NUM_THREADS;
+  localparam int unsigned STORES_PER_CYCLE = 2;
+  localparam int unsigned OUTSTANDING_W = SQ_ID_W + 1;
+
+  typedef logic [ROB_IDX_W-1:0] rob_idx_t;
+  typedef logic [ROB_COUNT_W-1:0] rob_count_t;
+  typedef logic [TAKE_W-1:0] take_t;
+  typedef logic [1:0] store_count_t;
+
+  typedef struct packed {
+    logic [XLEN-1:0] pc;
+    logic            dst_valid;
+    rclass_e         dst_class;
+    areg_t           dst_areg;
+    ptag_t           dst_tag;
+    ptag_t           old_tag;
+    logic            is_load;
+    logic            is_store;
+    lq_id_t          lq_id;
+    sq_id_t          sq_id;
+  } payload_t;
+
+  typedef struct packed {
+    logic               valid;
+    tid_t               tid;
+    rob_id_t            rob;
+    logic [CAUSE_W-1:0] cause;
+    xdata_t             tval;
+  } fault_t;
+
+  // PARTITION
+  // Pointers are kept relative to the thread's queue (wrap bit and offset),
+  // so a repartition only clears them and the bases follow cfg.mode.
+  rob_idx_t                     part_mask;
+  rob_count_t                   part_size;
+  rob_idx_t   [NUM_THREADS-1:0] part_base;
+
+  always_comb begin
+    part_mask = rob_idx_t'((ROB_ENTRIES - 1) >> mode_shift(cfg.mode));
+    part_size = rob_count_t'(part_mask) + rob_count_t'(1);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      part_base[t] = rob_idx_t'(t) << (ROB_IDX_W - mode_shift(cfg.mode));
+    end
+  end
+
+  function automatic rob_id_t ptr_add(input rob_id_t ptr, input take_t amount,
+                                      input rob_idx_t mask);
+    logic [ROB_IDX_W:0] sum;
+    logic               carry;
+    sum   = {1'b0, ptr[ROB_IDX_W-1:0]} + (ROB_IDX_W + 1)'(amount);
+    carry = |(sum & ~{1'b0, mask});
+    return {ptr[ROB_IDX_W] ^ carry, sum[ROB_IDX_W-1:0] & mask};
+  endfunction
+
+  function automatic rob_count_t ptr_distance(input rob_id_t from, input rob_id_t to,
+                                              input rob_count_t size);
+    rob_count_t diff;
+    diff = {1'b0, to[ROB_IDX_W-1:0]} - {1'b0, from[ROB_IDX_W-1:0]};
+    return (from[ROB_IDX_W] != to[ROB_IDX_W]) ? diff + size : diff;
+  endfunction
+
+  // QUEUE POINTERS
+  rob_id_t    [NUM_THREADS-1:0] head_q;
+  rob_id_t    [NUM_THREADS-1:0] tail_q;
+  rob_count_t [NUM_THREADS-1:0] occupancy;
+  rob_id_t    [NUM_THREADS-1:0] head_id;  // absolute id of each head
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      occupancy[t] = ptr_distance(head_q[t], tail_q[t], part_size);
+      head_id[t]   = {head_q[t][ROB_IDX_W], part_base[t] | head_q[t][ROB_IDX_W-1:0]};
+    end
+  end
+
+  // COMPLETION STATE
+  logic     [ROB_ENTRIES-1:0] done_q;
+  logic     [ROB_ENTRIES-1:0] fault_q;
+  logic     [ROB_ENTRIES-1:0] mispredict_q;
+  logic     [ROB_ENTRIES-1:0] viol_q;
+  logic     [ROB_ENTRIES-1:0] store_q;
+
+  fault_t   [NUM_THREADS-1:0] fault_rec_q;  // oldest known exception per thread
+  fault_t   [COMPLETIONS-1:0] fault_event_q;  // exceptional completions of the last cycle
+  kill_t    [NUM_THREADS-1:0] kill_q;
+
+  // DISPATCH WRITES
+  logic     [      WIDTH-1:0] ds_write;
+  logic     [      WIDTH-1:0] ds_done;
+  logic     [      WIDTH-1:0] ds_fault;
+  logic     [      WIDTH-1:0] ds_store;
+  payload_t [      WIDTH-1:0] ds_payload;
+  take_t    [NUM_THREADS-1:0] ds_count;
+  fault_t   [NUM_THREADS-1:0] ds_fault_rec;
+
+  always_comb begin
+    ds_count = '0;
+    ds_fault_rec = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      logic plain;
+      plain = !ds_in.slot[i].uop.exc_valid;
+      ds_write[i] = ds_in.slot[i].valid && !flush.kill[ds_in.slot[i].tid].valid;
+      ds_done[i] = ds_in.slot[i].uop.exc_valid || ds_in.slot[i].uop.uclass == UC_NONE;
+      ds_fault[i] = ds_in.slot[i].uop.exc_valid;
+      ds_store[i] = plain && ds_in.slot[i].uop.uclass == UC_STORE;
+
+      ds_payload[i].pc = ds_in.slot[i].uop.pc;
+      ds_payload[i].dst_valid = ds_in.slot[i].uop.dst.valid;
+      ds_payload[i].dst_class = ds_in.slot[i].uop.dst.rclass;
+      ds_payload[i].dst_areg = ds_in.slot[i].uop.dst.areg;
+      ds_payload[i].dst_tag = ds_in.slot[i].pdst;
+      ds_payload[i].old_tag = ds_in.slot[i].pdst_old;
+      ds_payload[i].is_load = plain && ds_in.slot[i].uop.uclass == UC_LOAD;
+      ds_payload[i].is_store = ds_store[i];
+      ds_payload[i].lq_id = ds_in.slot[i].lq_id;
+      ds_payload[i].sq_id = ds_in.slot[i].sq_id;
+
+      if (ds_write[i]) begin
+        ds_count[ds_in.slot[i].tid] = ds_count[ds_in.slot[i].tid] + take_t'(1);
+      end
+
+      // Slots of a thread come in program order, so its first faulting slot is the oldest.
+      if (ds_write[i] && ds_fault[i] && !ds_fault_rec[ds_in.slot[i].tid].valid) begin
+        ds_fault_rec[ds_in.slot[i].tid].valid = 1'b1;
+        ds_fault_rec[ds_in.slot[i].tid].tid   = ds_in.slot[i].tid;
+        ds_fault_rec[ds_in.slot[i].tid].rob   = ds_in.slot[i].rob;
+        ds_fault_rec[ds_in.slot[i].tid].cause = ds_in.slot[i].uop.exc_cause;
+      end
+    end
+  end
+
+  // COMPLETIONS
+  // A completion with an exception is flopped first and marks its entry done
+  // one cycle later, together with the update of the exception record. This
+  // keeps the age compare off the late-arriving writeback inputs.
+  fault_t [COMPLETIONS-1:0] fault_event_d;
+  logic   [ROB_ENTRIES-1:0] done_set;
+  logic   [ROB_ENTRIES-1:0] fault_set;
+  logic   [ROB_ENTRIES-1:0] mispredict_set;
+  logic   [ROB_ENTRIES-1:0] viol_set;
+
+  always_comb begin
+    for (int b = 0; b < NUM_WB; b++) begin
+      fault_event_d[b].valid = wbus.wb[b].valid && wbus.wb[b].exc_valid;
+      fault_event_d[b].tid   = wbus.wb[b].tid;
+      fault_event_d[b].rob   = wbus.wb[b].rob;
+      fault_event_d[b].cause = wbus.wb[b].exc_cause;
+      fault_event_d[b].tval  = wbus.wb[b].exc_tval;
+    end
+    fault_event_d[ST_DONE_SRC].valid = wbus.st_done.valid && wbus.st_done.exc_valid;
+    fault_event_d[ST_DONE_SRC].tid   = wbus.st_done.tid;
+    fault_event_d[ST_DONE_SRC].rob   = wbus.st_done.rob;
+    fault_event_d[ST_DONE_SRC].cause = wbus.st_done.exc_cause;
+    fault_event_d[ST_DONE_SRC].tval  = wbus.st_done.exc_tval;
+  end
+
+  always_comb begin
+    done_set = '0;
+    fault_set = '0;
+    mispredict_set = '0;
+    viol_set = '0;
+    for (int b = 0; b < NUM_WB; b++) begin
+      if (wbus.wb[b].valid && !wbus.wb[b].exc_valid) begin
+        done_set[wbus.wb[b].rob[ROB_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    if (wbus.st_done.valid && !wbus.st_done.exc_valid) begin
+      done_set[wbus.st_done.rob[ROB_IDX_W-1:0]] = 1'b1;
+    end
+    for (int s = 0; s < COMPLETIONS; s++) begin
+      if (fault_event_q[s].valid) begin
+        done_set[fault_event_q[s].rob[ROB_IDX_W-1:0]]  = 1'b1;
+        fault_set[fault_event_q[s].rob[ROB_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_WB; b++) begin
+      if ((b == WB_P0 || b == WB_P2) && wbus.wb[b].valid && wbus.wb[b].br_valid
+          && wbus.wb[b].br_mispredict) begin
+        mispredict_set[wbus.wb[b].rob[ROB_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    if (wbus.order_viol.valid) begin
+      viol_set[wbus.order_viol.rob[ROB_IDX_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Entries killed in this cycle may still be marked here. They lie past the
+  // new tail, and dispatch rewrites every flag before they are used again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= '0;
+      fault_q <= '0;
+      mispredict_q <= '0;
+      viol_q <= '0;
+      store_q <= '0;
+    end else begin
+      done_q <= done_q | done_set;
+      fault_q <= fault_q | fault_set;
+      mispredict_q <= mispredict_q | mispredict_set;
+      viol_q <= viol_q | viol_set;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (ds_write[i]) begin
+          done_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_done[i];
+          fault_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_fault[i];
+          mispredict_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= 1'b0;
+          viol_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= 1'b0;
+          store_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_store[i];
+        end
+      end
+    end
+  end
+
+  // EXCEPTION RECORD
+  // Events of the last cycle are filtered by the kill of their own cycle and
+  // by the kill of this one. The oldest survivor of a thread replaces the
+  // record when it is older. A dispatch fault is younger than everything
+  // already in flight, so it only fills an empty record.
+  logic   [COMPLETIONS-1:0]                  event_live;
+  logic   [COMPLETIONS-1:0][COMPLETIONS-1:0] event_older;
+  fault_t [NUM_THREADS-1:0]                  fault_rec_d;
+
+  always_comb begin
+    for (int s = 0; s < COMPLETIONS; s++) begin
+      event_live[s] = fault_event_q[s].valid &&
+          !is_killed(kill_q[fault_event_q[s].tid], fault_event_q[s].rob) &&
+          !is_killed(flush.kill[fault_event_q[s].tid], fault_event_q[s].rob);
+      for (int r = 0; r < COMPLETIONS; r++) begin
+        if (r < s) begin
+          event_older[s][r] = rob_younger(fault_event_q[r].rob, fault_event_q[s].rob);
+        end else begin
+          event_older[s][r] = !rob_younger(fault_event_q[s].rob, fault_event_q[r].rob);
+        end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic   [COMPLETIONS-1:0] mine;
+      logic                     rec_live;
+      logic                     found;
+      fault_t                   oldest;
+
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        mine[s] = event_live[s] && fault_event_q[s].tid == tid_t'(t);
+      end
+
+      found  = 1'b0;
+      oldest = '0;
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        logic wins;
+        wins = mine[s];
+        for (int r = 0; r < COMPLETIONS; r++) begin
+          if (r != s && mine[r] && !event_older[s][r]) begin
+            wins = 1'b0;
+          end
+        end
+        if (wins) begin
+          found  = 1'b1;
+          oldest = oldest | fault_event_q[s];
+        end
+      end
+
+      rec_live = fault_rec_q[t].valid && !is_killed(flush.kill[t], fault_rec_q[t].rob);
+
+      if (found && (!rec_live || rob_younger(fault_rec_q[t].rob, oldest.rob))) begin
+        fault_rec_d[t] = oldest;
+      end else if (rec_live) begin
+        fault_rec_d[t] = fault_rec_q[t];
+      end else begin
+        fault_rec_d[t] = ds_fault_rec[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_event_q <= '0;
+      fault_rec_q <= '0;
+      kill_q <= '0;
+    end else begin
+      fault_event_q <= fault_event_d;
+      fault_rec_q <= cfg.repartition ? '0 : fault_rec_d;
+      kill_q <= flush.kill;
+    end
+  end
+
+  // COMMIT WINDOW
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_id;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_valid;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_store;
+  store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic         prefix_ok;
+      store_count_t stores;
+      prefix_ok = 1'b1;
+      stores = '0;
+      for (int k = 0; k < WIDTH; k++) begin
+        rob_id_t  ptr;
+        rob_idx_t idx;
+        ptr = ptr_add(head_q[t], take_t'(k), part_mask);
+        idx = part_base[t] | ptr[ROB_IDX_W-1:0];
+        win_id[t][k] = {ptr[ROB_IDX_W], idx};
+        win_valid[t][k] = occupancy[t] > rob_count_t'(k);
+        win_store[t][k] = store_q[idx];
+        prefix_ok = prefix_ok && win_valid[t][k] && done_q[idx] && !fault_q[idx] && !viol_q[idx];
+        win_ready[t][k] = prefix_ok;
+        stores_before[t][k] = stores;
+        if (store_q[idx] && stores != store_count_t'(STORES_PER_CYCLE)) begin
+          stores = stores + 2'd1;
+        end
+        prefix_ok = prefix_ok && !mispredict_q[idx];
+      end
+    end
+  end
+
+  // HEAD EVENTS
+  // An exception still in the event flops blocks an interrupt at the head,
+  // although it does not mark the entry yet.
+  logic [NUM_THREADS-1:0] restore;
+  logic [NUM_THREADS-1:0] head_valid;
+  logic [NUM_THREADS-1:0] head_pending;
+  logic [NUM_THREADS-1:0] head_exc;
+  logic [NUM_THREADS-1:0] head_refetch;
+  logic [NUM_THREADS-1:0] head_irq;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_idx_t idx;
+      idx = win_id[t][0][ROB_IDX_W-1:0];
+      head_pending[t] = 1'b0;
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        if (event_live[s] && fault_event_q[s].tid == tid_t'(t)
+            && fault_event_q[s].rob == head_id[t]) begin
+          head_pending[t] = 1'b1;
+        end
+      end
+      restore[t] = flush.kill[t].valid;
+      head_valid[t] = win_valid[t][0];
+      head_refetch[t] = !restore[t] && head_valid[t] && viol_q[idx];
+      head_exc[t] = !restore[t] && head_valid[t] && done_q[idx] && fault_q[idx] && !viol_q[idx];
+      head_irq[t] = !restore[t] && head_valid[t] && irq[t] && cfg.active[t]
+                    && !head_exc[t] && !head_refetch[t] && !head_pending[t];
+    end
+  end
+
+  // THREAD PICK
+  // The rotation moves past the first thread of each commit cycle.
+  tid_t                   rr_q;
+  logic [NUM_THREADS-1:0] eligible;
+  logic                   first_valid;
+  tid_t                   first;
+  logic                   second_valid;
+  tid_t                   second;
+
+  always_comb begin
+    first_valid = 1'b0;
+    first = '0;
+    second_valid = 1'b0;
+    second = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      eligible[t] = win_ready[t][0] && !restore[t] && !head_irq[t];
+    end
+    for (int offset = 0; offset < NUM_THREADS; offset++) begin
+      tid_t t;
+      t = rr_q + tid_t'(offset);
+      if (eligible[t] && first_valid && !second_valid) begin
+        second_valid = 1'b1;
+        second = t;
+      end
+      if (eligible[t] && !first_valid) begin
+        first_valid = 1'b1;
+        first = t;
+      end
+    end
+  end
+
+  // COMMIT COUNTS
+  // A commit stops after the second store of the cycle, counted over both threads.
+  take_t        first_take;
+  store_count_t first_stores;
+  take_t        second_take;
+
+  always_comb begin
+    first_take   = '0;
+    first_stores = '0;
+    second_take  = '0;
+    for (int k = 0; k < WIDTH; k++) begin
+      if (first_valid && win_ready[first][k] && stores_before[first][k] < 2'd2) begin
+        first_take = first_take + take_t'(1);
+        if (win_store[first][k]) begin
+          first_stores = first_stores + 2'd1;
+        end
+      end
+    end
+    for (int k = 0; k < WIDTH; k++) begin
+      if (second_valid && win_ready[second][k]
+          && {1'b0, stores_before[second][k]} + {1'b0, first_stores} < 3'd2
+          && k + int'(first_take) < WIDTH) begin
+        second_take = second_take + take_t'(1);
+      end
+    end
+  end
+
+  // SLOTS
+  logic    [WIDTH-1:0] slot_valid;
+  tid_t    [WIDTH-1:0] slot_tid;
+  rob_id_t [WIDTH-1:0] slot_id;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      take_t second_k;
+      second_k = take_t'(i) - first_take;
+      slot_valid[i] = 1'b0;
+      slot_tid[i] = first;
+      slot_id[i] = win_id[first][i];
+      if (take_t'(i) < first_take) begin
+        slot_valid[i] = 1'b1;
+      end else if (second_k < second_take) begin
+        slot_valid[i] = 1'b1;
+        slot_tid[i] = second;
+        slot_id[i] = win_id[second][second_k[SLOT_W-1:0]];
+      end
+    end
+  end
+
+  // PAYLOAD
+  rob_idx_t [     WIDTH-1:0] payload_waddr;
+  rob_idx_t [READ_PORTS-1:0] payload_raddr;
+  payload_t [READ_PORTS-1:0] payload_rdata;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      payload_waddr[i] = ds_in.slot[i].rob[ROB_IDX_W-1:0];
+      payload_raddr[i] = slot_id[i][ROB_IDX_W-1:0];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      payload_raddr[HEAD_PORT+t] = head_id[t][ROB_IDX_W-1:0];
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH(ROB_ENTRIES),
+      .DATA_W($bits(payload_t)),
+      .WRITE_PORTS(WIDTH),
+      .READ_PORTS(READ_PORTS)
+  ) u_payload (
+      .clk(clk),
+      .we(ds_write),
+      .waddr(payload_waddr),
+      .wdata(ds_payload),
+      .raddr(payload_raddr),
+      .rdata(payload_rdata)
+  );
+
+  // COMMIT PORT
+  commit_t     [            WIDTH-1:0] cm;
+  st_release_t [NUM_STORE_RELEASE-1:0] release_d;
+  take_t       [      NUM_THREADS-1:0] commit_count;
+
+  // Fields of an empty slot are driven to zero, because the payload array is not reset.
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      cm[i] = '0;
+      commit.old_tag[i] = '0;
+      if (slot_valid[i]) begin
+        cm[i].valid = 1'b1;
+        cm[i].tid = slot_tid[i];
+        cm[i].rob = slot_id[i];
+        cm[i].pc = payload_rdata[i].pc;
+        cm[i].dst_valid = payload_rdata[i].dst_valid;
+        cm[i].dst_class = payload_rdata[i].dst_class;
+        cm[i].dst_areg = payload_rdata[i].dst_areg;
+        cm[i].dst_tag = payload_rdata[i].dst_tag;
+        cm[i].is_load = payload_rdata[i].is_load;
+        cm[i].is_store = payload_rdata[i].is_store;
+        cm[i].lq_id = payload_rdata[i].lq_id;
+        cm[i].sq_id = payload_rdata[i].sq_id;
+        commit.old_tag[i] = payload_rdata[i].old_tag;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned releases;
+    commit.count = '0;
+    commit.int_count = '0;
+    commit.fp_count = '0;
+    commit.load_count = '0;
+    commit.store_count = '0;
+    release_d = '0;
+    releases = 0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (cm[i].valid) begin
+        commit.count[cm[i].tid] = commit.count[cm[i].tid] + take_t'(1);
+        if (cm[i].dst_valid && cm[i].dst_class == RC_INT) begin
+          commit.int_count[cm[i].tid] = commit.int_count[cm[i].tid] + take_t'(1);
+        end
+        if (cm[i].dst_valid && cm[i].dst_class == RC_FP) begin
+          commit.fp_count[cm[i].tid] = commit.fp_count[cm[i].tid] + take_t'(1);
+        end
+        if (cm[i].is_load) begin
+          commit.load_count[cm[i].tid] = commit.load_count[cm[i].tid] + take_t'(1);
+        end
+        if (cm[i].is_store) begin
+          commit.store_count[cm[i].tid] = commit.store_count[cm[i].tid] + 2'd1;
+          if (releases < NUM_STORE_RELEASE) begin
+            release_d[releases].valid = 1'b1;
+            release_d[releases].tid   = cm[i].tid;
+            release_d[releases].rob   = cm[i].rob;
+            release_d[releases].sq_id = cm[i].sq_id;
+          end
+          releases++;
+        end
+      end
+    end
+    commit_count = commit.count;
+  end
+
+  assign commit.cm  = cm;
+  assign cm_report  = cm;
+  assign st_release = release_d;
+
+  // HEAD REPORT
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      commit.head_exc[t] = head_exc[t];
+      commit.head_refetch[t] = head_refetch[t];
+      commit.head_irq[t] = head_irq[t];
+      commit.head_cause[t] = head_exc[t] ? fault_rec_q[t].cause : '0;
+      commit.head_tval[t] = head_exc[t] ? fault_rec_q[t].tval : '0;
+      commit.head_pc[t] = head_valid[t] ? payload_rdata[HEAD_PORT+t].pc : '0;
+    end
+  end
+
+  // POINTER UPDATE
+  rob_id_t [NUM_THREADS-1:0] head_d;
+  rob_id_t [NUM_THREADS-1:0] tail_d;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_id_t kill_ptr;
+      kill_ptr  = {flush.kill[t].rob[ROB_IDX_W], flush.kill[t].rob[ROB_IDX_W-1:0] & part_mask};
+      head_d[t] = ptr_add(head_q[t], commit_count[t], part_mask);
+      if (flush.kill[t].valid && flush.kill[t].all) begin
+        tail_d[t] = head_q[t];
+      end else if (flush.kill[t].valid) begin
+        tail_d[t] = ptr_add(kill_ptr, take_t'(1), part_mask);
+      end else begin
+        tail_d[t] = ptr_add(tail_q[t], ds_count[t], part_mask);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.repartition) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+    end else if (first_valid) begin
+      rr_q <= first + tid_t'(1);
+    end
+  end
+
+  // IDLE
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic [OUTSTANDING_W-1:0] outstanding_d;
+
+  always_comb begin
+    outstanding_d = outstanding_q;
+    for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
+      outstanding_d = outstanding_d + OUTSTANDING_W'(release_d[j].valid);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      outstanding_d = outstanding_d - OUTSTANDING_W'(wbus.st_drained[t]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_d;
+    end
+  end
+
+  always_comb begin
+    idle = outstanding_q == '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (occupancy[t] != '0) begin
+        idle = 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -1,1 +1,104 @@
 // Assertions bound to kv_regread.
+module kv_regread_chk
+  import kv_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input kill_t    [    NUM_THREADS-1:0] kill,
+    input sel_uop_t [NUM_ISSUE_PORTS-1:0] rr_q,
+    input wb_t      [         NUM_WB-1:0] wb,
+    input issue_t   [NUM_ISSUE_PORTS-1:0] iss,
+    input wakeup_t  [                1:0] wake_late
+);
+
+  // SOURCES PER PORT
+  for (genvar p = 0; p < NUM_ISSUE_PORTS; p++) begin : g_port
+    if (p <= PORT_LD1) begin : g_int
+      a_int_sources :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_q[p].valid |-> (!rr_q[p].src1_valid || rr_q[p].src1_class == RC_INT)
+                            && (!rr_q[p].src2_valid || rr_q[p].src2_class == RC_INT)
+                            && !rr_q[p].src3_valid)
+      else $error("port %0d reads a source it has no read port for", p);
+    end
+    if (p == PORT_LD0 || p == PORT_LD1) begin : g_load
+      a_load_sources :
+      assert property (@(posedge clk) disable iff (!rst_n) rr_q[p].valid |-> !rr_q[p].src2_valid)
+      else $error("load port %0d reads a second source", p);
+    end
+    if (p == PORT_ST) begin : g_store
+      a_store_sources :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_q[p].valid |-> (!rr_q[p].src1_valid || rr_q[p].src1_class == RC_INT)
+                            && !rr_q[p].src3_valid)
+      else $error("store port reads a source it has no read port for");
+    end
+    if (p >= PORT_FP0) begin : g_fp
+      a_fp_sources :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_q[p].valid |-> (!rr_q[p].src1_valid || rr_q[p].src1_class == RC_FP)
+                            && (!rr_q[p].src2_valid || rr_q[p].src2_class == RC_FP)
+                            && (!rr_q[p].src3_valid || rr_q[p].src3_class == RC_FP))
+      else $error("FP port %0d reads an integer source", p);
+    end
+
+    a_no_killed_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) iss[p].valid |-> !is_killed(
+        kill[iss[p].tid], iss[p].rob
+    ))
+    else $error("port %0d issues a killed micro-op", p);
+  end
+
+  // SHARED READ PORTS
+  int unsigned mem_reads;
+
+  always_comb begin
+    mem_reads = 0;
+    mem_reads += (rr_q[PORT_LD0].valid && rr_q[PORT_LD0].src1_valid) ? 1 : 0;
+    mem_reads += (rr_q[PORT_LD1].valid && rr_q[PORT_LD1].src1_valid) ? 1 : 0;
+    mem_reads += (rr_q[PORT_ST].valid && rr_q[PORT_ST].src1_valid) ? 1 : 0;
+    mem_reads += (rr_q[PORT_ST].valid && rr_q[PORT_ST].src2_valid
+                  && rr_q[PORT_ST].src2_class == RC_INT) ? 1 : 0;
+  end
+
+  a_mem_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_reads <= 3)
+  else $error("more than three integer reads on ports 4 to 6");
+
+  a_one_third_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rr_q[PORT_FP0].valid && rr_q[PORT_FP0].src3_valid
+        && rr_q[PORT_FP1].valid && rr_q[PORT_FP1].src3_valid))
+  else $error("two three-source micro-ops in register read");
+
+  // BYPASS UNIQUENESS
+  // Two buses of one class never carry the same tag in one cycle.
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_bus
+    for (genvar j = i + 1; j < NUM_WB; j++) begin : g_other
+      a_unique_tag :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wb[i].valid && wb[i].dst_valid && wb[j].valid && wb[j].dst_valid
+          && wb[i].dst_class == wb[j].dst_class |-> wb[i].dst_tag != wb[j].dst_tag)
+      else $error("buses %0d and %0d write one register", i, j);
+    end
+  end
+
+  // LATE WAKEUP
+  for (genvar c = 0; c < 2; c++) begin : g_late
+    a_late_mask :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wake_late[c].valid |-> wake_late[c].shadow == '0)
+    else $error("late wakeup %0d carries a shadow mask", c);
+  end
+
+endmodule
+
+bind kv_regread kv_regread_chk u_kv_regread_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kill(flush.kill),
+    .rr_q(rr_q),
+    .wb(wbus.wb),
+    .iss(iss),
+    .wake_late(wake_late)
+);

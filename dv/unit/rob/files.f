@@ -1,0 +1,2 @@
+rob_model_pkg.sv
+tb_rob.sv
