@@ -530,13 +530,16 @@ order.
 A thread's commit in a cycle stops at its first micro-op that is not
 complete, at a micro-op with an exception or a memory-order violation
 (older micro-ops still commit in that cycle), after a branch that
-mispredicted, and after its second store. A thread commits nothing in its
+mispredicted, and after the second store of the cycle, counted over both
+threads because there are two release ports. A thread commits nothing in its
 restore cycle or in the cycle in which it takes an interrupt.
 
 Traps and interrupts
 --------------------
 
-A micro-op with an exception traps when it is the oldest in its thread. In
+A micro-op with an exception traps when it is the oldest in its thread.
+An exception that comes on a writeback bus in cycle X can trap at the head
+from X+2. An exception found by the front end traps with ``tval`` zero. In
 the following cycle the engine kills the whole thread, redirects it to
 ``trap_vector[t]`` and presents ``trap[t]`` for one cycle. An interrupt
 request on ``irq[t]`` is taken when thread t has a micro-op at its head and

@@ -305,5 +305,8 @@ Commit
 and old tags, per-thread counts and head events. A head event (exception,
 memory-order violation, accepted interrupt) is raised in the cycle the
 faulting or interrupted micro-op is at the head with everything older
-committed, and the flush controller recovers in the next cycle. The
+committed, and the flush controller recovers in the next cycle. A
+completion with an exception marks its entry done one cycle after the
+writeback, to keep the age compare of the exception record off the late
+writeback inputs, so an interrupt at that head is held off in between. The
 reorder buffer raises no head event for a thread in its restore cycle.

@@ -1,0 +1,272 @@
+Verification
+============
+
+The top-level testbench (``dv/tb``) drives ``kv_engine`` through its ports
+from behavioral models of the front end, the execution units and the LSU.
+Every thread runs a program image in its own memory space. A
+transaction-level reference model executes the same image in order, and the
+scoreboard compares each thread's commit stream with it. The reference model
+is in turn compared with QEMU's RISC-V user-mode emulation, which stands in
+for Spike because no registry here serves Spike.
+
+The testbench and the reference model were written from the interface
+specification alone, without reading the RTL.
+
+Testbench
+---------
+
+Every model runs in one clocked process of ``tb``. At each rising edge it
+reads what the engine's ports showed in the cycle that ends, updates the
+models in a fixed order (scoreboard, front end, LSU, execution units) and
+drives the inputs of the next cycle with nonblocking assignments. The ALU
+and branch results of ports 0 to 3 are the exception: they are computed
+combinationally from ``iss`` because the specification puts them on the bus
+in the issue cycle. Reset is released at a falling clock edge, so the first
+cycle after reset is the one in whose middle ``rst_n`` rises.
+
+Front end
+~~~~~~~~~
+
+Each thread has an instruction-set model of its own (the oracle) that walks
+the correct path as micro-ops are fetched, so the front end predicts every
+branch correctly unless it is told to mispredict. With ``+MISPREDICT_PCT=n``
+a conditional branch or JALR on the correct path is predicted wrongly with
+probability n percent. The front end then fetches the wrong path from the
+image with a static predictor (backward taken, JAL to its target, JALR to
+the next word) and supplies NOPs outside the image until it is redirected.
+An instruction that faults on the correct path is also followed by
+wrong-path fetch, so that a trap is always taken from the middle of a group.
+
+The prediction of every micro-op is stored under its ``fe_tag`` (the low 16
+bits of a per-thread fetch count), and the branch unit reads it back from
+the tag that the issue port returns. A mispredict redirect is matched to the
+oldest mispredicted resolution of that thread in the cycle before it. A
+refetch redirect rolls the oracle back to the oldest uncommitted
+instruction, which the oracle keeps an undo record for.
+
+The front end keeps a 12-entry buffer and offers up to six micro-ops a
+cycle, or a random smaller number with ``+FE_THROTTLE_PCT``. It checks that
+the engine takes no more than it offered, no micro-op past one with
+``needs_ckpt``, and nothing in a redirect cycle.
+
+Execution units and LSU
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - timing from the issue cycle D
+   * - ALU, branch (ports 0 to 3)
+     - bus of the port in D
+   * - multiply (port 1)
+     - bus 1 in D+2
+   * - integer to FP (port 1)
+     - bus 1 in D+3
+   * - FP (ports 7, 8)
+     - bus 6 or 7 in D+3
+   * - divide, FP divide
+     - late bus, 11 to 39 cycles after D, one at a time per class
+   * - load hit
+     - status in D+2, data on bus 4 or 5 in D+3
+   * - load miss (``+MISS_PCT``)
+     - status in D+2, data on the late bus from D+23
+   * - bank conflict (``+BANK_PCT``)
+     - status in D+2, nothing else
+   * - store
+     - ``st_done`` from D to D+2, in order, one a cycle
+
+Load misses and divides of one class share the late bus, oldest ready
+first. FP results use SystemVerilog ``real``, which gives IEEE double
+results with round to nearest even. NaN results are replaced by the
+canonical NaN.
+
+The LSU keeps a store queue per thread indexed by ``sq_id``. A load reads
+memory, then released stores in release order, then issued older stores
+(by reorder buffer age) in program order. A store that is issued after a
+younger load of its thread has read the same bytes reports the oldest such
+load on ``order_viol`` in the cycle of its own ``st_done``. Released stores
+drain in order, at most two a cycle per thread, with random stalls set by
+``+DRAIN_STALL_PCT`` (default 20). ``miss_pending[t]`` is high from a miss
+status until its fill.
+
+Every unit drops killed micro-ops from the cycle after the kill is seen, and
+released stores are never dropped.
+
+Exceptions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - raised by
+   * - 2 illegal instruction
+     - decoder: encodings outside the supported set below, any CSR
+       instruction, and FP arithmetic with a static rounding mode other
+       than round to nearest even
+   * - 3 breakpoint, 8 environment call
+     - decoder (EBREAK, ECALL)
+   * - 4 and 6 misaligned load and store
+     - LSU, address not a multiple of the access size
+   * - 5 and 7 load and store access fault
+     - LSU, access outside 0x10000 to 0x4FFFF
+   * - none
+     - instruction fetch outside the image returns NOPs
+
+Micro-op encoding
+-----------------
+
+``func[7:0]`` holds the operation and ``func[8]`` selects ``imm`` as the
+second operand. ``imm`` holds the sign-extended immediate, the U-type value
+shifted into place, or the branch offset. A destination x0 is sent with its
+valid bit set, and the scoreboard ignores it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - operations (``func[7:0]``)
+   * - ``UC_ALU``
+     - 0 to 16: add, sub, sll, slt, sltu, xor, srl, sra, or, and, addw,
+       subw, sllw, srlw, sraw, lui, auipc
+   * - ``UC_BR``
+     - 32 to 39: beq, bne, blt, bge, bltu, bgeu, jal, jalr
+   * - ``UC_MUL``
+     - 48 to 52: mul, mulh, mulhsu, mulhu, mulw
+   * - ``UC_DIV``
+     - 64 to 71: div, divu, rem, remu, divw, divuw, remw, remuw
+   * - ``UC_I2F``
+     - 80 to 83: fmv.d.x, fmv.w.x, fcvt.d.w, fcvt.d.l
+   * - ``UC_LOAD``
+     - 96 to 104: lb, lh, lw, ld, lbu, lhu, lwu, flw, fld
+   * - ``UC_STORE``
+     - 112 to 117: sb, sh, sw, sd, fsw, fsd
+   * - ``UC_FP``
+     - 128 to 140: fadd.d, fsub.d, fmul.d, feq.d, flt.d, fle.d, fsgnj.d,
+       fsgnjn.d, fsgnjx.d, fmv.x.d, fmv.x.w, fcvt.w.d and fcvt.l.d
+       (round towards zero only)
+   * - ``UC_FDIV``
+     - 160, 161: fdiv.d, fsqrt.d
+   * - ``UC_NONE``
+     - 176 to 178: fence, ECALL or EBREAK, illegal instruction
+
+Checking
+--------
+
+The scoreboard holds one reference model per thread. It steps the model at
+every commit and checks:
+
+- the PC, so a lost, duplicated or reordered commit fails at once;
+- the destination class, architectural register and valid bit;
+- the value, which is the last value seen on any writeback bus for the
+  committed ``dst_tag`` before the commit cycle (writebacks in the killed
+  range of a kill cycle are ignored, as the engine ignores them);
+- ``is_load`` and ``is_store``;
+- every trap record against the model's next instruction: cause and PC, and
+  ``tval`` for exceptions raised by the LSU. A trap ends the thread.
+
+At the end of a test the LSU memory of each thread, after every released
+store has drained, must equal the reference model's memory. The testbench
+also checks the port rules that it can see: each class on its own ports,
+no killed micro-op issued, no second divide while the divider is busy, no
+two results due on one bus, store releases that name an issued store.
+
+Any failed check reports ``$error`` with a one-line reason. A test passes
+only when every active thread has trapped as its reference model does and
+no error was reported, and it then prints ``TEST PASSED <name>``. The
+watchdog (``+WATCHDOG``, in cycles) fails a test that does not finish.
+
+Reference model against QEMU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+QEMU runs each ELF with one instruction per block and logs the register
+state before every instruction. ``scripts/commitlog.py`` reduces that log to
+the PC and the registers each instruction changed, and checks a commit log
+of the testbench against it: equal PCs, no other register changed, the
+written register holding the logged value afterwards, the same length, and
+an exit trap at the end. With ``+REF_ONLY`` the testbench runs the reference
+model alone and writes the same log. The reference model matched QEMU on
+``qsort``, ``fpmix`` and ``intmix``, and on 18 random images (three mixes,
+seeds 1 to 6) written out with ``+DUMP_IMAGE`` and wrapped into ELF files.
+
+Tests
+-----
+
+The tests are in ``dv/tests/top.list``. Every test takes ``+MODE``
+(``smt1``, ``smt2``, ``smt4``) and ``+POLICY`` (``rr``, ``icount``,
+``icount_gate``), which the testbench writes through APB after reset and
+before traffic. All active threads run their own copy of the program. Tests
+marked random start the engine from a random two-state register state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``tb_qsort``
+     - a C program with perfect prediction
+   * - ``tb_qsort_mispredict``
+     - the same with 10% of branches mispredicted, so recovery and
+       wrong-path fetch are exercised
+   * - ``tb_fpmix``, ``tb_intmix_miss``
+     - mixed integer and FP programs, with misses and bank conflicts
+   * - ``tb_random_all``, ``_ports``, ``_int``, ``_fp``, ``_mem``, ``_ctrl``
+     - random images over every class and port, with class mixes and a
+       dependence distance (``+MIX``, ``+DEP``, ``+LENGTH``)
+   * - ``tb_random_backpressure``
+     - random front-end throttling and slow store drain
+   * - ``tb_burst_alu``
+     - independent ALU micro-ops offered at full width
+   * - ``tb_random_init``
+     - a random image from a random initial state
+   * - ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``
+     - a faulting memory access in the middle of a group
+   * - ``tb_ecall``
+     - an exit call with younger micro-ops behind it
+   * - ``tb_reset_traffic``
+     - reset in the middle of a program from a random initial state, an
+       ID read and a micro-op offer in the first cycle after reset, and the
+       program run again to its end
+
+Random images start by writing every integer and FP register. Register x31
+holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
+pairs, so neither is written by the body. Branches and jumps only go
+forward, so an image always reaches its exit call.
+
+The commit-log comparison of ``make spike`` runs each program through the
+engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
+log with QEMU's.
+
+Measurements
+------------
+
+Every test prints, from the ports:
+
+- micro-ops taken per cycle (from ``fe_take``) and committed per cycle,
+  from the end of configuration to the last trap, and the cycles that took
+  six micro-ops;
+- replays, as issues of a reorder buffer id more than once, and those whose
+  micro-op is not in the register dependence chain of a load with a miss
+  or bank conflict status;
+- for each thread, the cycles from a mispredicted resolution to the first
+  correct-path take (mean and maximum).
+
+The replay count mirrors reorder buffer ids from the takes. We assume that
+ids count up through the thread's own slice of the buffer (index t x size
+onwards), and the count of commits that disagree is printed. A disagreement
+renumbers the mirror from the committed id.
+
+Not yet checked
+---------------
+
+- Interrupts (``irq`` stays low), and traps other than the exceptions
+  above.
+- The rename-cycle loss of other threads during a recovery, the stall
+  counters and every other APB register but ID, MODE, POLICY and STATUS.
+- PSLVERR cases, mode writes during a drain, and a switch from four threads
+  to one in mid-traffic.
+- Multiple violations per store: only the oldest violating load is
+  reported.
+- ``tval`` of front-end exceptions, which the micro-op cannot carry.
+- The place-and-route configuration.
