@@ -482,8 +482,14 @@ branch itself lives). Several threads can be killed in one cycle.
    * - ``rob``
      - 9
 
-Ages within a thread compare by reorder buffer id: when the wrap bits are
-equal the larger index is younger, otherwise the smaller index is younger.
+A reorder buffer id is an 8-bit index and a wrap bit above it. The
+reorder buffer is split by mode into one queue of 256, two of 128 or four
+of 64 entries, and thread t's queue starts at index t times the queue
+size. A thread's ids count up through its queue, and the wrap bit flips
+each time they pass its end. Ages within a thread compare by id: when the
+wrap bits are equal the larger index is younger, otherwise the smaller
+index is younger. Load and store ids are built the same way over their own
+spaces.
 
 The rules for units outside the engine:
 
