@@ -48,8 +48,8 @@ elab:
 
 # PROGRAMS
 RISCV_PREFIX ?= riscv64-unknown-elf-
-SW_CFLAGS := -march=rv64imfd -mabi=lp64d -O2 -ffp-contract=off -static -nostdlib \
-             -nostartfiles -fno-builtin -ffreestanding
+SW_CFLAGS := -march=rv64imfd -mabi=lp64d -O2 -ffp-contract=off -fno-tree-loop-distribute-patterns -static -nostdlib \
+             -nostartfiles -fno-builtin -ffreestanding -Wl,--no-warn-rwx-segments
 SW_PROGRAMS := $(basename $(notdir $(wildcard sw/*.c)))
 SW_ELFS := $(addprefix $(BUILD)/sw/,$(addsuffix .elf,$(SW_PROGRAMS)))
 SW_HEXES := $(SW_ELFS:.elf=.hex)

@@ -1,0 +1,1174 @@
+`timescale 1ns / 1ps
+
+package tb_isa_pkg;
+  import kv_pkg::*;
+
+  // MEMORY MAP
+  localparam logic [63:0] MEM_BASE = 64'h0001_0000;
+  localparam logic [63:0] MEM_BYTES = 64'h0004_0000;
+  localparam logic [31:0] NOP_INSN = 32'h0000_0013;  // addi x0, x0, 0
+  localparam logic [63:0] RANDOM_DATA = 64'h0003_0000;  // data area of random images
+
+  // EXCEPTION CAUSES
+  localparam logic [5:0] EXC_ILLEGAL = 6'd2;
+  localparam logic [5:0] EXC_BREAK = 6'd3;
+  localparam logic [5:0] EXC_LOAD_ALIGN = 6'd4;
+  localparam logic [5:0] EXC_LOAD_FAULT = 6'd5;
+  localparam logic [5:0] EXC_STORE_ALIGN = 6'd6;
+  localparam logic [5:0] EXC_STORE_FAULT = 6'd7;
+  localparam logic [5:0] EXC_ECALL = 6'd8;
+
+  // OPERATIONS
+  // func[7:0] holds the operation, func[8] selects imm as the second operand.
+  typedef enum logic [7:0] {
+    OP_ADD = 8'd0, OP_SUB, OP_SLL, OP_SLT, OP_SLTU, OP_XOR, OP_SRL, OP_SRA, OP_OR, OP_AND,
+    OP_ADDW, OP_SUBW, OP_SLLW, OP_SRLW, OP_SRAW, OP_LUI, OP_AUIPC,
+    OP_BEQ = 8'd32, OP_BNE, OP_BLT, OP_BGE, OP_BLTU, OP_BGEU, OP_JAL, OP_JALR,
+    OP_MUL = 8'd48, OP_MULH, OP_MULHSU, OP_MULHU, OP_MULW,
+    OP_DIV = 8'd64, OP_DIVU, OP_REM, OP_REMU, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW,
+    OP_FMV_D_X = 8'd80, OP_FMV_W_X, OP_FCVT_D_W, OP_FCVT_D_L,
+    OP_LB = 8'd96, OP_LH, OP_LW, OP_LD, OP_LBU, OP_LHU, OP_LWU, OP_FLW, OP_FLD,
+    OP_SB = 8'd112, OP_SH, OP_SW, OP_SD, OP_FSW, OP_FSD,
+    OP_FADD = 8'd128, OP_FSUB, OP_FMUL, OP_FEQ, OP_FLT, OP_FLE, OP_FSGNJ, OP_FSGNJN, OP_FSGNJX,
+    OP_FMV_X_D, OP_FMV_X_W, OP_FCVT_W_D, OP_FCVT_L_D,
+    OP_FDIV = 8'd160, OP_FSQRT,
+    OP_FENCE = 8'd176, OP_SYSTEM, OP_ILLEGAL
+  } op_e;
+
+  localparam int unsigned FUNC_USE_IMM = 8;
+
+  // STEP RECORD
+  typedef struct {
+    logic [63:0] pc;
+    logic [31:0] insn;
+    uop_t        uop;
+    logic        rd_valid;  // architectural write, x0 excluded
+    logic        rd_class;
+    logic [4:0]  rd;
+    logic [63:0] value;
+    logic [63:0] old_value;
+    logic        exc;
+    logic [5:0]  cause;
+    logic [63:0] tval;
+    logic [63:0] next_pc;
+    logic        is_store;
+    logic [63:0] mem_addr;
+    logic [63:0] mem_old;  // doubleword before the store
+  } step_t;
+
+  // ERRORS
+  int unsigned error_count = 0;
+
+  function automatic void report_error(input string reason);
+    error_count++;
+    $error("%s", reason);
+  endfunction
+
+  // HELPERS
+  function automatic logic [63:0] sext32(input logic [31:0] v);
+    return {{32{v[31]}}, v};
+  endfunction
+
+  function automatic areg_ref_t int_reg(input logic [4:0] r);
+    areg_ref_t ref_reg;
+    ref_reg.valid = 1'b1;
+    ref_reg.rclass = RC_INT;
+    ref_reg.areg = r;
+    return ref_reg;
+  endfunction
+
+  function automatic areg_ref_t fp_reg(input logic [4:0] r);
+    areg_ref_t ref_reg;
+    ref_reg.valid = 1'b1;
+    ref_reg.rclass = RC_FP;
+    ref_reg.areg = r;
+    return ref_reg;
+  endfunction
+
+  function automatic logic [15:0] make_func(input op_e op, input logic use_imm);
+    logic [15:0] func;
+    func = '0;
+    func[7:0] = op;
+    func[FUNC_USE_IMM] = use_imm;
+    return func;
+  endfunction
+
+  function automatic int unsigned mem_size(input op_e op);
+    case (op)
+      OP_LB, OP_LBU, OP_SB: return 1;
+      OP_LH, OP_LHU, OP_SH: return 2;
+      OP_LW, OP_LWU, OP_FLW, OP_SW, OP_FSW: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  // DECODER
+  function automatic uop_t decode(input logic [63:0] pc, input logic [31:0] insn);
+    uop_t uop;
+    logic [6:0] opcode;
+    logic [4:0] rd, rs1, rs2, rs3;
+    logic [2:0] f3;
+    logic [6:0] f7;
+    logic [31:0] imm_i, imm_s, imm_b, imm_u, imm_j;
+    logic legal;
+    logic rm_ok;
+    op_e op;
+
+    opcode = insn[6:0];
+    rd = insn[11:7];
+    f3 = insn[14:12];
+    rs1 = insn[19:15];
+    rs2 = insn[24:20];
+    rs3 = insn[31:27];
+    f7 = insn[31:25];
+    imm_i = {{20{insn[31]}}, insn[31:20]};
+    imm_s = {{20{insn[31]}}, insn[31:25], insn[11:7]};
+    imm_b = {{19{insn[31]}}, insn[31], insn[7], insn[30:25], insn[11:8], 1'b0};
+    imm_u = {insn[31:12], 12'b0};
+    imm_j = {{11{insn[31]}}, insn[31], insn[19:12], insn[20], insn[30:21], 1'b0};
+    rm_ok = (f3 == 3'b000) || (f3 == 3'b111);  // only round to nearest even
+
+    uop = '0;
+    uop.pc = pc;
+    uop.uclass = UC_ALU;
+    legal = 1'b1;
+    op = OP_ILLEGAL;
+
+    case (opcode)
+      7'b0110111: begin
+        op = OP_LUI;
+        uop.imm = imm_u;
+        uop.dst = int_reg(rd);
+      end
+      7'b0010111: begin
+        op = OP_AUIPC;
+        uop.imm = imm_u;
+        uop.dst = int_reg(rd);
+      end
+      7'b1101111: begin
+        uop.uclass = UC_BR;
+        op = OP_JAL;
+        uop.imm = imm_j;
+        uop.dst = int_reg(rd);
+      end
+      7'b1100111: begin
+        uop.uclass = UC_BR;
+        op = OP_JALR;
+        uop.imm = imm_i;
+        uop.src1 = int_reg(rs1);
+        uop.dst = int_reg(rd);
+        uop.needs_ckpt = 1'b1;
+        legal = (f3 == 3'b000);
+      end
+      7'b1100011: begin
+        uop.uclass = UC_BR;
+        uop.imm = imm_b;
+        uop.src1 = int_reg(rs1);
+        uop.src2 = int_reg(rs2);
+        uop.needs_ckpt = 1'b1;
+        case (f3)
+          3'b000: op = OP_BEQ;
+          3'b001: op = OP_BNE;
+          3'b100: op = OP_BLT;
+          3'b101: op = OP_BGE;
+          3'b110: op = OP_BLTU;
+          3'b111: op = OP_BGEU;
+          default: legal = 1'b0;
+        endcase
+      end
+      7'b0000011, 7'b0000111: begin
+        uop.uclass = UC_LOAD;
+        uop.imm = imm_i;
+        uop.src1 = int_reg(rs1);
+        uop.dst = (opcode[2]) ? fp_reg(rd) : int_reg(rd);
+        if (opcode[2]) begin
+          case (f3)
+            3'b010: op = OP_FLW;
+            3'b011: op = OP_FLD;
+            default: legal = 1'b0;
+          endcase
+        end else begin
+          case (f3)
+            3'b000: op = OP_LB;
+            3'b001: op = OP_LH;
+            3'b010: op = OP_LW;
+            3'b011: op = OP_LD;
+            3'b100: op = OP_LBU;
+            3'b101: op = OP_LHU;
+            3'b110: op = OP_LWU;
+            default: legal = 1'b0;
+          endcase
+        end
+      end
+      7'b0100011, 7'b0100111: begin
+        uop.uclass = UC_STORE;
+        uop.imm = imm_s;
+        uop.src1 = int_reg(rs1);
+        uop.src2 = (opcode[2]) ? fp_reg(rs2) : int_reg(rs2);
+        if (opcode[2]) begin
+          case (f3)
+            3'b010: op = OP_FSW;
+            3'b011: op = OP_FSD;
+            default: legal = 1'b0;
+          endcase
+        end else begin
+          case (f3)
+            3'b000: op = OP_SB;
+            3'b001: op = OP_SH;
+            3'b010: op = OP_SW;
+            3'b011: op = OP_SD;
+            default: legal = 1'b0;
+          endcase
+        end
+      end
+      7'b0010011, 7'b0011011: begin
+        uop.imm = imm_i;
+        uop.src1 = int_reg(rs1);
+        uop.dst = int_reg(rd);
+        if (opcode[3]) begin
+          case (f3)
+            3'b000: op = OP_ADDW;
+            3'b001: begin
+              op = OP_SLLW;
+              legal = (f7 == 7'b0);
+            end
+            3'b101: begin
+              op = f7[5] ? OP_SRAW : OP_SRLW;
+              legal = ({f7[6], f7[4:0]} == 6'b0);
+            end
+            default: legal = 1'b0;
+          endcase
+        end else begin
+          case (f3)
+            3'b000: op = OP_ADD;
+            3'b010: op = OP_SLT;
+            3'b011: op = OP_SLTU;
+            3'b100: op = OP_XOR;
+            3'b110: op = OP_OR;
+            3'b111: op = OP_AND;
+            3'b001: begin
+              op = OP_SLL;
+              legal = (insn[31:26] == 6'b0);
+            end
+            default: begin
+              op = insn[30] ? OP_SRA : OP_SRL;
+              legal = ({insn[31], insn[29:26]} == 5'b0);
+            end
+          endcase
+        end
+        uop.func = make_func(op, 1'b1);
+      end
+      7'b0110011, 7'b0111011: begin
+        uop.src1 = int_reg(rs1);
+        uop.src2 = int_reg(rs2);
+        uop.dst = int_reg(rd);
+        if (f7 == 7'b0000001) begin
+          uop.uclass = (f3[2]) ? UC_DIV : UC_MUL;
+          if (opcode[3]) begin
+            case (f3)
+              3'b000: op = OP_MULW;
+              3'b100: op = OP_DIVW;
+              3'b101: op = OP_DIVUW;
+              3'b110: op = OP_REMW;
+              3'b111: op = OP_REMUW;
+              default: legal = 1'b0;
+            endcase
+          end else begin
+            case (f3)
+              3'b000: op = OP_MUL;
+              3'b001: op = OP_MULH;
+              3'b010: op = OP_MULHSU;
+              3'b011: op = OP_MULHU;
+              3'b100: op = OP_DIV;
+              3'b101: op = OP_DIVU;
+              3'b110: op = OP_REM;
+              default: op = OP_REMU;
+            endcase
+          end
+        end else if (f7 == 7'b0000000 || f7 == 7'b0100000) begin
+          if (opcode[3]) begin
+            case (f3)
+              3'b000: op = f7[5] ? OP_SUBW : OP_ADDW;
+              3'b001: op = OP_SLLW;
+              3'b101: op = f7[5] ? OP_SRAW : OP_SRLW;
+              default: legal = 1'b0;
+            endcase
+            legal = legal && (!f7[5] || f3 == 3'b000 || f3 == 3'b101);
+          end else begin
+            case (f3)
+              3'b000: op = f7[5] ? OP_SUB : OP_ADD;
+              3'b001: op = OP_SLL;
+              3'b010: op = OP_SLT;
+              3'b011: op = OP_SLTU;
+              3'b100: op = OP_XOR;
+              3'b101: op = f7[5] ? OP_SRA : OP_SRL;
+              3'b110: op = OP_OR;
+              default: op = OP_AND;
+            endcase
+            legal = !f7[5] || f3 == 3'b000 || f3 == 3'b101;
+          end
+        end else begin
+          legal = 1'b0;
+        end
+      end
+      7'b1010011: begin
+        uop.uclass = UC_FP;
+        uop.src1 = fp_reg(rs1);
+        uop.src2 = fp_reg(rs2);
+        uop.dst = fp_reg(rd);
+        case (f7)
+          7'b0000001: begin
+            op = OP_FADD;
+            legal = rm_ok;
+          end
+          7'b0000101: begin
+            op = OP_FSUB;
+            legal = rm_ok;
+          end
+          7'b0001001: begin
+            op = OP_FMUL;
+            legal = rm_ok;
+          end
+          7'b0001101: begin
+            uop.uclass = UC_FDIV;
+            op = OP_FDIV;
+            legal = rm_ok;
+          end
+          7'b0101101: begin
+            uop.uclass = UC_FDIV;
+            uop.src2 = '0;
+            op = OP_FSQRT;
+            legal = rm_ok && (rs2 == 5'd0);
+          end
+          7'b0010001: begin
+            case (f3)
+              3'b000: op = OP_FSGNJ;
+              3'b001: op = OP_FSGNJN;
+              3'b010: op = OP_FSGNJX;
+              default: legal = 1'b0;
+            endcase
+          end
+          7'b1010001: begin
+            uop.dst = int_reg(rd);
+            case (f3)
+              3'b010: op = OP_FEQ;
+              3'b001: op = OP_FLT;
+              3'b000: op = OP_FLE;
+              default: legal = 1'b0;
+            endcase
+          end
+          7'b1110001, 7'b1110000: begin
+            uop.dst = int_reg(rd);
+            uop.src2 = '0;
+            op = f7[0] ? OP_FMV_X_D : OP_FMV_X_W;
+            legal = (f3 == 3'b000) && (rs2 == 5'd0);
+          end
+          7'b1111001, 7'b1111000: begin
+            uop.uclass = UC_I2F;
+            uop.src1 = int_reg(rs1);
+            uop.src2 = '0;
+            op = f7[0] ? OP_FMV_D_X : OP_FMV_W_X;
+            legal = (f3 == 3'b000) && (rs2 == 5'd0);
+          end
+          7'b1101001: begin
+            uop.uclass = UC_I2F;
+            uop.src1 = int_reg(rs1);
+            uop.src2 = '0;
+            op = (rs2 == 5'd0) ? OP_FCVT_D_W : OP_FCVT_D_L;
+            legal = rm_ok && (rs2 == 5'd0 || rs2 == 5'd2);
+          end
+          7'b1100001: begin
+            uop.dst = int_reg(rd);
+            uop.src2 = '0;
+            op = (rs2 == 5'd0) ? OP_FCVT_W_D : OP_FCVT_L_D;
+            legal = (f3 == 3'b001) && (rs2 == 5'd0 || rs2 == 5'd2);
+          end
+          default: legal = 1'b0;
+        endcase
+      end
+      7'b0001111: begin
+        uop.uclass = UC_NONE;
+        op = OP_FENCE;
+      end
+      7'b1110011: begin
+        uop.uclass = UC_NONE;
+        op = OP_SYSTEM;
+        uop.exc_valid = 1'b1;
+        if (insn == 32'h0000_0073) begin
+          uop.exc_cause = EXC_ECALL;
+        end else if (insn == 32'h0010_0073) begin
+          uop.exc_cause = EXC_BREAK;
+        end else begin
+          legal = 1'b0;
+        end
+      end
+      default: legal = 1'b0;
+    endcase
+
+    if (uop.func == '0) begin
+      uop.func = make_func(op, 1'b0);
+    end
+    if (!legal) begin
+      uop = '0;
+      uop.pc = pc;
+      uop.uclass = UC_NONE;
+      uop.func = make_func(OP_ILLEGAL, 1'b0);
+      uop.imm = insn;
+      uop.exc_valid = 1'b1;
+      uop.exc_cause = EXC_ILLEGAL;
+    end
+    return uop;
+  endfunction
+
+  // INTEGER EXECUTION
+  function automatic logic [63:0] alu_result(input logic [15:0] func, input logic [63:0] a,
+                                             input logic [63:0] b_reg, input logic [31:0] imm,
+                                             input logic [63:0] pc);
+    logic [63:0] b;
+    logic [31:0] w;
+    b = func[FUNC_USE_IMM] ? sext32(imm) : b_reg;
+    case (op_e'(func[7:0]))
+      OP_ADD: return a + b;
+      OP_SUB: return a - b;
+      OP_SLL: return a << b[5:0];
+      OP_SLT: return {63'b0, $signed(a) < $signed(b)};
+      OP_SLTU: return {63'b0, a < b};
+      OP_XOR: return a ^ b;
+      OP_SRL: return a >> b[5:0];
+      OP_SRA: return $signed(a) >>> b[5:0];
+      OP_OR: return a | b;
+      OP_AND: return a & b;
+      OP_ADDW: begin
+        w = a[31:0] + b[31:0];
+        return sext32(w);
+      end
+      OP_SUBW: begin
+        w = a[31:0] - b[31:0];
+        return sext32(w);
+      end
+      OP_SLLW: begin
+        w = a[31:0] << b[4:0];
+        return sext32(w);
+      end
+      OP_SRLW: begin
+        w = a[31:0] >> b[4:0];
+        return sext32(w);
+      end
+      OP_SRAW: begin
+        w = $signed(a[31:0]) >>> b[4:0];
+        return sext32(w);
+      end
+      OP_LUI: return sext32(imm);
+      OP_AUIPC: return pc + sext32(imm);
+      default: return 64'h0;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] mul_result(input logic [15:0] func, input logic [63:0] a,
+                                             input logic [63:0] b);
+    logic [127:0] product;
+    logic [63:0] low;
+    case (op_e'(func[7:0]))
+      OP_MUL: return a * b;
+      OP_MULW: begin
+        low = a * b;
+        return sext32(low[31:0]);
+      end
+      OP_MULH: product = $signed({{64{a[63]}}, a}) * $signed({{64{b[63]}}, b});
+      OP_MULHSU: product = {{64{a[63]}}, a} * {64'b0, b};
+      default: product = {64'b0, a} * {64'b0, b};
+    endcase
+    return product[127:64];
+  endfunction
+
+  function automatic logic [63:0] div_result(input logic [15:0] func, input logic [63:0] a,
+                                             input logic [63:0] b);
+    logic [31:0] aw, bw, rw;
+    aw = a[31:0];
+    bw = b[31:0];
+    case (op_e'(func[7:0]))
+      OP_DIV: begin
+        if (b == 0) return '1;
+        if (a == 64'h8000_0000_0000_0000 && b == '1) return a;
+        return $signed(a) / $signed(b);
+      end
+      OP_DIVU: begin
+        if (b == 0) return '1;
+        return a / b;
+      end
+      OP_REM: begin
+        if (b == 0) return a;
+        if (a == 64'h8000_0000_0000_0000 && b == '1) return 64'h0;
+        return $signed(a) % $signed(b);
+      end
+      OP_REMU: begin
+        if (b == 0) return a;
+        return a % b;
+      end
+      OP_DIVW: begin
+        if (bw == 0) rw = '1;
+        else if (aw == 32'h8000_0000 && bw == '1) rw = aw;
+        else rw = $signed(aw) / $signed(bw);
+      end
+      OP_DIVUW: begin
+        if (bw == 0) rw = '1;
+        else rw = aw / bw;
+      end
+      OP_REMW: begin
+        if (bw == 0) rw = aw;
+        else if (aw == 32'h8000_0000 && bw == '1) rw = 32'h0;
+        else rw = $signed(aw) % $signed(bw);
+      end
+      default: begin
+        if (bw == 0) rw = aw;
+        else rw = aw % bw;
+      end
+    endcase
+    return sext32(rw);
+  endfunction
+
+  // Returns the next PC of a branch and whether it is taken.
+  function automatic logic [63:0] branch_next(input logic [15:0] func, input logic [63:0] a,
+                                              input logic [63:0] b, input logic [31:0] imm,
+                                              input logic [63:0] pc);
+    logic taken;
+    case (op_e'(func[7:0]))
+      OP_JAL: return pc + sext32(imm);
+      OP_JALR: return (a + sext32(imm)) & ~64'h1;
+      OP_BEQ: taken = (a == b);
+      OP_BNE: taken = (a != b);
+      OP_BLT: taken = ($signed(a) < $signed(b));
+      OP_BGE: taken = ($signed(a) >= $signed(b));
+      OP_BLTU: taken = (a < b);
+      default: taken = (a >= b);
+    endcase
+    return taken ? pc + sext32(imm) : pc + 64'd4;
+  endfunction
+
+  // FLOATING POINT
+  function automatic logic is_nan(input logic [63:0] v);
+    return (v[62:52] == 11'h7ff) && (v[51:0] != 0);
+  endfunction
+
+  function automatic logic [63:0] canonical(input logic [63:0] v);
+    return is_nan(v) ? 64'h7ff8_0000_0000_0000 : v;
+  endfunction
+
+  function automatic logic [63:0] fp_to_int(input logic [63:0] v, input logic word);
+    real r;
+    logic [63:0] result;
+    r = $bitstoreal(v);
+    if (word) begin
+      if (is_nan(v) || r >= 2147483648.0) return 64'h0000_0000_7fff_ffff;
+      if (r <= -2147483649.0) return 64'hffff_ffff_8000_0000;
+      result = longint'(r < 0.0 ? -$floor(-r) : $floor(r));
+      return sext32(result[31:0]);
+    end
+    if (is_nan(v) || r >= 9223372036854775808.0) return 64'h7fff_ffff_ffff_ffff;
+    if (r < -9223372036854775808.0) return 64'h8000_0000_0000_0000;
+    return longint'(r < 0.0 ? -$floor(-r) : $floor(r));
+  endfunction
+
+  function automatic logic [63:0] i2f_result(input logic [15:0] func, input logic [63:0] a);
+    real r;
+    case (op_e'(func[7:0]))
+      OP_FMV_D_X: return a;
+      OP_FMV_W_X: return {32'hffff_ffff, a[31:0]};
+      OP_FCVT_D_W: begin
+        r = real'(int'(a[31:0]));
+        return $realtobits(r);
+      end
+      default: begin
+        r = real'(longint'(a));
+        return $realtobits(r);
+      end
+    endcase
+  endfunction
+
+  function automatic logic [63:0] fp_result(input logic [15:0] func, input logic [63:0] a,
+                                            input logic [63:0] b);
+    real ra, rb;
+    logic nan_in;
+    ra = $bitstoreal(a);
+    rb = $bitstoreal(b);
+    nan_in = is_nan(a) || is_nan(b);
+    case (op_e'(func[7:0]))
+      OP_FADD: return canonical($realtobits(ra + rb));
+      OP_FSUB: return canonical($realtobits(ra - rb));
+      OP_FMUL: return canonical($realtobits(ra * rb));
+      OP_FDIV: return canonical($realtobits(ra / rb));
+      OP_FSQRT: begin
+        if (is_nan(a) || (a[63] && a[62:0] != 0)) return 64'h7ff8_0000_0000_0000;
+        return $realtobits($sqrt(ra));
+      end
+      OP_FEQ: return {63'b0, !nan_in && ra == rb};
+      OP_FLT: return {63'b0, !nan_in && ra < rb};
+      OP_FLE: return {63'b0, !nan_in && ra <= rb};
+      OP_FSGNJ: return {b[63], a[62:0]};
+      OP_FSGNJN: return {~b[63], a[62:0]};
+      OP_FSGNJX: return {a[63] ^ b[63], a[62:0]};
+      OP_FMV_X_D: return a;
+      OP_FMV_X_W: return sext32(a[31:0]);
+      OP_FCVT_W_D: return fp_to_int(a, 1'b1);
+      default: return fp_to_int(a, 1'b0);
+    endcase
+  endfunction
+
+  // MEMORY ACCESS RULES
+  // Returns zero when the access is allowed, else the exception cause.
+  function automatic logic [5:0] access_fault(input logic [63:0] addr, input op_e op,
+                                              input logic is_store);
+    int unsigned size;
+    size = mem_size(op);
+    if ((addr & 64'(size - 1)) != 0) return is_store ? EXC_STORE_ALIGN : EXC_LOAD_ALIGN;
+    if (addr < MEM_BASE || addr + size > MEM_BASE + MEM_BYTES) begin
+      return is_store ? EXC_STORE_FAULT : EXC_LOAD_FAULT;
+    end
+    return 6'd0;
+  endfunction
+
+  function automatic logic [63:0] load_extract(input op_e op, input logic [63:0] addr,
+                                               input logic [63:0] word);
+    logic [63:0] shifted;
+    shifted = word >> (8 * addr[2:0]);
+    case (op)
+      OP_LB: return {{56{shifted[7]}}, shifted[7:0]};
+      OP_LBU: return {56'b0, shifted[7:0]};
+      OP_LH: return {{48{shifted[15]}}, shifted[15:0]};
+      OP_LHU: return {48'b0, shifted[15:0]};
+      OP_LW: return sext32(shifted[31:0]);
+      OP_LWU: return {32'b0, shifted[31:0]};
+      OP_FLW: return {32'hffff_ffff, shifted[31:0]};
+      default: return shifted;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] byte_mask(input op_e op, input logic [63:0] addr);
+    logic [63:0] mask;
+    case (mem_size(op))
+      1: mask = 64'hff;
+      2: mask = 64'hffff;
+      4: mask = 64'hffff_ffff;
+      default: mask = '1;
+    endcase
+    return mask << (8 * addr[2:0]);
+  endfunction
+
+  function automatic logic [63:0] store_merge(input op_e op, input logic [63:0] addr,
+                                              input logic [63:0] data, input logic [63:0] word);
+    logic [63:0] mask;
+    mask = byte_mask(op, addr);
+    return (word & ~mask) | ((data << (8 * addr[2:0])) & mask);
+  endfunction
+
+  // MEMORY
+  class tb_memory;
+    logic [63:0] words[longint unsigned];
+    logic [63:0] image_low;
+    logic [63:0] image_high;
+
+    function new();
+      image_low = '1;
+      image_high = '0;
+    endfunction
+
+    function logic [63:0] read64(input logic [63:0] addr);
+      longint unsigned index;
+      index = addr >> 3;
+      if (words.exists(index)) return words[index];
+      return 64'h0;
+    endfunction
+
+    function void write64(input logic [63:0] addr, input logic [63:0] data);
+      words[addr>>3] = data;
+    endfunction
+
+    function void write_byte(input logic [63:0] addr, input logic [7:0] data);
+      logic [63:0] word;
+      word = read64(addr);
+      word[8*addr[2:0]+:8] = data;
+      write64(addr, word);
+      if (addr < image_low) image_low = addr;
+      if (addr + 1 > image_high) image_high = addr + 1;
+    endfunction
+
+    function void write32(input logic [63:0] addr, input logic [31:0] data);
+      for (int i = 0; i < 4; i++) begin
+        write_byte(addr + 64'(i), data[8*i+:8]);
+      end
+    endfunction
+
+    // Instruction fetch supplies NOPs outside the loaded image.
+    function logic [31:0] fetch(input logic [63:0] addr);
+      logic [63:0] word;
+      if (addr < image_low || addr >= image_high) return NOP_INSN;
+      word = read64(addr);
+      return addr[2] ? word[63:32] : word[31:0];
+    endfunction
+
+    function logic in_image(input logic [63:0] addr);
+      return addr >= image_low && addr < image_high;
+    endfunction
+
+    // Reads the hex format of objcopy, byte wide or wider. Wider words are little endian and
+    // their addresses count words.
+    function int load_hex(input string path);
+      int fd;
+      int count;
+      int unit;
+      string token;
+      string tokens[$];
+      logic [63:0] addr;
+      logic [63:0] value;
+      fd = $fopen(path, "r");
+      if (fd == 0) return -1;
+      while ($fscanf(fd, "%s", token) == 1) tokens.push_back(token);
+      $fclose(fd);
+      unit = 1;
+      foreach (tokens[i]) begin
+        if (tokens[i].getc(0) != "@") begin
+          unit = tokens[i].len() / 2;
+          break;
+        end
+      end
+      addr = '0;
+      count = 0;
+      foreach (tokens[i]) begin
+        if (tokens[i].getc(0) == "@") begin
+          addr = tokens[i].substr(1, tokens[i].len() - 1).atohex();
+          addr = addr * unit;
+        end else begin
+          // atohex gives 32 bits, so the bytes are converted one at a time
+          for (int b = 0; b < tokens[i].len() / 2; b++) begin
+            value = tokens[i].substr(tokens[i].len() - 2 * b - 2, tokens[i].len() - 2 * b - 1).atohex();
+            write_byte(addr, value[7:0]);
+            addr++;
+            count++;
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // Writes a byte range in the same hex format, for building an executable from an image
+    function void dump_hex(input int fd, input logic [63:0] low, input logic [63:0] high);
+      logic [63:0] word;
+      $fdisplay(fd, "@%08h", low);
+      for (logic [63:0] addr = low; addr < high; addr++) begin
+        word = read64(addr);
+        $fwrite(fd, "%02h%s", word[8*addr[2:0]+:8], (addr[3:0] == 4'hf) ? "\n" : " ");
+      end
+      $fdisplay(fd, "");
+    endfunction
+
+    function void copy_from(input tb_memory other);
+      words = other.words;
+      image_low = other.image_low;
+      image_high = other.image_high;
+    endfunction
+  endclass
+
+  // INSTRUCTION-SET MODEL
+  class rv_model;
+    tb_memory imem;
+    tb_memory dmem;
+    logic [63:0] pc;
+    logic [63:0] xreg[32];
+    logic [63:0] freg[32];
+    logic [63:0] entry;
+
+    function new(input tb_memory image, input logic [63:0] start);
+      imem = image;
+      dmem = new();
+      entry = start;
+      reset();
+    endfunction
+
+    function void reset();
+      dmem.copy_from(imem);
+      pc = entry;
+      for (int r = 0; r < 32; r++) begin
+        xreg[r] = '0;
+        freg[r] = '0;
+      end
+    endfunction
+
+    function logic [63:0] read_src(input areg_ref_t src);
+      if (!src.valid) return 64'h0;
+      if (src.rclass == RC_FP) return freg[src.areg];
+      return (src.areg == 0) ? 64'h0 : xreg[src.areg];
+    endfunction
+
+    // Executes one instruction. Exceptions leave the state unchanged.
+    function step_t step();
+      step_t s;
+      logic [63:0] a, b, addr;
+      logic [5:0] fault;
+      op_e op;
+
+      s = '{default: '0};
+      s.pc = pc;
+      s.insn = imem.fetch(pc);
+      s.uop = decode(pc, s.insn);
+      s.next_pc = pc + 64'd4;
+      op = op_e'(s.uop.func[7:0]);
+      a = read_src(s.uop.src1);
+      b = read_src(s.uop.src2);
+
+      if (s.uop.exc_valid) begin
+        s.exc = 1'b1;
+        s.cause = s.uop.exc_cause;
+        return s;
+      end
+
+      case (s.uop.uclass)
+        UC_ALU: s.value = alu_result(s.uop.func, a, b, s.uop.imm, pc);
+        UC_BR: begin
+          s.value = pc + 64'd4;
+          s.next_pc = branch_next(s.uop.func, a, b, s.uop.imm, pc);
+        end
+        UC_MUL: s.value = mul_result(s.uop.func, a, b);
+        UC_DIV: s.value = div_result(s.uop.func, a, b);
+        UC_I2F: s.value = i2f_result(s.uop.func, a);
+        UC_FP, UC_FDIV: s.value = fp_result(s.uop.func, a, b);
+        UC_LOAD, UC_STORE: begin
+          addr = a + sext32(s.uop.imm);
+          fault = access_fault(addr, op, s.uop.uclass == UC_STORE);
+          if (fault != 0) begin
+            s.exc = 1'b1;
+            s.cause = fault;
+            s.tval = addr;
+            return s;
+          end
+          s.mem_addr = addr;
+          if (s.uop.uclass == UC_LOAD) begin
+            s.value = load_extract(op, addr, dmem.read64(addr));
+          end else begin
+            s.is_store = 1'b1;
+            s.mem_old = dmem.read64(addr);
+            dmem.write64(addr, store_merge(op, addr, b, s.mem_old));
+          end
+        end
+        default: ;
+      endcase
+
+      if (s.uop.dst.valid && !(s.uop.dst.rclass == RC_INT && s.uop.dst.areg == 0)) begin
+        s.rd_valid = 1'b1;
+        s.rd_class = s.uop.dst.rclass;
+        s.rd = s.uop.dst.areg;
+        if (s.rd_class == RC_FP) begin
+          s.old_value = freg[s.rd];
+          freg[s.rd] = s.value;
+        end else begin
+          s.old_value = xreg[s.rd];
+          xreg[s.rd] = s.value;
+        end
+      end
+      pc = s.next_pc;
+      return s;
+    endfunction
+
+    // Reverses a step, youngest first.
+    function void undo(input step_t s);
+      if (s.is_store) dmem.write64(s.mem_addr, s.mem_old);
+      if (s.rd_valid) begin
+        if (s.rd_class == RC_FP) freg[s.rd] = s.old_value;
+        else xreg[s.rd] = s.old_value;
+      end
+      pc = s.pc;
+    endfunction
+  endclass
+
+  // RANDOM IMAGES
+  // Class weights in the order ALU, BR, MUL, DIV, I2F, LOAD, STORE, FP, FDIV, NONE.
+  typedef int unsigned mix_t[10];
+
+  function automatic logic [31:0] enc_r(input logic [6:0] f7, input logic [4:0] rs2,
+                                        input logic [4:0] rs1, input logic [2:0] f3,
+                                        input logic [4:0] rd, input logic [6:0] opcode);
+    return {f7, rs2, rs1, f3, rd, opcode};
+  endfunction
+
+  function automatic logic [31:0] enc_i(input logic [11:0] imm, input logic [4:0] rs1,
+                                        input logic [2:0] f3, input logic [4:0] rd,
+                                        input logic [6:0] opcode);
+    return {imm, rs1, f3, rd, opcode};
+  endfunction
+
+  function automatic logic [31:0] enc_s(input logic [11:0] imm, input logic [4:0] rs2,
+                                        input logic [4:0] rs1, input logic [2:0] f3,
+                                        input logic [6:0] opcode);
+    return {imm[11:5], rs2, rs1, f3, imm[4:0], opcode};
+  endfunction
+
+  function automatic logic [31:0] enc_b(input logic [12:0] offset, input logic [4:0] rs2,
+                                        input logic [4:0] rs1, input logic [2:0] f3);
+    return {offset[12], offset[10:5], rs2, rs1, f3, offset[4:1], offset[11], 7'b1100011};
+  endfunction
+
+  function automatic logic [31:0] enc_j(input logic [20:0] offset, input logic [4:0] rd);
+    return {offset[20], offset[10:1], offset[11], offset[19:12], rd, 7'b1101111};
+  endfunction
+
+  class random_image;
+    tb_memory image;
+    mix_t mix;
+    int unsigned length;
+    int unsigned distance;  // preferred dependence distance, 0 for none
+    logic [4:0] recent_int[$];
+    logic [4:0] recent_fp[$];
+
+    localparam logic [4:0] BASE_REG = 5'd31;  // data base, never written in the body
+    localparam logic [4:0] LINK_REG = 5'd30;  // target of JALR pairs
+
+    function new(input tb_memory mem, input mix_t weights, input int unsigned count,
+                 input int unsigned dep_distance);
+      image = mem;
+      mix = weights;
+      length = count;
+      distance = dep_distance;
+    endfunction
+
+    function logic [4:0] pick_int_src();
+      if (distance != 0 && recent_int.size() >= distance && $urandom_range(3) != 0) begin
+        return recent_int[recent_int.size()-distance];
+      end
+      return 5'($urandom_range(29));
+    endfunction
+
+    function logic [4:0] pick_fp_src();
+      if (distance != 0 && recent_fp.size() >= distance && $urandom_range(3) != 0) begin
+        return recent_fp[recent_fp.size()-distance];
+      end
+      return 5'($urandom_range(31));
+    endfunction
+
+    function logic [4:0] pick_int_dst();
+      logic [4:0] rd;
+      rd = 5'($urandom_range(29));
+      recent_int.push_back(rd);
+      if (recent_int.size() > 16) void'(recent_int.pop_front());
+      return rd;
+    endfunction
+
+    function logic [4:0] pick_fp_dst();
+      logic [4:0] rd;
+      rd = 5'($urandom_range(31));
+      recent_fp.push_back(rd);
+      if (recent_fp.size() > 16) void'(recent_fp.pop_front());
+      return rd;
+    endfunction
+
+    function int unsigned pick_class();
+      int unsigned total, draw;
+      total = 0;
+      foreach (mix[i]) total += mix[i];
+      draw = $urandom_range(total - 1);
+      foreach (mix[i]) begin
+        if (draw < mix[i]) return i;
+        draw -= mix[i];
+      end
+      return 0;
+    endfunction
+
+    // Writes the image at MEM_BASE and returns its entry point.
+    function logic [63:0] build();
+      logic [63:0] pc;
+      logic [31:0] insn;
+      logic [31:0] word;
+      int unsigned skip;
+      logic [2:0] f3;
+      logic [11:0] offset;
+      pc = MEM_BASE;
+
+      // Prologue, every register written
+      image.write32(pc, {RANDOM_DATA[31:12], BASE_REG, 7'b0110111});
+      pc += 4;
+      for (int r = 1; r < 31; r++) begin
+        word = $urandom();
+        image.write32(pc, {word[31:12], 5'(r), 7'b0110111});
+        image.write32(pc + 4, enc_i(word[11:0], 5'(r), 3'b000, 5'(r), 7'b0011011));
+        pc += 8;
+      end
+      for (int r = 0; r < 32; r++) begin
+        image.write32(pc, enc_r(7'b1111001, 5'd0, 5'($urandom_range(1, 29)), 3'b000, 5'(r),
+                                7'b1010011));
+        pc += 4;
+      end
+
+      // Data area
+      for (int i = 0; i < 1024; i++) begin
+        image.write64(RANDOM_DATA + 64'(8 * i), {$urandom(), $urandom()});
+      end
+
+      // Body
+      for (int unsigned n = 0; n < length; n++) begin
+        case (pick_class())
+          0: begin
+            case ($urandom_range(3))
+              0: insn = enc_i(12'($urandom()), pick_int_src(), 3'($urandom_range(7)) & 3'b110,
+                              pick_int_dst(), 7'b0010011);
+              1: insn = enc_r(($urandom_range(1) != 0) ? 7'b0100000 : 7'b0000000, pick_int_src(),
+                              pick_int_src(), 3'b000, pick_int_dst(), 7'b0110011);
+              2: begin
+                f3 = 3'($urandom_range(7));
+                insn = enc_r((f3 == 3'b101 && $urandom_range(1) != 0) ? 7'b0100000 : 7'b0,
+                             pick_int_src(), pick_int_src(), f3, pick_int_dst(),
+                             ($urandom_range(3) == 0 && (f3 == 3'b000 || f3 == 3'b001 || f3 == 3'b101)) ?
+                             7'b0111011 : 7'b0110011);
+              end
+              default: insn = {20'($urandom()), pick_int_dst(), ($urandom_range(1) != 0) ?
+                               7'b0110111 : 7'b0010111};
+            endcase
+          end
+          1: begin
+            skip = $urandom_range(4);
+            case ($urandom_range(5))
+              0: insn = enc_j(21'(4 * (skip + 1)), pick_int_dst());
+              1: begin
+                // auipc and jalr over the skipped words
+                image.write32(pc, {20'b0, LINK_REG, 7'b0010111});
+                pc += 4;
+                n++;
+                insn = enc_i(12'(4 * (skip + 1) + 4), LINK_REG, 3'b000, pick_int_dst(), 7'b1100111);
+              end
+              default: begin
+                f3 = 3'($urandom_range(7));
+                if (f3 == 3'b010 || f3 == 3'b011) f3 = 3'b000;
+                insn = enc_b(13'(4 * (skip + 1)), pick_int_src(), pick_int_src(), f3);
+              end
+            endcase
+            image.write32(pc, insn);
+            pc += 4;
+            for (int unsigned k = 0; k < skip; k++) begin
+              image.write32(pc, enc_i(12'($urandom()), pick_int_src(), 3'b000, pick_int_dst(),
+                                      7'b0010011));
+              pc += 4;
+            end
+            continue;
+          end
+          2: begin
+            f3 = 3'($urandom_range(3));
+            insn = enc_r(7'b0000001, pick_int_src(), pick_int_src(), f3, pick_int_dst(),
+                         (f3 == 3'b000 && $urandom_range(1) == 0) ? 7'b0111011 : 7'b0110011);
+          end
+          3: begin
+            f3 = 3'($urandom_range(4, 7));
+            insn = enc_r(7'b0000001, pick_int_src(), pick_int_src(), f3, pick_int_dst(),
+                         ($urandom_range(2) == 0) ? 7'b0111011 : 7'b0110011);
+          end
+          4: begin
+            case ($urandom_range(2))
+              0: insn = enc_r(7'b1111001, 5'd0, pick_int_src(), 3'b000, pick_fp_dst(), 7'b1010011);
+              1: insn = enc_r(7'b1101001, 5'd2, pick_int_src(), 3'b111, pick_fp_dst(), 7'b1010011);
+              default: insn = enc_r(7'b1101001, 5'd0, pick_int_src(), 3'b000, pick_fp_dst(),
+                                    7'b1010011);
+            endcase
+          end
+          5: begin
+            f3 = 3'($urandom_range(6));
+            offset = 12'($urandom_range(255) * 8);
+            if ($urandom_range(3) == 0) begin
+              insn = enc_i(offset, BASE_REG, 3'b011, pick_fp_dst(), 7'b0000111);
+            end else begin
+              insn = enc_i(offset, BASE_REG, f3, pick_int_dst(), 7'b0000011);
+            end
+          end
+          6: begin
+            f3 = 3'($urandom_range(3));
+            offset = 12'($urandom_range(255) * 8);
+            if ($urandom_range(3) == 0) begin
+              insn = enc_s(offset, pick_fp_src(), BASE_REG, 3'b011, 7'b0100111);
+            end else begin
+              insn = enc_s(offset, pick_int_src(), BASE_REG, f3, 7'b0100011);
+            end
+          end
+          7: begin
+            case ($urandom_range(7))
+              0: insn = enc_r(7'b0000001, pick_fp_src(), pick_fp_src(), 3'b111, pick_fp_dst(),
+                              7'b1010011);
+              1: insn = enc_r(7'b0000101, pick_fp_src(), pick_fp_src(), 3'b000, pick_fp_dst(),
+                              7'b1010011);
+              2: insn = enc_r(7'b0001001, pick_fp_src(), pick_fp_src(), 3'b111, pick_fp_dst(),
+                              7'b1010011);
+              3: insn = enc_r(7'b1010001, pick_fp_src(), pick_fp_src(), 3'($urandom_range(2)),
+                              pick_int_dst(), 7'b1010011);
+              4: insn = enc_r(7'b0010001, pick_fp_src(), pick_fp_src(), 3'($urandom_range(2)),
+                              pick_fp_dst(), 7'b1010011);
+              5: insn = enc_r(7'b1110001, 5'd0, pick_fp_src(), 3'b000, pick_int_dst(), 7'b1010011);
+              default: insn = enc_r(7'b1100001, ($urandom_range(1) != 0) ? 5'd2 : 5'd0,
+                                    pick_fp_src(), 3'b001, pick_int_dst(), 7'b1010011);
+            endcase
+          end
+          8: begin
+            if ($urandom_range(3) == 0) begin
+              insn = enc_r(7'b0101101, 5'd0, pick_fp_src(), 3'b000, pick_fp_dst(), 7'b1010011);
+            end else begin
+              insn = enc_r(7'b0001101, pick_fp_src(), pick_fp_src(), 3'b111, pick_fp_dst(),
+                           7'b1010011);
+            end
+          end
+          default: insn = 32'h0ff0_000f;  // fence
+        endcase
+        image.write32(pc, insn);
+        pc += 4;
+      end
+
+      // Exit
+      image.write32(pc, enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
+      image.write32(pc + 4, 32'h0000_0073);
+      return MEM_BASE;
+    endfunction
+  endclass
+
+  // DIRECTED IMAGES
+  // Short programs around one event, each ending in an exit call.
+  function automatic logic [63:0] build_directed(input tb_memory image, input string name);
+    logic [31:0] code[$];
+    logic [63:0] pc;
+    code.push_back({RANDOM_DATA[31:12], 5'd31, 7'b0110111});  // lui x31, data
+    code.push_back(enc_i(12'd5, 5'd0, 3'b000, 5'd1, 7'b0010011));  // addi x1, x0, 5
+    code.push_back(enc_i(12'd1, 5'd1, 3'b000, 5'd2, 7'b0010011));  // addi x2, x1, 1
+    code.push_back(enc_s(12'd0, 5'd2, 5'd31, 3'b011, 7'b0100011));  // sd x2, 0(x31)
+    code.push_back(enc_i(12'd0, 5'd31, 3'b011, 5'd7, 7'b0000011));  // ld x7, 0(x31)
+    case (name)
+      "fault_load": begin
+        // Access fault in the middle of a group of independent micro-ops
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(enc_i(12'd0, 5'd0, 3'b011, 5'd3, 7'b0000011));  // ld x3, 0(x0)
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_r(7'b0, 5'd5, 5'd4, 3'b000, 5'd6, 7'b0110011));
+        code.push_back(enc_s(12'd8, 5'd6, 5'd31, 3'b011, 7'b0100011));
+      end
+      "misaligned_load": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(enc_i(12'd2, 5'd31, 3'b010, 5'd3, 7'b0000011));  // lw x3, 2(x31)
+        code.push_back(enc_i(12'd1, 5'd3, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
+      "fault_store": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(enc_s(12'd4, 5'd4, 5'd31, 3'b011, 7'b0100011));  // sd x4, 4(x31)
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
+      default: begin
+        // Exit call with younger micro-ops behind it in the same group
+        code.push_back(enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
+        code.push_back(32'h0000_0073);
+        code.push_back(enc_i(12'd1, 5'd1, 3'b000, 5'd1, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd1, 5'd31, 3'b011, 7'b0100011));
+      end
+    endcase
+    code.push_back(enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
+    code.push_back(32'h0000_0073);
+    pc = MEM_BASE;
+    foreach (code[i]) begin
+      image.write32(pc, code[i]);
+      pc += 4;
+    end
+    image.write64(RANDOM_DATA, 64'h0123_4567_89ab_cdef);
+    return MEM_BASE;
+  endfunction
+
+endpackage
