@@ -1,1 +1,10 @@
 `verilator_config
+
+// Latencies of the outside units, read only by the testbench models
+lint_off -rule UNUSEDPARAM -file "*rtl/kv_pkg.sv" -match "*LAT_LOAD*"
+lint_off -rule UNUSEDPARAM -file "*rtl/kv_pkg.sv" -match "*DIV_MIN_CYCLES*"
+lint_off -rule UNUSEDPARAM -file "*rtl/kv_pkg.sv" -match "*DIV_MAX_CYCLES*"
+lint_off -rule UNUSEDPARAM -file "*rtl/kv_pkg.sv" -match "*MISS_CYCLES*"
+
+// The violation report's reorder buffer id already selects the thread's queue
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_wb_if.sv" -match "*order_viol*"
