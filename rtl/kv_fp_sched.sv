@@ -13,10 +13,21 @@ module kv_fp_sched
     kv_sel_if.sched sel
 );
 
-  assign iq.occ = '0;
-  assign iq.free_count = '0;
-  assign iq.port_occ = '0;
-  assign wake_out = '0;
-  assign sel.uop = '0;
+  kv_sched_core #(
+      .ENTRIES        (FP_IQ_ENTRIES),
+      .PORT_LO        (PORT_FP0),
+      .PORT_HI        (PORT_FP1),
+      .LATE_WB        (WB_LATE_FP),
+      .LIMIT_THREE_SRC(1'b1)
+  ) u_core (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .iq      (iq),
+      .wake    (wake),
+      .wbus    (wbus),
+      .wake_out(wake_out),
+      .sel     (sel)
+  );
 
 endmodule

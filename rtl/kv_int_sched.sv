@@ -15,10 +15,21 @@ module kv_int_sched
     kv_sel_if.sched sel
 );
 
-  assign iq.occ = '0;
-  assign iq.free_count = '0;
-  assign iq.port_occ = '0;
-  assign wake_out = '0;
-  assign sel.uop = '0;
+  kv_sched_core #(
+      .ENTRIES        (INT_IQ_ENTRIES),
+      .PORT_LO        ((QUEUE == IQ_A) ? PORT_ALU0 : PORT_ALU2),
+      .PORT_HI        ((QUEUE == IQ_A) ? PORT_MUL : PORT_DIV),
+      .LATE_WB        (WB_LATE_INT),
+      .LIMIT_THREE_SRC(1'b0)
+  ) u_core (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .iq      (iq),
+      .wake    (wake),
+      .wbus    (wbus),
+      .wake_out(wake_out),
+      .sel     (sel)
+  );
 
 endmodule

@@ -1,0 +1,1 @@
+tb_int_sched.sv

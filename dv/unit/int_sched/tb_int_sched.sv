@@ -1,0 +1,1177 @@
+// Unit testbench for the two integer schedulers, checked against a contract model.
+module tb_int_sched;
+  import kv_pkg::*;
+
+  localparam int unsigned NQ = 2;
+  localparam int unsigned EXT_TAGS = 24;  // tags below this are woken by the testbench
+  localparam int unsigned TAGS = 1 << PTAG_W;
+  localparam int unsigned MAX_CYCLES = 200000;
+  localparam int unsigned STUCK_CYCLES = 3000;
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", MAX_CYCLES);
+      $fatal(1);
+    end
+  end
+
+  // DUT
+  kv_cfg_if u_cfg_if ();
+  kv_flush_if u_flush_if ();
+  kv_wb_if u_wb_if ();
+  kv_wake_if u_wake_if ();
+  kv_iq_if u_iq_if[NQ] ();
+  kv_sel_if #(.PORTS(2)) u_sel_if[NQ] ();
+
+  wakeup_t [NQ-1:0][1:0] dut_wake;
+
+  assign u_wake_if.wake_int_a = dut_wake[0];
+  assign u_wake_if.wake_int_b = dut_wake[1];
+
+  kv_int_sched #(
+      .QUEUE(IQ_A)
+  ) u_dut_a (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (u_cfg_if.unit),
+      .flush   (u_flush_if.unit),
+      .iq      (u_iq_if[0].iq),
+      .wake    (u_wake_if.sink),
+      .wbus    (u_wb_if.unit),
+      .wake_out(dut_wake[0]),
+      .sel     (u_sel_if[0].sched)
+  );
+
+  kv_int_sched #(
+      .QUEUE(IQ_B)
+  ) u_dut_b (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (u_cfg_if.unit),
+      .flush   (u_flush_if.unit),
+      .iq      (u_iq_if[1].iq),
+      .wake    (u_wake_if.sink),
+      .wbus    (u_wb_if.unit),
+      .wake_out(dut_wake[1]),
+      .sel     (u_sel_if[1].sched)
+  );
+
+  // Views of the arrayed interfaces, indexed by queue.
+  sel_uop_t [NQ-1:0][1:0]                          sel_view;
+  logic     [NQ-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_view;
+  logic     [NQ-1:0][IQ_COUNT_W-1:0]               free_view;
+  logic     [NQ-1:0][1:0][IQ_COUNT_W-1:0]          port_occ_view;
+  logic     [NQ-1:0][WIDTH-1:0]                    wr_valid_drv;
+  iq_entry_t [NQ-1:0][WIDTH-1:0]                   wr_entry_drv;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_view
+    assign sel_view[q] = u_sel_if[q].uop;
+    assign occ_view[q] = u_iq_if[q].occ;
+    assign free_view[q] = u_iq_if[q].free_count;
+    assign port_occ_view[q] = u_iq_if[q].port_occ;
+    assign u_iq_if[q].wr_valid = wr_valid_drv[q];
+    assign u_iq_if[q].wr_entry = wr_entry_drv[q];
+  end
+
+  // STIMULUS SIGNALS
+  wakeup_t [1:0] ext_mem;
+  wakeup_t [1:0] ext_fp;
+  wakeup_t [1:0] ext_late;
+  shadow_t       close_drv;
+  shadow_t       cancel_drv;
+  kill_t   [NUM_THREADS-1:0] kill_drv;
+  wb_t           late_wb;
+
+  assign u_wake_if.wake_mem = ext_mem;
+  assign u_wake_if.wake_fp = ext_fp;
+  assign u_wake_if.wake_late = ext_late;
+  assign u_wake_if.close_mask = close_drv;
+  assign u_wake_if.cancel_mask = cancel_drv;
+  assign u_flush_if.kill = kill_drv;
+  assign u_flush_if.restore_ckpt = '0;
+  assign u_flush_if.ckpt = '0;
+  assign u_flush_if.ckpt_free = '0;
+  assign u_flush_if.ckpt_free_id = '0;
+
+  always_comb begin
+    u_wb_if.wb = '0;
+    u_wb_if.wb[WB_LATE_INT] = late_wb;
+  end
+
+  assign u_wb_if.ld_status = '0;
+  assign u_wb_if.st_done = '0;
+  assign u_wb_if.order_viol = '0;
+  assign u_wb_if.st_drained = '0;
+  assign u_wb_if.miss_pending = '0;
+
+  assign u_cfg_if.mode = MODE_SMT4;
+  assign u_cfg_if.active = '1;
+  assign u_cfg_if.policy = POLICY_RR;
+  assign u_cfg_if.cap_int_reg = '1;
+  assign u_cfg_if.cap_fp_reg = '1;
+  assign u_cfg_if.cap_iq = '1;
+  assign u_cfg_if.cap_ckpt = '1;
+  assign u_cfg_if.drain = 1'b0;
+  assign u_cfg_if.repartition = 1'b0;
+
+  // TEST KNOBS
+  string test_name;
+  int unsigned run_cycles;
+  int unsigned write_pct;  // chance that a slot carries a micro-op
+  int unsigned kill_pct;  // per mille of cycles with a kill
+  int unsigned spec_pct;  // chance of a speculative wakeup per load channel
+  int unsigned cancel_pct;  // share of slots that cancel instead of close
+  int unsigned ext_pct;  // chance of an external wakeup per channel
+  int unsigned dep_pct;  // chance that a source names an in-flight producer
+  int unsigned mix_alu, mix_br, mix_mul, mix_i2f, mix_div;
+  bit writes_on;
+  int errors = 0;
+  int stat_written = 0;
+  int stat_selects = 0;
+  int stat_replays = 0;
+  int stat_killed = 0;
+  int stat_cancels = 0;
+  int stat_divides = 0;
+  int stat_skipped_slot = 0;
+
+  // MODEL STATE
+  typedef struct {
+    bit      live;  // held in its queue
+    bit      issued;
+    int      q;
+    int      port;  // 0 or 1 within the queue
+    tid_t    tid;
+    rob_id_t rob;
+    uclass_e uclass;
+    bit      src_valid[3];
+    rclass_e src_class[3];
+    ptag_t   src_tag[3];
+    bit      src_ready[3];
+    shadow_t src_mask[3];
+    bit      dst_valid;
+    rclass_e dst_class;
+    ptag_t   dst_tag;
+    shadow_t issued_mask;
+    longint  seq;
+    int      written_at;
+    int      selects;
+    int      first_sel;
+    int      last_sel;
+  } muop_t;
+
+  typedef struct {
+    int      q;
+    int      port;
+    int      due;
+    wakeup_t wake;
+    rob_id_t rob;
+  } expect_t;
+
+  typedef struct {
+    tid_t    tid;
+    rob_id_t rob;
+    ptag_t   tag;
+    shadow_t mask;
+    int      selected;
+    int      returns;  // cycle on the late bus, or -1 before it reaches the divider
+  } divide_t;
+
+  muop_t uops[int];
+  int key_of[string];
+  int next_id = 0;
+  longint next_seq = 0;
+  expect_t expects[$];
+
+  bit      reg_ready[2][TAGS];
+  shadow_t reg_mask[2][TAGS];
+  bit      reg_busy[2][TAGS];  // owned by a producer in a queue
+  int      reg_refs[2][TAGS];
+  bit      reg_dead[2][TAGS];  // producer has left its queue
+  bit      reg_killed[2][TAGS];  // producer was killed, so the tag is never woken
+
+  rob_id_t rob_next[NUM_THREADS];
+  bit [NQ-1:0][1:0][7:0] bus_reserved;  // bit k: result bus taken k cycles ahead
+  bit      divider_busy;
+  divide_t divider;
+  int      slot_opened[SHADOW_SLOTS];  // cycle of the speculative wakeup, or -1
+  int      slot_free_at[SHADOW_SLOTS];
+  ptag_t   late_wake_tag;
+  bit      late_wake_due;
+
+  function automatic string uop_key(int q, tid_t tid, rob_id_t rob);
+    return $sformatf("%0d_%0d_%0d", q, tid, rob);
+  endfunction
+
+  function automatic int latency_of(uclass_e uclass);
+    case (uclass)
+      UC_MUL: return 3;
+      UC_I2F: return 4;
+      UC_DIV: return 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic bit killed_by(kill_t kill, rob_id_t rob);
+    logic [ROB_IDX_W-1:0] a;
+    logic [ROB_IDX_W-1:0] b;
+    if (!kill.valid) return 0;
+    if (kill.all) return 1;
+    a = rob[ROB_IDX_W-1:0];
+    b = kill.rob[ROB_IDX_W-1:0];
+    if (rob[ROB_IDX_W] == kill.rob[ROB_IDX_W]) return a > b;
+    return a < b;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void model_reset();
+    uops.delete();
+    key_of.delete();
+    expects.delete();
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < TAGS; t++) begin
+        reg_ready[c][t] = (t < EXT_TAGS) ? ($urandom_range(1, 0) == 1) : 1'b1;
+        reg_mask[c][t] = '0;
+        reg_busy[c][t] = 0;
+        reg_refs[c][t] = 0;
+        reg_dead[c][t] = 0;
+        reg_killed[c][t] = 0;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) rob_next[t] = ROB_ID_W'($urandom);
+    bus_reserved = '0;
+    divider_busy = 0;
+    for (int k = 0; k < SHADOW_SLOTS; k++) begin
+      slot_opened[k] = -1;
+      slot_free_at[k] = 0;
+    end
+    late_wake_due = 0;
+  endfunction
+
+  // STIMULUS FOR ONE CYCLE, BEFORE THE DUT OUTPUTS ARE READ
+  function automatic void drive_controls(bit allow_kill);
+    ext_mem = '0;
+    ext_fp = '0;
+    ext_late = '0;
+    close_drv = '0;
+    cancel_drv = '0;
+    kill_drv = '0;
+    late_wb = '0;
+
+    // Act on slots opened two cycles ago.
+    for (int k = 0; k < SHADOW_SLOTS; k++) begin
+      if (slot_opened[k] >= 0 && cycle - slot_opened[k] == 2) begin
+        if ($urandom_range(99, 0) < cancel_pct) begin
+          cancel_drv[k] = 1'b1;
+          stat_cancels++;
+        end
+        else close_drv[k] = 1'b1;
+        slot_opened[k] = -1;
+        slot_free_at[k] = cycle + 1;
+      end
+    end
+
+    // Kill
+    if (allow_kill && $urandom_range(999, 0) < kill_pct) begin
+      int t;
+      t = $urandom_range(NUM_THREADS - 1, 0);
+      kill_drv[t].valid = 1'b1;
+      if ($urandom_range(9, 0) == 0) begin
+        kill_drv[t].all = 1'b1;
+        kill_drv[t].rob = rob_next[t];
+      end else begin
+        kill_drv[t].rob = rob_next[t] - ROB_ID_W'($urandom_range(12, 1));
+        rob_next[t] = kill_drv[t].rob + 1'b1;
+      end
+    end
+
+    // Divider return and its wakeup a cycle later
+    if (late_wake_due) begin
+      ext_late[0].valid = 1'b1;
+      ext_late[0].rclass = RC_INT;
+      ext_late[0].tag = late_wake_tag;
+      late_wake_due = 0;
+    end
+    if (divider_busy && divider.returns == int'(cycle)) begin
+      late_wb.valid = 1'b1;
+      late_wb.tid = divider.tid;
+      late_wb.rob = divider.rob;
+      late_wb.dst_valid = 1'b1;
+      late_wb.dst_class = RC_INT;
+      late_wb.dst_tag = divider.tag;
+      if (!killed_by(kill_drv[divider.tid], divider.rob)) begin
+        late_wake_due = 1;
+        late_wake_tag = divider.tag;
+      end
+    end
+
+    // Speculative load wakeups open new slots.
+    for (int c = 0; c < 2; c++) begin
+      if ($urandom_range(99, 0) < spec_pct) begin
+        int slot;
+        int tag;
+        slot = -1;
+        for (int k = 0; k < SHADOW_SLOTS; k++) begin
+          if (slot < 0 && slot_opened[k] < 0 && int'(cycle) >= slot_free_at[k] &&
+              !close_drv[k] && !cancel_drv[k]) slot = k;
+        end
+        tag = pick_unready_ext(RC_INT);
+        if (slot >= 0 && tag >= 0) begin
+          ext_mem[c].valid = 1'b1;
+          ext_mem[c].rclass = RC_INT;
+          ext_mem[c].tag = ptag_t'(tag);
+          ext_mem[c].shadow[slot] = 1'b1;
+          ext_mem[c].tid = tid_t'($urandom);
+          slot_opened[slot] = cycle;
+        end
+      end
+    end
+
+    // Other outside producers, with masks of open slots on the FP buses
+    for (int c = 0; c < 2; c++) begin
+      if ($urandom_range(99, 0) < ext_pct) begin
+        int tag;
+        rclass_e cls;
+        cls = rclass_e'($urandom_range(1, 0));
+        tag = pick_unready_ext(cls);
+        if (tag >= 0) begin
+          ext_fp[c].valid = 1'b1;
+          ext_fp[c].rclass = cls;
+          ext_fp[c].tag = ptag_t'(tag);
+          for (int k = 0; k < SHADOW_SLOTS; k++) begin
+            if (slot_opened[k] >= 0 && slot_opened[k] < int'(cycle) && $urandom_range(3, 0) == 0)
+              ext_fp[c].shadow[k] = 1'b1;
+          end
+        end
+      end
+    end
+    if ($urandom_range(99, 0) < ext_pct) begin
+      int tag;
+      tag = pick_unready_ext(RC_FP);
+      if (tag >= 0) begin
+        ext_late[1].valid = 1'b1;
+        ext_late[1].rclass = RC_FP;
+        ext_late[1].tag = ptag_t'(tag);
+      end
+    end
+  endfunction
+
+  // An outside register that is not ready and not already woken this cycle.
+  function automatic int pick_unready_ext(rclass_e cls);
+    int start;
+    start = $urandom_range(EXT_TAGS - 1, 0);
+    for (int n = 0; n < EXT_TAGS; n++) begin
+      int t;
+      bit taken;
+      t = (start + n) % EXT_TAGS;
+      taken = 0;
+      for (int c = 0; c < 2; c++) begin
+        if (ext_mem[c].valid && ext_mem[c].rclass == cls && ext_mem[c].tag == ptag_t'(t)) taken = 1;
+        if (ext_fp[c].valid && ext_fp[c].rclass == cls && ext_fp[c].tag == ptag_t'(t)) taken = 1;
+        if (ext_late[c].valid && ext_late[c].rclass == cls && ext_late[c].tag == ptag_t'(t))
+          taken = 1;
+      end
+      if (!reg_ready[cls][t] && !taken) return t;
+    end
+    return -1;
+  endfunction
+
+  // WAKEUP RULE
+  // Shared by the register model and every modelled source.
+  function automatic void apply_wake(input bit src_valid, input rclass_e cls, input ptag_t tag,
+                                     input wakeup_t wake[NUM_WAKE], inout bit ready,
+                                     inout shadow_t mask);
+    bit hit;
+    shadow_t hit_mask;
+    hit = 0;
+    hit_mask = '0;
+    for (int c = 0; c < NUM_WAKE; c++) begin
+      if (src_valid && wake[c].valid && !(|(wake[c].shadow & cancel_drv)) &&
+          wake[c].rclass == cls && wake[c].tag == tag) begin
+        hit = 1;
+        hit_mask |= wake[c].shadow;
+      end
+    end
+    if (hit) begin
+      ready = 1;
+      mask = hit_mask & ~close_drv;
+    end else if (|(mask & cancel_drv)) begin
+      ready = 0;
+      mask = '0;
+    end else begin
+      mask = mask & ~close_drv;
+    end
+  endfunction
+
+  // CHECKS OF THE SELECT CYCLE
+  function automatic bit eligible(int id);
+    muop_t u;
+    u = uops[id];
+    if (!u.live || u.issued) return 0;
+    for (int s = 0; s < 3; s++) begin
+      if (u.src_valid[s] && !u.src_ready[s]) return 0;
+      if (|(u.src_mask[s] & cancel_drv)) return 0;
+    end
+    if (killed_by(kill_drv[u.tid], u.rob)) return 0;
+    return 1;
+  endfunction
+
+  function automatic shadow_t uop_mask(int id);
+    return uops[id].src_mask[0] | uops[id].src_mask[1] | uops[id].src_mask[2];
+  endfunction
+
+  function automatic void check_selects(input wakeup_t wake[NUM_WAKE]);
+    bit any_kill;
+    any_kill = 0;
+    for (int t = 0; t < NUM_THREADS; t++) any_kill |= kill_drv[t].valid;
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        sel_uop_t s;
+        int id;
+        longint sel_seq;
+        s = sel_view[q][p];
+        sel_seq = -1;
+        if (s.valid) begin
+          string key;
+          key = uop_key(q, s.tid, s.rob);
+          if (!key_of.exists(key)) begin
+            fail($sformatf("queue %0d port %0d selected unknown tid %0d rob %0d", q, p, s.tid,
+                           s.rob));
+            continue;
+          end
+          id = key_of[key];
+          if (uops[id].issued) fail($sformatf("%s selected again while issued", key));
+          if (uops[id].port != p) fail($sformatf("%s selected on the wrong port", key));
+          if (!eligible(id)) fail($sformatf("%s selected while not ready, cancelled or killed", key));
+          if (s.shadow != uop_mask(id))
+            fail($sformatf("%s shadow %b, expected %b", key, s.shadow, uop_mask(id)));
+          if (s.uclass != uops[id].uclass || s.dst_valid != uops[id].dst_valid ||
+              (s.dst_valid && s.dst_tag != uops[id].dst_tag) ||
+              s.src1_valid != uops[id].src_valid[0] || s.src2_valid != uops[id].src_valid[1] ||
+              (s.src1_valid && s.src1_tag != uops[id].src_tag[0]) ||
+              (s.src2_valid && s.src2_tag != uops[id].src_tag[1]))
+            fail($sformatf("%s selected with wrong fields", key));
+          if (latency_of(s.uclass) > 0) begin
+            if (bus_reserved[q][p][1+latency_of(s.uclass)])
+              fail($sformatf("%s result bus collision", key));
+            bus_reserved[q][p][1+latency_of(s.uclass)] = 1'b1;
+          end
+          if (s.uclass == UC_DIV) begin
+            if (divider_busy) fail($sformatf("%s divide selected while the divider is busy", key));
+            divider_busy = 1;
+            divider.tid = s.tid;
+            divider.rob = s.rob;
+            divider.tag = s.dst_tag;
+            divider.mask = s.shadow & ~close_drv;
+            divider.selected = cycle;
+            divider.returns = -1;
+          end
+          if (s.dst_valid && latency_of(s.uclass) > 0) begin
+            expect_t e;
+            e.q = q;
+            e.port = p;
+            e.due = cycle + latency_of(s.uclass) - 1;
+            e.wake.valid = 1'b1;
+            e.wake.rclass = s.dst_class;
+            e.wake.tag = s.dst_tag;
+            e.wake.shadow = s.shadow;
+            e.wake.tid = s.tid;
+            e.rob = s.rob;
+            expects.push_back(e);
+          end
+          sel_seq = uops[id].seq;
+          stat_selects++;
+          if (uops[id].selects > 0) stat_replays++;
+          if (s.uclass == UC_DIV) stat_divides++;
+          uops[id].issued = 1;
+          uops[id].issued_mask = s.shadow;
+          uops[id].selects++;
+          if (uops[id].first_sel < 0) uops[id].first_sel = cycle;
+          uops[id].last_sel = cycle;
+        end
+
+        // Oldest ready first: no older one-cycle micro-op of the port with a
+        // free result slot may be passed over, unless a kill hides the pick.
+        if (bus_reserved_before(q, p)) stat_skipped_slot++;
+        if (!any_kill && !bus_reserved_before(q, p)) begin
+          foreach (uops[j]) begin
+            if (uops[j].q == q && uops[j].port == p && latency_of(uops[j].uclass) == 1 &&
+                eligible(j) && (sel_seq < 0 || uops[j].seq < sel_seq)) begin
+              fail($sformatf("queue %0d port %0d passed over older ready tid %0d rob %0d", q, p,
+                             uops[j].tid, uops[j].rob));
+              break;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  bit [NQ-1:0][1:0] alu_slot_taken;  // result slot of a select this cycle already reserved
+
+  function automatic bit bus_reserved_before(int q, int p);
+    return alu_slot_taken[q][p];
+  endfunction
+
+  function automatic void check_wakeups();
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        wakeup_t got;
+        int found;
+        got = dut_wake[q][p];
+        found = -1;
+        foreach (expects[n]) begin
+          if (expects[n].q == q && expects[n].port == p && expects[n].due == int'(cycle)) begin
+            if (found >= 0) fail($sformatf("two wakeups due on queue %0d port %0d", q, p));
+            found = n;
+          end
+        end
+        if (found >= 0 && (|(expects[found].wake.shadow & cancel_drv) ||
+                           killed_by(kill_drv[expects[found].wake.tid], expects[found].rob))) begin
+          found = -1;
+        end
+        if (found >= 0) begin
+          if (!got.valid) begin
+            fail($sformatf("queue %0d port %0d missed the wakeup of tag %0d", q, p,
+                           expects[found].wake.tag));
+          end else if (got.tag != expects[found].wake.tag ||
+                       got.rclass != expects[found].wake.rclass ||
+                       got.tid != expects[found].wake.tid ||
+                       got.shadow != expects[found].wake.shadow) begin
+            fail($sformatf("queue %0d port %0d wakeup tag %0d shadow %b, expected tag %0d shadow %b",
+                           q, p, got.tag, got.shadow, expects[found].wake.tag,
+                           expects[found].wake.shadow));
+          end
+        end else if (got.valid) begin
+          fail($sformatf("queue %0d port %0d unexpected wakeup of tag %0d", q, p, got.tag));
+        end
+      end
+    end
+  endfunction
+
+  // MODEL UPDATE AT THE END OF A CYCLE
+  function automatic void update_model(input wakeup_t wake[NUM_WAKE]);
+    int gone[$];
+    expect_t kept[$];
+
+    // Pending wakeups: drop cancelled and killed ones, apply closes.
+    foreach (expects[n]) begin
+      expect_t e;
+      e = expects[n];
+      if (e.due <= int'(cycle)) continue;
+      if (|(e.wake.shadow & cancel_drv)) continue;
+      if (killed_by(kill_drv[e.wake.tid], e.rob)) continue;
+      e.wake.shadow &= ~close_drv;
+      kept.push_back(e);
+    end
+    expects = kept;
+
+    // Divider
+    if (divider_busy) begin
+      if (killed_by(kill_drv[divider.tid], divider.rob) || |(divider.mask & cancel_drv)) begin
+        divider_busy = 0;
+      end else if (divider.returns == int'(cycle)) begin
+        divider_busy = 0;
+      end else begin
+        divider.mask &= ~close_drv;
+        if (divider.returns < 0 && int'(cycle) == divider.selected + 1) begin
+          divider.returns = cycle + 1 + $urandom_range(DIV_MAX_CYCLES, DIV_MIN_CYCLES);
+        end
+      end
+    end
+
+    // Entries
+    foreach (uops[id]) begin
+      muop_t u;
+      u = uops[id];
+      if (!u.live) continue;
+      if (killed_by(kill_drv[u.tid], u.rob)) begin
+        if (u.dst_valid) reg_killed[u.dst_class][u.dst_tag] = 1;
+        stat_killed++;
+        gone.push_back(id);
+        continue;
+      end
+      for (int s = 0; s < 3; s++) begin
+        apply_wake(u.src_valid[s], u.src_class[s], u.src_tag[s], wake, u.src_ready[s],
+                   u.src_mask[s]);
+      end
+      if (u.issued) begin
+        if (|(u.issued_mask & cancel_drv)) begin
+          u.issued = 0;
+        end else begin
+          u.issued_mask &= ~close_drv;
+          if (u.issued_mask == '0) begin
+            u.live = 0;
+          end
+        end
+      end
+      uops[id] = u;
+      if (!u.live) gone.push_back(id);
+    end
+    foreach (gone[n]) begin
+      muop_t u;
+      u = uops[gone[n]];
+      for (int s = 0; s < 3; s++) begin
+        if (u.src_valid[s]) reg_refs[u.src_class[s]][u.src_tag[s]]--;
+      end
+      if (u.dst_valid) reg_dead[u.dst_class][u.dst_tag] = 1;
+      key_of.delete(uop_key(u.q, u.tid, u.rob));
+      uops.delete(gone[n]);
+    end
+
+    // Result bus reservations move on.
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 2; p++) begin
+        bus_reserved[q][p] = bus_reserved[q][p] >> 1;
+      end
+    end
+  endfunction
+
+  function automatic void update_registers(input wakeup_t wake[NUM_WAKE]);
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < TAGS; t++) begin
+        bit r;
+        shadow_t m;
+        r = reg_ready[c][t];
+        m = reg_mask[c][t];
+        apply_wake(1'b1, rclass_e'(c), ptag_t'(t), wake, r, m);
+        reg_ready[c][t] = r;
+        reg_mask[c][t] = m;
+      end
+    end
+  endfunction
+
+  // Release finished producer tags once nothing refers to them, and let
+  // outside registers become pending again.
+  function automatic void recycle_tags();
+    for (int c = 0; c < 2; c++) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (reg_busy[c][t] && reg_dead[c][t] && reg_refs[c][t] == 0 &&
+            (reg_ready[c][t] || reg_killed[c][t])) begin
+          bit pending;
+          pending = 0;
+          foreach (expects[n]) if (expects[n].wake.rclass == c && expects[n].wake.tag == t) pending = 1;
+          if (!pending && !(divider_busy && c == RC_INT && divider.tag == t)) reg_busy[c][t] = 0;
+        end
+      end
+      for (int t = 0; t < EXT_TAGS; t++) begin
+        if (reg_ready[c][t] && reg_mask[c][t] == '0 && reg_refs[c][t] == 0 &&
+            $urandom_range(19, 0) == 0) begin
+          reg_ready[c][t] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // DISPATCH OF NEW MICRO-OPS
+  function automatic uclass_e random_class(int q);
+    int total;
+    int r;
+    total = mix_alu + mix_br + ((q == 0) ? mix_mul + mix_i2f : mix_div);
+    r = $urandom_range(total - 1, 0);
+    if (r < mix_alu) return UC_ALU;
+    r -= mix_alu;
+    if (r < mix_br) return UC_BR;
+    r -= mix_br;
+    if (q == 1) return UC_DIV;
+    if (r < mix_mul) return UC_MUL;
+    return UC_I2F;
+  endfunction
+
+  function automatic int free_tag(rclass_e cls);
+    int limit;
+    int start;
+    limit = (cls == RC_INT) ? INT_PREGS : FP_PREGS;
+    start = $urandom_range(limit - 1, EXT_TAGS);
+    for (int n = 0; n < limit - EXT_TAGS; n++) begin
+      int t;
+      t = EXT_TAGS + (start - EXT_TAGS + n) % (limit - EXT_TAGS);
+      if (!reg_busy[cls][t]) return t;
+    end
+    return -1;
+  endfunction
+
+  // A source: an in-flight producer of the same thread, or an outside register.
+  function automatic void random_source(tid_t tid, rclass_e want, output rclass_e cls,
+                                        output ptag_t tag);
+    cls = want;
+    tag = ptag_t'($urandom_range(EXT_TAGS - 1, 0));
+    if ($urandom_range(99, 0) < dep_pct) begin
+      int cands[$];
+      foreach (uops[id]) begin
+        if (uops[id].tid == tid && uops[id].dst_valid && uops[id].dst_class == want &&
+            !reg_dead[want][uops[id].dst_tag])
+          cands.push_back(id);
+      end
+      if (cands.size() > 0) tag = uops[cands[$urandom_range(cands.size() - 1, 0)]].dst_tag;
+    end
+  endfunction
+
+  function automatic int make_uop(int q, tid_t tid, uclass_e uclass, int port,
+                                  iq_entry_t entry_in, bit use_entry, output iq_entry_t entry);
+    muop_t u;
+    int id;
+    int dst;
+    u.live = 1;
+    u.issued = 0;
+    u.issued_mask = '0;
+    u.selects = 0;
+    u.q = q;
+    u.tid = tid;
+    u.rob = rob_next[tid];
+    rob_next[tid] = rob_next[tid] + 1'b1;
+    u.uclass = uclass;
+    u.port = port;
+    u.seq = next_seq++;
+    u.written_at = cycle;
+    u.first_sel = -1;
+    u.last_sel = -1;
+    if (use_entry) begin
+      entry = entry_in;
+    end else begin
+      entry = '0;
+      entry.func = FUNC_W'($urandom);
+      entry.imm = $urandom;
+      entry.pc = {$urandom, $urandom};
+      entry.src1_valid = $urandom_range(3, 0) != 0;
+      entry.src2_valid = $urandom_range(1, 0) != 0;
+      random_source(tid, RC_INT, entry.src1_class, entry.src1_tag);
+      random_source(tid, RC_INT, entry.src2_class, entry.src2_tag);
+      entry.dst_valid = (uclass == UC_BR) ? ($urandom_range(3, 0) == 0) : ($urandom_range(9, 0) != 0);
+      entry.dst_class = (uclass == UC_I2F) ? RC_FP : RC_INT;
+    end
+    entry.tid = tid;
+    entry.rob = u.rob;
+    entry.uclass = uclass;
+    entry.port = 4'(q * 2 + port);
+    if (entry.dst_valid && !use_entry) begin
+      dst = free_tag(entry.dst_class);
+      if (dst < 0) entry.dst_valid = 1'b0;
+      else entry.dst_tag = ptag_t'(dst);
+    end
+    u.src_valid[0] = entry.src1_valid;
+    u.src_class[0] = entry.src1_class;
+    u.src_tag[0] = entry.src1_tag;
+    u.src_valid[1] = entry.src2_valid;
+    u.src_class[1] = entry.src2_class;
+    u.src_tag[1] = entry.src2_tag;
+    u.src_valid[2] = 0;
+    u.src_class[2] = RC_INT;
+    u.src_tag[2] = '0;
+    entry.src3_valid = 1'b0;
+    // Dispatch reads the register state after this cycle's wakeups, closes and cancels.
+    for (int s = 0; s < 2; s++) begin
+      if (u.src_valid[s]) begin
+        u.src_ready[s] = reg_ready[u.src_class[s]][u.src_tag[s]];
+        u.src_mask[s] = u.src_ready[s] ? reg_mask[u.src_class[s]][u.src_tag[s]] : '0;
+        reg_refs[u.src_class[s]][u.src_tag[s]]++;
+      end else begin
+        u.src_ready[s] = 1;
+        u.src_mask[s] = '0;
+      end
+    end
+    u.src_ready[2] = 1;
+    u.src_mask[2] = '0;
+    entry.src1_ready = u.src_ready[0];
+    entry.src1_shadow = u.src_mask[0];
+    entry.src2_ready = u.src_ready[1];
+    entry.src2_shadow = u.src_mask[1];
+    entry.src3_ready = 1'b1;
+    entry.src3_shadow = '0;
+    u.dst_valid = entry.dst_valid;
+    u.dst_class = entry.dst_class;
+    u.dst_tag = entry.dst_tag;
+    if (u.dst_valid) begin
+      reg_busy[u.dst_class][u.dst_tag] = 1;
+      reg_dead[u.dst_class][u.dst_tag] = 0;
+      reg_killed[u.dst_class][u.dst_tag] = 0;
+      reg_ready[u.dst_class][u.dst_tag] = 0;
+      reg_mask[u.dst_class][u.dst_tag] = '0;
+    end
+    id = next_id++;
+    stat_written++;
+    uops[id] = u;
+    key_of[uop_key(q, tid, u.rob)] = id;
+    return id;
+  endfunction
+
+  function automatic int held_in(int q);
+    int n;
+    n = 0;
+    foreach (uops[id]) if (uops[id].q == q && uops[id].live) n++;
+    return n;
+  endfunction
+
+  function automatic void random_writes();
+    int room[NQ];
+    for (int q = 0; q < NQ; q++) room[q] = INT_IQ_ENTRIES - held_in(q);
+    for (int s = 0; s < WIDTH; s++) begin
+      if ($urandom_range(99, 0) < write_pct) begin
+        int q;
+        tid_t tid;
+        uclass_e uclass;
+        int port;
+        iq_entry_t entry;
+        int id;
+        q = $urandom_range(NQ - 1, 0);
+        tid = tid_t'($urandom_range(NUM_THREADS - 1, 0));
+        if (room[q] == 0 || kill_drv[tid].valid) continue;
+        uclass = random_class(q);
+        case (uclass)
+          UC_BR: port = 0;
+          UC_MUL, UC_I2F, UC_DIV: port = 1;
+          default: port = $urandom_range(1, 0);
+        endcase
+        id = make_uop(q, tid, uclass, port, '0, 0, entry);
+        wr_valid_drv[q][s] = 1'b1;
+        wr_entry_drv[q][s] = entry;
+        room[q]--;
+      end
+    end
+  endfunction
+
+  function automatic void check_occupancy();
+    for (int q = 0; q < NQ; q++) begin
+      int occ[NUM_THREADS];
+      int port_n[2];
+      int total;
+      total = 0;
+      port_n = '{0, 0};
+      for (int t = 0; t < NUM_THREADS; t++) occ[t] = 0;
+      foreach (uops[id]) begin
+        if (uops[id].q == q && uops[id].live) begin
+          occ[uops[id].tid]++;
+          port_n[uops[id].port]++;
+          total++;
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (occ_view[q][t] != IQ_COUNT_W'(occ[t]))
+          fail($sformatf("queue %0d thread %0d occupancy %0d, expected %0d", q, t, occ_view[q][t],
+                         occ[t]));
+      end
+      if (free_view[q] != IQ_COUNT_W'(INT_IQ_ENTRIES - total))
+        fail($sformatf("queue %0d free count %0d, expected %0d", q, free_view[q],
+                       INT_IQ_ENTRIES - total));
+      for (int p = 0; p < 2; p++) begin
+        if (port_occ_view[q][p] != IQ_COUNT_W'(port_n[p]))
+          fail($sformatf("queue %0d port %0d occupancy %0d, expected %0d", q, p,
+                         port_occ_view[q][p], port_n[p]));
+      end
+    end
+  endfunction
+
+  function automatic void check_stuck();
+    foreach (uops[id]) begin
+      if (int'(cycle) - uops[id].written_at > STUCK_CYCLES) begin
+        fail($sformatf("queue %0d tid %0d rob %0d held for %0d cycles", uops[id].q, uops[id].tid,
+                       uops[id].rob, STUCK_CYCLES));
+        uops[id].written_at = cycle;
+      end
+    end
+  endfunction
+
+  // ONE CLOCK CYCLE
+  // Controls are driven just after the edge, DUT outputs are checked once
+  // they settle, and dispatch writes follow so they can catch this cycle's
+  // wakeups.
+  task automatic cycle_begin(output wakeup_t wake[NUM_WAKE], input bit allow_kill);
+    @(posedge clk);
+    #1;
+    wr_valid_drv = '0;
+    wr_entry_drv = '0;
+    drive_controls(allow_kill);
+    #1;
+    check_occupancy();
+    for (int c = 0; c < NUM_WAKE; c++) wake[c] = u_wake_if.wake[c];
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 2; p++) alu_slot_taken[q][p] = bus_reserved[q][p][2];
+    end
+    check_selects(wake);
+    check_wakeups();
+    update_registers(wake);
+  endtask
+
+  task automatic cycle_end(input wakeup_t wake[NUM_WAKE]);
+    update_model(wake);
+    recycle_tags();
+    check_stuck();
+  endtask
+
+  task automatic step(bit allow_kill, bit random_write);
+    wakeup_t wake[NUM_WAKE];
+    cycle_begin(wake, allow_kill);
+    if (random_write && writes_on) random_writes();
+    cycle_end(wake);
+  endtask
+
+  // Directed writes from a list of prepared micro-ops.
+  function automatic int put(int q, int s, tid_t tid, uclass_e uclass, int port, bit src1_valid,
+                             ptag_t src1_tag, bit dst_valid, ptag_t dst_tag);
+    iq_entry_t entry;
+    iq_entry_t written_entry;
+    int id;
+    entry = '0;
+    entry.src1_valid = src1_valid;
+    entry.src1_class = RC_INT;
+    entry.src1_tag = src1_tag;
+    entry.dst_valid = dst_valid;
+    entry.dst_class = (uclass == UC_I2F) ? RC_FP : RC_INT;
+    entry.dst_tag = dst_tag;
+    if (src1_valid) reg_busy[RC_INT][src1_tag] = 1;
+    id = make_uop(q, tid, uclass, port, entry, 1, written_entry);
+    wr_valid_drv[q][s] = 1'b1;
+    wr_entry_drv[q][s] = written_entry;
+    return id;
+  endfunction
+
+  // A group of directed micro-ops written in one cycle, chained or independent.
+  task automatic step_directed(ref int ids[$], input int q, input int n, input uclass_e uclass,
+                               input int port, input bit chain, input ptag_t first_tag);
+    wakeup_t wake[NUM_WAKE];
+    cycle_begin(wake, 0);
+    for (int k = 0; k < n; k++) begin
+      ptag_t src;
+      ptag_t dst;
+      src = chain ? ptag_t'(first_tag + k) : '0;
+      dst = ptag_t'(first_tag + k + 1);
+      ids.push_back(put(q, k, tid_t'(0), uclass, port, chain, src, 1'b1, dst));
+    end
+    cycle_end(wake);
+  endtask
+
+  task automatic drain(int limit);
+    int n;
+    writes_on = 0;
+    n = 0;
+    while (uops.size() > 0 && n < limit) begin
+      step(0, 0);
+      n++;
+    end
+    if (uops.size() > 0) fail($sformatf("%0d micro-ops still held after draining", uops.size()));
+    repeat (45) step(0, 0);
+    if (divider_busy) fail("divider still busy after draining");
+    check_occupancy();
+  endtask
+
+  task automatic do_reset(int n);
+    rst_n = 1'b0;
+    wr_valid_drv = '0;
+    wr_entry_drv = '0;
+    ext_mem = '0;
+    ext_fp = '0;
+    ext_late = '0;
+    close_drv = '0;
+    cancel_drv = '0;
+    kill_drv = '0;
+    late_wb = '0;
+    repeat (n) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // TESTS
+  task automatic test_random(bit mid_reset);
+    writes_on = 1;
+    for (int n = 0; n < int'(run_cycles); n++) begin
+      step(1, 1);
+      if (mid_reset && n == int'(run_cycles) / 2) do_reset(3);
+    end
+    drain(4000);
+  endtask
+
+  // A chain of dependent ALU micro-ops must issue one a cycle.
+  task automatic test_chain(int q, int port_a, int port_b);
+    int ids[$];
+    ptag_t base;
+    base = ptag_t'(INT_PREGS - 20);
+    reg_ready[RC_INT][base] = 1'b1;
+    for (int k = 0; k < 12; k++) reg_busy[RC_INT][base + k + 1] = 1;
+    step_directed(ids, q, 6, UC_ALU, port_a, 1, base);
+    step_directed(ids, q, 6, UC_ALU, port_b, 1, ptag_t'(base + 6));
+    // The second group names the first group's last result.
+    repeat (20) step(0, 0);
+    for (int k = 1; k < 12; k++) begin
+      if (uops.exists(ids[k])) fail($sformatf("chain link %0d never issued", k));
+    end
+    drain(100);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < NQ; q++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (sel_view[q][p].valid) chain_log(q, p);
+        end
+      end
+    end
+  end
+
+  int sel_cycle_of_tag[ptag_t];
+
+  function automatic void chain_log(int q, int p);
+    if (sel_view[q][p].dst_valid) sel_cycle_of_tag[sel_view[q][p].dst_tag] = cycle;
+  endfunction
+
+  task automatic check_chain(ptag_t base, int n);
+    for (int k = 2; k <= n; k++) begin
+      ptag_t t;
+      t = ptag_t'(base + k);
+      if (!sel_cycle_of_tag.exists(t) || !sel_cycle_of_tag.exists(ptag_t'(t - 1))) begin
+        fail($sformatf("chain link %0d not selected", k));
+      end else if (sel_cycle_of_tag[t] != sel_cycle_of_tag[ptag_t'(t-1)] + 1) begin
+        fail($sformatf("chain link %0d selected %0d cycles after its producer", k,
+                       sel_cycle_of_tag[t] - sel_cycle_of_tag[ptag_t'(t-1)]));
+      end
+    end
+  endtask
+
+  // A multiply bound to port 1 every cycle, with one ALU micro-op among them
+  // whose result slot is always taken by the multiply of two cycles before.
+  task automatic test_dr8();
+    int alu_id;
+    int alu_written;
+    int waited;
+    alu_id = -1;
+    waited = 0;
+    for (int n = 0; n < 60; n++) begin
+      wakeup_t wake[NUM_WAKE];
+      cycle_begin(wake, 0);
+      void'(put(0, 0, tid_t'(1), UC_MUL, 1, 0, '0, 1'b1, ptag_t'(EXT_TAGS + n)));
+      if (n == 10) begin
+        alu_id = put(0, 1, tid_t'(2), UC_ALU, 1, 0, '0, 1'b1, ptag_t'(EXT_TAGS + 100));
+        alu_written = cycle;
+      end
+      cycle_end(wake);
+      if (alu_id >= 0 && !uops.exists(alu_id) && waited == 0) begin
+        waited = cycle - alu_written;
+        $display("ALU micro-op on port 1 issued %0d cycles after it was written", waited);
+        if (waited > 8) fail("ALU micro-op on port 1 waited too long behind multiplies");
+      end
+    end
+    if (alu_id < 0 || uops.exists(alu_id)) fail("ALU micro-op on port 1 never issued");
+    drain(200);
+  endtask
+
+  // Twelve ready ALU micro-ops on one port must go in the order written.
+  task automatic test_age();
+    int ids[$];
+    int order[$];
+    ptag_t base;
+    base = ptag_t'(EXT_TAGS + 40);
+    step_directed(ids, 1, 6, UC_ALU, 0, 0, base);
+    step_directed(ids, 1, 6, UC_ALU, 0, 0, ptag_t'(base + 6));
+    for (int n = 0; n < 16; n++) begin
+      step(0, 0);
+    end
+    for (int k = 0; k < 12; k++) begin
+      ptag_t t;
+      t = ptag_t'(base + k + 1);
+      if (!sel_cycle_of_tag.exists(t)) fail($sformatf("age test micro-op %0d not selected", k));
+      else if (k > 0 && sel_cycle_of_tag[t] != sel_cycle_of_tag[ptag_t'(t-1)] + 1)
+        fail($sformatf("age test micro-op %0d out of order", k));
+    end
+    // Then random traffic, where every select is checked for age order.
+    write_pct = 60;
+    ext_pct = 40;
+    spec_pct = 30;
+    mix_mul = 0;
+    mix_i2f = 0;
+    mix_div = 0;
+    test_random(0);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    run_cycles = 20000;
+    void'($value$plusargs("CYCLES=%d", run_cycles));
+    write_pct = 35;
+    kill_pct = 8;
+    spec_pct = 30;
+    cancel_pct = 30;
+    ext_pct = 40;
+    dep_pct = 60;
+    mix_alu = 6;
+    mix_br = 2;
+    mix_mul = 2;
+    mix_i2f = 1;
+    mix_div = 1;
+    writes_on = 1;
+    alu_slot_taken = '0;
+    wr_valid_drv = '0;
+    wr_entry_drv = '0;
+    model_reset();
+    do_reset(5);
+
+    case (test_name)
+      "random": test_random(1);
+      "chain": begin
+        ptag_t base;
+        base = ptag_t'(INT_PREGS - 20);
+        spec_pct = 0;
+        ext_pct = 0;
+        test_chain(0, 0, 1);
+        check_chain(base, 12);
+        sel_cycle_of_tag.delete();
+        test_chain(1, 0, 1);
+        check_chain(base, 12);
+      end
+      "mulalu": begin
+        mix_alu = 5;
+        mix_br = 0;
+        mix_mul = 5;
+        mix_i2f = 3;
+        mix_div = 0;
+        write_pct = 60;
+        dep_pct = 20;
+        test_random(0);
+      end
+      "dr8": begin
+        spec_pct = 0;
+        ext_pct = 0;
+        test_dr8();
+      end
+      "age": begin
+        spec_pct = 0;
+        ext_pct = 0;
+        test_age();
+      end
+      "kill": begin
+        kill_pct = 60;
+        write_pct = 50;
+        test_random(0);
+      end
+      "div": begin
+        mix_alu = 1;
+        mix_br = 0;
+        mix_div = 6;
+        write_pct = 25;
+        cancel_pct = 50;
+        test_random(0);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("written %0d, selects %0d, replays %0d, killed %0d, cancels %0d, divides %0d",
+             stat_written, stat_selects, stat_replays, stat_killed, stat_cancels, stat_divides);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $fatal(1, "TEST FAILED %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

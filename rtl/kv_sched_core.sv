@@ -1,0 +1,602 @@
+// Issue queue shared by the integer and FP schedulers: entries, wakeup and two ports.
+module kv_sched_core
+  import kv_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned PORT_LO = PORT_ALU0,  // sel.uop[0] and wake_out[0]
+    parameter int unsigned PORT_HI = PORT_MUL,  // sel.uop[1] and wake_out[1]
+    parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
+    parameter bit          LIMIT_THREE_SRC = 1'b0  // one three-source select a cycle
+) (
+    input  logic clk,
+    input  logic rst_n,
+    kv_flush_if.unit flush,
+    kv_iq_if.iq iq,
+    kv_wake_if.sink wake,
+    kv_wb_if.unit wbus,
+    output wakeup_t [1:0] wake_out,
+    kv_sel_if.sched sel
+);
+
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned MAX_LAT = (LAT_I2F > LAT_FP) ? LAT_I2F : LAT_FP;
+  localparam int unsigned OFFSETS = MAX_LAT + 2;  // a result is on its bus at select + latency + 1
+  localparam int unsigned IMMEDIATE = 1 + LAT_ALU;  // offset woken in the select cycle
+  localparam int unsigned RANK_W = $clog2(WIDTH + 1);
+
+  typedef logic [OFFSETS-1:0] offset_t;
+
+  typedef struct packed {
+    logic                valid;
+    rclass_e             rclass;
+    ptag_t               tag;
+  } src_t;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0]   func;
+    logic [IMM_W-1:0]    imm;
+    logic [XLEN-1:0]     pc;
+    logic [FE_TAG_W-1:0] fe_tag;
+    logic                ckpt_valid;
+    ckpt_id_t            ckpt;
+    lq_id_t              lq_id;
+    sq_id_t              sq_id;
+  } payload_t;
+
+  function automatic offset_t result_offset(input uclass_e uclass);
+    offset_t onehot;
+    onehot = '0;
+    unique case (uclass)
+      UC_MUL: onehot[1+LAT_MUL] = 1'b1;
+      UC_I2F: onehot[1+LAT_I2F] = 1'b1;
+      UC_FP: onehot[1+LAT_FP] = 1'b1;
+      UC_DIV, UC_FDIV: onehot = '0;
+      default: onehot[1+LAT_ALU] = 1'b1;
+    endcase
+    return onehot;
+  endfunction
+
+  function automatic logic is_late(input uclass_e uclass);
+    return (uclass == UC_DIV) || (uclass == UC_FDIV);
+  endfunction
+
+  // ENTRY STATE
+  logic    [ENTRIES-1:0]                valid_q;
+  logic    [ENTRIES-1:0]                issued_q;  // selected, held until its mask is empty
+  shadow_t [ENTRIES-1:0]                issued_mask_q;  // sources' masks at select, less closes
+  logic    [ENTRIES-1:0][NUM_SRCS-1:0]  ready_q;
+  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0]  mask_q;
+  src_t    [ENTRIES-1:0][NUM_SRCS-1:0]  src_q;
+  tid_t    [ENTRIES-1:0]                tid_q;
+  rob_id_t [ENTRIES-1:0]                rob_q;
+  uclass_e [ENTRIES-1:0]                uclass_q;
+  logic    [PORTS-1:0][ENTRIES-1:0]     bound_q;
+  offset_t [ENTRIES-1:0]                offset_q;
+  logic    [ENTRIES-1:0]                late_q;
+  logic    [ENTRIES-1:0]                special_q;  // limited to one port a cycle
+  logic    [ENTRIES-1:0]                dst_valid_q;
+  rclass_e [ENTRIES-1:0]                dst_class_q;
+  ptag_t   [ENTRIES-1:0]                dst_tag_q;
+
+  // ENTRY MASKS, CANCEL AND KILL
+  shadow_t [ENTRIES-1:0] entry_mask;
+  logic    [ENTRIES-1:0] cancel_hit;
+  logic    [ENTRIES-1:0] mask_clear;  // nothing left for a cancel after this cycle's close
+  logic    [ENTRIES-1:0] killed;
+  logic    [ENTRIES-1:0] all_ready;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_mask[i] = mask_q[i][0] | mask_q[i][1] | mask_q[i][2];
+      cancel_hit[i] = |(entry_mask[i] & wake.cancel_mask);
+      mask_clear[i] = !(|(entry_mask[i] & ~wake.close_mask));
+      killed[i] = valid_q[i] && is_killed(flush.kill[tid_q[i]], rob_q[i]);
+      all_ready[i] = &ready_q[i];
+    end
+  end
+
+  // DIVIDER AND THREE-SOURCE LIMITS
+  // Only the port holding the token may select a divide or a three-source
+  // micro-op. The token is set a cycle ahead from the waiting entries, so
+  // the limit stays out of the select path.
+  logic    divider_busy_q;
+  tid_t    divider_tid_q;
+  rob_id_t divider_rob_q;
+  shadow_t divider_mask_q;
+  logic    token_q;
+  logic    [PORTS-1:0] has_special;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      has_special[p] = |(valid_q & ~issued_q & special_q & bound_q[p]);
+    end
+  end
+
+  logic [ENTRIES-1:0] base_request;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      base_request[i] = valid_q[i] && !issued_q[i] && all_ready[i] && !cancel_hit[i] &&
+          !(late_q[i] && divider_busy_q);
+    end
+  end
+
+  // AGE
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+  logic [WIDTH-1:0][ENTRIES-1:0]   alloc;
+
+  kv_age_matrix #(
+      .ENTRIES(ENTRIES),
+      .WRITES (WIDTH)
+  ) u_age (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .alloc(alloc),
+      .older(older)
+  );
+
+  // PORTS
+  logic    [PORTS-1:0][ENTRIES-1:0] candidate;
+  logic    [PORTS-1:0][ENTRIES-1:0] pick;
+  logic    [PORTS-1:0][ENTRIES-1:0] grant;
+  offset_t [PORTS-1:0]              pick_offset;
+  wakeup_t [PORTS-1:0]              pick_wake;
+  rob_id_t [PORTS-1:0]              pick_rob;
+  wakeup_t [PORTS-1:0]              line_wake;
+  logic    [ENTRIES-1:0]            immediate_wake;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      immediate_wake[i] = dst_valid_q[i] && offset_q[i][IMMEDIATE];
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      candidate[p] = base_request & bound_q[p];
+      if (token_q != 1'(p)) begin
+        candidate[p] = candidate[p] & ~special_q;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    kv_sched_port #(
+        .ENTRIES(ENTRIES),
+        .OFFSETS(OFFSETS)
+    ) u_port (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .close_mask  (wake.close_mask),
+        .cancel_mask (wake.cancel_mask),
+        .kill        (flush.kill),
+        .older       (older),
+        .candidate   (candidate[p]),
+        .offset      (offset_q),
+        .killed      (killed),
+        .issue_offset(pick_offset[p]),
+        .issue_wake  (pick_wake[p]),
+        .issue_rob   (pick_rob[p]),
+        .pick        (pick[p]),
+        .grant       (grant[p]),
+        .line_wake   (line_wake[p])
+    );
+  end
+
+  // SELECTED MICRO-OPS
+  logic     [PORTS-1:0][IDX_W-1:0] pick_index;
+  payload_t [PORTS-1:0]            payload;
+  shadow_t  [PORTS-1:0]            pick_shadow;
+  sel_uop_t [PORTS-1:0]            pick_uop;
+  logic     [PORTS-1:0]            now_valid;
+  wakeup_t  [PORTS-1:0]            now_wake;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      pick_index[p] = '0;
+      pick_offset[p] = '0;
+      pick_rob[p] = '0;
+      pick_shadow[p] = '0;
+      pick_wake[p] = '0;
+      pick_uop[p] = '0;
+      now_valid[p] = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (pick[p][i]) begin
+          pick_index[p] |= IDX_W'(i);
+          pick_offset[p] |= offset_q[i];
+          pick_rob[p] |= rob_q[i];
+          pick_shadow[p] |= entry_mask[i];
+          pick_wake[p].valid |= dst_valid_q[i];
+          pick_wake[p].rclass = rclass_e'(pick_wake[p].rclass | dst_class_q[i]);
+          pick_wake[p].tag |= dst_tag_q[i];
+          pick_wake[p].tid |= tid_q[i];
+          pick_uop[p].uclass = uclass_e'(pick_uop[p].uclass | uclass_q[i]);
+          pick_uop[p].src1_valid |= src_q[i][0].valid;
+          pick_uop[p].src1_class = rclass_e'(pick_uop[p].src1_class | src_q[i][0].rclass);
+          pick_uop[p].src1_tag |= src_q[i][0].tag;
+          pick_uop[p].src2_valid |= src_q[i][1].valid;
+          pick_uop[p].src2_class = rclass_e'(pick_uop[p].src2_class | src_q[i][1].rclass);
+          pick_uop[p].src2_tag |= src_q[i][1].tag;
+          pick_uop[p].src3_valid |= src_q[i][2].valid;
+          pick_uop[p].src3_class = rclass_e'(pick_uop[p].src3_class | src_q[i][2].rclass);
+          pick_uop[p].src3_tag |= src_q[i][2].tag;
+        end
+        if (grant[p][i] && immediate_wake[i]) begin
+          now_valid[p] = 1'b1;
+        end
+      end
+      pick_wake[p].shadow = pick_shadow[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      sel.uop[p] = pick_uop[p];
+      sel.uop[p].valid = |grant[p];
+      sel.uop[p].tid = pick_wake[p].tid;
+      sel.uop[p].rob = pick_rob[p];
+      sel.uop[p].func = payload[p].func;
+      sel.uop[p].imm = payload[p].imm;
+      sel.uop[p].pc = payload[p].pc;
+      sel.uop[p].fe_tag = payload[p].fe_tag;
+      sel.uop[p].shadow = pick_shadow[p];
+      sel.uop[p].dst_valid = pick_wake[p].valid;
+      sel.uop[p].dst_class = pick_wake[p].rclass;
+      sel.uop[p].dst_tag = pick_wake[p].tag;
+      sel.uop[p].ckpt_valid = payload[p].ckpt_valid;
+      sel.uop[p].ckpt = payload[p].ckpt;
+      sel.uop[p].lq_id = payload[p].lq_id;
+      sel.uop[p].sq_id = payload[p].sq_id;
+    end
+  end
+
+  // WAKEUP OUT
+  // The delay line never holds a wakeup for a cycle in which a same-cycle
+  // ALU wakeup could go out, so the two are merged by OR.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      now_wake[p] = now_valid[p] ? pick_wake[p] : '0;
+      wake_out[p] = now_wake[p] | line_wake[p];
+    end
+  end
+
+  // PAYLOAD
+  payload_t [WIDTH-1:0]            wr_payload;
+  logic     [WIDTH-1:0][IDX_W-1:0] wr_index;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      wr_payload[s].func = iq.wr_entry[s].func;
+      wr_payload[s].imm = iq.wr_entry[s].imm;
+      wr_payload[s].pc = iq.wr_entry[s].pc;
+      wr_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
+      wr_payload[s].ckpt_valid = iq.wr_entry[s].ckpt_valid;
+      wr_payload[s].ckpt = iq.wr_entry[s].ckpt;
+      wr_payload[s].lq_id = iq.wr_entry[s].lq_id;
+      wr_payload[s].sq_id = iq.wr_entry[s].sq_id;
+      wr_index[s] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc[s][i]) begin
+          wr_index[s] |= IDX_W'(i);
+        end
+      end
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH      (ENTRIES),
+      .DATA_W     ($bits(payload_t)),
+      .WRITE_PORTS(WIDTH),
+      .READ_PORTS (PORTS)
+  ) u_payload (
+      .clk  (clk),
+      .we   (iq.wr_valid),
+      .waddr(wr_index),
+      .wdata(wr_payload),
+      .raddr(pick_index),
+      .rdata(payload)
+  );
+
+  // ALLOCATION
+  // Each free entry learns how many free entries lie below it through a
+  // prefix count, and write slot s takes the free entry whose rank equals the
+  // number of valid slots below s.
+  localparam int unsigned LEVELS = IDX_W;
+
+  logic [LEVELS:0][ENTRIES-1:0][RANK_W-1:0] prefix;
+  logic [ENTRIES-1:0][RANK_W-1:0]           free_rank;
+  logic [WIDTH-1:0][RANK_W-1:0]             slot_rank;
+
+  function automatic logic [RANK_W-1:0] add_sat(input logic [RANK_W-1:0] a,
+                                                input logic [RANK_W-1:0] b);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (RANK_W + 1)'(WIDTH)) ? RANK_W'(WIDTH) : sum[RANK_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      prefix[0][i] = RANK_W'(!valid_q[i]);
+    end
+  end
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_prefix
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        prefix[l+1][i] = prefix[l][i];
+        if (i >= (1 << l)) begin
+          prefix[l+1][i] = add_sat(prefix[l][i], prefix[l][i-(1<<l)]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      free_rank[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+    end
+    for (int s = 0; s < WIDTH; s++) begin
+      slot_rank[s] = '0;
+      for (int k = 0; k < s; k++) begin
+        slot_rank[s] = slot_rank[s] + RANK_W'(iq.wr_valid[k]);
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        alloc[s][i] = iq.wr_valid[s] && !valid_q[i] && (free_rank[i] == slot_rank[s]);
+      end
+    end
+  end
+
+  // SOURCE WAKEUP
+  logic    [ENTRIES-1:0][NUM_SRCS-1:0] ready_next;
+  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0] mask_next;
+  logic    [NUM_WAKE-1:0]              wake_live;
+
+  always_comb begin
+    for (int c = 0; c < NUM_WAKE; c++) begin
+      wake_live[c] = wake.wake[c].valid && !(|(wake.wake[c].shadow & wake.cancel_mask));
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int s = 0; s < NUM_SRCS; s++) begin
+        logic    hit;
+        shadow_t hit_mask;
+        hit = 1'b0;
+        hit_mask = '0;
+        for (int c = 0; c < NUM_WAKE; c++) begin
+          if (wake_live[c] && src_q[i][s].valid && (wake.wake[c].rclass == src_q[i][s].rclass) &&
+              (wake.wake[c].tag == src_q[i][s].tag)) begin
+            hit = 1'b1;
+            hit_mask |= wake.wake[c].shadow;
+          end
+        end
+        if (hit) begin
+          ready_next[i][s] = 1'b1;
+          mask_next[i][s] = hit_mask & ~wake.close_mask;
+        end else if (|(mask_q[i][s] & wake.cancel_mask)) begin
+          ready_next[i][s] = 1'b0;
+          mask_next[i][s] = '0;
+        end else begin
+          ready_next[i][s] = ready_q[i][s];
+          mask_next[i][s] = mask_q[i][s] & ~wake.close_mask;
+        end
+      end
+    end
+  end
+
+  // ENTRY UPDATE
+  // A non-speculative select frees its entry at once. A speculative one is
+  // held, issued, until closes empty its mask, and a cancel returns it to
+  // waiting with the cancelled sources not ready. The mask taken at select is
+  // kept apart from the sources, because a later wakeup of a ready source
+  // would otherwise replace a bit that the copy in register read still holds.
+  logic [ENTRIES-1:0] issue_now;
+  logic [ENTRIES-1:0] written;
+  logic [ENTRIES-1:0] issued_cancel;
+  logic [ENTRIES-1:0] issued_clear;
+  logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] valid_next;
+
+  always_comb begin
+    issue_now = grant[0] | grant[1];
+    written = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      written |= alloc[s];
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      issued_cancel[i] = issued_q[i] && |(issued_mask_q[i] & wake.cancel_mask);
+      issued_clear[i] = !(|(issued_mask_q[i] & ~wake.close_mask));
+    end
+    held = valid_q & ~killed & ~(issued_q & issued_clear & ~issued_cancel);
+    valid_next = (held & ~(issue_now & mask_clear)) | written;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      issued_q <= '0;
+      ready_q <= '0;
+      mask_q <= '0;
+    end else begin
+      valid_q <= valid_next;
+      for (int i = 0; i < ENTRIES; i++) begin
+        issued_q[i] <= (issued_q[i] && !issued_cancel[i]) || issue_now[i];
+        ready_q[i] <= ready_next[i];
+        mask_q[i] <= mask_next[i];
+      end
+      for (int s = 0; s < WIDTH; s++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (alloc[s][i]) begin
+            issued_q[i] <= 1'b0;
+            ready_q[i][0] <= !iq.wr_entry[s].src1_valid || (iq.wr_entry[s].src1_ready &&
+                !(|(iq.wr_entry[s].src1_shadow & wake.cancel_mask)));
+            ready_q[i][1] <= !iq.wr_entry[s].src2_valid || (iq.wr_entry[s].src2_ready &&
+                !(|(iq.wr_entry[s].src2_shadow & wake.cancel_mask)));
+            ready_q[i][2] <= !iq.wr_entry[s].src3_valid || (iq.wr_entry[s].src3_ready &&
+                !(|(iq.wr_entry[s].src3_shadow & wake.cancel_mask)));
+            mask_q[i][0] <= entry_src_mask(iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_ready,
+                                           iq.wr_entry[s].src1_shadow);
+            mask_q[i][1] <= entry_src_mask(iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_ready,
+                                           iq.wr_entry[s].src2_shadow);
+            mask_q[i][2] <= entry_src_mask(iq.wr_entry[s].src3_valid, iq.wr_entry[s].src3_ready,
+                                           iq.wr_entry[s].src3_shadow);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      issued_mask_q[i] <= (issue_now[i] ? entry_mask[i] : issued_mask_q[i]) & ~wake.close_mask;
+    end
+  end
+
+  // A written source keeps its mask only while valid and ready, less this
+  // cycle's close, and loses it to this cycle's cancel.
+  function automatic shadow_t entry_src_mask(input logic src_valid, input logic src_ready,
+                                             input shadow_t src_shadow);
+    if (!src_valid || !src_ready || |(src_shadow & wake.cancel_mask)) begin
+      return '0;
+    end
+    return src_shadow & ~wake.close_mask;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < WIDTH; s++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (alloc[s][i]) begin
+          src_q[i][0] <= '{iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_class,
+                           iq.wr_entry[s].src1_tag};
+          src_q[i][1] <= '{iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_class,
+                           iq.wr_entry[s].src2_tag};
+          src_q[i][2] <= '{iq.wr_entry[s].src3_valid, iq.wr_entry[s].src3_class,
+                           iq.wr_entry[s].src3_tag};
+          tid_q[i] <= iq.wr_entry[s].tid;
+          rob_q[i] <= iq.wr_entry[s].rob;
+          uclass_q[i] <= iq.wr_entry[s].uclass;
+          bound_q[0][i] <= (iq.wr_entry[s].port == 4'(PORT_LO));
+          bound_q[1][i] <= (iq.wr_entry[s].port == 4'(PORT_HI));
+          offset_q[i] <= result_offset(iq.wr_entry[s].uclass);
+          late_q[i] <= is_late(iq.wr_entry[s].uclass);
+          special_q[i] <= is_late(iq.wr_entry[s].uclass) ||
+              (LIMIT_THREE_SRC && iq.wr_entry[s].src3_valid);
+          dst_valid_q[i] <= iq.wr_entry[s].dst_valid;
+          dst_class_q[i] <= iq.wr_entry[s].dst_class;
+          dst_tag_q[i] <= iq.wr_entry[s].dst_tag;
+        end
+      end
+    end
+  end
+
+  // DIVIDER
+  logic late_issue;
+  logic late_return;
+  logic divider_free;
+
+  always_comb begin
+    late_issue = |((grant[0] | grant[1]) & late_q);
+    late_return = wbus.wb[LATE_WB].valid && (wbus.wb[LATE_WB].tid == divider_tid_q) &&
+        (wbus.wb[LATE_WB].rob == divider_rob_q);
+    divider_free = late_return || is_killed(flush.kill[divider_tid_q], divider_rob_q) ||
+        |(divider_mask_q & wake.cancel_mask);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divider_busy_q <= 1'b0;
+    end else if (late_issue) begin
+      divider_busy_q <= 1'b1;
+    end else if (divider_free) begin
+      divider_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_issue) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (|(grant[p] & late_q)) begin
+          divider_tid_q <= pick_wake[p].tid;
+          divider_rob_q <= pick_rob[p];
+          divider_mask_q <= pick_shadow[p] & ~wake.close_mask;
+        end
+      end
+    end else begin
+      divider_mask_q <= divider_mask_q & ~wake.close_mask;
+    end
+  end
+
+  // SPECIAL TOKEN
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      token_q <= 1'b0;
+    end else if (has_special[0] && !has_special[1]) begin
+      token_q <= 1'b0;
+    end else if (has_special[1] && !has_special[0]) begin
+      token_q <= 1'b1;
+    end else begin
+      token_q <= !token_q;
+    end
+  end
+
+  // OCCUPANCY
+  // Counts are flopped from the next state. Selects that free their entry
+  // are subtracted last, so the pick reaches only a small adder.
+  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_q;
+  logic [IQ_COUNT_W-1:0]                  free_count_q;
+  logic [PORTS-1:0][IQ_COUNT_W-1:0]       port_occ_q;
+  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_next;
+  logic [IQ_COUNT_W-1:0]                  total_next;
+  logic [PORTS-1:0][IQ_COUNT_W-1:0]       port_occ_next;
+  logic [ENTRIES-1:0]                     kept;
+  tid_t [ENTRIES-1:0]                     tid_next;
+  logic [PORTS-1:0][ENTRIES-1:0]          bound_next;
+
+  always_comb begin
+    kept = held | written;
+    for (int i = 0; i < ENTRIES; i++) begin
+      tid_next[i] = tid_q[i];
+      bound_next[0][i] = bound_q[0][i];
+      bound_next[1][i] = bound_q[1][i];
+      for (int s = 0; s < WIDTH; s++) begin
+        if (alloc[s][i]) begin
+          tid_next[i] = iq.wr_entry[s].tid;
+          bound_next[0][i] = (iq.wr_entry[s].port == 4'(PORT_LO));
+          bound_next[1][i] = (iq.wr_entry[s].port == 4'(PORT_HI));
+        end
+      end
+    end
+    occ_next = '0;
+    total_next = '0;
+    port_occ_next = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (kept[i]) begin
+        occ_next[tid_next[i]] = occ_next[tid_next[i]] + 1'b1;
+        total_next = total_next + 1'b1;
+        for (int p = 0; p < PORTS; p++) begin
+          port_occ_next[p] = port_occ_next[p] + IQ_COUNT_W'(bound_next[p][i]);
+        end
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (|(grant[p] & mask_clear)) begin
+        occ_next[pick_wake[p].tid] = occ_next[pick_wake[p].tid] - 1'b1;
+        total_next = total_next - 1'b1;
+        port_occ_next[p] = port_occ_next[p] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ_q <= '0;
+      free_count_q <= IQ_COUNT_W'(ENTRIES);
+      port_occ_q <= '0;
+    end else begin
+      occ_q <= occ_next;
+      free_count_q <= IQ_COUNT_W'(ENTRIES) - total_next;
+      port_occ_q <= port_occ_next;
+    end
+  end
+
+  assign iq.occ = occ_q;
+  assign iq.free_count = free_count_q;
+  assign iq.port_occ = port_occ_q;
+
+endmodule
