@@ -40,6 +40,36 @@ test: sw
 	python3 scripts/regress.py $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS) \
 	  --build $(BUILD)/regress +MODE=$(MODE) +POLICY=$(POLICY)
 
+# TARGET MEASUREMENTS
+MISS      ?= 0
+PERF_ONLY ?=
+
+perf: sw
+	python3 scripts/regress.py dv/tests/perf.list --seed $(SEED) --jobs $(JOBS) \
+	  --build $(BUILD)/perf --only "$(PERF_ONLY)" \
+	  +MODE=$(MODE) +POLICY=$(POLICY) +MISS_PCT=$(MISS); status=$$?; \
+	for log in $(BUILD)/perf/*/sim.log; do \
+	  echo "== $$log"; grep -h '^perf:\|^target:\|^events:' $$log; \
+	done; exit $$status
+
+# COMMIT LOG AGAINST THE REFERENCE SIMULATOR
+THREADS ?= 1
+PROG    ?= sw/qsort.elf
+SPIKE_MODE = $(if $(filter 4,$(THREADS)),smt4,$(if $(filter 2,$(THREADS)),smt2,smt1))
+
+spike: sw
+	mkdir -p $(BUILD)/spike
+	qemu-riscv64 -one-insn-per-tb -d cpu,fpu -D $(BUILD)/spike/emulator.log \
+	  $(BUILD)/sw/$(notdir $(PROG))
+	cd $(BUILD)/spike && $(SIM_CMD) $(SIM_FILES_OPT) $(CURDIR)/rtl/kv_engine.f \
+	  $(SIM_FILES_OPT) $(CURDIR)/rtl/chk/kv_chk.f $(SIM_FILES_OPT) $(CURDIR)/dv/tb/tb.f \
+	  $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(SEED) +TEST=spike \
+	  +PROG=$(CURDIR)/$(BUILD)/sw/$(basename $(notdir $(PROG))).hex \
+	  +MODE=$(SPIKE_MODE) +POLICY=$(POLICY) +COMMITLOG=engine_ +WATCHDOG=400000 > sim.log
+	for t in $$(seq 0 $$(($(THREADS)-1))); do \
+	  python3 scripts/commitlog.py $(BUILD)/spike/engine_$$t.log $(BUILD)/spike/emulator.log || exit 1; \
+	done
+
 # SYNTHESIS LINT
 elab:
 	mkdir -p $(BUILD)/elab

@@ -91,7 +91,11 @@ drain in order, at most two a cycle per thread, with random stalls set by
 status until its fill.
 
 Every unit drops killed micro-ops from the cycle after the kill is seen, and
-released stores are never dropped.
+released stores are never dropped. The LSU counts the released stores still
+waiting to drain when their thread is flushed, and when a branch kill names
+an id that they compare younger to (which happens once the thread's ids have
+wrapped past them). ``+MISS_LATENCY`` changes the miss latency and
+``+MISS_THREADS`` (a thread mask) limits misses to some threads.
 
 Exceptions
 ~~~~~~~~~~
@@ -113,6 +117,22 @@ Exceptions
      - LSU, access outside 0x10000 to 0x4FFFF
    * - none
      - instruction fetch outside the image returns NOPs
+
+Interrupts and resumed traps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+IRQ_PERMILLE=n`` each running thread raises ``irq`` with
+probability n per thousand cycles and holds it until its interrupt trap. The
+testbench drives ``trap_vector[t]`` with the PC of the thread's oldest
+uncommitted instruction, so the handler returns at once. The scoreboard
+then expects ``is_irq``, cause zero and the head PC, and does not step the
+reference model, and the front end restarts like a refetch.
+
+With ``+RESUME`` every exception but ECALL returns to the next instruction:
+``trap_vector[t]`` is driven with the head PC plus 4, and the reference model
+skips the faulting instruction. ``+FAULT_PCT=n`` puts loads from address 0
+and illegal words into n percent of a random image, so that a thread can
+trap many times.
 
 Micro-op encoding
 -----------------
@@ -228,11 +248,52 @@ marked random start the engine from a random two-state register state.
      - reset in the middle of a program from a random initial state, an
        ID read and a micro-op offer in the first cycle after reset, and the
        program run again to its end
+   * - ``tb_smt2_*_random``, ``tb_smt4_*_random``
+     - random images in two and four threads under each policy, with
+       mispredicts, misses and bank conflicts
+   * - ``tb_smt2_programs``, ``tb_smt4_programs``
+     - a different C program in each thread
+   * - ``tb_mode_switch``
+     - a MODE write from four threads to one in mid-traffic, a second
+       write refused during the drain, one-thread traffic, and the switch
+       back to four threads
+   * - ``tb_apb``
+     - reset values, caps, field bits, every ``pslverr`` case, and the
+       drain of an idle engine (busy in W+2 and W+6, clear in W+8)
+   * - ``tb_recovery_short``
+     - the recovery target on a short independent stream
+   * - ``tb_corner_recoveries``
+     - mispredicts in two threads with an exception in a third in one
+       cycle, and a younger branch's restore overtaken by an older one
+   * - ``tb_corner_cancel``
+     - load cancels with a dependent's dependent in flight
+   * - ``tb_corner_hold_regs``
+     - thread 0 misses on every load for 400 cycles while thread 1 keeps
+       committing
+   * - ``tb_corner_released_kill``
+     - released stores waiting through flushes and wrapped branch kills
+   * - ``tb_irq_head``
+     - interrupts taken at the head in two threads
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
 pairs, so neither is written by the body. Branches and jumps only go
 forward, so an image always reaches its exit call.
+
+Independent streams (``+STREAM``) have no register dependence in the body.
+Sources read x1 to x9 and f0 to f9, which only the prologue writes. Loads
+read the first kilobyte of the data area and stores write the second, so
+there are no order violations. ``+BRANCH_PCT`` sets the share of
+conditional branches, each with an offset of 4. The rest is 30% ALU, 5%
+multiply, 5% integer to FP, 25% load, 10% store and 25% FP, which uses all
+nine ports and no divider.
+
+With ``+SWITCH_AT=n`` the testbench writes MODE to one thread n cycles into
+the traffic, writes MODE again while STATUS.busy is set and expects
+``pslverr`` with MODE unchanged, and checks that nothing is taken from the
+cycle after the first write to the last STATUS read that showed busy. After
+``+SWITCH_HOLD`` cycles it switches back. Inactive threads keep offering,
+and must not be taken.
 
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
@@ -252,20 +313,73 @@ Every test prints, from the ports:
 - for each thread, the cycles from a mispredicted resolution to the first
   correct-path take (mean and maximum).
 
+With ``+CHECK_RECOVERY`` the testbench also checks that when two threads
+are redirected after mispredicts in one cycle, both are taken two cycles
+after their resolutions, and it counts the cycles in which a third thread
+traps at the same time and the restores overtaken by an older branch of the
+same thread in the next cycle.
+
 The replay count mirrors reorder buffer ids from the takes. We assume that
 ids count up through the thread's own slice of the buffer (index t x size
 onwards), and the count of commits that disagree is printed. A disagreement
 renumbers the mirror from the committed id.
 
+Counters and targets
+~~~~~~~~~~~~~~~~~~~~
+
+With ``+COUNTERS`` the testbench clears the counters before traffic, starts
+its own counts in the second cycle after the clear write, and reads every
+counter register at the end of the test. It prints them as a table (lines
+that start with ``perf:``) next to its own counts and checks:
+
+- RENAMED, ISSUED, COMMITTED and ISSUE_USED equal the counts at the ports;
+- CYCLES, HORIZONTAL_WASTE and VERTICAL_WASTE equal the port count up to
+  the read cycle or the cycle before it;
+- REPLAY_MISS and REPLAY_BANK are at most the thread's miss and bank
+  conflict statuses;
+- the stall counters of a thread add up to at most the cycles in which it
+  had micro-ops offered and not taken, and STALL_GATED stays zero outside
+  the gating policy.
+
+The targets are checked by plusargs, and a missed target fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - measurement
+   * - ``+RATE_CYCLES``, ``+TARGET_RENAME``
+     - micro-ops taken per cycle over a window that starts ``+RATE_START``
+       cycles into the traffic, with the branch share of the takes and the
+       best rate that share allows
+   * - ``+TARGET_RECOVERY``
+     - every first correct-path take in R+2, and at most one lost rename
+       cycle for every other thread in R+1 to R+4
+   * - ``+TARGET_COMMIT``
+     - commits per cycle while every active thread is running
+   * - ``+TARGET_REPLAY``
+     - no replay outside a missing load's chain
+   * - ``+TARGET_GAP``
+     - the longest run of cycles without a commit, per thread
+
+Another thread loses a rename cycle when it offers micro-ops, gets none,
+and fewer than two threads or six micro-ops are taken in that cycle. Threads
+with a redirect of their own near the recovery are left out.
+
+The long runs are in ``dv/tests/perf.list``. ``perf_counters`` takes the
+mode, the policy and ``+MISS_PCT`` from the command line, and the target
+tests fix their own. The figures are in ``doc/results.rst``.
+
 Not yet checked
 ---------------
 
-- Interrupts (``irq`` stays low), and traps other than the exceptions
-  above.
-- The rename-cycle loss of other threads during a recovery, the stall
-  counters and every other APB register but ID, MODE, POLICY and STATUS.
-- PSLVERR cases, mode writes during a drain, and a switch from four threads
-  to one in mid-traffic.
+- The cause that each stall counter names, beyond their sum.
+- The cap limits at the ports, and cap saturation.
+- The STATUS field of active threads, which can be read as a count or as a
+  mask.
+- A load cancel in the exact cycle in which a dependent's dependent is
+  selected, because select is not seen at the ports. The test counts the
+  cancels that have such a micro-op in flight.
 - Multiple violations per store: only the oldest violating load is
   reported.
 - ``tval`` of front-end exceptions, which the micro-op cannot carry.

@@ -2,4 +2,5 @@ tb_isa_pkg.sv
 tb_fe_pkg.sv
 tb_units_pkg.sv
 tb_check_pkg.sv
+tb_perf_pkg.sv
 tb.sv

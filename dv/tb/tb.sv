@@ -6,12 +6,24 @@ module tb;
   import tb_fe_pkg::*;
   import tb_units_pkg::*;
   import tb_check_pkg::*;
+  import tb_perf_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h4B56_0100;
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_MODE = 12'h008;
   localparam logic [11:0] REG_POLICY = 12'h00C;
+  localparam logic [11:0] REG_CONFIG = 12'h004;
   localparam logic [11:0] REG_STATUS = 12'h010;
+  localparam logic [11:0] REG_COUNTER_CTRL = 12'h014;
+  localparam logic [11:0] REG_CAP_INT = 12'h020;
+  localparam logic [11:0] REG_CYCLES_LO = 12'h100;
+  localparam logic [11:0] REG_CYCLES_HI = 12'h104;
+  localparam logic [11:0] REG_ISSUE_USED = 12'h108;
+  localparam logic [11:0] REG_HORIZONTAL = 12'h10C;
+  localparam logic [11:0] REG_VERTICAL = 12'h110;
+  localparam logic [11:0] REG_THREAD = 12'h200;
+  localparam logic [11:0] THREAD_STRIDE = 12'h080;
+  localparam logic [11:0] REG_STALL = 12'h020;  // in the thread block
   localparam int unsigned APB_TIMEOUT = 16;
   localparam int unsigned DRAIN_TIMEOUT = 2000;
 
@@ -100,6 +112,13 @@ module tb;
   longint reset_at;
   logic ref_only;
   int unsigned thread_count;
+  logic counters_on;
+  int unsigned irq_permille;
+  logic check_recovery;
+  longint switch_at;
+  longint switch_hold;
+  longint rate_cycles;
+  longint apb_cycle;
 
   // MODELS
   tb_memory images[NUM_THREADS];
@@ -109,6 +128,7 @@ module tb;
   lsu_model lsu;
   scoreboard sb;
   replay_tracker tracker;
+  perf_monitor perf;
 
   // STATE
   longint cycle = 0;
@@ -153,6 +173,7 @@ module tb;
     string directed_name;
     logic random_image_mode;
     random_image generator;
+    stream_image stream;
     logic [63:0] entry;
     rv_model reference;
     int bytes;
@@ -177,6 +198,12 @@ module tb;
     watchdog = plusarg_int("WATCHDOG", 200000);
     reset_at = plusarg_int("RESET_AT", 0);
     ref_only = $test$plusargs("REF_ONLY");
+    counters_on = $test$plusargs("COUNTERS");
+    check_recovery = $test$plusargs("CHECK_RECOVERY");
+    switch_at = plusarg_int("SWITCH_AT", 0);
+    irq_permille = plusarg_int("IRQ_PERMILLE", 0);
+    switch_hold = plusarg_int("SWITCH_HOLD", 1500);
+    rate_cycles = plusarg_int("RATE_CYCLES", 0);
     random_image_mode = $test$plusargs("RANDOM");
     if (!$value$plusargs("MIX=%s", mix_name)) mix_name = "all";
     if (!$value$plusargs("DIRECTED=%s", directed_name)) directed_name = "";
@@ -187,18 +214,27 @@ module tb;
     exec = new(late);
     lsu = new(late, plusarg_int("MISS_PCT", 0), plusarg_int("BANK_PCT", 0),
               plusarg_int("DRAIN_STALL_PCT", 20));
+    lsu.miss_latency = plusarg_int("MISS_LATENCY", MISS_CYCLES);
+    lsu.miss_threads = NUM_THREADS'(plusarg_int("MISS_THREADS", (1 << NUM_THREADS) - 1));
     sb = new(log_prefix);
+    sb.resume = $test$plusargs("RESUME");
     tracker = new();
     tracker.set_mode(mode);
+    perf = new();
+    for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       images[t] = new();
       if (t >= thread_count) continue;
       if (directed_name != "") begin
         entry = build_directed(images[t], directed_name);
+      end else if ($test$plusargs("STREAM")) begin
+        stream = new(images[t], plusarg_int("LENGTH", 2000), plusarg_int("BRANCH_PCT", 10));
+        entry = stream.build();
       end else if (random_image_mode) begin
         generator = new(images[t], mix_named(mix_name), plusarg_int("LENGTH", 2000),
                         plusarg_int("DEP", 0));
+        generator.fault_pct = plusarg_int("FAULT_PCT", 0);
         entry = generator.build();
       end else begin
         if (!$value$plusargs($sformatf("PROG%0d=%%s", t), path) &&
@@ -212,6 +248,9 @@ module tb;
                   plusarg_int("FE_THROTTLE_PCT", 0));
       reference = new(images[t], entry);
       sb.add_thread(t, reference);
+      sb.irq_ok[t] = (irq_permille != 0);
+      fe[t].irq_ok = (irq_permille != 0);
+      fe[t].resume = $test$plusargs("RESUME");
       lsu.image[t] = images[t];
     end
     sb.reset();
@@ -237,6 +276,7 @@ module tb;
       wait_cycles++;
     end
     if (pready !== 1'b1) report_error($sformatf("APB %s of %h: no pready", write ? "write" : "read", addr));
+    apb_cycle = cycle;
     rdata = prdata;
     error = pslverr;
     psel <= 1'b0;
@@ -272,6 +312,11 @@ module tb;
       report_error($sformatf("STATUS %h after the mode write: busy or mode not in force", status));
     end
     tracker.set_mode(mode);
+    if (counters_on) begin
+      apb_write(REG_COUNTER_CTRL, 32'h1);
+      perf.counting_from = apb_cycle + 2;
+      @(posedge clk);
+    end
   endtask
 
   task automatic check_id(input logic [31:0] value, input string when);
@@ -376,6 +421,7 @@ module tb;
       end else begin
         sb.observe(view);
         tracker.observe(view);
+        perf.observe(view, traffic);
         for (int t = 0; t < thread_count; t++) begin
           fe[t].observe(view, taken);
           tracker.take(t, taken);
@@ -407,6 +453,19 @@ module tb;
         buses[c ? WB_LATE_FP : WB_LATE_INT] = late_wb;
         if (fill) lsu.fill_sent(late_wb);
         else exec.late_sent(c, late_wb);
+      end
+      // Resumed exceptions, with the vector behind the head
+      if (sb.resume) begin
+        for (int t = 0; t < thread_count; t++) trap_vector[t] <= sb.reference[t].pc + 64'd4;
+      end
+
+      // Interrupts, with the vector at the head so that the handler returns at once
+      if (irq_permille != 0) begin
+        for (int t = 0; t < thread_count; t++) begin
+          trap_vector[t] <= sb.reference[t].pc;
+          if (!traffic || sb.done[t] || (view.trap[t].valid && view.trap[t].is_irq)) irq[t] <= 1'b0;
+          else if (!irq[t] && $urandom_range(999) < irq_permille) irq[t] <= 1'b1;
+        end
       end
       for (int b = 0; b < NUM_WB; b++) wb_held[b] <= buses[b];
       for (int l = 0; l < NUM_LOAD_PORTS; l++) ld_status[l] <= status_next[l];
@@ -449,8 +508,16 @@ module tb;
                (fe[t].recoveries > 0) ? real'(fe[t].recovery_sum) / real'(fe[t].recoveries) : 0.0,
                fe[t].recovery_max);
     end
+    if (irq_permille != 0) begin
+      for (int t = 0; t < thread_count; t++) $display("thread %0d: %0d interrupts", t, sb.interrupts[t]);
+    end
+    if (sb.resume) begin
+      for (int t = 0; t < thread_count; t++) $display("thread %0d: %0d exceptions resumed", t, sb.resumed[t]);
+    end
     $display("lsu: %0d misses, %0d bank conflicts, %0d forwarded loads, %0d order violations",
              lsu.misses, lsu.bank_conflicts, lsu.forwards, lsu.violations);
+    $display("lsu: released stores waiting through %0d thread flushes and %0d branch kills that they compare younger to",
+             lsu.released_kill_all, lsu.released_kill_younger);
   endfunction
 
   function automatic int compare_memory(input int t);
@@ -467,6 +534,364 @@ module tb;
       if (!model_side.words.exists(index) && engine_side.words[index] !== 64'h0) differences++;
     end
     return differences;
+  endfunction
+
+  function automatic real plusarg_real(input string name, input real fallback);
+    real value;
+    if ($value$plusargs({name, "=%f"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // COUNTER REGISTERS
+  function automatic string thread_counter_name(input int index);
+    case (index)
+      0: return "RENAMED";
+      1: return "ISSUED";
+      2: return "COMMITTED";
+      3: return "REPLAY_MISS";
+      default: return "REPLAY_BANK";
+    endcase
+  endfunction
+
+  function automatic string stall_name(input int cause);
+    case (cause)
+      0: return "STALL_RECOVERY";
+      1: return "STALL_DRAIN";
+      2: return "STALL_ROB";
+      3: return "STALL_LQ";
+      4: return "STALL_SQ";
+      5: return "STALL_IQ";
+      6: return "STALL_INT_REG";
+      7: return "STALL_FP_REG";
+      8: return "STALL_CKPT";
+      9: return "STALL_GATED";
+      default: return "STALL_ARB";
+    endcase
+  endfunction
+
+  function automatic longint port_count(input int index, input int t);
+    case (index)
+      0: return perf.taken[t];
+      1: return perf.issued[t];
+      2: return perf.committed[t];
+      3: return perf.miss_status[t];
+      default: return perf.bank_status[t];
+    endcase
+  endfunction
+
+  // A register read in cycle X may count up to X - 1 or up to X
+  function automatic void compare_running(input string name, input longint value, input int kind,
+                                          input longint read_cycle);
+    longint earlier;
+    longint now;
+    earlier = perf.count_at(kind, read_cycle - 1);
+    now = perf.count_at(kind, read_cycle);
+    $display("perf: %-18s %12d %12d", name, value, now);
+    if (value != (earlier & 64'hFFFF_FFFF) && value != (now & 64'hFFFF_FFFF)) begin
+      report_error($sformatf("%s reads %0d in cycle %0d, the ports give %0d or %0d", name, value,
+                             read_cycle, earlier, now));
+    end
+  endfunction
+
+  task automatic read_counters();
+    logic [31:0] value;
+    logic [31:0] high;
+    logic [31:0] thread_value[NUM_THREADS][5];
+    logic [31:0] stall_value[NUM_THREADS][NUM_STALL_CAUSES];
+    logic [31:0] used;
+    logic [31:0] horizontal;
+    logic [31:0] vertical;
+    longint stall_sum;
+    longint read_cycle;
+    longint horizontal_cycle;
+    longint vertical_cycle;
+    string line;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < 5; i++) begin
+        apb_read(REG_THREAD + THREAD_STRIDE * t + 12'(4 * i), thread_value[t][i]);
+      end
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        apb_read(REG_THREAD + THREAD_STRIDE * t + REG_STALL + 12'(4 * c), stall_value[t][c]);
+      end
+    end
+
+    $display("perf: mode %s, policy %s, counters from cycle %0d", mode_name, policy_name, perf.counting_from);
+    line = "perf: register          ";
+    for (int t = 0; t < NUM_THREADS; t++) line = {line, $sformatf("    thread %0d", t)};
+    $display("%s", line);
+    for (int i = 0; i < 5; i++) begin
+      line = $sformatf("perf: %-18s", thread_counter_name(i));
+      for (int t = 0; t < NUM_THREADS; t++) line = {line, $sformatf(" %11d", thread_value[t][i])};
+      $display("%s", line);
+      line = $sformatf("perf:   %-16s", (i < 3) ? "at the ports" : (i == 3) ? "miss status" : "bank status");
+      for (int t = 0; t < NUM_THREADS; t++) line = {line, $sformatf(" %11d", port_count(i, t))};
+      $display("%s", line);
+    end
+    for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+      line = $sformatf("perf: %-18s", stall_name(c));
+      for (int t = 0; t < NUM_THREADS; t++) line = {line, $sformatf(" %11d", stall_value[t][c])};
+      $display("%s", line);
+    end
+    line = "perf:   offered, not all ";
+    for (int t = 0; t < NUM_THREADS; t++) line = {line, $sformatf(" %11d", perf.short_offer[t])};
+    $display("%s", line);
+
+    // Thread checks
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < 3; i++) begin
+        if (thread_value[t][i] != 32'(port_count(i, t))) begin
+          report_error($sformatf("thread %0d: %s reads %0d, the ports give %0d", t, thread_counter_name(i),
+                                 thread_value[t][i], port_count(i, t)));
+        end
+      end
+      if (thread_value[t][3] > port_count(3, t) || thread_value[t][4] > port_count(4, t)) begin
+        report_error($sformatf("thread %0d: more replays counted than miss or bank status", t));
+      end
+      stall_sum = 0;
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) stall_sum += stall_value[t][c];
+      if (stall_sum > perf.short_offer[t]) begin
+        report_error($sformatf("thread %0d: %0d stall cycles counted, only %0d cycles with micro-ops left over",
+                               t, stall_sum, perf.short_offer[t]));
+      end
+      if (policy != POLICY_ICOUNT_GATE && stall_value[t][STALL_GATED] != 0) begin
+        report_error($sformatf("thread %0d: gated stalls outside the gating policy", t));
+      end
+    end
+
+    // Engine counters, compared once the monitor has seen the read cycles
+    apb_read(REG_CYCLES_LO, value);
+    read_cycle = apb_cycle;
+    apb_read(REG_CYCLES_HI, high);
+    apb_read(REG_ISSUE_USED, used);
+    apb_read(REG_HORIZONTAL, horizontal);
+    horizontal_cycle = apb_cycle;
+    apb_read(REG_VERTICAL, vertical);
+    vertical_cycle = apb_cycle;
+    repeat (2) @(posedge clk);
+    $display("perf: register                 value        ports");
+    compare_running("CYCLES", {high, value}, 0, read_cycle);
+    $display("perf: %-18s %12d %12d", "ISSUE_USED", used, perf.issue_used);
+    if (used != 32'(perf.issue_used)) report_error($sformatf("ISSUE_USED reads %0d, the ports give %0d", used, perf.issue_used));
+    compare_running("HORIZONTAL_WASTE", horizontal, 1, horizontal_cycle);
+    compare_running("VERTICAL_WASTE", vertical, 2, vertical_cycle);
+  endtask
+
+  // MODE SWITCH
+  // A MODE write in mid-traffic, a second write refused during the drain, and no take from
+  // the cycle after the write to the last busy STATUS read.
+  task automatic switch_mode(input mode_e next);
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic error;
+    longint write_cycle;
+    longint last_busy;
+    longint takes;
+    int unsigned polls;
+
+    apb_write(REG_MODE, 32'(next));
+    write_cycle = apb_cycle;
+    apb_access(1'b1, REG_MODE, 32'(mode), rdata, error);
+    if (error !== 1'b1) report_error("MODE write during a drain completed without pslverr");
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b1) report_error($sformatf("STATUS %h in cycle %0d, busy expected during the drain", status, apb_cycle));
+    last_busy = apb_cycle;
+    apb_read(REG_MODE, rdata);
+    if (rdata[1:0] !== next) report_error($sformatf("MODE reads %h after a refused write, %0d expected", rdata, next));
+    polls = 0;
+    do begin
+      apb_read(REG_STATUS, status);
+      if (status[0] === 1'b1) last_busy = apb_cycle;
+      polls++;
+    end while (status[0] !== 1'b0 && polls < DRAIN_TIMEOUT);
+    if (status[0] !== 1'b0 || status[2:1] !== next) begin
+      report_error($sformatf("STATUS %h after the drain: busy or mode %0d not in force", status, next));
+    end
+    repeat (2) @(posedge clk);
+    takes = 0;
+    for (longint c = write_cycle + 1; c <= last_busy; c++) begin
+      if (perf.take_sum_at.exists(c)) takes += perf.take_sum_at[c];
+    end
+    $display("switch: mode %0d written in cycle %0d, busy seen until cycle %0d, %0d micro-ops taken meanwhile",
+             next, write_cycle, last_busy, takes);
+    if (takes != 0) report_error($sformatf("%0d micro-ops taken during the drain", takes));
+    tracker.set_mode(next);
+    perf.active = '0;
+    for (int t = 0; t < NUM_THREADS; t++) perf.active[t] = mode_active(next)[t] && t < thread_count;
+    mode = next;
+  endtask
+
+  // REGISTER BLOCK
+  task automatic expect_error(input logic write, input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic error;
+    apb_access(write, addr, data, rdata, error);
+    if (error !== 1'b1) report_error($sformatf("APB %s of %h: no pslverr", write ? "write" : "read", addr));
+    if (rdata !== 32'h0) report_error($sformatf("APB %s of %h: prdata %h with pslverr", write ? "write" : "read", addr, rdata));
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    apb_read(addr, rdata);
+    if (rdata !== expected) report_error($sformatf("register %h reads %h, %h expected", addr, rdata, expected));
+  endtask
+
+  task automatic apb_checks();
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic error;
+    longint write_cycle;
+    logic [11:0] unmapped[$];
+    logic [11:0] read_only[$];
+    logic [31:0] cap_reset[7];
+
+    // Reset values
+    cap_reset = '{192, 128, 32, 32, 40, 32, 32};
+    expect_read(REG_ID, ID_VALUE);
+    expect_read(REG_CONFIG, 32'h0100_2064);
+    expect_read(REG_MODE, 32'h0);
+    expect_read(REG_POLICY, 32'h0);
+    expect_read(REG_COUNTER_CTRL, 32'h0);
+    for (int i = 0; i < 7; i++) expect_read(REG_CAP_INT + 12'(4 * i), cap_reset[i]);
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b0 || status[2:1] !== 2'd0 || status[8] !== 1'b1) begin
+      report_error($sformatf("STATUS %h after reset: busy, mode or idle wrong", status));
+    end
+
+    // Caps, fields and the bits outside them
+    apb_write(REG_CAP_INT, 32'hFFFF_FC00 | 32'd100);
+    expect_read(REG_CAP_INT, 32'd100);
+    apb_write(REG_CAP_INT + 12'h18, 32'hFFFF_FFC0 | 32'd7);
+    expect_read(REG_CAP_INT + 12'h18, 32'd7);
+    for (int i = 0; i < 7; i++) apb_write(REG_CAP_INT + 12'(4 * i), cap_reset[i]);
+    for (int i = 0; i < 7; i++) expect_read(REG_CAP_INT + 12'(4 * i), cap_reset[i]);
+    apb_write(REG_POLICY, 32'hFFFF_FFF1);
+    expect_read(REG_POLICY, 32'h1);
+
+    // Refused transfers, nothing changes
+    unmapped = '{12'h018, 12'h01C, 12'h03C, 12'h040, 12'h0FC, 12'h114, 12'h1FC, 12'h214, 12'h21C,
+                 12'h24C, 12'h27C, 12'h400, 12'hFFC, 12'h002, 12'h009, 12'h101, 12'h203, 12'h222};
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, unmapped[i], '0);
+      expect_error(1'b1, unmapped[i], 32'h1);
+    end
+    read_only = '{REG_ID, REG_CONFIG, REG_STATUS, REG_CYCLES_LO, REG_CYCLES_HI, REG_ISSUE_USED,
+                  REG_HORIZONTAL, REG_VERTICAL, 12'h200, 12'h204, 12'h208, 12'h20C, 12'h210, 12'h220,
+                  12'h248, 12'h380, 12'h3C8};
+    foreach (read_only[i]) expect_error(1'b1, read_only[i], 32'h2);
+    expect_read(REG_ID, ID_VALUE);
+    expect_read(REG_CONFIG, 32'h0100_2064);
+    expect_error(1'b1, REG_MODE, 32'h3);
+    expect_error(1'b1, REG_MODE, 32'hFFFF_FFFF);
+    expect_error(1'b1, REG_POLICY, 32'h3);
+    expect_error(1'b1, REG_POLICY, 32'h7);
+    expect_read(REG_MODE, 32'h0);
+    expect_read(REG_POLICY, 32'h1);
+    apb_write(REG_POLICY, 32'h0);
+
+    // Drain of an idle engine: busy from W+1 and clear from W+7
+    apb_write(REG_MODE, 32'h0);
+    write_cycle = apb_cycle;
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b1) report_error($sformatf("STATUS %h in cycle W+%0d, busy expected", status, apb_cycle - write_cycle));
+    apb_access(1'b1, REG_MODE, 32'h2, rdata, error);
+    if (error !== 1'b1) report_error($sformatf("MODE write in cycle W+%0d of a drain: no pslverr", apb_cycle - write_cycle));
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b1) report_error($sformatf("STATUS %h in cycle W+%0d, busy expected", status, apb_cycle - write_cycle));
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b0 || status[2:1] !== 2'd0) begin
+      report_error($sformatf("STATUS %h in cycle W+%0d, idle engine still busy", status, apb_cycle - write_cycle));
+    end
+    expect_read(REG_MODE, 32'h0);
+  endtask
+
+  // TARGETS
+  function automatic void check_targets();
+    real rate;
+    real target;
+    real share;
+    longint worst;
+    longint recoveries;
+
+    if (rate_cycles > 0) begin
+      rate = real'(perf.window_takes) / real'((perf.window_cycles > 0) ? perf.window_cycles : 1);
+      share = perf.branch_share();
+      target = plusarg_real("TARGET_RENAME", 0.0);
+      $display("target: renamed %0.3f per cycle over %0d cycles from cycle %0d (target %0.2f), branch share %0.3f, best possible %0.3f",
+               rate, perf.window_cycles, perf.window_first, target, share, ideal_take(share));
+      if (perf.window_cycles != rate_cycles) begin
+        report_error($sformatf("rename window of %0d cycles not reached", rate_cycles));
+      end else if (perf.first_done >= 0 && perf.first_done <= perf.window_last) begin
+        report_error($sformatf("a thread ended in cycle %0d, inside the rename window", perf.first_done));
+      end else if (rate < target) begin
+        report_error($sformatf("target missed: %0.3f micro-ops renamed per cycle, target %0.2f", rate, target));
+      end
+    end
+
+    target = plusarg_real("TARGET_COMMIT", 0.0);
+    if (target > 0.0) begin
+      rate = real'(perf.all_running_commits) / real'((perf.all_running_cycles > 0) ? perf.all_running_cycles : 1);
+      $display("target: committed %0.3f per cycle over %0d cycles with every thread running (target %0.2f)",
+               rate, perf.all_running_cycles, target);
+      if (rate < target) report_error($sformatf("target missed: %0.3f micro-ops committed per cycle, target %0.2f", rate, target));
+    end
+
+    if ($test$plusargs("TARGET_REPLAY")) begin
+      $display("target: %0d replays, %0d outside a missing load's chain (target 0), %0d id mirror mismatches",
+               tracker.replays, tracker.unexplained, tracker.mismatches);
+      if (tracker.unexplained != 0) report_error($sformatf("target missed: %0d replays outside a missing load's chain", tracker.unexplained));
+      if (tracker.mismatches != 0) report_error("replay accounting lost the reorder buffer ids");
+    end
+
+    if ($test$plusargs("TARGET_RECOVERY")) begin
+      worst = 0;
+      recoveries = 0;
+      for (int t = 0; t < thread_count; t++) begin
+        recoveries += fe[t].recoveries;
+        if (fe[t].recovery_max > worst) worst = fe[t].recovery_max;
+      end
+      $display("target: %0d recoveries, first correct-path take at most %0d cycles after the resolution (target 2, renamed at R+3)",
+               recoveries, worst);
+      $display("target: %0d checks of other threads, at most %0d rename cycles lost (target 1), histogram %0d %0d %0d %0d",
+               perf.loss_events, perf.loss_max, perf.loss_histogram[0], perf.loss_histogram[1],
+               perf.loss_histogram[2], perf.loss_histogram[3]);
+      if (recoveries == 0 || perf.loss_events == 0) report_error("no recovery measured");
+      if (worst > 2) report_error($sformatf("target missed: correct path taken %0d cycles after a resolution", worst));
+      if (perf.loss_max > 1) begin
+        report_error($sformatf("target missed: thread %0d lost %0d rename cycles to the recovery resolved in cycle %0d",
+                               perf.loss_worst_tid, perf.loss_max, perf.loss_worst_cycle));
+      end
+    end
+
+    target = plusarg_real("TARGET_GAP", 0.0);
+    if (target > 0.0) begin
+      for (int t = 0; t < thread_count; t++) begin
+        $display("target: thread %0d went at most %0d cycles without a commit, up to cycle %0d (target below %0.0f)",
+                 t, perf.max_gap[t], perf.max_gap_at[t], target);
+        if (real'(perf.max_gap[t]) >= target) report_error($sformatf("target missed: thread %0d went %0d cycles without a commit", t, perf.max_gap[t]));
+      end
+    end
+
+    if (check_recovery) begin
+      $display("events: %0d cycles with two or more recoveries (%0d with an exception in another thread), %0d threads without slots two cycles later (first in cycle %0d), %0d restores overtaken by an older branch",
+               perf.double_recoveries, perf.triple_events, perf.double_late, perf.double_late_cycle,
+               perf.overtaken_restores);
+      if (perf.double_late != 0) report_error("a thread of simultaneous recoveries got no slots two cycles after its resolution");
+      if ($test$plusargs("REQUIRE_DOUBLE") && perf.double_recoveries == 0) report_error("no simultaneous recoveries seen");
+      if ($test$plusargs("REQUIRE_TRIPLE") && perf.triple_events == 0) report_error("no two recoveries with an exception seen");
+      if ($test$plusargs("REQUIRE_OVERTAKE") && perf.overtaken_restores == 0) report_error("no overtaken restore seen");
+    end
+    if ($test$plusargs("REQUIRE_RELEASED_KILL") && (lsu.released_kill_all == 0 || lsu.released_kill_younger == 0)) begin
+      report_error("no released store waited through both a thread flush and a branch kill it compares younger to");
+    end
+    if ($test$plusargs("REQUIRE_IRQ")) begin
+      for (int t = 0; t < thread_count; t++) begin
+        if (sb.interrupts[t] == 0) report_error($sformatf("thread %0d took no interrupt", t));
+      end
+    end
+    if ($test$plusargs("REQUIRE_GRANDCHILD") && tracker.grandchild_near_cancel == 0) begin
+      report_error("no dependent's dependent issued around a load cancel");
+    end
   endfunction
 
   // TEST SEQUENCE
@@ -515,9 +940,12 @@ module tb;
     reset_engine(4, 1'b0);
     apb_read(REG_ID, rdata);
     check_id(rdata, "after reset");
+    if ($test$plusargs("APB_CHECKS")) apb_checks();
     configure();
     traffic <= 1'b1;
     start_cycle = cycle;
+    perf.start_threads(cycle + 1);
+    if (rate_cycles > 0) perf.start_window(cycle + 1 + plusarg_int("RATE_START", 500), rate_cycles);
 
     if (reset_at > 0) begin
       while (cycle < reset_at) @(posedge clk);
@@ -527,6 +955,13 @@ module tb;
       full_take_cycles = 0;
       start_cycle = cycle;
       if (mode != MODE_SMT1 || policy != POLICY_RR) configure();
+    end
+
+    if (switch_at > 0) begin
+      while (cycle < start_cycle + switch_at) @(posedge clk);
+      switch_mode(MODE_SMT1);
+      repeat (switch_hold) @(posedge clk);
+      switch_mode(mode_e'(plusarg_int("SWITCH_BACK", MODE_SMT4)));
     end
 
     while (!sb.all_done()) @(posedge clk);
@@ -546,6 +981,8 @@ module tb;
       end
     end
     report_counters();
+    if (counters_on) read_counters();
+    check_targets();
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s: %0d errors", test_name, error_count);
     $finish;

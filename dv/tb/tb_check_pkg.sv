@@ -14,6 +14,10 @@ package tb_check_pkg;
     logic done[NUM_THREADS];
     logic [63:0] written[2][TAGS];
     longint commits[NUM_THREADS];
+    longint interrupts[NUM_THREADS];
+    logic irq_ok[NUM_THREADS];
+    logic resume;  // exceptions other than ECALL return to the next instruction
+    longint resumed[NUM_THREADS];
     string log_prefix;
     int log_fd[NUM_THREADS];
     int errors;
@@ -21,10 +25,14 @@ package tb_check_pkg;
     function new(input string prefix);
       log_prefix = prefix;
       errors = 0;
+      resume = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         reference[t] = null;
         active[t] = 1'b0;
         log_fd[t] = 0;
+        irq_ok[t] = 1'b0;
+        interrupts[t] = 0;
+        resumed[t] = 0;
       end
     endfunction
 
@@ -113,10 +121,19 @@ package tb_check_pkg;
         fail($sformatf("thread %0d: trap at %h after its program ended", t, trap.pc));
         return;
       end
-      s = reference[t].step();
+      // An interrupt returns to the head, so the reference does not step
       if (trap.is_irq) begin
-        fail($sformatf("thread %0d: interrupt trap without a request", t));
-      end else if (!s.exc || s.pc != trap.pc || s.cause != trap.cause) begin
+        if (!irq_ok[t]) begin
+          fail($sformatf("thread %0d: interrupt trap without a request", t));
+        end else if (trap.pc != reference[t].pc || trap.cause != 0) begin
+          fail($sformatf("thread %0d: interrupt at %h cause %0d, head at %h", t, trap.pc, trap.cause,
+                         reference[t].pc));
+        end
+        interrupts[t]++;
+        return;
+      end
+      s = reference[t].step();
+      if (!s.exc || s.pc != trap.pc || s.cause != trap.cause) begin
         fail($sformatf("thread %0d: trap cause %0d at %h, reference %s cause %0d at %h", t,
                        trap.cause, trap.pc, s.exc ? "traps with" : "does not trap,", s.cause, s.pc));
       end else if (!s.uop.exc_valid && trap.tval != s.tval) begin
@@ -124,6 +141,11 @@ package tb_check_pkg;
         fail($sformatf("thread %0d: trap at %h tval %h, reference %h", t, trap.pc, trap.tval, s.tval));
       end
       write_log(t, step_line(s));
+      if (resume && s.exc && s.cause != EXC_ECALL) begin
+        reference[t].pc = s.pc + 64'd4;
+        resumed[t]++;
+        return;
+      end
       done[t] = 1'b1;
       if (log_fd[t] != 0) $fflush(log_fd[t]);
     endfunction
@@ -180,12 +202,14 @@ package tb_check_pkg;
     longint replays;
     longint unexplained;
     longint mismatches;
+    longint grandchild_near_cancel;  // cancels with a dependent's dependent in flight
     uop_t uop_of[NUM_THREADS][65536];
 
     function new();
       replays = 0;
       unexplained = 0;
       mismatches = 0;
+      grandchild_near_cancel = 0;
       queue_size = ROB_ENTRIES;
       reset();
     endfunction
@@ -244,6 +268,24 @@ package tb_check_pkg;
       return 1'b0;
     endfunction
 
+    // A single-cycle dependent of the load with a dependent of its own behind it
+    function logic has_grandchild(input int t, input int index);
+      longint children[$];
+      uop_t uop;
+      for (int i = index + 1; i < entries[t].size(); i++) begin
+        for (int k = 0; k < 3; k++) begin
+          if (entries[t][i].producer[k] == entries[t][index].seq) begin
+            uop = uop_of[t][entries[t][i].seq[15:0]];
+            if (uop.uclass == UC_ALU) children.push_back(entries[t][i].seq);
+          end
+          foreach (children[c]) begin
+            if (entries[t][i].producer[k] == children[c]) return 1'b1;
+          end
+        end
+      end
+      return 1'b0;
+    endfunction
+
     function void observe(input port_view_t view);
       int index;
       int t;
@@ -283,7 +325,10 @@ package tb_check_pkg;
         if (!view.ld_status[l].valid || view.ld_status[l].status == LD_HIT) continue;
         t = view.ld_status[l].tid;
         index = find_rob(t, view.ld_status[l].rob);
-        if (index >= 0) entries[t][index].hit_replay = 1'b1;
+        if (index >= 0) begin
+          entries[t][index].hit_replay = 1'b1;
+          if (has_grandchild(t, index)) grandchild_near_cancel++;
+        end
       end
 
       // Kill

@@ -45,6 +45,8 @@ package tb_fe_pkg;
     rv_model oracle;
     int unsigned mispredict_pct;
     int unsigned throttle_pct;
+    logic irq_ok;
+    logic resume;
 
     logic running;
     fe_entry_t buffer[$];
@@ -73,6 +75,8 @@ package tb_fe_pkg;
       oracle = new(image, entry);
       mispredict_pct = mispredict;
       throttle_pct = throttle;
+      irq_ok = 1'b0;
+      resume = 1'b0;
       recoveries = 0;
       recovery_sum = 0;
       recovery_max = 0;
@@ -188,6 +192,7 @@ package tb_fe_pkg;
       if (redirect.valid) begin
         if (n != 0) report_error($sformatf("thread %0d: micro-ops taken in the redirect cycle", tid));
         buffer.delete();
+        if (redirect.cause != RD_MISPREDICT) recovering = 1'b0;
         case (redirect.cause)
           RD_MISPREDICT: begin
             found = 1'b0;
@@ -225,7 +230,10 @@ package tb_fe_pkg;
             recovering = 1'b1;
             resolve_cycle = view.cycle - 1;
           end
-          RD_REFETCH: begin
+          RD_REFETCH, RD_INTERRUPT: begin
+            if (redirect.cause == RD_INTERRUPT && !irq_ok) begin
+              report_error($sformatf("thread %0d: interrupt redirect without a request", tid));
+            end
             while (uncommitted.size() > 0) begin
               oracle.undo(uncommitted.pop_back());
               void'(uncommitted_seq.pop_back());
@@ -236,8 +244,23 @@ package tb_fe_pkg;
                      redirect.pc, oracle.pc));
             end
           end
-          RD_TRAP: running = 1'b0;
-          default: report_error($sformatf("thread %0d: interrupt redirect without a request", tid));
+          default: begin
+            // A resumed trap restarts behind the faulting head, which the oracle has not passed
+            if (resume && uncommitted.size() > 0 && uncommitted[0].exc && uncommitted[0].cause != EXC_ECALL) begin
+              while (uncommitted.size() > 0) begin
+                oracle.undo(uncommitted.pop_back());
+                void'(uncommitted_seq.pop_back());
+              end
+              oracle.pc = oracle.pc + 64'd4;
+              diverged = 1'b0;
+              if (oracle.pc != redirect.pc) begin
+                report_error($sformatf("thread %0d: trap redirect to %h, handler expected at %h", tid,
+                                       redirect.pc, oracle.pc));
+              end
+            end else begin
+              running = 1'b0;
+            end
+          end
         endcase
       end
 

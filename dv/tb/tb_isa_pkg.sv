@@ -915,6 +915,7 @@ package tb_isa_pkg;
     mix_t mix;
     int unsigned length;
     int unsigned distance;  // preferred dependence distance, 0 for none
+    int unsigned fault_pct;  // share of faulting loads and illegal words, for resumed traps
     logic [4:0] recent_int[$];
     logic [4:0] recent_fp[$];
 
@@ -927,6 +928,7 @@ package tb_isa_pkg;
       mix = weights;
       length = count;
       distance = dep_distance;
+      fault_pct = 0;
     endfunction
 
     function logic [4:0] pick_int_src();
@@ -1003,6 +1005,12 @@ package tb_isa_pkg;
 
       // Body
       for (int unsigned n = 0; n < length; n++) begin
+        if (fault_pct != 0 && $urandom_range(99) < fault_pct) begin
+          insn = ($urandom_range(1) != 0) ? enc_i(12'd0, 5'd0, 3'b011, pick_int_dst(), 7'b0000011) : 32'h0;
+          image.write32(pc, insn);
+          pc += 4;
+          continue;
+        end
         case (pick_class())
           0: begin
             case ($urandom_range(3))
@@ -1110,6 +1118,120 @@ package tb_isa_pkg;
           end
           default: insn = 32'h0ff0_000f;  // fence
         endcase
+        image.write32(pc, insn);
+        pc += 4;
+      end
+
+      // Exit
+      image.write32(pc, enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
+      image.write32(pc + 4, 32'h0000_0073);
+      return MEM_BASE;
+    endfunction
+  endclass
+
+  // INDEPENDENT STREAMS
+  // Sources read x1 to x9 and f0 to f9, which the body never writes, so no micro-op waits for
+  // another. Loads and stores use disjoint halves of the data area to avoid order violations.
+  // Branches are conditional with an offset of 4, so both directions reach the next word.
+  class stream_image;
+    tb_memory image;
+    int unsigned length;
+    int unsigned branch_pct;
+
+    localparam logic [4:0] BASE_REG = 5'd31;
+
+    function new(input tb_memory mem, input int unsigned count, input int unsigned branch_share);
+      image = mem;
+      length = count;
+      branch_pct = branch_share;
+    endfunction
+
+    function logic [4:0] int_src();
+      return 5'($urandom_range(9, 1));
+    endfunction
+
+    function logic [4:0] fp_src();
+      return 5'($urandom_range(9));
+    endfunction
+
+    function logic [4:0] int_dst();
+      return 5'($urandom_range(29, 10));
+    endfunction
+
+    function logic [4:0] fp_dst();
+      return 5'($urandom_range(31, 10));
+    endfunction
+
+    function logic [63:0] build();
+      logic [63:0] pc;
+      logic [31:0] insn;
+      logic [31:0] word;
+      logic [2:0] f3;
+      int unsigned draw;
+      pc = MEM_BASE;
+
+      // Prologue
+      image.write32(pc, {RANDOM_DATA[31:12], BASE_REG, 7'b0110111});
+      pc += 4;
+      for (int r = 1; r < 31; r++) begin
+        word = $urandom();
+        image.write32(pc, {word[31:12], 5'(r), 7'b0110111});
+        image.write32(pc + 4, enc_i(word[11:0], 5'(r), 3'b000, 5'(r), 7'b0011011));
+        pc += 8;
+      end
+      for (int r = 0; r < 32; r++) begin
+        image.write32(pc, enc_r(7'b1101001, 5'd2, 5'($urandom_range(1, 29)), 3'b111, 5'(r),
+                                7'b1010011));
+        pc += 4;
+      end
+      for (int i = 0; i < 1024; i++) begin
+        image.write64(RANDOM_DATA + 64'(8 * i), {$urandom(), $urandom()});
+      end
+
+      // Body, weights ALU 30, MUL 5, I2F 5, LOAD 25, STORE 10, FP 25 outside the branches
+      for (int unsigned n = 0; n < length; n++) begin
+        if ($urandom_range(99) < branch_pct) begin
+          f3 = 3'($urandom_range(7));
+          if (f3 == 3'b010 || f3 == 3'b011) f3 = 3'b001;
+          insn = enc_b(13'd4, int_src(), int_src(), f3);
+        end else begin
+          draw = $urandom_range(99);
+          if (draw < 30) begin
+            if ($urandom_range(1) != 0) begin
+              insn = enc_i(12'($urandom()), int_src(), 3'b000, int_dst(), 7'b0010011);
+            end else begin
+              insn = enc_r(7'b0, int_src(), int_src(), 3'($urandom_range(7)) & 3'b110, int_dst(),
+                           7'b0110011);
+            end
+          end else if (draw < 35) begin
+            insn = enc_r(7'b0000001, int_src(), int_src(), 3'b000, int_dst(), 7'b0110011);
+          end else if (draw < 40) begin
+            insn = enc_r(7'b1111001, 5'd0, int_src(), 3'b000, fp_dst(), 7'b1010011);
+          end else if (draw < 65) begin
+            if ($urandom_range(3) == 0) begin
+              insn = enc_i(12'($urandom_range(127) * 8), BASE_REG, 3'b011, fp_dst(), 7'b0000111);
+            end else begin
+              insn = enc_i(12'($urandom_range(127) * 8), BASE_REG, 3'($urandom_range(6)), int_dst(),
+                           7'b0000011);
+            end
+          end else if (draw < 75) begin
+            if ($urandom_range(3) == 0) begin
+              insn = enc_s(12'(1024 + $urandom_range(127) * 8), fp_src(), BASE_REG, 3'b011,
+                           7'b0100111);
+            end else begin
+              insn = enc_s(12'(1024 + $urandom_range(127) * 8), int_src(), BASE_REG,
+                           3'($urandom_range(3)), 7'b0100011);
+            end
+          end else begin
+            case ($urandom_range(3))
+              0: insn = enc_r(7'b0000001, fp_src(), fp_src(), 3'b111, fp_dst(), 7'b1010011);
+              1: insn = enc_r(7'b0000101, fp_src(), fp_src(), 3'b000, fp_dst(), 7'b1010011);
+              2: insn = enc_r(7'b0001001, fp_src(), fp_src(), 3'b111, fp_dst(), 7'b1010011);
+              default: insn = enc_r(7'b1010001, fp_src(), fp_src(), 3'($urandom_range(2)),
+                                    int_dst(), 7'b1010011);
+            endcase
+          end
+        end
         image.write32(pc, insn);
         pc += 4;
       end

@@ -234,6 +234,8 @@ package tb_units_pkg;
     int unsigned miss_pct;
     int unsigned bank_pct;
     int unsigned drain_stall_pct;
+    int unsigned miss_latency;
+    logic [NUM_THREADS-1:0] miss_threads;
 
     store_t stores[NUM_THREADS][1<<SQ_ID_W];
     sq_id_t released[NUM_THREADS][$];
@@ -246,6 +248,8 @@ package tb_units_pkg;
     longint bank_conflicts;
     longint forwards;
     longint violations;
+    longint released_kill_all;  // released stores waiting to drain when their thread is flushed
+    longint released_kill_younger;  // the same under a branch kill whose id they compare younger to
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -253,6 +257,10 @@ package tb_units_pkg;
       miss_pct = miss;
       bank_pct = bank;
       drain_stall_pct = drain_stall;
+      miss_latency = MISS_CYCLES;
+      miss_threads = '1;
+      released_kill_all = 0;
+      released_kill_younger = 0;
       misses = 0;
       bank_conflicts = 0;
       forwards = 0;
@@ -326,6 +334,10 @@ package tb_units_pkg;
           if (stores[t][i].valid && !stores[t][i].released && is_killed(kill[t], stores[t][i].rob)) begin
             stores[t][i].valid = 1'b0;
           end
+        end
+        foreach (released[t][i]) begin
+          if (kill[t].all) released_kill_all++;
+          else if (rob_younger(stores[t][released[t][i]].rob, kill[t].rob)) released_kill_younger++;
         end
         for (int i = loads[t].size() - 1; i >= 0; i--) begin
           if (is_killed(kill[t], loads[t][i].rob)) loads[t].delete(i);
@@ -412,12 +424,12 @@ package tb_units_pkg;
             if (loads[iss.tid][j].rob == iss.rob) loads[iss.tid].delete(j);
           end
           loads[iss.tid].push_back('{rob: iss.rob, addr: addr, mask: byte_mask(op, addr)});
-          if ($urandom_range(99) < miss_pct) begin
+          if (miss_threads[iss.tid] && $urandom_range(99) < miss_pct) begin
             status.status = LD_MISS;
             misses++;
             misses_out[iss.tid]++;
             // A negative bus marks a fill, so that a kill can release miss_pending
-            r.due = view.cycle + MISS_CYCLES - 1;
+            r.due = view.cycle + miss_latency - 1;
             r.bus = -1;
             r.wb = wb;
             late.push((iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, r);
