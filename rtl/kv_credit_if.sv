@@ -2,7 +2,9 @@
 interface kv_credit_if;
   import kv_pkg::*;
 
-  // Allocation state per thread, registered
+  // Allocation state per thread, registered. In a thread's restore cycle its
+  // fields already show the restored state, so thread select can size the
+  // thread's first group after recovery a cycle early.
   rob_id_t [NUM_THREADS-1:0]                   rob_tail;
   logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0]  rob_free;
   lq_id_t  [NUM_THREADS-1:0]                   lq_tail;

@@ -18,23 +18,280 @@ module kv_dispatch
     kv_iq_if.ds iq_fp
 );
 
-  assign credit.rob_tail = '0;
-  assign credit.rob_free = '0;
-  assign credit.lq_tail = '0;
-  assign credit.lq_free = '0;
-  assign credit.sq_tail = '0;
-  assign credit.sq_free = '0;
-  assign credit.int_inflight = '0;
-  assign credit.fp_inflight = '0;
-  assign credit.int_alloc = '0;
-  assign credit.fp_alloc = '0;
-  assign iq_a.wr_valid = '0;
-  assign iq_a.wr_entry = '0;
-  assign iq_b.wr_valid = '0;
-  assign iq_b.wr_entry = '0;
-  assign iq_mem.wr_valid = '0;
-  assign iq_mem.wr_entry = '0;
-  assign iq_fp.wr_valid = '0;
-  assign iq_fp.wr_entry = '0;
+  localparam int unsigned INT_IDX_W = $clog2(INT_PREGS);
+  localparam int unsigned FP_IDX_W = $clog2(FP_PREGS);
+
+  typedef logic [3:0] port_t;
+  typedef logic [IQ_COUNT_W:0] bind_count_t;
+
+  // ALLOCATION COUNTERS
+  kv_dispatch_alloc u_alloc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .flush(flush),
+      .credit(credit),
+      .ckpt(ckpt),
+      .commit(commit),
+      .wbus(wbus)
+  );
+
+  // SLOTS OF THIS CYCLE
+  logic [WIDTH-1:0] live;  // valid and its thread not killed
+  logic [WIDTH-1:0] enters;  // takes a queue entry
+  logic [WIDTH-1:0] writes_dst;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      live[s] = ds_in.slot[s].valid && !flush.kill[ds_in.slot[s].tid].valid;
+      enters[s] = live[s] && !ds_in.slot[s].uop.exc_valid
+                  && (ds_in.slot[s].uop.uclass inside {UC_ALU, UC_BR, UC_MUL, UC_DIV, UC_I2F,
+                                                       UC_LOAD, UC_STORE, UC_FP, UC_FDIV});
+      writes_dst[s] = enters[s] && ds_in.slot[s].uop.dst.valid;
+    end
+  end
+
+  // READY BITS
+  // A close or cancel also applies to the masks captured in its own cycle,
+  // from wakeups and from the table, because the same slot may be reused at
+  // S+6 with no later event to clear the stale bit.
+  logic    [INT_PREGS-1:0] int_ready_q;
+  shadow_t [INT_PREGS-1:0] int_shadow_q;
+  logic    [FP_PREGS-1:0]  fp_ready_q;
+  shadow_t [FP_PREGS-1:0]  fp_shadow_q;
+
+  logic    [NUM_WAKE-1:0] wake_live;  // wakeups not dropped by a cancel
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      wake_live[w] = wake.wake[w].valid && ((wake.wake[w].shadow & wake.cancel_mask) == '0);
+    end
+  end
+
+  function automatic logic [NUM_WAKE-1:0] wake_match(input rclass_e rclass, input ptag_t tag,
+                                                     input wakeup_t [NUM_WAKE-1:0] bus,
+                                                     input logic [NUM_WAKE-1:0] valid);
+    logic [NUM_WAKE-1:0] match;
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      match[w] = valid[w] && (bus[w].rclass == rclass) && (bus[w].tag == tag);
+    end
+    return match;
+  endfunction
+
+  function automatic shadow_t wake_shadow(input logic [NUM_WAKE-1:0] match,
+                                          input wakeup_t [NUM_WAKE-1:0] bus);
+    shadow_t shadow;
+    shadow = '0;
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      if (match[w]) shadow |= bus[w].shadow;
+    end
+    return shadow;
+  endfunction
+
+  logic    [INT_PREGS-1:0] int_ready_d;
+  shadow_t [INT_PREGS-1:0] int_shadow_d;
+  logic    [FP_PREGS-1:0]  fp_ready_d;
+  shadow_t [FP_PREGS-1:0]  fp_shadow_d;
+
+  always_comb begin
+    for (int p = 0; p < INT_PREGS; p++) begin
+      logic [NUM_WAKE-1:0] match;
+      int_ready_d[p] = int_ready_q[p] && ((int_shadow_q[p] & wake.cancel_mask) == '0);
+      int_shadow_d[p] = int_ready_d[p] ? (int_shadow_q[p] & ~wake.close_mask) : '0;
+      match = wake_match(RC_INT, ptag_t'(p), wake.wake, wake_live);
+      if (match != '0) begin
+        int_ready_d[p] = 1'b1;
+        int_shadow_d[p] = wake_shadow(match, wake.wake) & ~wake.close_mask;
+      end
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      logic [NUM_WAKE-1:0] match;
+      fp_ready_d[p] = fp_ready_q[p] && ((fp_shadow_q[p] & wake.cancel_mask) == '0);
+      fp_shadow_d[p] = fp_ready_d[p] ? (fp_shadow_q[p] & ~wake.close_mask) : '0;
+      match = wake_match(RC_FP, ptag_t'(p), wake.wake, wake_live);
+      if (match != '0) begin
+        fp_ready_d[p] = 1'b1;
+        fp_shadow_d[p] = wake_shadow(match, wake.wake) & ~wake.close_mask;
+      end
+    end
+
+    // New destinations wait for their producer
+    for (int s = 0; s < WIDTH; s++) begin
+      if (writes_dst[s]) begin
+        if (ds_in.slot[s].uop.dst.rclass == RC_INT) begin
+          int_ready_d[INT_IDX_W'(ds_in.slot[s].pdst)] = 1'b0;
+          int_shadow_d[INT_IDX_W'(ds_in.slot[s].pdst)] = '0;
+        end else begin
+          fp_ready_d[FP_IDX_W'(ds_in.slot[s].pdst)] = 1'b0;
+          fp_shadow_d[FP_IDX_W'(ds_in.slot[s].pdst)] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_ready_q <= '1;
+      int_shadow_q <= '0;
+      fp_ready_q <= '1;
+      fp_shadow_q <= '0;
+    end else begin
+      int_ready_q <= int_ready_d;
+      int_shadow_q <= int_shadow_d;
+      fp_ready_q <= fp_ready_d;
+      fp_shadow_q <= fp_shadow_d;
+    end
+  end
+
+  // SOURCE READINESS
+  function automatic logic [SHADOW_SLOTS:0] source_state(input logic src_valid,
+                                                         input rclass_e src_class,
+                                                         input ptag_t tag,
+                                                         input int unsigned slot,
+                                                         input rn_slot_t [WIDTH-1:0] group,
+                                                         input logic [WIDTH-1:0] group_writes,
+                                                         input logic [NUM_WAKE-1:0] valid,
+                                                         input wakeup_t [NUM_WAKE-1:0] bus,
+                                                         input logic table_ready,
+                                                         input shadow_t table_shadow,
+                                                         input shadow_t close_mask,
+                                                         input shadow_t cancel_mask);
+    logic [NUM_WAKE-1:0] match;
+    logic                ready;
+    shadow_t             shadow;
+    if (!src_valid) return {1'b1, shadow_t'(0)};
+    for (int older = 0; older < WIDTH; older++) begin
+      if ((older < slot) && group_writes[older] && (group[older].uop.dst.rclass == src_class)
+          && (group[older].pdst == tag)) begin
+        return '0;
+      end
+    end
+    match = wake_match(src_class, tag, bus, valid);
+    if (match != '0) begin
+      ready = 1'b1;
+      shadow = wake_shadow(match, bus) & ~close_mask;
+    end else begin
+      ready = table_ready && ((table_shadow & cancel_mask) == '0);
+      shadow = ready ? (table_shadow & ~close_mask) : '0;
+    end
+    return {ready, shadow};
+  endfunction
+
+  // PORT BINDING AND QUEUE WRITES
+  // An ALU, load or FP micro-op goes to the port of its pair with fewer bound
+  // entries, counting the bindings made by earlier slots of this cycle.
+  iq_entry_t   [WIDTH-1:0] entry;
+  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
+  bind_count_t [NUM_IQS-1:0][1:0] bound;
+
+  always_comb begin
+    bound[IQ_A][0] = bind_count_t'(iq_a.port_occ[0]);
+    bound[IQ_A][1] = bind_count_t'(iq_a.port_occ[1]);
+    bound[IQ_B][0] = bind_count_t'(iq_b.port_occ[0]);
+    bound[IQ_B][1] = bind_count_t'(iq_b.port_occ[1]);
+    bound[IQ_MEM][0] = bind_count_t'(iq_mem.port_occ[0]);
+    bound[IQ_MEM][1] = bind_count_t'(iq_mem.port_occ[1]);
+    bound[IQ_FP][0] = bind_count_t'(iq_fp.port_occ[0]);
+    bound[IQ_FP][1] = bind_count_t'(iq_fp.port_occ[1]);
+    write = '0;
+
+    for (int s = 0; s < WIDTH; s++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // The slot's valid and old mapping are not needed to build its entry.
+      rn_slot_t                slot;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [SHADOW_SLOTS:0]   state1;
+      logic [SHADOW_SLOTS:0]   state2;
+      logic [SHADOW_SLOTS:0]   state3;
+      logic                    pair_second;
+      port_t                   port;
+      slot = ds_in.slot[s];
+
+      // Pair member with fewer bound entries, ties to the first
+      pair_second = bound[slot.iq][1] < bound[slot.iq][0];
+      unique case (slot.uop.uclass)
+        UC_BR: pair_second = 1'b0;
+        UC_MUL, UC_I2F, UC_DIV, UC_STORE: pair_second = 1'b1;
+        default: ;
+      endcase
+      unique case (slot.iq)
+        2'(IQ_A): port = pair_second ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
+        2'(IQ_B): port = pair_second ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
+        2'(IQ_MEM): begin
+          if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
+          else port = pair_second ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
+        end
+        default: port = pair_second ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
+      endcase
+      if (enters[s]) begin
+        write[slot.iq][s] = 1'b1;
+        if (!((slot.iq == 2'(IQ_MEM)) && (slot.uop.uclass == UC_STORE))) begin
+          bound[slot.iq][pair_second] += 1'b1;
+        end
+      end
+
+      state1 = source_state(slot.uop.src1.valid, slot.uop.src1.rclass, slot.psrc1, s, ds_in.slot, writes_dst, wake_live,
+                            wake.wake,
+                            (slot.uop.src1.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc1)]
+                                                             : fp_ready_q[FP_IDX_W'(slot.psrc1)],
+                            (slot.uop.src1.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc1)]
+                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc1)],
+                            wake.close_mask, wake.cancel_mask);
+      state2 = source_state(slot.uop.src2.valid, slot.uop.src2.rclass, slot.psrc2, s, ds_in.slot, writes_dst, wake_live,
+                            wake.wake,
+                            (slot.uop.src2.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc2)]
+                                                             : fp_ready_q[FP_IDX_W'(slot.psrc2)],
+                            (slot.uop.src2.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc2)]
+                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc2)],
+                            wake.close_mask, wake.cancel_mask);
+      state3 = source_state(slot.uop.src3.valid, slot.uop.src3.rclass, slot.psrc3, s, ds_in.slot, writes_dst, wake_live,
+                            wake.wake,
+                            (slot.uop.src3.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc3)]
+                                                             : fp_ready_q[FP_IDX_W'(slot.psrc3)],
+                            (slot.uop.src3.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc3)]
+                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc3)],
+                            wake.close_mask, wake.cancel_mask);
+
+      entry[s].tid = slot.tid;
+      entry[s].rob = slot.rob;
+      entry[s].uclass = slot.uop.uclass;
+      entry[s].func = slot.uop.func;
+      entry[s].imm = slot.uop.imm;
+      entry[s].pc = slot.uop.pc;
+      entry[s].fe_tag = slot.uop.fe_tag;
+      entry[s].port = port;
+      entry[s].src1_valid = slot.uop.src1.valid;
+      entry[s].src1_class = slot.uop.src1.rclass;
+      entry[s].src1_tag = slot.psrc1;
+      entry[s].src1_ready = state1[SHADOW_SLOTS];
+      entry[s].src1_shadow = state1[SHADOW_SLOTS-1:0];
+      entry[s].src2_valid = slot.uop.src2.valid;
+      entry[s].src2_class = slot.uop.src2.rclass;
+      entry[s].src2_tag = slot.psrc2;
+      entry[s].src2_ready = state2[SHADOW_SLOTS];
+      entry[s].src2_shadow = state2[SHADOW_SLOTS-1:0];
+      entry[s].src3_valid = slot.uop.src3.valid;
+      entry[s].src3_class = slot.uop.src3.rclass;
+      entry[s].src3_tag = slot.psrc3;
+      entry[s].src3_ready = state3[SHADOW_SLOTS];
+      entry[s].src3_shadow = state3[SHADOW_SLOTS-1:0];
+      entry[s].dst_valid = slot.uop.dst.valid;
+      entry[s].dst_class = slot.uop.dst.rclass;
+      entry[s].dst_tag = slot.pdst;
+      entry[s].ckpt_valid = slot.ckpt_valid;
+      entry[s].ckpt = slot.ckpt;
+      entry[s].lq_id = slot.lq_id;
+      entry[s].sq_id = slot.sq_id;
+    end
+  end
+
+  assign iq_a.wr_valid = write[IQ_A];
+  assign iq_b.wr_valid = write[IQ_B];
+  assign iq_mem.wr_valid = write[IQ_MEM];
+  assign iq_fp.wr_valid = write[IQ_FP];
+  assign iq_a.wr_entry = entry;
+  assign iq_b.wr_entry = entry;
+  assign iq_mem.wr_entry = entry;
+  assign iq_fp.wr_entry = entry;
 
 endmodule

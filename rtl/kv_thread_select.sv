@@ -1,6 +1,7 @@
 // Thread select: picks up to two threads and six micro-ops a cycle.
 module kv_thread_select
   import kv_pkg::*;
+  import kv_thread_select_pkg::*;
 (
     input  logic clk,
     input  logic rst_n,
@@ -22,19 +23,445 @@ module kv_thread_select
     kv_perf_if.ts perf
 );
 
-  assign fe_take = '0;
-  assign ckpt.alloc_valid = '0;
-  assign ckpt.alloc_id = '0;
-  assign ckpt.alloc_tid = '0;
-  assign ckpt.alloc_rob = '0;
-  assign ckpt.alloc_state = '0;
-  assign credit.grant_rob = '0;
-  assign credit.grant_lq = '0;
-  assign credit.grant_sq = '0;
-  assign credit.grant_int = '0;
-  assign credit.grant_fp = '0;
-  assign ts_out.slot = '0;
-  assign perf.renamed = '0;
-  assign perf.stall = {NUM_THREADS{STALL_NONE}};
+  localparam int unsigned POSITIONS = 2;  // threads per group
+  localparam int unsigned POS_W = $clog2(POSITIONS);
+  localparam int unsigned STEER_LIMIT = 7;
+
+  typedef logic [1:0] queue_t;
+  typedef logic [1:0] rank_class_t;
+
+  localparam rank_class_t CLASS_RECOVER_BRANCH = 2'd0;
+  localparam rank_class_t CLASS_RECOVER_FLUSH = 2'd1;
+  localparam rank_class_t CLASS_NORMAL = 2'd2;
+  localparam rank_class_t CLASS_GATED = 2'd3;
+
+  typedef struct packed {
+    logic      valid;
+    tid_t      tid;
+    areg_ref_t src1;
+    areg_ref_t src2;
+    areg_ref_t src3;
+    areg_ref_t dst;
+    logic      last;
+  } slot_key_t;
+
+  typedef struct packed {
+    logic [POS_W-1:0]  pos;
+    logic [SLOT_W-1:0] index;
+  } slot_source_t;
+
+  tmask_t kill_valid;
+  tmask_t kill_all;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_valid[t] = flush.kill[t].valid;
+      kill_all[t] = flush.kill[t].all;
+    end
+  end
+
+  // LIMITS
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] grant;
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
+  tmask_t recover;
+  tmask_t recover_branch;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before;
+  logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
+  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
+
+  assign iq_occ = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
+  assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
+
+  kv_thread_select_limits u_limits (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(cfg.active),
+      .policy(cfg.policy),
+      .cap_int_reg(cfg.cap_int_reg),
+      .cap_fp_reg(cfg.cap_fp_reg),
+      .cap_iq(cfg.cap_iq),
+      .cap_ckpt(cfg.cap_ckpt),
+      .kill_valid(kill_valid),
+      .kill_all(kill_all),
+      .rob_free(credit.rob_free),
+      .lq_free(credit.lq_free),
+      .sq_free(credit.sq_free),
+      .int_inflight(credit.int_inflight),
+      .fp_inflight(credit.fp_inflight),
+      .int_free(int_fl.free_count),
+      .fp_free(fp_fl.free_count),
+      .int_prepick(int_fl.prepick_count),
+      .fp_prepick(fp_fl.prepick_count),
+      .ckpt_free(ckpt.free_count),
+      .ckpt_used(ckpt.used),
+      .iq_occ(iq_occ),
+      .iq_free(iq_free),
+      .grant(grant),
+      .lim_own(lim_own),
+      .lim_pool(lim_pool),
+      .recover(recover),
+      .recover_branch(recover_branch),
+      .policy_before(policy_before)
+  );
+
+  // OFFERS
+  // ALU and branch micro-ops go to the integer queue with more free entries,
+  // counting the earlier slots of the same thread. Both threads start from the
+  // registered free counts.
+  take_t     [NUM_THREADS-1:0] offered;
+  take_t     [NUM_THREADS-1:0] max_take;
+  queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
+  res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
+  take_t     [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;
+  calc_t     steer_start;
+
+  always_comb begin
+    steer_start = calc_t'(iq_a.free_count) - calc_t'(iq_b.free_count);
+    if (steer_start > calc_t'(STEER_LIMIT)) steer_start = calc_t'(STEER_LIMIT);
+    if (steer_start < -calc_t'(STEER_LIMIT)) steer_start = -calc_t'(STEER_LIMIT);
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      calc_t balance;
+      logic  ended;
+      offered[t] = (fe_count[t] > take_t'(WIDTH)) ? take_t'(WIDTH) : fe_count[t];
+      max_take[t] = offered[t];
+      balance = steer_start;
+      ended = 1'b0;
+      for (int i = 0; i < WIDTH; i++) begin
+        unique case (fe_uop[t][i].uclass)
+          UC_ALU, UC_BR: steer[t][i] = (balance >= 0) ? queue_t'(IQ_A) : queue_t'(IQ_B);
+          UC_DIV: steer[t][i] = queue_t'(IQ_B);
+          UC_LOAD, UC_STORE: steer[t][i] = queue_t'(IQ_MEM);
+          UC_FP, UC_FDIV: steer[t][i] = queue_t'(IQ_FP);
+          default: steer[t][i] = queue_t'(IQ_A);
+        endcase
+        if (uop_executes(fe_uop[t][i])) begin
+          if (steer[t][i] == queue_t'(IQ_A)) balance -= 1;
+          if (steer[t][i] == queue_t'(IQ_B)) balance += 1;
+        end
+        needs[t][i] = (take_t'(i) < offered[t]) ? uop_needs(fe_uop[t][i], steer[t][i]) : '0;
+
+        // Group ends after the first micro-op that needs a checkpoint
+        if (!ended && (take_t'(i) < offered[t]) && fe_uop[t][i].needs_ckpt) begin
+          max_take[t] = take_t'(i + 1);
+          ended = 1'b1;
+        end
+      end
+
+      for (int r = 0; r < NUM_RES; r++) begin
+        prefix[t][r][0] = '0;
+        for (int i = 0; i < WIDTH; i++) begin
+          prefix[t][r][i+1] = prefix[t][r][i] + take_t'(needs[t][i][r]);
+        end
+      end
+    end
+  end
+
+  // THREAD ORDER
+  // Recovering threads go first, a checkpoint restore ahead of a full flush.
+  // A gated thread goes behind every ungated one. The policy orders the rest.
+  tmask_t      eligible;
+  rank_class_t [NUM_THREADS-1:0] rank_class;
+  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
+  logic        [POSITIONS-1:0] has;
+  tid_t        [POSITIONS-1:0] pos_tid;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
+      if (recover_branch[t]) begin
+        rank_class[t] = CLASS_RECOVER_BRANCH;
+      end else if (recover[t]) begin
+        rank_class[t] = CLASS_RECOVER_FLUSH;
+      end else if ((cfg.policy == POLICY_ICOUNT_GATE) && wbus.miss_pending[t]) begin
+        rank_class[t] = CLASS_GATED;
+      end else begin
+        rank_class[t] = CLASS_NORMAL;
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        ahead_of[t][u] = (rank_class[t] < rank_class[u])
+                       || ((rank_class[t] == rank_class[u]) && policy_before[t][u]);
+      end
+    end
+
+    has = '0;
+    pos_tid = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int unsigned ahead;
+      ahead = 0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if ((u != t) && eligible[u] && ahead_of[u][t]) ahead++;
+      end
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (eligible[t] && (ahead == p)) begin
+          has[p] = 1'b1;
+          pos_tid[p] = tid_t'(t);
+        end
+      end
+    end
+  end
+
+  // FIT
+  // The first thread takes the longest prefix within its limits. The second
+  // thread's take is found for each of the seven takes of the first, and one
+  // is picked at the end.
+  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
+  take_t [POSITIONS-1:0] pos_max;
+  take_t [POSITIONS-1:0] pos_take;
+  take_t [WIDTH:0] second_take;
+  take_t first_cap;
+  take_t [NUM_RES-1:0] first_pool;
+  logic  second_alone;  // second's first micro-op fits on its own
+  take_t [NUM_RES-1:0] second_room;
+  logic  [WIDTH:1] first_fits;
+  logic  [WIDTH:0][WIDTH:1] second_fits;
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      pos_prefix[p] = prefix[pos_tid[p]];
+      pos_own[p] = lim_own[pos_tid[p]];
+      pos_pool[p] = lim_pool[pos_tid[p]];
+      pos_max[p] = has[p] ? max_take[pos_tid[p]] : '0;
+    end
+
+    // Two recovering threads: the first leaves a slot, and the pool room for
+    // the second's first micro-op when that one fits at all, so that both
+    // enter RN1 in R+3
+    first_cap = take_t'(WIDTH);
+    first_pool = pos_pool[0];
+    second_alone = 1'b1;
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (pos_prefix[1][r][1] > pos_own[1][r] || pos_prefix[1][r][1] > pos_pool[1][r]) begin
+        second_alone = 1'b0;
+      end
+    end
+    if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]]) begin
+      first_cap = take_t'(WIDTH - 1);
+    end
+    for (int r = 0; r < NUM_RES; r++) begin
+      second_room[r] = pos_pool[1][r] - pos_prefix[1][r][1];
+      if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]] && second_alone && SHARED_RES[r]
+          && (second_room[r] < first_pool[r])) begin
+        first_pool[r] = second_room[r];
+      end
+    end
+
+    pos_take[0] = '0;
+    for (int i = 1; i <= WIDTH; i++) begin
+      first_fits[i] = (take_t'(i) <= pos_max[0]) && (take_t'(i) <= first_cap);
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (pos_prefix[0][r][i] > pos_own[0][r]) first_fits[i] = 1'b0;
+        if (pos_prefix[0][r][i] > first_pool[r]) first_fits[i] = 1'b0;
+      end
+      if (first_fits[i] && (pos_take[0] == take_t'(i - 1))) pos_take[0] = take_t'(i);
+    end
+
+    for (int k = 0; k <= WIDTH; k++) begin
+      second_take[k] = '0;
+      for (int i = 1; i <= WIDTH; i++) begin
+        second_fits[k][i] = (i + k <= WIDTH) && (take_t'(i) <= pos_max[1]);
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (pos_prefix[1][r][i] > pos_own[1][r]) second_fits[k][i] = 1'b0;
+          if (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][i]} + {1'b0, pos_prefix[0][r][k]}
+                                > {1'b0, pos_pool[1][r]})) begin
+            second_fits[k][i] = 1'b0;
+          end
+        end
+        if (second_fits[k][i] && (second_take[k] == take_t'(i - 1))) begin
+          second_take[k] = take_t'(i);
+        end
+      end
+    end
+    pos_take[1] = second_take[pos_take[0]];
+  end
+
+  // GRANTS
+  take_t [NUM_THREADS-1:0] take;
+  logic  [POSITIONS-1:0] pos_ckpt;
+  ckpt_id_t [POSITIONS-1:0] pos_ckpt_id;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take[t] = '0;
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (has[p] && (pos_tid[p] == tid_t'(t))) take[t] = pos_take[p];
+      end
+      for (int r = 0; r < NUM_RES; r++) begin
+        grant[t][r] = prefix[t][r][take[t]];
+      end
+    end
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      pos_ckpt[p] = has[p] && (pos_prefix[p][RES_CKPT][pos_take[p]] != '0);
+    end
+    pos_ckpt_id[0] = ckpt.free_id[0];
+    pos_ckpt_id[1] = pos_ckpt[0] ? ckpt.free_id[1] : ckpt.free_id[0];
+  end
+
+  assign fe_take = take;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      credit.grant_rob[t] = grant[t][RES_ROB];
+      credit.grant_lq[t] = grant[t][RES_LQ];
+      credit.grant_sq[t] = grant[t][RES_SQ];
+      credit.grant_int[t] = grant[t][RES_INT];
+      credit.grant_fp[t] = grant[t][RES_FP];
+    end
+  end
+
+  // CHECKPOINT RESERVATION
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      tid_t thread;
+      take_t count;
+      thread = pos_tid[p];
+      count = pos_take[p];
+      ckpt.alloc_valid[p] = pos_ckpt[p];
+      ckpt.alloc_id[p] = pos_ckpt_id[p];
+      ckpt.alloc_tid[p] = thread;
+      ckpt.alloc_rob[p] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]), ROB_IDX_W,
+                                               ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count) - 1));
+      ckpt.alloc_state[p].rob_tail = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
+                                                          ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count)));
+      ckpt.alloc_state[p].lq_tail = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
+          LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_LQ][count])));
+      ckpt.alloc_state[p].sq_tail = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
+          SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_SQ][count])));
+      ckpt.alloc_state[p].int_alloc = credit.int_alloc[thread]
+                                      + PCOUNT_W'(pos_prefix[p][RES_INT][count]);
+      ckpt.alloc_state[p].fp_alloc = credit.fp_alloc[thread]
+                                     + PCOUNT_W'(pos_prefix[p][RES_FP][count]);
+    end
+  end
+
+  // STALL CAUSES
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take_t     next;
+      res_mask_t lacking;
+      logic      second;
+      second = has[1] && (pos_tid[1] == tid_t'(t));
+      next = take[t] + take_t'(1);
+      lacking = '0;
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (next <= take_t'(WIDTH)) begin
+          if (prefix[t][r][next] > lim_own[t][r]) lacking[r] = 1'b1;
+          if (second) begin
+            if (SHARED_RES[r] && ({1'b0, prefix[t][r][next]} + {1'b0, pos_prefix[0][r][pos_take[0]]}
+                                  > {1'b0, lim_pool[t][r]})) begin
+              lacking[r] = 1'b1;
+            end
+          end else if (prefix[t][r][next] > lim_pool[t][r]) begin
+            lacking[r] = 1'b1;
+          end
+        end
+      end
+
+      perf.renamed[t] = take[t];
+      if (!cfg.active[t] || (fe_count[t] == '0)) perf.stall[t] = STALL_NONE;
+      else if (kill_valid[t]) perf.stall[t] = STALL_RECOVERY;
+      else if (cfg.drain) perf.stall[t] = STALL_DRAIN;
+      else if (take[t] >= max_take[t]) perf.stall[t] = STALL_NONE;
+      else if (lacking[RES_ROB]) perf.stall[t] = STALL_ROB;
+      else if (lacking[RES_LQ]) perf.stall[t] = STALL_LQ;
+      else if (lacking[RES_SQ]) perf.stall[t] = STALL_SQ;
+      else if (lacking[RES_IQ0+:NUM_IQS] != '0) perf.stall[t] = STALL_IQ;
+      else if (lacking[RES_INT]) perf.stall[t] = STALL_INT_REG;
+      else if (lacking[RES_FP]) perf.stall[t] = STALL_FP_REG;
+      else if (lacking[RES_CKPT]) perf.stall[t] = STALL_CKPT;
+      else if (rank_class[t] == CLASS_GATED) perf.stall[t] = STALL_GATED;
+      else perf.stall[t] = STALL_ARB;
+    end
+  end
+
+  // RN1 ALIGNMENT
+  // Only the thread and register names are aligned to slots in TS, for the
+  // RN1 lookups. The payload is flopped per thread and aligned in RN1.
+  slot_key_t    [WIDTH-1:0] key_d;
+  slot_key_t    [WIDTH-1:0] key_q;
+  slot_source_t [WIDTH-1:0] source_d;
+  slot_source_t [WIDTH-1:0] source_q;
+  ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_d;
+  ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_q;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      source_d[s] = '0;
+      key_d[s] = '0;
+      if (take_t'(s) < pos_take[0]) begin
+        source_d[s].pos = '0;
+        source_d[s].index = SLOT_W'(s);
+        key_d[s].valid = 1'b1;
+        key_d[s].last = (take_t'(s + 1) == pos_take[0]);
+      end else if (take_t'(s) < pos_take[0] + pos_take[1]) begin
+        source_d[s].pos = POS_W'(1);
+        source_d[s].index = SLOT_W'(take_t'(s) - pos_take[0]);
+        key_d[s].valid = 1'b1;
+        key_d[s].last = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
+      end
+      key_d[s].tid = pos_tid[source_d[s].pos];
+      key_d[s].src1 = fe_uop[key_d[s].tid][source_d[s].index].src1;
+      key_d[s].src2 = fe_uop[key_d[s].tid][source_d[s].index].src2;
+      key_d[s].src3 = fe_uop[key_d[s].tid][source_d[s].index].src3;
+      key_d[s].dst = fe_uop[key_d[s].tid][source_d[s].index].dst;
+    end
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        tid_t thread;
+        thread = pos_tid[p];
+        payload_d[p][i] = '0;
+        payload_d[p][i].tid = thread;
+        payload_d[p][i].uop = fe_uop[thread][i];
+        payload_d[p][i].rob = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
+                                                   ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(i)));
+        if (needs[thread][i][RES_LQ]) begin
+          payload_d[p][i].lq_id = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
+              LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_LQ][i])));
+        end
+        if (needs[thread][i][RES_SQ]) begin
+          payload_d[p][i].sq_id = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
+              SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_SQ][i])));
+        end
+        payload_d[p][i].iq = steer[thread][i];
+        payload_d[p][i].ckpt_valid = needs[thread][i][RES_CKPT];
+        payload_d[p][i].ckpt = pos_ckpt_id[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_q <= '0;
+      source_q <= '0;
+    end else begin
+      key_q <= key_d;
+      source_q <= source_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    payload_q <= payload_d;
+  end
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      ts_out.slot[s] = payload_q[source_q[s].pos][source_q[s].index];
+      ts_out.slot[s].valid = key_q[s].valid && !flush.kill[key_q[s].tid].valid;
+      ts_out.slot[s].tid = key_q[s].tid;
+      ts_out.slot[s].uop.src1 = key_q[s].src1;
+      ts_out.slot[s].uop.src2 = key_q[s].src2;
+      ts_out.slot[s].uop.src3 = key_q[s].src3;
+      ts_out.slot[s].uop.dst = key_q[s].dst;
+      ts_out.slot[s].last = key_q[s].last;
+    end
+  end
 
 endmodule

@@ -1,2 +1,5 @@
+../kv_thread_select_pkg.sv
+../kv_thread_select_limits.sv
 ../kv_thread_select.sv
+../kv_dispatch_alloc.sv
 ../kv_dispatch.sv

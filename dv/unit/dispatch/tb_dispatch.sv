@@ -1,0 +1,864 @@
+// Unit testbench of dispatch: allocation counters, ready bits and port binding against a model.
+module tb_dispatch;
+  import kv_pkg::*;
+
+  localparam int NT = NUM_THREADS;
+  localparam int NQ = NUM_IQS;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int REG_MOD = 2 ** PCOUNT_W;
+  localparam int HOT_TAGS = 12;  // most tags are drawn from this few, so events meet
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // DUT
+  kv_cfg_if u_cfg_if ();
+  kv_flush_if u_flush_if ();
+  kv_ds_if u_ds_if ();
+  kv_credit_if u_credit_if ();
+  kv_ckpt_if u_ckpt_if ();
+  kv_commit_if u_commit_if ();
+  kv_wb_if u_wb_if ();
+  kv_wake_if u_wake_if ();
+  kv_iq_if u_iq_a_if ();
+  kv_iq_if u_iq_b_if ();
+  kv_iq_if u_iq_mem_if ();
+  kv_iq_if u_iq_fp_if ();
+
+  kv_dispatch u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .ds_in(u_ds_if.ds),
+      .credit(u_credit_if.ds),
+      .ckpt(u_ckpt_if.ds),
+      .commit(u_commit_if.unit),
+      .wbus(u_wb_if.unit),
+      .wake(u_wake_if.sink),
+      .iq_a(u_iq_a_if.ds),
+      .iq_b(u_iq_b_if.ds),
+      .iq_mem(u_iq_mem_if.ds),
+      .iq_fp(u_iq_fp_if.ds)
+  );
+
+  // COUNTER MODEL
+  // Every pointer is an unbounded count since the last reset or repartition;
+  // an id is the count modulo the queue size above the thread's base, with
+  // the wrap bit from the count divided by the size.
+  typedef struct {
+    int rob_alloc;
+    int rob_head;
+    int lq_alloc;
+    int lq_head;
+    int sq_alloc;
+    int sq_commit;
+    int sq_head;
+    int int_alloc;
+    int int_commit;
+    int fp_alloc;
+    int fp_commit;
+  } count_t;
+
+  count_t cnt[NT];
+  mode_e  mode;
+
+  function automatic int size_of(input int ids);
+    return ids >> mode_shift(mode);
+  endfunction
+
+  function automatic int id_of(input int count, input int ids, input int idx_w, input int t);
+    int size;
+    size = size_of(ids);
+    return (((count / size) % 2) << idx_w) | (t * size + count % size);
+  endfunction
+
+  // Count in [low, high] whose id is the one given
+  function automatic int count_of(input int id, input int ids, input int idx_w, input int t,
+                                  input int low, input int high);
+    for (int c = low; c <= high; c++) begin
+      if (id_of(c, ids, idx_w, t) == id) return c;
+    end
+    return -1;
+  endfunction
+
+  // READY MODEL
+  bit      int_ready[INT_PREGS];
+  shadow_t int_shadow[INT_PREGS];
+  bit      fp_ready[FP_PREGS];
+  shadow_t fp_shadow[FP_PREGS];
+
+  // Event counters, to show the random stimulus reached each case
+  int seen_wake_capture;
+  int seen_close_capture;
+  int seen_cancel_source;
+  int seen_group_dep;
+  int seen_cancel_drop;
+  int seen_restore;
+  int seen_flush;
+  int seen_repartition;
+  int seen_ds_kill;
+
+  function automatic int rand_range(input int low, input int high);
+    if (high <= low) return low;
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit executes(input uop_t uop);
+    return !uop.exc_valid && (int'(uop.uclass) <= int'(UC_FDIV));
+  endfunction
+
+  // Source state seen at DS: {ready, shadow}
+  function automatic logic [SHADOW_SLOTS:0] model_source(input int s, input areg_ref_t src,
+                                                         input ptag_t tag);
+    bit      ready;
+    shadow_t shadow;
+    bit      hit;
+    if (!src.valid) return {1'b1, shadow_t'(0)};
+    for (int older = 0; older < s; older++) begin
+      rn_slot_t o;
+      o = u_ds_if.slot[older];
+      if (o.valid && !u_flush_if.kill[o.tid].valid && executes(o.uop) && o.uop.dst.valid
+          && o.uop.dst.rclass == src.rclass && o.pdst == tag) begin
+        seen_group_dep++;
+        return '0;
+      end
+    end
+    hit = 0;
+    shadow = '0;
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      wakeup_t wk;
+      wk = u_wake_if.wake[w];
+      if (wk.valid && (wk.shadow & u_wake_if.cancel_mask) == 0 && wk.rclass == src.rclass
+          && wk.tag == tag) begin
+        hit = 1;
+        shadow |= wk.shadow;
+      end
+    end
+    if (hit) begin
+      seen_wake_capture++;
+      if ((shadow & u_wake_if.close_mask) != 0) seen_close_capture++;
+      return {1'b1, shadow & ~u_wake_if.close_mask};
+    end
+    if (src.rclass == RC_INT) begin
+      ready = int_ready[int'(tag)];
+      shadow = int_shadow[int'(tag)];
+    end else begin
+      ready = fp_ready[int'(tag)];
+      shadow = fp_shadow[int'(tag)];
+    end
+    if (ready && (shadow & u_wake_if.cancel_mask) != 0) begin
+      seen_cancel_source++;
+      return '0;
+    end
+    if ((shadow & u_wake_if.close_mask) != 0) seen_close_capture++;
+    return ready ? {1'b1, shadow & ~u_wake_if.close_mask} : '0;
+  endfunction
+
+  function automatic int port_of(input rn_slot_t slot, inout int bound[NQ][2]);
+    int  q;
+    bit  second;
+    int  port;
+    q = int'(slot.iq);
+    second = bound[q][1] < bound[q][0];
+    if (slot.uop.uclass == UC_BR) second = 0;
+    if (slot.uop.uclass inside {UC_MUL, UC_I2F, UC_DIV}) second = 1;
+    case (q)
+      IQ_A: port = second ? PORT_MUL : PORT_ALU0;
+      IQ_B: port = second ? PORT_DIV : PORT_ALU2;
+      IQ_MEM: port = (slot.uop.uclass == UC_STORE) ? PORT_ST : (second ? PORT_LD1 : PORT_LD0);
+      default: port = second ? PORT_FP1 : PORT_FP0;
+    endcase
+    if (slot.uop.uclass != UC_STORE) bound[q][second]++;
+    return port;
+  endfunction
+
+  function automatic logic [IQ_COUNT_W-1:0] port_occ_of(input int q, input int k);
+    case (q)
+      IQ_A: return u_iq_a_if.port_occ[k];
+      IQ_B: return u_iq_b_if.port_occ[k];
+      IQ_MEM: return u_iq_mem_if.port_occ[k];
+      default: return u_iq_fp_if.port_occ[k];
+    endcase
+  endfunction
+
+  function automatic logic [WIDTH-1:0] wr_valid_of(input int q);
+    case (q)
+      IQ_A: return u_iq_a_if.wr_valid;
+      IQ_B: return u_iq_b_if.wr_valid;
+      IQ_MEM: return u_iq_mem_if.wr_valid;
+      default: return u_iq_fp_if.wr_valid;
+    endcase
+  endfunction
+
+  function automatic iq_entry_t wr_entry_of(input int q, input int s);
+    case (q)
+      IQ_A: return u_iq_a_if.wr_entry[s];
+      IQ_B: return u_iq_b_if.wr_entry[s];
+      IQ_MEM: return u_iq_mem_if.wr_entry[s];
+      default: return u_iq_fp_if.wr_entry[s];
+    endcase
+  endfunction
+
+  // CHECKS OF ONE CYCLE
+  task automatic check_ds();
+    int bound[NQ][2];
+    for (int q = 0; q < NQ; q++) begin
+      for (int k = 0; k < 2; k++) bound[q][k] = int'(port_occ_of(q, k));
+    end
+    for (int s = 0; s < WIDTH; s++) begin
+      rn_slot_t  slot;
+      bit        enters;
+      iq_entry_t expected;
+      logic [SHADOW_SLOTS:0] state;
+      slot = u_ds_if.slot[s];
+      if (slot.valid && u_flush_if.kill[slot.tid].valid) seen_ds_kill++;
+      enters = slot.valid && !u_flush_if.kill[slot.tid].valid && executes(slot.uop);
+      for (int q = 0; q < NQ; q++) begin
+        if (wr_valid_of(q)[s] !== (enters && int'(slot.iq) == q)) begin
+          $error("cycle %0d: slot %0d queue %0d write %0b, model %0b", cycle, s, q,
+                 wr_valid_of(q)[s], enters && int'(slot.iq) == q);
+          errors++;
+        end
+      end
+      if (!enters) continue;
+      expected.tid = slot.tid;
+      expected.rob = slot.rob;
+      expected.uclass = slot.uop.uclass;
+      expected.func = slot.uop.func;
+      expected.imm = slot.uop.imm;
+      expected.pc = slot.uop.pc;
+      expected.fe_tag = slot.uop.fe_tag;
+      expected.port = 4'(port_of(slot, bound));
+      state = model_source(s, slot.uop.src1, slot.psrc1);
+      expected.src1_valid = slot.uop.src1.valid;
+      expected.src1_class = slot.uop.src1.rclass;
+      expected.src1_tag = slot.psrc1;
+      expected.src1_ready = state[SHADOW_SLOTS];
+      expected.src1_shadow = state[SHADOW_SLOTS-1:0];
+      state = model_source(s, slot.uop.src2, slot.psrc2);
+      expected.src2_valid = slot.uop.src2.valid;
+      expected.src2_class = slot.uop.src2.rclass;
+      expected.src2_tag = slot.psrc2;
+      expected.src2_ready = state[SHADOW_SLOTS];
+      expected.src2_shadow = state[SHADOW_SLOTS-1:0];
+      state = model_source(s, slot.uop.src3, slot.psrc3);
+      expected.src3_valid = slot.uop.src3.valid;
+      expected.src3_class = slot.uop.src3.rclass;
+      expected.src3_tag = slot.psrc3;
+      expected.src3_ready = state[SHADOW_SLOTS];
+      expected.src3_shadow = state[SHADOW_SLOTS-1:0];
+      expected.dst_valid = slot.uop.dst.valid;
+      expected.dst_class = slot.uop.dst.rclass;
+      expected.dst_tag = slot.pdst;
+      expected.ckpt_valid = slot.ckpt_valid;
+      expected.ckpt = slot.ckpt;
+      expected.lq_id = slot.lq_id;
+      expected.sq_id = slot.sq_id;
+      if (wr_entry_of(int'(slot.iq), s) !== expected) begin
+        $error("cycle %0d: slot %0d entry differs\n  got      %p\n  expected %p", cycle, s,
+               wr_entry_of(int'(slot.iq), s), expected);
+        errors++;
+      end
+    end
+  endtask
+
+  // Ready table at the end of the cycle
+  task automatic advance_ready();
+    for (int p = 0; p < INT_PREGS; p++) begin
+      if (int_ready[p] && (int_shadow[p] & u_wake_if.cancel_mask) != 0) begin
+        int_ready[p] = 0;
+        int_shadow[p] = '0;
+      end
+      int_shadow[p] &= ~u_wake_if.close_mask;
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      if (fp_ready[p] && (fp_shadow[p] & u_wake_if.cancel_mask) != 0) begin
+        fp_ready[p] = 0;
+        fp_shadow[p] = '0;
+      end
+      fp_shadow[p] &= ~u_wake_if.close_mask;
+    end
+    for (int p = 0; p < INT_PREGS; p++) if (!int_ready[p]) int_shadow[p] = '0;
+    for (int p = 0; p < FP_PREGS; p++) if (!fp_ready[p]) fp_shadow[p] = '0;
+
+    // Wakeups that no cancel dropped; several on one tag merge their masks
+    begin
+      bit      int_hit[INT_PREGS];
+      bit      fp_hit[FP_PREGS];
+      for (int p = 0; p < INT_PREGS; p++) int_hit[p] = 0;
+      for (int p = 0; p < FP_PREGS; p++) fp_hit[p] = 0;
+      for (int w = 0; w < NUM_WAKE; w++) begin
+        wakeup_t wk;
+        wk = u_wake_if.wake[w];
+        if (!wk.valid) continue;
+        if ((wk.shadow & u_wake_if.cancel_mask) != 0) begin
+          seen_cancel_drop++;
+          continue;
+        end
+        if (wk.rclass == RC_INT) begin
+          if (!int_hit[int'(wk.tag)]) int_shadow[int'(wk.tag)] = '0;
+          int_hit[int'(wk.tag)] = 1;
+          int_ready[int'(wk.tag)] = 1;
+          int_shadow[int'(wk.tag)] |= wk.shadow & ~u_wake_if.close_mask;
+        end else begin
+          if (!fp_hit[int'(wk.tag)]) fp_shadow[int'(wk.tag)] = '0;
+          fp_hit[int'(wk.tag)] = 1;
+          fp_ready[int'(wk.tag)] = 1;
+          fp_shadow[int'(wk.tag)] |= wk.shadow & ~u_wake_if.close_mask;
+        end
+      end
+    end
+
+    for (int s = 0; s < WIDTH; s++) begin
+      rn_slot_t slot;
+      slot = u_ds_if.slot[s];
+      if (slot.valid && !u_flush_if.kill[slot.tid].valid && executes(slot.uop)
+          && slot.uop.dst.valid) begin
+        if (slot.uop.dst.rclass == RC_INT) begin
+          int_ready[int'(slot.pdst)] = 0;
+          int_shadow[int'(slot.pdst)] = '0;
+        end else begin
+          fp_ready[int'(slot.pdst)] = 0;
+          fp_shadow[int'(slot.pdst)] = '0;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_credit();
+    for (int t = 0; t < NT; t++) begin
+      count_t c;
+      int exp_rob_tail;
+      int exp_lq_tail;
+      int exp_sq_tail;
+      if (!u_cfg_if.active[t]) continue;
+      c = cnt[t];
+      exp_rob_tail = id_of(c.rob_alloc, ROB_ENTRIES, ROB_IDX_W, t);
+      exp_lq_tail = id_of(c.lq_alloc, LQ_IDS, LQ_IDX_W, t);
+      exp_sq_tail = id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t);
+      if (int'(u_credit_if.rob_tail[t]) != exp_rob_tail
+          || int'(u_credit_if.rob_free[t]) != size_of(ROB_ENTRIES) - (c.rob_alloc - c.rob_head)
+          || int'(u_credit_if.lq_tail[t]) != exp_lq_tail
+          || int'(u_credit_if.lq_free[t]) != size_of(LQ_IDS) - (c.lq_alloc - c.lq_head)
+          || int'(u_credit_if.sq_tail[t]) != exp_sq_tail
+          || int'(u_credit_if.sq_free[t]) != size_of(SQ_IDS) - (c.sq_alloc - c.sq_head)
+          || int'(u_credit_if.int_alloc[t]) != c.int_alloc % REG_MOD
+          || int'(u_credit_if.fp_alloc[t]) != c.fp_alloc % REG_MOD
+          || int'(u_credit_if.int_inflight[t]) != (c.int_alloc - c.int_commit) % REG_MOD
+          || int'(u_credit_if.fp_inflight[t]) != (c.fp_alloc - c.fp_commit) % REG_MOD) begin
+        $error("cycle %0d: thread %0d credit differs: rob %0d/%0d free %0d/%0d lq %0d/%0d free %0d/%0d sq %0d/%0d free %0d/%0d int %0d/%0d infl %0d/%0d",
+               cycle, t, u_credit_if.rob_tail[t], exp_rob_tail, u_credit_if.rob_free[t],
+               size_of(ROB_ENTRIES) - (c.rob_alloc - c.rob_head), u_credit_if.lq_tail[t],
+               exp_lq_tail, u_credit_if.lq_free[t], size_of(LQ_IDS) - (c.lq_alloc - c.lq_head),
+               u_credit_if.sq_tail[t], exp_sq_tail, u_credit_if.sq_free[t],
+               size_of(SQ_IDS) - (c.sq_alloc - c.sq_head), u_credit_if.int_alloc[t],
+               c.int_alloc % REG_MOD, u_credit_if.int_inflight[t],
+               (c.int_alloc - c.int_commit) % REG_MOD);
+        errors++;
+      end
+    end
+  endtask
+
+  // STIMULUS
+  int knob_kill;  // per mille per thread
+  int knob_hot;  // percent of tags drawn from the hot few
+
+  function automatic ptag_t rand_tag(input rclass_e rclass);
+    int regs;
+    regs = (rclass == RC_INT) ? INT_PREGS : FP_PREGS;
+    if (rand_range(0, 99) < knob_hot) return ptag_t'(rand_range(0, HOT_TAGS - 1));
+    return ptag_t'(rand_range(0, regs - 1));
+  endfunction
+
+  function automatic rn_slot_t rand_slot();
+    rn_slot_t slot;
+    int       pick;
+    slot = '0;
+    slot.valid = rand_range(0, 9) < 8;
+    slot.tid = tid_t'(rand_range(0, NT - 1));
+    slot.uop.pc = {$urandom, $urandom};
+    slot.uop.fe_tag = FE_TAG_W'($urandom);
+    slot.uop.func = FUNC_W'($urandom);
+    slot.uop.imm = $urandom;
+    pick = rand_range(0, 99);
+    if (pick < 30) slot.uop.uclass = UC_ALU;
+    else if (pick < 40) slot.uop.uclass = UC_BR;
+    else if (pick < 46) slot.uop.uclass = UC_MUL;
+    else if (pick < 50) slot.uop.uclass = UC_DIV;
+    else if (pick < 54) slot.uop.uclass = UC_I2F;
+    else if (pick < 68) slot.uop.uclass = UC_LOAD;
+    else if (pick < 78) slot.uop.uclass = UC_STORE;
+    else if (pick < 90) slot.uop.uclass = UC_FP;
+    else if (pick < 94) slot.uop.uclass = UC_FDIV;
+    else slot.uop.uclass = UC_NONE;
+    slot.uop.exc_valid = rand_range(0, 99) < 4;
+    slot.uop.src1 = '{valid: rand_range(0, 9) < 8, rclass: rclass_e'(rand_range(0, 3) == 0),
+                      areg: areg_t'($urandom)};
+    slot.uop.src2 = '{valid: rand_range(0, 9) < 6, rclass: rclass_e'(rand_range(0, 3) == 0),
+                      areg: areg_t'($urandom)};
+    slot.uop.src3 = '{valid: rand_range(0, 9) < 2, rclass: RC_FP, areg: areg_t'($urandom)};
+    slot.uop.dst = '{valid: rand_range(0, 9) < 8, rclass: rclass_e'(rand_range(0, 2) == 0),
+                     areg: areg_t'($urandom)};
+    slot.uop.needs_ckpt = slot.uop.uclass == UC_BR;
+    slot.rob = rob_id_t'($urandom);
+    slot.lq_id = lq_id_t'($urandom);
+    slot.sq_id = sq_id_t'($urandom);
+    case (slot.uop.uclass)
+      UC_ALU, UC_BR: slot.iq = $urandom_range(1) ? 2'(IQ_A) : 2'(IQ_B);
+      UC_MUL, UC_I2F: slot.iq = 2'(IQ_A);
+      UC_DIV: slot.iq = 2'(IQ_B);
+      UC_LOAD, UC_STORE: slot.iq = 2'(IQ_MEM);
+      default: slot.iq = 2'(IQ_FP);
+    endcase
+    slot.ckpt_valid = slot.uop.needs_ckpt;
+    slot.ckpt = ckpt_id_t'($urandom);
+    slot.psrc1 = rand_tag(slot.uop.src1.rclass);
+    slot.psrc2 = rand_tag(slot.uop.src2.rclass);
+    slot.psrc3 = rand_tag(slot.uop.src3.rclass);
+    slot.pdst = rand_tag(slot.uop.dst.rclass);
+    slot.pdst_old = rand_tag(slot.uop.dst.rclass);
+    return slot;
+  endfunction
+
+  function automatic wakeup_t rand_wake();
+    wakeup_t wk;
+    wk.valid = rand_range(0, 9) < 4;
+    wk.rclass = rclass_e'(rand_range(0, 2) == 0);
+    wk.tag = rand_tag(wk.rclass);
+    wk.shadow = (rand_range(0, 9) < 5) ? shadow_t'(0) : shadow_t'($urandom);
+    wk.tid = tid_t'($urandom);
+    return wk;
+  endfunction
+
+  // Random counter traffic of one cycle, legal for the model's counts
+  task automatic drive_counters();
+    for (int t = 0; t < NT; t++) begin
+      count_t c;
+      c = cnt[t];
+      u_flush_if.kill[t] = '0;
+      u_flush_if.restore_ckpt[t] = 1'b0;
+      u_ckpt_if.restore_valid[t] = 1'b0;
+      u_ckpt_if.restore_state[t] = alloc_state_t'({$urandom, $urandom, $urandom});
+      u_credit_if.grant_rob[t] = '0;
+      u_credit_if.grant_lq[t] = '0;
+      u_credit_if.grant_sq[t] = '0;
+      u_credit_if.grant_int[t] = '0;
+      u_credit_if.grant_fp[t] = '0;
+      u_commit_if.count[t] = '0;
+      u_commit_if.int_count[t] = '0;
+      u_commit_if.fp_count[t] = '0;
+      u_commit_if.load_count[t] = '0;
+      u_commit_if.store_count[t] = '0;
+      u_wb_if.st_drained[t] = '0;
+      if (!u_cfg_if.active[t]) continue;
+
+      if (rand_range(0, 999) < knob_kill) begin
+        // Restore cycle: no grant and no commit for the thread
+        u_flush_if.kill[t].valid = 1'b1;
+        if (rand_range(0, 2) != 0) begin
+          alloc_state_t state;
+          u_flush_if.restore_ckpt[t] = 1'b1;
+          u_ckpt_if.restore_valid[t] = 1'b1;
+          state.rob_tail = rob_id_t'(id_of(rand_range(c.rob_head, c.rob_alloc), ROB_ENTRIES,
+                                           ROB_IDX_W, t));
+          state.lq_tail = lq_id_t'(id_of(rand_range(c.lq_head, c.lq_alloc), LQ_IDS, LQ_IDX_W, t));
+          state.sq_tail = sq_id_t'(id_of(rand_range(c.sq_commit, c.sq_alloc), SQ_IDS, SQ_IDX_W,
+                                         t));
+          state.int_alloc = PCOUNT_W'(rand_range(c.int_commit, c.int_alloc));
+          state.fp_alloc = PCOUNT_W'(rand_range(c.fp_commit, c.fp_alloc));
+          u_ckpt_if.restore_state[t] = state;
+        end else begin
+          u_flush_if.kill[t].all = 1'b1;
+        end
+        continue;
+      end
+
+      // Grants within the free entries
+      u_credit_if.grant_rob[t] = TAKE_W'(rand_range(0, min(WIDTH, size_of(ROB_ENTRIES)
+                                                               - (c.rob_alloc - c.rob_head))));
+      u_credit_if.grant_lq[t] = TAKE_W'(rand_range(0, min(int'(u_credit_if.grant_rob[t]),
+                                                          size_of(LQ_IDS) - (c.lq_alloc - c.lq_head))));
+      u_credit_if.grant_sq[t] = TAKE_W'(rand_range(0, min(int'(u_credit_if.grant_rob[t])
+                                                          - int'(u_credit_if.grant_lq[t]),
+                                                          size_of(SQ_IDS) - (c.sq_alloc - c.sq_head))));
+      u_credit_if.grant_int[t] = TAKE_W'(rand_range(0, int'(u_credit_if.grant_rob[t])));
+      u_credit_if.grant_fp[t] = TAKE_W'(rand_range(0, int'(u_credit_if.grant_rob[t])
+                                                      - int'(u_credit_if.grant_int[t])));
+
+      // Commits and drains within what is held
+      u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, c.rob_alloc - c.rob_head)));
+      u_commit_if.load_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                            c.lq_alloc - c.lq_head)));
+      u_commit_if.store_count[t] = 2'(rand_range(0, min(2, c.sq_alloc - c.sq_commit)));
+      u_commit_if.int_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                           c.int_alloc - c.int_commit)));
+      u_commit_if.fp_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                          c.fp_alloc - c.fp_commit)));
+      u_wb_if.st_drained[t] = 2'(rand_range(0, min(2, c.sq_commit - c.sq_head)));
+    end
+  endtask
+
+  function automatic int reg_mod(input int value);
+    return ((value % REG_MOD) + REG_MOD) % REG_MOD;
+  endfunction
+
+  function automatic int min(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Counter model at the end of the cycle
+  task automatic advance_counters();
+    for (int t = 0; t < NT; t++) begin
+      cnt[t].rob_head += int'(u_commit_if.count[t]);
+      cnt[t].lq_head += int'(u_commit_if.load_count[t]);
+      cnt[t].sq_commit += int'(u_commit_if.store_count[t]);
+      cnt[t].sq_head += int'(u_wb_if.st_drained[t]);
+      cnt[t].int_commit += int'(u_commit_if.int_count[t]);
+      cnt[t].fp_commit += int'(u_commit_if.fp_count[t]);
+      if (u_flush_if.kill[t].valid && u_flush_if.restore_ckpt[t]) begin
+        alloc_state_t state;
+        state = u_ckpt_if.restore_state[t];
+        cnt[t].rob_alloc = count_of(int'(state.rob_tail), ROB_ENTRIES, ROB_IDX_W, t,
+                                    cnt[t].rob_head, cnt[t].rob_alloc);
+        cnt[t].lq_alloc = count_of(int'(state.lq_tail), LQ_IDS, LQ_IDX_W, t, cnt[t].lq_head,
+                                   cnt[t].lq_alloc);
+        cnt[t].sq_alloc = count_of(int'(state.sq_tail), SQ_IDS, SQ_IDX_W, t, cnt[t].sq_commit,
+                                   cnt[t].sq_alloc);
+        cnt[t].int_alloc = cnt[t].int_commit + reg_mod(int'(state.int_alloc) - cnt[t].int_commit);
+        cnt[t].fp_alloc = cnt[t].fp_commit + reg_mod(int'(state.fp_alloc) - cnt[t].fp_commit);
+        seen_restore++;
+      end else if (u_flush_if.kill[t].valid) begin
+        cnt[t].rob_alloc = cnt[t].rob_head;
+        cnt[t].lq_alloc = cnt[t].lq_head;
+        cnt[t].sq_alloc = cnt[t].sq_commit;
+        cnt[t].int_alloc = cnt[t].int_commit;
+        cnt[t].fp_alloc = cnt[t].fp_commit;
+        seen_flush++;
+      end else begin
+        cnt[t].rob_alloc += int'(u_credit_if.grant_rob[t]);
+        cnt[t].lq_alloc += int'(u_credit_if.grant_lq[t]);
+        cnt[t].sq_alloc += int'(u_credit_if.grant_sq[t]);
+        cnt[t].int_alloc += int'(u_credit_if.grant_int[t]);
+        cnt[t].fp_alloc += int'(u_credit_if.grant_fp[t]);
+      end
+    end
+  endtask
+
+  // The restore cycle shows the restored state on the credits
+  task automatic check_restore_view();
+    count_t saved[NT];
+    saved = cnt;
+    for (int t = 0; t < NT; t++) begin
+      if (!u_flush_if.kill[t].valid) continue;
+      advance_counters_thread(t);
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (u_flush_if.kill[t].valid) begin
+        // Frees use the heads of the cycle, before this cycle's commits
+        cnt[t].rob_head = saved[t].rob_head;
+        cnt[t].lq_head = saved[t].lq_head;
+        cnt[t].sq_commit = saved[t].sq_commit;
+        cnt[t].sq_head = saved[t].sq_head;
+        cnt[t].int_commit = saved[t].int_commit;
+        cnt[t].fp_commit = saved[t].fp_commit;
+      end
+    end
+    check_credit();
+    cnt = saved;
+  endtask
+
+  task automatic advance_counters_thread(input int t);
+    count_t keep[NT];
+    keep = cnt;
+    advance_counters();
+    for (int u = 0; u < NT; u++) if (u != t) cnt[u] = keep[u];
+  endtask
+
+  task automatic drive_ds();
+    int writes[NQ];
+    for (int q = 0; q < NQ; q++) writes[q] = 0;
+    for (int s = 0; s < WIDTH; s++) begin
+      u_ds_if.slot[s] = rand_slot();
+      if (u_ds_if.slot[s].valid && executes(u_ds_if.slot[s].uop)) writes[int'(u_ds_if.slot[s].iq)]++;
+    end
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      wakeup_t wk;
+      wk = rand_wake();
+      case (w / 2)
+        0: u_wake_if.wake_int_a[w % 2] = wk;
+        1: u_wake_if.wake_int_b[w % 2] = wk;
+        2: u_wake_if.wake_mem[w % 2] = wk;
+        3: u_wake_if.wake_fp[w % 2] = wk;
+        default: u_wake_if.wake_late[w % 2] = wk;
+      endcase
+    end
+    u_wake_if.close_mask = (rand_range(0, 3) == 0) ? shadow_t'(1 << rand_range(0, 5)) : '0;
+    u_wake_if.cancel_mask = (rand_range(0, 3) == 0) ? shadow_t'(1 << rand_range(0, 5)) : '0;
+    u_wake_if.cancel_mask &= ~u_wake_if.close_mask;
+    for (int q = 0; q < NQ; q++) begin
+      for (int k = 0; k < 2; k++) set_port_occ(q, k, rand_range(0, 7));
+      set_free(q, rand_range(writes[q], 12));
+    end
+  endtask
+
+  task automatic set_port_occ(input int q, input int k, input int value);
+    case (q)
+      IQ_A: u_iq_a_if.port_occ[k] = IQ_COUNT_W'(value);
+      IQ_B: u_iq_b_if.port_occ[k] = IQ_COUNT_W'(value);
+      IQ_MEM: u_iq_mem_if.port_occ[k] = IQ_COUNT_W'(value);
+      default: u_iq_fp_if.port_occ[k] = IQ_COUNT_W'(value);
+    endcase
+  endtask
+
+  task automatic set_free(input int q, input int value);
+    case (q)
+      IQ_A: u_iq_a_if.free_count = IQ_COUNT_W'(value);
+      IQ_B: u_iq_b_if.free_count = IQ_COUNT_W'(value);
+      IQ_MEM: u_iq_mem_if.free_count = IQ_COUNT_W'(value);
+      default: u_iq_fp_if.free_count = IQ_COUNT_W'(value);
+    endcase
+  endtask
+
+  task automatic reset_model();
+    for (int t = 0; t < NT; t++) cnt[t] = '{default: 0};
+    for (int p = 0; p < INT_PREGS; p++) begin
+      int_ready[p] = 1;
+      int_shadow[p] = '0;
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      fp_ready[p] = 1;
+      fp_shadow[p] = '0;
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    u_cfg_if.repartition = 1'b0;
+    u_cfg_if.drain = 1'b0;
+    for (int t = 0; t < NT; t++) begin
+      u_flush_if.kill[t] = '0;
+      u_flush_if.restore_ckpt[t] = 1'b0;
+      u_ckpt_if.restore_valid[t] = 1'b0;
+      u_credit_if.grant_rob[t] = '0;
+      u_credit_if.grant_lq[t] = '0;
+      u_credit_if.grant_sq[t] = '0;
+      u_credit_if.grant_int[t] = '0;
+      u_credit_if.grant_fp[t] = '0;
+      u_commit_if.count[t] = '0;
+      u_commit_if.int_count[t] = '0;
+      u_commit_if.fp_count[t] = '0;
+      u_commit_if.load_count[t] = '0;
+      u_commit_if.store_count[t] = '0;
+      u_wb_if.st_drained[t] = '0;
+    end
+    for (int s = 0; s < WIDTH; s++) u_ds_if.slot[s] = '0;
+    u_wake_if.wake_int_a = '0;
+    u_wake_if.wake_int_b = '0;
+    u_wake_if.wake_mem = '0;
+    u_wake_if.wake_fp = '0;
+    u_wake_if.wake_late = '0;
+    u_wake_if.close_mask = '0;
+    u_wake_if.cancel_mask = '0;
+    for (int q = 0; q < NQ; q++) begin
+      set_free(q, 12);
+      set_port_occ(q, 0, 0);
+      set_port_occ(q, 1, 0);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    quiet_inputs();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_model();
+  endtask
+
+  // One clocked step with the inputs already driven
+  task automatic step();
+    #4;
+    check_restore_view();
+    check_ds();
+    advance_counters();
+    advance_ready();
+    @(posedge clk);
+    #1;
+    check_credit();
+  endtask
+
+  task automatic random_phase(input string name, input mode_e new_mode, input int cycles);
+    mode = new_mode;
+    u_cfg_if.mode = new_mode;
+    u_cfg_if.active = mode_active(new_mode);
+    for (int k = 0; k < cycles; k++) begin
+      drive_counters();
+      drive_ds();
+      step();
+    end
+    $display("phase %s done at cycle %0d", name, cycle);
+  endtask
+
+  // Drain every queue, pulse repartition, then run in the new mode
+  task automatic repartition_to(input mode_e new_mode);
+    quiet_inputs();
+    for (int t = 0; t < NT; t++) begin
+      while (cnt[t].rob_head != cnt[t].rob_alloc || cnt[t].lq_head != cnt[t].lq_alloc
+             || cnt[t].sq_commit != cnt[t].sq_alloc || cnt[t].sq_head != cnt[t].sq_commit
+             || cnt[t].int_commit != cnt[t].int_alloc || cnt[t].fp_commit != cnt[t].fp_alloc) begin
+        quiet_inputs();
+        u_commit_if.count[t] = TAKE_W'(min(WIDTH, cnt[t].rob_alloc - cnt[t].rob_head));
+        u_commit_if.load_count[t] = TAKE_W'(min(WIDTH, cnt[t].lq_alloc - cnt[t].lq_head));
+        u_commit_if.store_count[t] = 2'(min(2, cnt[t].sq_alloc - cnt[t].sq_commit));
+        u_commit_if.int_count[t] = TAKE_W'(min(WIDTH, cnt[t].int_alloc - cnt[t].int_commit));
+        u_commit_if.fp_count[t] = TAKE_W'(min(WIDTH, cnt[t].fp_alloc - cnt[t].fp_commit));
+        u_wb_if.st_drained[t] = 2'(min(2, cnt[t].sq_commit - cnt[t].sq_head));
+        step();
+      end
+    end
+    quiet_inputs();
+    u_cfg_if.repartition = 1'b1;
+    #4;
+    check_ds();
+    advance_ready();
+    @(posedge clk);
+    #1;
+    for (int t = 0; t < NT; t++) begin
+      cnt[t].rob_alloc = 0;
+      cnt[t].rob_head = 0;
+      cnt[t].lq_alloc = 0;
+      cnt[t].lq_head = 0;
+      cnt[t].sq_alloc = 0;
+      cnt[t].sq_commit = 0;
+      cnt[t].sq_head = 0;
+    end
+    u_cfg_if.repartition = 1'b0;
+    mode = new_mode;
+    u_cfg_if.mode = new_mode;
+    u_cfg_if.active = mode_active(new_mode);
+    #1;
+    check_credit();
+    seen_repartition++;
+  endtask
+
+  // DIRECTED CLOSE AND CANCEL CASES
+  // A load's speculative wakeup readies tag 5 with slot 2 in cycle W. In W+1
+  // a consumer at DS reads it while slot 2 is cancelled, so it must enter not
+  // ready. Tag 6 is readied with slot 3 and read in the cycle that closes
+  // slot 3, so it enters ready with an empty mask.
+  task automatic dr4_case();
+    rn_slot_t slot;
+    quiet_inputs();
+    u_wake_if.wake_mem[0] = '{valid: 1'b1, rclass: RC_INT, tag: ptag_t'(5),
+                              shadow: shadow_t'(6'b000100), tid: '0};
+    u_wake_if.wake_mem[1] = '{valid: 1'b1, rclass: RC_INT, tag: ptag_t'(6),
+                              shadow: shadow_t'(6'b001000), tid: '0};
+    step();
+
+    quiet_inputs();
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.uop.uclass = UC_ALU;
+    slot.iq = 2'(IQ_A);
+    slot.uop.src1 = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(1)};
+    slot.uop.src2 = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(2)};
+    slot.psrc1 = ptag_t'(5);
+    slot.psrc2 = ptag_t'(6);
+    u_ds_if.slot[0] = slot;
+    u_wake_if.cancel_mask = shadow_t'(6'b000100);
+    u_wake_if.close_mask = shadow_t'(6'b001000);
+    #4;
+    if (u_iq_a_if.wr_entry[0].src1_ready !== 1'b0) begin
+      $error("cycle %0d: source readied by a cancelled load entered ready", cycle);
+      errors++;
+    end
+    if (u_iq_a_if.wr_entry[0].src2_ready !== 1'b1 || u_iq_a_if.wr_entry[0].src2_shadow !== '0) begin
+      $error("cycle %0d: source read in its close cycle kept the closed bit", cycle);
+      errors++;
+    end
+    #0;
+    check_restore_view();
+    check_ds();
+    advance_counters();
+    advance_ready();
+    @(posedge clk);
+    #1;
+    check_credit();
+    quiet_inputs();
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    seen_wake_capture = 0;
+    seen_close_capture = 0;
+    seen_cancel_source = 0;
+    seen_group_dep = 0;
+    seen_cancel_drop = 0;
+    seen_restore = 0;
+    seen_flush = 0;
+    seen_repartition = 0;
+    seen_ds_kill = 0;
+    seed = $urandom;
+    $display("tb_dispatch: first random draw %0d", seed);
+    mode = MODE_SMT4;
+    u_cfg_if.mode = MODE_SMT4;
+    u_cfg_if.active = mode_active(MODE_SMT4);
+    u_cfg_if.policy = POLICY_RR;
+    knob_kill = 20;
+    knob_hot = 70;
+    do_reset();
+
+    dr4_case();
+    random_phase("four threads", MODE_SMT4, 4000);
+    repartition_to(MODE_SMT2);
+    random_phase("two threads", MODE_SMT2, 3000);
+    repartition_to(MODE_SMT1);
+    random_phase("one thread", MODE_SMT1, 3000);
+    repartition_to(MODE_SMT4);
+    knob_hot = 95;
+    random_phase("hot tags", MODE_SMT4, 3000);
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    repeat (5) begin
+      drive_counters();
+      drive_ds();
+      step();
+    end
+    do_reset();
+    random_phase("after reset", MODE_SMT4, 2000);
+    dr4_case();
+
+    $display("wake captures %0d, close %0d, cancelled sources %0d, group dependences %0d, dropped wakeups %0d, restores %0d, flushes %0d, repartitions %0d, killed DS slots %0d",
+             seen_wake_capture, seen_close_capture, seen_cancel_source, seen_group_dep,
+             seen_cancel_drop, seen_restore, seen_flush, seen_repartition, seen_ds_kill);
+    if (seen_wake_capture == 0 || seen_close_capture == 0 || seen_cancel_source == 0
+        || seen_group_dep == 0 || seen_cancel_drop == 0 || seen_restore == 0 || seen_flush == 0
+        || seen_repartition == 0) begin
+      $error("a case of the random stimulus was never reached");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_dispatch: %0d errors", errors);
+    $display("TEST PASSED tb_dispatch");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1147 @@
+// Unit testbench of thread select against a sequential model of its selection rules.
+module tb_thread_select;
+  import kv_pkg::*;
+
+  localparam int NT = NUM_THREADS;
+  localparam int NQ = NUM_IQS;
+  localparam int NR = 10;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int HOLD = 2;
+
+  // Resource numbers of the model
+  localparam int R_ROB = 0;
+  localparam int R_LQ = 1;
+  localparam int R_SQ = 2;
+  localparam int R_IQ = 3;  // queue q is R_IQ + q
+  localparam int R_INT = 7;
+  localparam int R_FP = 8;
+  localparam int R_CK = 9;
+
+  // Registered inputs of one cycle, as the limits of the next cycle see them
+  typedef struct {
+    bit      valid;
+    tmask_t  active;
+    policy_e policy;
+    int      cap_int;
+    int      cap_fp;
+    int      cap_ck;
+    int      cap_iq[NQ];
+    tmask_t  kill_valid;
+    tmask_t  kill_all;
+    int      rob_free[NT];
+    int      lq_free[NT];
+    int      sq_free[NT];
+    int      int_inflight[NT];
+    int      fp_inflight[NT];
+    int      int_free;
+    int      fp_free;
+    int      ck_free;
+    int      ck_used[NT];
+    int      occ[NQ][NT];
+    int      iq_free[NQ];
+    int      hist[3][NT][NR];
+  } snap_t;
+
+  typedef struct {
+    bit     valid;
+    int     pos;
+    int     index;
+    bit     last;
+  } slot_src_t;
+
+  // CLOCK, RESET AND WATCHDOG
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // DUT
+  kv_cfg_if u_cfg_if ();
+  kv_flush_if u_flush_if ();
+  kv_wb_if u_wb_if ();
+  kv_fl_if u_int_fl_if ();
+  kv_fl_if u_fp_fl_if ();
+  kv_ckpt_if u_ckpt_if ();
+  kv_credit_if u_credit_if ();
+  kv_iq_if u_iq_a_if ();
+  kv_iq_if u_iq_b_if ();
+  kv_iq_if u_iq_mem_if ();
+  kv_iq_if u_iq_fp_if ();
+  kv_ts_if u_ts_if ();
+  kv_perf_if u_perf_if ();
+
+  uop_t [NT-1:0][WIDTH-1:0]  fe_uop;
+  logic [NT-1:0][TAKE_W-1:0] fe_count;
+  logic [NT-1:0][TAKE_W-1:0] fe_take;
+
+  kv_thread_select u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_uop(fe_uop),
+      .fe_count(fe_count),
+      .fe_take(fe_take),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .wbus(u_wb_if.unit),
+      .int_fl(u_int_fl_if.ts),
+      .fp_fl(u_fp_fl_if.ts),
+      .ckpt(u_ckpt_if.ts),
+      .credit(u_credit_if.ts),
+      .iq_a(u_iq_a_if.ts),
+      .iq_b(u_iq_b_if.ts),
+      .iq_mem(u_iq_mem_if.ts),
+      .iq_fp(u_iq_fp_if.ts),
+      .ts_out(u_ts_if.ts),
+      .perf(u_perf_if.ts)
+  );
+
+  // MODEL STATE
+  snap_t     prev;
+  int        hist[3][NT][NR];  // grants of the last three cycles, [0] newest
+  int        rr;
+  bit        after_reset;
+  slot_src_t exp_src[WIDTH];
+  ts_slot_t  exp_slot[WIDTH];
+  bit        exp_slot_valid;
+
+  // Results of the model for the current cycle
+  int        m_take[NT];
+  int        m_grant[NT][NR];
+  int        m_queue[NT][WIDTH];
+  int        m_stall[NT];
+  int        m_pos_tid[2];
+  bit        m_has[2];
+  bit        m_ck[2];
+  int        m_ck_id[2];
+
+  // Scenario counters
+  int        rec_first_seen;
+  int        rec_pair_seen;
+  int        seen_stall[16];
+  int        seen_pair;  // cycles where two threads took micro-ops
+  int        seen_ckpt_pair;  // cycles with two checkpoint reservations
+
+  // HELPERS
+  function automatic int sat6(input int value);
+    if (value < 0) return 0;
+    if (value > WIDTH) return WIDTH;
+    return value;
+  endfunction
+
+  function automatic int max0(input int value);
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  function automatic int part_size(input int ids, input mode_e mode);
+    return ids >> mode_shift(mode);
+  endfunction
+
+  // Id of a thread advanced by n inside its queue
+  function automatic int id_add(input int id, input int idx_w, input int ids, input int thread,
+                                input mode_e mode, input int n);
+    int size;
+    int offset;
+    int wrap;
+    size = part_size(ids, mode);
+    wrap = (id >> idx_w) & 1;
+    offset = (id & ((1 << idx_w) - 1)) - thread * size + n;
+    if (offset >= size) begin
+      offset -= size;
+      wrap ^= 1;
+    end
+    return (wrap << idx_w) | (thread * size + offset);
+  endfunction
+
+  function automatic bit executes(input uop_t uop);
+    return !uop.exc_valid && (int'(uop.uclass) <= int'(UC_FDIV));
+  endfunction
+
+  // Model of steering: a running balance of A and B free entries per thread
+  function automatic void steer_thread(input int t, output int queue[WIDTH]);
+    int balance;
+    balance = int'(u_iq_a_if.free_count) - int'(u_iq_b_if.free_count);
+    if (balance > 7) balance = 7;
+    if (balance < -7) balance = -7;
+    for (int i = 0; i < WIDTH; i++) begin
+      case (fe_uop[t][i].uclass)
+        UC_ALU, UC_BR: queue[i] = (balance >= 0) ? IQ_A : IQ_B;
+        UC_MUL, UC_I2F: queue[i] = IQ_A;
+        UC_DIV: queue[i] = IQ_B;
+        UC_LOAD, UC_STORE: queue[i] = IQ_MEM;
+        UC_FP, UC_FDIV: queue[i] = IQ_FP;
+        default: queue[i] = IQ_A;
+      endcase
+      if (executes(fe_uop[t][i])) begin
+        if (queue[i] == IQ_A) balance--;
+        if (queue[i] == IQ_B) balance++;
+      end
+    end
+  endfunction
+
+  function automatic void uop_need(input uop_t uop, input int queue, output int need[NR]);
+    for (int r = 0; r < NR; r++) need[r] = 0;
+    need[R_ROB] = 1;
+    if (executes(uop)) begin
+      need[R_LQ] = (uop.uclass == UC_LOAD);
+      need[R_SQ] = (uop.uclass == UC_STORE);
+      need[R_IQ+queue] = 1;
+      need[R_INT] = uop.dst.valid && (uop.dst.rclass == RC_INT) && (uop.dst.areg != 0);
+      need[R_FP] = uop.dst.valid && (uop.dst.rclass == RC_FP);
+      need[R_CK] = uop.needs_ckpt;
+    end
+  endfunction
+
+  function automatic bit is_shared(input int r);
+    return r >= R_IQ;
+  endfunction
+
+  function automatic int offered(input int t);
+    return (int'(fe_count[t]) > WIDTH) ? WIDTH : int'(fe_count[t]);
+  endfunction
+
+  function automatic int group_end(input int t);
+    for (int i = 0; i < offered(t); i++) begin
+      if (fe_uop[t][i].needs_ckpt) return i + 1;
+    end
+    return offered(t);
+  endfunction
+
+  // LIMITS
+  // Limits of thread t in this cycle from the previous cycle's counts, less
+  // the previous cycle's grants.
+  function automatic void limits(input int t, output int own[NR], output int pool[NR]);
+    int grant_total[NR];
+    int pend[NT][NR];
+    int pop_prev[NR];
+    int freed[NR];
+    int reserve_sum;
+    int owed[NT][NR];
+    int taken[NR];
+    bit recovering;
+
+    for (int r = 0; r < NR; r++) begin
+      grant_total[r] = 0;
+      pop_prev[r] = 0;
+      freed[r] = 0;
+      for (int u = 0; u < NT; u++) begin
+        grant_total[r] += hist[0][u][r];
+        pend[u][r] = 0;
+        if (!prev.kill_valid[u]) begin
+          for (int h = 0; h < 3; h++) pend[u][r] += prev.hist[h][u][r];
+          pop_prev[r] += prev.hist[0][u][r];
+        end
+      end
+    end
+
+    if (!prev.valid) begin
+      for (int r = 0; r < NR; r++) begin
+        own[r] = 0;
+        pool[r] = 0;
+      end
+      return;
+    end
+
+    recovering = prev.kill_valid[t] && prev.active[t];
+    if (recovering) begin
+      for (int q = 0; q < NQ; q++) begin
+        freed[R_IQ+q] = max0(prev.occ[q][t] - int'(iq_occ_now(q, t)));
+      end
+      freed[R_CK] = max0(prev.ck_used[t] - int'(u_ckpt_if.used[t]));
+    end
+
+    own[R_ROB] = sat6(prev.rob_free[t] - hist[0][t][R_ROB]);
+    own[R_LQ] = sat6(prev.lq_free[t] - hist[0][t][R_LQ]);
+    own[R_SQ] = sat6(prev.sq_free[t] - hist[0][t][R_SQ]);
+    own[R_INT] = sat6(prev.cap_int - prev.int_inflight[t] - hist[0][t][R_INT]);
+    own[R_FP] = sat6(prev.cap_fp - prev.fp_inflight[t] - hist[0][t][R_FP]);
+    own[R_CK] = sat6(prev.cap_ck - prev.ck_used[t] - hist[0][t][R_CK] + freed[R_CK]);
+    pool[R_ROB] = WIDTH;
+    pool[R_LQ] = WIDTH;
+    pool[R_SQ] = WIDTH;
+
+    // Reserve each thread was owed in the previous cycle, per pool
+    for (int u = 0; u < NT; u++) begin
+      for (int r = 0; r < NR; r++) owed[u][r] = 0;
+      if (prev.active[u]) begin
+        owed[u][R_INT] = max0(REG_RESERVE - prev.int_inflight[u]);
+        owed[u][R_FP] = max0(REG_RESERVE - prev.fp_inflight[u]);
+        owed[u][R_CK] = max0(CKPT_RESERVE - prev.ck_used[u]);
+        for (int q = 0; q < NQ; q++) begin
+          owed[u][R_IQ+q] = max0(IQ_RESERVE - (prev.occ[q][u] + pend[u][R_IQ+q]));
+        end
+      end
+    end
+
+    // Own grant and what the others took beyond their reserve
+    for (int r = 0; r < NR; r++) begin
+      taken[r] = hist[0][t][r];
+      for (int u = 0; u < NT; u++) begin
+        if (u != t) taken[r] += max0(hist[0][u][r] - owed[u][r]);
+      end
+    end
+
+    // Registers: others' reserves, the recovery hold and the pre-picked tags
+    reserve_sum = 0;
+    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_INT];
+    pool[R_INT] = sat6(prev.int_free - pop_prev[R_INT] - reserve_sum
+                       - (prev.kill_valid[t] ? 0 : HOLD) - taken[R_INT]);
+    if (sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT]) < pool[R_INT]) begin
+      pool[R_INT] = sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT]);
+    end
+    reserve_sum = 0;
+    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_FP];
+    pool[R_FP] = sat6(prev.fp_free - pop_prev[R_FP] - reserve_sum
+                      - (prev.kill_valid[t] ? 0 : HOLD) - taken[R_FP]);
+    if (sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP]) < pool[R_FP]) begin
+      pool[R_FP] = sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP]);
+    end
+
+    reserve_sum = 0;
+    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_CK];
+    pool[R_CK] = sat6(prev.ck_free - reserve_sum - taken[R_CK] + freed[R_CK]);
+
+    for (int q = 0; q < NQ; q++) begin
+      int pend_total;
+      pend_total = 0;
+      reserve_sum = 0;
+      for (int u = 0; u < NT; u++) begin
+        pend_total += pend[u][R_IQ+q];
+        if (u != t) reserve_sum += owed[u][R_IQ+q];
+      end
+      own[R_IQ+q] = sat6(prev.cap_iq[q] - (prev.occ[q][t] + pend[t][R_IQ+q])
+                         - hist[0][t][R_IQ+q] + freed[R_IQ+q]);
+      pool[R_IQ+q] = sat6(prev.iq_free[q] - pend_total - reserve_sum - taken[R_IQ+q]
+                          + freed[R_IQ+q]);
+    end
+  endfunction
+
+  function automatic logic [IQ_COUNT_W-1:0] iq_occ_now(input int q, input int t);
+    case (q)
+      IQ_A: return u_iq_a_if.occ[t];
+      IQ_B: return u_iq_b_if.occ[t];
+      IQ_MEM: return u_iq_mem_if.occ[t];
+      default: return u_iq_fp_if.occ[t];
+    endcase
+  endfunction
+
+  function automatic logic [IQ_COUNT_W-1:0] iq_free_now(input int q);
+    case (q)
+      IQ_A: return u_iq_a_if.free_count;
+      IQ_B: return u_iq_b_if.free_count;
+      IQ_MEM: return u_iq_mem_if.free_count;
+      default: return u_iq_fp_if.free_count;
+    endcase
+  endfunction
+
+  // ORDER
+  // True when thread a goes ahead of thread b in this cycle.
+  function automatic bit goes_ahead(input int a, input int b);
+    int class_of[2];
+    int thread[2];
+    int icount[2];
+    thread[0] = a;
+    thread[1] = b;
+    for (int k = 0; k < 2; k++) begin
+      int t;
+      t = thread[k];
+      if (prev.valid && prev.kill_valid[t] && prev.active[t] && !prev.kill_all[t]) class_of[k] = 0;
+      else if (prev.valid && prev.kill_valid[t] && prev.active[t]) class_of[k] = 1;
+      else if (u_cfg_if.policy == POLICY_ICOUNT_GATE && u_wb_if.miss_pending[t]) class_of[k] = 3;
+      else class_of[k] = 2;
+      icount[k] = 0;
+      if (prev.valid) begin
+        for (int q = 0; q < NQ; q++) icount[k] += prev.occ[q][t];
+        if (!prev.kill_valid[t]) begin
+          for (int h = 0; h < 3; h++) icount[k] += prev.hist[h][t][R_ROB];
+        end
+      end
+    end
+    if (class_of[0] != class_of[1]) return class_of[0] < class_of[1];
+    if (prev.valid && prev.policy != POLICY_RR && icount[0] != icount[1]) begin
+      return icount[0] < icount[1];
+    end
+    return ((a - rr + NT) % NT) < ((b - rr + NT) % NT);
+  endfunction
+
+  // FIT AND EXPECTED OUTPUTS
+  task automatic model_cycle();
+    bit   eligible[NT];
+    int   own[2][NR];
+    int   pool[2][NR];
+    int   used[2][NR];
+    int   first_cap;
+    int   need[NR];
+
+    for (int t = 0; t < NT; t++) begin
+      eligible[t] = u_cfg_if.active[t] && !u_flush_if.kill[t].valid && !u_cfg_if.drain
+                    && fe_count[t] != 0;
+      steer_thread(t, m_queue[t]);
+      m_take[t] = 0;
+    end
+
+    // Pick the first two eligible threads in order
+    m_has[0] = 0;
+    m_has[1] = 0;
+    for (int t = 0; t < NT; t++) begin
+      int ahead;
+      if (!eligible[t]) continue;
+      ahead = 0;
+      for (int u = 0; u < NT; u++) begin
+        if (u != t && eligible[u] && goes_ahead(u, t)) ahead++;
+      end
+      if (ahead < 2) begin
+        m_has[ahead] = 1;
+        m_pos_tid[ahead] = t;
+      end
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      for (int r = 0; r < NR; r++) used[p][r] = 0;
+      if (m_has[p]) limits(m_pos_tid[p], own[p], pool[p]);
+    end
+
+    // First thread
+    first_cap = WIDTH;
+    if (m_has[1] && prev.valid && prev.kill_valid[m_pos_tid[0]] && prev.active[m_pos_tid[0]]
+        && prev.kill_valid[m_pos_tid[1]] && prev.active[m_pos_tid[1]]) begin
+      first_cap = WIDTH - 1;
+    end
+    if (first_cap < WIDTH) begin
+      int  first_need[NR];
+      bit  alone;
+      uop_need(fe_uop[m_pos_tid[1]][0], m_queue[m_pos_tid[1]][0], first_need);
+      alone = 1;
+      for (int r = 0; r < NR; r++) begin
+        if (first_need[r] > own[1][r] || first_need[r] > pool[1][r]) alone = 0;
+      end
+      for (int r = 0; r < NR; r++) begin
+        if (alone && is_shared(r) && pool[1][r] - first_need[r] < pool[0][r]) begin
+          pool[0][r] = pool[1][r] - first_need[r];
+        end
+      end
+    end
+    if (m_has[0]) begin
+      int t;
+      t = m_pos_tid[0];
+      for (int i = 0; i < group_end(t) && i < first_cap; i++) begin
+        bit fits;
+        uop_need(fe_uop[t][i], m_queue[t][i], need);
+        fits = 1;
+        for (int r = 0; r < NR; r++) begin
+          if (used[0][r] + need[r] > own[0][r] || used[0][r] + need[r] > pool[0][r]) fits = 0;
+        end
+        if (!fits) break;
+        for (int r = 0; r < NR; r++) used[0][r] += need[r];
+        m_take[t]++;
+      end
+    end
+
+    // Second thread, within what the first left
+    if (m_has[1]) begin
+      int t;
+      t = m_pos_tid[1];
+      for (int i = 0; i < group_end(t) && i < WIDTH - m_take[m_pos_tid[0]]; i++) begin
+        bit fits;
+        uop_need(fe_uop[t][i], m_queue[t][i], need);
+        fits = 1;
+        for (int r = 0; r < NR; r++) begin
+          if (used[1][r] + need[r] > own[1][r]) fits = 0;
+          if (is_shared(r) && used[1][r] + need[r] + used[0][r] > pool[1][r]) fits = 0;
+        end
+        if (!fits) break;
+        for (int r = 0; r < NR; r++) used[1][r] += need[r];
+        m_take[t]++;
+      end
+    end
+
+    // Grants
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NR; r++) m_grant[t][r] = 0;
+      for (int i = 0; i < m_take[t]; i++) begin
+        uop_need(fe_uop[t][i], m_queue[t][i], need);
+        for (int r = 0; r < NR; r++) m_grant[t][r] += need[r];
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      m_ck[p] = m_has[p] && m_grant[m_pos_tid[p]][R_CK] != 0;
+    end
+    m_ck_id[0] = int'(u_ckpt_if.free_id[0]);
+    m_ck_id[1] = m_ck[0] ? int'(u_ckpt_if.free_id[1]) : int'(u_ckpt_if.free_id[0]);
+
+    // Stall causes, from the first slot not taken
+    for (int t = 0; t < NT; t++) begin
+      int lim_own[NR];
+      int lim_pool[NR];
+      int count[NR];
+      bit lacking[NR];
+      bit second;
+      second = m_has[1] && m_pos_tid[1] == t;
+      if (!u_cfg_if.active[t] || fe_count[t] == 0) m_stall[t] = STALL_NONE;
+      else if (u_flush_if.kill[t].valid) m_stall[t] = STALL_RECOVERY;
+      else if (u_cfg_if.drain) m_stall[t] = STALL_DRAIN;
+      else if (m_take[t] >= group_end(t)) m_stall[t] = STALL_NONE;
+      else begin
+        limits(t, lim_own, lim_pool);
+        for (int r = 0; r < NR; r++) count[r] = 0;
+        for (int i = 0; i <= m_take[t]; i++) begin
+          uop_need(fe_uop[t][i], m_queue[t][i], need);
+          for (int r = 0; r < NR; r++) count[r] += need[r];
+        end
+        for (int r = 0; r < NR; r++) begin
+          lacking[r] = count[r] > lim_own[r];
+          if (second && is_shared(r)) begin
+            if (count[r] + used[0][r] > lim_pool[r]) lacking[r] = 1;
+          end else if (count[r] > lim_pool[r]) begin
+            lacking[r] = 1;
+          end
+        end
+        if (lacking[R_ROB]) m_stall[t] = STALL_ROB;
+        else if (lacking[R_LQ]) m_stall[t] = STALL_LQ;
+        else if (lacking[R_SQ]) m_stall[t] = STALL_SQ;
+        else if (lacking[R_IQ] || lacking[R_IQ+1] || lacking[R_IQ+2] || lacking[R_IQ+3]) begin
+          m_stall[t] = STALL_IQ;
+        end
+        else if (lacking[R_INT]) m_stall[t] = STALL_INT_REG;
+        else if (lacking[R_FP]) m_stall[t] = STALL_FP_REG;
+        else if (lacking[R_CK]) m_stall[t] = STALL_CKPT;
+        else if (u_cfg_if.policy == POLICY_ICOUNT_GATE && u_wb_if.miss_pending[t]
+                 && !(prev.valid && prev.kill_valid[t] && prev.active[t])) begin
+          m_stall[t] = STALL_GATED;
+        end
+        else m_stall[t] = STALL_ARB;
+      end
+    end
+  endtask
+
+  // Expected group in RN1, built from this cycle's choice
+  task automatic build_slots();
+    int s;
+    int thread_of[2];
+    s = 0;
+    for (int k = 0; k < WIDTH; k++) begin
+      exp_src[k].valid = 0;
+      exp_slot[k] = '0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      int t;
+      int loads;
+      int stores;
+      if (!m_has[p]) continue;
+      t = m_pos_tid[p];
+      thread_of[p] = t;
+      loads = 0;
+      stores = 0;
+      for (int i = 0; i < m_take[t]; i++) begin
+        int need[NR];
+        uop_need(fe_uop[t][i], m_queue[t][i], need);
+        exp_src[s].valid = 1;
+        exp_src[s].pos = p;
+        exp_src[s].index = i;
+        exp_slot[s].valid = 1'b1;
+        exp_slot[s].tid = tid_t'(t);
+        exp_slot[s].uop = fe_uop[t][i];
+        exp_slot[s].rob = rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]), ROB_IDX_W, ROB_ENTRIES,
+                                           t, u_cfg_if.mode, i));
+        if (need[R_LQ] != 0) begin
+          exp_slot[s].lq_id = lq_id_t'(id_add(int'(u_credit_if.lq_tail[t]), LQ_IDX_W, LQ_IDS, t,
+                                              u_cfg_if.mode, loads));
+        end
+        if (need[R_SQ] != 0) begin
+          exp_slot[s].sq_id = sq_id_t'(id_add(int'(u_credit_if.sq_tail[t]), SQ_IDX_W, SQ_IDS, t,
+                                              u_cfg_if.mode, stores));
+        end
+        loads += need[R_LQ];
+        stores += need[R_SQ];
+        exp_slot[s].iq = 2'(m_queue[t][i]);
+        exp_slot[s].ckpt_valid = (need[R_CK] != 0);
+        exp_slot[s].ckpt = ckpt_id_t'(m_ck_id[p]);
+        exp_slot[s].last = (i == m_take[t] - 1);
+        s++;
+      end
+    end
+  endtask
+
+  // CHECKS
+  task automatic check_outputs();
+    for (int t = 0; t < NT; t++) begin
+      if (int'(fe_take[t]) != m_take[t]) begin
+        $error("cycle %0d: thread %0d take %0d, model %0d", cycle, t, fe_take[t], m_take[t]);
+        errors++;
+      end
+      if (int'(u_credit_if.grant_rob[t]) != m_grant[t][R_ROB]
+          || int'(u_credit_if.grant_lq[t]) != m_grant[t][R_LQ]
+          || int'(u_credit_if.grant_sq[t]) != m_grant[t][R_SQ]
+          || int'(u_credit_if.grant_int[t]) != m_grant[t][R_INT]
+          || int'(u_credit_if.grant_fp[t]) != m_grant[t][R_FP]) begin
+        $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
+        errors++;
+      end
+      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall[t]) begin
+        $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall[t]);
+        errors++;
+      end
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      if (u_ckpt_if.alloc_valid[p] != m_ck[p]) begin
+        $error("cycle %0d: checkpoint reservation %0d valid %0b, model %0b", cycle, p,
+               u_ckpt_if.alloc_valid[p], m_ck[p]);
+        errors++;
+      end else if (m_ck[p]) begin
+        int t;
+        alloc_state_t state;
+        t = m_pos_tid[p];
+        state.rob_tail = rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]), ROB_IDX_W, ROB_ENTRIES,
+                                          t, u_cfg_if.mode, m_take[t]));
+        state.lq_tail = lq_id_t'(id_add(int'(u_credit_if.lq_tail[t]), LQ_IDX_W, LQ_IDS, t,
+                                        u_cfg_if.mode, m_grant[t][R_LQ]));
+        state.sq_tail = sq_id_t'(id_add(int'(u_credit_if.sq_tail[t]), SQ_IDX_W, SQ_IDS, t,
+                                        u_cfg_if.mode, m_grant[t][R_SQ]));
+        state.int_alloc = u_credit_if.int_alloc[t] + PCOUNT_W'(m_grant[t][R_INT]);
+        state.fp_alloc = u_credit_if.fp_alloc[t] + PCOUNT_W'(m_grant[t][R_FP]);
+        if (int'(u_ckpt_if.alloc_id[p]) != m_ck_id[p] || int'(u_ckpt_if.alloc_tid[p]) != t
+            || u_ckpt_if.alloc_rob[p] != rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]),
+                ROB_IDX_W, ROB_ENTRIES, t, u_cfg_if.mode, m_take[t] - 1))
+            || u_ckpt_if.alloc_state[p] != state) begin
+          $error("cycle %0d: checkpoint reservation %0d differs from the model", cycle, p);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_slots();
+    for (int s = 0; s < WIDTH; s++) begin
+      ts_slot_t expected;
+      expected = exp_slot[s];
+      if (exp_slot_valid && exp_src[s].valid && u_flush_if.kill[expected.tid].valid) begin
+        expected.valid = 1'b0;
+      end
+      if (u_ts_if.slot[s].valid !== (exp_slot_valid && expected.valid)) begin
+        $error("cycle %0d: RN1 slot %0d valid %0b, model %0b", cycle, s, u_ts_if.slot[s].valid,
+               expected.valid);
+        errors++;
+      end else if (exp_slot_valid && expected.valid && u_ts_if.slot[s] !== expected) begin
+        $error("cycle %0d: RN1 slot %0d differs from the model\n  got      %p\n  expected %p", cycle, s,
+               u_ts_if.slot[s], expected);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic tally();
+    int takers;
+    takers = 0;
+    for (int t = 0; t < NT; t++) begin
+      seen_stall[m_stall[t]]++;
+      if (m_take[t] != 0) takers++;
+    end
+    if (takers == 2) seen_pair++;
+    if (m_ck[0] && m_ck[1]) seen_ckpt_pair++;
+  endtask
+
+  // Registered inputs of this cycle and the grant history, for the next cycle
+  task automatic advance_model();
+    prev.valid = 1;
+    prev.active = u_cfg_if.active;
+    prev.policy = u_cfg_if.policy;
+    prev.cap_int = int'(u_cfg_if.cap_int_reg);
+    prev.cap_fp = int'(u_cfg_if.cap_fp_reg);
+    prev.cap_ck = int'(u_cfg_if.cap_ckpt);
+    for (int q = 0; q < NQ; q++) begin
+      prev.cap_iq[q] = int'(u_cfg_if.cap_iq[q]);
+      prev.iq_free[q] = int'(iq_free_now(q));
+      for (int t = 0; t < NT; t++) prev.occ[q][t] = int'(iq_occ_now(q, t));
+    end
+    for (int t = 0; t < NT; t++) begin
+      prev.kill_valid[t] = u_flush_if.kill[t].valid;
+      prev.kill_all[t] = u_flush_if.kill[t].all;
+      prev.rob_free[t] = int'(u_credit_if.rob_free[t]);
+      prev.lq_free[t] = int'(u_credit_if.lq_free[t]);
+      prev.sq_free[t] = int'(u_credit_if.sq_free[t]);
+      prev.int_inflight[t] = int'(u_credit_if.int_inflight[t]);
+      prev.fp_inflight[t] = int'(u_credit_if.fp_inflight[t]);
+      prev.ck_used[t] = int'(u_ckpt_if.used[t]);
+    end
+    prev.int_free = int'(u_int_fl_if.free_count);
+    prev.fp_free = int'(u_fp_fl_if.free_count);
+    prev.ck_free = int'(u_ckpt_if.free_count);
+    prev.hist = hist;
+
+    // Round robin moves to the next active thread
+    for (int step = 1; step < NT; step++) begin
+      if (u_cfg_if.active[(rr + step) % NT]) begin
+        rr = (rr + step) % NT;
+        break;
+      end
+    end
+
+    // A kill drops the thread's groups in RN1, RN2 and DS
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NR; r++) begin
+        if (u_flush_if.kill[t].valid) begin
+          hist[2][t][r] = 0;
+          hist[1][t][r] = 0;
+          hist[0][t][r] = 0;
+        end else begin
+          hist[2][t][r] = hist[1][t][r];
+          hist[1][t][r] = hist[0][t][r];
+          hist[0][t][r] = m_grant[t][r];
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    prev.valid = 0;
+    prev.policy = POLICY_RR;
+    for (int h = 0; h < 3; h++) begin
+      for (int t = 0; t < NT; t++) begin
+        for (int r = 0; r < NR; r++) hist[h][t][r] = 0;
+      end
+    end
+    rr = 0;
+    exp_slot_valid = 0;
+  endtask
+
+  // STIMULUS
+  // Knobs of the random phases
+  int   knob_kill;  // per mille per thread and cycle
+  int   knob_drain;
+  int   knob_ckpt;  // percent of micro-ops that need a checkpoint
+  int   knob_tight;  // percent of cycles with scarce resources
+  mode_e knob_mode;
+
+  function automatic int rand_range(input int low, input int high);
+    if (high <= low) return low;
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic uop_t rand_uop();
+    uop_t uop;
+    int   pick;
+    uop = '0;
+    uop.pc = {$urandom, $urandom};
+    uop.fe_tag = FE_TAG_W'($urandom);
+    uop.func = FUNC_W'($urandom);
+    uop.imm = $urandom;
+    pick = rand_range(0, 99);
+    if (pick < 35) uop.uclass = UC_ALU;
+    else if (pick < 45) uop.uclass = UC_BR;
+    else if (pick < 50) uop.uclass = UC_MUL;
+    else if (pick < 53) uop.uclass = UC_DIV;
+    else if (pick < 56) uop.uclass = UC_I2F;
+    else if (pick < 70) uop.uclass = UC_LOAD;
+    else if (pick < 80) uop.uclass = UC_STORE;
+    else if (pick < 90) uop.uclass = UC_FP;
+    else if (pick < 93) uop.uclass = UC_FDIV;
+    else uop.uclass = UC_NONE;
+    uop.src1 = '{valid: $urandom_range(1), rclass: rclass_e'($urandom_range(1)), areg: areg_t'($urandom)};
+    uop.src2 = '{valid: $urandom_range(1), rclass: rclass_e'($urandom_range(1)), areg: areg_t'($urandom)};
+    uop.src3 = '{valid: $urandom_range(1), rclass: rclass_e'($urandom_range(1)), areg: areg_t'($urandom)};
+    uop.dst = '{valid: (rand_range(0, 9) < 8), rclass: rclass_e'(rand_range(0, 3) == 0),
+                areg: areg_t'($urandom)};
+    uop.needs_ckpt = rand_range(0, 99) < knob_ckpt;
+    uop.exc_valid = rand_range(0, 99) < 4;
+    uop.exc_cause = CAUSE_W'($urandom);
+    return uop;
+  endfunction
+
+  function automatic int rand_id(input int idx_w, input int ids, input int t);
+    int size;
+    size = part_size(ids, knob_mode);
+    return ($urandom_range(1) << idx_w) | (t * size + rand_range(0, size - 1));
+  endfunction
+
+  // One cycle of random inputs; a tight cycle draws small counts so limits bind
+  task automatic drive_random();
+    bit tight;
+    tight = rand_range(0, 99) < knob_tight;
+    u_cfg_if.drain = rand_range(0, 999) < knob_drain;
+    for (int t = 0; t < NT; t++) begin
+      int size;
+      fe_count[t] = TAKE_W'(rand_range(0, 9) < 2 ? 0 : rand_range(1, WIDTH));
+      for (int i = 0; i < WIDTH; i++) fe_uop[t][i] = rand_uop();
+      u_flush_if.kill[t] = '0;
+      if (rand_range(0, 999) < knob_kill) begin
+        u_flush_if.kill[t].valid = 1'b1;
+        u_flush_if.kill[t].all = $urandom_range(1);
+        u_flush_if.kill[t].rob = rob_id_t'($urandom);
+      end
+      u_wb_if.miss_pending[t] = rand_range(0, 2) == 0;
+      size = part_size(ROB_ENTRIES, knob_mode);
+      u_credit_if.rob_tail[t] = rob_id_t'(rand_id(ROB_IDX_W, ROB_ENTRIES, t));
+      u_credit_if.rob_free[t] = ROB_COUNT_W'(tight ? rand_range(0, 8) : rand_range(0, size));
+      size = part_size(LQ_IDS, knob_mode);
+      u_credit_if.lq_tail[t] = lq_id_t'(rand_id(LQ_IDX_W, LQ_IDS, t));
+      u_credit_if.lq_free[t] = LQ_ID_W'(tight ? rand_range(0, 3) : rand_range(0, size));
+      size = part_size(SQ_IDS, knob_mode);
+      u_credit_if.sq_tail[t] = sq_id_t'(rand_id(SQ_IDX_W, SQ_IDS, t));
+      u_credit_if.sq_free[t] = SQ_ID_W'(tight ? rand_range(0, 3) : rand_range(0, size));
+
+      // Free counts never drop by more than the previous grant
+      if (prev.valid && !u_flush_if.kill[t].valid) begin
+        if (int'(u_credit_if.rob_free[t]) < prev.rob_free[t] - hist[0][t][R_ROB]) begin
+          u_credit_if.rob_free[t] = ROB_COUNT_W'(prev.rob_free[t] - hist[0][t][R_ROB]);
+        end
+        if (int'(u_credit_if.lq_free[t]) < prev.lq_free[t] - hist[0][t][R_LQ]) begin
+          u_credit_if.lq_free[t] = LQ_ID_W'(prev.lq_free[t] - hist[0][t][R_LQ]);
+        end
+        if (int'(u_credit_if.sq_free[t]) < prev.sq_free[t] - hist[0][t][R_SQ]) begin
+          u_credit_if.sq_free[t] = SQ_ID_W'(prev.sq_free[t] - hist[0][t][R_SQ]);
+        end
+      end
+      u_credit_if.int_inflight[t] = PCOUNT_W'(tight ? rand_range(0, 10) : rand_range(0, 80));
+      u_credit_if.fp_inflight[t] = PCOUNT_W'(tight ? rand_range(0, 10) : rand_range(0, 60));
+      u_credit_if.int_alloc[t] = PCOUNT_W'($urandom);
+      u_credit_if.fp_alloc[t] = PCOUNT_W'($urandom);
+      u_ckpt_if.used[t] = CKPT_COUNT_W'(rand_range(0, tight ? 2 : CHECKPOINTS / NT));
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(tight ? rand_range(0, 30) : rand_range(0, INT_PREGS / 2));
+    u_fp_fl_if.free_count = PCOUNT_W'(tight ? rand_range(0, 30) : rand_range(0, FP_PREGS / 2));
+    u_int_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
+    u_fp_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
+    u_ckpt_if.free_count = CKPT_COUNT_W'(rand_range(0, tight ? 4 : CHECKPOINTS));
+    u_ckpt_if.free_id[0] = ckpt_id_t'($urandom);
+    u_ckpt_if.free_id[1] = u_ckpt_if.free_id[0] + ckpt_id_t'(rand_range(1, CHECKPOINTS - 1));
+    drive_queue(u_iq_a_if.occ, u_iq_a_if.free_count, INT_IQ_ENTRIES, tight);
+    drive_queue(u_iq_b_if.occ, u_iq_b_if.free_count, INT_IQ_ENTRIES, tight);
+    drive_queue(u_iq_mem_if.occ, u_iq_mem_if.free_count, MEM_IQ_ENTRIES, tight);
+    drive_queue(u_iq_fp_if.occ, u_iq_fp_if.free_count, FP_IQ_ENTRIES, tight);
+  endtask
+
+  task automatic drive_queue(output logic [NT-1:0][IQ_COUNT_W-1:0] occ,
+                             output logic [IQ_COUNT_W-1:0] free_count, input int entries,
+                             input bit tight);
+    int left;
+    left = entries;
+    for (int t = 0; t < NT; t++) begin
+      occ[t] = IQ_COUNT_W'(rand_range(0, tight ? left : left / 4));
+      left -= int'(occ[t]);
+    end
+    free_count = IQ_COUNT_W'(tight ? rand_range(0, 4) : left);
+  endtask
+
+  task automatic set_config(input mode_e mode, input policy_e policy);
+    knob_mode = mode;
+    u_cfg_if.mode = mode;
+    u_cfg_if.active = mode_active(mode);
+    u_cfg_if.policy = policy;
+    u_cfg_if.cap_int_reg = PCOUNT_W'(INT_PREGS - NUM_THREADS * ARCH_REGS);
+    u_cfg_if.cap_fp_reg = PCOUNT_W'(FP_PREGS - NUM_THREADS * ARCH_REGS);
+    u_cfg_if.cap_iq[IQ_A] = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
+    u_cfg_if.cap_iq[IQ_B] = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
+    u_cfg_if.cap_iq[IQ_MEM] = IQ_COUNT_W'(MEM_IQ_ENTRIES - 2);
+    u_cfg_if.cap_iq[IQ_FP] = IQ_COUNT_W'(FP_IQ_ENTRIES - 2);
+    u_cfg_if.cap_ckpt = CKPT_COUNT_W'(CHECKPOINTS - 1);
+    u_cfg_if.drain = 1'b0;
+    u_cfg_if.repartition = 1'b0;
+  endtask
+
+  // The model checks and moves at every falling edge out of reset, half a
+  // cycle after the inputs were driven.
+  bit model_on;
+
+  always @(negedge clk) begin
+    if (model_on && rst_n) begin
+      check_slots();
+      model_cycle();
+      check_outputs();
+      tally();
+      build_slots();
+      exp_slot_valid = 1;
+      advance_model();
+    end
+  end
+
+  // One clock with the inputs already driven
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_model();
+  endtask
+
+  task automatic random_phase(input string name, input mode_e mode, input policy_e policy,
+                              input int cycles);
+    set_config(mode, policy);
+    for (int k = 0; k < cycles; k++) begin
+      drive_random();
+      step();
+    end
+    $display("phase %s done at cycle %0d", name, cycle);
+  endtask
+
+  // DIRECTED RECOVERY CASES
+  // Every thread offers six integer ALU micro-ops and resources are plentiful.
+  task automatic drive_plain();
+    u_cfg_if.drain = 1'b0;
+    for (int t = 0; t < NT; t++) begin
+      fe_count[t] = TAKE_W'(WIDTH);
+      for (int i = 0; i < WIDTH; i++) begin
+        fe_uop[t][i] = '0;
+        fe_uop[t][i].uclass = UC_ALU;
+        fe_uop[t][i].dst = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(i + 1)};
+        fe_uop[t][i].src1 = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(i)};
+      end
+      u_flush_if.kill[t] = '0;
+      u_wb_if.miss_pending[t] = 1'b0;
+      u_credit_if.rob_tail[t] = rob_id_t'(t * part_size(ROB_ENTRIES, knob_mode));
+      u_credit_if.rob_free[t] = ROB_COUNT_W'(part_size(ROB_ENTRIES, knob_mode));
+      u_credit_if.lq_tail[t] = lq_id_t'(t * part_size(LQ_IDS, knob_mode));
+      u_credit_if.lq_free[t] = LQ_ID_W'(part_size(LQ_IDS, knob_mode));
+      u_credit_if.sq_tail[t] = sq_id_t'(t * part_size(SQ_IDS, knob_mode));
+      u_credit_if.sq_free[t] = SQ_ID_W'(part_size(SQ_IDS, knob_mode));
+      u_credit_if.int_inflight[t] = PCOUNT_W'(10);
+      u_credit_if.fp_inflight[t] = PCOUNT_W'(10);
+      u_credit_if.int_alloc[t] = '0;
+      u_credit_if.fp_alloc[t] = '0;
+      u_ckpt_if.used[t] = '0;
+      for (int q = 0; q < NQ; q++) set_occ(q, t, 0);
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(INT_PREGS / 2);
+    u_fp_fl_if.free_count = PCOUNT_W'(FP_PREGS / 2);
+    u_int_fl_if.prepick_count = 4'(PREPICK_DEPTH);
+    u_fp_fl_if.prepick_count = 4'(PREPICK_DEPTH);
+    u_ckpt_if.free_count = CKPT_COUNT_W'(CHECKPOINTS);
+    u_ckpt_if.free_id[0] = '0;
+    u_ckpt_if.free_id[1] = ckpt_id_t'(1);
+    u_iq_a_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
+    u_iq_b_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
+    u_iq_mem_if.free_count = IQ_COUNT_W'(MEM_IQ_ENTRIES);
+    u_iq_fp_if.free_count = IQ_COUNT_W'(FP_IQ_ENTRIES);
+  endtask
+
+  task automatic set_occ(input int q, input int t, input int value);
+    case (q)
+      IQ_A: u_iq_a_if.occ[t] = IQ_COUNT_W'(value);
+      IQ_B: u_iq_b_if.occ[t] = IQ_COUNT_W'(value);
+      IQ_MEM: u_iq_mem_if.occ[t] = IQ_COUNT_W'(value);
+      default: u_iq_fp_if.occ[t] = IQ_COUNT_W'(value);
+    endcase
+  endtask
+
+  // A step that keeps the integer counts consistent with the grants: in-flight
+  // counts move with the grant, and the pool shrinks when RN1 takes the tags.
+  task automatic engine_step();
+    int popped;
+    popped = 0;
+    for (int t = 0; t < NT; t++) popped += hist[0][t][R_INT];
+    step();
+    u_int_fl_if.free_count = PCOUNT_W'(max0(int'(u_int_fl_if.free_count) - popped));
+    for (int t = 0; t < NT; t++) begin
+      u_credit_if.int_inflight[t] = u_credit_if.int_inflight[t] + PCOUNT_W'(m_grant[t][R_INT]);
+    end
+  endtask
+
+  // Thread `victim` recovers with its reorder buffer queue full, both
+  // integer queues full of its own entries and the register pool at the hold.
+  // In R+2 it must go first and take at least one micro-op. With `two`, thread
+  // `other` recovers in the same cycle, both with full reorder buffer queues,
+  // and both must take a micro-op in R+2.
+  task automatic recovery_case(input int victim, input int other, input bit full_flush,
+                               input bit two);
+    int reserve;
+    set_config(MODE_SMT4, POLICY_ICOUNT_GATE);
+    drive_plain();
+    repeat (4) step();
+
+    // Before the restore: the victim is out of reorder buffer entries and
+    // queue entries, and the pool holds only the others' reserves and the hold.
+    drive_plain();
+    u_wb_if.miss_pending[victim] = 1'b1;
+    u_credit_if.rob_free[victim] = '0;
+    if (two) begin
+      u_wb_if.miss_pending[other] = 1'b1;
+      u_credit_if.rob_free[other] = '0;
+    end else begin
+      set_occ(IQ_A, victim, INT_IQ_ENTRIES - 2);
+      set_occ(IQ_B, victim, INT_IQ_ENTRIES - 2);
+      u_iq_a_if.free_count = '0;
+      u_iq_b_if.free_count = '0;
+    end
+    u_credit_if.int_inflight[victim] = PCOUNT_W'(40);
+    reserve = 0;
+    for (int u = 0; u < NT; u++) begin
+      if (u != victim && u_cfg_if.active[u]) begin
+        u_credit_if.int_inflight[u] = PCOUNT_W'(2);
+        reserve += REG_RESERVE - 2;
+      end
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(reserve + HOLD);
+
+    // Quiet cycles first, so that the earlier grants have left RN1 and the
+    // limits start from these counts
+    fe_count = '0;
+    repeat (2) engine_step();
+    u_int_fl_if.free_count = PCOUNT_W'(reserve + HOLD);
+    engine_step();
+    fe_count = {NT{TAKE_W'(WIDTH)}};
+    repeat (8) engine_step();
+
+    // Restore cycle R+1
+    u_flush_if.kill[victim] = '{valid: 1'b1, all: full_flush, rob: '0};
+    if (two) u_flush_if.kill[other] = '{valid: 1'b1, all: !full_flush, rob: '0};
+    u_credit_if.rob_free[victim] = ROB_COUNT_W'(20);
+    u_credit_if.int_inflight[victim] = PCOUNT_W'(8);
+    if (two) u_credit_if.rob_free[other] = ROB_COUNT_W'(20);
+    engine_step();
+
+    // R+2: the freed queue entries show in the registered occupancy
+    u_flush_if.kill[victim] = '0;
+    u_flush_if.kill[other] = '0;
+    set_occ(IQ_A, victim, 0);
+    set_occ(IQ_B, victim, 0);
+    u_iq_a_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
+    u_iq_b_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
+    #2;
+    if (fe_take[victim] == 0) begin
+      $error("cycle %0d: recovering thread %0d took nothing in R+2 (own %p pool %p stall %0d)",
+             cycle, victim, u_dut.lim_own[victim], u_dut.lim_pool[victim], u_perf_if.stall[victim]);
+      errors++;
+    end
+    if (two && fe_take[other] == 0) begin
+      $error("cycle %0d: second recovering thread %0d took nothing in R+2", cycle, other);
+      errors++;
+    end
+    step();
+
+    // R+3: the victim's first micro-op is in RN1 slot 0, or the mispredicted
+    // thread's when two recover together
+    #2;
+    begin
+      int expected_first;
+      expected_first = (two && !full_flush) ? victim : (two ? other : victim);
+      if (!u_ts_if.slot[0].valid || int'(u_ts_if.slot[0].tid) != expected_first) begin
+        $error("cycle %0d: RN1 slot 0 is not thread %0d", cycle, expected_first);
+        errors++;
+      end else if (two) begin
+        rec_pair_seen++;
+      end else begin
+        rec_first_seen++;
+      end
+    end
+    step();
+  endtask
+
+  // Pre-picked tags limit integer grants even with a large free pool.
+  task automatic prepick_case();
+    set_config(MODE_SMT4, POLICY_RR);
+    drive_plain();
+    repeat (3) step();
+    for (int k = 0; k < 20; k++) begin
+      int granted;
+      int prev_granted;
+      drive_plain();
+      u_int_fl_if.prepick_count = 4'(rand_range(0, 7));
+      prev_granted = 0;
+      for (int t = 0; t < NT; t++) prev_granted += hist[0][t][R_INT];
+      #2;
+      granted = 0;
+      for (int t = 0; t < NT; t++) granted += int'(u_credit_if.grant_int[t]);
+      if (granted > max0(int'(u_int_fl_if.prepick_count) - prev_granted)) begin
+        $error("cycle %0d: %0d integer tags granted with %0d pre-picked and %0d in RN1", cycle,
+               granted, u_int_fl_if.prepick_count, prev_granted);
+        errors++;
+      end
+      step();
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    rec_first_seen = 0;
+    rec_pair_seen = 0;
+    seen_stall = '{default: 0};
+    seen_pair = 0;
+    seen_ckpt_pair = 0;
+    seed = $urandom;
+    $display("tb_thread_select: first random draw %0d", seed);
+    fe_uop = '0;
+    fe_count = '0;
+    knob_kill = 30;
+    knob_drain = 20;
+    knob_ckpt = 12;
+    knob_tight = 50;
+    set_config(MODE_SMT4, POLICY_RR);
+    drive_plain();
+    model_on = 0;
+    do_reset();
+    model_on = 1;
+
+    random_phase("round robin", MODE_SMT4, POLICY_RR, 3000);
+    random_phase("icount", MODE_SMT4, POLICY_ICOUNT, 3000);
+    random_phase("icount gated", MODE_SMT4, POLICY_ICOUNT_GATE, 3000);
+    knob_ckpt = 40;
+    random_phase("branch heavy", MODE_SMT4, POLICY_ICOUNT, 2000);
+    knob_ckpt = 12;
+    knob_tight = 90;
+    random_phase("scarce", MODE_SMT4, POLICY_ICOUNT_GATE, 2000);
+    knob_tight = 30;
+
+    do_reset();
+    random_phase("two threads", MODE_SMT2, POLICY_ICOUNT, 2000);
+    do_reset();
+    random_phase("one thread", MODE_SMT1, POLICY_RR, 1500);
+
+    do_reset();
+    prepick_case();
+    for (int victim = 0; victim < NT; victim++) begin
+      recovery_case(victim, (victim + 1) % NT, 1'b0, 1'b0);
+      recovery_case(victim, (victim + 1) % NT, 1'b1, 1'b0);
+      if (NT > 1) begin
+        recovery_case(victim, (victim + NT - 1) % NT, 1'b0, 1'b1);
+        recovery_case(victim, (victim + NT - 1) % NT, 1'b1, 1'b1);
+      end
+    end
+
+    // Reset in mid-traffic, then random again from the first cycle after it
+    set_config(MODE_SMT4, POLICY_ICOUNT);
+    repeat (5) begin
+      drive_random();
+      step();
+    end
+    do_reset();
+    random_phase("after reset", MODE_SMT4, POLICY_ICOUNT, 1000);
+
+    $display("stall causes seen %p, two-thread groups %0d, two checkpoints %0d", seen_stall,
+             seen_pair, seen_ckpt_pair);
+    for (int cause = 0; cause <= int'(STALL_ARB); cause++) begin
+      if (seen_stall[cause] == 0) begin
+        $error("stall cause %0d never seen", cause);
+        errors++;
+      end
+    end
+    if (rec_first_seen == 0 || (NT > 1 && rec_pair_seen == 0)) begin
+      $error("recovery cases did not complete");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "tb_thread_select: %0d errors", errors);
+    $display("TEST PASSED tb_thread_select");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,293 @@
+// Thread select limits and priority order, prepared a cycle ahead from registered counts.
+module kv_thread_select_limits
+  import kv_pkg::*;
+  import kv_thread_select_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+
+    // CONFIGURATION AND RECOVERY
+    input  tmask_t                                 active,
+    input  policy_e                                policy,
+    input  logic   [PCOUNT_W-1:0]                  cap_int_reg,
+    input  logic   [PCOUNT_W-1:0]                  cap_fp_reg,
+    input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]   cap_iq,
+    input  logic   [CKPT_COUNT_W-1:0]              cap_ckpt,
+    input  tmask_t                                 kill_valid,
+    input  tmask_t                                 kill_all,
+
+    // COUNTS
+    input  logic   [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
+    input  logic   [NUM_THREADS-1:0][LQ_ID_W-1:0]     lq_free,
+    input  logic   [NUM_THREADS-1:0][SQ_ID_W-1:0]     sq_free,
+    input  logic   [NUM_THREADS-1:0][PCOUNT_W-1:0]    int_inflight,
+    input  logic   [NUM_THREADS-1:0][PCOUNT_W-1:0]    fp_inflight,
+    input  logic   [PCOUNT_W-1:0]                     int_free,
+    input  logic   [PCOUNT_W-1:0]                     fp_free,
+    input  logic   [$clog2(PREPICK_DEPTH+1)-1:0]      int_prepick,
+    input  logic   [$clog2(PREPICK_DEPTH+1)-1:0]      fp_prepick,
+    input  logic   [CKPT_COUNT_W-1:0]                 ckpt_free,
+    input  logic   [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] ckpt_used,
+    input  logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ,
+    input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]      iq_free,
+
+    // GRANT OF THIS CYCLE
+    input  take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     grant,
+
+    // LIMITS AND ORDER FOR THIS CYCLE
+    output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_own,  // thread's own cap
+    output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_pool,  // shared pool less the others' reserves
+    output tmask_t                                    recover,  // cycle after the restore cycle
+    output tmask_t                                    recover_branch,  // and the restore came from a checkpoint
+    output logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before  // t ahead of u under the policy
+);
+
+  localparam int unsigned HIST = 3;  // grants of the groups in RN1, RN2 and DS
+
+  // STATE
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_q;
+  take_t  [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;  // pool reserve each thread was owed
+  logic   [NUM_THREADS-1:0][NUM_IQS-1:0][IQ_COUNT_W-1:0] occ_prev_q;
+  logic   [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_prev_q;
+  tmask_t recover_q;
+  tmask_t recover_branch_q;
+  tid_t   rr_q;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_q;
+
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;
+  tid_t   rr_d;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
+
+  // PENDING GROUPS
+  // Grants of a killed thread's groups in RN1, RN2 and DS never reach a queue.
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] pending;
+  calc_t [NUM_RES-1:0] pending_total;
+  calc_t [NUM_RES-1:0] pop_total;  // tags RN1 takes this cycle
+
+  always_comb begin
+    pending = '0;
+    pending_total = '0;
+    pop_total = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (!kill_valid[t]) begin
+          for (int h = 0; h < HIST; h++) begin
+            pending[t][r] += calc_t'(hist_q[h][t][r]);
+          end
+          pop_total[r] += calc_t'(hist_q[0][t][r]);
+        end
+        pending_total[r] += pending[t][r];
+      end
+    end
+  end
+
+  // EARLY LIMITS
+  calc_t [NUM_THREADS-1:0] int_reserve;
+  calc_t [NUM_THREADS-1:0] fp_reserve;
+  calc_t [NUM_THREADS-1:0] ckpt_reserve;
+  calc_t [NUM_IQS-1:0][NUM_THREADS-1:0] iq_occ_eff;
+  calc_t [NUM_IQS-1:0][NUM_THREADS-1:0] iq_reserve;
+  calc_t int_reserve_total;
+  calc_t fp_reserve_total;
+  calc_t ckpt_reserve_total;
+  calc_t [NUM_IQS-1:0] iq_reserve_total;
+
+  function automatic calc_t reserve_left(input calc_t reserve, input calc_t used);
+    return (used < reserve) ? reserve - used : '0;
+  endfunction
+
+  always_comb begin
+    int_reserve_total = '0;
+    fp_reserve_total = '0;
+    ckpt_reserve_total = '0;
+    iq_reserve_total = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int_reserve[t] = active[t] ? reserve_left(calc_t'(REG_RESERVE), calc_t'(int_inflight[t])) : '0;
+      fp_reserve[t] = active[t] ? reserve_left(calc_t'(REG_RESERVE), calc_t'(fp_inflight[t])) : '0;
+      ckpt_reserve[t] = active[t] ? reserve_left(calc_t'(CKPT_RESERVE), calc_t'(ckpt_used[t])) : '0;
+      int_reserve_total += int_reserve[t];
+      fp_reserve_total += fp_reserve[t];
+      ckpt_reserve_total += ckpt_reserve[t];
+      for (int q = 0; q < NUM_IQS; q++) begin
+        iq_occ_eff[q][t] = calc_t'(iq_occ[q][t]) + pending[t][RES_IQ0+q];
+        iq_reserve[q][t] = active[t] ? reserve_left(calc_t'(IQ_RESERVE), iq_occ_eff[q][t]) : '0;
+        iq_reserve_total[q] += iq_reserve[q][t];
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      calc_t hold;
+      hold = kill_valid[t] ? '0 : calc_t'(REG_HOLD);
+
+      reserve_d[t] = '0;
+      reserve_d[t][RES_INT] = take_t'(int_reserve[t]);
+      reserve_d[t][RES_FP] = take_t'(fp_reserve[t]);
+      reserve_d[t][RES_CKPT] = take_t'(ckpt_reserve[t]);
+      for (int q = 0; q < NUM_IQS; q++) begin
+        reserve_d[t][RES_IQ0+q] = take_t'(iq_reserve[q][t]);
+      end
+
+      early_own_d[t][RES_ROB] = sat_early(calc_t'(rob_free[t]));
+      early_own_d[t][RES_LQ] = sat_early(calc_t'(lq_free[t]));
+      early_own_d[t][RES_SQ] = sat_early(calc_t'(sq_free[t]));
+      early_own_d[t][RES_INT] = sat_early(calc_t'(cap_int_reg) - calc_t'(int_inflight[t]));
+      early_own_d[t][RES_FP] = sat_early(calc_t'(cap_fp_reg) - calc_t'(fp_inflight[t]));
+      early_own_d[t][RES_CKPT] = sat_early(calc_t'(cap_ckpt) - calc_t'(ckpt_used[t]));
+
+      early_pool_d[t][RES_ROB] = early_t'(EARLY_MAX);
+      early_pool_d[t][RES_LQ] = early_t'(EARLY_MAX);
+      early_pool_d[t][RES_SQ] = early_t'(EARLY_MAX);
+      early_pool_d[t][RES_INT] = sat_early(calc_t'(int_free) - pop_total[RES_INT]
+                                           - (int_reserve_total - int_reserve[t]) - hold);
+      early_pool_d[t][RES_FP] = sat_early(calc_t'(fp_free) - pop_total[RES_FP]
+                                          - (fp_reserve_total - fp_reserve[t]) - hold);
+      early_pool_d[t][RES_CKPT] = sat_early(calc_t'(ckpt_free)
+                                            - (ckpt_reserve_total - ckpt_reserve[t]));
+
+      for (int q = 0; q < NUM_IQS; q++) begin
+        early_own_d[t][RES_IQ0+q] = sat_early(calc_t'(cap_iq[q]) - iq_occ_eff[q][t]);
+        early_pool_d[t][RES_IQ0+q] = sat_early(calc_t'(iq_free[q]) - pending_total[RES_IQ0+q]
+                                               - (iq_reserve_total[q] - iq_reserve[q][t]));
+      end
+    end
+  end
+
+  // LIMITS OF THIS CYCLE
+  // Another thread's previous grant shrinks a pool limit only by what it took
+  // beyond the reserve it was owed, because that reserve was already set aside.
+  // A recovering thread gets back the queue entries and checkpoints that its
+  // restore freed, which the early limits could not see yet.
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] freed;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] excess;
+  calc_t [NUM_RES-1:0] grant_total;
+  calc_t [NUM_RES-1:0] excess_total;
+
+  always_comb begin
+    freed = '0;
+    grant_total = '0;
+    excess_total = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        grant_total[r] += calc_t'(hist_q[0][t][r]);
+        excess[t][r] = (hist_q[0][t][r] > reserve_q[t][r])
+                       ? calc_t'(hist_q[0][t][r]) - calc_t'(reserve_q[t][r]) : '0;
+        excess_total[r] += excess[t][r];
+      end
+      if (recover_q[t]) begin
+        for (int q = 0; q < NUM_IQS; q++) begin
+          if (occ_prev_q[t][q] > iq_occ[q][t]) begin
+            freed[t][RES_IQ0+q] = calc_t'(occ_prev_q[t][q]) - calc_t'(iq_occ[q][t]);
+          end
+        end
+        if (used_prev_q[t] > ckpt_used[t]) begin
+          freed[t][RES_CKPT] = calc_t'(used_prev_q[t]) - calc_t'(ckpt_used[t]);
+        end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        lim_own[t][r] = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r])
+                                 + freed[t][r]);
+        lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(hist_q[0][t][r])
+                                  - (excess_total[r] - excess[t][r]) + freed[t][r]);
+      end
+      // RN1 takes only pre-picked tags
+      if (sat_take(calc_t'(int_prepick) - grant_total[RES_INT]) < lim_pool[t][RES_INT]) begin
+        lim_pool[t][RES_INT] = sat_take(calc_t'(int_prepick) - grant_total[RES_INT]);
+      end
+      if (sat_take(calc_t'(fp_prepick) - grant_total[RES_FP]) < lim_pool[t][RES_FP]) begin
+        lim_pool[t][RES_FP] = sat_take(calc_t'(fp_prepick) - grant_total[RES_FP]);
+      end
+    end
+  end
+
+  // POLICY ORDER
+  // Round robin moves to the next active thread every cycle. ICOUNT counts a
+  // thread's queue entries and its groups still in RN1, RN2 and DS.
+  calc_t [NUM_THREADS-1:0] icount;
+
+  always_comb begin
+    rr_d = rr_q;
+    for (int step = NUM_THREADS - 1; step >= 1; step--) begin
+      tid_t cand;
+      cand = tid_t'(rr_q + tid_t'(step));
+      if (active[cand]) begin
+        rr_d = cand;
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      icount[t] = pending[t][RES_ROB];
+      for (int q = 0; q < NUM_IQS; q++) begin
+        icount[t] += calc_t'(iq_occ[q][t]);
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        logic rr_ahead;
+        rr_ahead = tid_t'(tid_t'(t) - rr_d) < tid_t'(tid_t'(u) - rr_d);
+        if (policy == POLICY_RR) begin
+          policy_before_d[t][u] = rr_ahead;
+        end else begin
+          policy_before_d[t][u] = (icount[t] < icount[u])
+                                  || ((icount[t] == icount[u]) && rr_ahead);
+        end
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_own_q <= '0;
+      early_pool_q <= '0;
+      reserve_q <= '0;
+      hist_q <= '0;
+      occ_prev_q <= '0;
+      used_prev_q <= '0;
+      recover_q <= '0;
+      recover_branch_q <= '0;
+      rr_q <= '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          policy_before_q[t][u] <= (t < u);
+        end
+      end
+    end else begin
+      early_own_q <= early_own_d;
+      early_pool_q <= early_pool_d;
+      reserve_q <= reserve_d;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (kill_valid[t]) begin
+          for (int h = 0; h < HIST; h++) begin
+            hist_q[h][t] <= '0;
+          end
+        end else begin
+          hist_q[0][t] <= grant[t];
+          for (int h = 1; h < HIST; h++) begin
+            hist_q[h][t] <= hist_q[h-1][t];
+          end
+        end
+        for (int q = 0; q < NUM_IQS; q++) begin
+          occ_prev_q[t][q] <= iq_occ[q][t];
+        end
+        used_prev_q[t] <= ckpt_used[t];
+      end
+      recover_q <= kill_valid & active;
+      recover_branch_q <= kill_valid & active & ~kill_all;
+      rr_q <= rr_d;
+      policy_before_q <= policy_before_d;
+    end
+  end
+
+  assign recover = recover_q;
+  assign recover_branch = recover_branch_q;
+  assign policy_before = policy_before_q;
+
+endmodule

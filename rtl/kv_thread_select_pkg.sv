@@ -1,0 +1,98 @@
+// Resource numbering and micro-op needs used by thread select.
+package kv_thread_select_pkg;
+  import kv_pkg::*;
+
+  // RESOURCES
+  localparam int unsigned RES_ROB = 0;
+  localparam int unsigned RES_LQ = 1;
+  localparam int unsigned RES_SQ = 2;
+  localparam int unsigned RES_IQ0 = 3;  // queue q is RES_IQ0 + q
+  localparam int unsigned RES_INT = 7;
+  localparam int unsigned RES_FP = 8;
+  localparam int unsigned RES_CKPT = 9;
+  localparam int unsigned NUM_RES = 10;
+
+  // Resources drawn from a pool that every thread shares
+  localparam logic [NUM_RES-1:0] SHARED_RES = 10'b11_1111_1000;
+
+  // Free registers per class that only a recovering thread may take.
+  localparam int unsigned REG_HOLD = 2;
+
+  // LIMIT ARITHMETIC
+  // Limits computed a cycle early saturate at twice the width, so that the
+  // previous grant can still be taken off before the final clamp to WIDTH.
+  // They keep negative values down to -128, because a recovering thread adds
+  // back up to a full queue of freed entries.
+  localparam int unsigned EARLY_MAX = 2 * WIDTH;
+  localparam int unsigned EARLY_W = 8;
+  localparam int unsigned CALC_W = PCOUNT_W + 4;
+
+  typedef logic signed [EARLY_W-1:0] early_t;
+  typedef logic [TAKE_W-1:0] take_t;
+  typedef logic signed [CALC_W-1:0] calc_t;
+  typedef logic [NUM_RES-1:0] res_mask_t;
+
+  function automatic early_t sat_early(input calc_t value);
+    if (value < -calc_t'(2 ** (EARLY_W - 1))) return early_t'(-(2 ** (EARLY_W - 1)));
+    if (value > calc_t'(EARLY_MAX)) return early_t'(EARLY_MAX);
+    return early_t'(value);
+  endfunction
+
+  function automatic take_t sat_take(input calc_t value);
+    if (value < 0) return '0;
+    if (value > calc_t'(WIDTH)) return take_t'(WIDTH);
+    return take_t'(value);
+  endfunction
+
+  // MICRO-OP NEEDS
+  // Micro-ops with an exception or without a unit take a reorder buffer entry only.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the class, destination and flags of a micro-op decide what it needs.
+  function automatic logic uop_executes(input uop_t uop);
+    return !uop.exc_valid && (uop.uclass inside {UC_ALU, UC_BR, UC_MUL, UC_DIV, UC_I2F,
+                                                 UC_LOAD, UC_STORE, UC_FP, UC_FDIV});
+  endfunction
+
+  function automatic res_mask_t uop_needs(input uop_t uop, input logic [1:0] queue);
+    res_mask_t needs;
+    needs = '0;
+    needs[RES_ROB] = 1'b1;
+    if (uop_executes(uop)) begin
+      needs[RES_LQ] = (uop.uclass == UC_LOAD);
+      needs[RES_SQ] = (uop.uclass == UC_STORE);
+      needs[RES_IQ0+int'(queue)] = 1'b1;
+      needs[RES_INT] = uop.dst.valid && (uop.dst.rclass == RC_INT) && (uop.dst.areg != '0);
+      needs[RES_FP] = uop.dst.valid && (uop.dst.rclass == RC_FP);
+      needs[RES_CKPT] = uop.needs_ckpt;
+    end
+    return needs;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ID ARITHMETIC
+  // Advances a reorder buffer, load or store id of a thread by count inside
+  // the thread's queue, flipping the wrap bit past the queue's end. Queue
+  // sizes need not be powers of two (48 store ids).
+  localparam int unsigned ID_CALC_W = 16;
+
+  typedef logic [ID_CALC_W-1:0] id_calc_t;
+
+  function automatic id_calc_t id_advance(input id_calc_t id, input int unsigned idx_w,
+                                          input int unsigned ids, input tid_t thread,
+                                          input mode_e mode, input id_calc_t count);
+    id_calc_t size;
+    id_calc_t limit;
+    id_calc_t index;
+    logic     wrap;
+    size = id_calc_t'(ids >> mode_shift(mode));
+    limit = size * (id_calc_t'(thread) + 1);
+    index = (id & ((id_calc_t'(1) << idx_w) - 1)) + count;
+    wrap = id[idx_w];
+    if (index >= limit) begin
+      index -= size;
+      wrap = !wrap;
+    end
+    return index | (id_calc_t'(wrap) << idx_w);
+  endfunction
+
+endpackage
