@@ -2,6 +2,7 @@
 """Draw one-line RTL faults once, and run each against its test on a copy of rtl/."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -48,7 +49,8 @@ def candidates(units):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//", 1)[0]
-                if not code.strip() or code.strip().startswith(("import", "localparam", "parameter")):
+                if not code.strip() or code.strip().startswith(("import", "localparam", "parameter",
+                                                                 "for ")):
                     continue
                 for pattern, replacement in OPERATORS:
                     if re.search(pattern, code):
@@ -115,8 +117,7 @@ def run(options):
                 if line.strip() and not line.startswith("#"):
                     name, _, reason = line.rstrip("\n").partition("\t")
                     waived[name] = reason
-    killed = survived = broken = 0
-    for row in rows:
+    def attempt(row):
         folder = os.path.join(ROOT, "build/mutants", row["id"])
         shutil.rmtree(folder, ignore_errors=True)
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
@@ -125,9 +126,7 @@ def run(options):
             lines = handle.readlines()
         number = int(row["line"]) - 1
         if number >= len(lines) or lines[number].strip() != row["old"]:
-            print(f"GONE    {row['id']} {row['file']}:{row['line']} line no longer matches")
-            broken += 1
-            continue
+            return "GONE"
         indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
         lines[number] = indent + row["new"] + "\n"
         with open(target, "w") as handle:
@@ -136,23 +135,27 @@ def run(options):
             os.environ["KV_FILES_OPT"], os.path.join(folder, "rtl/kv_engine.f"),
             os.environ["KV_TOP_OPT"], "kv_engine"]
         if subprocess.run(elab, cwd=folder, capture_output=True).returncode != 0:
-            print(f"NOBUILD  {row['id']} {row['file']}:{row['line']}", flush=True)
-            broken += 1
-            continue
+            return "NOBUILD"
         words = [sys.executable, os.path.join(ROOT, "scripts/regress.py"), *options.lists,
                  "--rtl", os.path.join(folder, "rtl"), "--only-exact", row["test"],
                  "--build", os.path.join(folder, "run"), "--jobs", "1", "--known", "/dev/null",
                  "--seed", str(options.seed)]
         result = subprocess.run(words, capture_output=True, text=True)
         if result.returncode != 0:
-            state = "KILLED"
-            killed += 1
-        elif row["id"] in waived:
-            state = "WAIVED"
-        else:
-            state = "SURVIVED"
-            survived += 1
-        print(f"{state:8} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
+            return "KILLED"
+        return "WAIVED" if row["id"] in waived else "SURVIVED"
+
+    killed = survived = broken = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        outcomes = pool.map(attempt, rows)
+        for row, state in zip(rows, outcomes):
+            if state == "KILLED":
+                killed += 1
+            elif state == "SURVIVED":
+                survived += 1
+            elif state in ("GONE", "NOBUILD"):
+                broken += 1
+            print(f"{state:8} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
     print(f"{killed} killed, {survived} survived, {broken} not run")
     return 1 if survived or broken else 0
 
@@ -169,6 +172,7 @@ def main():
     run_parser.add_argument("lists", nargs="+")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--seed", type=int, default=1)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
