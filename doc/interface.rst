@@ -210,11 +210,11 @@ Micro-op format
      - store completion
    * - ``UC_FP``
      - 7
-     - 7, 8
+     - 7, 8 (7 with three sources)
      - 4 cycles (FP arithmetic, compares, FP to integer moves)
    * - ``UC_FDIV``
      - 8
-     - 7, 8
+     - 8
      - late FP bus
    * - ``UC_NONE``
      - 9
@@ -301,9 +301,12 @@ exactly one cycle. ``iss[p].valid`` alone qualifies the port.
    * - 6
      - store address and data
      - store completion
-   * - 7, 8
+   * - 7
+     - FP, FP to integer, three-source FP
+     - bus 6, 3 cycles later
+   * - 8
      - FP, FP to integer; FP divide
-     - bus 6 or 7, 3 cycles later; late FP bus
+     - bus 7, 3 cycles later; late FP bus
 
 .. list-table:: ``issue_t`` (367 bits)
    :header-rows: 1

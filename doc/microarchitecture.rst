@@ -235,7 +235,11 @@ Dispatch steers multiply and integer-to-FP micro-ops to queue A and divide
 to queue B. TS decides the queue of ALU and branch micro-ops. Dispatch binds
 an ALU micro-op to the port of its pair with fewer bound entries
 (``kv_iq_if.port_occ``), and every other micro-op to the only port that
-takes it. Loads alternate between ports 4 and 5 by the same rule.
+takes it. Loads alternate between ports 4 and 5 by the same rule. A
+three-source FP micro-op is bound to port 7 and an FP divide to port 8, as
+an integer divide is bound to port 3, so no rule between the two ports of a
+queue sits in the select loop. Other FP micro-ops take the port of the
+pair with fewer bound entries.
 
 A wakeup (``wakeup_t``) names the class and tag and carries a shadow mask.
 Channel i of ``kv_wake_if.wake`` belongs to writeback bus i. A wakeup in

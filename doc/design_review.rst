@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later by reading. Each finding
+below was fixed in the plan before the RTL was written, or in the RTL, and
+each has the test or run that shows the fix. Test names are those of
+``dv/tests/unit.list``, ``dv/tests/top.list`` and ``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A multiply or integer-to-FP micro-op steered to queue B, or a divide
+       to queue A, because that queue had more room. No port there takes
+       it, so it never issues and its thread stops committing.
+     - hang
+     - Steering by class in thread select: multiply and integer-to-FP to A,
+       divide to B. Only ALU and branch micro-ops are balanced.
+     - ``thread_select`` (steering check on every granted slot);
+       ``tb_random_ports``
+   * - DR-2
+     - A branch behind a missed load resolves mispredicted in R. In R+1 it
+       is done at the head, and commit would retire the done wrong-path
+       micro-ops behind it, release a wrong-path store and free old tags
+       that the restore marks valid. An interrupt at the head has the same
+       hole.
+     - data corruption
+     - Commit stops after a mispredicted branch. A thread commits nothing
+       in its restore cycle or in the cycle it takes an interrupt.
+     - ``rob_dr2``, ``rob_stops``; ``tb_qsort_mispredict``
+   * - DR-3
+     - Wrong-path micro-ops selected just before the kill are past the
+       queues when it arrives. A wrong-path load in RR issues anyway and
+       its late fill writes a freed tag and a reused reorder buffer entry.
+       A younger branch resolving in the kill cycle restores a checkpoint
+       that the older branch already freed.
+     - data corruption
+     - The kill also stops that cycle's select, clears RR, drops issue
+       valids, delay lines and shadow slots. Results and resolutions in the
+       killed range are ignored in the kill cycle, and outside units drop
+       killed micro-ops from then on.
+     - ``rob_dr3``, ``regread``, ``mem_sched`` (``random_kill``),
+       ``flush_ctrl`` (resolution dropped in the killed range),
+       ``int_sched``; ``tb_random_ctrl``
+   * - DR-4
+     - A consumer in dispatch in the cancel cycle of a missed load reads
+       the register's ready bit set by the speculative wakeup and enters
+       its queue ready, so it reads the register long before the fill. On
+       a hit, masks captured in the close cycle keep a dead bit that a
+       later reuse of the slot can cancel, stranding them.
+     - data corruption, hang
+     - A close or cancel also applies to masks captured in its own cycle,
+       including dispatch's ready reads. Ready bits clear on a cancel. A
+       slot is held through S+5 and reused from S+6.
+     - ``make model`` (covers for all three cases); ``mem_sched``
+       (``ds_close``, ``ds_cancel``, ``hit_chain``); ``dispatch``;
+       ``tb_random_mem``
+   * - DR-5
+     - A trap with a younger unresolved branch in flight kills that branch,
+       which never resolves, so its checkpoint is never freed. Every such
+       trap leaks one until thread select stalls for good.
+     - hang
+     - A full flush frees every checkpoint of the thread.
+     - ``checkpoint_store`` (full flush with a reservation still in rename);
+       ``tb_ecall``, ``tb_fault_load``
+   * - DR-6
+     - Thread select counted the whole free pool, but rename can take only
+       pre-picked tags. Six old tags released into two banks are granted a
+       cycle later, but the banked refill has moved only two, and nothing
+       after thread select can stall.
+     - data corruption
+     - Thread select limits grants to pre-picked tags not yet granted. The
+       pre-pick queue holds twelve tags refilled from eight banks
+       interleaved by the low tag bits.
+     - ``free_list`` (six tags released into two banks, then six takes a
+       cycle; sustained six a cycle after reset); ``thread_select``
+   * - DR-7
+     - After a mispredict another thread had priority and took all six
+       slots, or a lagging in-flight count failed the recovering thread's
+       register check, so its correct path reached rename late.
+     - missed target
+     - A thread goes first in the cycle after its restore cycle, ahead of
+       every policy and of gating. Its counts are exact then, because
+       allocation and commit are monotonic counters and checkpoints hold
+       the allocation counts.
+     - ``thread_select`` (recovery priority); the recovery timing is
+       measured at the top level by the testbench on every mispredict
+   * - DR-8
+     - An ALU micro-op bound to port 1 is skipped every cycle because
+       multiplies of other threads keep its result slot reserved.
+     - missed target
+     - A flopped oldest-skipped bit per port masks longer-latency requests
+       until the skipped micro-op issues.
+     - ``int_sched`` (ALU under a stream of multiplies on port 1)
+   * - DR-9
+     - The fit checks of thread select took about 55 gate levels against
+       about 25 available in one cycle.
+     - timing
+     - Slot limits are computed a cycle early less the previous grant, the
+       second thread's fit is evaluated for all seven takes of the first in
+       parallel, and only lookup keys are aligned in thread select.
+     - ``thread_select`` (equivalence of the early limits with a direct fit
+       on random states); timing in ``doc/implementation.rst``
+   * - DR-10
+     - A memory-order violation reported one cycle after the older store
+       completes can arrive in the cycle the load commits behind it, and is
+       lost.
+     - data corruption
+     - The LSU reports a violation no later than the completion of the
+       store that caused it (``doc/interface.rst``).
+     - ``rob_stops`` (violation behind a store); the testbench's LSU keeps
+       the rule in ``tb_random_mem``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-1
+     - A committed store waits in the LSU when its thread is fully flushed,
+       or when a branch whose id compares older by the wrap bit
+       mispredicts. Dropping it as a killed micro-op loses committed data,
+       and its missing drain report leaks a store id and hangs a later mode
+       drain.
+     - data corruption, hang
+     - Released stores are exempt from both kill forms
+       (``doc/interface.rst``, Kill). The testbench's LSU keeps them.
+     - the testbench LSU; a directed top-level test is listed in
+       ``doc/known_issues.rst`` until it lands
+   * - R-2
+     - A load's cancel kills a multiply dependent in RR, but the multiply's
+       wakeup two cycles later was still in the delay line, so a consumer
+       selected after it read a register never written.
+     - data corruption
+     - A cancel also drops pending delay-line wakeups and future shadow
+       slots of the micro-ops it kills.
+     - ``make model`` (multiply and dependent-load covers);
+       ``mem_sched`` (``miss_chain``); ``int_sched``
+   * - R-3
+     - Two threads mispredict in one cycle. In R+2 the first takes all six
+       slots and the second loses its priority, reaching rename late.
+     - missed target
+     - Mispredict recoveries rank ahead of trap recoveries, and when two
+       recovering threads go together the first leaves at least one slot
+       for the second.
+     - ``thread_select``; ``flush_ctrl`` (two mispredicts and an
+       exception in one cycle)
+   * - R-4
+     - A thread whose reorder buffer queue or register pool was full before
+       the restore is limited in R+2 by counts computed in R+1, before the
+       restore, and misses the three-cycle recovery.
+     - missed target
+     - The recovering thread's limits are computed from the restored counts
+       and post-kill occupancy, and two pre-picked tags per class are held
+       for recovering threads.
+     - ``thread_select``
