@@ -179,7 +179,9 @@ module kv_dispatch
 
   // PORT BINDING AND QUEUE WRITES
   // An ALU, load or FP micro-op goes to the port of its pair with fewer bound
-  // entries, counting the bindings made by earlier slots of this cycle.
+  // entries, counting the bindings made by earlier slots of this cycle. A
+  // three-source FP micro-op is bound to port 7 and an FP divide to port 8,
+  // which keeps the third-operand and divider limits out of select.
   iq_entry_t   [WIDTH-1:0] entry;
   logic        [NUM_IQS-1:0][WIDTH-1:0] write;
   bind_count_t [NUM_IQS-1:0][1:0] bound;
@@ -211,7 +213,8 @@ module kv_dispatch
       pair_second = bound[slot.iq][1] < bound[slot.iq][0];
       unique case (slot.uop.uclass)
         UC_BR: pair_second = 1'b0;
-        UC_MUL, UC_I2F, UC_DIV, UC_STORE: pair_second = 1'b1;
+        UC_FP: pair_second = pair_second && !slot.uop.src3.valid;
+        UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: pair_second = 1'b1;
         default: ;
       endcase
       unique case (slot.iq)

@@ -14,11 +14,10 @@ module kv_fp_sched
 );
 
   kv_sched_core #(
-      .ENTRIES        (FP_IQ_ENTRIES),
-      .PORT_LO        (PORT_FP0),
-      .PORT_HI        (PORT_FP1),
-      .LATE_WB        (WB_LATE_FP),
-      .LIMIT_THREE_SRC(1'b1)
+      .ENTRIES(FP_IQ_ENTRIES),
+      .PORT_LO(PORT_FP0),
+      .PORT_HI(PORT_FP1),
+      .LATE_WB(WB_LATE_FP)
   ) u_core (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -16,11 +16,10 @@ module kv_int_sched
 );
 
   kv_sched_core #(
-      .ENTRIES        (INT_IQ_ENTRIES),
-      .PORT_LO        ((QUEUE == IQ_A) ? PORT_ALU0 : PORT_ALU2),
-      .PORT_HI        ((QUEUE == IQ_A) ? PORT_MUL : PORT_DIV),
-      .LATE_WB        (WB_LATE_INT),
-      .LIMIT_THREE_SRC(1'b0)
+      .ENTRIES(INT_IQ_ENTRIES),
+      .PORT_LO((QUEUE == IQ_A) ? PORT_ALU0 : PORT_ALU2),
+      .PORT_HI((QUEUE == IQ_A) ? PORT_MUL : PORT_DIV),
+      .LATE_WB(WB_LATE_INT)
   ) u_core (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -5,8 +5,7 @@ module kv_sched_core
     parameter int unsigned ENTRIES = 32,
     parameter int unsigned PORT_LO = PORT_ALU0,  // sel.uop[0] and wake_out[0]
     parameter int unsigned PORT_HI = PORT_MUL,  // sel.uop[1] and wake_out[1]
-    parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
-    parameter bit          LIMIT_THREE_SRC = 1'b0  // one three-source select a cycle
+    parameter int unsigned LATE_WB = WB_LATE_INT  // bus on which the divider returns
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -74,7 +73,6 @@ module kv_sched_core
   logic    [PORTS-1:0][ENTRIES-1:0]     bound_q;
   offset_t [ENTRIES-1:0]                offset_q;
   logic    [ENTRIES-1:0]                late_q;
-  logic    [ENTRIES-1:0]                special_q;  // limited to one port a cycle
   logic    [ENTRIES-1:0]                dst_valid_q;
   rclass_e [ENTRIES-1:0]                dst_class_q;
   ptag_t   [ENTRIES-1:0]                dst_tag_q;
@@ -96,22 +94,14 @@ module kv_sched_core
     end
   end
 
-  // DIVIDER AND THREE-SOURCE LIMITS
-  // Only the port holding the token may select a divide or a three-source
-  // micro-op. The token is set a cycle ahead from the waiting entries, so
-  // the limit stays out of the select path.
+  // REQUESTS
+  // Dispatch binds divides and three-source micro-ops to one port each, so
+  // no rule between the two ports enters select. The divide port drops its
+  // divides while the divider is busy.
   logic    divider_busy_q;
   tid_t    divider_tid_q;
   rob_id_t divider_rob_q;
   shadow_t divider_mask_q;
-  logic    token_q;
-  logic    [PORTS-1:0] has_special;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      has_special[p] = |(valid_q & ~issued_q & special_q & bound_q[p]);
-    end
-  end
 
   logic [ENTRIES-1:0] base_request;
 
@@ -152,9 +142,6 @@ module kv_sched_core
     end
     for (int p = 0; p < PORTS; p++) begin
       candidate[p] = base_request & bound_q[p];
-      if (token_q != 1'(p)) begin
-        candidate[p] = candidate[p] & ~special_q;
-      end
     end
   end
 
@@ -475,8 +462,6 @@ module kv_sched_core
           bound_q[1][i] <= (iq.wr_entry[s].port == 4'(PORT_HI));
           offset_q[i] <= result_offset(iq.wr_entry[s].uclass);
           late_q[i] <= is_late(iq.wr_entry[s].uclass);
-          special_q[i] <= is_late(iq.wr_entry[s].uclass) ||
-              (LIMIT_THREE_SRC && iq.wr_entry[s].src3_valid);
           dst_valid_q[i] <= iq.wr_entry[s].dst_valid;
           dst_class_q[i] <= iq.wr_entry[s].dst_class;
           dst_tag_q[i] <= iq.wr_entry[s].dst_tag;
@@ -519,19 +504,6 @@ module kv_sched_core
       end
     end else begin
       divider_mask_q <= divider_mask_q & ~wake.close_mask;
-    end
-  end
-
-  // SPECIAL TOKEN
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      token_q <= 1'b0;
-    end else if (has_special[0] && !has_special[1]) begin
-      token_q <= 1'b0;
-    end else if (has_special[1] && !has_special[0]) begin
-      token_q <= 1'b1;
-    end else begin
-      token_q <= !token_q;
     end
   end
 

@@ -21,7 +21,6 @@ module kv_fp_sched_chk
     input tid_t     [ENTRIES-1:0]                 tid_q,
     input logic     [1:0][ENTRIES-1:0]            bound_q,
     input logic     [ENTRIES-1:0]                 late_q,
-    input logic     [ENTRIES-1:0]                 special_q,
     input logic                                   divider_busy_q,
     input wakeup_t  [1:0]                         now_wake,
     input wakeup_t  [1:0]                         line_wake
@@ -58,10 +57,6 @@ module kv_fp_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(sel_uop[0].valid && sel_uop[0].src3_valid && sel_uop[1].valid && sel_uop[1].src3_valid));
 
-  a_one_special :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(|(grant[0] & special_q) && |(grant[1] & special_q)));
-
 endmodule
 
 bind kv_fp_sched kv_fp_sched_chk #(
@@ -84,7 +79,6 @@ bind kv_fp_sched kv_fp_sched_chk #(
     .tid_q         (u_core.tid_q),
     .bound_q       (u_core.bound_q),
     .late_q        (u_core.late_q),
-    .special_q     (u_core.special_q),
     .divider_busy_q(u_core.divider_busy_q),
     .now_wake      (u_core.now_wake),
     .line_wake     (u_core.line_wake)

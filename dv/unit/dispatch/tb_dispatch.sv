@@ -179,7 +179,8 @@ module tb_dispatch;
     q = int'(slot.iq);
     second = bound[q][1] < bound[q][0];
     if (slot.uop.uclass == UC_BR) second = 0;
-    if (slot.uop.uclass inside {UC_MUL, UC_I2F, UC_DIV}) second = 1;
+    if (slot.uop.uclass == UC_FP && slot.uop.src3.valid) second = 0;
+    if (slot.uop.uclass inside {UC_MUL, UC_I2F, UC_DIV, UC_FDIV}) second = 1;
     case (q)
       IQ_A: port = second ? PORT_MUL : PORT_ALU0;
       IQ_B: port = second ? PORT_DIV : PORT_ALU2;

@@ -1093,6 +1093,83 @@ module tb_int_sched;
     test_random(0);
   endtask
 
+  function automatic int waiting_on(int q, int p);
+    int n;
+    n = 0;
+    foreach (uops[id]) if (uops[id].q == q && uops[id].port == p && uops[id].live && !uops[id].issued) n++;
+    return n;
+  endfunction
+
+  // With ALU traffic on port 2 and the divider free, a divide on port 3 must
+  // go in the first cycle it is ready. Trials alternate a divide ready when
+  // written, one behind a port 2 ALU result, and one written in the cycle the
+  // previous divide returns.
+  task automatic test_div_latency();
+    int trials;
+    trials = 0;
+    for (int k = 0; k < 45; k++) begin
+      int kind;
+      int gap;
+      int free_for;
+      int div_id;
+      int producer_id;
+      int ready_at;
+      bit done;
+      kind = k % 3;
+      gap = $urandom_range(5, 0);
+      free_for = 0;
+      div_id = -1;
+      producer_id = -1;
+      ready_at = -1;
+      done = 0;
+      for (int n = 0; n < 400 && !done; n++) begin
+        wakeup_t wake[NUM_WAKE];
+        int s;
+        bit write_div;
+        cycle_begin(wake, 0);
+        s = 0;
+
+        // ALU traffic on port 2
+        while (s < 2 && waiting_on(1, 0) < 3 && held_in(1) < int'(INT_IQ_ENTRIES) - 3) begin
+          void'(put(1, s, tid_t'($urandom_range(NUM_THREADS - 1, 0)), UC_ALU, 0, 0, '0, 1'b1,
+                    ptag_t'(free_tag(RC_INT))));
+          s++;
+        end
+
+        if (!divider_busy) free_for++;
+        if (kind == 2 && divider_busy && late_wb.valid) write_div = (div_id < 0);
+        else write_div = (div_id < 0) && !divider_busy && free_for > gap;
+        if (write_div) begin
+          if (kind == 1) begin
+            ptag_t link;
+            link = ptag_t'(free_tag(RC_INT));
+            producer_id = put(1, s, tid_t'(0), UC_ALU, 0, 0, '0, 1'b1, link);
+            s++;
+            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 1'b1, link, 1'b1, ptag_t'(free_tag(RC_INT)));
+          end else begin
+            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 0, '0, 1'b1, ptag_t'(free_tag(RC_INT)));
+            ready_at = cycle + 1;
+          end
+        end
+        if (producer_id >= 0 && ready_at < 0 && uops.exists(producer_id) &&
+            uops[producer_id].first_sel >= 0)
+          ready_at = uops[producer_id].first_sel + 1;
+
+        if (div_id >= 0 && uops.exists(div_id) && uops[div_id].first_sel >= 0) begin
+          if (uops[div_id].first_sel != ready_at)
+            fail($sformatf("divide rob %0d ready in cycle %0d with the divider free, selected in cycle %0d",
+                           uops[div_id].rob, ready_at, uops[div_id].first_sel));
+          trials++;
+          done = 1;
+        end
+        cycle_end(wake);
+      end
+      if (!done) fail($sformatf("divide of trial %0d never selected", k));
+    end
+    $display("%0d divide trials", trials);
+    drain(400);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     run_cycles = 20000;
@@ -1160,6 +1237,11 @@ module tb_int_sched;
         write_pct = 25;
         cancel_pct = 50;
         test_random(0);
+      end
+      "div_latency": begin
+        spec_pct = 0;
+        ext_pct = 0;
+        test_div_latency();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -1,0 +1,1 @@
+tb_fp_sched.sv
