@@ -90,7 +90,7 @@ def draw(options):
     control = [item for item in pool if item[3] == "control"]
     data = [item for item in pool if item[3] == "data"]
     chosen = control[: options.count // 2] + data[: options.count - options.count // 2]
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for unit, path, number, kind, pattern, replacement, text in chosen:
         new = re.sub(pattern, replacement, text, count=1)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number),
