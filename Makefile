@@ -19,7 +19,7 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint test elab spike perf model sw tool-versions clean
+.PHONY: all ci lint test elab spike perf model formal mutants sw tool-versions clean
 
 all: ci
 
@@ -46,7 +46,7 @@ PERF_ONLY ?=
 
 perf: sw
 	python3 scripts/regress.py dv/tests/perf.list --seed $(SEED) --jobs $(JOBS) \
-	  --build $(BUILD)/perf --only "$(PERF_ONLY)" \
+	  --build $(BUILD)/perf --only "$(PERF_ONLY)" --timeout 3600 \
 	  +MODE=$(MODE) +POLICY=$(POLICY) +MISS_PCT=$(MISS); status=$$?; \
 	for log in $(BUILD)/perf/*/sim.log; do \
 	  echo "== $$log"; grep -h '^perf:\|^target:\|^events:' $$log; \
@@ -92,6 +92,25 @@ $(BUILD)/sw/%.elf: sw/%.c sw/crt0.S sw/link.ld
 
 $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=8 $< $@
+
+# FORMAL PROOFS
+FORMAL_TASKS := names classes names_narrow classes_narrow reach
+
+formal:
+	mkdir -p $(BUILD)/formal
+	status=0; \
+	for task in $(FORMAL_TASKS); do \
+	  (cd formal && sby -f kv_rename_inv.sby $$task -d $(CURDIR)/$(BUILD)/formal/$$task \
+	    > $(CURDIR)/$(BUILD)/formal/$$task.log 2>&1; echo $$? > $(CURDIR)/$(BUILD)/formal/$$task.rc) & \
+	done; wait; \
+	for task in $(FORMAL_TASKS); do \
+	  rc=$$(cat $(BUILD)/formal/$$task.rc); tail -n 1 $(BUILD)/formal/$$task.log; \
+	  [ "$$rc" = 0 ] || { echo "formal task $$task failed with status $$rc"; status=1; }; \
+	done; exit $$status
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS)
 
 # PROTOCOL MODELS (outside CI)
 MODELS := replay_pipe replay_msg

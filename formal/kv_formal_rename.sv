@@ -1,0 +1,684 @@
+// Proof harness for the rename map, the two free lists and the checkpoint store.
+module kv_formal_rename
+  import kv_pkg::*;
+#(
+    parameter int unsigned GROUP_SLOTS = kv_pkg::WIDTH  // largest group thread select sends
+) (
+    input logic clk,
+
+    // THREAD SELECT CHOICES
+    input logic         [TAKE_W-1:0] group_count,    // slots in the group
+    input logic         [TAKE_W-1:0] group_split,    // slots of the first thread
+    input tid_t                      group_first,
+    input tid_t                      group_second,
+    input logic         [ WIDTH-1:0] group_no_regs,
+    input areg_ref_t    [ WIDTH-1:0] group_dst,
+    input logic         [       1:0] group_branch,   // part ends at a branch
+    input alloc_state_t [       1:0] group_state,
+
+    // COMMIT CHOICES
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] retire_count,
+    input tid_t                               retire_first,
+
+    // RECOVERY CHOICES
+    input logic     [     NUM_THREADS-1:0] flush_valid,
+    input logic     [     NUM_THREADS-1:0] flush_all,
+    input ckpt_id_t [     NUM_THREADS-1:0] flush_ckpt,
+    input logic     [NUM_BRANCH_PORTS-1:0] resolve_valid,
+    input ckpt_id_t [NUM_BRANCH_PORTS-1:0] resolve_ckpt
+);
+
+  localparam int unsigned QUEUE = ROB_ENTRIES / NUM_THREADS;  // reorder buffer queue per thread
+  localparam int unsigned QUEUE_W = $clog2(QUEUE);
+  localparam int unsigned SEQ_W = QUEUE_W + 1;
+  localparam int unsigned ENTRIES = QUEUE + WIDTH;  // uncommitted micro-ops from DS on
+  localparam int unsigned QCOUNT_W = $clog2(PREPICK_DEPTH + 1);
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [INT_PREGS-1:0] pvec_t;
+
+  // Thread t's ids are its queue position plus the wrap bit, as in two-thread mode.
+  function automatic rob_id_t rob_of(input tid_t tid, input seq_t seq);
+    rob_id_t rob;
+    rob = '0;
+    rob[ROB_IDX_W] = seq[QUEUE_W];
+    rob[ROB_IDX_W-1:0] = ROB_IDX_W'(tid * QUEUE + int'(seq[QUEUE_W-1:0]));
+    return rob;
+  endfunction
+
+  // RESET
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // UNITS
+  kv_cfg_if u_cfg_if ();
+  kv_flush_if u_flush_if ();
+  kv_ts_if u_ts_if ();
+  kv_ds_if u_ds_if ();
+  kv_fl_if u_int_fl_if ();
+  kv_fl_if u_fp_fl_if ();
+  kv_ckpt_if u_ckpt_if ();
+  kv_map_if u_map_if ();
+  kv_commit_if u_commit_if ();
+
+  kv_rename u_rename (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .ts_in(u_ts_if.rn),
+      .int_fl(u_int_fl_if.rn),
+      .fp_fl(u_fp_fl_if.rn),
+      .ckpt(u_ckpt_if.rn),
+      .map(u_map_if.map),
+      .ds_out(u_ds_if.rn)
+  );
+
+  kv_checkpoint_store u_checkpoint_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
+      .flush(u_flush_if.unit),
+      .ckpt(u_ckpt_if.store),
+      .map(u_map_if.store),
+      .commit(u_commit_if.unit)
+  );
+
+  kv_free_list #(
+      .RCLASS  (RC_INT),
+      .NUM_REGS(INT_PREGS)
+  ) u_int_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .fl(u_int_fl_if.fl),
+      .commit(u_commit_if.unit)
+  );
+
+  kv_free_list #(
+      .RCLASS  (RC_FP),
+      .NUM_REGS(FP_PREGS)
+  ) u_fp_free_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .fl(u_fp_fl_if.fl),
+      .commit(u_commit_if.unit)
+  );
+
+  assign u_cfg_if.mode = MODE_SMT2;
+  assign u_cfg_if.active = '1;
+  assign u_cfg_if.policy = POLICY_RR;
+  assign u_cfg_if.cap_int_reg = PCOUNT_W'(INT_PREGS);
+  assign u_cfg_if.cap_fp_reg = PCOUNT_W'(FP_PREGS);
+  assign u_cfg_if.cap_iq = '0;
+  assign u_cfg_if.cap_ckpt = CKPT_COUNT_W'(CHECKPOINTS);
+  assign u_cfg_if.drain = 1'b0;
+  assign u_cfg_if.repartition = 1'b0;
+  assign u_cfg_if.idle = 1'b0;
+
+  // IN-ORDER MODEL
+  // Per thread, head is the oldest uncommitted micro-op, dispatched is the
+  // first one not yet through DS, and tail is the next id thread select gives.
+  seq_t    [NUM_THREADS-1:0]            head_q;
+  seq_t    [NUM_THREADS-1:0]            dispatched_q;
+  seq_t    [NUM_THREADS-1:0]            tail_q;
+  logic    [NUM_THREADS-1:0][QUEUE-1:0] entry_dst_q;
+  rclass_e [NUM_THREADS-1:0][QUEUE-1:0] entry_class_q;
+  areg_t   [NUM_THREADS-1:0][QUEUE-1:0] entry_areg_q;
+  ptag_t   [NUM_THREADS-1:0][QUEUE-1:0] entry_new_q;
+  ptag_t   [NUM_THREADS-1:0][QUEUE-1:0] entry_old_q;
+
+  logic    [CHECKPOINTS-1:0]            ckpt_live_q;
+  tid_t    [CHECKPOINTS-1:0]            ckpt_tid_q;
+  seq_t    [CHECKPOINTS-1:0]            ckpt_seq_q;
+
+  seq_t    [NUM_THREADS-1:0]            in_flight;
+  seq_t    [NUM_THREADS-1:0]            in_rob;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      in_flight[t] = tail_q[t] - head_q[t];
+      in_rob[t] = dispatched_q[t] - head_q[t];
+    end
+  end
+
+  // A checkpoint's branch has been through DS, so it can resolve.
+  logic [CHECKPOINTS-1:0] ckpt_resolvable;
+
+  always_comb begin
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      ckpt_resolvable[c] = ckpt_live_q[c] &&
+          ((ckpt_seq_q[c] - head_q[ckpt_tid_q[c]]) < in_rob[ckpt_tid_q[c]]);
+    end
+  end
+
+  // RECOVERY
+  logic [NUM_THREADS-1:0] kill_valid;
+  seq_t [NUM_THREADS-1:0] kill_seq;  // mispredicted branch
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_valid[t] = rst_n && flush_valid[t];
+      kill_seq[t] = ckpt_seq_q[flush_ckpt[t]];
+      u_flush_if.kill[t].valid = kill_valid[t];
+      u_flush_if.kill[t].all = flush_all[t];
+      u_flush_if.kill[t].rob = flush_all[t] ? rob_of(tid_t'(t), head_q[t]) :
+          rob_of(tid_t'(t), kill_seq[t]);
+      u_flush_if.restore_ckpt[t] = !flush_all[t];
+      u_flush_if.ckpt[t] = flush_ckpt[t];
+    end
+    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+      u_flush_if.ckpt_free[i] = rst_n && resolve_valid[i];
+      u_flush_if.ckpt_free_id[i] = resolve_ckpt[i];
+    end
+  end
+
+  // A mispredict restores the live checkpoint of a dispatched branch of its
+  // own thread. A correct resolution frees the live checkpoint of a
+  // dispatched branch.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (kill_valid[t] && !flush_all[t]) begin
+        assume (ckpt_resolvable[flush_ckpt[t]] && (ckpt_tid_q[flush_ckpt[t]] == tid_t'(t)));
+      end
+    end
+    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+      if (rst_n && resolve_valid[i]) begin
+        assume (ckpt_resolvable[resolve_ckpt[i]]);
+      end
+    end
+    if (rst_n && (resolve_valid == '1)) begin
+      assume (resolve_ckpt[0] != resolve_ckpt[1]);
+    end
+  end
+
+  // THREAD SELECT
+  // The group chosen here is flopped onto the RN1 interface, as thread
+  // select does.
+  ts_slot_t [WIDTH-1:0] group;
+  logic [WIDTH-1:0] group_part;  // slot belongs to the second thread
+  logic [WIDTH-1:0] group_int;
+  logic [WIDTH-1:0] group_fp;
+  logic [TAKE_W-1:0] group_int_count;
+  logic [TAKE_W-1:0] group_fp_count;
+  logic [1:0][TAKE_W-1:0] part_count;
+  tid_t [1:0] part_tid;
+  logic [1:0] part_ckpt;
+  logic [TAKE_W-1:0] granted_int_q;  // grants now in RN1, not yet taken
+  logic [TAKE_W-1:0] granted_fp_q;
+
+  always_comb begin
+    part_tid[0]   = group_first;
+    part_tid[1]   = group_second;
+    part_count[0] = (group_split < group_count) ? group_split : group_count;
+    part_count[1] = group_count - part_count[0];
+    for (int k = 0; k < 2; k++) begin
+      part_ckpt[k] = group_branch[k] && (part_count[k] != '0);
+    end
+    group_int_count = '0;
+    group_fp_count  = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      group[i] = '0;
+      group_part[i] = TAKE_W'(i) >= part_count[0];
+      group[i].valid = rst_n && (TAKE_W'(i) < group_count);
+      group[i].tid = part_tid[group_part[i]];
+      group[i].rob = rob_of(
+        group[i].tid,
+        tail_q[group[i].tid] + (group_part[i] ? seq_t'(i - int'(part_count[0])) : seq_t'(i))
+      );
+      group[i].uop.uclass = group_no_regs[i] ? UC_NONE : UC_ALU;
+      group[i].uop.dst = group_dst[i];
+      group[i].last = group_part[i] ? (TAKE_W'(i) == group_count - 1'b1) :
+          (TAKE_W'(i) == part_count[0] - 1'b1);
+      if (group[i].last && part_ckpt[group_part[i]]) begin
+        group[i].uop.uclass = UC_BR;
+        group[i].uop.needs_ckpt = 1'b1;
+        group[i].ckpt_valid = 1'b1;
+        group[i].ckpt = u_ckpt_if.free_id[group_part[i]];
+      end
+      group_int[i] = group[i].valid && !group_no_regs[i] && group_dst[i].valid &&
+          (group_dst[i].rclass == RC_INT) && (group_dst[i].areg != '0);
+      group_fp[i] = group[i].valid && !group_no_regs[i] && group_dst[i].valid &&
+          (group_dst[i].rclass == RC_FP);
+      group_int_count = group_int_count + TAKE_W'(group_int[i]);
+      group_fp_count = group_fp_count + TAKE_W'(group_fp[i]);
+    end
+  end
+
+  // Grant limits: two distinct threads, none in its restore cycle, room in
+  // the thread's queue, pre-picked tags not promised to the group in RN1,
+  // and a free checkpoint for each branch.
+  always_comb begin
+    if (rst_n) begin
+      assume (group_count <= TAKE_W'(GROUP_SLOTS));
+      assume (group_split <= group_count);
+      if (part_count[0] != '0 && part_count[1] != '0) begin
+        assume (group_first != group_second);
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (part_count[k] != '0) begin
+          assume (!kill_valid[part_tid[k]]);
+          assume (int'(part_count[k]) + int'(in_flight[part_tid[k]]) <= QUEUE);
+        end
+      end
+      assume (int'(group_int_count) + int'(granted_int_q) <= int'(u_int_fl_if.prepick_count));
+      assume (int'(group_fp_count) + int'(granted_fp_q) <= int'(u_fp_fl_if.prepick_count));
+      if (part_ckpt[0]) begin
+        assume (group_no_regs[part_count[0]-1'b1] == 1'b0);
+        assume (int'(u_ckpt_if.free_count) >= (part_ckpt[1] ? 2 : 1));
+      end
+      if (part_ckpt[1]) begin
+        assume (group_no_regs[group_count-1'b1] == 1'b0);
+        assume (u_ckpt_if.free_count != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      u_ckpt_if.alloc_valid[k] = part_ckpt[k] && rst_n;
+      u_ckpt_if.alloc_id[k] = u_ckpt_if.free_id[k];
+      u_ckpt_if.alloc_tid[k] = part_tid[k];
+      u_ckpt_if.alloc_rob[k] =
+          rob_of(part_tid[k], tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1);
+      u_ckpt_if.alloc_state[k] = group_state[k];
+    end
+  end
+
+  // Only the fields that rename reads are flopped, and the rest are tied off.
+  logic      [WIDTH-1:0] ts_valid_q;
+  tid_t      [WIDTH-1:0] ts_tid_q;
+  rob_id_t   [WIDTH-1:0] ts_rob_q;
+  uclass_e   [WIDTH-1:0] ts_uclass_q;
+  areg_ref_t [WIDTH-1:0] ts_dst_q;
+  logic      [WIDTH-1:0] ts_ckpt_valid_q;
+  ckpt_id_t  [WIDTH-1:0] ts_ckpt_q;
+  logic      [WIDTH-1:0] ts_last_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WIDTH; i++) begin
+      ts_valid_q[i] <= group[i].valid;
+      ts_tid_q[i] <= group[i].tid;
+      ts_rob_q[i] <= group[i].rob;
+      ts_uclass_q[i] <= group[i].uop.uclass;
+      ts_dst_q[i] <= group[i].uop.dst;
+      ts_ckpt_valid_q[i] <= group[i].ckpt_valid;
+      ts_ckpt_q[i] <= group[i].ckpt;
+      ts_last_q[i] <= group[i].last;
+    end
+    if (!rst_n) begin
+      ts_valid_q <= '0;
+      granted_int_q <= '0;
+      granted_fp_q <= '0;
+    end else begin
+      granted_int_q <= group_int_count;
+      granted_fp_q  <= group_fp_count;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      u_ts_if.slot[i] = '0;
+      u_ts_if.slot[i].valid = ts_valid_q[i];
+      u_ts_if.slot[i].tid = ts_tid_q[i];
+      u_ts_if.slot[i].rob = ts_rob_q[i];
+      u_ts_if.slot[i].uop.uclass = ts_uclass_q[i];
+      u_ts_if.slot[i].uop.dst = ts_dst_q[i];
+      u_ts_if.slot[i].uop.needs_ckpt = ts_ckpt_valid_q[i];
+      u_ts_if.slot[i].ckpt_valid = ts_ckpt_valid_q[i];
+      u_ts_if.slot[i].ckpt = ts_ckpt_q[i];
+      u_ts_if.slot[i].last = ts_last_q[i];
+    end
+  end
+
+  // COMMIT
+  // Each thread retires its oldest dispatched micro-ops, never in its
+  // restore cycle and never past a branch whose checkpoint is still held.
+  logic [CHECKPOINTS-1:0] ckpt_freed;
+  logic [NUM_THREADS-1:0] retire_blocked;
+
+  always_comb begin
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      ckpt_freed[c] = 1'b0;
+      for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+        if (u_flush_if.ckpt_free[i] && (resolve_ckpt[i] == ckpt_id_t'(c))) begin
+          ckpt_freed[c] = 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      retire_blocked[t] = 1'b0;
+      for (int c = 0; c < CHECKPOINTS; c++) begin
+        if (ckpt_live_q[c] && !ckpt_freed[c] && (ckpt_tid_q[c] == tid_t'(t)) &&
+            ((ckpt_seq_q[c] - head_q[t]) < seq_t'(retire_count[t]))) begin
+          retire_blocked[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (int'(retire_count[0]) + int'(retire_count[1]) <= WIDTH);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        assume (seq_t'(retire_count[t]) <= in_rob[t]);
+        assume (!retire_blocked[t]);
+        if (kill_valid[t]) begin
+          assume (retire_count[t] == '0);
+        end
+      end
+    end else begin
+      assume (retire_count == '0);
+    end
+  end
+
+  tid_t [WIDTH-1:0] retire_tid;
+  seq_t [WIDTH-1:0] retire_seq;
+  logic [WIDTH-1:0] retire_valid;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      if (TAKE_W'(i) < retire_count[retire_first]) begin
+        retire_tid[i] = retire_first;
+        retire_seq[i] = head_q[retire_first] + seq_t'(i);
+      end else begin
+        retire_tid[i] = ~retire_first;
+        retire_seq[i] = head_q[~retire_first] + seq_t'(i - int'(retire_count[retire_first]));
+      end
+      retire_valid[i] = TAKE_W'(i) < retire_count[0] + retire_count[1];
+    end
+  end
+
+  always_comb begin
+    u_commit_if.cm = '0;
+    u_commit_if.old_tag = '0;
+    u_commit_if.count = retire_count;
+    u_commit_if.int_count = '0;
+    u_commit_if.fp_count = '0;
+    u_commit_if.load_count = '0;
+    u_commit_if.store_count = '0;
+    u_commit_if.head_exc = '0;
+    u_commit_if.head_refetch = '0;
+    u_commit_if.head_irq = '0;
+    u_commit_if.head_cause = '0;
+    u_commit_if.head_tval = '0;
+    u_commit_if.head_pc = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      u_commit_if.cm[i].valid = retire_valid[i];
+      u_commit_if.cm[i].tid = retire_tid[i];
+      u_commit_if.cm[i].rob = rob_of(retire_tid[i], retire_seq[i]);
+      u_commit_if.cm[i].dst_valid = entry_dst_q[retire_tid[i]][retire_seq[i][QUEUE_W-1:0]];
+      u_commit_if.cm[i].dst_class = entry_class_q[retire_tid[i]][retire_seq[i][QUEUE_W-1:0]];
+      u_commit_if.cm[i].dst_areg = entry_areg_q[retire_tid[i]][retire_seq[i][QUEUE_W-1:0]];
+      u_commit_if.cm[i].dst_tag = entry_new_q[retire_tid[i]][retire_seq[i][QUEUE_W-1:0]];
+      u_commit_if.old_tag[i] = entry_old_q[retire_tid[i]][retire_seq[i][QUEUE_W-1:0]];
+    end
+  end
+
+  // DS INTAKE
+  logic [WIDTH-1:0] ds_take;
+  seq_t [WIDTH-1:0] ds_seq;  // expected position of each slot
+  seq_t [NUM_THREADS-1:0] ds_count;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ds_count[t] = '0;
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      ds_seq[i]  = dispatched_q[u_ds_if.slot[i].tid] + ds_count[u_ds_if.slot[i].tid];
+      ds_take[i] = u_ds_if.slot[i].valid && !kill_valid[u_ds_if.slot[i].tid];
+      if (u_ds_if.slot[i].valid) begin
+        ds_count[u_ds_if.slot[i].tid] = ds_count[u_ds_if.slot[i].tid] + 1'b1;
+      end
+    end
+  end
+
+  // MODEL UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      dispatched_q <= '0;
+      tail_q <= '0;
+      ckpt_live_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        head_q[t] <= head_q[t] + seq_t'(retire_count[t]);
+        if (kill_valid[t]) begin
+          dispatched_q[t] <= flush_all[t] ? head_q[t] : kill_seq[t] + 1'b1;
+          tail_q[t] <= flush_all[t] ? head_q[t] : kill_seq[t] + 1'b1;
+        end else begin
+          dispatched_q[t] <= dispatched_q[t] + ds_count[t];
+          tail_q[t] <= tail_q[t] +
+              ((part_tid[0] == tid_t'(t)) ? seq_t'(part_count[0]) : '0) +
+              ((part_tid[1] == tid_t'(t)) ? seq_t'(part_count[1]) : '0);
+        end
+      end
+
+      for (int c = 0; c < CHECKPOINTS; c++) begin
+        if (ckpt_freed[c]) begin
+          ckpt_live_q[c] <= 1'b0;
+        end
+        if (kill_valid[ckpt_tid_q[c]] && (flush_all[ckpt_tid_q[c]] ||
+            ((ckpt_seq_q[c] - head_q[ckpt_tid_q[c]]) >=
+             (kill_seq[ckpt_tid_q[c]] - head_q[ckpt_tid_q[c]])))) begin
+          ckpt_live_q[c] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (u_ckpt_if.alloc_valid[k]) begin
+          ckpt_live_q[u_ckpt_if.alloc_id[k]] <= 1'b1;
+          ckpt_tid_q[u_ckpt_if.alloc_id[k]]  <= part_tid[k];
+          ckpt_seq_q[u_ckpt_if.alloc_id[k]]  <= tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1;
+        end
+      end
+    end
+
+    for (int i = 0; i < WIDTH; i++) begin
+      if (ds_take[i]) begin
+        entry_dst_q[u_ds_if.slot[i].tid][ds_seq[i][QUEUE_W-1:0]] <= u_ds_if.slot[i].uop.dst.valid;
+        entry_class_q[u_ds_if.slot[i].tid][ds_seq[i][QUEUE_W-1:0]] <=
+            u_ds_if.slot[i].uop.dst.rclass;
+        entry_areg_q[u_ds_if.slot[i].tid][ds_seq[i][QUEUE_W-1:0]] <= u_ds_if.slot[i].uop.dst.areg;
+        entry_new_q[u_ds_if.slot[i].tid][ds_seq[i][QUEUE_W-1:0]] <= u_ds_if.slot[i].pdst;
+        entry_old_q[u_ds_if.slot[i].tid][ds_seq[i][QUEUE_W-1:0]] <= u_ds_if.slot[i].pdst_old;
+      end
+    end
+  end
+
+  // REGISTER CLASSES
+  // Uncommitted micro-ops from DS on, each thread oldest first: the model's
+  // entries, then the thread's slots on the DS interface.
+  logic    [NUM_THREADS-1:0][ENTRIES-1:0] held_valid;
+  rclass_e [NUM_THREADS-1:0][ENTRIES-1:0] held_class;
+  areg_t   [NUM_THREADS-1:0][ENTRIES-1:0] held_areg;
+  ptag_t   [NUM_THREADS-1:0][ENTRIES-1:0] held_new;
+  ptag_t   [NUM_THREADS-1:0][ENTRIES-1:0] held_old;
+
+  always_comb begin
+    seq_t position;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < QUEUE; k++) begin
+        position = head_q[t] + seq_t'(k);
+        held_valid[t][k] = (seq_t'(k) < in_rob[t]) && entry_dst_q[t][position[QUEUE_W-1:0]];
+        held_class[t][k] = entry_class_q[t][position[QUEUE_W-1:0]];
+        held_areg[t][k] = entry_areg_q[t][position[QUEUE_W-1:0]];
+        held_new[t][k] = entry_new_q[t][position[QUEUE_W-1:0]];
+        held_old[t][k] = entry_old_q[t][position[QUEUE_W-1:0]];
+      end
+      for (int i = 0; i < WIDTH; i++) begin
+        held_valid[t][QUEUE+i] = u_ds_if.slot[i].valid && (u_ds_if.slot[i].tid == tid_t'(t)) &&
+            u_ds_if.slot[i].uop.dst.valid;
+        held_class[t][QUEUE+i] = u_ds_if.slot[i].uop.dst.rclass;
+        held_areg[t][QUEUE+i] = u_ds_if.slot[i].uop.dst.areg;
+        held_new[t][QUEUE+i] = u_ds_if.slot[i].pdst;
+        held_old[t][QUEUE+i] = u_ds_if.slot[i].pdst_old;
+      end
+    end
+  end
+
+  // Awaiting release: the old tag of an uncommitted micro-op, or the new tag
+  // of one that a younger uncommitted micro-op of its thread has superseded.
+  pvec_t [1:0] awaiting;
+  logic  [1:0] awaiting_twice;
+
+  always_comb begin
+    logic superseded;
+    pvec_t [1:0] released;
+    awaiting = '0;
+    awaiting_twice = '0;
+    released = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (held_valid[t][e]) begin
+          awaiting_twice[held_class[t][e]] = awaiting_twice[held_class[t][e]] ||
+              released[held_class[t][e]][held_old[t][e]];
+          released[held_class[t][e]][held_old[t][e]] = 1'b1;
+          awaiting[held_class[t][e]][held_old[t][e]] = 1'b1;
+          superseded = 1'b0;
+          for (int y = e + 1; y < ENTRIES; y++) begin
+            if (held_valid[t][y] && (held_class[t][y] == held_class[t][e]) &&
+                (held_areg[t][y] == held_areg[t][e])) begin
+              superseded = 1'b1;
+            end
+          end
+          if (superseded) begin
+            awaiting[held_class[t][e]][held_new[t][e]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Free: in the free vector or the pre-pick queue.
+  pvec_t [1:0] free;
+
+  always_comb begin
+    free[RC_INT] = pvec_t'(u_int_free_list.avail_q);
+    free[RC_FP]  = pvec_t'(u_fp_free_list.avail_q);
+    for (int j = 0; j < PREPICK_DEPTH; j++) begin
+      if (QCOUNT_W'(j) < u_int_fl_if.prepick_count) begin
+        free[RC_INT][u_int_fl_if.prepick_tag[j]] = 1'b1;
+      end
+      if (QCOUNT_W'(j) < u_fp_fl_if.prepick_count) begin
+        free[RC_FP][u_fp_fl_if.prepick_tag[j]] = 1'b1;
+      end
+    end
+  end
+
+  // Mapped: valid in the map, or taken in RN1 last cycle and written by RN2
+  // at the end of this one.
+  pvec_t [1:0] renaming_q;
+  pvec_t [1:0] mapped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      renaming_q <= '0;
+    end else begin
+      renaming_q <= '0;
+      for (int j = 0; j < WIDTH; j++) begin
+        if (TAKE_W'(j) < u_int_fl_if.pop_count) begin
+          renaming_q[RC_INT][u_int_fl_if.prepick_tag[j]] <= 1'b1;
+        end
+        if (TAKE_W'(j) < u_fp_fl_if.pop_count) begin
+          renaming_q[RC_FP][u_fp_fl_if.prepick_tag[j]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign mapped[RC_INT] = pvec_t'(u_map_if.int_valid) | renaming_q[RC_INT];
+  assign mapped[RC_FP]  = pvec_t'(u_map_if.fp_valid) | renaming_q[RC_FP];
+
+  // One valid entry per thread and architectural register
+  logic [1:0] name_missing;
+  logic [1:0] name_twice;
+
+  always_comb begin
+    logic [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] seen;
+    seen = '0;
+    name_twice = '0;
+    for (int p = 0; p < INT_PREGS; p++) begin
+      if (u_map_if.int_valid[p]) begin
+        name_twice[RC_INT] = name_twice[RC_INT] ||
+            seen[RC_INT][u_map_if.int_owner[p]][u_rename.u_int_cam.entry_name[p]];
+        seen[RC_INT][u_map_if.int_owner[p]][u_rename.u_int_cam.entry_name[p]] = 1'b1;
+      end
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      if (u_map_if.fp_valid[p]) begin
+        name_twice[RC_FP] = name_twice[RC_FP] ||
+            seen[RC_FP][u_map_if.fp_owner[p]][u_rename.u_fp_cam.entry_name[p]];
+        seen[RC_FP][u_map_if.fp_owner[p]][u_rename.u_fp_cam.entry_name[p]] = 1'b1;
+      end
+    end
+    name_missing[RC_INT] = seen[RC_INT] != '1;
+    name_missing[RC_FP]  = seen[RC_FP] != '1;
+  end
+
+  // HARNESS CHECKS
+  logic ds_order;
+
+  always_comb begin
+    ds_order = 1'b1;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (u_ds_if.slot[i].valid && (u_ds_if.slot[i].rob != rob_of(
+              u_ds_if.slot[i].tid, ds_seq[i]
+          ))) begin
+        ds_order = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_ds_order : assert (ds_order);
+      a_int_pop_in_queue : assert (u_int_fl_if.pop_count <= u_int_fl_if.prepick_count);
+      a_fp_pop_in_queue : assert (u_fp_fl_if.pop_count <= u_fp_fl_if.prepick_count);
+    end
+  end
+
+  // REACHABILITY
+  // More tags taken than are free at reset means released tags came back.
+  logic [PCOUNT_W:0] int_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_taken_q <= '0;
+    end else if (int_taken_q < (PCOUNT_W + 1)'(INT_PREGS)) begin
+      int_taken_q <= int_taken_q + (PCOUNT_W + 1)'(u_int_fl_if.pop_count);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_six_slots : cover (group_count == TAKE_W'(WIDTH) && part_count[1] != '0);
+      c_two_checkpoints : cover (part_ckpt == 2'b11);
+      c_mispredict : cover (kill_valid[0] && !flush_all[0]);
+      c_full_flush : cover (kill_valid[1] && flush_all[1]);
+      c_commit_dst : cover (u_commit_if.cm[0].valid && u_commit_if.cm[0].dst_valid);
+      c_tag_reuse : cover (int'(int_taken_q) > INT_PREGS - NUM_THREADS * ARCH_REGS);
+    end
+  end
+
+  // REGISTER INVARIANTS
+  for (genvar r = 0; r < 2; r++) begin : g_class
+    always_comb begin
+      if (rst_n) begin
+        a_free_mapped : assert ((free[r] & mapped[r]) == '0);
+        a_free_awaiting : assert ((free[r] & awaiting[r]) == '0);
+        a_mapped_awaiting : assert ((mapped[r] & awaiting[r]) == '0);
+        a_classified : assert ((free[r] | mapped[r] | awaiting[r]) == '1);
+        a_awaiting_once : assert (!awaiting_twice[r]);
+        a_name_mapped : assert (!name_missing[r]);
+        a_name_once : assert (!name_twice[r]);
+      end
+    end
+  end
+
+endmodule
