@@ -117,6 +117,28 @@ def run(options):
                 if line.strip() and not line.startswith("#"):
                     name, _, reason = line.rstrip("\n").partition("\t")
                     waived[name] = reason
+    equivalent = {}
+    equivalent_file = os.path.join(ROOT, "dv/mutants/equivalent.tsv")
+    if os.path.exists(equivalent_file):
+        with open(equivalent_file) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, top, files = line.rstrip("\n").split("\t")
+                    equivalent[name] = (top, files.split())
+
+    def prove(row, folder):
+        top, files = equivalent[row["id"]]
+        gold = " ".join(os.path.join(ROOT, "rtl", name) for name in files)
+        gate = " ".join(os.path.join(folder, "rtl", name) for name in files)
+        config = os.path.join(folder, "equivalence.eqy")
+        with open(config, "w") as handle:
+            handle.write(f"[gold]\nread_slang {gold} --top {top}\nprep -top {top}\n\n"
+                         f"[gate]\nread_slang {gate} --top {top}\nprep -top {top}\n\n"
+                         "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 1\n")
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(folder, "equivalence"), config],
+                                cwd=folder, capture_output=True, text=True)
+        return "EQUIV" if result.returncode == 0 and "DONE (PASS" in result.stdout else "SURVIVED"
+
     def attempt(row):
         folder = os.path.join(ROOT, "build/mutants", row["id"])
         shutil.rmtree(folder, ignore_errors=True)
@@ -140,12 +162,14 @@ def run(options):
                  "--rtl", os.path.join(folder, "rtl"), "--only-exact", row["test"],
                  "--build", os.path.join(folder, "run"), "--jobs", "1", "--known", "/dev/null",
                  "--seed", str(options.seed)]
+        if row["id"] in equivalent:
+            return prove(row, folder)
         result = subprocess.run(words, capture_output=True, text=True)
         if result.returncode != 0:
             return "KILLED"
         return "WAIVED" if row["id"] in waived else "SURVIVED"
 
-    killed = survived = broken = 0
+    killed = survived = broken = equal = excused = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = pool.map(attempt, rows)
         for row, state in zip(rows, outcomes):
@@ -155,8 +179,13 @@ def run(options):
                 survived += 1
             elif state in ("GONE", "NOBUILD"):
                 broken += 1
+            elif state == "EQUIV":
+                equal += 1
+            elif state == "WAIVED":
+                excused += 1
             print(f"{state:8} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
-    print(f"{killed} killed, {survived} survived, {broken} not run")
+    print(f"{killed} killed, {equal} proved equivalent, {excused} waived, {survived} survived, "
+          f"{broken} not run")
     return 1 if survived or broken else 0
 
 

@@ -955,6 +955,100 @@ module tb_mem_sched;
     end
   endtask
 
+  // Micro-ops bound to a port and not yet selected, dispatched or not
+  function automatic int pending_on(int port);
+    int n;
+    n = 0;
+    foreach (ds_queue[k]) begin
+      if (uops[ds_queue[k]].port == port) n++;
+    end
+    foreach (mem_order[k]) begin
+      if (uops[mem_order[k]].port == port &&
+          (uops[mem_order[k]].state == U_DS || uops[mem_order[k]].state == U_WAIT)) n++;
+    end
+    return n;
+  endfunction
+
+  // Two ready loads and a ready store with integer data ask for four reads
+  // in every cycle of the stream, so one side must give way each cycle.
+  task automatic read_starve();
+    int stream_cycles;
+    int bound;
+    int contended;
+    int selects[3];
+    int since[int];  // first cycle a micro-op was its port's candidate
+    stream_cycles = 300;
+    bound = 4;
+    contended = 0;
+    selects = '{0, 0, 0};
+    hit_pct = 100;
+    miss_pct = 0;
+    ds_pct = 100;
+    for (int n = 0; n < stream_cycles; n++) begin
+      int expect_id[3];
+      int reads;
+
+      // Top up both load ports and the store port
+      for (int p = 0; p < 3; p++) begin
+        while (pending_on(p) < 2) begin
+          int id;
+          id = add_uop((p == 2) ? K_STORE : K_LOAD, num_uops % NUM_THREADS, -1, -1);
+          uops[id].port = p;
+        end
+      end
+
+      // Candidates the model will expect in the coming cycle
+      for (int p = 0; p < 3; p++) begin
+        expect_id[p] = oldest_ready(p);
+      end
+      if (expect_id[0] >= 0 && expect_id[1] >= 0 && expect_id[2] >= 0) contended++;
+
+      run_cycles(1);
+
+      // Integer reads granted
+      reads = 0;
+      for (int p = 0; p < 3; p++) begin
+        sel_uop_t s;
+        s = sel_if.uop[p];
+        if (s.valid === 1'b1 && int'(s.func) < num_uops) begin
+          reads += int_reads(int'(s.func));
+        end
+      end
+      if (reads > 3) begin
+        fail($sformatf("%0d integer reads granted on ports 4 to 6", reads));
+      end
+
+      // Waiting time of each candidate
+      for (int p = 0; p < 3; p++) begin
+        int id;
+        id = expect_id[p];
+        if (id < 0) continue;
+        if (!since.exists(id)) since[id] = cycle;
+        if (uops[id].state == U_ISSUED && uops[id].sel_cycle == cycle) begin
+          selects[p]++;
+          since.delete(id);
+        end else if (cycle - since[id] + 1 == bound) begin
+          fail($sformatf("%s %0d on port %0d ready since cycle %0d and not selected",
+                         uops[id].kind.name(), id, p + 4, since[id]));
+        end
+      end
+    end
+
+    // The stream must have held all three ports
+    if (contended < stream_cycles / 2) begin
+      fail($sformatf("read_starve: only %0d of %0d cycles had all three ports ready", contended,
+                     stream_cycles));
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (selects[p] == 0) begin
+        fail($sformatf("read_starve: nothing selected on port %0d", p + 4));
+      end
+    end
+    $display("read_starve: %0d contended cycles, selects %0d/%0d/%0d on ports 4 to 6", contended,
+             selects[0], selects[1], selects[2]);
+    drain("read_starve");
+  endtask
+
   // MAIN
   string test;
 
@@ -1007,6 +1101,7 @@ module tb_mem_sched;
     if (test == "all" || test == "kill_at_status") kill_at_status();
     if (test == "all" || test == "random") random_traffic("random", 1500, 0);
     if (test == "all" || test == "random_kill") random_traffic("random_kill", 1500, 1);
+    if (test == "all" || test == "read_starve") read_starve();
 
     $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d kills, %0d dispatch reads of a resolving slot",
              n_select, n_close, n_cancel, n_sel_killed, n_budget, n_kill, n_ds_slot);
