@@ -23,7 +23,7 @@ export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 # LINT
 VERILATOR_LINT := verilator --lint-only -Wall --top-module kv_engine lint/verilator.vlt

@@ -52,16 +52,49 @@ threads and half-size tables.
 | `syn/` | timing constraints |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools, with their versions |
 
+## Features
+
+- Four hardware threads in one, two or four-thread modes, chosen at run
+  time through the APB register block, with a drain on every mode change.
+- Six-wide thread select from up to two threads a cycle under round robin,
+  ICOUNT or ICOUNT with miss gating, with per-thread caps and reserves on
+  registers, queue entries and checkpoints.
+- Two-stage rename with integer and FP tag CAMs (18 source and 6
+  destination lookups a cycle), intra-group and group-to-group bypass.
+- 32 checkpoints of the map's valid vector restored under a thread mask,
+  and a committed vector for precise traps.
+- Free lists with a twelve-tag pre-pick queue refilled from eight banks,
+  release at commit and recovery release.
+- Two 32-entry integer queues, a 40-entry memory queue and a 32-entry FP
+  queue with age-matrix select on nine ports, single-cycle wakeup and
+  select for back-to-back ALU dependents.
+- Speculative wakeup on a 4-cycle load hit with six shadow slots and
+  selective cancel and replay of the missing load's chain.
+- Register files with bypass from every writeback bus of the cycle.
+- Per-thread reorder buffer queues, six commits a cycle from two threads,
+  two store releases a cycle.
+- Recovery from mispredicts, memory-order violations, exceptions and
+  interrupts per thread, oldest first, several threads in one cycle.
+- Counters of renamed, issued, committed and replayed micro-ops, stalls by
+  cause, and horizontal and vertical issue waste.
+
 ## Running
 
-The CI runs `make lint test elab`, after installing `gcc-riscv64-unknown-elf`
-and `qemu-user` from Debian.
+The CI runs `make ci`, which is `make lint test elab formal mutants`,
+after installing `gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test MODE=smt1 POLICY=rr SEED=1` | unit and top-level regression on the simulator, closing with `N passed, N failed` |
+| `make test MODE=smt4 POLICY=icount SEED=11` | unit and top-level regression on the simulator, closing with `N passed, N failed` |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make formal` | bounded proofs of the register invariants at two threads, eight architectural and 24 physical registers |
+| `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make spike PROG=sw/qsort.elf THREADS=4` | runs a program per thread through the engine and compares each thread's commit log with the reference simulator |
+| `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
+| `make model` | the Murphi models of the load replay protocol (outside CI) |
+| `make coverage` | line and branch coverage under Verilator (outside CI) |
+| `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build (outside CI) |
 
 The tools behind each target and their versions are listed in `tools/README.rst`.
 
@@ -69,6 +102,11 @@ Spike is not served by any package registry reachable here, so QEMU's
 RISC-V user-mode emulation (`qemu-riscv64`) is the reference simulator for
 the commit-log comparison.
 
+## Measured results
+
+RESULTS_TABLE
+
 ## Status
 
-See `doc/known_issues.rst` for what is not built or not yet passing.
+`doc/known_issues.rst` lists what is not built, not yet passing or not in
+CI.
