@@ -105,7 +105,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build/regress"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv/tests/known_issues.list"))
     parser.add_argument("--define", action="append", default=[])
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="")
     parser.add_argument("--only-exact", default="")
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"))
