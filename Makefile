@@ -19,7 +19,7 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint test elab spike perf model formal mutants sw tool-versions clean
+.PHONY: all ci lint test elab spike perf model formal mutants coverage sw tool-versions clean
 
 all: ci
 
@@ -107,6 +107,13 @@ formal:
 	  rc=$$(cat $(BUILD)/formal/$$task.rc); tail -n 1 $(BUILD)/formal/$$task.log; \
 	  [ "$$rc" = 0 ] || { echo "formal task $$task failed with status $$rc"; status=1; }; \
 	done; exit $$status
+
+# COVERAGE (outside CI)
+COVERAGE_ONLY ?= ^(?!int_sched_|fp_sched_)(?!.*_cfg$$)
+
+coverage: sw
+	python3 scripts/coverage.py $(TEST_LISTS) --only '$(COVERAGE_ONLY)' --seed $(SEED) \
+	  --jobs $(JOBS) --build $(BUILD)/cov +MODE=$(MODE) +POLICY=$(POLICY)
 
 # MUTANTS
 mutants:

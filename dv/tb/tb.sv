@@ -262,6 +262,10 @@ module tb;
   task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
                             output logic [31:0] rdata, output logic error);
     int unsigned wait_cycles;
+    // Start each transfer at a falling edge. Back-to-back calls otherwise
+    // let one simulator apply the previous transfer's psel clear after the
+    // next setup in the same time step.
+    @(negedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
