@@ -51,7 +51,7 @@ First review
        killed micro-ops from then on.
      - ``rob_dr3``, ``regread``, ``mem_sched`` (``random_kill``),
        ``flush_ctrl`` (resolution dropped in the killed range),
-       ``int_sched``; ``tb_random_ctrl``
+       ``int_sched_kill``; ``tb_random_ctrl``
    * - DR-4
      - A consumer in dispatch in the cancel cycle of a missed load reads
        the register's ready bit set by the speculative wakeup and enters
@@ -93,15 +93,17 @@ First review
        every policy and of gating. Its counts are exact then, because
        allocation and commit are monotonic counters and checkpoints hold
        the allocation counts.
-     - ``thread_select`` (recovery priority); the recovery timing is
-       measured at the top level by the testbench on every mispredict
+     - ``thread_select`` (recovery priority with a full reorder buffer
+       queue and a held register pool); ``tb_recovery_short``,
+       ``tb_corner_recoveries``; ``perf_recovery_smt4`` and
+       ``perf_recovery_smt2`` (``make perf``) check every recovery
    * - DR-8
      - An ALU micro-op bound to port 1 is skipped every cycle because
        multiplies of other threads keep its result slot reserved.
      - missed target
      - A flopped oldest-skipped bit per port masks longer-latency requests
        until the skipped micro-op issues.
-     - ``int_sched`` (ALU under a stream of multiplies on port 1)
+     - ``int_sched_dr8`` (ALU under a stream of multiplies on port 1)
    * - DR-9
      - The fit checks of thread select took about 55 gate levels against
        about 25 available in one cycle.
@@ -142,8 +144,9 @@ Second review
      - data corruption, hang
      - Released stores are exempt from both kill forms
        (``doc/interface.rst``, Kill). The testbench's LSU keeps them.
-     - the testbench LSU; a directed top-level test is listed in
-       ``doc/known_issues.rst`` until it lands
+     - ``tb_corner_released_kill`` (full flush, and a mispredict whose
+       branch id compares older by the wrap bit, with committed stores
+       still in the LSU)
    * - R-2
      - A load's cancel kills a multiply dependent in RR, but the multiply's
        wakeup two cycles later was still in the delay line, so a consumer
@@ -152,7 +155,8 @@ Second review
      - A cancel also drops pending delay-line wakeups and future shadow
        slots of the micro-ops it kills.
      - ``make model`` (multiply and dependent-load covers);
-       ``mem_sched`` (``miss_chain``); ``int_sched``
+       ``mem_sched`` (``miss_chain``); ``int_sched_kill``,
+       ``int_sched_random``
    * - R-3
      - Two threads mispredict in one cycle. In R+2 the first takes all six
        slots and the second loses its priority, reaching rename late.
@@ -161,13 +165,17 @@ Second review
        recovering threads go together the first leaves at least one slot
        for the second.
      - ``thread_select``; ``flush_ctrl`` (two mispredicts and an
-       exception in one cycle)
+       exception in one cycle); ``tb_corner_recoveries``
    * - R-4
      - A thread whose reorder buffer queue or register pool was full before
        the restore is limited in R+2 by counts computed in R+1, before the
        restore, and misses the three-cycle recovery.
      - missed target
-     - The recovering thread's limits are computed from the restored counts
-       and post-kill occupancy, and two pre-picked tags per class are held
-       for recovering threads.
-     - ``thread_select``
+     - The recovering thread's limits are computed in the restore cycle
+       from the restored counts and post-kill occupancy, and two free
+       registers per class are held back from non-recovering threads. The
+       held registers bind the pool limit but not the pre-picked tag limit,
+       and entries freed by another thread's kill in the same cycle are
+       seen a cycle late (``doc/known_issues.rst``).
+     - ``thread_select`` (each thread recovering alone and in pairs, with
+       its queue full and the pool at the hold)
