@@ -34,13 +34,16 @@ Targets
    * - at least 3.0 committed micro-ops per cycle in SMT4 on ``intmix``
        and ``qsort`` with 10% load misses, replays only in a missing
        load's chain
-     - not measured yet
-     -
+     - 3.702 per cycle over the 14,823 cycles in which all four threads
+       ran; no micro-op issued twice outside a missing load's chain (2,998
+       misses, 2,724 cancelling statuses)
+     - met
      - ``make perf``, ``perf_commit_miss``
    * - no active thread 2,000 cycles without a commit under ICOUNT with
        miss gating
-     - not measured yet
-     -
+     - longest gap 160 cycles (thread 0 and thread 2), with 20% load
+       misses, 5% bank conflicts and 5% mispredicts
+     - met
      - ``make perf``, ``perf_gate_progress``
 
 The rename-rate stream has one conditional branch in ten micro-ops. A
