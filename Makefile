@@ -19,11 +19,11 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint test elab spike perf model formal mutants coverage sw tool-versions clean
+.PHONY: all ci lint test elab spike spike-all perf model formal mutants coverage sw tool-versions clean
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test spike-all elab formal mutants
 
 # LINT
 VERILATOR_LINT := verilator --lint-only -Wall --top-module kv_engine lint/verilator.vlt
@@ -55,20 +55,29 @@ perf: sw
 # COMMIT LOG AGAINST THE REFERENCE SIMULATOR
 THREADS ?= 1
 PROG    ?= sw/qsort.elf
+SPIKE_NAME = $(basename $(notdir $(PROG)))
 SPIKE_MODE = $(if $(filter 4,$(THREADS)),smt4,$(if $(filter 2,$(THREADS)),smt2,smt1))
+SPIKE_DIR  = $(BUILD)/spike/$(SPIKE_NAME)_$(THREADS)
 
 spike: sw
-	mkdir -p $(BUILD)/spike
-	qemu-riscv64 -one-insn-per-tb -d cpu,fpu -D $(BUILD)/spike/emulator.log \
-	  $(BUILD)/sw/$(notdir $(PROG))
-	cd $(BUILD)/spike && $(SIM_CMD) $(SIM_FILES_OPT) $(CURDIR)/rtl/kv_engine.f \
+	mkdir -p $(SPIKE_DIR)
+	qemu-riscv64 -one-insn-per-tb -d cpu,fpu -D $(SPIKE_DIR)/emulator.log \
+	  $(BUILD)/sw/$(SPIKE_NAME).elf
+	cd $(SPIKE_DIR) && $(SIM_CMD) $(SIM_FILES_OPT) $(CURDIR)/rtl/kv_engine.f \
 	  $(SIM_FILES_OPT) $(CURDIR)/rtl/chk/kv_chk.f $(SIM_FILES_OPT) $(CURDIR)/dv/tb/tb.f \
 	  $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(SEED) +TEST=spike \
-	  +PROG=$(CURDIR)/$(BUILD)/sw/$(basename $(notdir $(PROG))).hex \
+	  +PROG=$(CURDIR)/$(BUILD)/sw/$(SPIKE_NAME).hex \
 	  +MODE=$(SPIKE_MODE) +POLICY=$(POLICY) +COMMITLOG=engine_ +WATCHDOG=400000 > sim.log
 	for t in $$(seq 0 $$(($(THREADS)-1))); do \
-	  python3 scripts/commitlog.py $(BUILD)/spike/engine_$$t.log $(BUILD)/spike/emulator.log || exit 1; \
+	  python3 scripts/commitlog.py $(SPIKE_DIR)/engine_$$t.log $(SPIKE_DIR)/emulator.log || exit 1; \
 	done
+
+# Every program on one thread, and qsort on four, as the CI runs them
+spike-all: sw
+	$(MAKE) -j $(JOBS) spike-qsort-1 spike-intmix-1 spike-fpmix-1 spike-qsort-4
+
+spike-%: sw
+	$(MAKE) spike PROG=sw/$(word 1,$(subst -, ,$*)).elf THREADS=$(word 2,$(subst -, ,$*))
 
 # SYNTHESIS LINT
 elab:

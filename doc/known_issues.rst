@@ -24,6 +24,14 @@ Checks not in CI
    * - protocol models (``make model``)
      - Run outside CI by design. Both pass.
 
+Coverage runs
+-------------
+
+- Under Verilator, ``tb_corner_recoveries`` draws a different random stream
+  for seed 1 than the simulator does and never builds its required corner
+  (two recoveries with an exception in one cycle), so it fails there while
+  it passes in ``make test``.
+
 Formal
 ------
 

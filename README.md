@@ -80,7 +80,7 @@ threads and half-size tables.
 
 ## Running
 
-The CI runs `make ci`, which is `make lint test elab formal mutants`,
+The CI runs `make ci`, which is `make lint test spike-all elab formal mutants`,
 after installing `gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
 
 | target | what it does |
@@ -91,6 +91,7 @@ after installing `gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
 | `make formal` | bounded proofs of the register invariants at two threads, eight architectural and 24 physical registers |
 | `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make spike PROG=sw/qsort.elf THREADS=4` | runs a program per thread through the engine and compares each thread's commit log with the reference simulator |
+| `make spike-all` | every program of `sw/` on one thread and `qsort` on four, each compared with the reference simulator |
 | `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
 | `make coverage` | line and branch coverage under Verilator (outside CI) |
