@@ -1,0 +1,162 @@
+# SYNTHESIS, LAYOUT AND EQUIVALENCE
+# Included by the top-level Makefile, run from the repository root.
+
+IMPL_DIR     := $(CURDIR)/build/impl
+IMPL_THREADS ?= $(shell nproc)
+IMPL_SDC     := $(CURDIR)/syn/kv_engine.sdc
+IMPL_TOP     := kv_engine
+
+# Standard cells at the slow corner (SS, 0.63 V, 100 C), regular threshold as in the layout.
+ASAP7_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+IMPL_COMMA      := ,
+ASAP7_LIB_LIST  := $(subst ' ','$(IMPL_COMMA) ',$(foreach lib,$(ASAP7_SLOW_LIBS),'$(lib)'))
+
+# gatesyn with the project's script: $(1) file list, $(2) result folder, $(3) more words.
+# The run record makes the exit status tell whether the run came to its end.
+GATESYN_RUN = gatesyn --run-record $(2)/run.json $(CURDIR)/tools/synth.tcl \
+  -files $(1) -sdc $(IMPL_SDC) -out $(2) -top $(IMPL_TOP) -threads $(IMPL_THREADS) \
+  $(foreach lib,$(ASAP7_SLOW_LIBS),-lib $(lib)) \
+  $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)') $(3)
+
+# Checks of a synthesis result folder $(1): every figure, ten paths, the watched paths and the log notes.
+define GATESYN_CHECK
+	@for key in cells registers area_um2 wns_ps tns_ps run_time_s; do \
+	  grep -q "^$$key " $(1)/summary.txt || { echo "synthesis: no $$key in $(1)/summary.txt"; exit 1; }; \
+	done
+	@test "$$(grep -c '^path ' $(1)/summary.txt)" -eq 10 || { echo "synthesis: not ten paths in $(1)/summary.txt"; exit 1; }
+	@for watch in select_int select_fp select_mem cam_int cam_fp; do \
+	  grep -q "^watch_$$watch -\?[0-9]" $(1)/summary.txt || { echo "synthesis: no $$watch path in $(1)/summary.txt"; exit 1; }; \
+	done
+	@grep -q 'FLOW-040' $(1)/synth.log || { echo "synthesis: no FLOW-040 figures in $(1)/synth.log"; exit 1; }
+	@grep -h 'FLOW-040' $(1)/synth.log
+	@if grep -q 'FLOW-042' $(1)/synth.log; then \
+	  echo "note: FLOW-042, the clock is out of reach, so gatesyn relaxed every path to the worst one"; fi
+	@cat $(1)/summary.txt
+endef
+
+.PHONY: synth pnr pnr-synth pnr-layout pnr-equivalence pnr-check
+
+# FULL-SIZE SYNTHESIS
+SYNTH_DIR := $(IMPL_DIR)/synth
+
+synth:
+	rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	$(call GATESYN_RUN,$(CURDIR)/$(RTL_LIST),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(SYNTH_DIR)/summary.txt; \
+	if [ $$status -ne 0 ]; then tail -20 $(SYNTH_DIR)/synth.log; echo "synthesis: exit $$status"; exit 1; fi
+	$(call GATESYN_CHECK,$(SYNTH_DIR))
+	@wns=$$(awk '$$1 == "wns_ps" {print $$2}' $(SYNTH_DIR)/summary.txt); \
+	awk -v slack=$$wns 'BEGIN {exit !(slack >= 0)}' || { echo "synthesis: setup slack $$wns ps at 2778 ps"; exit 1; }
+
+# PLACE AND ROUTE
+# The layout runs on the reduced build (KV_CFG_PNR) through the stock flow.
+# Synthesis and the reference of the equivalence check read one copy of the
+# RTL, so edits made while the layout runs cannot part them.
+PNR_DIR     := $(IMPL_DIR)/pnr
+PNR_RTL_LIST = $(PNR_DIR)/$(RTL_PNR_LIST)
+PNR_NETLIST := $(PNR_DIR)/synth/$(IMPL_TOP).v
+PNR_EQ_DIR  := $(PNR_DIR)/equivalence
+FLOW_WORK   := $(PNR_DIR)/flow
+FLOW_RESULTS = $(FLOW_WORK)/results/asap7/$(IMPL_TOP)/base
+FLOW_REPORTS = $(FLOW_WORK)/reports/asap7/$(IMPL_TOP)/base
+# The hook after the netlist is read keeps the virtual clock of the ports
+# aligned with the clock tree, which the stock scripts do not do.
+FLOW_MAKE    = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
+  OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(IMPL_THREADS) \
+  POST_SYNTH_TCL=$(CURDIR)/tools/align_clocks.tcl
+
+# The stages guide the equivalence check from the RTL to the netlist.
+define PNR_SYNTH_STEPS
+	rm -rf $(PNR_DIR)/rtl $(PNR_DIR)/synth $(PNR_EQ_DIR) && mkdir -p $(PNR_DIR)/synth $(PNR_EQ_DIR)/in
+	cp -r rtl $(PNR_DIR)/rtl
+	gatesyn ref --top $(IMPL_TOP) --ignore-assertions --threads $(IMPL_THREADS) \
+	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v -F $(PNR_RTL_LIST) \
+	  > $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
+	@start=$$(date +%s); \
+	$(call GATESYN_RUN,$(PNR_RTL_LIST),$(PNR_DIR)/synth,-stages $(PNR_EQ_DIR)/in/stages) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/synth/summary.txt; \
+	if [ $$status -ne 0 ]; then tail -20 $(PNR_DIR)/synth/synth.log; echo "synthesis: exit $$status"; exit 1; fi
+	$(call GATESYN_CHECK,$(PNR_DIR)/synth)
+endef
+
+define PNR_LAYOUT_STEPS
+	test -s $(PNR_NETLIST)
+	rm -rf $(FLOW_WORK) && mkdir -p $(FLOW_WORK)
+	@start=$$(date +%s); \
+	$(FLOW_MAKE) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/layout_time.txt; \
+	if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/flow.log; echo "layout: exit $$status"; exit 1; fi
+	cp $(FLOW_REPORTS)/signoff.txt $(PNR_DIR)/signoff.txt
+	cat $(PNR_DIR)/layout_time.txt >> $(PNR_DIR)/signoff.txt
+endef
+
+# The routed netlist is checked unless PNR_EQ_NETLIST names another, such as
+# the synthesized one. eqcheck refuses inputs in its working folder, so they
+# lie one folder below it.
+PNR_EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
+
+define PNR_EQUIVALENCE_STEPS
+	test -s $(PNR_EQ_NETLIST)
+	test -d $(PNR_EQ_DIR)/in/stages
+	test -s $(PNR_EQ_DIR)/in/ref.v
+	rm -f $(PNR_EQ_DIR)/in/netlist.v $(PNR_EQ_DIR)/job.yaml
+	cp $(PNR_EQ_NETLIST) $(PNR_EQ_DIR)/in/netlist.v
+	@{ \
+	  echo "input_paths: ['in/ref.v', 'in/netlist.v']"; \
+	  echo "verilog_design1_top: '$(IMPL_TOP)'"; \
+	  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
+	  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: dont_care"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: 5400"; \
+	  echo "budget_rss_gb: 8"; \
+	  echo "threads: $(IMPL_THREADS)"; \
+	} > $(PNR_EQ_DIR)/job.yaml
+	@start=$$(date +%s); \
+	cd $(PNR_EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" > $(PNR_EQ_DIR)/time.txt; \
+	tail -5 $(PNR_EQ_DIR)/eqcheck.log; \
+	if [ $$status -ne 0 ]; then echo "equivalence: exit $$status, not proved"; exit 1; fi
+endef
+
+define PNR_CHECK_STEPS
+	@test -s $(PNR_DIR)/signoff.txt || { echo "layout: no signoff figures"; exit 1; }
+	@for key in cells area_um2 setup_wns_ps setup_tns_ps hold_wns_ps hold_tns_ps routed drc_markers run_time_s verdict; do \
+	  grep -q "^$$key " $(PNR_DIR)/signoff.txt || { echo "layout: no $$key in signoff.txt"; exit 1; }; \
+	done
+	@for corner in WC BC; do \
+	  grep -q "^setup_wns_ps $$corner " $(PNR_DIR)/signoff.txt || { echo "layout: no $$corner corner"; exit 1; }; \
+	done
+	@cat $(PNR_DIR)/signoff.txt
+	@grep -q '^verdict pass$$' $(PNR_DIR)/signoff.txt || { echo "layout: signoff failed"; exit 1; }
+endef
+
+pnr:
+	$(PNR_SYNTH_STEPS)
+	$(PNR_LAYOUT_STEPS)
+	$(PNR_EQUIVALENCE_STEPS)
+	$(PNR_CHECK_STEPS)
+
+pnr-synth:
+	$(PNR_SYNTH_STEPS)
+
+pnr-layout:
+	$(PNR_LAYOUT_STEPS)
+
+pnr-equivalence:
+	$(PNR_EQUIVALENCE_STEPS)
+
+pnr-check:
+	$(PNR_CHECK_STEPS)

@@ -1,0 +1,166 @@
+# ARGUMENTS
+array set opt {top kv_engine threads 1 stages {} files {} sdc {} out {}}
+set libraries {}
+set dont_use {}
+foreach {key value} $argv {
+  switch -- $key {
+    -lib { lappend libraries $value }
+    -dont_use { lappend dont_use $value }
+    -files - -sdc - -out - -top - -threads - -stages {
+      set opt([string range $key 1 end]) $value
+    }
+    default { error "synth.tcl: unknown word $key" }
+  }
+}
+foreach key {files sdc out} {
+  if {$opt($key) eq ""} { error "synth.tcl: -$key is needed" }
+}
+if {[llength $libraries] == 0} { error "synth.tcl: no -lib given" }
+file mkdir $opt(out)
+
+# FILE LIST
+# Paths in a list count from the folder of that list, as with -F.
+set sources {}
+set defines {}
+set include_dirs {}
+proc read_file_list {path} {
+  global sources defines include_dirs
+  set folder [file dirname [file normalize $path]]
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set words {}
+  foreach line [split $text \n] {
+    regsub {//.*$} $line {} line
+    regsub {^\s*#.*$} $line {} line
+    foreach word [regexp -all -inline {\S+} $line] { lappend words $word }
+  }
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-F" || $word eq "-f"} {
+      incr i
+      read_file_list [file join $folder [lindex $words $i]]
+    } elseif {[string match +define+* $word]} {
+      foreach item [lrange [split $word +] 2 end] {
+        if {$item ne ""} { lappend defines $item }
+      }
+    } elseif {[string match +incdir+* $word]} {
+      foreach item [lrange [split $word +] 2 end] {
+        if {$item ne ""} { lappend include_dirs [file join $folder $item] }
+      }
+    } else {
+      lappend sources [file normalize [file join $folder $word]]
+    }
+  }
+}
+read_file_list $opt(files)
+
+# LIBRARIES
+# The first library sets the time unit, so a standard-cell library must come first.
+set_thread_count $opt(threads)
+foreach library $libraries { read_liberty $library }
+if {[llength $dont_use] > 0} { set_dont_use $dont_use }
+
+# DESIGN
+# Register files, reorder buffer payload and checkpoints are flop arrays by
+# design, so the memory limit is lifted far above the largest of them.
+set_memory_limit 4194304
+set read_options [list -top $opt(top) -ignore_assertions]
+foreach define $defines { lappend read_options -define $define }
+foreach folder $include_dirs { lappend read_options -include $folder }
+read_rtl {*}$read_options $sources
+
+# Registers keep the polarity of the source, so the equivalence check can pair them.
+set_design_rules -same_polarity
+read_sdc $opt(sdc)
+
+# SYNTHESIS
+if {$opt(stages) ne ""} {
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
+
+# REPORTS
+report_results > $opt(out)/results.txt
+report_cell_usage > $opt(out)/cells.txt
+report_design_area > $opt(out)/area.txt
+report_estimate -path_count 4 > $opt(out)/estimate.txt
+report_checks -path_count 10 -digits 1 > $opt(out)/paths.txt
+report_checks -path_count 10 -digits 1 -format end > $opt(out)/endpoints.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)/limits.txt
+
+# WATCHED PATHS
+# The wakeup-select loop ends at the ready bits of the queues, and the map
+# lookup starts at the CAM entries. A pattern that finds no register would
+# report the worst path of the whole design, so it is reported as missing.
+set watched [dict create \
+  select_int [list -to [get_cells -quiet u_int_sched_*.u_core.ready_q*]] \
+  select_fp [list -to [get_cells -quiet u_fp_sched.u_core.ready_q*]] \
+  select_mem [list -to [get_cells -quiet u_mem_sched.src_ready_q*]] \
+  cam_int [list -from [get_cells -quiet u_rename.u_int_cam.*]] \
+  cam_fp [list -from [get_cells -quiet u_rename.u_fp_cam.*]]]
+dict for {name options} $watched {
+  if {[llength [lindex $options 1]] > 0} {
+    report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/watch_$name.txt
+  } else {
+    set channel [open $opt(out)/watch_$name.txt w]
+    close $channel
+  }
+}
+
+# Worst path into the registers of each top-level unit
+set units {}
+foreach register [all_registers -cells] {
+  set name [get_full_name $register]
+  if {[regexp {^(u_[^.]+)\.} $name -> unit]} { dict set units $unit 1 }
+}
+set units [lsort [dict keys $units]]
+foreach unit $units {
+  report_checks -to [get_cells $unit.*] -path_count 1 -digits 1 > $opt(out)/unit_$unit.txt
+}
+
+# One entry per reported path: slack, cell levels, start point and end point.
+proc read_paths {file} {
+  set paths {}
+  set path {}
+  set channel [open $file r]
+  foreach line [split [read $channel] \n] {
+    if {[regexp {^Endpoint (\S+), slack (\S+)} $line -> end slack]} {
+      set path [dict create end $end slack $slack levels 0 start ?]
+    } elseif {[regexp {^Startpoint ([^,[:space:]]+)} $line -> start]} {
+      dict set path start $start
+    } elseif {[regexp { -> } $line] && $path ne {}} {
+      dict incr path levels
+    } elseif {[regexp -nocase {slack \((met|violated)\)} $line] && $path ne {}} {
+      lappend paths "[dict get $path slack] [dict get $path levels] [dict get $path start] [dict get $path end]"
+      set path {}
+    }
+  }
+  close $channel
+  return $paths
+}
+
+# SUMMARY
+set cells [get_cells *]
+set registers [all_registers -cells]
+set area 0.0
+foreach cell $cells { set area [expr {$area + [get_property $cell area]}] }
+set channel [open $opt(out)/summary.txt w]
+puts $channel "cells [llength $cells]"
+puts $channel "registers [llength $registers]"
+puts $channel "area_um2 [format %.1f $area]"
+puts $channel "wns_ps [format %.1f [worst_slack -max]]"
+puts $channel "tns_ps [format %.1f [total_negative_slack -max]]"
+foreach path [read_paths $opt(out)/paths.txt] { puts $channel "path $path" }
+foreach name [dict keys $watched] {
+  set paths [read_paths $opt(out)/watch_$name.txt]
+  puts $channel "watch_$name [expr {[llength $paths] ? [lindex $paths 0] : {missing}}]"
+}
+foreach unit $units {
+  set paths [read_paths $opt(out)/unit_$unit.txt]
+  puts $channel "unit $unit [expr {[llength $paths] ? [lindex $paths 0] : {none}}]"
+}
+close $channel
+
+write_netlist $opt(out)/$opt(top).v
