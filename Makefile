@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/impl.mk
 
 MODE    ?= smt1
 POLICY  ?= rr

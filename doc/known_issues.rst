@@ -21,6 +21,21 @@ Checks not in CI
    * - place and route (``make pnr``) and full synthesis (``make synth``)
      - Run outside CI by design. See ``doc/implementation.rst`` for the
        stage reached and the figures.
+
+Timing and layout
+-----------------
+
+- The 360 MHz clock is missed. The first synthesis of the product
+  configuration (``make synth``) gives a worst setup slack of -4,873 ps at
+  2,778 ps, and the reduced configuration -2,072 ps. The worst paths run
+  through the queues' occupancy counts, thread select's early limits, the
+  pre-pick refill and the memory queue's select loop
+  (``doc/implementation.rst``). They need pipelining in the RTL.
+- The layout of the reduced configuration (``make pnr``) has not finished:
+  it was in detailed routing at the time of writing, so no routed slack,
+  DRC count, equivalence result or gate-level run exists. The reduced
+  build is about 770,000 cells, far past the 40,000 the requirements allow
+  for a whole-block layout, and has not been split unit by unit.
    * - protocol models (``make model``)
      - Run outside CI by design. Both pass.
 

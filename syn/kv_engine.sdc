@@ -1,29 +1,35 @@
 # Core clock, 360 MHz
 set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks core_clk]
+
+# The outside units' flops hang on the same clock tree as the engine's, so
+# port delays are given on a virtual clock of the same period whose latency
+# the layout aligns with the tree. On the real clock every input would launch
+# a whole tree latency early, and every input flop would miss hold at BC.
+create_clock -name core_clk_io -period $clock_period
+set_clock_uncertainty 100 [get_clocks {core_clk core_clk_io}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set result_inputs [get_ports {wb*}]
 set front_inputs [get_ports {fe_uop* fe_count*}]
 
 # Inputs from the outside units' flops
-set_input_delay -clock core_clk -max 500 $data_inputs
-set_input_delay -clock core_clk -min 50 $data_inputs
-set_input_delay -clock core_clk -max 500 [get_ports rst_n]
-set_input_delay -clock core_clk -min 50 [get_ports rst_n]
+set_input_delay -clock core_clk_io -max 500 $data_inputs
+set_input_delay -clock core_clk_io -min 50 $data_inputs
+set_input_delay -clock core_clk_io -max 500 [get_ports rst_n]
+set_input_delay -clock core_clk_io -min 50 [get_ports rst_n]
 
 # Writeback buses carry results computed in the same cycle from the issue
 # flops, so they arrive late and only the bypass mux and the register file
 # write are left behind them.
-set_input_delay -clock core_clk -max 1700 $result_inputs
-set_input_delay -clock core_clk -min 50 $result_inputs
+set_input_delay -clock core_clk_io -max 1700 $result_inputs
+set_input_delay -clock core_clk_io -min 50 $result_inputs
 
 # The front end's offer comes from its flops; the take goes back the same cycle.
-set_input_delay -clock core_clk -max 300 $front_inputs
-set_input_delay -clock core_clk -min 50 $front_inputs
+set_input_delay -clock core_clk_io -max 300 $front_inputs
+set_input_delay -clock core_clk_io -min 50 $front_inputs
 
-set_output_delay -clock core_clk -max 700 [all_outputs]
-set_output_delay -clock core_clk -min -50 [all_outputs]
+set_output_delay -clock core_clk_io -max 700 [all_outputs]
+set_output_delay -clock core_clk_io -min -50 [all_outputs]
 
 set_load 2 [all_outputs]
