@@ -1,6 +1,4 @@
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
-# Included by the top-level Makefile, run from the repository root.
-
 IMPL_DIR     := $(CURDIR)/build/impl
 IMPL_THREADS ?= $(shell nproc)
 IMPL_SDC     := $(CURDIR)/syn/kv_engine.sdc
@@ -23,7 +21,8 @@ GATESYN_RUN = gatesyn --run-record $(2)/run.json $(CURDIR)/tools/synth.tcl \
   $(foreach lib,$(ASAP7_SLOW_LIBS),-lib $(lib)) \
   $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)') $(3)
 
-# Checks of a synthesis result folder $(1): every figure, ten paths, the watched paths and the log notes.
+# Checks of a synthesis result folder $(1): every figure, ten paths, the
+# watched paths and the notes of the log.
 define GATESYN_CHECK
 	@for key in cells registers area_um2 wns_ps tns_ps run_time_s; do \
 	  grep -q "^$$key " $(1)/summary.txt || { echo "synthesis: no $$key in $(1)/summary.txt"; exit 1; }; \
@@ -118,6 +117,8 @@ define PNR_EQUIVALENCE_STEPS
 	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: 5400"; \
