@@ -77,9 +77,14 @@ unit-by-unit layout would need a wrapper for every unit.
 Constraints
 -----------
 
-``syn/kv_engine.sdc`` holds one clock, ``core_clk`` on ``clk``, with a
-period of 2,778 ps and 100 ps of uncertainty. Delays are given against
-``core_clk``. There are no timing exceptions.
+``syn/kv_engine.sdc`` holds the core clock ``core_clk`` on ``clk``, with a
+period of 2,778 ps and 100 ps of uncertainty. The port delays are given on
+a virtual clock ``core_clk_io`` of the same period, because the outside
+units' flops hang on the same clock tree as the engine's. The layout keeps
+the latency of ``core_clk_io`` at the arrival of ``core_clk`` at the
+registers (``tools/align_clocks.tcl``), and synthesis counts port delays on
+a virtual clock from the edge at the registers. There are no timing
+exceptions.
 
 .. list-table::
    :header-rows: 1
@@ -107,11 +112,12 @@ only the bypass multiplexer and the register file write behind them.
 Results
 -------
 
-Synthesis of the product configuration (``make synth``) and of the reduced
-configuration (``make pnr-synth``) ran once each on the RTL as landed. Both
-miss the clock by far. The layout of the reduced build had reached detailed
-routing when this note was written and had not finished, so no routed
-figures, corner slacks, DRC counts or equivalence results exist yet.
+Synthesis
+~~~~~~~~~
+
+``make synth`` ran on the RTL of commit 61d7622. ``make pnr-synth`` ran on
+an earlier copy of the RTL, and its netlist is the one that was laid out.
+Both builds miss the clock by far.
 
 .. list-table:: Synthesis at the slow corner, 2,778 ps
    :header-rows: 1
@@ -120,72 +126,313 @@ figures, corner slacks, DRC counts or equivalence results exist yet.
      - product (``make synth``)
      - reduced (``make pnr-synth``)
    * - cells
-     - 1,672,049
+     - 1,650,817
      - 768,711
    * - registers
-     - 149,042
+     - 149,007
      - 71,823
    * - area (um2)
-     - 224,084
+     - 222,589
      - 103,244
    * - worst setup slack (ps)
-     - -4,873
-     - -2,072
+     - -4,494.1
+     - -2,072.0
    * - total negative slack (ps)
-     - -49,379,217
+     - -44,760,385
      - -5,995,553
+   * - run time (s)
+     - 395
+     - 1,042
 
-Synthesis reported that the clock is out of reach and aimed at what it
-could meet, so paths other than the worst may miss by as much as it does.
+The slacks are timed with ideal clocks and wires estimated from fan-out.
+Synthesis reported the clock as out of reach in both builds and then aimed
+at what it could meet, so paths other than the worst can miss by nearly as
+much as the worst does. The slacks below show where the logic is deep. They
+do not say how much each path would miss once the worst ones are fixed.
 
-.. list-table:: Worst paths of the product build (``make synth``)
+.. list-table:: Ten worst paths, product build (``make synth``)
    :header-rows: 1
 
-   * - slack (ps)
+   * - start point
+     - end point
+     - slack (ps)
      - levels
-     - start
-     - end
-   * - -4,873
-     - 192
-     - ``u_rename.ds_slot`` (DS group flops)
-     - ``u_mem_sched.port_occ_q`` (bound-entry counts)
-   * - -4,815
+   * - ``u_rename.ds_slot[51]``
+     - ``u_mem_sched.port_occ_q[11]``
+     - -4,494.1
+     - 177
+   * - ``u_rename.ds_slot[51]``
+     - ``u_mem_sched.port_occ_q[5]``
+     - -4,467.2
      - 176
-     - ``u_rename.ds_slot``
-     - ``u_mem_sched.occ_q`` (per-thread occupancy)
-   * - -4,546
-     - 133
-     - ``u_rob.fault_event_q``
-     - ``u_thread_select.u_limits.early_pool_q``
-   * - -4,410
-     - 154
-     - ``u_int_sched_a.u_core.tid_q``
-     - ``u_int_sched_a.u_core.occ_q``
-   * - -4,087
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[11]``
+     - -4,449.4
+     - 174
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[23]``
+     - -4,449.4
+     - 174
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[5]``
+     - -4,447.7
+     - 173
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[17]``
+     - -4,447.7
+     - 173
+   * - ``u_rename.ds_slot[51]``
+     - ``u_mem_sched.port_occ_q[4]``
+     - -4,384.3
+     - 174
+   * - ``u_rename.ds_slot[51]``
+     - ``u_mem_sched.port_occ_q[10]``
+     - -4,376.4
+     - 175
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[16]``
+     - -4,224.1
+     - 166
+   * - ``u_rename.ds_slot[545]``
+     - ``u_mem_sched.occ_q[22]``
+     - -4,221.4
+     - 166
+
+All ten are the occupancy recount of the memory queue. The queue recounts
+``occ_q`` and ``port_occ_q`` from its next-state valid and port bits, which
+lie behind the dispatch write of the DS group, so the count of 40 entries is
+a chain behind the whole dispatch path.
+
+.. list-table:: Watched paths, product build (``make synth``)
+   :header-rows: 1
+
+   * - path
+     - start point
+     - end point
+     - slack (ps)
+     - levels
+   * - wakeup-select, integer queues
+     - ``u_mem_sched.u_replay.cancel_q[2]``
+     - ``u_int_sched_b.u_core.ready_q[93]``
+     - -1,643.9
+     - 43
+   * - wakeup-select, FP queue
+     - ``u_mem_sched.u_replay.cancel_q[2]``
+     - ``u_fp_sched.u_core.ready_q[0]``
+     - -1,639.6
+     - 43
+   * - wakeup-select, memory queue
+     - ``u_mem_sched.valid_q[1]``
+     - ``u_mem_sched.src_ready_q[79]``
+     - -3,265.7
+     - 93
+   * - CAM lookup, integer map
+     - ``u_rename.u_int_cam.entry_name[1183]``
+     - ``u_rename.rn2_int_tag[146]``
+     - +1,328.1
+     - 19
+   * - CAM lookup, FP map
+     - ``u_rename.u_fp_cam.entry_name[1263]``
+     - ``u_rename.rn2_fp_tag[43]``
+     - +1,457.1
+     - 15
+
+.. list-table:: Worst path into each unit, product build (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - start point
+     - end point
+     - slack (ps)
+     - levels
+   * - ``u_checkpoint_store``
+     - ``u_ctrl_apb.mode_in_force[1]``
+     - ``u_checkpoint_store.u_state_ram.mem[0][25]``
+     - -3,242.1
      - 111
-     - ``u_rob.fault_event_q``
-     - ``u_checkpoint_store.u_state_ram``
-   * - -3,866
-     - 99
-     - ``u_mem_sched.valid_q`` (select loop)
-     - ``u_mem_sched.src_ready_q``
-   * - -3,487
+   * - ``u_ctrl_apb``
+     - ``rst_n``
+     - ``u_ctrl_apb.cap_int_reg[2]``
+     - +634.3
+     - 17
+   * - ``u_dispatch``
+     - ``u_ctrl_apb.mode_in_force[1]``
+     - ``u_dispatch.u_alloc.lq_tail_q[6]``
+     - -2,457.3
+     - 98
+   * - ``u_flush_ctrl``
+     - ``wb[688]``
+     - ``u_flush_ctrl.free_id_q[5]``
+     - -591.5
+     - 30
+   * - ``u_fp_free_list``
+     - ``u_thread_select.key_q[29]``
+     - ``u_fp_free_list.queue_q[23]``
+     - -3,086.8
+     - 82
+   * - ``u_fp_sched``
+     - ``u_rename.ds_slot[245]``
+     - ``u_fp_sched.u_core.occ_q[5]``
+     - -4,049.4
+     - 144
+   * - ``u_int_free_list``
+     - ``u_thread_select.source_q[11]``
+     - ``u_int_free_list.queue_q[40]``
+     - -2,677.3
+     - 84
+   * - ``u_int_sched_a``
+     - ``u_rename.ds_slot[409]``
+     - ``u_int_sched_a.u_core.occ_q[11]``
+     - -4,132.9
+     - 127
+   * - ``u_int_sched_b``
+     - ``u_rename.ds_slot[656]``
+     - ``u_int_sched_b.u_core.occ_q[11]``
+     - -3,993.3
+     - 149
+   * - ``u_mem_sched``
+     - ``u_rename.ds_slot[51]``
+     - ``u_mem_sched.port_occ_q[11]``
+     - -4,494.1
+     - 177
+   * - ``u_perf_counters``
+     - ``u_int_sched_b.u_core.free_count_q[0]``
+     - ``u_perf_counters.stall_cycles[1249]``
+     - -2,809.6
      - 90
-     - ``u_thread_select.source_q``
-     - ``u_int_free_list.queue_q`` (pre-pick refill)
-   * - -3,157
-     - 96
-     - ``u_rob.fault_event_q``
-     - ``u_dispatch.u_alloc.lq_tail_q``
-   * - +1,268
-     - 21
-     - ``u_rename.u_int_cam.entry_name`` (CAM lookup)
-     - ``u_rename.rn2_int_tag``
+   * - ``u_regread``
+     - ``wb[438]``
+     - ``u_regread.iss_q[3086]``
+     - -845.3
+     - 26
+   * - ``u_rename``
+     - ``u_thread_select.source_q[11]``
+     - ``u_rename.rn2_new_tag[53]``
+     - +359.8
+     - 25
+   * - ``u_rob``
+     - ``u_ctrl_apb.mode_in_force[1]``
+     - ``u_rob.outstanding_q[7]``
+     - -2,284.7
+     - 91
+   * - ``u_thread_select``
+     - ``u_ctrl_apb.mode_in_force[1]``
+     - ``u_thread_select.u_limits.early_pool_q[227]``
+     - -3,397.5
+     - 123
 
-The CAM lookup meets the clock with 1,268 ps to spare. The worst paths run
-through the occupancy and bound-entry counts that the queues recompute from
-their next-state valid bits in one cycle, through thread select's early
-limits fed from the commit path, through the pre-pick refill, and through
-the memory queue's wakeup-select loop. Each needs its logic split over
-cycles in the RTL, and the clock is not relaxed for any of them.
+In the reduced build the same paths are the worst: the memory queue's
+``port_occ_q`` at -2,072.0 ps (121 levels), the integer and FP wakeup-select
+loops at -435.5 ps, the memory queue's at -672.4 ps, and the CAM lookups at
++1,498.5 ps (integer) and +1,594.0 ps (FP).
 
+Layout
+~~~~~~
+
+``make pnr-layout`` took the reduced netlist through every stage of the
+flow to a merged GDS in 6,556 s. Every net is routed and the router left no
+DRC marker, but setup and hold fail at both corners, so ``make pnr-check``
+fails. This run was made with the port delays on ``core_clk`` itself,
+before the virtual clock ``core_clk_io`` was added to the constraints. The
+virtual clock has been through synthesis but not yet through a layout of
+the engine.
+
+.. list-table:: Layout of the reduced build (``make pnr-layout``)
+   :header-rows: 1
+
+   * - figure
+     - WC
+     - BC
+   * - worst setup slack (ps)
+     - -1,483.5
+     - -87.6
+   * - total negative setup slack (ps)
+     - -4,188,396
+     - -1,583
+   * - worst hold slack (ps)
+     - -645.4
+     - -440.5
+   * - total negative hold slack (ps)
+     - -3,301,331
+     - -4,179,732
+
+.. list-table:: Size, routing and run time (``make pnr-layout``)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, without fill and tap cells
+     - 1,126,322
+   * - cell area (um2)
+     - 133,580
+   * - hold buffers added in clock tree synthesis
+     - 189,640
+   * - nets not routed
+     - 0
+   * - DRC markers left by the router
+     - 0
+   * - run time (s)
+     - 6,556, of which 1,508 in global placement, 1,052 in clock tree
+       synthesis with repair and 2,541 in detailed routing
+   * - peak memory (GB)
+     - 17.9, in detailed routing
+
+The worst setup path at WC is the memory queue's recount again, from
+``u_mem_sched.port_occ_q[3]`` to ``u_mem_sched.port_occ_q[4]`` at
+-1,483.5 ps. At BC the setup misses end at ``u_regread.iss_q``, behind the
+writeback inputs.
+
+The hold misses come from the constraints, not from the RTL. The clock tree
+puts the registers several hundred picoseconds behind the clock port (the
+hold requirement at the worst input flop is 743 ps at WC and 513 ps at BC),
+while every input launched 50 ps after the port, so each input flop missed
+hold by about the tree latency. The worst is
+``u_thread_select.payload_q[2129]`` behind ``fe_uop``. Hold repair stopped
+at its buffer limit after 189,640 buffers, which are most of the growth
+from 768,711 to 1,126,322 cells. The virtual clock and its alignment with
+the tree were written for this, and were checked on a small test block
+only, where hold was met at both corners.
+
+Equivalence
+~~~~~~~~~~~
+
+The equivalence check has not given an answer yet, so the routed netlist
+is not proved equal to the RTL.
+
+- ``make pnr-equivalence`` on the routed netlist ended after 2,562 s with
+  no answer. The check dropped the synthesis stages that guide it, for
+  time and memory, and then found no relation between the registers. Its
+  job named no reset. The job now holds the reset (``rst_n`` low for two
+  cycles). A second run with it had again dropped the stages and had not
+  answered after 1,160 s when this note was written.
+- ``make pnr-equivalence PNR_EQ_NETLIST=build/impl/pnr/synth/kv_engine.v``
+  on the synthesized netlist was stopped after 2,519 s without an answer,
+  to leave memory to detailed routing.
+
+The laid-out netlist is byte for byte the one that ``make pnr-synth``
+wrote from the copy of the RTL that the reference of the check was written
+from, so the reference fits the layout.
+
+What the RTL must fix
+~~~~~~~~~~~~~~~~~~~~~
+
+The clock is not relaxed for any of these, and none has a timing exception.
+
+- The occupancy and port counts of every queue (``occ_q`` and
+  ``port_occ_q`` in ``kv_mem_sched`` and ``kv_sched_core``) are recounted
+  each cycle over all entries from their next state, behind the dispatch
+  write. They need to count from the registered state plus the changes of
+  the cycle, or to be counted a cycle later.
+- The memory queue's wakeup-select loop, from ``valid_q`` to
+  ``src_ready_q``, is 93 levels deep (-3,265.7 ps). The integer and FP
+  loops start at the memory queue's cancel (``u_replay.cancel_q``) and are
+  43 levels deep (-1,643.9 ps).
+- Thread select's early limits (``u_limits.early_pool_q``), the free lists'
+  pre-pick queues, the checkpoint state, the reorder buffer's outstanding
+  counts and the load and store tails all start at
+  ``u_ctrl_apb.mode_in_force`` or at thread select's group flops and run
+  80 to 123 levels. If ``mode_in_force`` changes only while the engine is
+  drained, a multicycle path from it is a candidate, with that as its
+  reason. It has not been applied.
+- The CAM lookups of the rename map meet the clock with more than 1,300 ps
+  to spare.

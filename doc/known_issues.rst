@@ -25,19 +25,24 @@ Checks not in CI
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed. The first synthesis of the product
-  configuration (``make synth``) gives a worst setup slack of -4,873 ps at
-  2,778 ps, and the reduced configuration -2,072 ps. The worst paths run
-  through the queues' occupancy counts, thread select's early limits, the
-  pre-pick refill and the memory queue's select loop
-  (``doc/implementation.rst``). They need pipelining in the RTL.
-- The layout of the reduced configuration (``make pnr``) has not finished:
-  it was in detailed routing at the time of writing, so no routed slack,
-  DRC count, equivalence result or gate-level run exists. The reduced
-  build is about 770,000 cells, far past the 40,000 the requirements allow
-  for a whole-block layout, and has not been split unit by unit.
-   * - protocol models (``make model``)
-     - Run outside CI by design. Both pass.
+- The 360 MHz clock is missed. Synthesis of the product configuration
+  (``make synth``) gives a worst setup slack of -4,494 ps at 2,778 ps, and
+  the reduced configuration -2,072 ps. The worst paths run through the
+  queues' occupancy recounts, thread select's early limits, the pre-pick
+  refill and the memory queue's select loop (``doc/implementation.rst``).
+  They need pipelining in the RTL. This was the first attempt.
+- The layout of the reduced configuration (``make pnr``) reached GDS with
+  every net routed and no router DRC marker, but ``make pnr`` fails: setup
+  slack is -1,484 ps at WC and -88 ps at BC, and hold slack is -645 ps at
+  WC and -441 ps at BC. The hold misses came from port delays given on the
+  real clock; the constraints now use a virtual clock aligned with the
+  tree, which has not been laid out on the engine yet.
+- Equivalence of the routed (and of the synthesized) netlist with the RTL
+  is not proved: the checks gave no answer within their time, and no
+  gate-level run of a netlist exists.
+- The reduced build is about 770,000 cells, far past the 40,000 the
+  requirements allow for a whole-block layout, and has not been split unit
+  by unit.
 
 Coverage runs
 -------------

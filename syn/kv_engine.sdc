@@ -5,7 +5,7 @@ create_clock -name core_clk -period $clock_period [get_ports clk]
 # The outside units' flops hang on the same clock tree as the engine's, so
 # port delays are given on a virtual clock of the same period whose latency
 # the layout aligns with the tree. On the real clock every input would launch
-# a whole tree latency early, and every input flop would miss hold at BC.
+# a whole tree latency early, and the input flops missed hold at both corners.
 create_clock -name core_clk_io -period $clock_period
 set_clock_uncertainty 100 [get_clocks {core_clk core_clk_io}]
 
