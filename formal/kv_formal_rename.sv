@@ -112,6 +112,7 @@ module kv_formal_rename
   );
 
   assign u_cfg_if.mode = MODE_SMT2;
+  assign u_cfg_if.part = mode_partition(MODE_SMT2);
   assign u_cfg_if.active = '1;
   assign u_cfg_if.policy = POLICY_RR;
   assign u_cfg_if.cap_int_reg = PCOUNT_W'(INT_PREGS);

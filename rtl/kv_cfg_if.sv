@@ -3,6 +3,7 @@ interface kv_cfg_if;
   import kv_pkg::*;
 
   mode_e                               mode;
+  part_t                               part;  // registered, changes only while drained
   tmask_t                              active;
   policy_e                             policy;
   logic    [PCOUNT_W-1:0]              cap_int_reg;
@@ -15,6 +16,7 @@ interface kv_cfg_if;
 
   modport ctrl(
       output mode,
+      output part,
       output active,
       output policy,
       output cap_int_reg,
@@ -28,6 +30,7 @@ interface kv_cfg_if;
 
   modport unit(
       input mode,
+      input part,
       input active,
       input policy,
       input cap_int_reg,

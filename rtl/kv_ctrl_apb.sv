@@ -29,6 +29,7 @@ module kv_ctrl_apb
   // REGISTERS
   mode_e                              mode_written;  // MODE as last written
   mode_e                              mode_in_force;
+  part_t                              part;
   tmask_t                             active;
   policy_e                            policy;
   logic         [      CAP_REG_W-1:0] cap_int_reg;
@@ -193,6 +194,7 @@ module kv_ctrl_apb
       drain_state <= DRAIN_IDLE;
       drain_count <= '0;
       mode_in_force <= MODE_SMT1;
+      part <= mode_partition(MODE_SMT1);
       active <= mode_active(MODE_SMT1);
     end else begin
       unique case (drain_state)
@@ -212,6 +214,7 @@ module kv_ctrl_apb
         DRAIN_SWITCH: begin
           drain_state <= DRAIN_IDLE;
           mode_in_force <= mode_written;
+          part <= mode_partition(mode_written);
           active <= mode_active(mode_written);
         end
         default: drain_state <= DRAIN_IDLE;
@@ -237,6 +240,7 @@ module kv_ctrl_apb
   endfunction
 
   assign cfg.mode = mode_in_force;
+  assign cfg.part = part;
   assign cfg.active = active;
   assign cfg.policy = policy;
   assign cfg.cap_int_reg = cap_reg_out(cap_int_reg);

@@ -479,6 +479,42 @@ package kv_pkg;
     endcase
   endfunction
 
+  // PARTITIONS
+  // Reorder buffer, load id and store id queues of each thread. Thread t owns
+  // indices base to end - 1. Threads that a mode leaves inactive get thread
+  // 0's range, so no index taken from them can pass the end of an array.
+  typedef struct packed {
+    logic [ROB_COUNT_W-1:0]                  rob_size;
+    logic [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_base;
+    logic [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_end;
+    logic [LQ_ID_W-1:0]                      lq_size;
+    logic [NUM_THREADS-1:0][LQ_ID_W-1:0]     lq_base;
+    logic [NUM_THREADS-1:0][LQ_ID_W-1:0]     lq_end;
+    logic [SQ_ID_W-1:0]                      sq_size;
+    logic [NUM_THREADS-1:0][SQ_ID_W-1:0]     sq_base;
+    logic [NUM_THREADS-1:0][SQ_ID_W-1:0]     sq_end;
+  } part_t;
+
+  function automatic part_t mode_partition(input mode_e mode);
+    part_t  part;
+    tmask_t active;
+    active = mode_active(mode);
+    part.rob_size = ROB_COUNT_W'(ROB_ENTRIES >> mode_shift(mode));
+    part.lq_size = LQ_ID_W'(LQ_IDS >> mode_shift(mode));
+    part.sq_size = SQ_ID_W'(SQ_IDS >> mode_shift(mode));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int unsigned slot;
+      slot = active[t] ? t : 0;
+      part.rob_base[t] = ROB_COUNT_W'((ROB_ENTRIES >> mode_shift(mode)) * slot);
+      part.rob_end[t] = ROB_COUNT_W'((ROB_ENTRIES >> mode_shift(mode)) * (slot + 1));
+      part.lq_base[t] = LQ_ID_W'((LQ_IDS >> mode_shift(mode)) * slot);
+      part.lq_end[t] = LQ_ID_W'((LQ_IDS >> mode_shift(mode)) * (slot + 1));
+      part.sq_base[t] = SQ_ID_W'((SQ_IDS >> mode_shift(mode)) * slot);
+      part.sq_end[t] = SQ_ID_W'((SQ_IDS >> mode_shift(mode)) * (slot + 1));
+    end
+    return part;
+  endfunction
+
   // Thread for a physical register at reset, and whether it is mapped then.
   function automatic logic reset_mapped(input int unsigned preg);
     return preg < NUM_THREADS * ARCH_REGS;

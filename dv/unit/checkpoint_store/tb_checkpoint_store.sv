@@ -33,6 +33,7 @@ module tb_checkpoint_store;
 
   // DUT
   kv_cfg_if u_cfg_if ();
+  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
   kv_flush_if u_flush_if ();
   kv_ckpt_if u_ckpt_if ();
   kv_map_if u_map_if ();

@@ -30,6 +30,7 @@ module tb_dispatch;
 
   // DUT
   kv_cfg_if u_cfg_if ();
+  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
   kv_flush_if u_flush_if ();
   kv_ds_if u_ds_if ();
   kv_credit_if u_credit_if ();

@@ -25,6 +25,7 @@ module tb_flush_ctrl;
 
   // DUT
   kv_cfg_if cfg_if ();
+  assign cfg_if.part = mode_partition(cfg_if.mode);
   kv_wb_if wb_if ();
   kv_commit_if commit_if ();
   kv_flush_if flush_if ();

@@ -25,6 +25,7 @@ module tb_int_sched;
 
   // DUT
   kv_cfg_if u_cfg_if ();
+  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
   kv_flush_if u_flush_if ();
   kv_wb_if u_wb_if ();
   kv_wake_if u_wake_if ();

@@ -71,6 +71,8 @@ module tb_mem_sched;
   always #5 clk = ~clk;
 
   kv_cfg_if cfg_if ();
+
+  assign cfg_if.part = mode_partition(cfg_if.mode);
   kv_flush_if flush_if ();
   kv_iq_if iq_if ();
   kv_wake_if wake_if ();

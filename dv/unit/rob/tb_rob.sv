@@ -13,6 +13,7 @@ module tb_rob;
 
   // DUT
   kv_cfg_if cfg_if ();
+  assign cfg_if.part = mode_partition(cfg_if.mode);
   kv_flush_if flush_if ();
   kv_ds_if ds_if ();
   kv_wb_if wb_if ();
