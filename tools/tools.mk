@@ -13,6 +13,8 @@ SIM_TOP_OPT    = --top
 SIM_FILES_OPT  = -F
 SIM_DEFINE_OPT = +define+
 SIM_ELAB_OPT   = --lint-only
+# Netlists run with the cell models' timing paths and checks off.
+SIM_GATE_OPT   = -nospecify
 # The named module runs in two states from a random start drawn from the seed.
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
