@@ -20,7 +20,7 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint test elab spike spike-all perf model formal mutants coverage sw tool-versions clean
+.PHONY: all ci lint format test elab spike spike-all perf model formal mutants coverage gls sw tool-versions clean
 
 all: ci
 
@@ -35,6 +35,10 @@ lint:
 	slang --quiet --top kv_engine -F $(RTL_LIST)
 	slang --quiet --top kv_engine -F $(RTL_PNR_LIST)
 	slang --quiet --top kv_engine -F $(RTL_LIST) -F rtl/chk/kv_chk.f
+
+# FORMAT (outside CI)
+format:
+	verible-verilog-format --flagfile=lint/verible.flags --inplace rtl/*.sv rtl/chk/*.sv
 
 # SIMULATION
 test: sw
@@ -85,6 +89,27 @@ elab:
 	mkdir -p $(BUILD)/elab
 	cd $(BUILD)/elab && $(call ELAB_CMD,$(CURDIR)/$(RTL_LIST))
 	cd $(BUILD)/elab && $(call ELAB_CMD,$(CURDIR)/$(RTL_PNR_LIST))
+
+# GATE-LEVEL SIMULATION (outside CI)
+# The synthesized netlist of the reduced build with the PDK's cell models,
+# every flop starting unknown: the reset check, then one top-level test.
+GLS_NETLIST ?= $(CURDIR)/build/impl/pnr/synth/kv_engine.v
+GLS_TEST    ?= tb_qsort
+GLS_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_SOURCES  = $(SIM_DEFINE_OPT)KV_CFG_PNR $(SIM_GATE_OPT) $(CURDIR)/rtl/kv_pkg.sv \
+               $(GLS_NETLIST) $(GLS_CELLS)
+GLS_ARGS     = $(wordlist 4,100,$(shell grep '^$(GLS_TEST) ' dv/tests/top.list))
+
+gls: sw
+	test -s $(GLS_NETLIST)
+	mkdir -p $(BUILD)/gls/xstart $(BUILD)/gls/$(GLS_TEST)
+	cd $(BUILD)/gls/xstart && $(SIM_CMD) $(GLS_SOURCES) $(CURDIR)/dv/gls/tb_xstart.sv \
+	  $(SIM_TOP_OPT) tb_xstart $(SIM_SEED_OPT) $(SEED) > sim.log 2>&1; status=$$?; \
+	  tail -3 sim.log; [ $$status = 0 ] && grep -q '^TEST PASSED tb_xstart' sim.log
+	cd $(BUILD)/gls/$(GLS_TEST) && $(SIM_CMD) $(GLS_SOURCES) $(SIM_FILES_OPT) $(CURDIR)/dv/tb/tb.f \
+	  $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(SEED) $(GLS_ARGS) > sim.log 2>&1; status=$$?; \
+	  tail -3 sim.log; [ $$status = 0 ] && grep -q '^TEST PASSED $(GLS_TEST)' sim.log
 
 # PROGRAMS
 RISCV_PREFIX ?= riscv64-unknown-elf-

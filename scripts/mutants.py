@@ -104,6 +104,36 @@ def draw(options):
     print(f"{len(chosen)} rows added to {os.path.relpath(TABLE, ROOT)}")
 
 
+def relocate(options):
+    # A row follows its text when edits above it move the line. A row whose
+    # text is gone, or no longer on exactly one line, leaves the table.
+    with open(TABLE) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    kept = []
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        lines = []
+        if os.path.exists(path):
+            with open(path) as handle:
+                lines = [line.strip() for line in handle]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            kept.append(row)
+            continue
+        places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(places) == 1:
+            print(f"moved    {row['id']} {row['file']}:{row['line']} -> {places[0]}")
+            row["line"] = str(places[0])
+            kept.append(row)
+        else:
+            print(f"gone     {row['id']} {row['file']}:{row['line']} ({len(places)} matches)")
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
+    print(f"{len(rows) - len(kept)} rows gone, {len(kept)} kept")
+
+
 def run(options):
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
@@ -197,6 +227,7 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--unit", action="append", default=[], help="name=regex,regex")
     draw_parser.add_argument("--test", action="append", default=[], help="unit=test name")
+    sub.add_parser("relocate")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("lists", nargs="+")
     run_parser.add_argument("--units", default="")
@@ -205,6 +236,9 @@ def main():
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
+        return 0
+    if options.command == "relocate":
+        relocate(options)
         return 0
     return run(options)
 
