@@ -64,6 +64,14 @@ module kv_engine
   kv_commit_if u_commit_if ();
   kv_perf_if u_perf_if ();
 
+  // UNIT OUTPUTS BEFORE THE RESET MASK
+  logic        [NUM_THREADS-1:0][TAKE_W-1:0] unit_fe_take;
+  redirect_t   [NUM_THREADS-1:0]             unit_fe_redirect;
+  issue_t      [NUM_ISSUE_PORTS-1:0]         unit_iss;
+  commit_t     [WIDTH-1:0]                   unit_cm;
+  st_release_t [NUM_STORE_RELEASE-1:0]       unit_st_release;
+  trap_t       [NUM_THREADS-1:0]             unit_trap;
+
   // OUTSIDE RESULTS
   assign u_wb_if.wb = wb;
   assign u_wb_if.ld_status = ld_status;
@@ -72,7 +80,6 @@ module kv_engine
   assign u_wb_if.st_drained = st_drained;
   assign u_wb_if.miss_pending = miss_pending;
 
-  assign kill = u_flush_if.kill;
 
   // RENAME PATH
   kv_thread_select u_thread_select (
@@ -80,7 +87,7 @@ module kv_engine
       .rst_n(rst_n),
       .fe_uop(fe_uop),
       .fe_count(fe_count),
-      .fe_take(fe_take),
+      .fe_take(unit_fe_take),
       .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
       .wbus(u_wb_if.unit),
@@ -241,7 +248,7 @@ module kv_engine
       .wbus(u_wb_if.unit),
       .wake(u_wake_if.sink),
       .wake_late(wake_late),
-      .iss(iss),
+      .iss(unit_iss),
       .perf(u_perf_if.rr)
   );
 
@@ -259,8 +266,8 @@ module kv_engine
       .wbus(u_wb_if.unit),
       .irq(irq),
       .commit(u_commit_if.rob),
-      .cm_report(cm),
-      .st_release(st_release),
+      .cm_report(unit_cm),
+      .st_release(unit_st_release),
       .idle(rob_idle)
   );
 
@@ -272,8 +279,8 @@ module kv_engine
       .commit(u_commit_if.unit),
       .trap_vector(trap_vector),
       .flush(u_flush_if.ctrl),
-      .redirect(fe_redirect),
-      .trap(trap)
+      .redirect(unit_fe_redirect),
+      .trap(unit_trap)
   );
 
   // CONTROL
@@ -299,5 +306,33 @@ module kv_engine
       .commit(u_commit_if.unit),
       .perf(u_perf_if.counters)
   );
+
+  // OUTPUTS IN RESET
+  // Reset is synchronous, so the units' own state only clears at the first
+  // edge with rst_n low. Every valid leaving the engine is masked by rst_n to
+  // keep the ports quiet from the first reset cycle on.
+  always_comb begin
+    fe_take = rst_n ? unit_fe_take : '0;
+    fe_redirect = unit_fe_redirect;
+    kill = u_flush_if.kill;
+    trap = unit_trap;
+    iss = unit_iss;
+    cm = unit_cm;
+    st_release = unit_st_release;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      fe_redirect[t].valid = rst_n && unit_fe_redirect[t].valid;
+      kill[t].valid = rst_n && u_flush_if.kill[t].valid;
+      trap[t].valid = rst_n && unit_trap[t].valid;
+    end
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      iss[p].valid = rst_n && unit_iss[p].valid;
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      cm[i].valid = rst_n && unit_cm[i].valid;
+    end
+    for (int i = 0; i < NUM_STORE_RELEASE; i++) begin
+      st_release[i].valid = rst_n && unit_st_release[i].valid;
+    end
+  end
 
 endmodule
