@@ -179,3 +179,57 @@ Second review
        seen a cycle late (``doc/known_issues.rst``).
      - ``thread_select`` (each thread recovering alone and in pairs, with
        its queue full and the pool at the hold)
+
+Timing structure review
+-----------------------
+
+The rules for restructuring the counts, limits and allocation paths were
+reviewed once more before the RTL was changed, by working cases through
+them. Each finding was fixed in the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-1
+     - Counts fed by flopped events show a grant of cycle x only two or
+       more cycles later, while the early limit takes off only one cycle's
+       grant. A thread holding 58 of 64 reorder buffer entries takes six in
+       c and is offered six again in c+2, overwriting live entries.
+       Clamping the early limit to six before the last grant is taken off
+       also halves the rate.
+     - data corruption, missed target
+     - The counts that thread select checks are reservations that include
+       every grant still in rename or dispatch. The early limit is clamped
+       to 0..12, and the previous grant is taken off before the clamp to
+       0..6.
+     - ``thread_select`` (last six reorder buffer entries, queue entries
+       and pool tags, with nothing more granted while the grant is on its
+       way to the count); ``tb_rob_fill``
+   * - TR-2
+     - A thread commits two micro-ops and faults on an ecall in one cycle.
+       Its allocation count is set from a commit count that does not yet
+       hold that cycle's commits, so its in-flight count goes negative,
+       wraps past every cap, and it is never granted a register again. A
+       snapshot taken from a lagging allocation count fails the same way.
+     - hang
+     - A restore or full flush copies the next value of its source,
+       including the event cycle's commits and the snapshot group's own
+       tags, and drops the thread's allocation events still on their way.
+     - ``dispatch`` (commits and a fault in one cycle); ``tb_flush_commit``
+   * - TR-3
+     - A wrong-path load's hit status releases its memory-queue entry in
+       the cycle the kill also matches it. A release count and a kill count
+       both subtract it, the occupancy drifts below the truth, and thread
+       select grants entries that do not exist.
+     - data corruption
+     - Frees are counted over the OR of each entry's release and kill, so
+       an entry leaves a count at most once a cycle.
+     - ``mem_sched_release_kill``; the recount check of every queue count
+       in ``mem_sched_random_kill``, ``int_sched_random`` and
+       ``fp_sched_random``
