@@ -97,14 +97,42 @@ module kv_mem_sched
   end
 
   // WRITE ALLOCATION
-  // Write slot k takes the free entry whose rank among free entries equals
-  // the number of valid writes below k.
-  logic   [WIDTH-1:0]                wr_ok;
-  logic   [WIDTH-1:0][RANK_W-1:0]    wr_ord;
-  entry_t [WIDTH-1:0]                wr_entry_idx;
-  logic   [ENTRIES-1:0]              alloc;
-  logic   [ENTRIES-1:0][WSLOT_W-1:0] alloc_slot;
-  logic   [ENTRIES-1:0][RANK_W-1:0]  free_rank;
+  // Each free entry learns how many free entries lie below it through a
+  // prefix count, and write slot k takes the free entry whose rank equals the
+  // number of live writes below k.
+  localparam int unsigned LEVELS = $clog2(ENTRIES);
+
+  logic   [WIDTH-1:0]                   wr_ok;
+  logic   [WIDTH-1:0][RANK_W-1:0]       wr_ord;
+  entry_t [WIDTH-1:0]                   wr_entry_idx;
+  logic   [ENTRIES-1:0]                 alloc;
+  logic   [ENTRIES-1:0][WSLOT_W-1:0]    alloc_slot;
+  logic   [LEVELS:0][ENTRIES-1:0][RANK_W-1:0] prefix;
+  logic   [ENTRIES-1:0][RANK_W-1:0]     free_rank;
+
+  function automatic logic [RANK_W-1:0] add_sat(input logic [RANK_W-1:0] a,
+                                                input logic [RANK_W-1:0] b);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (RANK_W + 1)'(WIDTH)) ? RANK_W'(WIDTH) : sum[RANK_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      prefix[0][i] = RANK_W'(!valid_q[i]);
+    end
+  end
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_prefix
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        prefix[l+1][i] = prefix[l][i];
+        if (i >= (1 << l)) begin
+          prefix[l+1][i] = add_sat(prefix[l][i], prefix[l][i-(1<<l)]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
@@ -118,12 +146,7 @@ module kv_mem_sched
       end
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      free_rank[i] = '0;
-      for (int m = 0; m < i; m++) begin
-        if (!valid_q[m] && free_rank[i] != RANK_W'(WIDTH)) begin
-          free_rank[i] = free_rank[i] + 1'b1;
-        end
-      end
+      free_rank[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
     end
     alloc = '0;
     alloc_slot = '0;
@@ -132,8 +155,8 @@ module kv_mem_sched
       for (int i = 0; i < ENTRIES; i++) begin
         if (wr_ok[k] && !valid_q[i] && free_rank[i] == wr_ord[k]) begin
           alloc[i] = 1'b1;
-          alloc_slot[i] = WSLOT_W'(k);
-          wr_entry_idx[k] = entry_t'(i);
+          alloc_slot[i] |= WSLOT_W'(k);
+          wr_entry_idx[k] |= entry_t'(i);
         end
       end
     end
@@ -330,6 +353,7 @@ module kv_mem_sched
   logic [ENTRIES-1:0] selected;
   logic [ENTRIES-1:0] resolved_free;
   logic [ENTRIES-1:0] resolved_retry;
+  logic [ENTRIES-1:0] store_release;  // issued store that no live slot can reach
 
   always_comb begin
     selected = '0;
@@ -337,6 +361,10 @@ module kv_mem_sched
       if (sel_ok[p]) begin
         selected = selected | grant[p];
       end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      store_release[i] = port_q[i] == 2'(SEL_ST) && issued_q[i] && !cancel_hit[i] &&
+          (entry_shadow[i] & ~close_now) == '0;
     end
     resolved_free = '0;
     resolved_retry = '0;
@@ -397,11 +425,7 @@ module kv_mem_sched
         end
 
         // Removal
-        if (port_q[i] == 2'(SEL_ST) && issued_q[i] && !cancel_hit[i] &&
-            (entry_shadow[i] & ~close_now) == '0) begin
-          valid_d[i] = 1'b0;
-        end
-        if (resolved_free[i] || killed[i]) begin
+        if (store_release[i] || resolved_free[i] || killed[i]) begin
           valid_d[i] = 1'b0;
         end
       end
@@ -467,37 +491,75 @@ module kv_mem_sched
   end
 
   // OCCUPANCY
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_d;
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_q;
-  logic [IQ_COUNT_W-1:0]                  free_count_d;
-  logic [IQ_COUNT_W-1:0]                  free_count_q;
-  logic [1:0][IQ_COUNT_W-1:0]             port_occ_d;
-  logic [1:0][IQ_COUNT_W-1:0]             port_occ_q;
+  // Counts are registers moved by the events of the cycle: live writes of
+  // the dispatch group, and leaves over the OR of kill, load resolution and
+  // store release, so an entry that a kill and a release both reach leaves
+  // once. Every event comes from flops through a few gates.
+  typedef logic [IQ_COUNT_W-1:0] count_t;
+
+  function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sum = sum + count_t'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  function automatic count_t count_slots(input logic [WIDTH-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int k = 0; k < WIDTH; k++) begin
+      sum = sum + count_t'(bits[k]);
+    end
+    return sum;
+  endfunction
+
+  count_t [NUM_THREADS-1:0]            occ_q;
+  count_t                              free_count_q;
+  count_t [1:0]                        port_occ_q;
+  logic   [NUM_THREADS-1:0][ENTRIES-1:0] entry_of_thread;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] write_of_thread;
+  logic   [1:0][ENTRIES-1:0]           entry_of_port;
+  logic   [1:0][WIDTH-1:0]             write_of_port;
+  logic   [ENTRIES-1:0]                leave;
 
   always_comb begin
-    occ_d = '0;
-    port_occ_d = '0;
-    free_count_d = IQ_COUNT_W'(ENTRIES);
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (valid_d[i]) begin
-        occ_d[tid_d[i]] = occ_d[tid_d[i]] + 1'b1;
-        free_count_d = free_count_d - 1'b1;
-        if (port_d[i] != 2'(SEL_ST)) begin
-          port_occ_d[port_d[i][0]] = port_occ_d[port_d[i][0]] + 1'b1;
-        end
+    leave = valid_q & (killed | resolved_free | store_release);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_of_thread[t][i] = (tid_q[i] == tid_t'(t));
       end
+      for (int k = 0; k < WIDTH; k++) begin
+        write_of_thread[t][k] = wr_ok[k] && (iq.wr_entry[k].tid == tid_t'(t));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_of_port[p][i] = (port_q[i] == 2'(p));
+      end
+    end
+    for (int k = 0; k < WIDTH; k++) begin
+      write_of_port[0][k] = wr_ok[k] && (iq.wr_entry[k].port == 4'(PORT_LD0));
+      write_of_port[1][k] = wr_ok[k] && (iq.wr_entry[k].port == 4'(PORT_LD1));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occ_q <= '0;
-      free_count_q <= IQ_COUNT_W'(ENTRIES);
+      free_count_q <= count_t'(ENTRIES);
       port_occ_q <= '0;
     end else begin
-      occ_q <= occ_d;
-      free_count_q <= free_count_d;
-      port_occ_q <= port_occ_d;
+      free_count_q <= free_count_q + count_ones(leave) - count_slots(wr_ok);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        occ_q[t] <= occ_q[t] + count_slots(write_of_thread[t]) -
+            count_ones(leave & entry_of_thread[t]);
+      end
+      for (int p = 0; p < 2; p++) begin
+        port_occ_q[p] <= port_occ_q[p] + count_slots(write_of_port[p]) -
+            count_ones(leave & entry_of_port[p]);
+      end
     end
   end
 

@@ -508,61 +508,105 @@ module kv_sched_core
   end
 
   // OCCUPANCY
-  // Counts are flopped from the next state. Selects that free their entry
-  // are subtracted last, so the pick reaches only a small adder.
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_q;
-  logic [IQ_COUNT_W-1:0]                  free_count_q;
-  logic [PORTS-1:0][IQ_COUNT_W-1:0]       port_occ_q;
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_next;
-  logic [IQ_COUNT_W-1:0]                  total_next;
-  logic [PORTS-1:0][IQ_COUNT_W-1:0]       port_occ_next;
-  logic [ENTRIES-1:0]                     kept;
-  tid_t [ENTRIES-1:0]                     tid_next;
-  logic [PORTS-1:0][ENTRIES-1:0]          bound_next;
+  // Counts are registers moved by the events of the cycle. Writes come from
+  // the dispatch group and leaves from flopped entry state, the flopped kill
+  // and the close and cancel masks. An entry that a kill and a release both
+  // reach leaves once, so leaves are counted over their OR. A select that
+  // frees its entry is the only event behind the grant, and it is subtracted
+  // last as a decrement of at most one per port.
+  typedef logic [IQ_COUNT_W-1:0] count_t;
+
+  count_t [NUM_THREADS-1:0] occ_q;
+  count_t                   free_count_q;
+  count_t [PORTS-1:0]       port_occ_q;
+
+  function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sum = sum + count_t'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  function automatic count_t count_slots(input logic [WIDTH-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      sum = sum + count_t'(bits[s]);
+    end
+    return sum;
+  endfunction
+
+  logic [NUM_THREADS-1:0][ENTRIES-1:0] entry_of_thread;
+  logic [NUM_THREADS-1:0][WIDTH-1:0]   write_of_thread;
+  logic [PORTS-1:0][WIDTH-1:0]         write_of_port;
+  logic [ENTRIES-1:0]                  leave;  // killed or released, never through a grant
+  logic [PORTS-1:0][NUM_THREADS-1:0]   select_free;
 
   always_comb begin
-    kept = held | written;
-    for (int i = 0; i < ENTRIES; i++) begin
-      tid_next[i] = tid_q[i];
-      bound_next[0][i] = bound_q[0][i];
-      bound_next[1][i] = bound_q[1][i];
+    leave = valid_q & (killed | (issued_q & issued_clear & ~issued_cancel));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_of_thread[t][i] = (tid_q[i] == tid_t'(t));
+      end
       for (int s = 0; s < WIDTH; s++) begin
-        if (alloc[s][i]) begin
-          tid_next[i] = iq.wr_entry[s].tid;
-          bound_next[0][i] = (iq.wr_entry[s].port == 4'(PORT_LO));
-          bound_next[1][i] = (iq.wr_entry[s].port == 4'(PORT_HI));
-        end
+        write_of_thread[t][s] = iq.wr_valid[s] && (iq.wr_entry[s].tid == tid_t'(t));
       end
     end
-    occ_next = '0;
-    total_next = '0;
-    port_occ_next = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (kept[i]) begin
-        occ_next[tid_next[i]] = occ_next[tid_next[i]] + 1'b1;
-        total_next = total_next + 1'b1;
-        for (int p = 0; p < PORTS; p++) begin
-          port_occ_next[p] = port_occ_next[p] + IQ_COUNT_W'(bound_next[p][i]);
-        end
-      end
+    for (int s = 0; s < WIDTH; s++) begin
+      write_of_port[0][s] = iq.wr_valid[s] && (iq.wr_entry[s].port == 4'(PORT_LO));
+      write_of_port[1][s] = iq.wr_valid[s] && (iq.wr_entry[s].port == 4'(PORT_HI));
     end
     for (int p = 0; p < PORTS; p++) begin
-      if (|(grant[p] & mask_clear)) begin
-        occ_next[pick_wake[p].tid] = occ_next[pick_wake[p].tid] - 1'b1;
-        total_next = total_next - 1'b1;
-        port_occ_next[p] = port_occ_next[p] - 1'b1;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        select_free[p][t] = |(grant[p] & mask_clear & entry_of_thread[t]);
       end
+    end
+  end
+
+  // Partial sums from flops and dispatch
+  count_t [NUM_THREADS-1:0] occ_base;
+  count_t                   free_base;
+  count_t [PORTS-1:0]       port_occ_base;
+
+  always_comb begin
+    free_base = free_count_q + count_ones(leave) - count_slots(iq.wr_valid);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      occ_base[t] = occ_q[t] + count_slots(write_of_thread[t]) -
+          count_ones(leave & entry_of_thread[t]);
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      port_occ_base[p] = port_occ_q[p] + count_slots(write_of_port[p]) -
+          count_ones(leave & bound_q[p]);
+    end
+  end
+
+  // Select corrections
+  count_t [NUM_THREADS-1:0] occ_next;
+  count_t                   free_next;
+  count_t [PORTS-1:0]       port_occ_next;
+  logic   [PORTS-1:0]       port_select_free;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_select_free[p] = |select_free[p];
+      port_occ_next[p] = port_occ_base[p] - count_t'(port_select_free[p]);
+    end
+    free_next = free_base + count_t'(port_select_free[0]) + count_t'(port_select_free[1]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      occ_next[t] = occ_base[t] - count_t'(select_free[0][t]) - count_t'(select_free[1][t]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occ_q <= '0;
-      free_count_q <= IQ_COUNT_W'(ENTRIES);
+      free_count_q <= count_t'(ENTRIES);
       port_occ_q <= '0;
     end else begin
       occ_q <= occ_next;
-      free_count_q <= IQ_COUNT_W'(ENTRIES) - total_next;
+      free_count_q <= free_next;
       port_occ_q <= port_occ_next;
     end
   end
