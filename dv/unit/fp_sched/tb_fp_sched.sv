@@ -50,12 +50,14 @@ module tb_fp_sched;
   sel_uop_t  [1:0]                             sel_view;
   logic      [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_view;
   logic      [IQ_COUNT_W-1:0]                  free_view;
+  logic      [1:0][IQ_COUNT_W-1:0]             port_occ_view;
   logic      [WIDTH-1:0]                       wr_valid_drv;
   iq_entry_t [WIDTH-1:0]                       wr_entry_drv;
 
   assign sel_view = u_sel_if.uop;
   assign occ_view = u_iq_if.occ;
   assign free_view = u_iq_if.free_count;
+  assign port_occ_view = u_iq_if.port_occ;
   assign u_iq_if.wr_valid = wr_valid_drv;
   assign u_iq_if.wr_entry = wr_entry_drv;
 
@@ -929,14 +931,21 @@ module tb_fp_sched;
 
   function automatic void check_occupancy();
     int occ[NUM_THREADS];
+    int port_n[2];
     int total;
     total = 0;
+    port_n = '{0, 0};
     for (int t = 0; t < NUM_THREADS; t++) occ[t] = 0;
     foreach (uops[id]) begin
       if (uops[id].live) begin
         occ[uops[id].tid]++;
+        port_n[uops[id].port]++;
         total++;
       end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (port_occ_view[p] != IQ_COUNT_W'(port_n[p]))
+        fail($sformatf("port %0d occupancy %0d, expected %0d", p, port_occ_view[p], port_n[p]));
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (occ_view[t] != IQ_COUNT_W'(occ[t]))

@@ -67,6 +67,7 @@ module tb_mem_sched;
   int   n_budget = 0;
   int   n_kill = 0;
   int   n_ds_slot = 0;
+  int   n_release_kill = 0;  // loads resolved in the cycle a kill removes them
 
   always #5 clk = ~clk;
 
@@ -596,6 +597,9 @@ module tb_mem_sched;
     for (int id = 0; id < num_uops; id++) begin
       if (uops[id].kind == K_LOAD && uops[id].state == U_ISSUED &&
           uops[id].sel_cycle + 5 == cycle && uops[id].slot != NO_SLOT) begin
+        if (killed_now(id) && uops[id].status != LD_BANK) begin
+          n_release_kill++;
+        end
         if (uops[id].status == LD_HIT) begin
           uops[id].state = U_DONE;
           uops[id].completions++;
@@ -726,6 +730,39 @@ module tb_mem_sched;
   // scheduler and never get a status; the model marks them back to waiting
   // above, and their slot stays unset.
 
+  // OCCUPANCY
+  // Entries the queue holds in this cycle are the model's waiting and issued
+  // loads and stores, since a write shows from the cycle after dispatch.
+  function automatic void check_counts();
+    int occ[NUM_THREADS];
+    int port_n[2];
+    int total;
+    total = 0;
+    port_n = '{0, 0};
+    for (int t = 0; t < NUM_THREADS; t++) occ[t] = 0;
+    for (int id = 0; id < num_uops; id++) begin
+      if ((uops[id].kind == K_LOAD || uops[id].kind == K_STORE) &&
+          (uops[id].state == U_WAIT || uops[id].state == U_ISSUED)) begin
+        occ[uops[id].tid]++;
+        if (uops[id].port < 2) port_n[uops[id].port]++;
+        total++;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (iq_if.occ[t] !== IQ_COUNT_W'(occ[t])) begin
+        fail($sformatf("thread %0d occupancy %0d, model %0d", t, iq_if.occ[t], occ[t]));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (iq_if.port_occ[p] !== IQ_COUNT_W'(port_n[p])) begin
+        fail($sformatf("port %0d occupancy %0d, model %0d", p + 4, iq_if.port_occ[p], port_n[p]));
+      end
+    end
+    if (iq_if.free_count !== IQ_COUNT_W'(MEM_IQ_ENTRIES - total)) begin
+      fail($sformatf("free count %0d, model %0d", iq_if.free_count, MEM_IQ_ENTRIES - total));
+    end
+  endfunction
+
   // CYCLE LOOP
   task automatic run_cycles(int n);
     repeat (n) begin
@@ -738,6 +775,7 @@ module tb_mem_sched;
         kill_pending[t] = '0;
       end
       drive_cycle_inputs();
+      check_counts();
       #1;
       for (int c = 0; c < NUM_WAKE; c++) begin
         cyc_wake[c] = wake_if.wake[c];
@@ -899,6 +937,45 @@ module tb_mem_sched;
     set_kill(1, uops[keep].rob, 0);
     run_cycles(1);
     drain("kill_at_status");
+    force_status = 0;
+  endtask
+
+  // A wrong-path load acts on its status in the cycle the kill arrives, so
+  // its entry is both released and killed and must leave the counts once.
+  // The older load of the same thread and a store of another thread stay,
+  // and a younger dependent store goes with the kill.
+  task automatic release_kill(string name, ld_status_e status);
+    int keep;
+    int ld;
+    int st;
+    int other;
+    int events_at_start;
+    events_at_start = n_release_kill;
+    force_status = 1;
+    forced_status.delete();
+    forced_status.push_back(LD_HIT);
+    forced_status.push_back(status);
+    for (int n = 0; n < 8; n++) begin
+      forced_status.push_back(LD_HIT);
+    end
+    keep = add_uop(K_LOAD, NUM_THREADS - 1, -1, -1);
+    ld = add_uop(K_LOAD, NUM_THREADS - 1, -1, -1);
+    st = add_uop(K_STORE, NUM_THREADS - 1, ld, -1);
+    other = add_uop(K_STORE, 0, -1, -1);
+    ds_pct = 100;
+    hit_pct = 100;
+    miss_pct = 0;
+    run_cycles(1);  // written
+    run_cycles(5);  // selected in the first, status acted on in the next
+    if (uops[ld].state != U_ISSUED || uops[ld].sel_cycle + 5 != cycle + 1) begin
+      fail($sformatf("%s: load %0d not due to act in the kill cycle", name, ld));
+    end
+    set_kill(NUM_THREADS - 1, uops[keep].rob, 0);
+    run_cycles(1);
+    if (n_release_kill == events_at_start) begin
+      fail($sformatf("%s: no load was released and killed in one cycle", name));
+    end
+    drain(name);
     force_status = 0;
   endtask
 
@@ -1101,12 +1178,16 @@ module tb_mem_sched;
     if (test == "all" || test == "ds_cancel") chain("ds_cancel", LD_MISS, 6);
     if (test == "all" || test == "read_budget") read_budget();
     if (test == "all" || test == "kill_at_status") kill_at_status();
+    if (test == "all" || test == "release_kill") begin
+      release_kill("release_kill_hit", LD_HIT);
+      release_kill("release_kill_miss", LD_MISS);
+    end
     if (test == "all" || test == "random") random_traffic("random", 1500, 0);
     if (test == "all" || test == "random_kill") random_traffic("random_kill", 1500, 1);
     if (test == "all" || test == "read_starve") read_starve();
 
-    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d kills, %0d dispatch reads of a resolving slot",
-             n_select, n_close, n_cancel, n_sel_killed, n_budget, n_kill, n_ds_slot);
+    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once",
+             n_select, n_close, n_cancel, n_sel_killed, n_budget, n_kill, n_ds_slot, n_release_kill);
     if (errors == 0) begin
       $display("TEST PASSED mem_sched_%s", test);
     end else begin
