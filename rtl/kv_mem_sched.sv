@@ -22,8 +22,6 @@ module kv_mem_sched
   localparam int unsigned PORTS = 3;
   localparam int unsigned SEL_ST = 2;  // select index of the store port
   localparam int unsigned INT_READS = 3;  // integer file ports shared by 4 to 6
-  localparam int unsigned RANK_W = $clog2(WIDTH + 1);
-  localparam int unsigned WSLOT_W = $clog2(WIDTH);
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -97,29 +95,39 @@ module kv_mem_sched
   end
 
   // WRITE ALLOCATION
-  // Each free entry learns how many free entries lie below it through a
-  // prefix count, and write slot k takes the free entry whose rank equals the
-  // number of live writes below k.
+  // Each free entry learns how many free entries lie below it, up to WIDTH,
+  // as a thermometer code from a parallel prefix, and write slot k takes the
+  // free entry whose count equals the number of live writes below k.
   localparam int unsigned LEVELS = $clog2(ENTRIES);
 
-  logic   [WIDTH-1:0]                   wr_ok;
-  logic   [WIDTH-1:0][RANK_W-1:0]       wr_ord;
-  entry_t [WIDTH-1:0]                   wr_entry_idx;
-  logic   [ENTRIES-1:0]                 alloc;
-  logic   [ENTRIES-1:0][WSLOT_W-1:0]    alloc_slot;
-  logic   [LEVELS:0][ENTRIES-1:0][RANK_W-1:0] prefix;
-  logic   [ENTRIES-1:0][RANK_W-1:0]     free_rank;
+  typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
 
-  function automatic logic [RANK_W-1:0] add_sat(input logic [RANK_W-1:0] a,
-                                                input logic [RANK_W-1:0] b);
-    logic [RANK_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return (sum > (RANK_W + 1)'(WIDTH)) ? RANK_W'(WIDTH) : sum[RANK_W-1:0];
+  function automatic therm_t therm_add(input therm_t a, input therm_t b);
+    therm_t sum;
+    for (int m = 1; m <= WIDTH; m++) begin
+      sum[m] = a[m] | b[m];
+      for (int j = 1; j < m; j++) begin
+        sum[m] = sum[m] | (a[j] & b[m-j]);
+      end
+    end
+    return sum;
   endfunction
 
+  logic      [WIDTH-1:0]                wr_ok;
+  logic      [WIDTH-1:0][WIDTH-1:0]     wr_rank;  // one-hot
+  entry_t    [WIDTH-1:0]                wr_entry_idx;
+  logic      [WIDTH-1:0][ENTRIES-1:0]   alloc_slots;
+  logic      [ENTRIES-1:0]              alloc;
+  iq_entry_t [ENTRIES-1:0]              alloc_entry;
+  therm_t    [LEVELS:0][ENTRIES-1:0]    prefix;
+  therm_t    [ENTRIES-1:0]              free_below;
+  logic      [ENTRIES-1:0][WIDTH-1:0]   free_rank;  // one-hot, zero past WIDTH - 1
+  logic      [ENTRIES-1:0]              free;
+
   always_comb begin
+    free = ~valid_q;
     for (int i = 0; i < ENTRIES; i++) begin
-      prefix[0][i] = RANK_W'(!valid_q[i]);
+      prefix[0][i] = therm_t'(free[i]);
     end
   end
 
@@ -128,7 +136,7 @@ module kv_mem_sched
       for (int i = 0; i < ENTRIES; i++) begin
         prefix[l+1][i] = prefix[l][i];
         if (i >= (1 << l)) begin
-          prefix[l+1][i] = add_sat(prefix[l][i], prefix[l][i-(1<<l)]);
+          prefix[l+1][i] = therm_add(prefix[l][i], prefix[l][i-(1<<l)]);
         end
       end
     end
@@ -136,28 +144,30 @@ module kv_mem_sched
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
+      int below;
       wr_ok[k] = iq.wr_valid[k] &&
           !is_killed(flush.kill[iq.wr_entry[k].tid], iq.wr_entry[k].rob);
-    end
-    for (int k = 0; k < WIDTH; k++) begin
-      wr_ord[k] = '0;
+      below = 0;
       for (int m = 0; m < k; m++) begin
-        wr_ord[k] = wr_ord[k] + RANK_W'(wr_ok[m]);
+        below = below + int'(wr_ok[m]);
       end
+      wr_rank[k] = WIDTH'(1) << below;
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      free_rank[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      free_below[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      for (int r = 0; r < WIDTH; r++) begin
+        free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
+      end
     end
     alloc = '0;
-    alloc_slot = '0;
+    alloc_entry = '0;
     wr_entry_idx = '0;
     for (int k = 0; k < WIDTH; k++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (wr_ok[k] && !valid_q[i] && free_rank[i] == wr_ord[k]) begin
-          alloc[i] = 1'b1;
-          alloc_slot[i] |= WSLOT_W'(k);
-          wr_entry_idx[k] |= entry_t'(i);
-        end
+        alloc_slots[k][i] = wr_ok[k] && free[i] && |(free_rank[i] & wr_rank[k]);
+        alloc[i] = alloc[i] | alloc_slots[k][i];
+        alloc_entry[i] = alloc_entry[i] | (alloc_slots[k][i] ? iq.wr_entry[k] : '0);
+        wr_entry_idx[k] = wr_entry_idx[k] | (alloc_slots[k][i] ? entry_t'(i) : '0);
       end
     end
   end
@@ -175,18 +185,27 @@ module kv_mem_sched
     end
   end
 
-  kv_mem_sched_age #(
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+
+  kv_age_matrix #(
       .ENTRIES(ENTRIES),
-      .WRITES(WIDTH),
-      .PORTS(PORTS)
+      .WRITES (WIDTH)
   ) u_age (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .alloc(alloc),
-      .alloc_slot(alloc_slot),
-      .req(req),
-      .grant(grant)
+      .alloc(alloc_slots),
+      .older(older)
   );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_pick
+    kv_age_pick #(
+        .ENTRIES(ENTRIES)
+    ) u_pick (
+        .request(req[p]),
+        .older  (older),
+        .grant  (grant[p])
+    );
+  end
 
   // Granted entry fields, muxed by the one-hot grant
   logic    [PORTS-1:0]           granted;
@@ -414,10 +433,11 @@ module kv_mem_sched
           end else begin
             src_shadow_d[i][s] = src_shadow_q[i][s] & ~close_now;
           end
+          // Producers drop wakeups that carry a cancelled slot, so no cancel
+          // is needed behind the broadcast.
           for (int c = 0; c < NUM_WAKE; c++) begin
             if (wake.wake[c].valid && wake.wake[c].rclass == src_class_q[i][s] &&
-                wake.wake[c].tag == src_tag_q[i][s] &&
-                (wake.wake[c].shadow & cancel_now) == '0) begin
+                wake.wake[c].tag == src_tag_q[i][s]) begin
               src_ready_d[i][s] = 1'b1;
               src_shadow_d[i][s] = wake.wake[c].shadow & ~close_now;
             end
@@ -434,23 +454,23 @@ module kv_mem_sched
       if (alloc[i]) begin
         valid_d[i] = 1'b1;
         issued_d[i] = 1'b0;
-        tid_d[i] = iq.wr_entry[alloc_slot[i]].tid;
-        rob_d[i] = iq.wr_entry[alloc_slot[i]].rob;
-        unique case (iq.wr_entry[alloc_slot[i]].port)
+        tid_d[i] = alloc_entry[i].tid;
+        rob_d[i] = alloc_entry[i].rob;
+        unique case (alloc_entry[i].port)
           4'(PORT_LD0): port_d[i] = 2'd0;
           4'(PORT_LD1): port_d[i] = 2'd1;
           default: port_d[i] = 2'(SEL_ST);
         endcase
-        src_valid_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_valid;
-        src_class_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_class;
-        src_tag_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_tag;
-        src_ready_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_ready;
-        src_shadow_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_shadow;
-        src_valid_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_valid;
-        src_class_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_class;
-        src_tag_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_tag;
-        src_ready_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_ready;
-        src_shadow_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_shadow;
+        src_valid_d[i][0] = alloc_entry[i].src1_valid;
+        src_class_d[i][0] = alloc_entry[i].src1_class;
+        src_tag_d[i][0] = alloc_entry[i].src1_tag;
+        src_ready_d[i][0] = alloc_entry[i].src1_ready;
+        src_shadow_d[i][0] = alloc_entry[i].src1_shadow;
+        src_valid_d[i][1] = alloc_entry[i].src2_valid;
+        src_class_d[i][1] = alloc_entry[i].src2_class;
+        src_tag_d[i][1] = alloc_entry[i].src2_tag;
+        src_ready_d[i][1] = alloc_entry[i].src2_ready;
+        src_shadow_d[i][1] = alloc_entry[i].src2_shadow;
         int_reads_d[i] = '0;
         for (int s = 0; s < SRCS; s++) begin
           if (src_valid_d[i][s] && src_class_d[i][s] == RC_INT) begin

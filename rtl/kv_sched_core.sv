@@ -283,25 +283,36 @@ module kv_sched_core
   );
 
   // ALLOCATION
-  // Each free entry learns how many free entries lie below it through a
-  // prefix count, and write slot s takes the free entry whose rank equals the
-  // number of valid slots below s.
+  // Each free entry learns how many free entries lie below it, up to WIDTH,
+  // as a thermometer code from a parallel prefix. Write slot s takes the free
+  // entry whose count equals the number of valid slots below s. Thermometer
+  // codes add with an AND-OR per bit, which is shorter than a saturating
+  // adder at every level of the prefix.
   localparam int unsigned LEVELS = IDX_W;
 
-  logic [LEVELS:0][ENTRIES-1:0][RANK_W-1:0] prefix;
-  logic [ENTRIES-1:0][RANK_W-1:0]           free_rank;
-  logic [WIDTH-1:0][RANK_W-1:0]             slot_rank;
+  typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
 
-  function automatic logic [RANK_W-1:0] add_sat(input logic [RANK_W-1:0] a,
-                                                input logic [RANK_W-1:0] b);
-    logic [RANK_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return (sum > (RANK_W + 1)'(WIDTH)) ? RANK_W'(WIDTH) : sum[RANK_W-1:0];
+  function automatic therm_t therm_add(input therm_t a, input therm_t b);
+    therm_t sum;
+    for (int m = 1; m <= WIDTH; m++) begin
+      sum[m] = a[m] | b[m];
+      for (int j = 1; j < m; j++) begin
+        sum[m] = sum[m] | (a[j] & b[m-j]);
+      end
+    end
+    return sum;
   endfunction
 
+  therm_t [LEVELS:0][ENTRIES-1:0]      prefix;
+  therm_t [ENTRIES-1:0]                free_below;
+  logic   [ENTRIES-1:0][WIDTH-1:0]     free_rank;  // one-hot, zero past WIDTH - 1
+  logic   [WIDTH-1:0][WIDTH-1:0]       slot_rank;  // one-hot
+  logic   [ENTRIES-1:0]                free;
+
   always_comb begin
+    free = ~valid_q;
     for (int i = 0; i < ENTRIES; i++) begin
-      prefix[0][i] = RANK_W'(!valid_q[i]);
+      prefix[0][i] = therm_t'(free[i]);
     end
   end
 
@@ -310,7 +321,7 @@ module kv_sched_core
       for (int i = 0; i < ENTRIES; i++) begin
         prefix[l+1][i] = prefix[l][i];
         if (i >= (1 << l)) begin
-          prefix[l+1][i] = add_sat(prefix[l][i], prefix[l][i-(1<<l)]);
+          prefix[l+1][i] = therm_add(prefix[l][i], prefix[l][i-(1<<l)]);
         end
       end
     end
@@ -318,15 +329,71 @@ module kv_sched_core
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      free_rank[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      free_below[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      for (int r = 0; r < WIDTH; r++) begin
+        free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
+      end
     end
     for (int s = 0; s < WIDTH; s++) begin
-      slot_rank[s] = '0;
+      int below;
+      below = 0;
       for (int k = 0; k < s; k++) begin
-        slot_rank[s] = slot_rank[s] + RANK_W'(iq.wr_valid[k]);
+        below = below + int'(iq.wr_valid[k]);
       end
+      slot_rank[s] = WIDTH'(1) << below;
       for (int i = 0; i < ENTRIES; i++) begin
-        alloc[s][i] = iq.wr_valid[s] && !valid_q[i] && (free_rank[i] == slot_rank[s]);
+        alloc[s][i] = iq.wr_valid[s] && free[i] && |(free_rank[i] & slot_rank[s]);
+      end
+    end
+  end
+
+  // Written entry, one-hot over the slots
+  logic      [ENTRIES-1:0] written;
+  iq_entry_t [ENTRIES-1:0] write_entry;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      written[i] = 1'b0;
+      write_entry[i] = '0;
+      for (int s = 0; s < WIDTH; s++) begin
+        written[i] = written[i] | alloc[s][i];
+        write_entry[i] = write_entry[i] | (alloc[s][i] ? iq.wr_entry[s] : '0);
+      end
+    end
+  end
+
+  // Ready bits and masks of the dispatch slots
+  // A written source keeps its mask only while valid and ready, less this
+  // cycle's close, and loses it to this cycle's cancel.
+  logic    [WIDTH-1:0][NUM_SRCS-1:0]   slot_ready;
+  shadow_t [WIDTH-1:0][NUM_SRCS-1:0]   slot_mask;
+  logic    [ENTRIES-1:0][NUM_SRCS-1:0] write_ready;
+  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0] write_mask;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      logic [NUM_SRCS-1:0] src_valid;
+      logic [NUM_SRCS-1:0] src_ready;
+      shadow_t [NUM_SRCS-1:0] src_shadow;
+      src_valid = {iq.wr_entry[s].src3_valid, iq.wr_entry[s].src2_valid,
+                   iq.wr_entry[s].src1_valid};
+      src_ready = {iq.wr_entry[s].src3_ready, iq.wr_entry[s].src2_ready,
+                   iq.wr_entry[s].src1_ready};
+      src_shadow = {iq.wr_entry[s].src3_shadow, iq.wr_entry[s].src2_shadow,
+                    iq.wr_entry[s].src1_shadow};
+      for (int k = 0; k < NUM_SRCS; k++) begin
+        logic usable;
+        usable = src_valid[k] && src_ready[k] && !(|(src_shadow[k] & wake.cancel_mask));
+        slot_ready[s][k] = !src_valid[k] || usable;
+        slot_mask[s][k] = usable ? (src_shadow[k] & ~wake.close_mask) : '0;
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      write_ready[i] = '0;
+      write_mask[i] = '0;
+      for (int s = 0; s < WIDTH; s++) begin
+        write_ready[i] = write_ready[i] | (alloc[s][i] ? slot_ready[s] : '0);
+        write_mask[i] = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
       end
     end
   end
@@ -336,9 +403,12 @@ module kv_sched_core
   shadow_t [ENTRIES-1:0][NUM_SRCS-1:0] mask_next;
   logic    [NUM_WAKE-1:0]              wake_live;
 
+  // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
+  // cancel. Selects, delay lines and load wakeups drop them from flopped
+  // state, so the cancel stays out of the path behind every grant.
   always_comb begin
     for (int c = 0; c < NUM_WAKE; c++) begin
-      wake_live[c] = wake.wake[c].valid && !(|(wake.wake[c].shadow & wake.cancel_mask));
+      wake_live[c] = wake.wake[c].valid;
     end
     for (int i = 0; i < ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRCS; s++) begin
@@ -374,7 +444,6 @@ module kv_sched_core
   // kept apart from the sources, because a later wakeup of a ready source
   // would otherwise replace a bit that the copy in register read still holds.
   logic [ENTRIES-1:0] issue_now;
-  logic [ENTRIES-1:0] written;
   logic [ENTRIES-1:0] issued_cancel;
   logic [ENTRIES-1:0] issued_clear;
   logic [ENTRIES-1:0] held;
@@ -382,10 +451,6 @@ module kv_sched_core
 
   always_comb begin
     issue_now = grant[0] | grant[1];
-    written = '0;
-    for (int s = 0; s < WIDTH; s++) begin
-      written |= alloc[s];
-    end
     for (int i = 0; i < ENTRIES; i++) begin
       issued_cancel[i] = issued_q[i] && |(issued_mask_q[i] & wake.cancel_mask);
       issued_clear[i] = !(|(issued_mask_q[i] & ~wake.close_mask));
@@ -407,23 +472,11 @@ module kv_sched_core
         ready_q[i] <= ready_next[i];
         mask_q[i] <= mask_next[i];
       end
-      for (int s = 0; s < WIDTH; s++) begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          if (alloc[s][i]) begin
-            issued_q[i] <= 1'b0;
-            ready_q[i][0] <= !iq.wr_entry[s].src1_valid || (iq.wr_entry[s].src1_ready &&
-                !(|(iq.wr_entry[s].src1_shadow & wake.cancel_mask)));
-            ready_q[i][1] <= !iq.wr_entry[s].src2_valid || (iq.wr_entry[s].src2_ready &&
-                !(|(iq.wr_entry[s].src2_shadow & wake.cancel_mask)));
-            ready_q[i][2] <= !iq.wr_entry[s].src3_valid || (iq.wr_entry[s].src3_ready &&
-                !(|(iq.wr_entry[s].src3_shadow & wake.cancel_mask)));
-            mask_q[i][0] <= entry_src_mask(iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_ready,
-                                           iq.wr_entry[s].src1_shadow);
-            mask_q[i][1] <= entry_src_mask(iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_ready,
-                                           iq.wr_entry[s].src2_shadow);
-            mask_q[i][2] <= entry_src_mask(iq.wr_entry[s].src3_valid, iq.wr_entry[s].src3_ready,
-                                           iq.wr_entry[s].src3_shadow);
-          end
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (written[i]) begin
+          issued_q[i] <= 1'b0;
+          ready_q[i] <= write_ready[i];
+          mask_q[i] <= write_mask[i];
         end
       end
     end
@@ -435,37 +488,25 @@ module kv_sched_core
     end
   end
 
-  // A written source keeps its mask only while valid and ready, less this
-  // cycle's close, and loses it to this cycle's cancel.
-  function automatic shadow_t entry_src_mask(input logic src_valid, input logic src_ready,
-                                             input shadow_t src_shadow);
-    if (!src_valid || !src_ready || |(src_shadow & wake.cancel_mask)) begin
-      return '0;
-    end
-    return src_shadow & ~wake.close_mask;
-  endfunction
-
   always_ff @(posedge clk) begin
-    for (int s = 0; s < WIDTH; s++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (alloc[s][i]) begin
-          src_q[i][0] <= '{iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_class,
-                           iq.wr_entry[s].src1_tag};
-          src_q[i][1] <= '{iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_class,
-                           iq.wr_entry[s].src2_tag};
-          src_q[i][2] <= '{iq.wr_entry[s].src3_valid, iq.wr_entry[s].src3_class,
-                           iq.wr_entry[s].src3_tag};
-          tid_q[i] <= iq.wr_entry[s].tid;
-          rob_q[i] <= iq.wr_entry[s].rob;
-          uclass_q[i] <= iq.wr_entry[s].uclass;
-          bound_q[0][i] <= (iq.wr_entry[s].port == 4'(PORT_LO));
-          bound_q[1][i] <= (iq.wr_entry[s].port == 4'(PORT_HI));
-          offset_q[i] <= result_offset(iq.wr_entry[s].uclass);
-          late_q[i] <= is_late(iq.wr_entry[s].uclass);
-          dst_valid_q[i] <= iq.wr_entry[s].dst_valid;
-          dst_class_q[i] <= iq.wr_entry[s].dst_class;
-          dst_tag_q[i] <= iq.wr_entry[s].dst_tag;
-        end
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (written[i]) begin
+        src_q[i][0] <= '{write_entry[i].src1_valid, write_entry[i].src1_class,
+                         write_entry[i].src1_tag};
+        src_q[i][1] <= '{write_entry[i].src2_valid, write_entry[i].src2_class,
+                         write_entry[i].src2_tag};
+        src_q[i][2] <= '{write_entry[i].src3_valid, write_entry[i].src3_class,
+                         write_entry[i].src3_tag};
+        tid_q[i] <= write_entry[i].tid;
+        rob_q[i] <= write_entry[i].rob;
+        uclass_q[i] <= write_entry[i].uclass;
+        bound_q[0][i] <= (write_entry[i].port == 4'(PORT_LO));
+        bound_q[1][i] <= (write_entry[i].port == 4'(PORT_HI));
+        offset_q[i] <= result_offset(write_entry[i].uclass);
+        late_q[i] <= is_late(write_entry[i].uclass);
+        dst_valid_q[i] <= write_entry[i].dst_valid;
+        dst_class_q[i] <= write_entry[i].dst_class;
+        dst_tag_q[i] <= write_entry[i].dst_tag;
       end
     end
   end

@@ -9,6 +9,7 @@ module kv_int_sched_chk
     input logic                                   rst_n,
     input kill_t    [NUM_THREADS-1:0]             kill,
     input shadow_t                                cancel_mask,
+    input wakeup_t  [NUM_WAKE-1:0]                wake,
     input sel_uop_t [1:0]                         sel_uop,
     input logic     [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
     input logic     [IQ_COUNT_W-1:0]              free_count,
@@ -132,6 +133,13 @@ module kv_int_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n) occ[t] == occ_count[t]);
   end
 
+  // The queue drops no wakeup for a cancel, so every producer must.
+  for (genvar c = 0; c < NUM_WAKE; c++) begin : g_wake
+    a_wake_not_cancelled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wake[c].valid |-> (wake[c].shadow & cancel_mask) == '0);
+  end
+
 endmodule
 
 bind kv_int_sched kv_int_sched_chk #(
@@ -141,6 +149,7 @@ bind kv_int_sched kv_int_sched_chk #(
     .rst_n         (rst_n),
     .kill          (flush.kill),
     .cancel_mask   (wake.cancel_mask),
+    .wake          (wake.wake),
     .sel_uop       (sel.uop),
     .occ           (iq.occ),
     .free_count    (iq.free_count),

@@ -1,3 +1,2 @@
-../kv_mem_sched_age.sv
 ../kv_replay_ctrl.sv
 ../kv_mem_sched.sv
