@@ -247,14 +247,27 @@ module kv_mem_sched
   // READ-PORT BUDGET
   // Two loads and a store with integer base and data need four reads. The
   // store gives way first, and port 5 gives way while the store has been
-  // skipped, so neither side can starve.
+  // skipped, so neither side can starve. The reads of each pick are taken
+  // as two flopped per-entry bits through an OR tree, and the budget is a
+  // threshold on those six bits, so no adder follows the grant.
   logic             over_budget;
   logic             store_skipped_q;
   logic [PORTS-1:0] sel_ok;
+  logic [PORTS-1:0] pick_one_read;
+  logic [PORTS-1:0] pick_two_reads;
 
   always_comb begin
-    over_budget = (3'(grant_reads[0]) + 3'(grant_reads[1]) + 3'(grant_reads[SEL_ST])) >
-        3'(INT_READS);
+    for (int p = 0; p < PORTS; p++) begin
+      logic [ENTRIES-1:0] one_read;
+      logic [ENTRIES-1:0] two_reads;
+      for (int i = 0; i < ENTRIES; i++) begin
+        one_read[i] = |int_reads_q[i];
+        two_reads[i] = int_reads_q[i][1];
+      end
+      pick_one_read[p] = |(grant[p] & one_read);
+      pick_two_reads[p] = |(grant[p] & two_reads);
+    end
+    over_budget = ($countones({pick_one_read, pick_two_reads}) > INT_READS);
     sel_ok = granted;
     if (over_budget) begin
       if (store_skipped_q) begin
