@@ -119,24 +119,28 @@ module kv_mem_sched
   logic      [WIDTH-1:0][ENTRIES-1:0]   alloc_slots;
   logic      [ENTRIES-1:0]              alloc;
   iq_entry_t [ENTRIES-1:0]              alloc_entry;
-  therm_t    [LEVELS:0][ENTRIES-1:0]    prefix;
   therm_t    [ENTRIES-1:0]              free_below;
   logic      [ENTRIES-1:0][WIDTH-1:0]   free_rank;  // one-hot, zero past WIDTH - 1
   logic      [ENTRIES-1:0]              free;
 
-  always_comb begin
-    free = ~valid_q;
-    for (int i = 0; i < ENTRIES; i++) begin
-      prefix[0][i] = therm_t'(free[i]);
-    end
-  end
+  assign free = ~valid_q;
 
-  for (genvar l = 0; l < LEVELS; l++) begin : g_prefix
-    always_comb begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        prefix[l+1][i] = prefix[l][i];
-        if (i >= (1 << l)) begin
-          prefix[l+1][i] = therm_add(prefix[l][i], prefix[l][i-(1<<l)]);
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    therm_t [ENTRIES-1:0] count;  // free entries in the 2^l entries up to each one
+
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = therm_t'(free[i]);
+        end
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = g_level[l-1].count[i];
+          if (i >= (1 << (l - 1))) begin
+            count[i] = therm_add(g_level[l-1].count[i], g_level[l-1].count[i-(1<<(l-1))]);
+          end
         end
       end
     end
@@ -154,13 +158,13 @@ module kv_mem_sched
       wr_rank[k] = WIDTH'(1) << below;
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      free_below[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
       for (int r = 0; r < WIDTH; r++) begin
         free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
       end
+      alloc[i] = 1'b0;
+      alloc_entry[i] = '0;
     end
-    alloc = '0;
-    alloc_entry = '0;
     wr_entry_idx = '0;
     for (int k = 0; k < WIDTH; k++) begin
       for (int i = 0; i < ENTRIES; i++) begin

@@ -22,7 +22,6 @@ module kv_sched_core
   localparam int unsigned MAX_LAT = (LAT_I2F > LAT_FP) ? LAT_I2F : LAT_FP;
   localparam int unsigned OFFSETS = MAX_LAT + 2;  // a result is on its bus at select + latency + 1
   localparam int unsigned IMMEDIATE = 1 + LAT_ALU;  // offset woken in the select cycle
-  localparam int unsigned RANK_W = $clog2(WIDTH + 1);
 
   typedef logic [OFFSETS-1:0] offset_t;
 
@@ -303,25 +302,29 @@ module kv_sched_core
     return sum;
   endfunction
 
-  therm_t [LEVELS:0][ENTRIES-1:0]      prefix;
   therm_t [ENTRIES-1:0]                free_below;
   logic   [ENTRIES-1:0][WIDTH-1:0]     free_rank;  // one-hot, zero past WIDTH - 1
   logic   [WIDTH-1:0][WIDTH-1:0]       slot_rank;  // one-hot
   logic   [ENTRIES-1:0]                free;
 
-  always_comb begin
-    free = ~valid_q;
-    for (int i = 0; i < ENTRIES; i++) begin
-      prefix[0][i] = therm_t'(free[i]);
-    end
-  end
+  assign free = ~valid_q;
 
-  for (genvar l = 0; l < LEVELS; l++) begin : g_prefix
-    always_comb begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        prefix[l+1][i] = prefix[l][i];
-        if (i >= (1 << l)) begin
-          prefix[l+1][i] = therm_add(prefix[l][i], prefix[l][i-(1<<l)]);
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    therm_t [ENTRIES-1:0] count;  // free entries in the 2^l entries up to each one
+
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = therm_t'(free[i]);
+        end
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = g_level[l-1].count[i];
+          if (i >= (1 << (l - 1))) begin
+            count[i] = therm_add(g_level[l-1].count[i], g_level[l-1].count[i-(1<<(l-1))]);
+          end
         end
       end
     end
@@ -329,7 +332,7 @@ module kv_sched_core
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      free_below[i] = (i == 0) ? '0 : prefix[LEVELS][i-1];
+      free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
       for (int r = 0; r < WIDTH; r++) begin
         free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
       end
