@@ -97,7 +97,9 @@ module kv_mem_sched
   // WRITE ALLOCATION
   // Each free entry learns how many free entries lie below it, up to WIDTH,
   // as a thermometer code from a parallel prefix, and write slot k takes the
-  // free entry whose count equals the number of live writes below k.
+  // free entry whose count equals the number of valid writes below k. A
+  // write that this cycle's kill removes still takes its entry, which is
+  // left free, so the kill compare stays out of the allocation path.
   localparam int unsigned LEVELS = $clog2(ENTRIES);
 
   typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
@@ -153,7 +155,7 @@ module kv_mem_sched
           !is_killed(flush.kill[iq.wr_entry[k].tid], iq.wr_entry[k].rob);
       below = 0;
       for (int m = 0; m < k; m++) begin
-        below = below + int'(wr_ok[m]);
+        below = below + int'(iq.wr_valid[m]);
       end
       wr_rank[k] = WIDTH'(1) << below;
     end
@@ -168,8 +170,8 @@ module kv_mem_sched
     wr_entry_idx = '0;
     for (int k = 0; k < WIDTH; k++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        alloc_slots[k][i] = wr_ok[k] && free[i] && |(free_rank[i] & wr_rank[k]);
-        alloc[i] = alloc[i] | alloc_slots[k][i];
+        alloc_slots[k][i] = iq.wr_valid[k] && free[i] && |(free_rank[i] & wr_rank[k]);
+        alloc[i] = alloc[i] | (alloc_slots[k][i] && wr_ok[k]);
         alloc_entry[i] = alloc_entry[i] | (alloc_slots[k][i] ? iq.wr_entry[k] : '0);
         wr_entry_idx[k] = wr_entry_idx[k] | (alloc_slots[k][i] ? entry_t'(i) : '0);
       end
@@ -318,7 +320,7 @@ module kv_mem_sched
       .READ_PORTS(PORTS)
   ) u_payload (
       .clk(clk),
-      .we(wr_ok),
+      .we(iq.wr_valid),
       .waddr(wr_entry_idx),
       .wdata(wr_payload),
       .raddr(grant_idx),
