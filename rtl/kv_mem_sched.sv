@@ -22,8 +22,6 @@ module kv_mem_sched
   localparam int unsigned PORTS = 3;
   localparam int unsigned SEL_ST = 2;  // select index of the store port
   localparam int unsigned INT_READS = 3;  // integer file ports shared by 4 to 6
-  localparam int unsigned RANK_W = $clog2(WIDTH + 1);
-  localparam int unsigned WSLOT_W = $clog2(WIDTH);
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -97,44 +95,85 @@ module kv_mem_sched
   end
 
   // WRITE ALLOCATION
-  // Write slot k takes the free entry whose rank among free entries equals
-  // the number of valid writes below k.
-  logic   [WIDTH-1:0]                wr_ok;
-  logic   [WIDTH-1:0][RANK_W-1:0]    wr_ord;
-  entry_t [WIDTH-1:0]                wr_entry_idx;
-  logic   [ENTRIES-1:0]              alloc;
-  logic   [ENTRIES-1:0][WSLOT_W-1:0] alloc_slot;
-  logic   [ENTRIES-1:0][RANK_W-1:0]  free_rank;
+  // Each free entry learns how many free entries lie below it, up to WIDTH,
+  // as a thermometer code from a parallel prefix, and write slot k takes the
+  // free entry whose count equals the number of valid writes below k. A
+  // write that this cycle's kill removes still takes its entry, which is
+  // left free, so the kill compare stays out of the allocation path.
+  localparam int unsigned LEVELS = $clog2(ENTRIES);
+
+  typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
+
+  function automatic therm_t therm_add(input therm_t a, input therm_t b);
+    therm_t sum;
+    for (int m = 1; m <= WIDTH; m++) begin
+      sum[m] = a[m] | b[m];
+      for (int j = 1; j < m; j++) begin
+        sum[m] = sum[m] | (a[j] & b[m-j]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic      [WIDTH-1:0]                wr_ok;
+  logic      [WIDTH-1:0][WIDTH-1:0]     wr_rank;  // one-hot
+  entry_t    [WIDTH-1:0]                wr_entry_idx;
+  logic      [WIDTH-1:0][ENTRIES-1:0]   alloc_slots;
+  logic      [ENTRIES-1:0]              alloc;
+  iq_entry_t [ENTRIES-1:0]              alloc_entry;
+  therm_t    [ENTRIES-1:0]              free_below;
+  logic      [ENTRIES-1:0][WIDTH-1:0]   free_rank;  // one-hot, zero past WIDTH - 1
+  logic      [ENTRIES-1:0]              free;
+
+  assign free = ~valid_q;
+
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    therm_t [ENTRIES-1:0] count;  // free entries in the 2^l entries up to each one
+
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = therm_t'(free[i]);
+        end
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = g_level[l-1].count[i];
+          if (i >= (1 << (l - 1))) begin
+            count[i] = therm_add(g_level[l-1].count[i], g_level[l-1].count[i-(1<<(l-1))]);
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
+      int below;
       wr_ok[k] = iq.wr_valid[k] &&
           !is_killed(flush.kill[iq.wr_entry[k].tid], iq.wr_entry[k].rob);
-    end
-    for (int k = 0; k < WIDTH; k++) begin
-      wr_ord[k] = '0;
+      below = 0;
       for (int m = 0; m < k; m++) begin
-        wr_ord[k] = wr_ord[k] + RANK_W'(wr_ok[m]);
+        below = below + int'(iq.wr_valid[m]);
       end
+      wr_rank[k] = WIDTH'(1) << below;
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      free_rank[i] = '0;
-      for (int m = 0; m < i; m++) begin
-        if (!valid_q[m] && free_rank[i] != RANK_W'(WIDTH)) begin
-          free_rank[i] = free_rank[i] + 1'b1;
-        end
+      free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
+      for (int r = 0; r < WIDTH; r++) begin
+        free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
       end
+      alloc[i] = 1'b0;
+      alloc_entry[i] = '0;
     end
-    alloc = '0;
-    alloc_slot = '0;
     wr_entry_idx = '0;
     for (int k = 0; k < WIDTH; k++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (wr_ok[k] && !valid_q[i] && free_rank[i] == wr_ord[k]) begin
-          alloc[i] = 1'b1;
-          alloc_slot[i] = WSLOT_W'(k);
-          wr_entry_idx[k] = entry_t'(i);
-        end
+        alloc_slots[k][i] = iq.wr_valid[k] && free[i] && |(free_rank[i] & wr_rank[k]);
+        alloc[i] = alloc[i] | (alloc_slots[k][i] && wr_ok[k]);
+        alloc_entry[i] = alloc_entry[i] | (alloc_slots[k][i] ? iq.wr_entry[k] : '0);
+        wr_entry_idx[k] = wr_entry_idx[k] | (alloc_slots[k][i] ? entry_t'(i) : '0);
       end
     end
   end
@@ -152,18 +191,27 @@ module kv_mem_sched
     end
   end
 
-  kv_mem_sched_age #(
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
+
+  kv_age_matrix #(
       .ENTRIES(ENTRIES),
-      .WRITES(WIDTH),
-      .PORTS(PORTS)
+      .WRITES (WIDTH)
   ) u_age (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .alloc(alloc),
-      .alloc_slot(alloc_slot),
-      .req(req),
-      .grant(grant)
+      .alloc(alloc_slots),
+      .older(older)
   );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_pick
+    kv_age_pick #(
+        .ENTRIES(ENTRIES)
+    ) u_pick (
+        .request(req[p]),
+        .older  (older),
+        .grant  (grant[p])
+    );
+  end
 
   // Granted entry fields, muxed by the one-hot grant
   logic    [PORTS-1:0]           granted;
@@ -205,14 +253,27 @@ module kv_mem_sched
   // READ-PORT BUDGET
   // Two loads and a store with integer base and data need four reads. The
   // store gives way first, and port 5 gives way while the store has been
-  // skipped, so neither side can starve.
+  // skipped, so neither side can starve. The reads of each pick are taken
+  // as two flopped per-entry bits through an OR tree, and the budget is a
+  // threshold on those six bits, so no adder follows the grant.
   logic             over_budget;
   logic             store_skipped_q;
   logic [PORTS-1:0] sel_ok;
+  logic [PORTS-1:0] pick_one_read;
+  logic [PORTS-1:0] pick_two_reads;
 
   always_comb begin
-    over_budget = (3'(grant_reads[0]) + 3'(grant_reads[1]) + 3'(grant_reads[SEL_ST])) >
-        3'(INT_READS);
+    for (int p = 0; p < PORTS; p++) begin
+      logic [ENTRIES-1:0] one_read;
+      logic [ENTRIES-1:0] two_reads;
+      for (int i = 0; i < ENTRIES; i++) begin
+        one_read[i] = |int_reads_q[i];
+        two_reads[i] = int_reads_q[i][1];
+      end
+      pick_one_read[p] = |(grant[p] & one_read);
+      pick_two_reads[p] = |(grant[p] & two_reads);
+    end
+    over_budget = ($countones({pick_one_read, pick_two_reads}) > INT_READS);
     sel_ok = granted;
     if (over_budget) begin
       if (store_skipped_q) begin
@@ -259,7 +320,7 @@ module kv_mem_sched
       .READ_PORTS(PORTS)
   ) u_payload (
       .clk(clk),
-      .we(wr_ok),
+      .we(iq.wr_valid),
       .waddr(wr_entry_idx),
       .wdata(wr_payload),
       .raddr(grant_idx),
@@ -330,6 +391,7 @@ module kv_mem_sched
   logic [ENTRIES-1:0] selected;
   logic [ENTRIES-1:0] resolved_free;
   logic [ENTRIES-1:0] resolved_retry;
+  logic [ENTRIES-1:0] store_release;  // issued store that no live slot can reach
 
   always_comb begin
     selected = '0;
@@ -337,6 +399,10 @@ module kv_mem_sched
       if (sel_ok[p]) begin
         selected = selected | grant[p];
       end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      store_release[i] = port_q[i] == 2'(SEL_ST) && issued_q[i] && !cancel_hit[i] &&
+          (entry_shadow[i] & ~close_now) == '0;
     end
     resolved_free = '0;
     resolved_retry = '0;
@@ -386,10 +452,11 @@ module kv_mem_sched
           end else begin
             src_shadow_d[i][s] = src_shadow_q[i][s] & ~close_now;
           end
+          // Producers drop wakeups that carry a cancelled slot, so no cancel
+          // is needed behind the broadcast.
           for (int c = 0; c < NUM_WAKE; c++) begin
             if (wake.wake[c].valid && wake.wake[c].rclass == src_class_q[i][s] &&
-                wake.wake[c].tag == src_tag_q[i][s] &&
-                (wake.wake[c].shadow & cancel_now) == '0) begin
+                wake.wake[c].tag == src_tag_q[i][s]) begin
               src_ready_d[i][s] = 1'b1;
               src_shadow_d[i][s] = wake.wake[c].shadow & ~close_now;
             end
@@ -397,11 +464,7 @@ module kv_mem_sched
         end
 
         // Removal
-        if (port_q[i] == 2'(SEL_ST) && issued_q[i] && !cancel_hit[i] &&
-            (entry_shadow[i] & ~close_now) == '0) begin
-          valid_d[i] = 1'b0;
-        end
-        if (resolved_free[i] || killed[i]) begin
+        if (store_release[i] || resolved_free[i] || killed[i]) begin
           valid_d[i] = 1'b0;
         end
       end
@@ -410,23 +473,23 @@ module kv_mem_sched
       if (alloc[i]) begin
         valid_d[i] = 1'b1;
         issued_d[i] = 1'b0;
-        tid_d[i] = iq.wr_entry[alloc_slot[i]].tid;
-        rob_d[i] = iq.wr_entry[alloc_slot[i]].rob;
-        unique case (iq.wr_entry[alloc_slot[i]].port)
+        tid_d[i] = alloc_entry[i].tid;
+        rob_d[i] = alloc_entry[i].rob;
+        unique case (alloc_entry[i].port)
           4'(PORT_LD0): port_d[i] = 2'd0;
           4'(PORT_LD1): port_d[i] = 2'd1;
           default: port_d[i] = 2'(SEL_ST);
         endcase
-        src_valid_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_valid;
-        src_class_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_class;
-        src_tag_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_tag;
-        src_ready_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_ready;
-        src_shadow_d[i][0] = iq.wr_entry[alloc_slot[i]].src1_shadow;
-        src_valid_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_valid;
-        src_class_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_class;
-        src_tag_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_tag;
-        src_ready_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_ready;
-        src_shadow_d[i][1] = iq.wr_entry[alloc_slot[i]].src2_shadow;
+        src_valid_d[i][0] = alloc_entry[i].src1_valid;
+        src_class_d[i][0] = alloc_entry[i].src1_class;
+        src_tag_d[i][0] = alloc_entry[i].src1_tag;
+        src_ready_d[i][0] = alloc_entry[i].src1_ready;
+        src_shadow_d[i][0] = alloc_entry[i].src1_shadow;
+        src_valid_d[i][1] = alloc_entry[i].src2_valid;
+        src_class_d[i][1] = alloc_entry[i].src2_class;
+        src_tag_d[i][1] = alloc_entry[i].src2_tag;
+        src_ready_d[i][1] = alloc_entry[i].src2_ready;
+        src_shadow_d[i][1] = alloc_entry[i].src2_shadow;
         int_reads_d[i] = '0;
         for (int s = 0; s < SRCS; s++) begin
           if (src_valid_d[i][s] && src_class_d[i][s] == RC_INT) begin
@@ -467,37 +530,75 @@ module kv_mem_sched
   end
 
   // OCCUPANCY
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_d;
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_q;
-  logic [IQ_COUNT_W-1:0]                  free_count_d;
-  logic [IQ_COUNT_W-1:0]                  free_count_q;
-  logic [1:0][IQ_COUNT_W-1:0]             port_occ_d;
-  logic [1:0][IQ_COUNT_W-1:0]             port_occ_q;
+  // Counts are registers moved by the events of the cycle: live writes of
+  // the dispatch group, and leaves over the OR of kill, load resolution and
+  // store release, so an entry that a kill and a release both reach leaves
+  // once. Every event comes from flops through a few gates.
+  typedef logic [IQ_COUNT_W-1:0] count_t;
+
+  function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      sum = sum + count_t'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  function automatic count_t count_slots(input logic [WIDTH-1:0] bits);
+    count_t sum;
+    sum = '0;
+    for (int k = 0; k < WIDTH; k++) begin
+      sum = sum + count_t'(bits[k]);
+    end
+    return sum;
+  endfunction
+
+  count_t [NUM_THREADS-1:0]            occ_q;
+  count_t                              free_count_q;
+  count_t [1:0]                        port_occ_q;
+  logic   [NUM_THREADS-1:0][ENTRIES-1:0] entry_of_thread;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] write_of_thread;
+  logic   [1:0][ENTRIES-1:0]           entry_of_port;
+  logic   [1:0][WIDTH-1:0]             write_of_port;
+  logic   [ENTRIES-1:0]                leave;
 
   always_comb begin
-    occ_d = '0;
-    port_occ_d = '0;
-    free_count_d = IQ_COUNT_W'(ENTRIES);
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (valid_d[i]) begin
-        occ_d[tid_d[i]] = occ_d[tid_d[i]] + 1'b1;
-        free_count_d = free_count_d - 1'b1;
-        if (port_d[i] != 2'(SEL_ST)) begin
-          port_occ_d[port_d[i][0]] = port_occ_d[port_d[i][0]] + 1'b1;
-        end
+    leave = valid_q & (killed | resolved_free | store_release);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_of_thread[t][i] = (tid_q[i] == tid_t'(t));
       end
+      for (int k = 0; k < WIDTH; k++) begin
+        write_of_thread[t][k] = wr_ok[k] && (iq.wr_entry[k].tid == tid_t'(t));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_of_port[p][i] = (port_q[i] == 2'(p));
+      end
+    end
+    for (int k = 0; k < WIDTH; k++) begin
+      write_of_port[0][k] = wr_ok[k] && (iq.wr_entry[k].port == 4'(PORT_LD0));
+      write_of_port[1][k] = wr_ok[k] && (iq.wr_entry[k].port == 4'(PORT_LD1));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occ_q <= '0;
-      free_count_q <= IQ_COUNT_W'(ENTRIES);
+      free_count_q <= count_t'(ENTRIES);
       port_occ_q <= '0;
     end else begin
-      occ_q <= occ_d;
-      free_count_q <= free_count_d;
-      port_occ_q <= port_occ_d;
+      free_count_q <= free_count_q + count_ones(leave) - count_slots(wr_ok);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        occ_q[t] <= occ_q[t] + count_slots(write_of_thread[t]) -
+            count_ones(leave & entry_of_thread[t]);
+      end
+      for (int p = 0; p < 2; p++) begin
+        port_occ_q[p] <= port_occ_q[p] + count_slots(write_of_port[p]) -
+            count_ones(leave & entry_of_port[p]);
+      end
     end
   end
 
