@@ -1,4 +1,4 @@
-// Performance counters.
+// Performance counters, incremented from the events of the previous cycle.
 module kv_perf_counters
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
@@ -20,6 +20,48 @@ module kv_perf_counters
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  // EVENT REGISTERS
+  // Events of thread t are kept only while t is active. A clear drops the
+  // events of its own cycle as well as the held ones.
+  logic                                       counted_q;  // event registers hold a cycle to count
+  logic   [  NUM_THREADS-1:0][    TAKE_W-1:0] renamed_q;
+  logic   [  NUM_THREADS-1:0][    TAKE_W-1:0] committed_q;
+  logic   [  NUM_THREADS-1:0]                 replay_miss_q;
+  logic   [  NUM_THREADS-1:0]                 replay_bank_q;
+  logic   [  NUM_THREADS-1:0]                 stall_valid_q;
+  stall_e [  NUM_THREADS-1:0]                 stall_q;
+  logic   [NUM_ISSUE_PORTS-1:0]               issued_q;
+  logic   [  NUM_THREADS-1:0][NUM_ISSUE_PORTS-1:0] thread_issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || perf.clear) begin
+      counted_q       <= 1'b0;
+      renamed_q       <= '0;
+      committed_q     <= '0;
+      replay_miss_q   <= '0;
+      replay_bank_q   <= '0;
+      stall_valid_q   <= '0;
+      stall_q         <= '0;
+      issued_q        <= '0;
+      thread_issued_q <= '0;
+    end else begin
+      counted_q <= 1'b1;
+      issued_q  <= perf.issued;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
+        committed_q[t]   <= cfg.active[t] ? commit.count[t] : '0;
+        replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
+        replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
+        stall_valid_q[t] <= cfg.active[t] && (perf.stall[t] != STALL_NONE);
+        stall_q[t]       <= perf.stall[t];
+        for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+          thread_issued_q[t][p] <= cfg.active[t] && perf.issued[p] &&
+              (perf.issued_tid[p] == tid_t'(t));
+        end
+      end
+    end
+  end
+
   // COUNTERS
   logic   [     CYCLES_W-1:0]                       cycles;
   count_t                                           cycles_hi_latched;
@@ -33,102 +75,150 @@ module kv_perf_counters
   count_t [  NUM_THREADS-1:0]                       replay_bank;
   count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles;
 
-  // EVENTS OF THE CYCLE
+  // NEXT VALUES
+  // The read port shows these, so a read sees every event up to the cycle
+  // before its access phase although the registers trail by one cycle.
   logic   [ISSUE_COUNT_W-1:0]                       issue_count;
-  logic   [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] thread_issue_count;
+  count_t                                           issue_used_next;
+  count_t                                           horizontal_waste_next;
+  count_t                                           vertical_waste_next;
+  count_t [  NUM_THREADS-1:0]                       renamed_next;
+  count_t [  NUM_THREADS-1:0]                       issued_next;
+  count_t [  NUM_THREADS-1:0]                       committed_next;
+  count_t [  NUM_THREADS-1:0]                       replay_miss_next;
+  count_t [  NUM_THREADS-1:0]                       replay_bank_next;
+  count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
 
   always_comb begin
     issue_count = '0;
-    thread_issue_count = '0;
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      issue_count = issue_count + ISSUE_COUNT_W'(perf.issued[p]);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (perf.issued[p] && perf.issued_tid[p] == tid_t'(t)) begin
-          thread_issue_count[t] = thread_issue_count[t] + 1'b1;
-        end
+      issue_count = issue_count + ISSUE_COUNT_W'(issued_q[p]);
+    end
+    issue_used_next       = issue_used + COUNT_W'(issue_count);
+    horizontal_waste_next = horizontal_waste;
+    vertical_waste_next   = vertical_waste;
+    if (counted_q && (issue_count != '0)) begin
+      horizontal_waste_next = horizontal_waste + COUNT_W'(NUM_ISSUE_PORTS - issue_count);
+    end
+    if (counted_q && (issue_count == '0)) begin
+      vertical_waste_next = vertical_waste + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [ISSUE_COUNT_W-1:0] thread_issue_count;
+      thread_issue_count = '0;
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        thread_issue_count = thread_issue_count + ISSUE_COUNT_W'(thread_issued_q[t][p]);
+      end
+      renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
+      issued_next[t]      = issued[t] + COUNT_W'(thread_issue_count);
+      committed_next[t]   = committed[t] + COUNT_W'(committed_q[t]);
+      replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
+      replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        stall_cycles_next[t][c] = stall_cycles[t][c] +
+            COUNT_W'(stall_valid_q[t] && (stall_q[t] == stall_e'(c)));
       end
     end
   end
 
-  // ENGINE COUNTERS
+  // UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
-      cycles <= '0;
+      cycles            <= '0;
       cycles_hi_latched <= '0;
-      issue_used <= '0;
-      horizontal_waste <= '0;
-      vertical_waste <= '0;
+      issue_used        <= '0;
+      horizontal_waste  <= '0;
+      vertical_waste    <= '0;
+      renamed           <= '0;
+      issued            <= '0;
+      committed         <= '0;
+      replay_miss       <= '0;
+      replay_bank       <= '0;
+      stall_cycles      <= '0;
     end else begin
       cycles <= cycles + 1'b1;
       if (perf.rd_addr == ADDR_CYCLES_LO) begin
         cycles_hi_latched <= cycles[CYCLES_W-1:COUNT_W];
       end
-      issue_used <= issue_used + COUNT_W'(issue_count);
-      if (issue_count != '0) begin
-        horizontal_waste <= horizontal_waste + COUNT_W'(NUM_ISSUE_PORTS - issue_count);
-      end else begin
-        vertical_waste <= vertical_waste + 1'b1;
-      end
-    end
-  end
-
-  // THREAD COUNTERS
-  // Threads that the mode leaves inactive count nothing.
-  always_ff @(posedge clk) begin
-    if (!rst_n || perf.clear) begin
-      renamed <= '0;
-      issued <= '0;
-      committed <= '0;
-      replay_miss <= '0;
-      replay_bank <= '0;
-      stall_cycles <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (cfg.active[t]) begin
-          renamed[t] <= renamed[t] + COUNT_W'(perf.renamed[t]);
-          issued[t] <= issued[t] + COUNT_W'(thread_issue_count[t]);
-          committed[t] <= committed[t] + COUNT_W'(commit.count[t]);
-          replay_miss[t] <= replay_miss[t] + COUNT_W'(perf.replay_miss[t]);
-          replay_bank[t] <= replay_bank[t] + COUNT_W'(perf.replay_bank[t]);
-          for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-            if (perf.stall[t] == stall_e'(c)) begin
-              stall_cycles[t][c] <= stall_cycles[t][c] + 1'b1;
-            end
-          end
-        end
-      end
+      issue_used       <= issue_used_next;
+      horizontal_waste <= horizontal_waste_next;
+      vertical_waste   <= vertical_waste_next;
+      renamed          <= renamed_next;
+      issued           <= issued_next;
+      committed        <= committed_next;
+      replay_miss      <= replay_miss_next;
+      replay_bank      <= replay_bank_next;
+      stall_cycles     <= stall_cycles_next;
     end
   end
 
   // READ PORT
-  logic [BLOCK_W-1:0] block;
-  logic [OFFSET_W-1:0] offset;
+  // Thread and cause are matched by comparison, so no index can pass the
+  // end of an array of eleven causes.
+  logic [      BLOCK_W-1:0] block;
+  logic [     OFFSET_W-1:0] offset;
   logic [STALL_INDEX_W-1:0] stall_index;
-  logic [BLOCK_W-1:0] thread_block;
-  tid_t thread;
-  logic thread_hit;
+  logic [      BLOCK_W-1:0] thread_block;
+  logic                     thread_hit;
+  logic                     stall_hit;
+  count_t                   thread_renamed;
+  count_t                   thread_issued;
+  count_t                   thread_committed;
+  count_t                   thread_replay_miss;
+  count_t                   thread_replay_bank;
+  count_t                   thread_stall;
 
   assign block = perf.rd_addr[APB_ADDR_W-1:THREAD_STRIDE_W];
   assign offset = perf.rd_addr[OFFSET_W-1:0];
   assign thread_block = block - FIRST_BLOCK;
-  assign thread = tid_t'(thread_block);
   assign thread_hit = (block >= FIRST_BLOCK) && (thread_block < BLOCK_W'(NUM_THREADS));
   assign stall_index = offset[OFFSET_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
+
+  always_comb begin
+    thread_renamed     = '0;
+    thread_issued      = '0;
+    thread_committed   = '0;
+    thread_replay_miss = '0;
+    thread_replay_bank = '0;
+    thread_stall       = '0;
+    stall_hit          = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_block == BLOCK_W'(t)) begin
+        thread_renamed     = renamed_next[t];
+        thread_issued      = issued_next[t];
+        thread_committed   = committed_next[t];
+        thread_replay_miss = replay_miss_next[t];
+        thread_replay_bank = replay_bank_next[t];
+        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+          if (stall_index == STALL_INDEX_W'(c)) begin
+            thread_stall = stall_cycles_next[t][c];
+          end
+        end
+      end
+    end
+    for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+      if (stall_index == STALL_INDEX_W'(c)) begin
+        stall_hit = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     perf.rd_hit  = 1'b1;
     perf.rd_data = '0;
     if (thread_hit) begin
       unique case (offset)
-        OFFSET_W'(OFFSET_RENAMED): perf.rd_data = renamed[thread];
-        OFFSET_W'(OFFSET_ISSUED): perf.rd_data = issued[thread];
-        OFFSET_W'(OFFSET_COMMITTED): perf.rd_data = committed[thread];
-        OFFSET_W'(OFFSET_REPLAY_MISS): perf.rd_data = replay_miss[thread];
-        OFFSET_W'(OFFSET_REPLAY_BANK): perf.rd_data = replay_bank[thread];
+        OFFSET_W'(OFFSET_RENAMED): perf.rd_data = thread_renamed;
+        OFFSET_W'(OFFSET_ISSUED): perf.rd_data = thread_issued;
+        OFFSET_W'(OFFSET_COMMITTED): perf.rd_data = thread_committed;
+        OFFSET_W'(OFFSET_REPLAY_MISS): perf.rd_data = thread_replay_miss;
+        OFFSET_W'(OFFSET_REPLAY_BANK): perf.rd_data = thread_replay_bank;
         default: begin
-          if (offset[1:0] == 2'b00 && offset >= OFFSET_W'(OFFSET_STALL)
-              && stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES)) begin
-            perf.rd_data = stall_cycles[thread][stall_index];
+          if (offset[1:0] == 2'b00 && offset >= OFFSET_W'(OFFSET_STALL) && stall_hit) begin
+            perf.rd_data = thread_stall;
           end else begin
             perf.rd_hit = 1'b0;
           end
@@ -138,9 +228,9 @@ module kv_perf_counters
       unique case (perf.rd_addr)
         ADDR_CYCLES_LO: perf.rd_data = cycles[COUNT_W-1:0];
         ADDR_CYCLES_HI: perf.rd_data = cycles_hi_latched;
-        ADDR_ISSUE_USED: perf.rd_data = issue_used;
-        ADDR_HORIZONTAL_WASTE: perf.rd_data = horizontal_waste;
-        ADDR_VERTICAL_WASTE: perf.rd_data = vertical_waste;
+        ADDR_ISSUE_USED: perf.rd_data = issue_used_next;
+        ADDR_HORIZONTAL_WASTE: perf.rd_data = horizontal_waste_next;
+        ADDR_VERTICAL_WASTE: perf.rd_data = vertical_waste_next;
         default: perf.rd_hit = 1'b0;
       endcase
     end

@@ -10,7 +10,10 @@ module kv_perf_counters_chk
     input logic [63:0] cycles,
     input logic [31:0] issue_used,
     input logic [31:0] horizontal_waste,
-    input logic [31:0] vertical_waste
+    input logic [31:0] vertical_waste,
+    input logic [31:0] issue_used_next,
+    input logic [31:0] horizontal_waste_next,
+    input logic [31:0] vertical_waste_next
 );
 
   localparam logic [APB_ADDR_W-1:0] THREAD_END = APB_ADDR_W'(12'h200 + 12'h80 * NUM_THREADS);
@@ -36,11 +39,12 @@ module kv_perf_counters_chk
   ) + 1);
 
   // Every cycle adds either the nine ports to used and horizontal waste, or
-  // one to vertical waste, so the sums stay tied to the cycle count.
+  // one to vertical waste, so the sums stay tied to the cycle count. The
+  // slot counts trail by a cycle, so their next values are compared.
   a_slot_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(issue_used + horizontal_waste)
-    == 32'(NUM_ISSUE_PORTS * (cycles[31:0] - vertical_waste)));
+    32'(issue_used_next + horizontal_waste_next)
+    == 32'(NUM_ISSUE_PORTS * (cycles[31:0] - vertical_waste_next)));
 
 endmodule
 
@@ -53,5 +57,8 @@ bind kv_perf_counters kv_perf_counters_chk u_kv_perf_counters_chk (
     .cycles(cycles),
     .issue_used(issue_used),
     .horizontal_waste(horizontal_waste),
-    .vertical_waste(vertical_waste)
+    .vertical_waste(vertical_waste),
+    .issue_used_next(issue_used_next),
+    .horizontal_waste_next(horizontal_waste_next),
+    .vertical_waste_next(vertical_waste_next)
 );

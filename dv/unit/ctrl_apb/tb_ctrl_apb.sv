@@ -656,6 +656,50 @@ module tb_ctrl_apb;
     read_all();
   endtask
 
+  // EVENTS NEXT TO A READ OR A CLEAR
+  // One cycle of events is placed one cycle before, in, one and two cycles
+  // after the access phase of a counter read or of a clear. The model checks
+  // every read, and the reads that follow show what each counter kept.
+  task automatic seq_adjacent();
+    addr_t targets[$];
+    data_t data;
+    logic  err;
+    targets = '{12'h108, 12'h10C, 12'h110, 12'h200, 12'h204, 12'h208, 12'h20C, 12'h210, 12'h220};
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        targets.push_back(addr_t'('h220 + 'h80 * t + 4 * c));
+      end
+      targets.push_back(addr_t'('h200 + 'h80 * t));
+    end
+    events_on = 1'b0;
+    for (int clear = 0; clear < 2; clear++) begin
+      foreach (targets[i]) begin
+        for (int lead = 1; lead <= 4; lead++) begin
+          wait_cycles(2);
+          @(posedge clk);
+          fork
+            begin
+              repeat (lead) @(posedge clk);
+              events_on = 1'b1;
+              @(posedge clk);
+              events_on = 1'b0;
+            end
+            begin
+              @(negedge clk);
+              if (clear == 1) begin
+                apb_xfer(1'b1, 12'h014, 32'h1, data, err);
+              end else begin
+                apb_xfer(1'b0, targets[i], '0, data, err);
+              end
+            end
+          join
+          apb_read(targets[i], data, 1'b0);
+          apb_read(12'h110, data, 1'b0);
+        end
+      end
+    end
+  endtask
+
   // The cycle counter is preset by force, since its upper half would take
   // 2^32 cycles to move. Assertions pause until a clear, because the jump
   // breaks the checker's tie between slot counts and cycles.
@@ -799,6 +843,7 @@ module tb_ctrl_apb;
     seq_errors();
     seq_modes();
     seq_counters();
+    seq_adjacent();
     seq_cycles_high();
     seq_reset_in_transfer();
     seq_reset_in_drain();
