@@ -17,9 +17,10 @@ module kv_checkpoint_store
   typedef logic [CKPT_COUNT_W-1:0] ccount_t;
 
   // CHECKPOINT TABLE
-  logic    [CHECKPOINTS-1:0] used_q;
-  tid_t    [CHECKPOINTS-1:0] ckpt_tid_q;
-  rob_id_t [CHECKPOINTS-1:0] ckpt_rob_q;
+  logic     [CHECKPOINTS-1:0]      used_q;
+  tid_t     [CHECKPOINTS-1:0]      ckpt_tid_q;
+  rob_id_t  [CHECKPOINTS-1:0]      ckpt_rob_q;
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_q;
 
   // RESTORE REQUESTS
   logic [NUM_THREADS-1:0] ckpt_restore;
@@ -32,92 +33,129 @@ module kv_checkpoint_store
     end
   end
 
-  // FREE AND ALLOCATE
+  // RELEASES
   // A restore frees its own checkpoint and every checkpoint whose branch lies
   // in the killed range. A full flush frees all of the thread's checkpoints,
-  // including those of branches that will never resolve.
-  logic [CHECKPOINTS-1:0] restore_free;
-  logic [CHECKPOINTS-1:0] resolve_free;
-  logic [CHECKPOINTS-1:0] alloc_set;
-  logic [CHECKPOINTS-1:0] used_next;
-  tid_t [CHECKPOINTS-1:0] ckpt_tid_next;
+  // including those of branches that will never resolve. Every release comes
+  // from flopped flush events and the table.
+  logic [CHECKPOINTS-1:0] release_hit;
+  logic [CHECKPOINTS-1:0] released;
 
   always_comb begin
     for (int c = 0; c < CHECKPOINTS; c++) begin
-      restore_free[c] = used_q[c] && (full_restore[ckpt_tid_q[c]] ||
+      release_hit[c] = full_restore[ckpt_tid_q[c]] ||
           is_killed(flush.kill[ckpt_tid_q[c]], ckpt_rob_q[c]) ||
-          (ckpt_restore[ckpt_tid_q[c]] && (flush.ckpt[ckpt_tid_q[c]] == ckpt_id_t'(c))));
-      resolve_free[c] = 1'b0;
+          (ckpt_restore[ckpt_tid_q[c]] && (flush.ckpt[ckpt_tid_q[c]] == ckpt_id_t'(c)));
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
         if (flush.ckpt_free[i] && (flush.ckpt_free_id[i] == ckpt_id_t'(c))) begin
-          resolve_free[c] = 1'b1;
+          release_hit[c] = 1'b1;
         end
       end
-      alloc_set[c] = 1'b0;
-      ckpt_tid_next[c] = ckpt_tid_q[c];
-      for (int k = 0; k < 2; k++) begin
-        if (ckpt.alloc_valid[k] && (ckpt.alloc_id[k] == ckpt_id_t'(c))) begin
-          alloc_set[c] = 1'b1;
-          ckpt_tid_next[c] = ckpt.alloc_tid[k];
+      released[c] = used_q[c] && release_hit[c];
+    end
+  end
+
+  // ALLOCATION
+  // Thread select only takes the offered ids, so the allocation of the cycle
+  // is known as which of the two offers were taken.
+  logic [CHECKPOINTS-1:0] alloc_set;
+  logic [1:0]             offer_taken;
+
+  always_comb begin
+    alloc_set   = '0;
+    offer_taken = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (ckpt.alloc_valid[k]) begin
+        alloc_set[ckpt.alloc_id[k]] = 1'b1;
+      end
+      for (int j = 0; j < 2; j++) begin
+        if (ckpt.alloc_valid[k] && (ckpt.alloc_id[k] == free_id_q[j])) begin
+          offer_taken[j] = 1'b1;
         end
       end
     end
-    used_next = (used_q & ~restore_free & ~resolve_free) | alloc_set;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used_q <= '0;
     end else begin
-      used_q <= used_next;
+      used_q <= (used_q & ~released) | alloc_set;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
       if (ckpt.alloc_valid[k]) begin
+        ckpt_tid_q[ckpt.alloc_id[k]] <= ckpt.alloc_tid[k];
         ckpt_rob_q[ckpt.alloc_id[k]] <= ckpt.alloc_rob[k];
       end
     end
-    ckpt_tid_q <= ckpt_tid_next;
   end
 
-  // FREE IDS AND COUNTS
+  // OFFERED IDS
   // The lowest and the highest free entry are offered, so the two ids differ
-  // whenever two entries are free.
+  // whenever two entries are free. The search runs on the table after this
+  // cycle's releases for each way the offers can be taken, and the take only
+  // picks the result.
+  logic     [CHECKPOINTS-1:0]      open;
+  ckpt_id_t [3:0][1:0]             offer_option;
   ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_next;
-  ccount_t                         free_count_next;
-  ccount_t [NUM_THREADS-1:0]       used_count_next;
 
   always_comb begin
-    free_id_next = '0;
-    for (int c = CHECKPOINTS - 1; c >= 0; c--) begin
-      if (!used_next[c]) begin
-        free_id_next[0] = ckpt_id_t'(c);
+    open = ~(used_q & ~released);
+    for (int option = 0; option < 4; option++) begin
+      logic [CHECKPOINTS-1:0] left;
+      left = open;
+      if (option[0]) left[free_id_q[0]] = 1'b0;
+      if (option[1]) left[free_id_q[1]] = 1'b0;
+      offer_option[option] = '0;
+      for (int c = CHECKPOINTS - 1; c >= 0; c--) begin
+        if (left[c]) begin
+          offer_option[option][0] = ckpt_id_t'(c);
+        end
+      end
+      for (int c = 0; c < CHECKPOINTS; c++) begin
+        if (left[c]) begin
+          offer_option[option][1] = ckpt_id_t'(c);
+        end
       end
     end
-    for (int c = 0; c < CHECKPOINTS; c++) begin
-      if (!used_next[c]) begin
-        free_id_next[1] = ckpt_id_t'(c);
-      end
-    end
+    free_id_next = offer_option[offer_taken];
   end
 
+  // COUNTS
+  // Free and per-thread counts move by the popcounts of the cycle's releases
+  // and allocations. A full flush sets the thread's count to its allocations
+  // of the cycle, which thread select keeps at zero.
+  ccount_t                   released_count;
+  ccount_t [NUM_THREADS-1:0] released_thread;
+  ccount_t                   alloc_count;
+  ccount_t [NUM_THREADS-1:0] alloc_thread;
+
   always_comb begin
-    free_count_next = '0;
-    used_count_next = '0;
+    released_count = '0;
+    released_thread = '0;
     for (int c = 0; c < CHECKPOINTS; c++) begin
-      free_count_next = free_count_next + ccount_t'(!used_next[c]);
+      released_count = released_count + ccount_t'(released[c]);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        used_count_next[t] = used_count_next[t] +
-            ccount_t'(used_next[c] && (ckpt_tid_next[c] == tid_t'(t)));
+        released_thread[t] = released_thread[t] +
+            ccount_t'(released[c] && (ckpt_tid_q[c] == tid_t'(t)));
+      end
+    end
+    alloc_count = '0;
+    alloc_thread = '0;
+    for (int k = 0; k < 2; k++) begin
+      alloc_count = alloc_count + ccount_t'(ckpt.alloc_valid[k]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        alloc_thread[t] = alloc_thread[t] +
+            ccount_t'(ckpt.alloc_valid[k] && (ckpt.alloc_tid[k] == tid_t'(t)));
       end
     end
   end
 
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_q;
-  ccount_t                         free_count_q;
-  ccount_t [NUM_THREADS-1:0]       used_count_q;
+  ccount_t                   free_count_q;
+  ccount_t [NUM_THREADS-1:0] used_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,8 +165,14 @@ module kv_checkpoint_store
       used_count_q <= '0;
     end else begin
       free_id_q    <= free_id_next;
-      free_count_q <= free_count_next;
-      used_count_q <= used_count_next;
+      free_count_q <= free_count_q + released_count - alloc_count;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (full_restore[t]) begin
+          used_count_q[t] <= alloc_thread[t];
+        end else begin
+          used_count_q[t] <= used_count_q[t] - released_thread[t] + alloc_thread[t];
+        end
+      end
     end
   end
 
@@ -137,18 +181,31 @@ module kv_checkpoint_store
   assign ckpt.used       = used_count_q;
 
   // ALLOCATION STATE
-  logic     [1:0]                           state_we;
-  ckpt_id_t [1:0]                           state_waddr;
-  logic     [1:0][STATE_W-1:0]              state_wdata;
-  ckpt_id_t [NUM_THREADS-1:0]               state_raddr;
-  logic     [NUM_THREADS-1:0][STATE_W-1:0]  state_rdata;
+  // The state of a reservation is written a cycle after thread select, from
+  // registers. Its branch cannot resolve that early, so no restore reads it
+  // before the write.
+  logic     [1:0]              state_we_q;
+  ckpt_id_t [1:0]              state_waddr_q;
+  logic     [1:0][STATE_W-1:0] state_wdata_q;
+  ckpt_id_t [NUM_THREADS-1:0]  state_raddr;
+  logic     [NUM_THREADS-1:0][STATE_W-1:0] state_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_we_q <= '0;
+    end else begin
+      state_we_q <= ckpt.alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      state_waddr_q[k] <= ckpt.alloc_id[k];
+      state_wdata_q[k] <= ckpt.alloc_state[k];
+    end
+  end
 
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      state_we[k]    = ckpt.alloc_valid[k];
-      state_waddr[k] = ckpt.alloc_id[k];
-      state_wdata[k] = ckpt.alloc_state[k];
-    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       state_raddr[t] = flush.ckpt[t];
     end
@@ -161,9 +218,9 @@ module kv_checkpoint_store
       .READ_PORTS(NUM_THREADS)
   ) u_state_ram (
       .clk(clk),
-      .we(state_we),
-      .waddr(state_waddr),
-      .wdata(state_wdata),
+      .we(state_we_q),
+      .waddr(state_waddr_q),
+      .wdata(state_wdata_q),
       .raddr(state_raddr),
       .rdata(state_rdata)
   );
