@@ -20,43 +20,61 @@ module kv_perf_counters
 
   typedef logic [COUNT_W-1:0] count_t;
 
+  // EVENTS OF THE CYCLE
+  // Each event is reduced to its increment before the register, so the
+  // counters and the read port add a register to a register.
+  logic [ISSUE_COUNT_W-1:0]                    issue_count;
+  logic [  NUM_THREADS-1:0][ISSUE_COUNT_W-1:0] thread_issue_count;
+
+  always_comb begin
+    issue_count = '0;
+    thread_issue_count = '0;
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      issue_count = issue_count + ISSUE_COUNT_W'(perf.issued[p]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (cfg.active[t] && perf.issued[p] && (perf.issued_tid[p] == tid_t'(t))) begin
+          thread_issue_count[t] = thread_issue_count[t] + 1'b1;
+        end
+      end
+    end
+  end
+
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
   // events of its own cycle as well as the held ones.
-  logic                                       counted_q;  // event registers hold a cycle to count
-  logic   [  NUM_THREADS-1:0][    TAKE_W-1:0] renamed_q;
-  logic   [  NUM_THREADS-1:0][    TAKE_W-1:0] committed_q;
-  logic   [  NUM_THREADS-1:0]                 replay_miss_q;
-  logic   [  NUM_THREADS-1:0]                 replay_bank_q;
-  logic   [  NUM_THREADS-1:0]                 stall_valid_q;
-  stall_e [  NUM_THREADS-1:0]                 stall_q;
-  logic   [NUM_ISSUE_PORTS-1:0]               issued_q;
-  logic   [  NUM_THREADS-1:0][NUM_ISSUE_PORTS-1:0] thread_issued_q;
+  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
+  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
+  logic                                           vertical_inc_q;
+  logic [  NUM_THREADS-1:0][       TAKE_W-1:0]    renamed_q;
+  logic [  NUM_THREADS-1:0][ISSUE_COUNT_W-1:0]    issued_q;
+  logic [  NUM_THREADS-1:0][       TAKE_W-1:0]    committed_q;
+  logic [  NUM_THREADS-1:0]                       replay_miss_q;
+  logic [  NUM_THREADS-1:0]                       replay_bank_q;
+  logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
-      counted_q       <= 1'b0;
-      renamed_q       <= '0;
-      committed_q     <= '0;
-      replay_miss_q   <= '0;
-      replay_bank_q   <= '0;
-      stall_valid_q   <= '0;
-      stall_q         <= '0;
-      issued_q        <= '0;
-      thread_issued_q <= '0;
+      issue_used_inc_q <= '0;
+      horizontal_inc_q <= '0;
+      vertical_inc_q   <= 1'b0;
+      renamed_q        <= '0;
+      issued_q         <= '0;
+      committed_q      <= '0;
+      replay_miss_q    <= '0;
+      replay_bank_q    <= '0;
+      stall_q          <= '0;
     end else begin
-      counted_q <= 1'b1;
-      issued_q  <= perf.issued;
+      issue_used_inc_q <= issue_count;
+      horizontal_inc_q <= (issue_count != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_count : '0;
+      vertical_inc_q   <= issue_count == '0;
+      issued_q         <= thread_issue_count;
       for (int t = 0; t < NUM_THREADS; t++) begin
         renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
         committed_q[t]   <= cfg.active[t] ? commit.count[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
         replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
-        stall_valid_q[t] <= cfg.active[t] && (perf.stall[t] != STALL_NONE);
-        stall_q[t]       <= perf.stall[t];
-        for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-          thread_issued_q[t][p] <= cfg.active[t] && perf.issued[p] &&
-              (perf.issued_tid[p] == tid_t'(t));
+        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+          stall_q[t][c] <= cfg.active[t] && (perf.stall[t] == stall_e'(c));
         end
       end
     end
@@ -75,10 +93,17 @@ module kv_perf_counters
   count_t [  NUM_THREADS-1:0]                       replay_bank;
   count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles;
 
+  // The upper half of the cycle count takes the carry of the lower half a
+  // cycle late, to keep a 64-bit carry chain out of the cycle. Reads and the
+  // CYCLES_HI latch use the corrected upper half.
+  logic                                             cycles_carry_q;
+  count_t                                           cycles_hi_next;
+
+  assign cycles_hi_next = cycles[CYCLES_W-1:COUNT_W] + COUNT_W'(cycles_carry_q);
+
   // NEXT VALUES
   // The read port shows these, so a read sees every event up to the cycle
   // before its access phase although the registers trail by one cycle.
-  logic   [ISSUE_COUNT_W-1:0]                       issue_count;
   count_t                                           issue_used_next;
   count_t                                           horizontal_waste_next;
   count_t                                           vertical_waste_next;
@@ -90,36 +115,17 @@ module kv_perf_counters
   count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
 
   always_comb begin
-    issue_count = '0;
-    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      issue_count = issue_count + ISSUE_COUNT_W'(issued_q[p]);
-    end
-    issue_used_next       = issue_used + COUNT_W'(issue_count);
-    horizontal_waste_next = horizontal_waste;
-    vertical_waste_next   = vertical_waste;
-    if (counted_q && (issue_count != '0)) begin
-      horizontal_waste_next = horizontal_waste + COUNT_W'(NUM_ISSUE_PORTS - issue_count);
-    end
-    if (counted_q && (issue_count == '0)) begin
-      vertical_waste_next = vertical_waste + 1'b1;
-    end
-  end
-
-  always_comb begin
+    issue_used_next       = issue_used + COUNT_W'(issue_used_inc_q);
+    horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc_q);
+    vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc_q);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [ISSUE_COUNT_W-1:0] thread_issue_count;
-      thread_issue_count = '0;
-      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-        thread_issue_count = thread_issue_count + ISSUE_COUNT_W'(thread_issued_q[t][p]);
-      end
       renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
-      issued_next[t]      = issued[t] + COUNT_W'(thread_issue_count);
+      issued_next[t]      = issued[t] + COUNT_W'(issued_q[t]);
       committed_next[t]   = committed[t] + COUNT_W'(committed_q[t]);
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-        stall_cycles_next[t][c] = stall_cycles[t][c] +
-            COUNT_W'(stall_valid_q[t] && (stall_q[t] == stall_e'(c)));
+        stall_cycles_next[t][c] = stall_cycles[t][c] + COUNT_W'(stall_q[t][c]);
       end
     end
   end
@@ -128,6 +134,7 @@ module kv_perf_counters
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
       cycles            <= '0;
+      cycles_carry_q    <= 1'b0;
       cycles_hi_latched <= '0;
       issue_used        <= '0;
       horizontal_waste  <= '0;
@@ -139,9 +146,11 @@ module kv_perf_counters
       replay_bank       <= '0;
       stall_cycles      <= '0;
     end else begin
-      cycles <= cycles + 1'b1;
+      cycles[COUNT_W-1:0] <= cycles[COUNT_W-1:0] + 1'b1;
+      cycles[CYCLES_W-1:COUNT_W] <= cycles_hi_next;
+      cycles_carry_q <= &cycles[COUNT_W-1:0];
       if (perf.rd_addr == ADDR_CYCLES_LO) begin
-        cycles_hi_latched <= cycles[CYCLES_W-1:COUNT_W];
+        cycles_hi_latched <= cycles_hi_next;
       end
       issue_used       <= issue_used_next;
       horizontal_waste <= horizontal_waste_next;

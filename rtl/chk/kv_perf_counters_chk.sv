@@ -54,7 +54,7 @@ bind kv_perf_counters kv_perf_counters_chk u_kv_perf_counters_chk (
     .clear(perf.clear),
     .rd_addr(perf.rd_addr),
     .rd_hit(perf.rd_hit),
-    .cycles(cycles),
+    .cycles({cycles_hi_next, cycles[31:0]}),
     .issue_used(issue_used),
     .horizontal_waste(horizontal_waste),
     .vertical_waste(vertical_waste),
