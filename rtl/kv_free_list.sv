@@ -16,23 +16,32 @@ module kv_free_list
   localparam int unsigned BANK_REGS = (NUM_REGS + FREE_BANKS - 1) / FREE_BANKS;
   localparam int unsigned ROW_W = (BANK_REGS > 1) ? $clog2(BANK_REGS) : 1;
   localparam int unsigned QCOUNT_W = $clog2(PREPICK_DEPTH + 1);
-  localparam int unsigned QPOS_W = $clog2(PREPICK_DEPTH + FREE_BANKS + 1);
+  localparam int unsigned SPAN = PREPICK_DEPTH + WIDTH;  // queue and picks before the take
+  localparam int unsigned SPAN_W = $clog2(SPAN + FREE_BANKS + 1);
+  localparam int unsigned RANK_W = $clog2(FREE_BANKS + 1);
+  localparam int unsigned GROUP_REGS = 32;  // release popcount group
+  localparam int unsigned GROUPS = (NUM_REGS + GROUP_REGS - 1) / GROUP_REGS;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
   localparam int unsigned RESET_MAPPED = NUM_THREADS * ARCH_REGS;
   localparam int unsigned RESET_FREE = NUM_REGS - RESET_MAPPED;
+  localparam int unsigned RESET_QUEUED = (RESET_FREE < PREPICK_DEPTH) ? RESET_FREE : PREPICK_DEPTH;
 
   typedef logic [QCOUNT_W-1:0] qcount_t;
-  typedef logic [QPOS_W-1:0] qpos_t;
+  typedef logic [SPAN_W-1:0] span_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [PCOUNT_W-1:0] pcount_t;
+  typedef logic [GROUP_COUNT_W-1:0] group_count_t;
 
   // REGISTER STATE
-  logic    [NUM_REGS-1:0]      avail_q;  // free and not in the pre-pick queue
-  logic    [NUM_REGS-1:0]      inflight_q;
-  tid_t    [NUM_REGS-1:0]      owner_q;
-  rob_id_t [NUM_REGS-1:0]      rob_q;
-  ptag_t   [PREPICK_DEPTH-1:0] queue_q;  // oldest first
-  qcount_t                     queue_count_q;
-  pcount_t                     free_count_q;
+  logic         [NUM_REGS-1:0]      avail_q;  // free and not in the pre-pick queue
+  logic         [NUM_REGS-1:0]      inflight_q;
+  tid_t         [NUM_REGS-1:0]      owner_q;
+  rob_id_t      [NUM_REGS-1:0]      rob_q;
+  ptag_t        [PREPICK_DEPTH-1:0] queue_q;  // oldest first
+  qcount_t                          queue_count_q;
+  pcount_t                          free_count_q;
+  group_count_t [GROUPS-1:0]        release_count_q;  // releases of the last cycle
+  logic         [TAKE_W-1:0]        return_count_q;  // tags of killed takes, last cycle
 
   // TAKE FROM THE QUEUE HEAD
   logic    [WIDTH-1:0]         take_valid;
@@ -105,6 +114,7 @@ module kv_free_list
   logic [FREE_BANKS-1:0][BANK_REGS-1:0] bank_avail;
   logic [FREE_BANKS-1:0]                pick_valid;
   row_t [FREE_BANKS-1:0]                pick_row;
+  logic [FREE_BANKS-1:0][BANK_REGS-1:0] pick_onehot;
 
   always_comb begin
     for (int b = 0; b < FREE_BANKS; b++) begin
@@ -120,52 +130,88 @@ module kv_free_list
 
   always_comb begin
     for (int b = 0; b < FREE_BANKS; b++) begin
-      pick_valid[b] = |bank_avail[b];
-      pick_row[b]   = '0;
+      pick_valid[b]  = |bank_avail[b];
+      pick_row[b]    = '0;
+      pick_onehot[b] = '0;
       for (int r = BANK_REGS - 1; r >= 0; r--) begin
         if (bank_avail[b][r]) begin
-          pick_row[b] = row_t'(r);
+          pick_row[b]    = row_t'(r);
+          pick_onehot[b] = '0;
+          pick_onehot[b][r] = 1'b1;
         end
       end
     end
   end
 
   // QUEUE REFILL
-  // Picks land behind the entries left after the take, in bank order, and a
-  // pick that finds no room stays in the free vector.
-  qpos_t                 queue_left;
-  qpos_t [FREE_BANKS-1:0] pick_pos;
-  logic  [FREE_BANKS-1:0] pick_accept;
-  qpos_t                 fill_count;
+  // The picks line up behind the queue in bank order, all from registers.
+  // The take of the cycle then only selects among the results prepared for
+  // each take count, so it stays a few gates from the queue registers.
+  span_t [FREE_BANKS-1:0] pick_pos;
+  logic  [RANK_W-1:0]     pick_total;
+  ptag_t [SPAN-1:0]       span_tag;
 
   always_comb begin
-    queue_left = qpos_t'(queue_count_q) - qpos_t'(fl.pop_count);
-    fill_count = '0;
+    pick_total = '0;
     for (int b = 0; b < FREE_BANKS; b++) begin
-      pick_pos[b]    = queue_left + fill_count;
-      pick_accept[b] = pick_valid[b] && (pick_pos[b] < qpos_t'(PREPICK_DEPTH));
-      fill_count     = fill_count + qpos_t'(pick_accept[b]);
+      pick_pos[b] = span_t'(queue_count_q) + span_t'(pick_total);
+      pick_total  = pick_total + RANK_W'(pick_valid[b]);
     end
   end
 
-  ptag_t   [PREPICK_DEPTH-1:0] queue_next;
-  qcount_t                     queue_count_next;
-
   always_comb begin
-    for (int j = 0; j < PREPICK_DEPTH; j++) begin
-      queue_next[j] = queue_q[j];
-      for (int k = 1; k <= WIDTH; k++) begin
-        if ((fl.pop_count == TAKE_W'(k)) && (j + k < PREPICK_DEPTH)) begin
-          queue_next[j] = queue_q[j+k];
-        end
+    span_tag = '0;
+    for (int x = 0; x < PREPICK_DEPTH; x++) begin
+      if (span_t'(x) < span_t'(queue_count_q)) begin
+        span_tag[x] = queue_q[x];
       end
+    end
+    for (int x = 0; x < SPAN; x++) begin
       for (int b = 0; b < FREE_BANKS; b++) begin
-        if (pick_accept[b] && (pick_pos[b] == qpos_t'(j))) begin
-          queue_next[j] = ptag_t'({pick_row[b], BANK_W'(b)});
+        if (pick_valid[b] && (pick_pos[b] == span_t'(x))) begin
+          span_tag[x] = ptag_t'({pick_row[b], BANK_W'(b)});
         end
       end
     end
-    queue_count_next = qcount_t'(queue_left + fill_count);
+  end
+
+  // Options for each take count
+  logic    [WIDTH:0][FREE_BANKS-1:0]    accept_option;
+  qcount_t [WIDTH:0]                    count_option;
+  ptag_t   [WIDTH:0][PREPICK_DEPTH-1:0] queue_option;
+
+  always_comb begin
+    for (int k = 0; k <= WIDTH; k++) begin
+      span_t filled;
+      filled = span_t'(queue_count_q) + span_t'(pick_total);
+      if (filled > span_t'(PREPICK_DEPTH + k)) begin
+        filled = span_t'(PREPICK_DEPTH + k);
+      end
+      count_option[k] = qcount_t'(filled - span_t'(k));
+      for (int b = 0; b < FREE_BANKS; b++) begin
+        accept_option[k][b] = pick_valid[b] && (pick_pos[b] < span_t'(PREPICK_DEPTH + k));
+      end
+      for (int j = 0; j < PREPICK_DEPTH; j++) begin
+        queue_option[k][j] = span_tag[j+k];
+      end
+    end
+  end
+
+  logic    [FREE_BANKS-1:0]    pick_accept;
+  qcount_t                     queue_count_next;
+  ptag_t   [PREPICK_DEPTH-1:0] queue_next;
+
+  always_comb begin
+    pick_accept      = '0;
+    queue_count_next = queue_count_q;
+    queue_next       = queue_q;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (fl.pop_count == TAKE_W'(k)) begin
+        pick_accept      = accept_option[k];
+        queue_count_next = count_option[k];
+        queue_next       = queue_option[k];
+      end
+    end
   end
 
   logic [NUM_REGS-1:0] picked;
@@ -175,22 +221,41 @@ module kv_free_list
     for (int b = 0; b < FREE_BANKS; b++) begin
       for (int r = 0; r < BANK_REGS; r++) begin
         if (r * FREE_BANKS + b < NUM_REGS) begin
-          picked[r*FREE_BANKS+b] = pick_accept[b] && (pick_row[b] == row_t'(r));
+          picked[r*FREE_BANKS+b] = pick_accept[b] && pick_onehot[b][r];
         end
       end
     end
   end
 
   // FREE COUNT
-  // The count is summed from the registered free vector, so a release shows
-  // one cycle late while a take shows at once. The lag only ever hides free
-  // registers.
-  pcount_t avail_total;
+  // Releases are popcounted in groups in their own cycle and summed in the
+  // next, so a release shows one cycle late while a take shows at once. The
+  // lag only ever hides free registers. Tags taken for killed micro-ops were
+  // free and are counted by slot, which keeps the late take off the long
+  // popcount.
+  logic         [NUM_REGS-1:0] released;
+  group_count_t [GROUPS-1:0]   release_count;
+  logic         [TAKE_W-1:0]   return_count;
+  pcount_t                     release_total;
+
+  assign released = commit_free | recover | take_return;
 
   always_comb begin
-    avail_total = '0;
-    for (int p = 0; p < NUM_REGS; p++) begin
-      avail_total = avail_total + pcount_t'(avail_q[p]);
+    for (int g = 0; g < GROUPS; g++) begin
+      release_count[g] = '0;
+      for (int p = g * GROUP_REGS; p < (g + 1) * GROUP_REGS; p++) begin
+        if (p < NUM_REGS) begin
+          release_count[g] = release_count[g] + group_count_t'(commit_free[p] || recover[p]);
+        end
+      end
+    end
+    return_count = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      return_count = return_count + TAKE_W'(take_valid[i] && take_killed[i]);
+    end
+    release_total = pcount_t'(return_count_q);
+    for (int g = 0; g < GROUPS; g++) begin
+      release_total = release_total + pcount_t'(release_count_q[g]);
     end
   end
 
@@ -198,18 +263,24 @@ module kv_free_list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_REGS; p++) begin
-        avail_q[p] <= !reset_mapped(p);
+        avail_q[p] <= p >= RESET_MAPPED + RESET_QUEUED;
       end
-      inflight_q    <= '0;
-      queue_q       <= '0;
-      queue_count_q <= '0;
-      free_count_q  <= pcount_t'(RESET_FREE);
+      for (int j = 0; j < PREPICK_DEPTH; j++) begin
+        queue_q[j] <= (j < RESET_QUEUED) ? ptag_t'(RESET_MAPPED + j) : '0;
+      end
+      inflight_q      <= '0;
+      queue_count_q   <= qcount_t'(RESET_QUEUED);
+      free_count_q    <= pcount_t'(RESET_FREE);
+      release_count_q <= '0;
+      return_count_q  <= '0;
     end else begin
-      avail_q       <= (avail_q & ~picked) | commit_free | recover | take_return;
-      inflight_q    <= (inflight_q & ~commit_done & ~recover) | take_live;
-      queue_q       <= queue_next;
-      queue_count_q <= queue_count_next;
-      free_count_q  <= avail_total + pcount_t'(queue_count_q) - pcount_t'(fl.pop_count);
+      avail_q         <= (avail_q & ~picked) | released;
+      inflight_q      <= (inflight_q & ~commit_done & ~recover) | take_live;
+      queue_q         <= queue_next;
+      queue_count_q   <= queue_count_next;
+      free_count_q    <= free_count_q + release_total - pcount_t'(fl.pop_count);
+      release_count_q <= release_count;
+      return_count_q  <= return_count;
     end
   end
 

@@ -15,7 +15,9 @@ module kv_free_list_chk
     input logic    [NUM_REGS-1:0]               commit_free,
     input logic    [NUM_REGS-1:0]               recover,
     input logic    [WIDTH-1:0]                  commit_slot,
-    input ptag_t   [WIDTH-1:0]                  old_tag
+    input ptag_t   [WIDTH-1:0]                  old_tag,
+    input logic    [PCOUNT_W-1:0]               free_count,
+    input logic    [PCOUNT_W-1:0]               release_total
 );
 
   // FREE VECTOR
@@ -59,6 +61,12 @@ module kv_free_list_chk
     end
   end
 
+  // The count trails the free vector by the releases of the last cycle.
+  logic free_count_match;
+
+  assign free_count_match = int'(free_count) + int'(release_total) ==
+      $countones(avail_q) + int'(prepick_count);
+
   // PROPERTIES
   a_free_not_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) (free_vec & inflight_q) == '0)
@@ -81,6 +89,11 @@ module kv_free_list_chk
       prepick_count <= ($clog2(PREPICK_DEPTH+1))'(PREPICK_DEPTH))
   else $error("free list %0d: pre-pick queue holds a tag twice or out of range", RCLASS);
 
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count_match)
+  else $error("free list %0d: free_count %0d and %0d releases against %0d free", RCLASS,
+               free_count, release_total, $countones(avail_q) + int'(prepick_count));
+
 endmodule
 
 bind kv_free_list kv_free_list_chk #(
@@ -97,5 +110,7 @@ bind kv_free_list kv_free_list_chk #(
     .commit_free(commit_free),
     .recover(recover),
     .commit_slot(commit_slot),
-    .old_tag(commit.old_tag)
+    .old_tag(commit.old_tag),
+    .free_count(fl.free_count),
+    .release_total(release_total)
 );

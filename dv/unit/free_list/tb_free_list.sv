@@ -234,6 +234,7 @@ module tb_free_list;
   task automatic check_outputs();
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [MAX_REGS-1:0] queued;
+      int recount;
       queued = '0;
       if ($isunknown(prepick_count_s[c]) || $isunknown(free_count_s[c]) ||
           $isunknown(prepick_tag_s[c])) begin
@@ -258,6 +259,14 @@ module tb_free_list;
           end
           queued[tag] = 1'b1;
         end
+      end
+      recount = 0;
+      for (int p = 0; p < num_regs[c]; p++) begin
+        recount += (tag_state[c][p] == ST_FREE) ? 1 : 0;
+      end
+      if (free_count_s[c] != recount - released_last[c]) begin
+        fail($sformatf("class %0d: free_count %0d, recount %0d less %0d released last cycle", c,
+                       free_count_s[c], recount, released_last[c]));
       end
       if (free_count_s[c] > model_free[c] ||
           free_count_s[c] < model_free[c] - released_last[c]) begin
