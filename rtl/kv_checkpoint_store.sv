@@ -157,6 +157,18 @@ module kv_checkpoint_store
   ccount_t                   free_count_q;
   ccount_t [NUM_THREADS-1:0] used_count_q;
 
+  // The releases are settled first, from registers, and the allocations of
+  // thread select, which arrive late, are added last.
+  ccount_t                   free_base;
+  ccount_t [NUM_THREADS-1:0] used_base;
+
+  always_comb begin
+    free_base = free_count_q + released_count;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      used_base[t] = full_restore[t] ? '0 : used_count_q[t] - released_thread[t];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_id_q[0] <= '0;
@@ -165,13 +177,9 @@ module kv_checkpoint_store
       used_count_q <= '0;
     end else begin
       free_id_q    <= free_id_next;
-      free_count_q <= free_count_q + released_count - alloc_count;
+      free_count_q <= free_base - alloc_count;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (full_restore[t]) begin
-          used_count_q[t] <= alloc_thread[t];
-        end else begin
-          used_count_q[t] <= used_count_q[t] - released_thread[t] + alloc_thread[t];
-        end
+        used_count_q[t] <= used_base[t] + alloc_thread[t];
       end
     end
   end

@@ -8,6 +8,7 @@ module kv_checkpoint_store_chk
     input tid_t     [CHECKPOINTS-1:0]                  ckpt_tid_q,
     input logic     [1:0]                              alloc_valid,
     input ckpt_id_t [1:0]                              alloc_id,
+    input ckpt_id_t [NUM_BRANCH_PORTS-1:0]             free_id,
     input logic     [1:0]                              snap_valid,
     input ckpt_id_t [1:0]                              snap_id,
     input tid_t     [1:0]                              snap_tid,
@@ -67,6 +68,12 @@ module kv_checkpoint_store_chk
     assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !used_q[alloc_id[k]])
     else $error("checkpoint %0d allocated while in use", alloc_id[k]);
 
+    // The next offers are prepared for takes of the offered ids only.
+    a_alloc_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[k] |-> (alloc_id[k] == free_id[0]) || (alloc_id[k] == free_id[1]))
+    else $error("checkpoint %0d allocated without being offered", alloc_id[k]);
+
     a_snap_used :
     assert property (@(posedge clk) disable iff (!rst_n)
         snap_valid[k] |-> used_q[snap_id[k]] && (ckpt_tid_q[snap_id[k]] == snap_tid[k]))
@@ -106,6 +113,7 @@ bind kv_checkpoint_store kv_checkpoint_store_chk u_checkpoint_store_chk (
     .ckpt_tid_q(ckpt_tid_q),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
+    .free_id(ckpt.free_id),
     .snap_valid(ckpt.snap_valid),
     .snap_id(ckpt.snap_id),
     .snap_tid(ckpt.snap_tid),
