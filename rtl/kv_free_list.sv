@@ -24,7 +24,6 @@ module kv_free_list
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
   localparam int unsigned RESET_MAPPED = NUM_THREADS * ARCH_REGS;
   localparam int unsigned RESET_FREE = NUM_REGS - RESET_MAPPED;
-  localparam int unsigned RESET_QUEUED = (RESET_FREE < PREPICK_DEPTH) ? RESET_FREE : PREPICK_DEPTH;
 
   typedef logic [QCOUNT_W-1:0] qcount_t;
   typedef logic [SPAN_W-1:0] span_t;
@@ -263,13 +262,11 @@ module kv_free_list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_REGS; p++) begin
-        avail_q[p] <= p >= RESET_MAPPED + RESET_QUEUED;
-      end
-      for (int j = 0; j < PREPICK_DEPTH; j++) begin
-        queue_q[j] <= (j < RESET_QUEUED) ? ptag_t'(RESET_MAPPED + j) : '0;
+        avail_q[p] <= !reset_mapped(p);
       end
       inflight_q      <= '0;
-      queue_count_q   <= qcount_t'(RESET_QUEUED);
+      queue_q         <= '0;
+      queue_count_q   <= '0;
       free_count_q    <= pcount_t'(RESET_FREE);
       release_count_q <= '0;
       return_count_q  <= '0;
