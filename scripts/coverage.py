@@ -16,7 +16,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 GOAL = 90.0
 VLT = os.path.join(ROOT, "dv/coverage/verilator.vlt")
 EXCLUSIONS = os.path.join(ROOT, "dv/coverage/exclusions.list")
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+UNHIT_BINS = os.path.join(ROOT, "dv/coverage/unhit_bins.list")
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "--x-assign", "fast", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 BRANCH_KINDS = {"if", "else", "elsif", "cond_then", "cond_else", "case"}
 
@@ -88,7 +89,7 @@ def run(test, binary, folder, seed, timeout):
 
 
 # MERGE
-def read_points(path, points):
+def read_points(path, points, bins):
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, errors="replace") as handle:
         for number, line in enumerate(handle, 1):
@@ -99,6 +100,9 @@ def read_points(path, points):
             if not match:
                 sys.exit(f"{path}:{number}: unparsed coverage line")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            if fields.get("t") == "covergroup":
+                bins[fields["h"]] = bins.get(fields["h"], 0) + int(match.group(2))
+                continue
             name = os.path.relpath(os.path.normpath(os.path.join(ROOT, fields["f"])), ROOT)
             key = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
             entry = points.setdefault(key, {"count": 0, "span": fields.get("S", "")})
@@ -203,6 +207,44 @@ def report(files, handle):
     return percent(line_hit, line_total), percent(branch_hit, branch_total), line_total + branch_total
 
 
+# COVER POINTS
+def read_unhit_list(path):
+    listed, errors = {}, []
+    if not os.path.exists(path):
+        return listed, [f"{os.path.relpath(path, ROOT)} is missing"]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                errors.append(f"{os.path.relpath(path, ROOT)}:{number}: bin {name} has no reason")
+                continue
+            listed[name] = reason.strip()
+    return listed, errors
+
+
+def check_bins(bins, listed, handle):
+    errors = []
+    handle.write(f"{'bin':64} {'hits':>10}\n")
+    for name in sorted(bins):
+        state = ""
+        if bins[name] == 0:
+            state = "unhit, listed" if name in listed else "UNHIT"
+            if name not in listed:
+                errors.append(f"cover bin {name} unhit and not in {os.path.relpath(UNHIT_BINS, ROOT)}")
+        elif name in listed:
+            state = "HIT BUT LISTED"
+            errors.append(f"cover bin {name} is hit but still listed as unhit")
+        handle.write(f"{name:64} {bins[name]:10} {state}\n")
+    for name in sorted(set(listed) - set(bins)):
+        errors.append(f"listed cover bin {name} does not exist")
+    hit = sum(1 for count in bins.values() if count)
+    handle.write(f"{hit} of {len(bins)} bins hit, {len(listed)} listed as unhit\n")
+    return errors
+
+
 def write_missed(files, path):
     sources = {}
     with open(path, "w") as handle:
@@ -283,7 +325,7 @@ def main():
         failed += [f"test {name} (not run)" for name in not_run]
 
     # Only passing runs count.
-    points, merged = {}, []
+    points, bins, merged = {}, {}, []
     for _, name, _ in runs:
         data = os.path.join(folder, name, "coverage.dat")
         log = os.path.join(folder, name, "sim.log")
@@ -292,7 +334,7 @@ def main():
         with open(log, errors="replace") as handle:
             if not any(line.startswith("TEST PASSED") for line in handle):
                 continue
-        read_points(data, points)
+        read_points(data, points, bins)
         merged.append(data)
     if not merged:
         sys.exit("no coverage data from a passing test")
@@ -311,6 +353,17 @@ def main():
           f"uncovered points in {os.path.relpath(folder, ROOT)}/missed.txt")
     if total == 0:
         failed.append("no RTL coverage points")
+
+    # Cover points exist only in the top-level testbench.
+    if any(test["top"] == "tb" for test, _, _ in runs):
+        listed, errors = read_unhit_list(UNHIT_BINS)
+        failed += errors
+        if not bins:
+            failed.append("no cover point data from a passing top-level test")
+        with open(os.path.join(folder, "cover_report.txt"), "w") as handle:
+            failed += check_bins(bins, listed, handle)
+        with open(os.path.join(folder, "cover_report.txt")) as handle:
+            sys.stdout.write(handle.read())
     if line_pct < GOAL:
         failed.append(f"line coverage {line_pct:.1f}% below {GOAL:.0f}%")
     if branch_pct < GOAL:

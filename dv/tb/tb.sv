@@ -90,6 +90,8 @@ module tb;
       .pslverr(pslverr)
   );
 
+  tb_cover u_cover (.clk(clk));
+
   // SAME-CYCLE RESULTS
   always_comb begin
     wb = wb_held;
