@@ -118,12 +118,14 @@ formal:
 	  [ "$$rc" = 0 ] || { echo "formal task $$task failed with status $$rc"; status=1; }; \
 	done; exit $$status
 
-# COVERAGE (outside CI)
-COVERAGE_ONLY ?= ^(?!int_sched_|fp_sched_)(?!.*_cfg$$)
+# COVERAGE
+COVERAGE_ONLY       ?= ^tb_
+COVERAGE_BUILD_JOBS ?= $(NPROC)
 
 coverage: sw
 	python3 scripts/coverage.py $(TEST_LISTS) --only '$(COVERAGE_ONLY)' --seed $(SEED) \
-	  --jobs $(JOBS) --build $(BUILD)/cov +MODE=$(MODE) +POLICY=$(POLICY)
+	  --jobs $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) --build $(BUILD)/cov \
+	  +MODE=$(MODE) +POLICY=$(POLICY)
 
 # MUTANTS
 mutants:

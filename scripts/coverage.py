@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build the test lists under Verilator with line and branch coverage, run them, merge and report."""
+"""Build the test lists under Verilator with line, branch and cover point coverage, run them, merge and report."""
 
 import argparse
 import concurrent.futures
@@ -118,11 +118,13 @@ def span_lines(span):
 
 
 def read_exclusions(path, points):
+    # Entries are found by their text, because line numbers move as the RTL changes. Entries
+    # that share a file and text take that text's lines in order, and the counts must agree.
     excluded, errors = {}, []
     if not os.path.exists(path):
         return excluded, errors
-    pattern = re.compile(r'^(\S+):(\d+)\s+(\S+)\s+"([^"]*)"\s+(\S.*)$')
-    sources = {}
+    pattern = re.compile(r'^(\S+)\s+(\S+)\s+"([^"]*)"\s+(\S.*)$')
+    entries = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
@@ -130,19 +132,23 @@ def read_exclusions(path, points):
                 continue
             match = pattern.match(line)
             if not match:
-                errors.append(f"{os.path.relpath(path, ROOT)}:{number}: expected file:line kind \"text\" reason")
+                errors.append(f"{os.path.relpath(path, ROOT)}:{number}: expected file kind \"text\" reason")
                 continue
-            name, line_number, kind, text, reason = match.groups()
-            line_number = int(line_number)
-            if name not in sources:
-                with open(os.path.join(ROOT, name), errors="replace") as source:
-                    sources[name] = source.read().splitlines()
-            source_lines = sources[name]
-            if line_number > len(source_lines) or text not in source_lines[line_number - 1]:
-                errors.append(f"{name}:{line_number}: exclusion text \"{text}\" is no longer on that line")
-                continue
-            if not any(key[0] == name for key in points):
-                continue
+            name, kind, text, reason = match.groups()
+            entries.setdefault((name, text), []).append((kind, reason))
+    for (name, text), kinds in entries.items():
+        source_path = os.path.join(ROOT, name)
+        if not os.path.exists(source_path):
+            errors.append(f"{name}: excluded file does not exist")
+            continue
+        with open(source_path, errors="replace") as source:
+            lines = [number for number, line in enumerate(source.read().splitlines(), 1) if text in line]
+        if len(lines) != len(kinds):
+            errors.append(f"{name}: exclusion text \"{text}\" is on {len(lines)} lines, {len(kinds)} entries")
+            continue
+        if not any(key[0] == name for key in points):
+            continue
+        for line_number, (kind, reason) in zip(lines, kinds):
             keys = [key for key in points if key[0] == name and key[1] == line_number and key[4] == kind]
             if not keys:
                 errors.append(f"{name}:{line_number}: no {kind} point to exclude")
@@ -277,6 +283,7 @@ def main():
     options, extra = parser.parse_known_args()
     extra = [word for word in extra if word.startswith("+")]
     folder = os.path.abspath(options.build)
+    start = time.time()
 
     tests = []
     for path in options.lists:
@@ -368,6 +375,7 @@ def main():
         failed.append(f"line coverage {line_pct:.1f}% below {GOAL:.0f}%")
     if branch_pct < GOAL:
         failed.append(f"branch coverage {branch_pct:.1f}% below {GOAL:.0f}%")
+    print(f"{time.time() - start:.0f} s in all")
     for reason in failed:
         print("FAIL " + reason)
     return 1 if failed else 0

@@ -110,8 +110,8 @@ module tb_cover
   endgroup
 
   // SHARED RESOURCES
-  covergroup queue_full_cg with function sample (int queue, logic shared);
-    queue_cp: coverpoint queue {
+  covergroup queue_full_cg with function sample (int queue_index, logic shared);
+    queue_cp: coverpoint queue_index {
       bins int_a = {IQ_A};
       bins int_b = {IQ_B};
       bins mem = {IQ_MEM};
@@ -128,12 +128,12 @@ module tb_cover
     int_cp: coverpoint int_percent {
       bins under_half = {[0 : 49]};
       bins half_to_ninety = {[50 : 89]};
-      bins nearly_all = {[90 : 100]};
+      bins nearly_all = {[90 : $]};
     }
     fp_cp: coverpoint fp_percent {
       bins under_half = {[0 : 49]};
       bins half_to_ninety = {[50 : 89]};
-      bins nearly_all = {[90 : 100]};
+      bins nearly_all = {[90 : $]};
     }
   endgroup
 
@@ -199,6 +199,8 @@ module tb_cover
   int unsigned iq_size[NUM_IQS];
   int unsigned active_threads;
   int unsigned limit;
+  int unsigned int_most;
+  int unsigned fp_most;
   logic [NUM_THREADS-1:0] branch_mispredict;
   logic [NUM_THREADS-1:0] branch_mispredict_before;
   logic [NUM_THREADS-1:0] trapped;
@@ -313,12 +315,18 @@ module tb_cover
         end
       end
 
-      // Registers held by a thread with a miss outstanding, as a share of the pool
+      // Registers held by a thread with a miss outstanding. The share is taken of the most it
+      // can hold, which is its reorder buffer queue when that is smaller than the pool less
+      // the other threads' reserves (128 of 186 integer registers in two-thread mode).
       if (active_threads > 1) begin
+        int_most = INT_POOL - REG_RESERVE * (active_threads - 1);
+        fp_most = FP_POOL - REG_RESERVE * (active_threads - 1);
+        if (ROB_ENTRIES / active_threads < int_most) int_most = ROB_ENTRIES / active_threads;
+        if (ROB_ENTRIES / active_threads < fp_most) fp_most = ROB_ENTRIES / active_threads;
         for (int t = 0; t < NUM_THREADS; t++) begin
           if (!tb.miss_pending[t]) continue;
-          miss_hold.sample(int'(tb.dut.u_credit_if.int_inflight[t]) * 100 / INT_POOL,
-                           int'(tb.dut.u_credit_if.fp_inflight[t]) * 100 / FP_POOL);
+          miss_hold.sample(int'(tb.dut.u_credit_if.int_inflight[t]) * 100 / int_most,
+                           int'(tb.dut.u_credit_if.fp_inflight[t]) * 100 / fp_most);
         end
       end
 
