@@ -24,7 +24,7 @@ export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
 all: ci
 
-ci: lint test spike-all elab formal mutants
+ci: lint test spike-all elab formal mutants coverage
 
 # LINT
 VERILATOR_LINT := verilator --lint-only -Wall --top-module kv_engine lint/verilator.vlt
