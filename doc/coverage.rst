@@ -1,51 +1,55 @@
 Coverage
 ========
 
-We measure line and branch coverage of the RTL with Verilator 5.052,
-because the simulator that runs ``make test`` counts neither. ``make
-coverage`` builds the testbenches of ``dv/tests/unit.list`` and
-``dv/tests/top.list`` under Verilator, runs each test with the plusargs of
-its list, merges the runs that passed and reports each file of ``rtl/``
-against the goal of 90% of lines and 90% of branches. The testbenches, the
+We measure line and branch coverage of the RTL, and the cover points of
+the test plan (``doc/verification.rst``), with Verilator 5.052, because the
+simulator that runs ``make test`` counts no coverage. The testbench, the
 bound checkers in ``rtl/chk/`` and the test lists are the ones the
-simulator runs.
+simulator runs. ``make coverage`` is part of ``make ci`` and fails when
+lines or branches fall below 90%, or when a cover bin is unhit and not
+listed with its reason.
 
 Flow
 ----
 
-``scripts/coverage.py`` builds each pair of top module and define set once,
-into ``build/cov/obj/<top>[_<define>]/``, with two builds at a time:
+``scripts/coverage.py`` builds one Verilator image for each pair of top
+module and define set among the selected tests, runs the tests on those
+images in parallel, merges the runs and reports. The default selection of
+``make coverage`` is every test of ``dv/tests/top.list`` (``^tb_``), so it
+builds a single image, the top-level testbench in the product
+configuration:
 
 .. code-block:: sh
 
-   verilator --binary --timing --assert --coverage-line \
+   verilator --binary --timing --assert --coverage-line --coverage-user \
      --x-assign fast --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-     --top-module TOP -Mdir build/cov/obj/NAME --build-jobs 4 -CFLAGS -O1 \
-     dv/coverage/verilator.vlt [+define+KV_CFG_...] \
-     -F rtl/kv_engine.f -F rtl/chk/kv_chk.f -F dv/.../files.f
+     --top-module tb -Mdir build/cov/obj/tb --build-jobs N -CFLAGS -O1 \
+     dv/coverage/verilator.vlt -F rtl/kv_engine.f -F rtl/chk/kv_chk.f -F dv/tb/tb.f
 
-Unit testbenches are compiled with ``-O0`` instead, for the reason given
-under What ran. ``dv/coverage/verilator.vlt`` turns coverage off in ``dv/`` and
-``rtl/chk/``, so only the RTL carries coverage points. Each test runs in
-``build/cov/<test>/``, two levels below ``build/`` as the lists' program
-paths expect, with ``+verilator+seed+<seed>`` and the list's plusargs. A
-list entry marked ``@random_init`` adds ``+verilator+rand+reset+2``. Note
-that this randomizes every variable without an initializer in the whole
-model, testbench included, where the simulator randomizes the engine only.
+``N`` is ``COVERAGE_BUILD_JOBS``, which defaults to the number of cores.
+The C++ of the image is compiled at ``-O1``. Unit testbenches, when
+selected, are compiled at ``-O0``, because Verilator puts the initial
+process of ``tb_rob`` and ``tb_int_sched`` into one coroutine of 32 MB and
+70 MB of C++, and an earlier ``-O1`` build of ``tb_rob`` was stopped after
+31 minutes.
+
+``dv/coverage/verilator.vlt`` turns line and branch coverage off in
+``dv/`` and ``rtl/chk/``. Covergroups are counted wherever they are, so the
+cover points in ``dv/tb/tb_cover.sv`` still count. Each test runs in
+``build/cov/<test>/`` with ``+verilator+seed+<seed>`` and the plusargs of
+its list, followed by ``+MODE`` and ``+POLICY`` from the command line,
+which apply only where the list entry sets neither. A list entry marked
+``@random_init`` adds ``+verilator+rand+reset+2``. Note that this
+randomizes every variable without an initializer in the whole model,
+testbench included, where the simulator randomizes the engine only.
 
 A run counts only if it exits with 0 and prints ``TEST PASSED``. Counts are
 summed per source point over every passing run, every instance and every
 configuration, so a point is covered when any of them reached it. The
 merged database is written to ``build/cov/merged.dat`` for
-``verilator_coverage --annotate``, the table to ``build/cov/report.txt`` and
-every uncovered point with its source line to ``build/cov/missed.txt``.
-
-``make coverage`` runs the default subset described under What ran, and
-``make coverage COVERAGE_ONLY=.`` runs every test of both lists.
-``--report-only`` merges and reports the runs already in ``build/cov``
-without building. The target fails when a build fails, a test fails that
-is not in ``dv/tests/known_issues.list``, an exclusion no longer matches its source
-line, or either total is below 90%.
+``verilator_coverage --annotate``, the table to ``build/cov/report.txt``,
+every uncovered point with its source line to ``build/cov/missed.txt``, and
+every cover bin with its count to ``build/cov/cover_report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -58,49 +62,74 @@ line, or either total is below 90%.
    * - branches
      - both arms of every ``if`` (an ``if`` without ``else`` included), both
        arms of every ``?:``, and every case item, ``default`` included
+   * - cover bins
+     - every bin and cross bin of the covergroups in ``tb_cover``
 
 Verilator gives continuous assignments and instances no points, so
 interfaces, packages and the files that only connect units (``kv_engine``,
 ``kv_int_sched``, ``kv_fp_sched``) have none.
 
+The target fails when:
+
+- a build fails, or a test fails that is not in
+  ``dv/tests/known_issues.list``;
+- an exclusion no longer matches its source text;
+- lines or branches are below 90%;
+- a top-level test ran and no cover point data was merged;
+- a cover bin is unhit and not in ``dv/coverage/unhit_bins.list``, a listed
+  bin is hit, or a listed bin does not exist.
+
+``make coverage COVERAGE_ONLY=.`` also builds and runs every unit
+testbench, in both configurations. ``--report-only`` merges and reports the
+runs already in ``build/cov`` without building, and does not look at test
+results.
+
 Exclusions
 ----------
 
-``dv/coverage/exclusions.list`` holds one excluded point a line, as
-``file:line kind "text" reason``. The kind is the Verilator point (``if``,
-``else``, ``case``, ``cond_then``, ``cond_else``, ``block``) and the text
-must still be on that line, or the flow fails. Only code that the design
-can never reach is excluded, and code that no test has reached yet stays in
-the figures.
+``dv/coverage/exclusions.list`` holds one excluded point a line, as ``file
+kind "text" reason``. The kind is the Verilator point (``if``, ``else``,
+``case``, ``cond_then``, ``cond_else``, ``block``). The point is found by
+its text, not its line number, because the RTL moves under other changes.
+Entries with the same file and text take that text's lines in file order,
+and the number of lines holding the text must equal the number of entries,
+or the flow fails. Only code that the design can never reach is excluded,
+and code that no test has reached yet stays in the figures.
 
 .. list-table::
    :header-rows: 1
 
    * - point
      - reason
-   * - ``kv_free_list.sv`` 112 and 177, ``else``
+   * - ``kv_free_list.sv``, both ``if (r * FREE_BANKS + b < NUM_REGS)``,
+       ``else``
      - Every configuration has a register count that is a multiple of the
        eight banks, so the guard for a short last row is never false.
-   * - ``kv_rob.sv`` 527, ``else``
+   * - ``kv_rob.sv``, ``if (releases < NUM_STORE_RELEASE)``, ``else``
      - Commit stops after the second store of the cycle over both threads,
        so a third store never reaches the release slots.
-   * - ``kv_ctrl_apb.sv`` 217, ``default``
+   * - ``kv_ctrl_apb.sv``, ``default: drain_state <= DRAIN_IDLE;``,
+       ``case``
      - Reset sets the idle drain state and every transition goes to one of
        the three named states, so the fourth encoding is never entered.
+
+Unhit cover bins
+----------------
+
+``dv/coverage/unhit_bins.list`` names every bin that no passing test hits,
+with the reason. A bin is listed only after a run showed it unhit, and a
+listed bin that a later run hits must leave the list. The list stands for
+holes in the tests, not for unreachable states, and each entry says which
+test would reach it or why none does.
 
 Results
 -------
 
-The figures below come from the pieces of ``make coverage`` run one at a
-time on 8 shared cores, seed 1, ``+MODE=smt1 +POLICY=rr`` where a list entry
-sets neither. The tree moved from commit 6e03180 to c1a3d21, with
-uncommitted RTL changes, while they were taken.
-Two things qualify them. The top-level runs need the testbench fix given
-under What did not run, and were taken with that one line added to a copy
-of ``dv/tb/tb.sv`` outside the repository. ``kv_sched_core.sv`` and
-``kv_dispatch.sv`` changed between the top-level build and the unit builds,
-so their merged rows combine two versions of each file. A single ``make
-coverage`` run builds from one tree and does not have that problem.
+Measured with ``make coverage BUILD=/tmp/kv_vcov JOBS=3
+COVERAGE_BUILD_JOBS=3`` on RTL commit 50efda6 (the testbench with
+``tb_cover`` added), seed 1, ``+MODE=smt1 +POLICY=rr`` where a list entry
+sets neither. The target failed, because ``tb_corner_recoveries`` failed.
+The figures below are from the 33 passing runs.
 
 .. list-table::
    :header-rows: 1
@@ -108,20 +137,17 @@ coverage`` run builds from one tree and does not have that problem.
    * - runs merged
      - lines
      - branches
-   * - top level, 33 tests
-     - 2464/2486, 99.1%
-     - 571/581, 98.3%
-   * - units, 40 tests
-     - 2457/2472, 99.4%
-     - 571/580, 98.4%
-   * - both, 73 tests
-     - 2611/2625, 99.5%
-     - 635/645, 98.4%
+     - cover bins
+   * - top level, 33 of 34 tests
+     - 2452/2474, 99.1%
+     - 570/580, 98.3%
+     - 108/137 hit, 29 listed as unhit
    * - goal
      - 90%
      - 90%
+     - every bin hit or listed
 
-Merged figures per file, with the four exclusions applied:
+Per file, with the four exclusions applied:
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +165,11 @@ Merged figures per file, with the four exclusions applied:
      - 147/147
      - 30/30
    * - ``kv_ctrl_apb.sv``
-     - 107/111
+     - 109/113
      - 52/54
    * - ``kv_dispatch.sv``
-     - 168/172
-     - 65/67
+     - 149/153
+     - 44/46
    * - ``kv_dispatch_alloc.sv``
      - 120/122
      - 9/10
@@ -157,8 +183,8 @@ Merged figures per file, with the four exclusions applied:
      - 41/41
      - 10/10
    * - ``kv_mem_sched.sv``
-     - 223/223
-     - 55/55
+     - 220/223
+     - 54/55
    * - ``kv_mem_sched_age.sv``
      - 22/22
      - 6/6
@@ -181,119 +207,123 @@ Merged figures per file, with the four exclusions applied:
      - 72/72
      - 20/20
    * - ``kv_rob.sv``
-     - 315/315
-     - 73/73
+     - 312/315
+     - 72/73
    * - ``kv_sched_core.sv``
-     - 388/390
-     - 84/87
+     - 254/256
+     - 42/43
    * - ``kv_sched_port.sv``
      - 67/67
      - 14/14
    * - ``kv_thread_select.sv``
-     - 223/223
+     - 221/223
      - 66/67
    * - ``kv_thread_select_limits.sv``
      - 136/136
      - 34/34
 
-What ran
-~~~~~~~~
+Cover points, bins hit of bins defined:
 
 .. list-table::
    :header-rows: 1
 
-   * - build
-     - C++ flags
-     - build time
-     - tests and run time
-   * - ``tb`` (top level)
-     - ``-O1``
-     - 311 to 486 s
-     - 33 of 34 passed, 237 s on 4 jobs, longest 146 s (``tb_intmix_miss``)
-   * - ``tb_free_list``, ``tb_checkpoint_store``, ``tb_ctrl_apb``,
-       ``tb_flush_ctrl``, ``tb_mem_sched``, ``tb_rename``, ``tb_regread``
-     - ``-O1``
-     - 46 to 250 s each
-     - all passed, none over 35 s
-   * - ``tb_thread_select``, ``tb_dispatch``
-     - ``-O0``
-     - 106 and 166 s
-     - both passed, 49 and 20 s
-   * - ``tb_rob``
-     - ``-O0``
-     - 276 s
-     - all passed, none over 8 s
-   * - ``tb_int_sched``
-     - ``-O0``
-     - 652 s
-     - 7 passed, 150 to 170 s each for the random ones
-   * - eleven ``_cfg`` builds (free list, checkpoint store, APB, flush,
-       memory scheduler, rename twice, reorder buffer, register read,
-       thread select and dispatch)
-     - ``-O0``
-     - under 10 min for all, two at a time
-     - all 13 passed
+   * - covergroup
+     - hit
+     - unhit bins
+   * - ``mode_policy_cg``
+     - 14/15
+     - one thread under ICOUNT with gating
+   * - ``stall_cg``
+     - 49/59
+     - FP registers and checkpoints, for every thread
+   * - ``recovery_cg``
+     - 12/19
+     - three or more threads at once, exceptions and interrupts with
+       another thread's redirect
+   * - ``combo_cg``
+     - 4/9
+     - both exception corners with mispredicts, exception and interrupt
+       over their own thread's mispredict, mispredict with interrupt
+   * - ``cancel_cg``
+     - 3/3
+     -
+   * - ``queue_full_cg``
+     - 11/14
+     - the memory queue, alone and in both crosses
+   * - ``miss_hold_cg``
+     - 5/6
+     - FP registers nearly all held
+   * - ``mode_switch_cg``
+     - 4/6
+     - two to one and one to two threads in mid-traffic
+   * - ``apb_error_cg``
+     - 6/6
+     -
 
-Under ``-O1`` the unit builds of ``tb_rob`` and ``tb_int_sched`` did not
-finish (``tb_rob`` was stopped after 31 minutes). Verilator puts the whole
-initial process of these testbenches into one coroutine, which cannot be
-split, and the files holding it are 32 MB and 70 MB of C++. The unit builds
-therefore use ``-O0``, which costs little because the unit tests are short.
+The count of every bin is in ``build/cov/cover_report.txt`` and the reason
+for every unhit bin in ``dv/coverage/unhit_bins.list``. Among the corners
+of the requirements, the dependent's dependent at a load cancel (257 cancels
+with one in flight, 327 ready selects blocked by a cancel), the overtaken
+restore (59), the integer registers nearly all held through a miss (189
+cycles) and the switch from four threads to one (once) were hit. Two
+mispredicts with an exception in a third thread were not, because the one
+test that builds that corner fails under Verilator.
 
-Added up, the full flow takes about 40 minutes on this machine, so it is
-over the half hour that CI aims at. The default of ``make coverage`` leaves
-out the ``_cfg`` builds and the integer and FP scheduler testbenches, whose
-schedulers the top level already covers (``COVERAGE_ONLY=.`` runs
-everything). That subset builds the top level and ten units and should take
-about 20 minutes, from the build and run times above.
+Time
+~~~~
 
-What did not run
-~~~~~~~~~~~~~~~~
-
-- Every top-level test fails under Verilator as the tree stands, at the
-  first ``STATUS`` poll of ``configure``: ``a_enable_with_select`` fires in
-  ``smt1`` and the read returns 0 in ``smt2`` and ``smt4``. Verilator
-  5.052 commits the ``psel`` assignments of one time step in the wrong
-  order when ``apb_access`` is called in a loop, so the end of one access
-  (``psel <= 1'b0``) overrides the setup of the next (``psel <= 1'b1``).
-  A ten-line reproduction outside the project shows the same. Starting
-  ``apb_access`` with ``@(negedge clk);`` keeps every transfer in the same
-  cycles and removes the collision.
-- ``tb_corner_recoveries`` fails under Verilator (no two recoveries with
-  an exception seen). Verilator draws a different random stream for the
-  same seed and the run did not reach the required corner, which the
-  simulator's run does reach once.
-- ``tb_fp_sched`` (both configurations) and ``tb_int_sched`` with
-  ``KV_CFG_PNR`` were added to the list during the measurement and were not
-  built.
-- No cover points of the test plan are written yet.
+The run above took 1,133 s: 803 s to build the image with three compile
+jobs (38 s of it to verilate) and 330 s for the 34 tests on three jobs.
+The longest tests were ``tb_intmix_miss`` (171 s), ``tb_smt4_programs`` and
+``tb_smt2_programs`` (150 s each). The machine's load average was about 70
+on 8 cores during the run, so these times are inflated. The whole flow
+used 865 s of CPU time, and a rerun of ``tb_intmix_miss`` and
+``tb_smt4_programs`` alone used 58 s and 55 s of CPU each. On 8 idle cores
+we therefore estimate about two minutes for the build and under two for
+the tests, or 4 to 6 minutes for the target, which brings ``.ci/run`` from
+about 15 to about 21 minutes. This estimate has not been measured on an
+idle machine.
 
 Gaps
 ----
 
-Ten branches are missed in the merged run. Eight of them are the ``if``
-arm of a function whose body is a ``return`` (``kv_sched_core.sv`` 442 is
-counted twice, once for each version of the file), and Verilator 5.052 never
-counts such an arm: a small function called with the condition true five
-times recorded 0 for it and 5 for the ``else``. These arms stay in the
-figures, because they are reachable, and a function written with one
-return at its end would make them countable.
+Ten branches are missed. Seven of them are the ``if`` arm of a function
+whose body is a ``return``, and Verilator 5.052 never counts such an arm:
+a small function called with the condition true five times recorded 0 for
+it and 5 for the ``else``. These arms stay in the figures, because they
+are reachable.
 
 .. list-table::
    :header-rows: 1
 
    * - point
      - state
-   * - ``kv_dispatch.sv`` 162 and 164, ``kv_regread.sv`` 214,
-       ``kv_sched_core.sv`` 442, ``kv_dispatch_alloc.sv`` 51
+   * - ``kv_dispatch.sv`` ``if (!src_valid)`` and the older writer test
+       below it, ``kv_regread.sv`` ``if (!source.valid)``,
+       ``kv_sched_core.sv`` ``entry_src_mask``, ``kv_dispatch_alloc.sv``
+       ``pointer_free``
      - early ``return`` arms, whose conditions (an absent source, an older
        writer in the group, no wrap between two pointers) are ordinary
        traffic
-   * - ``kv_ctrl_apb.sv`` 226 and 233, saturating caps
-     - early ``return`` arms, and also constant false in the product build. A cap write wider than its consumer in the place-and-route build
-       reaches them
-   * - ``kv_sched_core.sv`` 52, ``UC_FP`` case item
-     - reached by the FP scheduler only, and the line moved between the two
-       builds of the file
-   * - ``kv_thread_select.sv`` 127, offer clamp
-     - a front end count above six, outside the interface, which no test drives
+   * - ``kv_ctrl_apb.sv`` ``cap_reg_out`` and ``cap_ckpt_out``
+     - early ``return`` arms, and also constant false in the product build.
+       A cap write wider than its consumer in the place-and-route build
+       reaches them, which only ``ctrl_apb_pnr_cfg`` runs
+   * - ``kv_mem_sched.sv``, a source shadow cancelled in the cycle its
+       entry is written
+     - not reached at the top level
+   * - ``kv_rob.sv``, a fault event for the head in flight (``head_pending``)
+     - not reached at the top level
+   * - ``kv_thread_select.sv``, offer clamp
+     - a front end count above six, outside the interface, which no test
+       drives
+   * - ``kv_thread_select.sv``, ``STALL_FP_REG`` and ``STALL_CKPT``
+     - not reached at the top level, the same hole as the unhit stall bins
+
+The place-and-route configuration has no top-level test, so it gets no
+top-level image, and the unit testbenches that build it are left out of the
+default run to keep CI short. ``tb_corner_recoveries`` fails under Verilator
+(23 cycles with two or more mispredict recoveries, none with an exception in
+another thread), while it passes in the simulator, because Verilator draws
+another random stream for the same seed. Its coverage is not merged and
+``make coverage`` fails until it passes there.

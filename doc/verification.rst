@@ -370,6 +370,90 @@ The long runs are in ``dv/tests/perf.list``. ``perf_counters`` takes the
 mode, the policy and ``+MISS_PCT`` from the command line, and the target
 tests fix their own. The figures are in ``doc/results.rst``.
 
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/tb_cover.sv``, instantiated in
+``tb``. The simulator runs them in every top-level test, and ``make
+coverage`` counts them under Verilator with user coverage. Every bin must
+be hit by a passing test or be listed, with its reason, in
+``dv/coverage/unhit_bins.list``, or the target fails. Verilator ignores
+``binsof`` and takes plain crosses only, so every cross below is the full
+product of its two coverpoints.
+
+We sample at each rising clock edge, from the values of the cycle that
+ends, as the models do. Most points are taken from the ports and from the
+testbench's own models. Five need state that the ports do not show, and
+read the signals named in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+     - sampled from
+   * - ``mode_policy_cg``
+     - each mode crossed with each policy, in a cycle that takes a
+       micro-op
+     - ``tb.mode`` and ``tb.policy``, as the testbench wrote them, and
+       ``fe_take``
+   * - ``stall_cg``
+     - each of the eleven stall causes crossed with each thread
+     - ``u_perf_if.stall``, the counters' event input, because the ports
+       show only the sums read at the end of a test
+   * - ``recovery_cg``
+     - each redirect cause (mispredict, exception, memory-order violation,
+       interrupt) crossed with the number of threads redirected in the same
+       cycle (one, two, three or more)
+     - ``fe_redirect``
+   * - ``combo_cg``
+     - mispredicts in two threads with an exception in a third; a
+       mispredict with an exception, an order violation or an interrupt
+       of another thread; an exception, order violation or interrupt of a
+       thread that wins over its own mispredict resolved in the same
+       cycle; two mispredicts of one thread on both branch buses; a
+       younger restore overtaken by an older one in the next cycle
+     - ``fe_redirect``, ``trap``, writeback buses 0 and 2, and the
+       overtaken-restore count of the testbench's monitor
+   * - ``cancel_cg``
+     - a load cancel with a dependent's dependent in flight; a cancel in
+       the cycle in which a ready entry of an integer queue would be
+       selected; a cancel that returns a selected entry to waiting
+     - the replay tracker for the first; ``u_wake_if.cancel_mask`` and
+       ``valid_q``, ``issued_q``, ``all_ready``, ``cancel_hit`` and
+       ``issued_cancel`` of both integer queues for the others, because
+       select is not seen at the ports
+   * - ``queue_full_cg``
+     - each issue queue full of one thread's entries in one-thread mode,
+       and held by one thread up to the other threads' reserves in two and
+       four-thread mode
+     - ``occ`` of the four queue interfaces and ``u_cfg_if.mode``, because
+       queue occupancy is internal
+   * - ``miss_hold_cg``
+     - the registers of each class that a thread holds while
+       ``miss_pending`` is set and another thread is active, as a share of
+       the most it can hold: under half, half to 90% and 90% or more. The
+       most is the pool (192 integer or 128 FP registers) less six for each
+       other active thread, or the thread's reorder buffer queue where that
+       is smaller (128 entries in two-thread mode, 64 in four)
+     - ``miss_pending`` and ``u_credit_if.int_inflight`` and
+       ``fp_inflight``, because the registers a thread holds are internal
+   * - ``mode_switch_cg``
+     - accepted MODE writes from one to two and one to four threads while
+       idle, and from four to one, one to four, two to one and one to two
+       threads in mid-traffic
+     - the APB port
+   * - ``apb_error_cg``
+     - every ``pslverr`` case of the product configuration: read of an
+       unmapped address, write to an unmapped address, write to a
+       read-only register, MODE value 3, MODE write during a drain, POLICY
+       value 3
+     - the APB port
+
+A MODE value of 2 is refused only in the two-thread place-and-route
+configuration, which the top-level testbench does not build. The unit
+testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
+
 Not yet checked
 ---------------
 
