@@ -17,6 +17,7 @@ GOAL = 90.0
 VLT = os.path.join(ROOT, "dv/coverage/verilator.vlt")
 EXCLUSIONS = os.path.join(ROOT, "dv/coverage/exclusions.list")
 UNHIT_BINS = os.path.join(ROOT, "dv/coverage/unhit_bins.list")
+COVER_POINTS = "dv/tb/tb_cover.sv"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "--x-assign", "fast", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 BRANCH_KINDS = {"if", "else", "elsif", "cond_then", "cond_else", "case"}
@@ -44,6 +45,8 @@ def build(key, folder, build_jobs, cflags, reuse):
                          "-CFLAGS", cflags, VLT]
     words += ["+define+" + define for define in defines]
     words += ["-F", "rtl/kv_engine.f", "-F", "rtl/chk/kv_chk.f", "-F", file_list]
+    if top == "tb":
+        words.append(COVER_POINTS)
     start = time.time()
     with open(os.path.join(obj, "build.log"), "w") as handle:
         handle.write(" ".join(shlex.quote(word) for word in words) + "\n")

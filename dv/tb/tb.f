@@ -3,5 +3,4 @@ tb_fe_pkg.sv
 tb_units_pkg.sv
 tb_check_pkg.sv
 tb_perf_pkg.sv
-tb_cover.sv
 tb.sv

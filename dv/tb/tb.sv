@@ -90,8 +90,6 @@ module tb;
       .pslverr(pslverr)
   );
 
-  tb_cover u_cover (.clk(clk));
-
   // SAME-CYCLE RESULTS
   always_comb begin
     wb = wb_held;

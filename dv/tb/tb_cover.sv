@@ -351,3 +351,7 @@ module tb_cover
   end
 
 endmodule
+
+// Only the coverage build adds this file and its bind, because the internal signals it
+// reads do not exist when the same testbench runs a netlist.
+bind tb tb_cover u_cover (.clk(clk));
