@@ -24,7 +24,8 @@ configuration:
    verilator --binary --timing --assert --coverage-line --coverage-user \
      --x-assign fast --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
      --top-module tb -Mdir build/cov/obj/tb --build-jobs N -CFLAGS -O1 \
-     dv/coverage/verilator.vlt -F rtl/kv_engine.f -F rtl/chk/kv_chk.f -F dv/tb/tb.f
+     dv/coverage/verilator.vlt -F rtl/kv_engine.f -F rtl/chk/kv_chk.f -F dv/tb/tb.f \
+     dv/tb/tb_cover.sv
 
 ``N`` is ``COVERAGE_BUILD_JOBS``, which defaults to the number of cores.
 The C++ of the image is compiled at ``-O1``. Unit testbenches, when
@@ -33,9 +34,10 @@ process of ``tb_rob`` and ``tb_int_sched`` into one coroutine of 32 MB and
 70 MB of C++, and an earlier ``-O1`` build of ``tb_rob`` was stopped after
 31 minutes.
 
+``dv/tb/tb_cover.sv`` holds the cover points and binds them into ``tb``.
 ``dv/coverage/verilator.vlt`` turns line and branch coverage off in
 ``dv/`` and ``rtl/chk/``. Covergroups are counted wherever they are, so the
-cover points in ``dv/tb/tb_cover.sv`` still count. Each test runs in
+cover points still count. Each test runs in
 ``build/cov/<test>/`` with ``+verilator+seed+<seed>`` and the plusargs of
 its list, followed by ``+MODE`` and ``+POLICY`` from the command line,
 which apply only where the list entry sets neither. A list entry marked
@@ -126,10 +128,12 @@ Results
 -------
 
 Measured with ``make coverage BUILD=/tmp/kv_vcov JOBS=3
-COVERAGE_BUILD_JOBS=3`` on RTL commit 50efda6 (the testbench with
-``tb_cover`` added), seed 1, ``+MODE=smt1 +POLICY=rr`` where a list entry
-sets neither. The target failed, because ``tb_corner_recoveries`` failed.
-The figures below are from the 33 passing runs.
+COVERAGE_BUILD_JOBS=3`` at commit b245073, whose RTL is that of 50efda6,
+with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets neither.
+The target failed, because ``tb_corner_recoveries`` failed. The figures
+below are from the 33 passing runs. An earlier run at 0db4a2d, which
+differed only in how ``tb_cover`` was added to the build, gave the same
+figures and the same count in every bin.
 
 .. list-table::
    :header-rows: 1
@@ -272,13 +276,14 @@ test that builds that corner fails under Verilator.
 Time
 ~~~~
 
-The run above took 1,133 s: 803 s to build the image with three compile
-jobs (38 s of it to verilate) and 330 s for the 34 tests on three jobs.
-The longest tests were ``tb_intmix_miss`` (171 s), ``tb_smt4_programs`` and
-``tb_smt2_programs`` (150 s each). The machine's load average was about 70
-on 8 cores during the run, so these times are inflated. The whole flow
-used 865 s of CPU time, and a rerun of ``tb_intmix_miss`` and
-``tb_smt4_programs`` alone used 58 s and 55 s of CPU each. On 8 idle cores
+The run above took 905 s: 606 s to build the image with three compile
+jobs (34 s of it to verilate) and 299 s for the 34 tests on three jobs.
+The longest tests were ``tb_intmix_miss`` (143 s), ``tb_smt4_programs``
+(135 s) and ``tb_smt2_programs`` (121 s). The machine's load average was
+about 70 on 8 cores during the run, so these times are inflated (the
+earlier run took 1,133 s). The whole flow used 820 s of CPU time, and a
+rerun of ``tb_intmix_miss`` and ``tb_smt4_programs`` alone used 58 s and
+55 s of CPU each. On 8 idle cores
 we therefore estimate about two minutes for the build and under two for
 the tests, or 4 to 6 minutes for the target, which brings ``.ci/run`` from
 about 15 to about 21 minutes. This estimate has not been measured on an

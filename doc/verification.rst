@@ -373,9 +373,11 @@ tests fix their own. The figures are in ``doc/results.rst``.
 Cover points
 ------------
 
-The cover points are covergroups in ``dv/tb/tb_cover.sv``, instantiated in
-``tb``. The simulator runs them in every top-level test, and ``make
-coverage`` counts them under Verilator with user coverage. Every bin must
+The cover points are covergroups in ``dv/tb/tb_cover.sv``, which ``make
+coverage`` adds to the top-level build and binds into ``tb``. Verilator
+counts them with user coverage. The file is not in ``dv/tb/tb.f``, because
+five of its points read internal signals that a netlist run of the same
+testbench does not have, so ``make test`` does not compile it. Every bin must
 be hit by a passing test or be listed, with its reason, in
 ``dv/coverage/unhit_bins.list``, or the target fails. Verilator ignores
 ``binsof`` and takes plain crosses only, so every cross below is the full
