@@ -74,17 +74,17 @@ interfaces, packages and the files that only connect units (``kv_engine``,
 The target fails when:
 
 - a build fails, or a test fails that is not in
-  ``dv/tests/known_issues.list``;
-- an exclusion no longer matches its source text;
-- lines or branches are below 90%;
-- a top-level test ran and no cover point data was merged;
+  ``dv/tests/known_issues.list``
+- an exclusion no longer matches its source text
+- lines or branches are below 90%
+- a top-level test ran and no cover point data was merged
 - a cover bin is unhit and not in ``dv/coverage/unhit_bins.list``, a listed
-  bin is hit, or a listed bin does not exist.
+  bin is hit, or a listed bin does not exist
 
-``make coverage COVERAGE_ONLY=.`` also builds and runs every unit
-testbench, in both configurations. ``--report-only`` merges and reports the
-runs already in ``build/cov`` without building, and does not look at test
-results.
+``make coverage COVERAGE_ONLY=.`` builds and runs every unit testbench as
+well, in both configurations, and was not run for the figures below. The
+script's ``--report-only`` merges and reports the runs already in
+``build/cov`` without building, and does not look at test results.
 
 Exclusions
 ----------
@@ -283,20 +283,19 @@ The longest tests were ``tb_intmix_miss`` (143 s), ``tb_smt4_programs``
 about 70 on 8 cores during the run, so these times are inflated (the
 earlier run took 1,133 s). The whole flow used 820 s of CPU time, and a
 rerun of ``tb_intmix_miss`` and ``tb_smt4_programs`` alone used 58 s and
-55 s of CPU each. On 8 idle cores
-we therefore estimate about two minutes for the build and under two for
-the tests, or 4 to 6 minutes for the target, which brings ``.ci/run`` from
-about 15 to about 21 minutes. This estimate has not been measured on an
-idle machine.
+55 s of CPU each. On 8 idle cores we therefore estimate about two
+minutes for the build and under two for the tests, or 4 to 6 minutes for
+the target, which brings ``.ci/run`` from about 15 to about 21 minutes.
+This estimate has not been measured on an idle machine.
 
 Gaps
 ----
 
 Ten branches are missed. Seven of them are the ``if`` arm of a function
-whose body is a ``return``, and Verilator 5.052 never counts such an arm:
-a small function called with the condition true five times recorded 0 for
-it and 5 for the ``else``. These arms stay in the figures, because they
-are reachable.
+whose body is a ``return``, and Verilator 5.052 does not count such an arm.
+A small function whose condition was true on all five of its calls
+recorded 0 for the arm, while its ``return`` after the ``if`` was counted 5
+times. These arms stay in the figures, because they are reachable.
 
 .. list-table::
    :header-rows: 1
