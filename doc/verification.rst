@@ -376,8 +376,8 @@ Cover points
 The cover points are covergroups in ``dv/tb/tb_cover.sv``, which ``make
 coverage`` adds to the top-level build and binds into ``tb``. Verilator
 counts them with user coverage. The file is not in ``dv/tb/tb.f``, because
-five of its points read internal signals that a netlist run of the same
-testbench does not have, so ``make test`` does not compile it. Every bin must
+four of its covergroups read internal signals that a netlist run of the
+same testbench does not have, so ``make test`` does not compile it. Every bin must
 be hit by a passing test or be listed, with its reason, in
 ``dv/coverage/unhit_bins.list``, or the target fails. Verilator ignores
 ``binsof`` and takes plain crosses only, so every cross below is the full
@@ -385,8 +385,8 @@ product of its two coverpoints.
 
 We sample at each rising clock edge, from the values of the cycle that
 ends, as the models do. Most points are taken from the ports and from the
-testbench's own models. Five need state that the ports do not show, and
-read the signals named in the table.
+testbench's own models. Four covergroups need state that the ports do not
+show, and read the signals named in the table.
 
 .. list-table::
    :header-rows: 1
