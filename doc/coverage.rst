@@ -327,7 +327,8 @@ times. These arms stay in the figures, because they are reachable.
 The place-and-route configuration has no top-level test, so it gets no
 top-level image, and the unit testbenches that build it are left out of the
 default run to keep CI short. ``tb_corner_recoveries`` fails under Verilator
-(23 cycles with two or more mispredict recoveries, none with an exception in
-another thread), while it passes in the simulator, because Verilator draws
-another random stream for the same seed. Its coverage is not merged and
-``make coverage`` fails until it passes there.
+with 23 cycles of two or more mispredict recoveries, none with an exception
+in another thread. The simulator draws another random stream from the same
+seed, and there the test passes with 26 such cycles, one of them with an
+exception. Its coverage is not merged and ``make coverage`` fails until it
+passes under Verilator.
