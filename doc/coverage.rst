@@ -151,7 +151,14 @@ figures and the same count in every bin.
      - 90%
      - every bin hit or listed
 
-Per file, with the four exclusions applied:
+The same target run on this branch merged with main at 34265cd, whose
+``kv_engine.sv`` masks the engine's outputs in reset, gave 2470/2492 lines
+(99.1%), 572/582 branches (98.3%) and the same 108 bins hit. The new block
+of ``kv_engine.sv`` holds 18 lines and 2 branches, all covered, and no
+other file changed its figures. Only ``tb_corner_recoveries`` failed there
+too.
+
+Per file, at b245073 with the four exclusions applied:
 
 .. list-table::
    :header-rows: 1
