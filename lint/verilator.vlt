@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/kv_pkg.sv" -match "*MISS_CYCLES*"
 
 // The violation report's reorder buffer id already selects the thread's queue
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_wb_if.sv" -match "*order_viol*"
+
+// The mode in force is carried for the bound checkers and testbenches; every
+// unit reads the registered partitions instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_cfg_if.sv" -match "*'mode'*"
