@@ -278,7 +278,7 @@ module kv_thread_select
         end
       end
     end
-    pos_take[1] = second_take[pos_take[0]];
+    pos_take[1] = prefix_at(second_take, pos_take[0]);
   end
 
   // GRANTS
@@ -293,12 +293,12 @@ module kv_thread_select
         if (has[p] && (pos_tid[p] == tid_t'(t))) take[t] = pos_take[p];
       end
       for (int r = 0; r < NUM_RES; r++) begin
-        grant[t][r] = prefix[t][r][take[t]];
+        grant[t][r] = prefix_at(prefix[t][r], take[t]);
       end
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
-      pos_ckpt[p] = has[p] && (pos_prefix[p][RES_CKPT][pos_take[p]] != '0);
+      pos_ckpt[p] = has[p] && (prefix_at(pos_prefix[p][RES_CKPT], pos_take[p]) != '0);
     end
     pos_ckpt_id[0] = ckpt.free_id[0];
     pos_ckpt_id[1] = pos_ckpt[0] ? ckpt.free_id[1] : ckpt.free_id[0];
@@ -316,6 +316,51 @@ module kv_thread_select
     end
   end
 
+  // GROUP IDS
+  // Ids and allocation counts of each thread after j more loads, stores or
+  // registers come from the registered tails alone. The prefix counts of a
+  // group then only select among them.
+  rob_id_t [NUM_THREADS-1:0][WIDTH:0] rob_after;
+  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_plus;
+  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_plus;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_plus;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_plus;
+  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_after;
+  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_after;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_after;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_after;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j <= WIDTH; j++) begin
+        rob_after[t][j] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[t]), ROB_IDX_W,
+                                               id_calc_t'(cfg.part.rob_size),
+                                               id_calc_t'(cfg.part.rob_end[t]), id_calc_t'(j)));
+        lq_plus[t][j] = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[t]), LQ_IDX_W,
+                                            id_calc_t'(cfg.part.lq_size),
+                                            id_calc_t'(cfg.part.lq_end[t]), id_calc_t'(j)));
+        sq_plus[t][j] = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[t]), SQ_IDX_W,
+                                            id_calc_t'(cfg.part.sq_size),
+                                            id_calc_t'(cfg.part.sq_end[t]), id_calc_t'(j)));
+        int_plus[t][j] = credit.int_alloc[t] + PCOUNT_W'(j);
+        fp_plus[t][j] = credit.fp_alloc[t] + PCOUNT_W'(j);
+      end
+
+      for (int k = 0; k <= WIDTH; k++) begin
+        lq_after[t][k] = '0;
+        sq_after[t][k] = '0;
+        int_after[t][k] = '0;
+        fp_after[t][k] = '0;
+        for (int j = 0; j <= WIDTH; j++) begin
+          if (prefix[t][RES_LQ][k] == take_t'(j)) lq_after[t][k] = lq_plus[t][j];
+          if (prefix[t][RES_SQ][k] == take_t'(j)) sq_after[t][k] = sq_plus[t][j];
+          if (prefix[t][RES_INT][k] == take_t'(j)) int_after[t][k] = int_plus[t][j];
+          if (prefix[t][RES_FP][k] == take_t'(j)) fp_after[t][k] = fp_plus[t][j];
+        end
+      end
+    end
+  end
+
   // CHECKPOINT RESERVATION
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -326,40 +371,76 @@ module kv_thread_select
       ckpt.alloc_valid[p] = pos_ckpt[p];
       ckpt.alloc_id[p] = pos_ckpt_id[p];
       ckpt.alloc_tid[p] = thread;
-      ckpt.alloc_rob[p] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]), ROB_IDX_W,
-                                               ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count) - 1));
-      ckpt.alloc_state[p].rob_tail = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
-                                                          ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count)));
-      ckpt.alloc_state[p].lq_tail = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
-          LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_LQ][count])));
-      ckpt.alloc_state[p].sq_tail = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
-          SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_SQ][count])));
-      ckpt.alloc_state[p].int_alloc = credit.int_alloc[thread]
-                                      + PCOUNT_W'(pos_prefix[p][RES_INT][count]);
-      ckpt.alloc_state[p].fp_alloc = credit.fp_alloc[thread]
-                                     + PCOUNT_W'(pos_prefix[p][RES_FP][count]);
+      ckpt.alloc_rob[p] = '0;
+      ckpt.alloc_state[p] = '0;
+      for (int k = 0; k <= WIDTH; k++) begin
+        if (count == take_t'(k)) begin
+          ckpt.alloc_state[p].rob_tail = rob_after[thread][k];
+          ckpt.alloc_state[p].lq_tail = lq_after[thread][k];
+          ckpt.alloc_state[p].sq_tail = sq_after[thread][k];
+          ckpt.alloc_state[p].int_alloc = int_after[thread][k];
+          ckpt.alloc_state[p].fp_alloc = fp_after[thread][k];
+        end
+      end
+      for (int k = 1; k <= WIDTH; k++) begin
+        if (count == take_t'(k)) ckpt.alloc_rob[p] = rob_after[thread][k-1];
+      end
     end
   end
 
   // STALL CAUSES
+  // The resource that stops a thread is found for every take it could end
+  // at, beside the fit, and the take only selects one. For the second thread
+  // this is done for each take of the first.
+  function automatic stall_e lack_cause(input res_mask_t lacking);
+    if (lacking[RES_ROB]) return STALL_ROB;
+    if (lacking[RES_LQ]) return STALL_LQ;
+    if (lacking[RES_SQ]) return STALL_SQ;
+    if (lacking[RES_IQ0+:NUM_IQS] != '0) return STALL_IQ;
+    if (lacking[RES_INT]) return STALL_INT_REG;
+    if (lacking[RES_FP]) return STALL_FP_REG;
+    if (lacking[RES_CKPT]) return STALL_CKPT;
+    return STALL_NONE;
+  endfunction
+
+  stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause;
+  stall_e [WIDTH:0][WIDTH:1] second_cause;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      take_t     next;
-      res_mask_t lacking;
-      logic      second;
+      for (int n = 1; n <= WIDTH; n++) begin
+        res_mask_t lacking;
+        for (int r = 0; r < NUM_RES; r++) begin
+          lacking[r] = (prefix[t][r][n] > lim_own[t][r]) || (prefix[t][r][n] > lim_pool[t][r]);
+        end
+        solo_cause[t][n] = lack_cause(lacking);
+      end
+    end
+
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int n = 1; n <= WIDTH; n++) begin
+        res_mask_t lacking;
+        for (int r = 0; r < NUM_RES; r++) begin
+          lacking[r] = (pos_prefix[1][r][n] > pos_own[1][r])
+                       || (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]}
+                                             > {1'b0, pos_pool[1][r]}));
+        end
+        second_cause[k][n] = lack_cause(lacking);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stall_e cause;
+      logic   second;
       second = has[1] && (pos_tid[1] == tid_t'(t));
-      next = take[t] + take_t'(1);
-      lacking = '0;
-      for (int r = 0; r < NUM_RES; r++) begin
-        if (next <= take_t'(WIDTH)) begin
-          if (prefix[t][r][next] > lim_own[t][r]) lacking[r] = 1'b1;
-          if (second) begin
-            if (SHARED_RES[r] && ({1'b0, prefix[t][r][next]} + {1'b0, pos_prefix[0][r][pos_take[0]]}
-                                  > {1'b0, lim_pool[t][r]})) begin
-              lacking[r] = 1'b1;
-            end
-          end else if (prefix[t][r][next] > lim_pool[t][r]) begin
-            lacking[r] = 1'b1;
+      cause = STALL_NONE;
+      for (int n = 1; n <= WIDTH; n++) begin
+        if (take[t] == take_t'(n - 1)) begin
+          if (!second) cause = solo_cause[t][n];
+          for (int k = 0; k <= WIDTH; k++) begin
+            if (second && (pos_take[0] == take_t'(k))) cause = second_cause[k][n];
           end
         end
       end
@@ -369,13 +450,7 @@ module kv_thread_select
       else if (kill_valid[t]) perf.stall[t] = STALL_RECOVERY;
       else if (cfg.drain) perf.stall[t] = STALL_DRAIN;
       else if (take[t] >= max_take[t]) perf.stall[t] = STALL_NONE;
-      else if (lacking[RES_ROB]) perf.stall[t] = STALL_ROB;
-      else if (lacking[RES_LQ]) perf.stall[t] = STALL_LQ;
-      else if (lacking[RES_SQ]) perf.stall[t] = STALL_SQ;
-      else if (lacking[RES_IQ0+:NUM_IQS] != '0) perf.stall[t] = STALL_IQ;
-      else if (lacking[RES_INT]) perf.stall[t] = STALL_INT_REG;
-      else if (lacking[RES_FP]) perf.stall[t] = STALL_FP_REG;
-      else if (lacking[RES_CKPT]) perf.stall[t] = STALL_CKPT;
+      else if (cause != STALL_NONE) perf.stall[t] = cause;
       else if (rank_class[t] == CLASS_GATED) perf.stall[t] = STALL_GATED;
       else perf.stall[t] = STALL_ARB;
     end
@@ -407,10 +482,14 @@ module kv_thread_select
         key_d[s].last = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
       end
       key_d[s].tid = pos_tid[source_d[s].pos];
-      key_d[s].src1 = fe_uop[key_d[s].tid][source_d[s].index].src1;
-      key_d[s].src2 = fe_uop[key_d[s].tid][source_d[s].index].src2;
-      key_d[s].src3 = fe_uop[key_d[s].tid][source_d[s].index].src3;
-      key_d[s].dst = fe_uop[key_d[s].tid][source_d[s].index].dst;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (source_d[s].index == SLOT_W'(i)) begin
+          key_d[s].src1 = fe_uop[key_d[s].tid][i].src1;
+          key_d[s].src2 = fe_uop[key_d[s].tid][i].src2;
+          key_d[s].src3 = fe_uop[key_d[s].tid][i].src3;
+          key_d[s].dst = fe_uop[key_d[s].tid][i].dst;
+        end
+      end
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
@@ -420,16 +499,9 @@ module kv_thread_select
         payload_d[p][i] = '0;
         payload_d[p][i].tid = thread;
         payload_d[p][i].uop = fe_uop[thread][i];
-        payload_d[p][i].rob = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
-                                                   ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(i)));
-        if (needs[thread][i][RES_LQ]) begin
-          payload_d[p][i].lq_id = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
-              LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_LQ][i])));
-        end
-        if (needs[thread][i][RES_SQ]) begin
-          payload_d[p][i].sq_id = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
-              SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_SQ][i])));
-        end
+        payload_d[p][i].rob = rob_after[thread][i];
+        if (needs[thread][i][RES_LQ]) payload_d[p][i].lq_id = lq_after[thread][i];
+        if (needs[thread][i][RES_SQ]) payload_d[p][i].sq_id = sq_after[thread][i];
         payload_d[p][i].iq = steer[thread][i];
         payload_d[p][i].ckpt_valid = needs[thread][i][RES_CKPT];
         payload_d[p][i].ckpt = pos_ckpt_id[p];
@@ -453,7 +525,10 @@ module kv_thread_select
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
-      ts_out.slot[s] = payload_q[source_q[s].pos][source_q[s].index];
+      ts_out.slot[s] = '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (source_q[s].index == SLOT_W'(i)) ts_out.slot[s] = payload_q[source_q[s].pos][i];
+      end
       ts_out.slot[s].valid = key_q[s].valid && !flush.kill[key_q[s].tid].valid;
       ts_out.slot[s].tid = key_q[s].tid;
       ts_out.slot[s].uop.src1 = key_q[s].src1;

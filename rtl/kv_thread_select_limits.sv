@@ -43,35 +43,47 @@ module kv_thread_select_limits
 );
 
   localparam int unsigned HIST = 3;  // grants of the groups in RN1, RN2 and DS
+  localparam int unsigned HIST_DS = HIST - 1;
 
   // STATE
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_q;
-  take_t  [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;  // pool reserve each thread was owed
-  logic   [NUM_THREADS-1:0][NUM_IQS-1:0][IQ_COUNT_W-1:0] occ_prev_q;
-  logic   [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_prev_q;
-  tmask_t recover_q;
-  tmask_t recover_branch_q;
-  tid_t   rr_q;
-  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_q;
+  early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
+  early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_q;
+  take_t       [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
+  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] deduct_q;  // own grant and the others' beyond reserve
+  take_t       [NUM_RES-1:0] grant_total_q;
+  calc_t       [NUM_RES-1:0] pool_base_q;  // shared free counts less what landed on them since
+  take_t       [NUM_THREADS-1:0] reg_reserve_q;  // per active thread
+  take_t       [NUM_THREADS-1:0] ckpt_reserve_q;
+  take_t       [NUM_THREADS-1:0] iq_reserve_q;
+  tmask_t      recover_q;
+  tmask_t      recover_branch_q;
+  tid_t        rr_q;
+  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_q;
 
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;
-  tid_t   rr_d;
-  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
+  early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
+  early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
+  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;  // pool reserve each thread is owed
+  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] deduct_d;
+  take_t       [NUM_RES-1:0] grant_total_d;
+  calc_t       [NUM_RES-1:0] pool_base_d;
+  tid_t        rr_d;
+  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
 
   // PENDING GROUPS
-  // Grants of a killed thread's groups in RN1, RN2 and DS never reach a queue.
+  // Grants of a killed thread's groups in RN1, RN2 and DS never reach a
+  // count, so they are left out.
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] pending;
   calc_t [NUM_RES-1:0] pending_total;
   calc_t [NUM_RES-1:0] pop_total;  // tags RN1 takes this cycle
+  calc_t [NUM_RES-1:0] write_total;  // entries DS writes this cycle
+  calc_t [NUM_RES-1:0] grant_now_total;
 
   always_comb begin
     pending = '0;
     pending_total = '0;
     pop_total = '0;
+    write_total = '0;
+    grant_now_total = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         if (!kill_valid[t]) begin
@@ -79,8 +91,10 @@ module kv_thread_select_limits
             pending[t][r] += calc_t'(hist_q[h][t][r]);
           end
           pop_total[r] += calc_t'(hist_q[0][t][r]);
+          write_total[r] += calc_t'(hist_q[HIST_DS][t][r]);
         end
         pending_total[r] += pending[t][r];
+        grant_now_total[r] += calc_t'(grant[t][r]);
       end
     end
   end
@@ -106,15 +120,15 @@ module kv_thread_select_limits
     ckpt_reserve_total = '0;
     iq_reserve_total = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_reserve[t] = active[t] ? reserve_left(calc_t'(REG_RESERVE), calc_t'(int_inflight[t])) : '0;
-      fp_reserve[t] = active[t] ? reserve_left(calc_t'(REG_RESERVE), calc_t'(fp_inflight[t])) : '0;
-      ckpt_reserve[t] = active[t] ? reserve_left(calc_t'(CKPT_RESERVE), calc_t'(ckpt_used[t])) : '0;
+      int_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(int_inflight[t]));
+      fp_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(fp_inflight[t]));
+      ckpt_reserve[t] = reserve_left(calc_t'(ckpt_reserve_q[t]), calc_t'(ckpt_used[t]));
       int_reserve_total += int_reserve[t];
       fp_reserve_total += fp_reserve[t];
       ckpt_reserve_total += ckpt_reserve[t];
       for (int q = 0; q < NUM_IQS; q++) begin
         iq_occ_eff[q][t] = calc_t'(iq_occ[q][t]) + pending[t][RES_IQ0+q];
-        iq_reserve[q][t] = active[t] ? reserve_left(calc_t'(IQ_RESERVE), iq_occ_eff[q][t]) : '0;
+        iq_reserve[q][t] = reserve_left(calc_t'(iq_reserve_q[t]), iq_occ_eff[q][t]);
         iq_reserve_total[q] += iq_reserve[q][t];
       end
     end
@@ -138,70 +152,116 @@ module kv_thread_select_limits
       early_own_d[t][RES_FP] = sat_early(calc_t'(cap_fp_reg) - calc_t'(fp_inflight[t]));
       early_own_d[t][RES_CKPT] = sat_early(calc_t'(cap_ckpt) - calc_t'(ckpt_used[t]));
 
-      early_pool_d[t][RES_ROB] = early_t'(EARLY_MAX);
-      early_pool_d[t][RES_LQ] = early_t'(EARLY_MAX);
-      early_pool_d[t][RES_SQ] = early_t'(EARLY_MAX);
-      early_pool_d[t][RES_INT] = sat_early(calc_t'(int_free) - pop_total[RES_INT]
-                                           - (int_reserve_total - int_reserve[t]) - hold);
-      early_pool_d[t][RES_FP] = sat_early(calc_t'(fp_free) - pop_total[RES_FP]
-                                          - (fp_reserve_total - fp_reserve[t]) - hold);
-      early_pool_d[t][RES_CKPT] = sat_early(calc_t'(ckpt_free)
-                                            - (ckpt_reserve_total - ckpt_reserve[t]));
+      early_pool_d[t][RES_ROB] = early_pool_t'(EARLY_MAX);
+      early_pool_d[t][RES_LQ] = early_pool_t'(EARLY_MAX);
+      early_pool_d[t][RES_SQ] = early_pool_t'(EARLY_MAX);
+      early_pool_d[t][RES_INT] = sat_early_pool(calc_t'(int_free) - pop_total[RES_INT]
+                                                - (int_reserve_total - int_reserve[t]) - hold);
+      early_pool_d[t][RES_FP] = sat_early_pool(calc_t'(fp_free) - pop_total[RES_FP]
+                                               - (fp_reserve_total - fp_reserve[t]) - hold);
+      early_pool_d[t][RES_CKPT] = sat_early_pool(calc_t'(ckpt_free)
+                                                 - (ckpt_reserve_total - ckpt_reserve[t]));
 
       for (int q = 0; q < NUM_IQS; q++) begin
         early_own_d[t][RES_IQ0+q] = sat_early(calc_t'(cap_iq[q]) - iq_occ_eff[q][t]);
-        early_pool_d[t][RES_IQ0+q] = sat_early(calc_t'(iq_free[q]) - pending_total[RES_IQ0+q]
-                                               - (iq_reserve_total[q] - iq_reserve[q][t]));
+        early_pool_d[t][RES_IQ0+q] = sat_early_pool(calc_t'(iq_free[q])
+                                                    - pending_total[RES_IQ0+q]
+                                                    - (iq_reserve_total[q] - iq_reserve[q][t]));
+      end
+    end
+  end
+
+  // POOL BASES
+  // Each shared free count less the events of this cycle that the early
+  // limits already took off. Next cycle's count less this base is what the
+  // cycle freed, releases and kills of every thread together.
+  always_comb begin
+    pool_base_d = '0;
+    pool_base_d[RES_INT] = calc_t'(int_free) - pop_total[RES_INT];
+    pool_base_d[RES_FP] = calc_t'(fp_free) - pop_total[RES_FP];
+    pool_base_d[RES_CKPT] = calc_t'(ckpt_free) - grant_now_total[RES_CKPT];
+    for (int q = 0; q < NUM_IQS; q++) begin
+      pool_base_d[RES_IQ0+q] = calc_t'(iq_free[q]) - write_total[RES_IQ0+q];
+    end
+  end
+
+  // GRANT DEDUCTIONS
+  // Another thread's grant shrinks a pool limit only by what it took beyond
+  // the reserve it was owed, because that reserve was already set aside. The
+  // deduction is flopped with the grant, so the next cycle only subtracts it.
+  // It never exceeds the grant total, so it fits a take.
+  always_comb begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      take_t [NUM_THREADS-1:0] excess;
+      grant_total_d[r] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        excess[t] = (grant[t][r] > reserve_d[t][r]) ? grant[t][r] - reserve_d[t][r] : '0;
+        grant_total_d[r] += grant[t][r];
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        deduct_d[t][r] = grant[t][r];
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if (u != t) deduct_d[t][r] += excess[u];
+        end
       end
     end
   end
 
   // LIMITS OF THIS CYCLE
-  // Another thread's previous grant shrinks a pool limit only by what it took
-  // beyond the reserve it was owed, because that reserve was already set aside.
-  // A recovering thread gets back the queue entries and checkpoints that its
-  // restore freed, which the early limits could not see yet.
-  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] freed;
-  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] excess;
-  calc_t [NUM_RES-1:0] grant_total;
-  calc_t [NUM_RES-1:0] excess_total;
+  // A recovering thread's queue and checkpoint limits come straight from
+  // this cycle's counts, which are exact in the cycle after the restore, and
+  // its pool limits get back what the restore cycle freed, which the early
+  // limits could not see. Dispatch shows the restored reorder buffer, id and
+  // register counts already in the restore cycle, so those early limits hold.
+  localparam res_mask_t OWN_NOW = 10'b10_0111_1000;
+
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] own_now;
+  calc_t [NUM_RES-1:0] freed;
+  calc_t prepick_hold;
 
   always_comb begin
     freed = '0;
-    grant_total = '0;
-    excess_total = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        grant_total[r] += calc_t'(hist_q[0][t][r]);
-        excess[t][r] = (hist_q[0][t][r] > reserve_q[t][r])
-                       ? calc_t'(hist_q[0][t][r]) - calc_t'(reserve_q[t][r]) : '0;
-        excess_total[r] += excess[t][r];
-      end
-      if (recover_q[t]) begin
-        for (int q = 0; q < NUM_IQS; q++) begin
-          if (occ_prev_q[t][q] > iq_occ[q][t]) begin
-            freed[t][RES_IQ0+q] = calc_t'(occ_prev_q[t][q]) - calc_t'(iq_occ[q][t]);
-          end
-        end
-        if (used_prev_q[t] > ckpt_used[t]) begin
-          freed[t][RES_CKPT] = calc_t'(used_prev_q[t]) - calc_t'(ckpt_used[t]);
-        end
-      end
+    freed[RES_INT] = calc_t'(int_free) - pool_base_q[RES_INT];
+    freed[RES_FP] = calc_t'(fp_free) - pool_base_q[RES_FP];
+    freed[RES_CKPT] = calc_t'(ckpt_free) - pool_base_q[RES_CKPT];
+    for (int q = 0; q < NUM_IQS; q++) begin
+      freed[RES_IQ0+q] = calc_t'(iq_free[q]) - pool_base_q[RES_IQ0+q];
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
+      own_now[t] = '0;
+      own_now[t][RES_CKPT] = calc_t'(cap_ckpt) - calc_t'(ckpt_used[t]);
+      for (int q = 0; q < NUM_IQS; q++) begin
+        own_now[t][RES_IQ0+q] = calc_t'(cap_iq[q]) - calc_t'(iq_occ[q][t]);
+      end
+    end
+
+    // While a thread is in its restore cycle the others leave REG_HOLD
+    // pre-picked tags of each class, so the refill cannot starve it in the
+    // next cycle, when it goes first.
+    prepick_hold = ((kill_valid & active) != '0) ? calc_t'(REG_HOLD) : '0;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        lim_own[t][r] = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r])
-                                 + freed[t][r]);
-        lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(hist_q[0][t][r])
-                                  - (excess_total[r] - excess[t][r]) + freed[t][r]);
+        if (recover_q[t]) begin
+          lim_own[t][r] = OWN_NOW[r] ? sat_take(own_now[t][r]) : sat_take(calc_t'(early_own_q[t][r]));
+          lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]) + freed[r]);
+        end else begin
+          lim_own[t][r] = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r]));
+          lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]));
+        end
       end
+
       // RN1 takes only pre-picked tags
-      if (sat_take(calc_t'(int_prepick) - grant_total[RES_INT]) < lim_pool[t][RES_INT]) begin
-        lim_pool[t][RES_INT] = sat_take(calc_t'(int_prepick) - grant_total[RES_INT]);
+      if (sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold)
+          < lim_pool[t][RES_INT]) begin
+        lim_pool[t][RES_INT] = sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT])
+                                        - prepick_hold);
       end
-      if (sat_take(calc_t'(fp_prepick) - grant_total[RES_FP]) < lim_pool[t][RES_FP]) begin
-        lim_pool[t][RES_FP] = sat_take(calc_t'(fp_prepick) - grant_total[RES_FP]);
+      if (sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold)
+          < lim_pool[t][RES_FP]) begin
+        lim_pool[t][RES_FP] = sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP])
+                                       - prepick_hold);
       end
     end
   end
@@ -247,10 +307,10 @@ module kv_thread_select_limits
     if (!rst_n) begin
       early_own_q <= '0;
       early_pool_q <= '0;
-      reserve_q <= '0;
+      deduct_q <= '0;
+      grant_total_q <= '0;
+      pool_base_q <= '0;
       hist_q <= '0;
-      occ_prev_q <= '0;
-      used_prev_q <= '0;
       recover_q <= '0;
       recover_branch_q <= '0;
       rr_q <= '0;
@@ -262,7 +322,9 @@ module kv_thread_select_limits
     end else begin
       early_own_q <= early_own_d;
       early_pool_q <= early_pool_d;
-      reserve_q <= reserve_d;
+      deduct_q <= deduct_d;
+      grant_total_q <= grant_total_d;
+      pool_base_q <= pool_base_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (kill_valid[t]) begin
           for (int h = 0; h < HIST; h++) begin
@@ -274,15 +336,21 @@ module kv_thread_select_limits
             hist_q[h][t] <= hist_q[h-1][t];
           end
         end
-        for (int q = 0; q < NUM_IQS; q++) begin
-          occ_prev_q[t][q] <= iq_occ[q][t];
-        end
-        used_prev_q[t] <= ckpt_used[t];
       end
       recover_q <= kill_valid & active;
       recover_branch_q <= kill_valid & active & ~kill_all;
       rr_q <= rr_d;
       policy_before_q <= policy_before_d;
+    end
+  end
+
+  // Reserves follow the configuration in reset too, so the first limits
+  // after reset already hold them.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      reg_reserve_q[t] <= active[t] ? take_t'(REG_RESERVE) : '0;
+      ckpt_reserve_q[t] <= active[t] ? take_t'(CKPT_RESERVE) : '0;
+      iq_reserve_q[t] <= active[t] ? take_t'(IQ_RESERVE) : '0;
     end
   end
 

@@ -21,27 +21,48 @@ package kv_thread_select_pkg;
   // LIMIT ARITHMETIC
   // Limits computed a cycle early saturate at twice the width, so that the
   // previous grant can still be taken off before the final clamp to WIDTH.
-  // They keep negative values down to -128, because a recovering thread adds
-  // back up to a full queue of freed entries.
+  // Pool limits also keep their value below zero, because a recovering
+  // thread adds the entries freed in its restore cycle back onto them. No
+  // pool limit can fall below EARLY_MIN (pending grants and reserves are
+  // bounded), so that clamp never binds.
   localparam int unsigned EARLY_MAX = 2 * WIDTH;
-  localparam int unsigned EARLY_W = 8;
+  localparam int EARLY_MIN = -64;
+  localparam int unsigned EARLY_W = 7;
   localparam int unsigned CALC_W = PCOUNT_W + 4;
 
-  typedef logic signed [EARLY_W-1:0] early_t;
+  typedef logic [$clog2(EARLY_MAX+1)-1:0] early_t;
+  typedef logic signed [EARLY_W-1:0] early_pool_t;
   typedef logic [TAKE_W-1:0] take_t;
   typedef logic signed [CALC_W-1:0] calc_t;
   typedef logic [NUM_RES-1:0] res_mask_t;
 
   function automatic early_t sat_early(input calc_t value);
-    if (value < -calc_t'(2 ** (EARLY_W - 1))) return early_t'(-(2 ** (EARLY_W - 1)));
+    if (value < 0) return '0;
     if (value > calc_t'(EARLY_MAX)) return early_t'(EARLY_MAX);
     return early_t'(value);
+  endfunction
+
+  function automatic early_pool_t sat_early_pool(input calc_t value);
+    if (value < calc_t'(EARLY_MIN)) return early_pool_t'(EARLY_MIN);
+    if (value > calc_t'(EARLY_MAX)) return early_pool_t'(EARLY_MAX);
+    return early_pool_t'(value);
   endfunction
 
   function automatic take_t sat_take(input calc_t value);
     if (value < 0) return '0;
     if (value > calc_t'(WIDTH)) return take_t'(WIDTH);
     return take_t'(value);
+  endfunction
+
+  // Reads entry index of a prefix row. An index past the row reads zero, so
+  // a netlist and the simulator agree.
+  function automatic take_t prefix_at(input take_t [WIDTH:0] row, input take_t index);
+    take_t value;
+    value = '0;
+    for (int i = 0; i <= WIDTH; i++) begin
+      if (index == take_t'(i)) value = row[i];
+    end
+    return value;
   endfunction
 
   // MICRO-OP NEEDS
@@ -71,21 +92,17 @@ package kv_thread_select_pkg;
 
   // ID ARITHMETIC
   // Advances a reorder buffer, load or store id of a thread by count inside
-  // the thread's queue, flipping the wrap bit past the queue's end. Queue
-  // sizes need not be powers of two (48 store ids).
+  // the thread's queue, which ends at limit, flipping the wrap bit past the
+  // end. Queue sizes need not be powers of two (48 store ids).
   localparam int unsigned ID_CALC_W = 16;
 
   typedef logic [ID_CALC_W-1:0] id_calc_t;
 
   function automatic id_calc_t id_advance(input id_calc_t id, input int unsigned idx_w,
-                                          input int unsigned ids, input tid_t thread,
-                                          input mode_e mode, input id_calc_t count);
-    id_calc_t size;
-    id_calc_t limit;
+                                          input id_calc_t size, input id_calc_t limit,
+                                          input id_calc_t count);
     id_calc_t index;
     logic     wrap;
-    size = id_calc_t'(ids >> mode_shift(mode));
-    limit = size * (id_calc_t'(thread) + 1);
     index = (id & ((id_calc_t'(1) << idx_w) - 1)) + count;
     wrap = id[idx_w];
     if (index >= limit) begin

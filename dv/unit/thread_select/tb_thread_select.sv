@@ -21,6 +21,7 @@ module tb_thread_select;
   typedef struct {
     bit      valid;
     tmask_t  active;
+    tmask_t  res_active;  // active as the reserve registers held it
     policy_e policy;
     int      cap_int;
     int      cap_fp;
@@ -112,6 +113,7 @@ module tb_thread_select;
 
   // MODEL STATE
   snap_t     prev;
+  tmask_t    last_active;
   int        hist[3][NT][NR];  // grants of the last three cycles, [0] newest
   int        rr;
   bit        after_reset;
@@ -229,6 +231,9 @@ module tb_thread_select;
     int pend[NT][NR];
     int pop_prev[NR];
     int freed[NR];
+    int early_own[NR];
+    int early_pool[NR];
+    int hold_now;
     int reserve_sum;
     int owed[NT][NR];
     int taken[NR];
@@ -256,20 +261,30 @@ module tb_thread_select;
       return;
     end
 
+    // A recovering thread gets back whatever its restore cycle freed in each
+    // pool: this cycle's free count less the previous one, plus the entries
+    // and tags that the previous cycle's groups took from it
     recovering = prev.kill_valid[t] && prev.active[t];
     if (recovering) begin
+      int writes;
       for (int q = 0; q < NQ; q++) begin
-        freed[R_IQ+q] = max0(prev.occ[q][t] - int'(iq_occ_now(q, t)));
+        writes = 0;
+        for (int u = 0; u < NT; u++) if (!prev.kill_valid[u]) writes += prev.hist[2][u][R_IQ+q];
+        freed[R_IQ+q] = int'(iq_free_now(q)) - prev.iq_free[q] + writes;
       end
-      freed[R_CK] = max0(prev.ck_used[t] - int'(u_ckpt_if.used[t]));
+      freed[R_INT] = int'(u_int_fl_if.free_count) - prev.int_free + pop_prev[R_INT];
+      freed[R_FP] = int'(u_fp_fl_if.free_count) - prev.fp_free + pop_prev[R_FP];
+      freed[R_CK] = int'(u_ckpt_if.free_count) - prev.ck_free + grant_total[R_CK];
     end
 
-    own[R_ROB] = sat6(prev.rob_free[t] - hist[0][t][R_ROB]);
-    own[R_LQ] = sat6(prev.lq_free[t] - hist[0][t][R_LQ]);
-    own[R_SQ] = sat6(prev.sq_free[t] - hist[0][t][R_SQ]);
-    own[R_INT] = sat6(prev.cap_int - prev.int_inflight[t] - hist[0][t][R_INT]);
-    own[R_FP] = sat6(prev.cap_fp - prev.fp_inflight[t] - hist[0][t][R_FP]);
-    own[R_CK] = sat6(prev.cap_ck - prev.ck_used[t] - hist[0][t][R_CK] + freed[R_CK]);
+    // Early own limits saturate at 0 and twice the width
+    early_own[R_ROB] = clamp(prev.rob_free[t], 0);
+    early_own[R_LQ] = clamp(prev.lq_free[t], 0);
+    early_own[R_SQ] = clamp(prev.sq_free[t], 0);
+    early_own[R_INT] = clamp(prev.cap_int - prev.int_inflight[t], 0);
+    early_own[R_FP] = clamp(prev.cap_fp - prev.fp_inflight[t], 0);
+    early_own[R_CK] = clamp(prev.cap_ck - prev.ck_used[t], 0);
+    for (int r = 0; r < NR; r++) own[r] = sat6(early_own[r] - hist[0][t][r]);
     pool[R_ROB] = WIDTH;
     pool[R_LQ] = WIDTH;
     pool[R_SQ] = WIDTH;
@@ -277,7 +292,7 @@ module tb_thread_select;
     // Reserve each thread was owed in the previous cycle, per pool
     for (int u = 0; u < NT; u++) begin
       for (int r = 0; r < NR; r++) owed[u][r] = 0;
-      if (prev.active[u]) begin
+      if (prev.res_active[u]) begin
         owed[u][R_INT] = max0(REG_RESERVE - prev.int_inflight[u]);
         owed[u][R_FP] = max0(REG_RESERVE - prev.fp_inflight[u]);
         owed[u][R_CK] = max0(CKPT_RESERVE - prev.ck_used[u]);
@@ -296,24 +311,24 @@ module tb_thread_select;
     end
 
     // Registers: others' reserves, the recovery hold and the pre-picked tags
-    reserve_sum = 0;
-    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_INT];
-    pool[R_INT] = sat6(prev.int_free - pop_prev[R_INT] - reserve_sum
-                       - (prev.kill_valid[t] ? 0 : HOLD) - taken[R_INT]);
-    if (sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT]) < pool[R_INT]) begin
-      pool[R_INT] = sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT]);
-    end
-    reserve_sum = 0;
-    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_FP];
-    pool[R_FP] = sat6(prev.fp_free - pop_prev[R_FP] - reserve_sum
-                      - (prev.kill_valid[t] ? 0 : HOLD) - taken[R_FP]);
-    if (sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP]) < pool[R_FP]) begin
-      pool[R_FP] = sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP]);
+    // While any thread is in its restore cycle the others leave HOLD
+    // pre-picked tags per class
+    hold_now = 0;
+    for (int u = 0; u < NT; u++) begin
+      if (u_flush_if.kill[u].valid && u_cfg_if.active[u]) hold_now = HOLD;
     end
 
     reserve_sum = 0;
+    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_INT];
+    early_pool[R_INT] = clamp(prev.int_free - pop_prev[R_INT] - reserve_sum
+                              - (prev.kill_valid[t] ? 0 : HOLD), -64);
+    reserve_sum = 0;
+    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_FP];
+    early_pool[R_FP] = clamp(prev.fp_free - pop_prev[R_FP] - reserve_sum
+                             - (prev.kill_valid[t] ? 0 : HOLD), -64);
+    reserve_sum = 0;
     for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_CK];
-    pool[R_CK] = sat6(prev.ck_free - reserve_sum - taken[R_CK] + freed[R_CK]);
+    early_pool[R_CK] = clamp(prev.ck_free - reserve_sum, -64);
 
     for (int q = 0; q < NQ; q++) begin
       int pend_total;
@@ -323,11 +338,36 @@ module tb_thread_select;
         pend_total += pend[u][R_IQ+q];
         if (u != t) reserve_sum += owed[u][R_IQ+q];
       end
-      own[R_IQ+q] = sat6(prev.cap_iq[q] - (prev.occ[q][t] + pend[t][R_IQ+q])
-                         - hist[0][t][R_IQ+q] + freed[R_IQ+q]);
-      pool[R_IQ+q] = sat6(prev.iq_free[q] - pend_total - reserve_sum - taken[R_IQ+q]
-                          + freed[R_IQ+q]);
+      early_own[R_IQ+q] = clamp(prev.cap_iq[q] - (prev.occ[q][t] + pend[t][R_IQ+q]), 0);
+      own[R_IQ+q] = sat6(early_own[R_IQ+q] - hist[0][t][R_IQ+q]);
+      early_pool[R_IQ+q] = clamp(prev.iq_free[q] - pend_total - reserve_sum, -64);
     end
+
+    for (int r = R_IQ; r < NR; r++) begin
+      pool[r] = sat6(early_pool[r] - taken[r] + freed[r]);
+    end
+
+    // A recovering thread's queue and checkpoint limits come from this cycle's counts
+    if (recovering) begin
+      for (int q = 0; q < NQ; q++) begin
+        own[R_IQ+q] = sat6(int'(u_cfg_if.cap_iq[q]) - int'(iq_occ_now(q, t)));
+      end
+      own[R_CK] = sat6(int'(u_cfg_if.cap_ckpt) - int'(u_ckpt_if.used[t]));
+    end
+
+    if (sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT] - hold_now) < pool[R_INT]) begin
+      pool[R_INT] = sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT] - hold_now);
+    end
+    if (sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP] - hold_now) < pool[R_FP]) begin
+      pool[R_FP] = sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP] - hold_now);
+    end
+  endfunction
+
+  // Early limits saturate at twice the width, and at low below
+  function automatic int clamp(input int value, input int low);
+    if (value < low) return low;
+    if (value > int'(2 * WIDTH)) return int'(2 * WIDTH);
+    return value;
   endfunction
 
   function automatic logic [IQ_COUNT_W-1:0] iq_occ_now(input int q, input int t);
@@ -660,6 +700,8 @@ module tb_thread_select;
   task automatic advance_model();
     prev.valid = 1;
     prev.active = u_cfg_if.active;
+    prev.res_active = last_active;
+    last_active = u_cfg_if.active;
     prev.policy = u_cfg_if.policy;
     prev.cap_int = int'(u_cfg_if.cap_int_reg);
     prev.cap_fp = int'(u_cfg_if.cap_fp_reg);
@@ -717,6 +759,7 @@ module tb_thread_select;
       end
     end
     rr = 0;
+    last_active = u_cfg_if.active;
     exp_slot_valid = 0;
   endtask
 
