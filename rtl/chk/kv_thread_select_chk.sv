@@ -78,6 +78,26 @@ module kv_thread_select_chk
     fp_total == 0 || fp_total + $past(fp_total) <= int'(fp_prepick))
   else $error("thread select: more FP tags granted than pre-picked");
 
+  // Beside a restore cycle the other threads leave the held tags of each class
+  logic restoring;
+
+  always_comb begin
+    restoring = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (kill[t].valid && active[t]) restoring = 1'b1;
+    end
+  end
+
+  a_prepick_hold_int: assert property (@(posedge clk) disable iff (!rst_n)
+    restoring && int_total != 0 |-> int_total + $past(int_total) + kv_thread_select_pkg::REG_HOLD
+                                     <= int'(int_prepick))
+  else $error("thread select: integer tags granted beside a restore left fewer than the held tags");
+
+  a_prepick_hold_fp: assert property (@(posedge clk) disable iff (!rst_n)
+    restoring && fp_total != 0 |-> fp_total + $past(fp_total) + kv_thread_select_pkg::REG_HOLD
+                                    <= int'(fp_prepick))
+  else $error("thread select: FP tags granted beside a restore left fewer than the held tags");
+
   a_ckpt_ids: assert property (@(posedge clk) disable iff (!rst_n)
     (alloc_valid == 2'b11) |-> alloc_id[0] != alloc_id[1])
   else $error("thread select: one checkpoint reserved twice");

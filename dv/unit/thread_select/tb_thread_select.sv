@@ -134,6 +134,8 @@ module tb_thread_select;
   // Scenario counters
   int        rec_first_seen;
   int        rec_pair_seen;
+  int        rec_queue_seen;
+  int        rec_prepick_seen;
   int        seen_stall[16];
   int        seen_pair;  // cycles where two threads took micro-ops
   int        seen_ckpt_pair;  // cycles with two checkpoint reservations
@@ -906,6 +908,7 @@ module tb_thread_select;
       check_slots();
       model_cycle();
       check_outputs();
+      if (res_on) res_cycle();
       tally();
       build_slots();
       exp_slot_valid = 1;
@@ -1113,12 +1116,506 @@ module tb_thread_select;
     end
   endtask
 
+  // RESOURCE MODEL
+  // Keeps every count that thread select reads as the units show it, from
+  // the grants seen at the outputs, the kills it draws and random commits
+  // and issues, and the free resources behind those counts. Every grant and
+  // every limit is checked against the free resources of its cycle.
+  localparam int RES_RECENT = 4;  // grants that cannot have committed yet, newest first
+
+  bit   res_on;
+  int   res_kill;  // per mille per thread and cycle
+  int   res_commit_pct;
+  int   res_issue_pct;
+  int   res_rob_used[NT];
+  int   res_lq_used[NT];
+  int   res_sq_used[NT];
+  int   res_occ[NQ][NT];
+  int   res_grp[3][NT][NQ];  // queue entries of the groups in RN1, RN2 and DS
+  int   res_inflight[2][NT];  // integer and FP registers allocated, not committed
+  int   res_pool[2];  // free registers, pre-picked ones included
+  int   res_prepick[2];
+  int   res_pop[2];  // tags RN1 takes in this cycle
+  int   res_pool_back[2];  // tags a restore frees, seen a cycle later
+  int   res_ck_used[NT];
+  int   res_ck_free;
+  int   res_ck_back;
+  int   res_recent[RES_RECENT][NT][NR];
+  int   res_room_prev[NQ];  // free queue entries and own room of the previous cycle
+  int   res_own_prev[NQ][NT];
+  int   res_checks;
+  kill_t res_kill_now[NT];
+
+  function automatic int queue_entries(input int q);
+    case (q)
+      IQ_A, IQ_B: return INT_IQ_ENTRIES;
+      IQ_MEM: return MEM_IQ_ENTRIES;
+      default: return FP_IQ_ENTRIES;
+    endcase
+  endfunction
+
+  function automatic int recent_sum(input int t, input int r);
+    int sum;
+    sum = 0;
+    for (int h = 0; h < RES_RECENT; h++) sum += res_recent[h][t][r];
+    return sum;
+  endfunction
+
+  task automatic res_violation(input string what, input int have, input int room);
+    $error("cycle %0d: %s: %0d with %0d free", cycle, what, have, room);
+    errors++;
+  endtask
+
+  task automatic res_start(input int int_pool, input int fp_pool);
+    for (int t = 0; t < NT; t++) begin
+      res_rob_used[t] = 0;
+      res_lq_used[t] = 0;
+      res_sq_used[t] = 0;
+      res_ck_used[t] = 0;
+      res_kill_now[t] = '0;
+      for (int c = 0; c < 2; c++) res_inflight[c][t] = 0;
+      for (int q = 0; q < NQ; q++) begin
+        res_occ[q][t] = 0;
+        for (int h = 0; h < 3; h++) res_grp[h][t][q] = 0;
+      end
+      for (int h = 0; h < RES_RECENT; h++) begin
+        for (int r = 0; r < NR; r++) res_recent[h][t][r] = 0;
+      end
+    end
+    res_pool[0] = int_pool;
+    res_pool[1] = fp_pool;
+    for (int c = 0; c < 2; c++) begin
+      res_prepick[c] = (res_pool[c] < PREPICK_DEPTH) ? res_pool[c] : PREPICK_DEPTH;
+      res_pop[c] = 0;
+      res_pool_back[c] = 0;
+    end
+    res_ck_free = CHECKPOINTS;
+    res_ck_back = 0;
+    for (int q = 0; q < NQ; q++) begin
+      res_room_prev[q] = queue_entries(q);
+      for (int t = 0; t < NT; t++) res_own_prev[q][t] = queue_entries(q);
+    end
+  endtask
+
+  // Counts of the model onto the inputs, as the units would drive them
+  task automatic res_drive();
+    int busy;
+    for (int t = 0; t < NT; t++) begin
+      u_flush_if.kill[t] = res_kill_now[t];
+      u_credit_if.rob_free[t] = ROB_COUNT_W'(part_size(ROB_ENTRIES, knob_mode) - res_rob_used[t]);
+      u_credit_if.lq_free[t] = LQ_ID_W'(part_size(LQ_IDS, knob_mode) - res_lq_used[t]);
+      u_credit_if.sq_free[t] = SQ_ID_W'(part_size(SQ_IDS, knob_mode) - res_sq_used[t]);
+      u_credit_if.int_inflight[t] = PCOUNT_W'(res_inflight[0][t]);
+      u_credit_if.fp_inflight[t] = PCOUNT_W'(res_inflight[1][t]);
+      u_ckpt_if.used[t] = CKPT_COUNT_W'(res_ck_used[t]);
+      for (int q = 0; q < NQ; q++) set_occ(q, t, res_occ[q][t]);
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(res_pool[0]);
+    u_fp_fl_if.free_count = PCOUNT_W'(res_pool[1]);
+    u_int_fl_if.prepick_count = 4'(res_prepick[0]);
+    u_fp_fl_if.prepick_count = 4'(res_prepick[1]);
+    u_ckpt_if.free_count = CKPT_COUNT_W'(res_ck_free);
+    for (int q = 0; q < NQ; q++) begin
+      busy = 0;
+      for (int t = 0; t < NT; t++) busy += res_occ[q][t];
+      case (q)
+        IQ_A: u_iq_a_if.free_count = IQ_COUNT_W'(queue_entries(q) - busy);
+        IQ_B: u_iq_b_if.free_count = IQ_COUNT_W'(queue_entries(q) - busy);
+        IQ_MEM: u_iq_mem_if.free_count = IQ_COUNT_W'(queue_entries(q) - busy);
+        default: u_iq_fp_if.free_count = IQ_COUNT_W'(queue_entries(q) - busy);
+      endcase
+    end
+  endtask
+
+  // Checks of one cycle at its outputs, then the counts of the next cycle
+  task automatic res_cycle();
+    int g[NT][NR];
+    int own[NT][NR];
+    int room[NR];
+    int sum[NR];
+    int prepick_room[2];
+    bit killed[NT];
+
+    for (int t = 0; t < NT; t++) begin
+      killed[t] = res_kill_now[t].valid;
+      for (int r = 0; r < NR; r++) g[t][r] = 0;
+      g[t][R_ROB] = int'(u_credit_if.grant_rob[t]);
+      g[t][R_LQ] = int'(u_credit_if.grant_lq[t]);
+      g[t][R_SQ] = int'(u_credit_if.grant_sq[t]);
+      g[t][R_INT] = int'(u_credit_if.grant_int[t]);
+      g[t][R_FP] = int'(u_credit_if.grant_fp[t]);
+      for (int q = 0; q < NQ; q++) res_grp[0][t][q] = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (u_ckpt_if.alloc_valid[p]) g[int'(u_ckpt_if.alloc_tid[p])][R_CK]++;
+    end
+
+    // Queue entries of the previous cycle's group, from RN1, against the
+    // room of that cycle
+    for (int s = 0; s < WIDTH; s++) begin
+      if (u_ts_if.slot[s].valid && executes(u_ts_if.slot[s].uop)) begin
+        res_grp[0][int'(u_ts_if.slot[s].tid)][int'(u_ts_if.slot[s].iq)]++;
+      end
+    end
+    for (int q = 0; q < NQ; q++) begin
+      int taken;
+      taken = 0;
+      for (int t = 0; t < NT; t++) begin
+        taken += res_grp[0][t][q];
+        if (res_grp[0][t][q] > res_own_prev[q][t]) begin
+          res_violation($sformatf("thread %0d queue %0d entries over its cap", t, q),
+                        res_grp[0][t][q], res_own_prev[q][t]);
+        end
+      end
+      if (taken > res_room_prev[q]) begin
+        res_violation($sformatf("queue %0d entries granted", q), taken, res_room_prev[q]);
+      end
+    end
+
+    // A killed thread's groups still in the pipeline write nothing
+    for (int t = 0; t < NT; t++) begin
+      if (killed[t]) begin
+        for (int h = 0; h < 3; h++) begin
+          for (int q = 0; q < NQ; q++) res_grp[h][t][q] = 0;
+        end
+      end
+    end
+
+    // Free resources of this cycle
+    for (int r = 0; r < NR; r++) room[r] = 0;
+    for (int q = 0; q < NQ; q++) begin
+      room[R_IQ+q] = queue_entries(q);
+      for (int t = 0; t < NT; t++) begin
+        int held;
+        held = res_occ[q][t];
+        for (int h = 0; h < 3; h++) held += res_grp[h][t][q];
+        own[t][R_IQ+q] = int'(u_cfg_if.cap_iq[q]) - held;
+        room[R_IQ+q] -= held;
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      room[R_INT+c] = res_pool[c] - res_pop[c];
+      prepick_room[c] = res_prepick[c] - res_pop[c];
+    end
+    room[R_CK] = res_ck_free;
+    for (int t = 0; t < NT; t++) begin
+      own[t][R_ROB] = part_size(ROB_ENTRIES, knob_mode) - res_rob_used[t];
+      own[t][R_LQ] = part_size(LQ_IDS, knob_mode) - res_lq_used[t];
+      own[t][R_SQ] = part_size(SQ_IDS, knob_mode) - res_sq_used[t];
+      own[t][R_INT] = int'(u_cfg_if.cap_int_reg) - res_inflight[0][t];
+      own[t][R_FP] = int'(u_cfg_if.cap_fp_reg) - res_inflight[1][t];
+      own[t][R_CK] = int'(u_cfg_if.cap_ckpt) - res_ck_used[t];
+    end
+
+    // Grants and limits within them
+    for (int r = 0; r < NR; r++) sum[r] = 0;
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NR; r++) begin
+        sum[r] += g[t][r];
+        if (r != R_IQ && r != R_IQ + 1 && r != R_IQ + 2 && r != R_IQ + 3 && g[t][r] > own[t][r]) begin
+          res_violation($sformatf("thread %0d resource %0d granted", t, r), g[t][r], own[t][r]);
+        end
+        if (u_cfg_if.active[t] && !killed[t]) begin
+          if (int'(u_dut.lim_own[t][r]) > max0(own[t][r])) begin
+            res_violation($sformatf("thread %0d own limit of resource %0d", t, r),
+                          int'(u_dut.lim_own[t][r]), own[t][r]);
+          end
+          if (is_shared(r) && int'(u_dut.lim_pool[t][r]) > max0(room[r])) begin
+            res_violation($sformatf("thread %0d pool limit of resource %0d", t, r),
+                          int'(u_dut.lim_pool[t][r]), room[r]);
+          end
+        end
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (sum[R_INT+c] > room[R_INT+c]) res_violation($sformatf("class %0d tags granted", c),
+                                                      sum[R_INT+c], room[R_INT+c]);
+      if (sum[R_INT+c] > prepick_room[c]) res_violation($sformatf("class %0d pre-picked tags granted", c),
+                                                        sum[R_INT+c], prepick_room[c]);
+    end
+    if (sum[R_CK] > room[R_CK]) res_violation("checkpoints granted", sum[R_CK], room[R_CK]);
+    for (int q = 0; q < NQ; q++) begin
+      res_room_prev[q] = room[R_IQ+q];
+      for (int t = 0; t < NT; t++) res_own_prev[q][t] = own[t][R_IQ+q];
+    end
+    res_checks++;
+
+    // NEXT CYCLE
+    // Restores of this cycle free queue entries now, tags and checkpoints
+    // were returned in this cycle and show in the next
+    for (int t = 0; t < NT; t++) begin
+      if (killed[t]) begin
+        for (int q = 0; q < NQ; q++) res_occ[q][t] = 0;
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      res_pool[c] += res_pool_back[c] - res_pop[c];
+      res_prepick[c] -= res_pop[c];
+      res_pool_back[c] = 0;
+    end
+    res_ck_free += res_ck_back - sum[R_CK];
+    res_ck_back = 0;
+
+    for (int h = RES_RECENT - 1; h > 0; h--) res_recent[h] = res_recent[h-1];
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NR; r++) res_recent[0][t][r] = g[t][r];
+      res_rob_used[t] += g[t][R_ROB];
+      res_lq_used[t] += g[t][R_LQ];
+      res_sq_used[t] += g[t][R_SQ];
+      res_inflight[0][t] += g[t][R_INT];
+      res_inflight[1][t] += g[t][R_FP];
+      res_ck_used[t] += g[t][R_CK];
+
+      // DS writes its group and the queues issue
+      for (int q = 0; q < NQ; q++) begin
+        res_occ[q][t] += res_grp[2][t][q];
+        if (res_occ[q][t] > 0 && rand_range(0, 99) < res_issue_pct) begin
+          res_occ[q][t] -= rand_range(1, res_occ[q][t] < 3 ? res_occ[q][t] : 3);
+        end
+      end
+
+      // Commits, of micro-ops old enough to have been written
+      if (!killed[t] && rand_range(0, 99) < res_commit_pct) begin
+        int n;
+        n = rand_range(0, max0(res_rob_used[t] - recent_sum(t, R_ROB)));
+        res_rob_used[t] -= (n < WIDTH) ? n : WIDTH;
+        for (int c = 0; c < 2; c++) begin
+          n = rand_range(0, max0(res_inflight[c][t] - recent_sum(t, R_INT + c)));
+          if (n > WIDTH) n = WIDTH;
+          res_inflight[c][t] -= n;
+          res_pool[c] += n;  // old tags released
+        end
+        n = rand_range(0, max0(res_lq_used[t] - recent_sum(t, R_LQ)));
+        res_lq_used[t] -= (n < 2) ? n : 2;
+        n = rand_range(0, max0(res_sq_used[t] - recent_sum(t, R_SQ)));
+        res_sq_used[t] -= (n < 2) ? n : 2;
+        if (res_ck_used[t] - recent_sum(t, R_CK) > 0 && rand_range(0, 1) == 0) begin
+          res_ck_used[t]--;
+          res_ck_free++;
+        end
+      end
+    end
+    for (int q = 0; q < NQ; q++) begin
+      for (int t = 0; t < NT; t++) begin
+        res_grp[2][t][q] = res_grp[1][t][q];
+        res_grp[1][t][q] = res_grp[0][t][q];
+        res_grp[0][t][q] = 0;
+      end
+    end
+
+    // Pre-pick refill, up to eight tags a cycle
+    for (int c = 0; c < 2; c++) begin
+      int fill;
+      fill = res_pool[c] - res_prepick[c];
+      if (fill > 8) fill = 8;
+      if (fill > PREPICK_DEPTH - res_prepick[c]) fill = PREPICK_DEPTH - res_prepick[c];
+      res_prepick[c] += fill;
+    end
+
+    // Kills of the next cycle. Dispatch shows the restored counts in the
+    // restore cycle. The restore keeps an older part of what the thread holds.
+    for (int t = 0; t < NT; t++) begin
+      res_kill_now[t] = '0;
+      if (u_cfg_if.active[t] && !killed[t] && rand_range(0, 999) < res_kill) begin
+        int keep;
+        res_kill_now[t].valid = 1'b1;
+        res_kill_now[t].all = rand_range(0, 3) == 0;
+        res_kill_now[t].rob = rob_id_t'($urandom);
+        keep = rand_range(0, max0(res_rob_used[t] - recent_sum(t, R_ROB)));
+        res_rob_used[t] = keep;
+        keep = rand_range(0, max0(res_lq_used[t] - recent_sum(t, R_LQ)));
+        res_lq_used[t] = keep;
+        keep = rand_range(0, max0(res_sq_used[t] - recent_sum(t, R_SQ)));
+        res_sq_used[t] = keep;
+        for (int c = 0; c < 2; c++) begin
+          keep = rand_range(0, max0(res_inflight[c][t] - recent_sum(t, R_INT + c)));
+          // Tags of this cycle's group were never taken from the list
+          res_pool_back[c] += res_inflight[c][t] - keep - g[t][R_INT + c];
+          res_inflight[c][t] = keep;
+        end
+        keep = rand_range(0, max0(res_ck_used[t] - recent_sum(t, R_CK)));
+        res_ck_back += res_ck_used[t] - keep;
+        res_ck_used[t] = keep;
+      end
+    end
+
+    // RN1 of the next cycle takes this cycle's tags, unless its thread is killed
+    for (int c = 0; c < 2; c++) begin
+      res_pop[c] = 0;
+      for (int t = 0; t < NT; t++) begin
+        if (!res_kill_now[t].valid) res_pop[c] += g[t][R_INT + c];
+      end
+    end
+  endtask
+
+  task automatic res_phase(input string name, input mode_e mode, input policy_e policy,
+                           input int cycles, input int int_pool, input int fp_pool);
+    set_config(mode, policy);
+    drive_plain();
+    res_start(int_pool, fp_pool);
+    fe_count = '0;
+    res_drive();
+    repeat (4) step();
+    res_on = 1;
+    for (int k = 0; k < cycles; k++) begin
+      drive_random();
+      res_drive();
+      step();
+    end
+    res_on = 0;
+    $display("phase %s done at cycle %0d", name, cycle);
+  endtask
+
+  // A thread close to the end of a resource takes what is left and nothing
+  // more while its grant is still on its way to the count. `which` picks the
+  // reorder buffer (counted at the grant), queue A (counted from DS writes)
+  // or the integer pool (counted from RN1's pops).
+  task automatic reservation_case(input int which);
+    int took[8];
+    int total;
+    int left;
+    set_config(which == 0 ? MODE_SMT4 : MODE_SMT1, POLICY_RR);
+    drive_plain();
+    res_start(which == 2 ? 8 : 200, 200);
+    left = 6;
+    if (which == 0) res_rob_used[0] = part_size(ROB_ENTRIES, knob_mode) - left;
+    if (which == 1) res_occ[IQ_A][0] = int'(u_cfg_if.cap_iq[IQ_A]) - left;
+    res_commit_pct = 0;
+    res_issue_pct = 0;
+    res_kill = 0;
+    fe_count = '0;
+    for (int i = 0; i < WIDTH; i++) fe_uop[0][i].uclass = (which == 1) ? UC_MUL : UC_ALU;
+    res_drive();
+    repeat (4) step();
+    res_on = 1;
+    fe_count[0] = TAKE_W'(WIDTH);
+    total = 0;
+    for (int k = 0; k < 8; k++) begin
+      res_drive();
+      #2;
+      took[k] = int'(fe_take[0]);
+      total += took[k];
+      step();
+    end
+    res_on = 0;
+    if (total > left) begin
+      $error("reservation case %0d: %0d micro-ops taken over %p with %0d free", which, total, took, left);
+      errors++;
+    end
+    if (took[0] != left) begin
+      $error("reservation case %0d: first take %0d, %0d free", which, took[0], left);
+      errors++;
+    end
+    if (took[2] != 0) begin
+      $error("reservation case %0d: limit two cycles after a full take let %0d more in", which,
+             took[2]);
+      errors++;
+    end
+    $display("reservation case %0d: takes %p", which, took);
+  endtask
+
+  // Two threads recover together. Queue `queue` is full of the first
+  // thread's wrong-path entries and the second thread holds its reserve
+  // there, which the restore keeps. The second thread offers only micro-ops
+  // for that queue and must take one in R+2.
+  task automatic paired_queue_case(input int first, input int second, input int queue);
+    uclass_e uclass;
+    int entries;
+    uclass = (queue == IQ_FP) ? UC_FP : UC_LOAD;
+    entries = queue_entries(queue);
+    set_config(MODE_SMT4, POLICY_RR);
+    drive_plain();
+    res_start(100, 100);
+    res_commit_pct = 0;
+    res_issue_pct = 0;
+    res_kill = 0;
+    res_occ[queue][first] = entries - IQ_RESERVE;
+    res_occ[queue][second] = IQ_RESERVE;
+    for (int i = 0; i < WIDTH; i++) begin
+      fe_uop[second][i].uclass = uclass;
+      fe_uop[second][i].dst = '{valid: 1'b1, rclass: RC_FP, areg: areg_t'(i + 1)};
+    end
+    fe_count = '0;
+    res_drive();
+    repeat (5) step();
+    res_on = 1;
+
+    // Restore cycle R+1 for both, the first thread's entries are killed
+    fe_count[first] = TAKE_W'(WIDTH);
+    fe_count[second] = TAKE_W'(WIDTH);
+    res_kill_now[first] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    res_kill_now[second] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    res_drive();
+    step();
+
+    // R+2: the killed entries show in the queue's counts, and the second
+    // thread keeps its own entries
+    res_occ[queue][second] = IQ_RESERVE;
+    res_drive();
+    #2;
+    if (fe_take[second] == 0) begin
+      $error("cycle %0d: thread %0d took nothing in R+2 with queue %0d freed by thread %0d (stall %0d)",
+             cycle, second, queue, first, u_perf_if.stall[second]);
+      errors++;
+    end else begin
+      rec_queue_seen++;
+    end
+    if (fe_take[first] == 0) begin
+      $error("cycle %0d: thread %0d took nothing in R+2 beside thread %0d", cycle, first, second);
+      errors++;
+    end
+    step();
+    res_on = 0;
+  endtask
+
+  // Thread `victim` is in its restore cycle while the others offer integer
+  // micro-ops against a short pre-pick queue that is not refilled. The
+  // others must leave it the held tags, so that it takes one in R+2.
+  task automatic prepick_recovery_case(input int victim);
+    int other_tags;
+    set_config(NT > 2 ? MODE_SMT4 : MODE_SMT2, POLICY_RR);
+    drive_plain();
+    fe_count = '0;
+    u_int_fl_if.prepick_count = 4'(WIDTH);
+    repeat (4) step();
+
+    // R+1
+    for (int t = 0; t < NT; t++) fe_count[t] = (t == victim) ? '0 : TAKE_W'(WIDTH);
+    u_flush_if.kill[victim] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    #2;
+    other_tags = 0;
+    for (int t = 0; t < NT; t++) other_tags += int'(u_credit_if.grant_int[t]);
+    if (other_tags > WIDTH - HOLD) begin
+      $error("cycle %0d: %0d tags granted beside a restore with %0d pre-picked", cycle, other_tags,
+             WIDTH);
+      errors++;
+    end
+    step();
+
+    // R+2: nothing was refilled, and RN1 takes the others' tags from the
+    // same queue now
+    u_flush_if.kill[victim] = '0;
+    fe_count[victim] = TAKE_W'(WIDTH);
+    #2;
+    if (u_credit_if.grant_int[victim] == '0) begin
+      $error("cycle %0d: recovering thread %0d got no integer tag in R+2", cycle, victim);
+      errors++;
+    end else begin
+      rec_prepick_seen++;
+    end
+    step();
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
     errors = 0;
     rec_first_seen = 0;
     rec_pair_seen = 0;
+    rec_queue_seen = 0;
+    rec_prepick_seen = 0;
+    res_on = 0;
+    res_checks = 0;
     seen_stall = '{default: 0};
     seen_pair = 0;
     seen_ckpt_pair = 0;
@@ -1162,6 +1659,27 @@ module tb_thread_select;
       end
     end
 
+    // Reservations, paired recoveries over a full queue, and random traffic
+    // with kills against the resource model
+    for (int which = 0; which < 3; which++) reservation_case(which);
+    for (int first = 0; first < NT; first++) begin
+      for (int second = 0; second < NT; second++) begin
+        if (first == second) continue;
+        paired_queue_case(first, second, IQ_FP);
+        paired_queue_case(first, second, IQ_MEM);
+      end
+    end
+    for (int victim = 0; victim < NT; victim++) prepick_recovery_case(victim);
+    res_commit_pct = 40;
+    res_issue_pct = 30;
+    res_kill = 30;
+    res_phase("resources round robin", MODE_SMT4, POLICY_RR, 2000, 40, 30);
+    res_phase("resources icount gated", MODE_SMT4, POLICY_ICOUNT_GATE, 2000, 24, 24);
+    res_kill = 80;
+    res_phase("resources kill heavy", MODE_SMT4, POLICY_ICOUNT, 1500, 30, 20);
+    res_kill = 30;
+    res_phase("resources two threads", MODE_SMT2, POLICY_ICOUNT, 1500, 30, 30);
+
     // Reset in mid-traffic, then random again from the first cycle after it
     set_config(MODE_SMT4, POLICY_ICOUNT);
     repeat (5) begin
@@ -1178,6 +1696,12 @@ module tb_thread_select;
         $error("stall cause %0d never seen", cause);
         errors++;
       end
+    end
+    $display("resource checks %0d, paired queue recoveries %0d, pre-pick recoveries %0d", res_checks,
+             rec_queue_seen, rec_prepick_seen);
+    if (res_checks == 0 || (NT > 1 && rec_queue_seen == 0) || rec_prepick_seen != NT) begin
+      $error("resource model cases did not run");
+      errors++;
     end
     if (rec_first_seen == 0 || (NT > 1 && rec_pair_seen == 0)) begin
       $error("recovery cases did not complete");
