@@ -28,12 +28,6 @@ module kv_thread_select
   localparam int unsigned STEER_LIMIT = 7;
 
   typedef logic [1:0] queue_t;
-  typedef logic [1:0] rank_class_t;
-
-  localparam rank_class_t CLASS_RECOVER_BRANCH = 2'd0;
-  localparam rank_class_t CLASS_RECOVER_FLUSH = 2'd1;
-  localparam rank_class_t CLASS_NORMAL = 2'd2;
-  localparam rank_class_t CLASS_GATED = 2'd3;
 
   typedef struct packed {
     logic      valid;
@@ -65,8 +59,8 @@ module kv_thread_select
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
   tmask_t recover;
-  tmask_t recover_branch;
-  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before;
+  tmask_t gated;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
   logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
   logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
 
@@ -78,6 +72,7 @@ module kv_thread_select
       .rst_n(rst_n),
       .active(cfg.active),
       .policy(cfg.policy),
+      .miss_pending(wbus.miss_pending),
       .cap_int_reg(cfg.cap_int_reg),
       .cap_fp_reg(cfg.cap_fp_reg),
       .cap_iq(cfg.cap_iq),
@@ -101,8 +96,8 @@ module kv_thread_select
       .lim_own(lim_own),
       .lim_pool(lim_pool),
       .recover(recover),
-      .recover_branch(recover_branch),
-      .policy_before(policy_before)
+      .gated(gated),
+      .ahead_of(ahead_of)
   );
 
   // OFFERS
@@ -159,33 +154,15 @@ module kv_thread_select
   end
 
   // THREAD ORDER
-  // Recovering threads go first, a checkpoint restore ahead of a full flush.
-  // A gated thread goes behind every ungated one. The policy orders the rest.
+  // The order of the threads comes registered. The first two eligible
+  // threads in it take part.
   tmask_t      eligible;
-  rank_class_t [NUM_THREADS-1:0] rank_class;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
   logic        [POSITIONS-1:0] has;
   tid_t        [POSITIONS-1:0] pos_tid;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
-      if (recover_branch[t]) begin
-        rank_class[t] = CLASS_RECOVER_BRANCH;
-      end else if (recover[t]) begin
-        rank_class[t] = CLASS_RECOVER_FLUSH;
-      end else if ((cfg.policy == POLICY_ICOUNT_GATE) && wbus.miss_pending[t]) begin
-        rank_class[t] = CLASS_GATED;
-      end else begin
-        rank_class[t] = CLASS_NORMAL;
-      end
-    end
-
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        ahead_of[t][u] = (rank_class[t] < rank_class[u])
-                       || ((rank_class[t] == rank_class[u]) && policy_before[t][u]);
-      end
     end
 
     has = '0;
@@ -451,7 +428,7 @@ module kv_thread_select
       else if (cfg.drain) perf.stall[t] = STALL_DRAIN;
       else if (take[t] >= max_take[t]) perf.stall[t] = STALL_NONE;
       else if (cause != STALL_NONE) perf.stall[t] = cause;
-      else if (rank_class[t] == CLASS_GATED) perf.stall[t] = STALL_GATED;
+      else if (gated[t]) perf.stall[t] = STALL_GATED;
       else perf.stall[t] = STALL_ARB;
     end
   end
@@ -466,29 +443,37 @@ module kv_thread_select
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_d;
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_q;
 
+  // Keys of each position's offers are picked while the fit runs, so the
+  // takes only shift them into slots.
+  slot_key_t    [POSITIONS-1:0][WIDTH-1:0] pos_key;
+
   always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        pos_key[p][i] = '0;
+        pos_key[p][i].tid = pos_tid[p];
+        pos_key[p][i].src1 = fe_uop[pos_tid[p]][i].src1;
+        pos_key[p][i].src2 = fe_uop[pos_tid[p]][i].src2;
+        pos_key[p][i].src3 = fe_uop[pos_tid[p]][i].src3;
+        pos_key[p][i].dst = fe_uop[pos_tid[p]][i].dst;
+      end
+    end
+
     for (int s = 0; s < WIDTH; s++) begin
       source_d[s] = '0;
-      key_d[s] = '0;
+      key_d[s] = pos_key[0][s];
       if (take_t'(s) < pos_take[0]) begin
-        source_d[s].pos = '0;
         source_d[s].index = SLOT_W'(s);
         key_d[s].valid = 1'b1;
         key_d[s].last = (take_t'(s + 1) == pos_take[0]);
       end else if (take_t'(s) < pos_take[0] + pos_take[1]) begin
         source_d[s].pos = POS_W'(1);
         source_d[s].index = SLOT_W'(take_t'(s) - pos_take[0]);
+        for (int k = 0; k <= s; k++) begin
+          if (pos_take[0] == take_t'(k)) key_d[s] = pos_key[1][s-k];
+        end
         key_d[s].valid = 1'b1;
         key_d[s].last = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
-      end
-      key_d[s].tid = pos_tid[source_d[s].pos];
-      for (int i = 0; i < WIDTH; i++) begin
-        if (source_d[s].index == SLOT_W'(i)) begin
-          key_d[s].src1 = fe_uop[key_d[s].tid][i].src1;
-          key_d[s].src2 = fe_uop[key_d[s].tid][i].src2;
-          key_d[s].src3 = fe_uop[key_d[s].tid][i].src3;
-          key_d[s].dst = fe_uop[key_d[s].tid][i].dst;
-        end
       end
     end
 

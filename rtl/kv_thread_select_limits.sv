@@ -9,6 +9,7 @@ module kv_thread_select_limits
     // CONFIGURATION AND RECOVERY
     input  tmask_t                                 active,
     input  policy_e                                policy,
+    input  tmask_t                                 miss_pending,
     input  logic   [PCOUNT_W-1:0]                  cap_int_reg,
     input  logic   [PCOUNT_W-1:0]                  cap_fp_reg,
     input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]   cap_iq,
@@ -38,12 +39,19 @@ module kv_thread_select_limits
     output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_own,  // thread's own cap
     output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_pool,  // shared pool less the others' reserves
     output tmask_t                                    recover,  // cycle after the restore cycle
-    output tmask_t                                    recover_branch,  // and the restore came from a checkpoint
-    output logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before  // t ahead of u under the policy
+    output tmask_t                                    gated,  // behind every ungated thread
+    output logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of  // t goes ahead of u
 );
 
   localparam int unsigned HIST = 3;  // grants of the groups in RN1, RN2 and DS
   localparam int unsigned HIST_DS = HIST - 1;
+
+  typedef logic [1:0] rank_class_t;
+
+  localparam rank_class_t CLASS_RECOVER_BRANCH = 2'd0;
+  localparam rank_class_t CLASS_RECOVER_FLUSH = 2'd1;
+  localparam rank_class_t CLASS_NORMAL = 2'd2;
+  localparam rank_class_t CLASS_GATED = 2'd3;
 
   // STATE
   early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
@@ -56,9 +64,9 @@ module kv_thread_select_limits
   take_t       [NUM_THREADS-1:0] ckpt_reserve_q;
   take_t       [NUM_THREADS-1:0] iq_reserve_q;
   tmask_t      recover_q;
-  tmask_t      recover_branch_q;
   tid_t        rr_q;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_q;
+  tmask_t      gated_q;
+  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_q;
 
   early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
   early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
@@ -68,6 +76,8 @@ module kv_thread_select_limits
   calc_t       [NUM_RES-1:0] pool_base_d;
   tid_t        rr_d;
   logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
+  rank_class_t [NUM_THREADS-1:0] rank_class_d;
+  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_d;
 
   // PENDING GROUPS
   // Grants of a killed thread's groups in RN1, RN2 and DS never reach a
@@ -266,9 +276,13 @@ module kv_thread_select_limits
     end
   end
 
-  // POLICY ORDER
+  // THREAD ORDER
   // Round robin moves to the next active thread every cycle. ICOUNT counts a
   // thread's queue entries and its groups still in RN1, RN2 and DS.
+  // Recovering threads go ahead of the policy, a checkpoint restore ahead of
+  // a full flush, and a thread gated by a load miss behind every other. The
+  // order of the next cycle is flopped, so the gate acts from the cycle after
+  // the miss is reported.
   calc_t [NUM_THREADS-1:0] icount;
 
   always_comb begin
@@ -300,6 +314,25 @@ module kv_thread_select_limits
         end
       end
     end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (kill_valid[t] && active[t] && !kill_all[t]) begin
+        rank_class_d[t] = CLASS_RECOVER_BRANCH;
+      end else if (kill_valid[t] && active[t]) begin
+        rank_class_d[t] = CLASS_RECOVER_FLUSH;
+      end else if ((policy == POLICY_ICOUNT_GATE) && miss_pending[t]) begin
+        rank_class_d[t] = CLASS_GATED;
+      end else begin
+        rank_class_d[t] = CLASS_NORMAL;
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        ahead_d[t][u] = (rank_class_d[t] < rank_class_d[u])
+                        || ((rank_class_d[t] == rank_class_d[u]) && policy_before_d[t][u]);
+      end
+    end
   end
 
   // REGISTERS
@@ -312,11 +345,11 @@ module kv_thread_select_limits
       pool_base_q <= '0;
       hist_q <= '0;
       recover_q <= '0;
-      recover_branch_q <= '0;
       rr_q <= '0;
+      gated_q <= '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int u = 0; u < NUM_THREADS; u++) begin
-          policy_before_q[t][u] <= (t < u);
+          ahead_q[t][u] <= (t < u);
         end
       end
     end else begin
@@ -338,9 +371,11 @@ module kv_thread_select_limits
         end
       end
       recover_q <= kill_valid & active;
-      recover_branch_q <= kill_valid & active & ~kill_all;
       rr_q <= rr_d;
-      policy_before_q <= policy_before_d;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        gated_q[t] <= rank_class_d[t] == CLASS_GATED;
+      end
+      ahead_q <= ahead_d;
     end
   end
 
@@ -355,7 +390,7 @@ module kv_thread_select_limits
   end
 
   assign recover = recover_q;
-  assign recover_branch = recover_branch_q;
-  assign policy_before = policy_before_q;
+  assign gated = gated_q;
+  assign ahead_of = ahead_q;
 
 endmodule

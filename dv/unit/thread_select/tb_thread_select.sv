@@ -29,6 +29,7 @@ module tb_thread_select;
     int      cap_iq[NQ];
     tmask_t  kill_valid;
     tmask_t  kill_all;
+    tmask_t  miss_pending;
     int      rob_free[NT];
     int      lq_free[NT];
     int      sq_free[NT];
@@ -403,7 +404,7 @@ module tb_thread_select;
       t = thread[k];
       if (prev.valid && prev.kill_valid[t] && prev.active[t] && !prev.kill_all[t]) class_of[k] = 0;
       else if (prev.valid && prev.kill_valid[t] && prev.active[t]) class_of[k] = 1;
-      else if (u_cfg_if.policy == POLICY_ICOUNT_GATE && u_wb_if.miss_pending[t]) class_of[k] = 3;
+      else if (prev.valid && prev.policy == POLICY_ICOUNT_GATE && prev.miss_pending[t]) class_of[k] = 3;
       else class_of[k] = 2;
       icount[k] = 0;
       if (prev.valid) begin
@@ -561,8 +562,8 @@ module tb_thread_select;
         else if (lacking[R_INT]) m_stall[t] = STALL_INT_REG;
         else if (lacking[R_FP]) m_stall[t] = STALL_FP_REG;
         else if (lacking[R_CK]) m_stall[t] = STALL_CKPT;
-        else if (u_cfg_if.policy == POLICY_ICOUNT_GATE && u_wb_if.miss_pending[t]
-                 && !(prev.valid && prev.kill_valid[t] && prev.active[t])) begin
+        else if (prev.valid && prev.policy == POLICY_ICOUNT_GATE && prev.miss_pending[t]
+                 && !(prev.kill_valid[t] && prev.active[t])) begin
           m_stall[t] = STALL_GATED;
         end
         else m_stall[t] = STALL_ARB;
@@ -705,6 +706,7 @@ module tb_thread_select;
     prev.res_active = last_active;
     last_active = u_cfg_if.active;
     prev.policy = u_cfg_if.policy;
+    prev.miss_pending = u_wb_if.miss_pending;
     prev.cap_int = int'(u_cfg_if.cap_int_reg);
     prev.cap_fp = int'(u_cfg_if.cap_fp_reg);
     prev.cap_ck = int'(u_cfg_if.cap_ckpt);
