@@ -86,14 +86,12 @@ module kv_thread_select_limits
   calc_t [NUM_RES-1:0] pending_total;
   calc_t [NUM_RES-1:0] pop_total;  // tags RN1 takes this cycle
   calc_t [NUM_RES-1:0] write_total;  // entries DS writes this cycle
-  calc_t [NUM_RES-1:0] grant_now_total;
 
   always_comb begin
     pending = '0;
     pending_total = '0;
     pop_total = '0;
     write_total = '0;
-    grant_now_total = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         if (!kill_valid[t]) begin
@@ -104,7 +102,6 @@ module kv_thread_select_limits
           write_total[r] += calc_t'(hist_q[HIST_DS][t][r]);
         end
         pending_total[r] += pending[t][r];
-        grant_now_total[r] += calc_t'(grant[t][r]);
       end
     end
   end
@@ -184,12 +181,14 @@ module kv_thread_select_limits
   // POOL BASES
   // Each shared free count less the events of this cycle that the early
   // limits already took off. Next cycle's count less this base is what the
-  // cycle freed, releases and kills of every thread together.
+  // cycle freed, releases and kills of every thread together. The checkpoint
+  // grant of this cycle is added back from its flop instead, to keep it off
+  // the path from the fit.
   always_comb begin
     pool_base_d = '0;
     pool_base_d[RES_INT] = calc_t'(int_free) - pop_total[RES_INT];
     pool_base_d[RES_FP] = calc_t'(fp_free) - pop_total[RES_FP];
-    pool_base_d[RES_CKPT] = calc_t'(ckpt_free) - grant_now_total[RES_CKPT];
+    pool_base_d[RES_CKPT] = calc_t'(ckpt_free);
     for (int q = 0; q < NUM_IQS; q++) begin
       pool_base_d[RES_IQ0+q] = calc_t'(iq_free[q]) - write_total[RES_IQ0+q];
     end
@@ -233,7 +232,7 @@ module kv_thread_select_limits
     freed = '0;
     freed[RES_INT] = calc_t'(int_free) - pool_base_q[RES_INT];
     freed[RES_FP] = calc_t'(fp_free) - pool_base_q[RES_FP];
-    freed[RES_CKPT] = calc_t'(ckpt_free) - pool_base_q[RES_CKPT];
+    freed[RES_CKPT] = calc_t'(ckpt_free) - pool_base_q[RES_CKPT] + calc_t'(grant_total_q[RES_CKPT]);
     for (int q = 0; q < NUM_IQS; q++) begin
       freed[RES_IQ0+q] = calc_t'(iq_free[q]) - pool_base_q[RES_IQ0+q];
     end
