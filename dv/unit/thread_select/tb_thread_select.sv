@@ -1264,12 +1264,12 @@ module tb_thread_select;
       taken = 0;
       for (int t = 0; t < NT; t++) begin
         taken += res_grp[0][t][q];
-        if (res_grp[0][t][q] > res_own_prev[q][t]) begin
+        if (res_grp[0][t][q] > max0(res_own_prev[q][t])) begin
           res_violation($sformatf("thread %0d queue %0d entries over its cap", t, q),
                         res_grp[0][t][q], res_own_prev[q][t]);
         end
       end
-      if (taken > res_room_prev[q]) begin
+      if (taken > max0(res_room_prev[q])) begin
         res_violation($sformatf("queue %0d entries granted", q), taken, res_room_prev[q]);
       end
     end
@@ -1314,7 +1314,7 @@ module tb_thread_select;
     for (int t = 0; t < NT; t++) begin
       for (int r = 0; r < NR; r++) begin
         sum[r] += g[t][r];
-        if (r != R_IQ && r != R_IQ + 1 && r != R_IQ + 2 && r != R_IQ + 3 && g[t][r] > own[t][r]) begin
+        if (r != R_IQ && r != R_IQ + 1 && r != R_IQ + 2 && r != R_IQ + 3 && g[t][r] > max0(own[t][r])) begin
           res_violation($sformatf("thread %0d resource %0d granted", t, r), g[t][r], own[t][r]);
         end
         if (u_cfg_if.active[t] && !killed[t]) begin
@@ -1330,12 +1330,12 @@ module tb_thread_select;
       end
     end
     for (int c = 0; c < 2; c++) begin
-      if (sum[R_INT+c] > room[R_INT+c]) res_violation($sformatf("class %0d tags granted", c),
+      if (sum[R_INT+c] > max0(room[R_INT+c])) res_violation($sformatf("class %0d tags granted", c),
                                                       sum[R_INT+c], room[R_INT+c]);
-      if (sum[R_INT+c] > prepick_room[c]) res_violation($sformatf("class %0d pre-picked tags granted", c),
+      if (sum[R_INT+c] > max0(prepick_room[c])) res_violation($sformatf("class %0d pre-picked tags granted", c),
                                                         sum[R_INT+c], prepick_room[c]);
     end
-    if (sum[R_CK] > room[R_CK]) res_violation("checkpoints granted", sum[R_CK], room[R_CK]);
+    if (sum[R_CK] > max0(room[R_CK])) res_violation("checkpoints granted", sum[R_CK], room[R_CK]);
     for (int q = 0; q < NQ; q++) begin
       res_room_prev[q] = room[R_IQ+q];
       for (int t = 0; t < NT; t++) res_own_prev[q][t] = own[t][R_IQ+q];
