@@ -155,8 +155,9 @@ module kv_thread_select
 
   // THREAD ORDER
   // The order of the threads comes registered. The first two eligible
-  // threads in it take part.
+  // threads in it take part, each position selected one-hot.
   tmask_t      eligible;
+  tmask_t      [POSITIONS-1:0] pos_sel;
   logic        [POSITIONS-1:0] has;
   tid_t        [POSITIONS-1:0] pos_tid;
 
@@ -165,18 +166,41 @@ module kv_thread_select
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
     end
 
-    has = '0;
-    pos_tid = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int unsigned ahead;
-      ahead = 0;
+      logic any_ahead;
+      logic two_ahead;
+      any_ahead = 1'b0;
+      two_ahead = 1'b0;
       for (int u = 0; u < NUM_THREADS; u++) begin
-        if ((u != t) && eligible[u] && ahead_of[u][t]) ahead++;
+        if ((u != t) && eligible[u] && ahead_of[u][t]) begin
+          two_ahead = two_ahead || any_ahead;
+          any_ahead = 1'b1;
+        end
       end
-      for (int p = 0; p < POSITIONS; p++) begin
-        if (eligible[t] && (ahead == p)) begin
-          has[p] = 1'b1;
-          pos_tid[p] = tid_t'(t);
+      pos_sel[0][t] = eligible[t] && !any_ahead;
+      pos_sel[1][t] = eligible[t] && any_ahead && !two_ahead;
+    end
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      has[p] = pos_sel[p] != '0;
+      pos_tid[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) pos_tid[p] = tid_t'(t);
+      end
+    end
+  end
+
+  // OWN FITS
+  // Whether the first i offers of a thread fit its own limits does not
+  // depend on its position, so it is found for every thread.
+  logic [NUM_THREADS-1:0][WIDTH:1] own_fits;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 1; i <= WIDTH; i++) begin
+        own_fits[t][i] = take_t'(i) <= max_take[t];
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (prefix[t][r][i] > lim_own[t][r]) own_fits[t][i] = 1'b0;
         end
       end
     end
@@ -189,7 +213,8 @@ module kv_thread_select
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
-  take_t [POSITIONS-1:0] pos_max;
+  logic  [POSITIONS-1:0][WIDTH:1] pos_own_fits;
+  logic  [POSITIONS-1:0] pos_recover;
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;
   take_t first_cap;
@@ -201,10 +226,19 @@ module kv_thread_select
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      pos_prefix[p] = prefix[pos_tid[p]];
-      pos_own[p] = lim_own[pos_tid[p]];
-      pos_pool[p] = lim_pool[pos_tid[p]];
-      pos_max[p] = has[p] ? max_take[pos_tid[p]] : '0;
+      pos_prefix[p] = '0;
+      pos_own[p] = '0;
+      pos_pool[p] = '0;
+      pos_own_fits[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) begin
+          pos_prefix[p] = pos_prefix[p] | prefix[t];
+          pos_own[p] = pos_own[p] | lim_own[t];
+          pos_pool[p] = pos_pool[p] | lim_pool[t];
+          pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
+        end
+      end
+      pos_recover[p] = (pos_sel[p] & recover) != '0;
     end
 
     // Two recovering threads: the first leaves a slot, and the pool room for
@@ -212,18 +246,16 @@ module kv_thread_select
     // enter RN1 in R+3
     first_cap = take_t'(WIDTH);
     first_pool = pos_pool[0];
-    second_alone = 1'b1;
+    second_alone = pos_own_fits[1][1];
     for (int r = 0; r < NUM_RES; r++) begin
-      if (pos_prefix[1][r][1] > pos_own[1][r] || pos_prefix[1][r][1] > pos_pool[1][r]) begin
-        second_alone = 1'b0;
-      end
+      if (pos_prefix[1][r][1] > pos_pool[1][r]) second_alone = 1'b0;
     end
-    if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]]) begin
+    if (pos_recover[0] && pos_recover[1]) begin
       first_cap = take_t'(WIDTH - 1);
     end
     for (int r = 0; r < NUM_RES; r++) begin
       second_room[r] = pos_pool[1][r] - pos_prefix[1][r][1];
-      if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]] && second_alone && SHARED_RES[r]
+      if (pos_recover[0] && pos_recover[1] && second_alone && SHARED_RES[r]
           && (second_room[r] < first_pool[r])) begin
         first_pool[r] = second_room[r];
       end
@@ -231,9 +263,8 @@ module kv_thread_select
 
     pos_take[0] = '0;
     for (int i = 1; i <= WIDTH; i++) begin
-      first_fits[i] = (take_t'(i) <= pos_max[0]) && (take_t'(i) <= first_cap);
+      first_fits[i] = pos_own_fits[0][i] && (take_t'(i) <= first_cap);
       for (int r = 0; r < NUM_RES; r++) begin
-        if (pos_prefix[0][r][i] > pos_own[0][r]) first_fits[i] = 1'b0;
         if (pos_prefix[0][r][i] > first_pool[r]) first_fits[i] = 1'b0;
       end
       if (first_fits[i] && (pos_take[0] == take_t'(i - 1))) pos_take[0] = take_t'(i);
@@ -242,9 +273,8 @@ module kv_thread_select
     for (int k = 0; k <= WIDTH; k++) begin
       second_take[k] = '0;
       for (int i = 1; i <= WIDTH; i++) begin
-        second_fits[k][i] = (i + k <= WIDTH) && (take_t'(i) <= pos_max[1]);
+        second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (pos_prefix[1][r][i] > pos_own[1][r]) second_fits[k][i] = 1'b0;
           if (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][i]} + {1'b0, pos_prefix[0][r][k]}
                                 > {1'b0, pos_pool[1][r]})) begin
             second_fits[k][i] = 1'b0;
@@ -267,7 +297,7 @@ module kv_thread_select
     for (int t = 0; t < NUM_THREADS; t++) begin
       take[t] = '0;
       for (int p = 0; p < POSITIONS; p++) begin
-        if (has[p] && (pos_tid[p] == tid_t'(t))) take[t] = pos_take[p];
+        if (pos_sel[p][t]) take[t] = pos_take[p];
       end
       for (int r = 0; r < NUM_RES; r++) begin
         grant[t][r] = prefix_at(prefix[t][r], take[t]);
@@ -411,7 +441,7 @@ module kv_thread_select
     for (int t = 0; t < NUM_THREADS; t++) begin
       stall_e cause;
       logic   second;
-      second = has[1] && (pos_tid[1] == tid_t'(t));
+      second = pos_sel[1][t];
       cause = STALL_NONE;
       for (int n = 1; n <= WIDTH; n++) begin
         if (take[t] == take_t'(n - 1)) begin
