@@ -56,6 +56,8 @@ module kv_thread_select
 
   // LIMITS
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] grant;
+  take_t  [NUM_THREADS-1:0] take;
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;  // needs of each thread's first k offers
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
   tmask_t recover;
@@ -92,6 +94,8 @@ module kv_thread_select
       .ckpt_used(ckpt.used),
       .iq_occ(iq_occ),
       .iq_free(iq_free),
+      .prefix(prefix),
+      .take(take),
       .grant(grant),
       .lim_own(lim_own),
       .lim_pool(lim_pool),
@@ -108,7 +112,6 @@ module kv_thread_select
   take_t     [NUM_THREADS-1:0] max_take;
   queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
   res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
-  take_t     [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;
   calc_t     steer_start;
 
   always_comb begin
@@ -289,7 +292,6 @@ module kv_thread_select
   end
 
   // GRANTS
-  take_t [NUM_THREADS-1:0] take;
   logic  [POSITIONS-1:0] pos_ckpt;
   ckpt_id_t [POSITIONS-1:0] pos_ckpt_id;
 

@@ -33,6 +33,8 @@ module kv_thread_select_limits
     input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]      iq_free,
 
     // GRANT OF THIS CYCLE
+    input  take_t  [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of the first k offers
+    input  take_t  [NUM_THREADS-1:0]                  take,
     input  take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     grant,
 
     // LIMITS AND ORDER FOR THIS CYCLE
@@ -198,13 +200,25 @@ module kv_thread_select_limits
   // Another thread's grant shrinks a pool limit only by what it took beyond
   // the reserve it was owed, because that reserve was already set aside. The
   // deduction is flopped with the grant, so the next cycle only subtracts it.
-  // It never exceeds the grant total, so it fits a take.
+  // It never exceeds the grant total, so it fits a take. The excess is
+  // found for every take beside the fit, and the take selects it.
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] excess_at;
+
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int k = 0; k <= WIDTH; k++) begin
+          excess_at[t][r][k] = (prefix[t][r][k] > reserve_d[t][r])
+                               ? prefix[t][r][k] - reserve_d[t][r] : '0;
+        end
+      end
+    end
+
     for (int r = 0; r < NUM_RES; r++) begin
       take_t [NUM_THREADS-1:0] excess;
       grant_total_d[r] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        excess[t] = (grant[t][r] > reserve_d[t][r]) ? grant[t][r] - reserve_d[t][r] : '0;
+        excess[t] = prefix_at(excess_at[t][r], take[t]);
         grant_total_d[r] += grant[t][r];
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
