@@ -28,12 +28,6 @@ module kv_thread_select
   localparam int unsigned STEER_LIMIT = 7;
 
   typedef logic [1:0] queue_t;
-  typedef logic [1:0] rank_class_t;
-
-  localparam rank_class_t CLASS_RECOVER_BRANCH = 2'd0;
-  localparam rank_class_t CLASS_RECOVER_FLUSH = 2'd1;
-  localparam rank_class_t CLASS_NORMAL = 2'd2;
-  localparam rank_class_t CLASS_GATED = 2'd3;
 
   typedef struct packed {
     logic      valid;
@@ -62,11 +56,13 @@ module kv_thread_select
 
   // LIMITS
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] grant;
+  take_t  [NUM_THREADS-1:0] take;
+  take_t  [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;  // needs of each thread's first k offers
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
   take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
   tmask_t recover;
-  tmask_t recover_branch;
-  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before;
+  tmask_t gated;
+  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
   logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
   logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
 
@@ -78,6 +74,7 @@ module kv_thread_select
       .rst_n(rst_n),
       .active(cfg.active),
       .policy(cfg.policy),
+      .miss_pending(wbus.miss_pending),
       .cap_int_reg(cfg.cap_int_reg),
       .cap_fp_reg(cfg.cap_fp_reg),
       .cap_iq(cfg.cap_iq),
@@ -97,12 +94,14 @@ module kv_thread_select
       .ckpt_used(ckpt.used),
       .iq_occ(iq_occ),
       .iq_free(iq_free),
+      .prefix(prefix),
+      .take(take),
       .grant(grant),
       .lim_own(lim_own),
       .lim_pool(lim_pool),
       .recover(recover),
-      .recover_branch(recover_branch),
-      .policy_before(policy_before)
+      .gated(gated),
+      .ahead_of(ahead_of)
   );
 
   // OFFERS
@@ -113,7 +112,6 @@ module kv_thread_select
   take_t     [NUM_THREADS-1:0] max_take;
   queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
   res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
-  take_t     [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;
   calc_t     steer_start;
 
   always_comb begin
@@ -159,47 +157,53 @@ module kv_thread_select
   end
 
   // THREAD ORDER
-  // Recovering threads go first, a checkpoint restore ahead of a full flush.
-  // A gated thread goes behind every ungated one. The policy orders the rest.
+  // The order of the threads comes registered. The first two eligible
+  // threads in it take part, each position selected one-hot.
   tmask_t      eligible;
-  rank_class_t [NUM_THREADS-1:0] rank_class;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
+  tmask_t      [POSITIONS-1:0] pos_sel;
   logic        [POSITIONS-1:0] has;
   tid_t        [POSITIONS-1:0] pos_tid;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
-      if (recover_branch[t]) begin
-        rank_class[t] = CLASS_RECOVER_BRANCH;
-      end else if (recover[t]) begin
-        rank_class[t] = CLASS_RECOVER_FLUSH;
-      end else if ((cfg.policy == POLICY_ICOUNT_GATE) && wbus.miss_pending[t]) begin
-        rank_class[t] = CLASS_GATED;
-      end else begin
-        rank_class[t] = CLASS_NORMAL;
-      end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic any_ahead;
+      logic two_ahead;
+      any_ahead = 1'b0;
+      two_ahead = 1'b0;
       for (int u = 0; u < NUM_THREADS; u++) begin
-        ahead_of[t][u] = (rank_class[t] < rank_class[u])
-                       || ((rank_class[t] == rank_class[u]) && policy_before[t][u]);
+        if ((u != t) && eligible[u] && ahead_of[u][t]) begin
+          two_ahead = two_ahead || any_ahead;
+          any_ahead = 1'b1;
+        end
       end
+      pos_sel[0][t] = eligible[t] && !any_ahead;
+      pos_sel[1][t] = eligible[t] && any_ahead && !two_ahead;
     end
 
-    has = '0;
-    pos_tid = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      int unsigned ahead;
-      ahead = 0;
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        if ((u != t) && eligible[u] && ahead_of[u][t]) ahead++;
+    for (int p = 0; p < POSITIONS; p++) begin
+      has[p] = pos_sel[p] != '0;
+      pos_tid[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) pos_tid[p] = tid_t'(t);
       end
-      for (int p = 0; p < POSITIONS; p++) begin
-        if (eligible[t] && (ahead == p)) begin
-          has[p] = 1'b1;
-          pos_tid[p] = tid_t'(t);
+    end
+  end
+
+  // OWN FITS
+  // Whether the first i offers of a thread fit its own limits does not
+  // depend on its position, so it is found for every thread.
+  logic [NUM_THREADS-1:0][WIDTH:1] own_fits;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 1; i <= WIDTH; i++) begin
+        own_fits[t][i] = take_t'(i) <= max_take[t];
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (prefix[t][r][i] > lim_own[t][r]) own_fits[t][i] = 1'b0;
         end
       end
     end
@@ -212,7 +216,8 @@ module kv_thread_select
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
-  take_t [POSITIONS-1:0] pos_max;
+  logic  [POSITIONS-1:0][WIDTH:1] pos_own_fits;
+  logic  [POSITIONS-1:0] pos_recover;
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;
   take_t first_cap;
@@ -224,10 +229,19 @@ module kv_thread_select
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      pos_prefix[p] = prefix[pos_tid[p]];
-      pos_own[p] = lim_own[pos_tid[p]];
-      pos_pool[p] = lim_pool[pos_tid[p]];
-      pos_max[p] = has[p] ? max_take[pos_tid[p]] : '0;
+      pos_prefix[p] = '0;
+      pos_own[p] = '0;
+      pos_pool[p] = '0;
+      pos_own_fits[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) begin
+          pos_prefix[p] = pos_prefix[p] | prefix[t];
+          pos_own[p] = pos_own[p] | lim_own[t];
+          pos_pool[p] = pos_pool[p] | lim_pool[t];
+          pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
+        end
+      end
+      pos_recover[p] = (pos_sel[p] & recover) != '0;
     end
 
     // Two recovering threads: the first leaves a slot, and the pool room for
@@ -235,18 +249,16 @@ module kv_thread_select
     // enter RN1 in R+3
     first_cap = take_t'(WIDTH);
     first_pool = pos_pool[0];
-    second_alone = 1'b1;
+    second_alone = pos_own_fits[1][1];
     for (int r = 0; r < NUM_RES; r++) begin
-      if (pos_prefix[1][r][1] > pos_own[1][r] || pos_prefix[1][r][1] > pos_pool[1][r]) begin
-        second_alone = 1'b0;
-      end
+      if (pos_prefix[1][r][1] > pos_pool[1][r]) second_alone = 1'b0;
     end
-    if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]]) begin
+    if (pos_recover[0] && pos_recover[1]) begin
       first_cap = take_t'(WIDTH - 1);
     end
     for (int r = 0; r < NUM_RES; r++) begin
       second_room[r] = pos_pool[1][r] - pos_prefix[1][r][1];
-      if (has[1] && recover[pos_tid[0]] && recover[pos_tid[1]] && second_alone && SHARED_RES[r]
+      if (pos_recover[0] && pos_recover[1] && second_alone && SHARED_RES[r]
           && (second_room[r] < first_pool[r])) begin
         first_pool[r] = second_room[r];
       end
@@ -254,9 +266,8 @@ module kv_thread_select
 
     pos_take[0] = '0;
     for (int i = 1; i <= WIDTH; i++) begin
-      first_fits[i] = (take_t'(i) <= pos_max[0]) && (take_t'(i) <= first_cap);
+      first_fits[i] = pos_own_fits[0][i] && (take_t'(i) <= first_cap);
       for (int r = 0; r < NUM_RES; r++) begin
-        if (pos_prefix[0][r][i] > pos_own[0][r]) first_fits[i] = 1'b0;
         if (pos_prefix[0][r][i] > first_pool[r]) first_fits[i] = 1'b0;
       end
       if (first_fits[i] && (pos_take[0] == take_t'(i - 1))) pos_take[0] = take_t'(i);
@@ -265,9 +276,8 @@ module kv_thread_select
     for (int k = 0; k <= WIDTH; k++) begin
       second_take[k] = '0;
       for (int i = 1; i <= WIDTH; i++) begin
-        second_fits[k][i] = (i + k <= WIDTH) && (take_t'(i) <= pos_max[1]);
+        second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (pos_prefix[1][r][i] > pos_own[1][r]) second_fits[k][i] = 1'b0;
           if (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][i]} + {1'b0, pos_prefix[0][r][k]}
                                 > {1'b0, pos_pool[1][r]})) begin
             second_fits[k][i] = 1'b0;
@@ -278,11 +288,10 @@ module kv_thread_select
         end
       end
     end
-    pos_take[1] = second_take[pos_take[0]];
+    pos_take[1] = prefix_at(second_take, pos_take[0]);
   end
 
   // GRANTS
-  take_t [NUM_THREADS-1:0] take;
   logic  [POSITIONS-1:0] pos_ckpt;
   ckpt_id_t [POSITIONS-1:0] pos_ckpt_id;
 
@@ -290,15 +299,15 @@ module kv_thread_select
     for (int t = 0; t < NUM_THREADS; t++) begin
       take[t] = '0;
       for (int p = 0; p < POSITIONS; p++) begin
-        if (has[p] && (pos_tid[p] == tid_t'(t))) take[t] = pos_take[p];
+        if (pos_sel[p][t]) take[t] = pos_take[p];
       end
       for (int r = 0; r < NUM_RES; r++) begin
-        grant[t][r] = prefix[t][r][take[t]];
+        grant[t][r] = prefix_at(prefix[t][r], take[t]);
       end
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
-      pos_ckpt[p] = has[p] && (pos_prefix[p][RES_CKPT][pos_take[p]] != '0);
+      pos_ckpt[p] = has[p] && (prefix_at(pos_prefix[p][RES_CKPT], pos_take[p]) != '0);
     end
     pos_ckpt_id[0] = ckpt.free_id[0];
     pos_ckpt_id[1] = pos_ckpt[0] ? ckpt.free_id[1] : ckpt.free_id[0];
@@ -316,6 +325,51 @@ module kv_thread_select
     end
   end
 
+  // GROUP IDS
+  // Ids and allocation counts of each thread after j more loads, stores or
+  // registers come from the registered tails alone. The prefix counts of a
+  // group then only select among them.
+  rob_id_t [NUM_THREADS-1:0][WIDTH:0] rob_after;
+  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_plus;
+  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_plus;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_plus;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_plus;
+  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_after;
+  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_after;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_after;
+  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_after;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j <= WIDTH; j++) begin
+        rob_after[t][j] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[t]), ROB_IDX_W,
+                                               id_calc_t'(cfg.part.rob_size),
+                                               id_calc_t'(cfg.part.rob_end[t]), id_calc_t'(j)));
+        lq_plus[t][j] = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[t]), LQ_IDX_W,
+                                            id_calc_t'(cfg.part.lq_size),
+                                            id_calc_t'(cfg.part.lq_end[t]), id_calc_t'(j)));
+        sq_plus[t][j] = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[t]), SQ_IDX_W,
+                                            id_calc_t'(cfg.part.sq_size),
+                                            id_calc_t'(cfg.part.sq_end[t]), id_calc_t'(j)));
+        int_plus[t][j] = credit.int_alloc[t] + PCOUNT_W'(j);
+        fp_plus[t][j] = credit.fp_alloc[t] + PCOUNT_W'(j);
+      end
+
+      for (int k = 0; k <= WIDTH; k++) begin
+        lq_after[t][k] = '0;
+        sq_after[t][k] = '0;
+        int_after[t][k] = '0;
+        fp_after[t][k] = '0;
+        for (int j = 0; j <= WIDTH; j++) begin
+          if (prefix[t][RES_LQ][k] == take_t'(j)) lq_after[t][k] = lq_plus[t][j];
+          if (prefix[t][RES_SQ][k] == take_t'(j)) sq_after[t][k] = sq_plus[t][j];
+          if (prefix[t][RES_INT][k] == take_t'(j)) int_after[t][k] = int_plus[t][j];
+          if (prefix[t][RES_FP][k] == take_t'(j)) fp_after[t][k] = fp_plus[t][j];
+        end
+      end
+    end
+  end
+
   // CHECKPOINT RESERVATION
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -326,40 +380,76 @@ module kv_thread_select
       ckpt.alloc_valid[p] = pos_ckpt[p];
       ckpt.alloc_id[p] = pos_ckpt_id[p];
       ckpt.alloc_tid[p] = thread;
-      ckpt.alloc_rob[p] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]), ROB_IDX_W,
-                                               ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count) - 1));
-      ckpt.alloc_state[p].rob_tail = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
-                                                          ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(count)));
-      ckpt.alloc_state[p].lq_tail = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
-          LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_LQ][count])));
-      ckpt.alloc_state[p].sq_tail = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
-          SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(pos_prefix[p][RES_SQ][count])));
-      ckpt.alloc_state[p].int_alloc = credit.int_alloc[thread]
-                                      + PCOUNT_W'(pos_prefix[p][RES_INT][count]);
-      ckpt.alloc_state[p].fp_alloc = credit.fp_alloc[thread]
-                                     + PCOUNT_W'(pos_prefix[p][RES_FP][count]);
+      ckpt.alloc_rob[p] = '0;
+      ckpt.alloc_state[p] = '0;
+      for (int k = 0; k <= WIDTH; k++) begin
+        if (count == take_t'(k)) begin
+          ckpt.alloc_state[p].rob_tail = rob_after[thread][k];
+          ckpt.alloc_state[p].lq_tail = lq_after[thread][k];
+          ckpt.alloc_state[p].sq_tail = sq_after[thread][k];
+          ckpt.alloc_state[p].int_alloc = int_after[thread][k];
+          ckpt.alloc_state[p].fp_alloc = fp_after[thread][k];
+        end
+      end
+      for (int k = 1; k <= WIDTH; k++) begin
+        if (count == take_t'(k)) ckpt.alloc_rob[p] = rob_after[thread][k-1];
+      end
     end
   end
 
   // STALL CAUSES
+  // The resource that stops a thread is found for every take it could end
+  // at, beside the fit, and the take only selects one. For the second thread
+  // this is done for each take of the first.
+  function automatic stall_e lack_cause(input res_mask_t lacking);
+    if (lacking[RES_ROB]) return STALL_ROB;
+    if (lacking[RES_LQ]) return STALL_LQ;
+    if (lacking[RES_SQ]) return STALL_SQ;
+    if (lacking[RES_IQ0+:NUM_IQS] != '0) return STALL_IQ;
+    if (lacking[RES_INT]) return STALL_INT_REG;
+    if (lacking[RES_FP]) return STALL_FP_REG;
+    if (lacking[RES_CKPT]) return STALL_CKPT;
+    return STALL_NONE;
+  endfunction
+
+  stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause;
+  stall_e [WIDTH:0][WIDTH:1] second_cause;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      take_t     next;
-      res_mask_t lacking;
-      logic      second;
-      second = has[1] && (pos_tid[1] == tid_t'(t));
-      next = take[t] + take_t'(1);
-      lacking = '0;
-      for (int r = 0; r < NUM_RES; r++) begin
-        if (next <= take_t'(WIDTH)) begin
-          if (prefix[t][r][next] > lim_own[t][r]) lacking[r] = 1'b1;
-          if (second) begin
-            if (SHARED_RES[r] && ({1'b0, prefix[t][r][next]} + {1'b0, pos_prefix[0][r][pos_take[0]]}
-                                  > {1'b0, lim_pool[t][r]})) begin
-              lacking[r] = 1'b1;
-            end
-          end else if (prefix[t][r][next] > lim_pool[t][r]) begin
-            lacking[r] = 1'b1;
+      for (int n = 1; n <= WIDTH; n++) begin
+        res_mask_t lacking;
+        for (int r = 0; r < NUM_RES; r++) begin
+          lacking[r] = (prefix[t][r][n] > lim_own[t][r]) || (prefix[t][r][n] > lim_pool[t][r]);
+        end
+        solo_cause[t][n] = lack_cause(lacking);
+      end
+    end
+
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int n = 1; n <= WIDTH; n++) begin
+        res_mask_t lacking;
+        for (int r = 0; r < NUM_RES; r++) begin
+          lacking[r] = (pos_prefix[1][r][n] > pos_own[1][r])
+                       || (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]}
+                                             > {1'b0, pos_pool[1][r]}));
+        end
+        second_cause[k][n] = lack_cause(lacking);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stall_e cause;
+      logic   second;
+      second = pos_sel[1][t];
+      cause = STALL_NONE;
+      for (int n = 1; n <= WIDTH; n++) begin
+        if (take[t] == take_t'(n - 1)) begin
+          if (!second) cause = solo_cause[t][n];
+          for (int k = 0; k <= WIDTH; k++) begin
+            if (second && (pos_take[0] == take_t'(k))) cause = second_cause[k][n];
           end
         end
       end
@@ -369,14 +459,8 @@ module kv_thread_select
       else if (kill_valid[t]) perf.stall[t] = STALL_RECOVERY;
       else if (cfg.drain) perf.stall[t] = STALL_DRAIN;
       else if (take[t] >= max_take[t]) perf.stall[t] = STALL_NONE;
-      else if (lacking[RES_ROB]) perf.stall[t] = STALL_ROB;
-      else if (lacking[RES_LQ]) perf.stall[t] = STALL_LQ;
-      else if (lacking[RES_SQ]) perf.stall[t] = STALL_SQ;
-      else if (lacking[RES_IQ0+:NUM_IQS] != '0) perf.stall[t] = STALL_IQ;
-      else if (lacking[RES_INT]) perf.stall[t] = STALL_INT_REG;
-      else if (lacking[RES_FP]) perf.stall[t] = STALL_FP_REG;
-      else if (lacking[RES_CKPT]) perf.stall[t] = STALL_CKPT;
-      else if (rank_class[t] == CLASS_GATED) perf.stall[t] = STALL_GATED;
+      else if (cause != STALL_NONE) perf.stall[t] = cause;
+      else if (gated[t]) perf.stall[t] = STALL_GATED;
       else perf.stall[t] = STALL_ARB;
     end
   end
@@ -391,26 +475,38 @@ module kv_thread_select
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_d;
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_q;
 
+  // Keys of each position's offers are picked while the fit runs, so the
+  // takes only shift them into slots.
+  slot_key_t    [POSITIONS-1:0][WIDTH-1:0] pos_key;
+
   always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        pos_key[p][i] = '0;
+        pos_key[p][i].tid = pos_tid[p];
+        pos_key[p][i].src1 = fe_uop[pos_tid[p]][i].src1;
+        pos_key[p][i].src2 = fe_uop[pos_tid[p]][i].src2;
+        pos_key[p][i].src3 = fe_uop[pos_tid[p]][i].src3;
+        pos_key[p][i].dst = fe_uop[pos_tid[p]][i].dst;
+      end
+    end
+
     for (int s = 0; s < WIDTH; s++) begin
       source_d[s] = '0;
-      key_d[s] = '0;
+      key_d[s] = pos_key[0][s];
       if (take_t'(s) < pos_take[0]) begin
-        source_d[s].pos = '0;
         source_d[s].index = SLOT_W'(s);
         key_d[s].valid = 1'b1;
         key_d[s].last = (take_t'(s + 1) == pos_take[0]);
       end else if (take_t'(s) < pos_take[0] + pos_take[1]) begin
         source_d[s].pos = POS_W'(1);
         source_d[s].index = SLOT_W'(take_t'(s) - pos_take[0]);
+        for (int k = 0; k <= s; k++) begin
+          if (pos_take[0] == take_t'(k)) key_d[s] = pos_key[1][s-k];
+        end
         key_d[s].valid = 1'b1;
         key_d[s].last = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
       end
-      key_d[s].tid = pos_tid[source_d[s].pos];
-      key_d[s].src1 = fe_uop[key_d[s].tid][source_d[s].index].src1;
-      key_d[s].src2 = fe_uop[key_d[s].tid][source_d[s].index].src2;
-      key_d[s].src3 = fe_uop[key_d[s].tid][source_d[s].index].src3;
-      key_d[s].dst = fe_uop[key_d[s].tid][source_d[s].index].dst;
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
@@ -420,16 +516,9 @@ module kv_thread_select
         payload_d[p][i] = '0;
         payload_d[p][i].tid = thread;
         payload_d[p][i].uop = fe_uop[thread][i];
-        payload_d[p][i].rob = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[thread]),
-                                                   ROB_IDX_W, ROB_ENTRIES, thread, cfg.mode, id_calc_t'(i)));
-        if (needs[thread][i][RES_LQ]) begin
-          payload_d[p][i].lq_id = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[thread]),
-              LQ_IDX_W, LQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_LQ][i])));
-        end
-        if (needs[thread][i][RES_SQ]) begin
-          payload_d[p][i].sq_id = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[thread]),
-              SQ_IDX_W, SQ_IDS, thread, cfg.mode, id_calc_t'(prefix[thread][RES_SQ][i])));
-        end
+        payload_d[p][i].rob = rob_after[thread][i];
+        if (needs[thread][i][RES_LQ]) payload_d[p][i].lq_id = lq_after[thread][i];
+        if (needs[thread][i][RES_SQ]) payload_d[p][i].sq_id = sq_after[thread][i];
         payload_d[p][i].iq = steer[thread][i];
         payload_d[p][i].ckpt_valid = needs[thread][i][RES_CKPT];
         payload_d[p][i].ckpt = pos_ckpt_id[p];
@@ -453,7 +542,10 @@ module kv_thread_select
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
-      ts_out.slot[s] = payload_q[source_q[s].pos][source_q[s].index];
+      ts_out.slot[s] = '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (source_q[s].index == SLOT_W'(i)) ts_out.slot[s] = payload_q[source_q[s].pos][i];
+      end
       ts_out.slot[s].valid = key_q[s].valid && !flush.kill[key_q[s].tid].valid;
       ts_out.slot[s].tid = key_q[s].tid;
       ts_out.slot[s].uop.src1 = key_q[s].src1;
