@@ -27,9 +27,26 @@ module kv_ram_mp #(
   end
 
   // READ
+  // An address past the end of a depth that is no power of two reads entry
+  // 0. The index is clamped before the array, so a netlist and the simulator
+  // return the same data for it.
+  localparam bit FULL_RANGE = DEPTH == (1 << ADDR_W);
+
+  logic [READ_PORTS-1:0][ADDR_W-1:0] read_index;
+
   always_comb begin
     for (int port = 0; port < READ_PORTS; port++) begin
-      rdata[port] = mem[raddr[port]];
+      if (FULL_RANGE || raddr[port] < ADDR_W'(DEPTH)) begin
+        read_index[port] = raddr[port];
+      end else begin
+        read_index[port] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < READ_PORTS; port++) begin
+      rdata[port] = mem[read_index[port]];
     end
   end
 
