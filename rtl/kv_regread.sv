@@ -39,6 +39,12 @@ module kv_regread
       WB_LATE_INT
   };
   localparam int unsigned FP_BUS[FP_WRITES] = '{WB_P1, WB_LD0, WB_LD1, WB_FP0, WB_FP1, WB_LATE_FP};
+  localparam int unsigned NUM_SCHED_WB = WB_LATE_INT;  // buses with a wakeup two cycles ahead
+
+  localparam logic [NUM_WB-1:0] INT_BUS_MASK = ~(NUM_WB'(1) << WB_LATE_FP);
+  localparam logic [NUM_WB-1:0] FP_BUS_MASK = (NUM_WB'(1) << WB_P1) | (NUM_WB'(1) << WB_LD0) |
+      (NUM_WB'(1) << WB_LD1) | (NUM_WB'(1) << WB_FP0) | (NUM_WB'(1) << WB_FP1) |
+      (NUM_WB'(1) << WB_LATE_FP);
 
   typedef struct packed {
     logic    valid;
@@ -137,6 +143,27 @@ module kv_regread
     fp_raddr[FP_STORE_READ] = src[PORT_ST][1].tag;
   end
 
+  // WRITEBACK FLOPS
+  // The files are written from these flops a cycle after the bus, so the
+  // late bus inputs reach only the bypass data mux.
+  logic    [NUM_WB-1:0] wb_write_q;
+  rclass_e [NUM_WB-1:0] wb_class_q;
+  ptag_t   [NUM_WB-1:0] wb_tag_q;
+  xdata_t  [NUM_WB-1:0] wb_data_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_WB; b++) begin
+      if (!rst_n) begin
+        wb_write_q[b] <= 1'b0;
+      end else begin
+        wb_write_q[b] <= wbus.wb[b].valid && wbus.wb[b].dst_valid;
+      end
+      wb_class_q[b] <= wbus.wb[b].dst_class;
+      wb_tag_q[b]   <= wbus.wb[b].dst_tag;
+      wb_data_q[b]  <= wbus.wb[b].data;
+    end
+  end
+
   // REGISTER FILES
   logic   [INT_WRITES-1:0] int_we;
   ptag_t  [INT_WRITES-1:0] int_waddr;
@@ -149,16 +176,14 @@ module kv_regread
 
   always_comb begin
     for (int w = 0; w < INT_WRITES; w++) begin
-      int_we[w] = wbus.wb[INT_BUS[w]].valid && wbus.wb[INT_BUS[w]].dst_valid
-                  && wbus.wb[INT_BUS[w]].dst_class == RC_INT;
-      int_waddr[w] = wbus.wb[INT_BUS[w]].dst_tag;
-      int_wdata[w] = wbus.wb[INT_BUS[w]].data;
+      int_we[w]    = wb_write_q[INT_BUS[w]] && wb_class_q[INT_BUS[w]] == RC_INT;
+      int_waddr[w] = wb_tag_q[INT_BUS[w]];
+      int_wdata[w] = wb_data_q[INT_BUS[w]];
     end
     for (int w = 0; w < FP_WRITES; w++) begin
-      fp_we[w] = wbus.wb[FP_BUS[w]].valid && wbus.wb[FP_BUS[w]].dst_valid
-                 && wbus.wb[FP_BUS[w]].dst_class == RC_FP;
-      fp_waddr[w] = wbus.wb[FP_BUS[w]].dst_tag;
-      fp_wdata[w] = wbus.wb[FP_BUS[w]].data;
+      fp_we[w]    = wb_write_q[FP_BUS[w]] && wb_class_q[FP_BUS[w]] == RC_FP;
+      fp_waddr[w] = wb_tag_q[FP_BUS[w]];
+      fp_wdata[w] = wb_data_q[FP_BUS[w]];
     end
   end
 
@@ -188,49 +213,97 @@ module kv_regread
       .rdata(fp_rdata)
   );
 
-  // BYPASS
-  // Each operand takes a matching bus of this cycle over the file, as an
-  // AND-OR mux because at most one bus carries a tag.
-  function automatic xdata_t operand(input source_t source, input xdata_t file_data,
+  // BYPASS SCHEDULE
+  // A wakeup names the tag that its bus carries two cycles later. Flopped
+  // twice, the wakeups pick the bus of every operand before the bus arrives.
+  // A late bus has no wakeup ahead of it, and its dependents are woken only
+  // once the result has reached the writeback flops.
+  source_t [NUM_SCHED_WB-1:0] wake_ahead_q;
+  source_t [NUM_SCHED_WB-1:0] wake_due_q;  // on the buses this cycle
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_SCHED_WB; b++) begin
+      if (!rst_n) begin
+        wake_ahead_q[b].valid <= 1'b0;
+        wake_due_q[b].valid   <= 1'b0;
+      end else begin
+        wake_ahead_q[b].valid <= wake.wake[b].valid;
+        wake_due_q[b].valid   <= wake_ahead_q[b].valid;
+      end
+      wake_ahead_q[b].rclass <= wake.wake[b].rclass;
+      wake_ahead_q[b].tag    <= wake.wake[b].tag;
+      wake_due_q[b].rclass   <= wake_ahead_q[b].rclass;
+      wake_due_q[b].tag      <= wake_ahead_q[b].tag;
+    end
+  end
+
+  // BYPASS SELECT
+  // Both selects come from flops. A bus of this cycle is taken where the
+  // schedule says so, and a bus of the last cycle where its flopped tag
+  // matches, because the file does not hold that result yet.
+  logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel;
+  logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel;
+  logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] class_buses;
+
+  always_comb begin
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      for (int s = 0; s < NUM_SRCS; s++) begin
+        due_sel[p][s]  = '0;
+        held_sel[p][s] = '0;
+        class_buses[p][s] = (src[p][s].rclass == RC_INT) ? INT_BUS_MASK : FP_BUS_MASK;
+        for (int b = 0; b < NUM_SCHED_WB; b++) begin
+          due_sel[p][s][b] = src[p][s].valid && class_buses[p][s][b] &&
+              wake_due_q[b].valid && wake_due_q[b].rclass == src[p][s].rclass &&
+              wake_due_q[b].tag == src[p][s].tag;
+        end
+        for (int b = 0; b < NUM_WB; b++) begin
+          held_sel[p][s][b] = src[p][s].valid && class_buses[p][s][b] &&
+              wb_write_q[b] && wb_class_q[b] == src[p][s].rclass &&
+              wb_tag_q[b] == src[p][s].tag;
+        end
+      end
+    end
+  end
+
+  // BYPASS DATA
+  // Buses of one cycle never carry one tag twice, so each mux is an AND-OR.
+  // The file and the flopped buses settle first, and only the last level
+  // waits for the buses of this cycle.
+  function automatic xdata_t operand(input logic valid, input xdata_t file_data,
+                                     input logic [NUM_WB-1:0] due, input logic [NUM_WB-1:0] held,
+                                     input xdata_t [NUM_WB-1:0] held_data,
                                      input wb_t [NUM_WB-1:0] bus);
-    logic   hit;
-    xdata_t value;
-    hit   = 1'b0;
-    value = '0;
-    for (int w = 0; w < INT_WRITES; w++) begin
-      if (source.rclass == RC_INT && bus[INT_BUS[w]].valid && bus[INT_BUS[w]].dst_valid
-          && bus[INT_BUS[w]].dst_class == RC_INT && bus[INT_BUS[w]].dst_tag == source.tag) begin
-        hit   = 1'b1;
-        value = value | bus[INT_BUS[w]].data;
-      end
+    xdata_t early;
+    xdata_t late;
+    early = '0;
+    late  = '0;
+    for (int b = 0; b < NUM_WB; b++) begin
+      early = early | (held_data[b] & {XLEN{held[b]}});
     end
-    for (int w = 0; w < FP_WRITES; w++) begin
-      if (source.rclass == RC_FP && bus[FP_BUS[w]].valid && bus[FP_BUS[w]].dst_valid
-          && bus[FP_BUS[w]].dst_class == RC_FP && bus[FP_BUS[w]].dst_tag == source.tag) begin
-        hit   = 1'b1;
-        value = value | bus[FP_BUS[w]].data;
-      end
+    if (held == '0) begin
+      early = valid ? file_data : '0;
     end
-    if (!source.valid) begin
-      return '0;
+    for (int b = 0; b < NUM_SCHED_WB; b++) begin
+      late = late | (bus[b].data & {XLEN{due[b]}});
     end
-    return hit ? value : file_data;
+    return (due != '0) ? late : early;
   endfunction
 
+  xdata_t [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0] file_data;
   xdata_t [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0] opnd;
   xdata_t                                     store_int_read;
 
   always_comb begin
-    opnd = '0;
+    file_data = '0;
 
     for (int p = PORT_ALU0; p < PORT_LD0; p++) begin
-      opnd[p][0] = operand(src[p][0], int_rdata[2*p], wbus.wb);
-      opnd[p][1] = operand(src[p][1], int_rdata[2*p+1], wbus.wb);
+      file_data[p][0] = int_rdata[2*p];
+      file_data[p][1] = int_rdata[2*p+1];
     end
 
-    opnd[PORT_LD0][0] = operand(src[PORT_LD0][0], int_rdata[MEM_READ_BASE], wbus.wb);
-    opnd[PORT_LD1][0] = operand(src[PORT_LD1][0], int_rdata[MEM_READ_BASE+1], wbus.wb);
-    opnd[PORT_ST][0]  = operand(src[PORT_ST][0], int_rdata[MEM_READ_BASE+2], wbus.wb);
+    file_data[PORT_LD0][0] = int_rdata[MEM_READ_BASE];
+    file_data[PORT_LD1][0] = int_rdata[MEM_READ_BASE+1];
+    file_data[PORT_ST][0]  = int_rdata[MEM_READ_BASE+2];
     if (!mem_base[0]) begin
       store_int_read = int_rdata[MEM_READ_BASE];
     end else if (!mem_base[1]) begin
@@ -238,15 +311,39 @@ module kv_regread
     end else begin
       store_int_read = int_rdata[MEM_READ_BASE+2];
     end
-    opnd[PORT_ST][1] =
-        operand(src[PORT_ST][1], store_fp_data ? fp_rdata[FP_STORE_READ] : store_int_read, wbus.wb);
+    file_data[PORT_ST][1] = store_fp_data ? fp_rdata[FP_STORE_READ] : store_int_read;
 
-    opnd[PORT_FP0][0] = operand(src[PORT_FP0][0], fp_rdata[0], wbus.wb);
-    opnd[PORT_FP0][1] = operand(src[PORT_FP0][1], fp_rdata[1], wbus.wb);
-    opnd[PORT_FP0][2] = operand(src[PORT_FP0][2], fp_rdata[FP_THIRD_READ], wbus.wb);
-    opnd[PORT_FP1][0] = operand(src[PORT_FP1][0], fp_rdata[2], wbus.wb);
-    opnd[PORT_FP1][1] = operand(src[PORT_FP1][1], fp_rdata[3], wbus.wb);
-    opnd[PORT_FP1][2] = operand(src[PORT_FP1][2], fp_rdata[FP_THIRD_READ], wbus.wb);
+    file_data[PORT_FP0][0] = fp_rdata[0];
+    file_data[PORT_FP0][1] = fp_rdata[1];
+    file_data[PORT_FP0][2] = fp_rdata[FP_THIRD_READ];
+    file_data[PORT_FP1][0] = fp_rdata[2];
+    file_data[PORT_FP1][1] = fp_rdata[3];
+    file_data[PORT_FP1][2] = fp_rdata[FP_THIRD_READ];
+  end
+
+  // Operands with no read port stay zero, as they always have.
+  localparam logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0] READ_MAP = {
+      3'b111,  // port 8
+      3'b111,  // port 7
+      3'b011,  // port 6
+      3'b001,  // port 5
+      3'b001,  // port 4
+      3'b011,  // port 3
+      3'b011,  // port 2
+      3'b011,  // port 1
+      3'b011  // port 0
+  };
+
+  always_comb begin
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      for (int s = 0; s < NUM_SRCS; s++) begin
+        opnd[p][s] = '0;
+        if (READ_MAP[p][s]) begin
+          opnd[p][s] = operand(src[p][s].valid, file_data[p][s], due_sel[p][s], held_sel[p][s],
+                               wb_data_q, wbus.wb);
+        end
+      end
+    end
   end
 
   // ISSUE FLOPS
@@ -297,8 +394,8 @@ module kv_regread
   end
 
   // LATE WAKEUP
-  // A late result is written at the end of its cycle, so its wakeup goes out
-  // one cycle later. Its dependents then read the file.
+  // A late result wakes its dependents a cycle after its bus. The earliest of
+  // them reaches register read two cycles after that, when the file holds it.
   localparam int unsigned LATE_BUS[2] = '{WB_LATE_INT, WB_LATE_FP};
 
   logic    [1:0] late_valid_q;

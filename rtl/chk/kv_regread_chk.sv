@@ -8,7 +8,10 @@ module kv_regread_chk
     input sel_uop_t [NUM_ISSUE_PORTS-1:0] rr_q,
     input wb_t      [         NUM_WB-1:0] wb,
     input issue_t   [NUM_ISSUE_PORTS-1:0] iss,
-    input wakeup_t  [                1:0] wake_late
+    input wakeup_t  [                1:0] wake_late,
+    input logic     [NUM_ISSUE_PORTS-1:0] rr_live,
+    input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
+    input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel
 );
 
   // SOURCES PER PORT
@@ -83,6 +86,71 @@ module kv_regread_chk
     end
   end
 
+  // BYPASS SCHEDULE
+  // The bus picked from the wakeups two cycles back must be the bus that
+  // carries the tag, for every operand of a micro-op that goes on to issue.
+  // No such operand names a tag on a late bus of the same cycle.
+  logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] bus_match;
+
+  always_comb begin
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      for (int b = 0; b < NUM_WB; b++) begin
+        bus_match[p][0][b] = rr_q[p].src1_valid && wb[b].valid && wb[b].dst_valid &&
+            wb[b].dst_class == rr_q[p].src1_class && wb[b].dst_tag == rr_q[p].src1_tag;
+        bus_match[p][1][b] = rr_q[p].src2_valid && wb[b].valid && wb[b].dst_valid &&
+            wb[b].dst_class == rr_q[p].src2_class && wb[b].dst_tag == rr_q[p].src2_tag;
+        bus_match[p][2][b] = rr_q[p].src3_valid && wb[b].valid && wb[b].dst_valid &&
+            wb[b].dst_class == rr_q[p].src3_class && wb[b].dst_tag == rr_q[p].src3_tag;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_ISSUE_PORTS; p++) begin : g_schedule
+    for (genvar s = 0; s < NUM_SRCS; s++) begin : g_source
+      a_bus_scheduled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_live[p] |-> bus_match[p][s][WB_LATE_INT-1:0] == due_sel[p][s][WB_LATE_INT-1:0])
+      else $error("port %0d source %0d: bypass scheduled from buses %b, the tag is on %b", p, s,
+                  due_sel[p][s], bus_match[p][s]);
+
+      a_no_late_bypass :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rr_live[p] |-> bus_match[p][s][NUM_WB-1:WB_LATE_INT] == '0)
+      else $error("port %0d source %0d reads a late bus of the same cycle", p, s);
+    end
+  end
+
+  // BYPASS COUNTS
+  longint due_count [NUM_WB];
+  longint held_count[NUM_WB];
+
+  initial begin
+    foreach (due_count[b]) begin
+      due_count[b]  = 0;
+      held_count[b] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        for (int s = 0; s < NUM_SRCS; s++) begin
+          for (int b = 0; b < NUM_WB; b++) begin
+            if (rr_live[p] && due_sel[p][s][b]) due_count[b]++;
+            if (rr_live[p] && held_sel[p][s][b] && !(|due_sel[p][s])) held_count[b]++;
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    for (int b = 0; b < NUM_WB; b++) begin
+      $display("register read: bus %0d bypassed %0d operands in its cycle, %0d a cycle later", b,
+               due_count[b], held_count[b]);
+    end
+  end
+
   // LATE WAKEUP
   for (genvar c = 0; c < 2; c++) begin : g_late
     a_late_mask :
@@ -100,5 +168,8 @@ bind kv_regread kv_regread_chk u_kv_regread_chk (
     .rr_q(rr_q),
     .wb(wbus.wb),
     .iss(iss),
-    .wake_late(wake_late)
+    .wake_late(wake_late),
+    .rr_live(rr_live),
+    .due_sel(due_sel),
+    .held_sel(held_sel)
 );

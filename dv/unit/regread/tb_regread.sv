@@ -57,6 +57,14 @@ module tb_regread;
   bit       release_reset;
   int       int_fill;
   int       fp_fill;
+  wb_t      plan                                 [3][NUM_WB];  // this cycle and two ahead
+  bit       quiet;  // directed cycles: no random selects, buses, kills or masks
+  sel_uop_t directed_sel                         [$];
+  int       directed_port                        [$];
+  wb_t      directed_wb                          [$];
+  int       directed_bus                         [$];
+  int       directed_cases;
+  issue_t   issued_seen                          [NUM_ISSUE_PORTS];
 
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -124,7 +132,13 @@ module tb_regread;
       sel[PORT_ST].src2_valid = 1'b0;
     end
 
-    // buses, one producer per tag and class; the first cycles write every register
+    // Buses are planned two cycles ahead, since each bus but the late ones
+    // has its wakeup two cycles before it. One producer per tag and class,
+    // and the first cycles write every register.
+    for (int b = 0; b < NUM_WB; b++) begin
+      plan[0][b] = plan[1][b];
+      plan[1][b] = plan[2][b];
+    end
     for (int b = 0; b < NUM_WB; b++) begin
       rclass_e rclass;
       ptag_t tag;
@@ -151,7 +165,7 @@ module tb_regread;
         wb[b].dst_valid = 1'b1;
       end else begin
         tag = random_tag(rclass);
-        wb[b].valid = $urandom_range(0, 99) < 60;
+        wb[b].valid = !quiet && $urandom_range(0, 99) < 60;
         wb[b].dst_valid = $urandom_range(0, 9) != 0;
       end
       wb[b].dst_class = rclass;
@@ -162,11 +176,33 @@ module tb_regread;
         if (wb[b].valid && rclass == RC_INT) used_int.push_back(tag);
         if (wb[b].valid && rclass == RC_FP) used_fp.push_back(tag);
       end
+      plan[2][b] = wb[b];
+    end
+    while (directed_bus.size() > 0) begin
+      plan[2][directed_bus.pop_front()] = directed_wb.pop_front();
+    end
+    for (int b = 0; b < NUM_WB; b++) wb[b] = plan[0][b];
+
+    // A late result wakes its dependents a cycle after its bus, so no source
+    // in register read names a tag on a late bus of the same cycle.
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        wb_t late;
+        late = plan[1][c == 0 ? WB_LATE_INT : WB_LATE_FP];
+        if (late.valid && late.dst_valid) begin
+          if (sel[p].src1_class == late.dst_class && sel[p].src1_tag == late.dst_tag)
+            sel[p].src1_valid = 1'b0;
+          if (sel[p].src2_class == late.dst_class && sel[p].src2_tag == late.dst_tag)
+            sel[p].src2_valid = 1'b0;
+          if (sel[p].src3_class == late.dst_class && sel[p].src3_tag == late.dst_tag)
+            sel[p].src3_valid = 1'b0;
+        end
+      end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       kill[t] = '0;
-      if ($urandom_range(0, 99) < 4) begin
+      if (!quiet && $urandom_range(0, 99) < 4) begin
         kill[t].valid = 1'b1;
         kill[t].all   = $urandom_range(0, 3) == 0;
         kill[t].rob   = rob_id_t'($urandom);
@@ -174,6 +210,8 @@ module tb_regread;
     end
     close_mask = shadow_t'($urandom) & shadow_t'($urandom);
     cancel_mask = shadow_t'($urandom) & shadow_t'($urandom) & ~close_mask;
+    if (quiet) cancel_mask = '0;
+    while (directed_port.size() > 0) sel[directed_port.pop_front()] = directed_sel.pop_front();
 
     sel_a_if.uop = {sel[1], sel[0]};
     sel_b_if.uop = {sel[3], sel[2]};
@@ -197,6 +235,20 @@ module tb_regread;
     wake_if.wake_mem = '0;
     wake_if.wake_fp = '0;
     wake_if.wake_late = '0;
+    for (int b = 0; b < WB_LATE_INT; b++) begin
+      wakeup_t w;
+      w = '0;
+      w.valid = plan[2][b].valid && plan[2][b].dst_valid;
+      w.rclass = plan[2][b].dst_class;
+      w.tag = plan[2][b].dst_tag;
+      w.tid = plan[2][b].tid;
+      case (b)
+        WB_P0, WB_P1: wake_if.wake_int_a[b-WB_P0] = w;
+        WB_P2, WB_P3: wake_if.wake_int_b[b-WB_P2] = w;
+        WB_LD0, WB_LD1: wake_if.wake_mem[b-WB_LD0] = w;
+        default: wake_if.wake_fp[b-WB_FP0] = w;
+      endcase
+    end
   endtask
 
   // MODEL
@@ -267,6 +319,7 @@ module tb_regread;
       if (e.valid !== iss[p].valid || (e.valid && e !== iss[p])) begin
         fail($sformatf("port %0d issued %p, expected %p", p, iss[p], e));
       end
+      issued_seen[p] = iss[p];
       if (perf_if.issued[p] !== e.valid) fail($sformatf("perf issued[%0d]", p));
       if (e.valid && perf_if.issued_tid[p] !== e.tid) fail($sformatf("perf issued_tid[%0d]", p));
     end
@@ -322,6 +375,99 @@ module tb_regread;
     cycles++;
   endtask
 
+  // DIRECTED BYPASS
+  // Each bus writes a register that one source reads in register read of the
+  // same cycle, of the next cycle or of the cycle after, on every port and
+  // source that reads the bus's class. Same-cycle reads of a late bus are
+  // left out because its dependents are woken a cycle after it.
+  function automatic bit reads_class(input int p, input int s, input rclass_e rclass);
+    if (p >= PORT_FP0) return rclass == RC_FP;
+    if (p == PORT_ST) return s == 0 ? rclass == RC_INT : s == 1;
+    if (p == PORT_LD0 || p == PORT_LD1) return s == 0 && rclass == RC_INT;
+    return s < 2 && rclass == RC_INT;
+  endfunction
+
+  function automatic bit bus_carries(input int b, input rclass_e rclass);
+    if (rclass == RC_INT) return b != WB_LATE_FP;
+    return b inside {WB_P1, WB_LD0, WB_LD1, WB_FP0, WB_FP1, WB_LATE_FP};
+  endfunction
+
+  task automatic directed_case(input int b, input rclass_e rclass, input int delta, input int p,
+                               input int s);
+    wb_t      w;
+    sel_uop_t u;
+    xdata_t   got;
+    logic [255:0] raw;
+
+    raw = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    w = raw[$bits(wb_t)-1:0];
+    w.valid = 1'b1;
+    w.dst_valid = 1'b1;
+    w.dst_class = rclass;
+    w.dst_tag = random_tag(rclass);
+    u = random_uop(p, 1, 100);
+    u.shadow = '0;
+    u.src1_valid = 1'b0;
+    u.src2_valid = 1'b0;
+    u.src3_valid = 1'b0;
+    case (s)
+      0: begin
+        u.src1_valid = 1'b1;
+        u.src1_class = rclass;
+        u.src1_tag = w.dst_tag;
+      end
+      1: begin
+        u.src2_valid = 1'b1;
+        u.src2_class = rclass;
+        u.src2_tag = w.dst_tag;
+      end
+      default: begin
+        u.src3_valid = 1'b1;
+        u.src3_class = rclass;
+        u.src3_tag = w.dst_tag;
+      end
+    endcase
+
+    // bus at k+2, select at k+1+delta, register read at k+2+delta
+    directed_bus.push_back(b);
+    directed_wb.push_back(w);
+    step(0, -1);
+    repeat (delta) step(0, -1);
+    directed_port.push_back(p);
+    directed_sel.push_back(u);
+    step(0, -1);
+    step(0, -1);
+    step(0, -1);
+
+    got = (s == 0) ? issued_seen[p].opnd_a : (s == 1) ? issued_seen[p].opnd_b : issued_seen[p].opnd_c;
+    if (issued_seen[p].valid !== 1'b1 || got !== w.data) begin
+      fail($sformatf("bus %0d read %0d cycles later on port %0d source %0d gave %h, wrote %h", b,
+                     delta, p, s, got, w.data));
+    end
+    directed_cases++;
+  endtask
+
+  task automatic directed_bypass();
+    quiet = 1;
+    repeat (3) step(0, -1);
+    for (int b = 0; b < NUM_WB; b++) begin
+      for (int c = 0; c < 2; c++) begin
+        rclass_e rclass;
+        rclass = rclass_e'(c);
+        if (!bus_carries(b, rclass)) continue;
+        for (int delta = 0; delta <= 2; delta++) begin
+          if (delta == 0 && (b == WB_LATE_INT || b == WB_LATE_FP)) continue;
+          for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+            for (int s = 0; s < NUM_SRCS; s++) begin
+              if (reads_class(p, s, rclass)) directed_case(b, rclass, delta, p, s);
+            end
+          end
+        end
+      end
+    end
+    quiet = 0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regread_random";
@@ -331,7 +477,10 @@ module tb_regread;
     bypass_hits = 0;
     kill_drops = 0;
     cancel_drops = 0;
+    directed_cases = 0;
+    quiet = 0;
     warm = 0;
+    foreach (plan[i, b]) plan[i][b] = '0;
     foreach (rr[p]) rr[p] = '0;
     foreach (issue_next[p]) issue_next[p] = '0;
     foreach (late_next[c]) late_next[c] = '0;
@@ -352,11 +501,14 @@ module tb_regread;
     fp_fill = 0;
     release_reset = 1;
     while (int_fill < INT_PREGS || fp_fill < FP_PREGS) step(0, 0);
+    repeat (2) step(0, -1);
     foreach (int_file[r])
     if (int_file[r] === 'x) fail($sformatf("integer register %0d not set", r));
     foreach (fp_file[r]) if (fp_file[r] === 'x) fail($sformatf("FP register %0d not set", r));
     warm = 1;
     step(0, -1);
+
+    directed_bypass();
 
     for (int i = 0; i < RUN_CYCLES; i++) step(70, -1);
     step(0, -1);
@@ -365,6 +517,8 @@ module tb_regread;
     if (bypass_hits == 0) fail("no operand taken from a bus");
     if (kill_drops == 0) fail("no micro-op dropped by a kill");
     if (cancel_drops == 0) fail("no micro-op dropped by a cancel");
+    if (directed_cases == 0) fail("no directed bypass case ran");
+    $display("directed bypass cases: %0d, bus hits: %0d", directed_cases, bypass_hits);
     if (errors == 0) begin
       $display("TEST PASSED %s", report_name);
       $finish;
