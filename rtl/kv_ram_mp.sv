@@ -27,26 +27,32 @@ module kv_ram_mp #(
   end
 
   // READ
-  // An address past the end of a depth that is no power of two reads entry
-  // 0. The index is clamped before the array, so a netlist and the simulator
-  // return the same data for it.
-  localparam bit FULL_RANGE = DEPTH == (1 << ADDR_W);
+  // A depth that is no power of two is read through a view padded with
+  // zero entries to the full address range, so an address past the end reads
+  // zero in the simulator and in a netlist alike.
+  localparam int unsigned SPAN = 1 << ADDR_W;
 
-  logic [READ_PORTS-1:0][ADDR_W-1:0] read_index;
-
-  always_comb begin
-    for (int port = 0; port < READ_PORTS; port++) begin
-      if (FULL_RANGE || raddr[port] < ADDR_W'(DEPTH)) begin
-        read_index[port] = raddr[port];
-      end else begin
-        read_index[port] = '0;
+  if (DEPTH == SPAN) begin : g_full
+    always_comb begin
+      for (int port = 0; port < READ_PORTS; port++) begin
+        rdata[port] = mem[raddr[port]];
       end
     end
-  end
+  end else begin : g_padded
+    logic [DATA_W-1:0] padded[SPAN];
 
-  always_comb begin
-    for (int port = 0; port < READ_PORTS; port++) begin
-      rdata[port] = mem[read_index[port]];
+    for (genvar e = 0; e < SPAN; e++) begin : g_entry
+      if (e < DEPTH) begin : g_real
+        assign padded[e] = mem[e];
+      end else begin : g_zero
+        assign padded[e] = '0;
+      end
+    end
+
+    always_comb begin
+      for (int port = 0; port < READ_PORTS; port++) begin
+        rdata[port] = padded[raddr[port]];
+      end
     end
   end
 
