@@ -27,9 +27,32 @@ module kv_ram_mp #(
   end
 
   // READ
-  always_comb begin
-    for (int port = 0; port < READ_PORTS; port++) begin
-      rdata[port] = mem[raddr[port]];
+  // A depth that is no power of two is read through a view padded with
+  // zero entries to the full address range, so an address past the end reads
+  // zero in the simulator and in a netlist alike.
+  localparam int unsigned SPAN = 1 << ADDR_W;
+
+  if (DEPTH == SPAN) begin : g_full
+    always_comb begin
+      for (int port = 0; port < READ_PORTS; port++) begin
+        rdata[port] = mem[raddr[port]];
+      end
+    end
+  end else begin : g_padded
+    logic [DATA_W-1:0] padded[SPAN];
+
+    for (genvar e = 0; e < SPAN; e++) begin : g_entry
+      if (e < DEPTH) begin : g_real
+        assign padded[e] = mem[e];
+      end else begin : g_zero
+        assign padded[e] = '0;
+      end
+    end
+
+    always_comb begin
+      for (int port = 0; port < READ_PORTS; port++) begin
+        rdata[port] = padded[raddr[port]];
+      end
     end
   end
 
