@@ -129,6 +129,7 @@ module tb;
   scoreboard sb;
   replay_tracker tracker;
   perf_monitor perf;
+  scenario_driver scenario;
 
   // STATE
   longint cycle = 0;
@@ -171,6 +172,8 @@ module tb;
     string path;
     string mix_name;
     string directed_name;
+    string scenario_name;
+    logic [63:0] scenario_entry;
     logic random_image_mode;
     random_image generator;
     stream_image stream;
@@ -207,6 +210,7 @@ module tb;
     random_image_mode = $test$plusargs("RANDOM");
     if (!$value$plusargs("MIX=%s", mix_name)) mix_name = "all";
     if (!$value$plusargs("DIRECTED=%s", directed_name)) directed_name = "";
+    if (!$value$plusargs("SCENARIO=%s", scenario_name)) scenario_name = "";
     entry = plusarg_hex("ENTRY", MEM_BASE);
     if (seed != 0) void'($urandom(seed));
 
@@ -226,7 +230,10 @@ module tb;
     for (int t = 0; t < NUM_THREADS; t++) begin
       images[t] = new();
       if (t >= thread_count) continue;
-      if (directed_name != "") begin
+      scenario_entry = (scenario_name != "") ? build_scenario(images[t], scenario_name, t) : '0;
+      if (scenario_entry != '0) begin
+        entry = scenario_entry;
+      end else if (directed_name != "") begin
         entry = build_directed(images[t], directed_name);
       end else if ($test$plusargs("STREAM")) begin
         stream = new(images[t], plusarg_int("LENGTH", 2000), plusarg_int("BRANCH_PCT", 10));
@@ -252,6 +259,11 @@ module tb;
       fe[t].irq_ok = (irq_permille != 0);
       fe[t].resume = $test$plusargs("RESUME");
       lsu.image[t] = images[t];
+    end
+    lsu.hold_fills = $test$plusargs("HOLD_FILLS");
+    if (scenario_name != "") begin
+      scenario = new(scenario_name, lsu, tracker, thread_count);
+      scenario.check_rob_limit = $test$plusargs("CHECK_ROB_LIMIT");
     end
     sb.reset();
     lsu.reset();
@@ -433,6 +445,7 @@ module tb;
         lsu.observe(view, kill_list);
         exec.observe(view, kill_list);
         late.drop(kill_list);
+        if (scenario != null) scenario.step(view);
         for (int p = 0; p < 4; p++) begin
           if (wb_held[p].valid && iss[p].valid && (iss[p].uclass == UC_ALU || iss[p].uclass == UC_BR)) begin
             report_error($sformatf("ALU result and a later result both due on bus %0d", p));
@@ -986,6 +999,7 @@ module tb;
     end
     report_counters();
     if (counters_on) read_counters();
+    if (scenario != null) scenario.finish();
     check_targets();
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s: %0d errors", test_name, error_count);

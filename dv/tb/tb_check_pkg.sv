@@ -141,7 +141,7 @@ package tb_check_pkg;
         fail($sformatf("thread %0d: trap at %h tval %h, reference %h", t, trap.pc, trap.tval, s.tval));
       end
       write_log(t, step_line(s));
-      if (resume && s.exc && s.cause != EXC_ECALL) begin
+      if (resume && s.exc && resumes(s.cause, reference[t].xreg[17])) begin
         reference[t].pc = s.pc + 64'd4;
         resumed[t]++;
         return;

@@ -156,6 +156,8 @@ package tb_fe_pkg;
       logic found;
       redirect_t redirect;
       wb_t wb;
+      logic head_trap;
+      logic [5:0] head_cause;
 
       taken.delete();
       if (!running) return;
@@ -246,11 +248,16 @@ package tb_fe_pkg;
           end
           default: begin
             // A resumed trap restarts behind the faulting head, which the oracle has not passed
-            if (resume && uncommitted.size() > 0 && uncommitted[0].exc && uncommitted[0].cause != EXC_ECALL) begin
+            head_trap = resume && uncommitted.size() > 0 && uncommitted[0].exc;
+            if (head_trap) begin
+              head_cause = uncommitted[0].cause;
               while (uncommitted.size() > 0) begin
                 oracle.undo(uncommitted.pop_back());
                 void'(uncommitted_seq.pop_back());
               end
+              head_trap = resumes(head_cause, oracle.xreg[17]);
+            end
+            if (head_trap) begin
               oracle.pc = oracle.pc + 64'd4;
               diverged = 1'b0;
               if (oracle.pc != redirect.pc) begin

@@ -59,6 +59,11 @@ package tb_isa_pkg;
   // ERRORS
   int unsigned error_count = 0;
 
+  // An ECALL with a7 = 93 is the exit call, the only trap that a resumed test does not return from
+  function automatic logic resumes(input logic [5:0] cause, input logic [63:0] a7);
+    return cause != EXC_ECALL || a7 != 64'd93;
+  endfunction
+
   function automatic void report_error(input string reason);
     error_count++;
     $error("%s", reason);
@@ -1290,6 +1295,223 @@ package tb_isa_pkg;
       pc += 4;
     end
     image.write64(RANDOM_DATA, 64'h0123_4567_89ab_cdef);
+    return MEM_BASE;
+  endfunction
+
+  // SCENARIO IMAGES
+  // Straight-line programs for the directed tests, built per thread. Every load of the held
+  // episodes reads the data area through x31 at an offset that names its episode, so that the
+  // scenario driver can find it among the LSU's held fills by address.
+  localparam int unsigned SCENARIO_ROUNDS = 12;
+  localparam int unsigned FLUSH_EPISODES = 24;
+  localparam int unsigned ROB_FILL_EPISODES = 6;
+  localparam int unsigned ROB_FILL_LENGTH = 300;  // micro-ops behind each held load
+  localparam int unsigned QUEUE_FILL_WRONG = 40;  // wrong-path multiplies behind a held load
+  localparam int unsigned TIMING_ALU_CHAIN = 48;
+  localparam int unsigned TIMING_LOAD_CHAIN = 24;
+  localparam logic [63:0] TIMING_NODES = RANDOM_DATA + 64'h400;
+
+  // Marks left by the builders for the scenario driver
+  logic [63:0] timing_alu_first;
+  logic [63:0] timing_load_first;  // pc of the first load of the pointer chase
+  logic [63:0] flush_addi_pc[NUM_THREADS][$];  // first of the two addi of each flush episode
+
+  function automatic logic [31:0] insn_addi(input logic [4:0] rd, input logic [4:0] rs1,
+                                             input logic [11:0] imm);
+    return enc_i(imm, rs1, 3'b000, rd, 7'b0010011);
+  endfunction
+
+  function automatic logic [31:0] insn_ld(input logic [4:0] rd, input logic [4:0] rs1,
+                                           input logic [11:0] imm);
+    return enc_i(imm, rs1, 3'b011, rd, 7'b0000011);
+  endfunction
+
+  function automatic logic [31:0] insn_fld(input logic [4:0] rd, input logic [4:0] rs1,
+                                            input logic [11:0] imm);
+    return enc_i(imm, rs1, 3'b011, rd, 7'b0000111);
+  endfunction
+
+  function automatic logic [31:0] insn_sd(input logic [4:0] rs2, input logic [4:0] rs1,
+                                           input logic [11:0] imm);
+    return enc_s(imm, rs2, rs1, 3'b011, 7'b0100011);
+  endfunction
+
+  function automatic logic [31:0] insn_muldiv(input logic [2:0] f3, input logic [4:0] rd,
+                                               input logic [4:0] rs1, input logic [4:0] rs2);
+    return enc_r(7'b0000001, rs2, rs1, f3, rd, 7'b0110011);
+  endfunction
+
+  function automatic logic [31:0] insn_fmv_x_d(input logic [4:0] rd, input logic [4:0] rs1);
+    return enc_r(7'b1110001, 5'd0, rs1, 3'b000, rd, 7'b1010011);
+  endfunction
+
+  class scenario_image;
+    tb_memory image;
+    logic [63:0] pc;
+
+    function new(input tb_memory mem);
+      image = mem;
+      pc = MEM_BASE;
+    endfunction
+
+    function void put(input logic [31:0] insn);
+      image.write32(pc, insn);
+      pc += 4;
+    endfunction
+
+    // x31 holds the data base, every other register a small known value
+    function void prologue();
+      put({RANDOM_DATA[31:12], 5'd31, 7'b0110111});
+      for (int r = 1; r < 31; r++) put(insn_addi(5'(r), 5'd0, 12'(r)));
+      for (int r = 0; r < 32; r++) put(enc_r(7'b1111001, 5'd0, 5'd0, 3'b000, 5'(r), 7'b1010011));
+    endfunction
+
+    function void epilogue();
+      put(insn_addi(5'd17, 5'd0, 12'd93));
+      put(32'h0000_0073);
+    endfunction
+
+    function void data(input int unsigned offset, input logic [63:0] value);
+      image.write64(RANDOM_DATA + 64'(offset), value);
+    endfunction
+
+    // Mispredicted branch behind a held integer load, taken over two wrong-path words
+    function void branch_on_load(input int unsigned k);
+      data(8 * k, 64'd1);
+      put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      put(enc_b(13'd12, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +12
+      put(insn_addi(5'd6, 5'd6, 12'd1));
+      put(insn_addi(5'd7, 5'd7, 12'd1));
+    endfunction
+
+    // The same behind a held FP load, through an FP-to-integer move
+    function void branch_on_fp_load(input int unsigned k);
+      data(8 * k, 64'd1);
+      put(insn_fld(5'd5, 5'd31, 12'(8 * k)));
+      put(insn_fmv_x_d(5'd5, 5'd5));
+      put(enc_b(13'd12, 5'd0, 5'd5, 3'b001));
+      put(insn_addi(5'd6, 5'd6, 12'd1));
+      put(insn_addi(5'd7, 5'd7, 12'd1));
+    endfunction
+
+    // Access fault on the address that a held load returns
+    function void fault_on_load(input int unsigned k);
+      data(8 * k, 64'd0);
+      put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      put(insn_ld(5'd6, 5'd5, 12'd0));
+      put(insn_addi(5'd7, 5'd7, 12'd1));
+    endfunction
+
+    // Older branch B1 on a held load; on its wrong path a younger branch B2 on another held
+    // load, always taken against the static prediction
+    function void nested_branches(input int unsigned k);
+      data(16 * k, 64'd1);
+      data(16 * k + 8, 64'd2);
+      put(insn_ld(5'd5, 5'd31, 12'(16 * k)));
+      put(enc_b(13'd20, 5'd0, 5'd5, 3'b001));  // B1: bne x5, x0, +20
+      put(insn_ld(5'd6, 5'd31, 12'(16 * k + 8)));
+      put(enc_b(13'd8, 5'd6, 5'd6, 3'b000));  // B2: beq x6, x6, +8
+      put(insn_addi(5'd7, 5'd7, 12'd1));
+      put(insn_addi(5'd8, 5'd8, 12'd1));
+    endfunction
+
+    // Mispredicted branch whose wrong path parks multiplies in queue A behind a held load. The
+    // FP form keeps its fill off the integer late bus.
+    function void branch_over_queue_fill(input int unsigned k, input logic fp);
+      data(8 * k, 64'd1);
+      if (fp) begin
+        put(insn_fld(5'd5, 5'd31, 12'(8 * k)));
+        put(insn_fmv_x_d(5'd5, 5'd5));
+      end else begin
+        put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      end
+      put(enc_b(13'(4 * (QUEUE_FILL_WRONG + 2)), 5'd0, 5'd5, 3'b001));
+      put(insn_ld(5'd9, 5'd31, 12'(1024 + 8 * k)));
+      for (int i = 0; i < QUEUE_FILL_WRONG; i++) put(insn_muldiv(3'b000, 5'd10, 5'd9, 5'd9));
+      put(insn_muldiv(3'b000, 5'd11, 5'd12, 5'd12));
+      put(insn_addi(5'd13, 5'd11, 12'd1));
+    endfunction
+  endclass
+
+  // Returns the entry point, or zero when the scenario leaves the thread to another image
+  function automatic logic [63:0] build_scenario(input tb_memory image, input string name,
+                                                 input int unsigned tid);
+    scenario_image s;
+    s = new(image);
+    case (name)
+      "corner_recoveries": begin
+        s.prologue();
+        for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+          // Independent ALU work ahead of some episodes, so that the branches of threads 0
+          // and 1 are not always steered to the same queue and port
+          if (tid < 2) begin
+            repeat ((tid == 0) ? k % 2 : (k / 2) % 2) s.put(insn_addi(5'd20, 5'd20, 12'd1));
+          end
+          case (tid)
+            0: s.branch_on_load(k);
+            1: s.branch_on_fp_load(k);
+            2: s.fault_on_load(k);
+            default: s.nested_branches(k);
+          endcase
+        end
+      end
+      "queue_full_recovery": begin
+        s.prologue();
+        for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) s.branch_over_queue_fill(k, tid == 1);
+      end
+      "flush_commit": begin
+        if (tid != 2) return '0;
+        s.prologue();
+        for (int unsigned k = 0; k < FLUSH_EPISODES; k++) begin
+          s.put(insn_muldiv(3'b100, 5'd5, 5'd6, 5'd7));  // div x5, x6, x7
+          s.put(insn_sd(5'd5, 5'd31, 12'(8 * k)));
+          s.put(insn_sd(5'd5, 5'd31, 12'(512 + 8 * k)));
+          flush_addi_pc[tid].push_back(s.pc);
+          s.put(insn_addi(5'd1, 5'd1, 12'd1));
+          s.put(insn_addi(5'd2, 5'd2, 12'd3));
+          s.put(32'h0000_0073);  // ecall with x17 clear, resumed
+          s.put(insn_addi(5'd3, 5'd1, 12'd5));
+          s.put(enc_r(7'b0, 5'd2, 5'd3, 3'b000, 5'd4, 7'b0110011));  // add x4, x3, x2
+          s.put(enc_b(13'd8, 5'd0, 5'd4, 3'b000));  // beq x4, x0, +8, never taken
+          s.put(insn_addi(5'd6, 5'd4, 12'd7));
+          s.put(insn_addi(5'd7, 5'd1, 12'd2));
+          s.put(insn_ld(5'd8, 5'd31, 12'(8 * k)));
+          s.put(enc_r(7'b0, 5'd8, 5'd3, 3'b000, 5'd9, 7'b0110011));
+        end
+      end
+      "rob_fill": begin
+        s.prologue();
+        for (int unsigned k = 0; k < ROB_FILL_EPISODES; k++) begin
+          s.data(8 * k, 64'(k + 100));
+          s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+          for (int unsigned i = 0; i < ROB_FILL_LENGTH; i++) begin
+            case (i % 4)
+              0, 2: s.put(insn_addi(5'(1 + (i / 4) % 4), 5'(1 + (i / 4) % 4), 12'(i)));
+              1: s.put(NOP_INSN);
+              default: s.put(32'h0ff0_000f);
+            endcase
+          end
+          s.put(enc_r(7'b0, 5'd1, 5'd5, 3'b000, 5'd1, 7'b0110011));  // add x1, x5, x1
+        end
+      end
+      "issue_timing": begin
+        s.prologue();
+        timing_alu_first = s.pc;
+        for (int unsigned i = 0; i < TIMING_ALU_CHAIN; i++) s.put(insn_addi(5'd1, 5'd1, 12'd1));
+        s.put(insn_addi(5'd10, 5'd31, 12'h400));
+        timing_load_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_LOAD_CHAIN; k++) begin
+          // Node k holds the base that puts node k + 1 at offset 8 (k + 1)
+          s.data(12'h400 + 16 * k, TIMING_NODES + 64'(16 * (k + 1)) - 64'(8 * (k + 1)));
+          s.put(insn_ld(5'd5, 5'd10, 12'(8 * k)));
+          s.put(insn_addi(5'd6, 5'd5, 12'd1));
+          s.put(insn_addi(5'd7, 5'd6, -12'sd1));
+          s.put(insn_addi(5'd10, 5'd7, 12'd0));
+        end
+      end
+      default: $fatal(1, "unknown scenario %s", name);
+    endcase
+    s.epilogue();
     return MEM_BASE;
   endfunction
 

@@ -4,6 +4,8 @@ package tb_perf_pkg;
   import kv_pkg::*;
   import tb_isa_pkg::*;
   import tb_fe_pkg::*;
+  import tb_units_pkg::*;
+  import tb_check_pkg::*;
 
   localparam int unsigned HISTORY = 8;
 
@@ -369,5 +371,449 @@ package tb_perf_pkg;
     q = (1.0 - p) ** 5;
     return total + q * WIDTH;
   endfunction
+
+  // SCENARIO DRIVER
+  // Releases the held fills of the directed scenarios and checks what each one is built for.
+  // Rounds of the recovery scenarios line their events up on a target cycle. Each actor's
+  // delay from fill to event is measured in every round and used in the next, so the rounds
+  // align whatever the engine's pipeline depth, as long as it is repeatable.
+  typedef struct {
+    int          tid;
+    int unsigned offset0;  // data offset of the round-0 load
+    int unsigned stride;
+    logic        trap;  // the event is a trap record, else the branch's kill
+    int          distance;  // from the load to its branch in program order
+    int          offset;  // event cycle relative to the round's target
+    logic        flexible;  // offset may move to keep a late bus free
+    longint      delay;
+    logic        measured;
+    int          port;  // where the branch issued this round
+    int          cls;
+    logic        released;
+    longint      release_at;
+    rob_id_t     load_rob;
+    longint      event_at;
+  } actor_t;
+
+  localparam int ROUND_WAIT = 0;
+  localparam int ROUND_SETTLE = 1;
+  localparam int ROUND_LIVE = 2;
+
+  class scenario_driver;
+    string name;
+    lsu_model lsu;
+    replay_tracker tracker;
+    int unsigned thread_count;
+    logic check_rob_limit;
+
+    // Recovery rounds
+    actor_t actors[$];
+    int unsigned round;
+    int state;
+    int settle;
+    int settle_cycles;
+    longint target;
+    longint pair_check_at;
+    longint pair_resolved;
+    int unsigned inflight_before[NUM_THREADS];
+    int unsigned inflight_now[NUM_THREADS];
+    longint paired_rounds;
+    longint paired_late;
+
+    // Reorder buffer fill
+    int unsigned episode[NUM_THREADS];
+    int unsigned full_cycles[NUM_THREADS];
+    int unsigned idle_cycles[NUM_THREADS];
+    int unsigned max_inflight[NUM_THREADS];
+    int unsigned full_episodes[NUM_THREADS];
+    longint over_limit[NUM_THREADS];
+
+    // Issue timing
+    longint take_at[logic [63:0]];
+    longint alu_issue_at[logic [63:0]];
+    longint load_issue_at[logic [31:0]];
+
+    // Flush with commits in the event cycle
+    logic [63:0] last_commits[$];
+    longint last_commit_cycle;
+    longint flush_exact;
+    longint flush_other;
+
+    function new(input string scenario, input lsu_model lsu_unit, input replay_tracker ids,
+                 input int unsigned threads);
+      name = scenario;
+      lsu = lsu_unit;
+      tracker = ids;
+      thread_count = threads;
+      check_rob_limit = 1'b0;
+      round = 0;
+      state = ROUND_WAIT;
+      settle_cycles = 16;
+      pair_check_at = -1;
+      paired_rounds = 0;
+      paired_late = 0;
+      last_commit_cycle = -10;
+      flush_exact = 0;
+      flush_other = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        episode[t] = 0;
+        full_cycles[t] = 0;
+        idle_cycles[t] = 0;
+        max_inflight[t] = 0;
+        full_episodes[t] = 0;
+        over_limit[t] = 0;
+        inflight_before[t] = 0;
+        inflight_now[t] = 0;
+      end
+      case (name)
+        "corner_recoveries": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
+          add_actor(2, 0, 8, 1'b1, 0, 0, 1'b0, 10);
+          add_actor(3, 8, 16, 1'b0, 1, 3, 1'b1, 5);  // younger branch, resolves first
+          add_actor(3, 0, 16, 1'b0, 1, 4, 1'b1, 5);  // older branch, in the younger one's restore cycle
+        end
+        "queue_full_recovery": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
+          settle_cycles = 40;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void add_actor(input int tid, input int unsigned offset0, input int unsigned stride,
+                            input logic trap, input int distance, input int offset,
+                            input logic flexible, input longint delay);
+      actor_t a;
+      a = '{default: 0};
+      a.tid = tid;
+      a.offset0 = offset0;
+      a.stride = stride;
+      a.trap = trap;
+      a.distance = distance;
+      a.offset = offset;
+      a.flexible = flexible;
+      a.delay = delay;
+      a.event_at = -1;
+      actors.push_back(a);
+    endfunction
+
+    function logic [63:0] actor_addr(input int i);
+      return RANDOM_DATA + 64'(actors[i].offset0 + actors[i].stride * round);
+    endfunction
+
+    function void step(input port_view_t view);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        inflight_before[t] = inflight_now[t];
+        inflight_now[t] = tracker.entries[t].size();
+        if (check_rob_limit && inflight_now[t] > tracker.queue_size) begin
+          if (over_limit[t] == 0) begin
+            report_error($sformatf("thread %0d: %0d micro-ops in flight in cycle %0d, its reorder buffer queue holds %0d",
+                                   t, inflight_now[t], view.cycle, tracker.queue_size));
+          end
+          over_limit[t]++;
+        end
+      end
+      case (name)
+        "corner_recoveries", "queue_full_recovery": step_rounds(view);
+        "rob_fill": step_rob_fill(view);
+        "issue_timing": record_timing(view);
+        "flush_commit": watch_flush(view);
+        default: ;
+      endcase
+    endfunction
+
+    // RECOVERY ROUNDS
+    function void plan(input longint now);
+      longint latest;
+      logic clash;
+      int index;
+      latest = 0;
+      foreach (actors[i]) begin
+        index = lsu.find_held(actors[i].tid, actor_addr(i));
+        actors[i].cls = (index >= 0) ? lsu.held[index].cls : 0;
+        if (actors[i].delay - actors[i].offset > latest) latest = actors[i].delay - actors[i].offset;
+      end
+      target = now + 2 + latest;
+      for (int shift = 0; shift < 16; shift++) begin
+        foreach (actors[i]) actors[i].release_at = target + actors[i].offset - actors[i].delay;
+        clash = 1'b0;
+        foreach (actors[i]) begin
+          foreach (actors[j]) begin
+            if (j > i && actors[i].cls == actors[j].cls && actors[i].release_at == actors[j].release_at) clash = 1'b1;
+          end
+        end
+        if (!clash) break;
+        foreach (actors[i]) if (actors[i].flexible) actors[i].offset++;
+      end
+      state = ROUND_LIVE;
+    endfunction
+
+    function void finish_round(input longint now);
+      string line;
+      longint flexible_delay;
+      flexible_delay = -1;
+      line = $sformatf("scenario: round %0d, target cycle %0d:", round, target);
+      foreach (actors[i]) begin
+        if (actors[i].event_at >= 0) begin
+          line = {line, $sformatf(" thread %0d %s at %0d (released %0d, %0d cycles);", actors[i].tid,
+                                  actors[i].trap ? "trap" : "kill", actors[i].event_at, actors[i].release_at,
+                                  actors[i].event_at - actors[i].release_at)};
+          // A branch that lost its port to another actor's comes a cycle late, so keep the
+          // shortest delay seen
+          if (!actors[i].measured || actors[i].event_at - actors[i].release_at < actors[i].delay) begin
+            actors[i].delay = actors[i].event_at - actors[i].release_at;
+          end
+          actors[i].measured = 1'b1;
+          if (actors[i].flexible) flexible_delay = actors[i].delay;
+          if (!actors[i].trap) line = {line.substr(0, line.len() - 2), $sformatf(", port %0d;", actors[i].port)};
+        end else begin
+          line = {line, $sformatf(" thread %0d no %s;", actors[i].tid, actors[i].trap ? "trap" : "kill")};
+        end
+      end
+      $display("%s", line);
+      foreach (actors[i]) begin
+        if (actors[i].flexible && !actors[i].measured && flexible_delay >= 0) actors[i].delay = flexible_delay;
+        actors[i].released = 1'b0;
+        actors[i].event_at = -1;
+      end
+      round++;
+      state = ROUND_WAIT;
+    endfunction
+
+    function rob_id_t branch_rob(input int i);
+      rob_id_t rob;
+      rob = actors[i].load_rob;
+      repeat (actors[i].distance) rob = tracker.increment(actors[i].tid, rob);
+      return rob;
+    endfunction
+
+    function void step_rounds(input port_view_t view);
+      int index;
+      logic all;
+      longint first;
+
+      // Paired recoveries take their first correct-path micro-ops two cycles after resolving
+      if (view.cycle == pair_check_at) begin
+        foreach (actors[i]) begin
+          if (view.take[actors[i].tid] == 0) begin
+            paired_late++;
+            report_error($sformatf("thread %0d: no micro-op taken in cycle %0d, R+2 of the recoveries resolved in cycle %0d together; %0d and %0d micro-ops of threads %0d and %0d were in flight before the kill",
+                                   actors[i].tid, view.cycle, pair_resolved, inflight_before[actors[0].tid],
+                                   inflight_before[actors[1].tid], actors[0].tid, actors[1].tid));
+          end
+        end
+      end
+
+      if (round >= SCENARIO_ROUNDS) return;
+      case (state)
+        ROUND_WAIT: begin
+          all = 1'b1;
+          foreach (actors[i]) if (lsu.find_held(actors[i].tid, actor_addr(i)) < 0) all = 1'b0;
+          if (all) begin
+            state = ROUND_SETTLE;
+            settle = settle_cycles;
+          end
+        end
+        ROUND_SETTLE: begin
+          settle--;
+          if (settle == 0) plan(view.cycle);
+        end
+        default: begin
+          all = 1'b1;
+          foreach (actors[i]) begin
+            for (int p = 0; p < 4; p++) begin
+              if (actors[i].released && view.iss[p].valid && view.iss[p].tid == actors[i].tid &&
+                  view.iss[p].rob == branch_rob(i)) actors[i].port = p;
+            end
+            if (actors[i].released && actors[i].event_at < 0) begin
+              if (actors[i].trap) begin
+                if (view.trap[actors[i].tid].valid && !view.trap[actors[i].tid].is_irq) actors[i].event_at = view.cycle;
+              end else if (view.kill[actors[i].tid].valid && !view.kill[actors[i].tid].all &&
+                           view.kill[actors[i].tid].rob == branch_rob(i)) begin
+                actors[i].event_at = view.cycle;
+              end
+            end
+            if (actors[i].event_at < 0) all = 1'b0;
+          end
+          if (name == "queue_full_recovery" && all) begin
+            paired_rounds += (actors[0].event_at == actors[1].event_at);
+            if (actors[0].event_at == actors[1].event_at) begin
+              pair_check_at = view.cycle + 1;
+              pair_resolved = view.cycle - 1;
+            end
+          end
+          if (all || view.cycle > target + 300) finish_round(view.cycle);
+        end
+      endcase
+
+      // Fills due in the coming cycle
+      if (state != ROUND_LIVE) return;
+      foreach (actors[i]) begin
+        if (actors[i].released || actors[i].release_at != view.cycle + 1) continue;
+        actors[i].released = 1'b1;
+        index = lsu.find_held(actors[i].tid, actor_addr(i));
+        if (index < 0) begin
+          $display("scenario: round %0d, thread %0d load at %h gone before its release", round,
+                   actors[i].tid, actor_addr(i));
+          actors[i].release_at = -1000;
+          continue;
+        end
+        actors[i].load_rob = lsu.held[index].fill.wb.rob;
+        lsu.release_fill(index, view.cycle + 1);
+      end
+    endfunction
+
+    // REORDER BUFFER FILL
+    // Each thread's episode load is held until the thread's queue has been full for eight
+    // cycles, or the thread has had nothing taken for 100 cycles while offering.
+    function void step_rob_fill(input port_view_t view);
+      int index;
+      for (int t = 0; t < int'(thread_count); t++) begin
+        if (episode[t] >= ROB_FILL_EPISODES) continue;
+        index = lsu.find_held(t, RANDOM_DATA + 64'(8 * episode[t]));
+        if (index < 0) continue;
+        if (inflight_now[t] > max_inflight[t]) max_inflight[t] = inflight_now[t];
+        full_cycles[t] = (inflight_now[t] >= tracker.queue_size) ? full_cycles[t] + 1 : 0;
+        idle_cycles[t] = (view.take[t] == 0 && view.count[t] != 0) ? idle_cycles[t] + 1 : 0;
+        if (full_cycles[t] < 8 && idle_cycles[t] < 100) continue;
+        $display("scenario: thread %0d episode %0d, load released in cycle %0d with %0d micro-ops in flight (queue of %0d)",
+                 t, episode[t], view.cycle + 1, inflight_now[t], tracker.queue_size);
+        if (full_cycles[t] >= 8) full_episodes[t]++;
+        lsu.release_fill(index, view.cycle + 1);
+        episode[t]++;
+        full_cycles[t] = 0;
+        idle_cycles[t] = 0;
+      end
+    endfunction
+
+    // ISSUE TIMING
+    function void record_timing(input port_view_t view);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int s = 0; s < int'(view.take[t]); s++) begin
+          if (!take_at.exists(view.uops[t][s].pc)) take_at[view.uops[t][s].pc] = view.cycle;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (view.iss[p].valid) alu_issue_at[view.iss[p].pc] = view.cycle;
+      end
+      for (int p = PORT_LD0; p < PORT_LD0 + NUM_LOAD_PORTS; p++) begin
+        if (view.iss[p].valid && view.iss[p].uclass == UC_LOAD) load_issue_at[view.iss[p].imm] = view.cycle;
+      end
+    endfunction
+
+    // Consumer issued exactly gap cycles after its producer, when it had been taken early
+    // enough to wait in its queue (taken in c, selectable from c + 4, on its port from c + 6)
+    function void check_gap(input string what, input longint producer, input logic [63:0] consumer_pc,
+                            input longint consumer, input int gap, ref int checked, ref int skipped,
+                            ref int wrong);
+      if (producer < 0 || consumer < 0 || !take_at.exists(consumer_pc)) begin
+        wrong++;
+        report_error($sformatf("%s at %h: not issued", what, consumer_pc));
+        return;
+      end
+      if (take_at[consumer_pc] + 6 > producer + gap) begin
+        skipped++;
+        return;
+      end
+      checked++;
+      if (consumer - producer != gap) begin
+        wrong++;
+        if (wrong <= 8) begin
+          report_error($sformatf("%s at %h issued in cycle %0d, %0d after its producer (expected %0d), taken in cycle %0d",
+                                 what, consumer_pc, consumer, consumer - producer, gap, take_at[consumer_pc]));
+        end
+      end
+    endfunction
+
+    function longint alu_issue(input logic [63:0] pc);
+      return alu_issue_at.exists(pc) ? alu_issue_at[pc] : -1;
+    endfunction
+
+    function void check_timing();
+      int checked_alu, checked_load, skipped, wrong;
+      logic [63:0] pc;
+      longint load;
+      checked_alu = 0;
+      checked_load = 0;
+      skipped = 0;
+      wrong = 0;
+      for (int i = 0; i + 1 < TIMING_ALU_CHAIN; i++) begin
+        pc = timing_alu_first + 64'(4 * i);
+        check_gap("ALU dependent", alu_issue(pc), pc + 4, alu_issue(pc + 4), 1, checked_alu, skipped, wrong);
+      end
+      for (int k = 0; k < TIMING_LOAD_CHAIN; k++) begin
+        pc = timing_load_first + 64'(16 * k);
+        load = load_issue_at.exists(32'(8 * k)) ? load_issue_at[32'(8 * k)] : -1;
+        check_gap("load dependent", load, pc + 4, alu_issue(pc + 4), 4, checked_load, skipped, wrong);
+        check_gap("ALU dependent", alu_issue(pc + 4), pc + 8, alu_issue(pc + 8), 1, checked_alu, skipped, wrong);
+        check_gap("ALU dependent", alu_issue(pc + 8), pc + 12, alu_issue(pc + 12), 1, checked_alu, skipped, wrong);
+        if (k + 1 < TIMING_LOAD_CHAIN) begin
+          check_gap("load after an ALU producer", alu_issue(pc + 12), pc + 16,
+                    load_issue_at.exists(32'(8 * (k + 1))) ? load_issue_at[32'(8 * (k + 1))] : -1, 1,
+                    checked_alu, skipped, wrong);
+        end
+      end
+      $display("timing: %0d ALU producer gaps and %0d load producer gaps checked, %0d consumers taken too late to check, %0d wrong",
+               checked_alu, checked_load, skipped, wrong);
+      if (checked_alu < 40 || checked_load < 16) report_error("issue timing: too few dependent pairs could be checked");
+    endfunction
+
+    // FLUSH WITH COMMITS
+    function void watch_flush(input port_view_t view);
+      logic [63:0] pcs[$];
+      int t;
+      logic exact;
+      t = 2;
+      if (flush_addi_pc[t].size() == 0) return;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (view.cm[i].valid && view.cm[i].tid == t) pcs.push_back(view.cm[i].pc);
+      end
+      if (view.trap[t].valid && !view.trap[t].is_irq) begin
+        exact = 1'b0;
+        foreach (flush_addi_pc[t][k]) begin
+          if (view.trap[t].pc == flush_addi_pc[t][k] + 64'd8 && last_commit_cycle == view.cycle - 1 &&
+              last_commits.size() >= 2 && last_commits[$] == flush_addi_pc[t][k] + 64'd4 &&
+              last_commits[$-1] == flush_addi_pc[t][k]) begin
+            exact = 1'b1;
+          end
+        end
+        if (exact) flush_exact++;
+        else flush_other++;
+      end
+      if (pcs.size() > 0) begin
+        last_commits = pcs;
+        last_commit_cycle = view.cycle;
+      end
+    endfunction
+
+    function void finish();
+      case (name)
+        "corner_recoveries", "queue_full_recovery": begin
+          $display("scenario: %0d of %0d rounds run", round, SCENARIO_ROUNDS);
+          if (round < SCENARIO_ROUNDS) report_error($sformatf("scenario stopped in round %0d", round));
+          if (name == "queue_full_recovery") begin
+            $display("scenario: %0d rounds with both recoveries in one cycle, %0d threads without a take in R+2",
+                     paired_rounds, paired_late);
+            if (paired_rounds == 0) report_error("no round recovered both threads in one cycle");
+          end
+        end
+        "rob_fill": begin
+          for (int t = 0; t < int'(thread_count); t++) begin
+            $display("scenario: thread %0d, %0d of %0d episodes with the queue full, at most %0d in flight, %0d cycles over the queue size",
+                     t, full_episodes[t], episode[t], max_inflight[t], over_limit[t]);
+            if (full_episodes[t] == 0) report_error($sformatf("thread %0d never filled its reorder buffer queue", t));
+          end
+        end
+        "issue_timing": check_timing();
+        "flush_commit": begin
+          $display("scenario: %0d traps right after the two addi committed, %0d other traps", flush_exact, flush_other);
+          if (flush_exact == 0) report_error("no trap in the cycle after its two older addi committed");
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
 
 endpackage

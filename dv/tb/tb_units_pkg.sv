@@ -227,6 +227,12 @@ package tb_units_pkg;
     rob_id_t     viol_rob;
   } done_item_t;
 
+  typedef struct {
+    result_t     fill;
+    int          cls;
+    logic [63:0] addr;
+  } held_t;
+
   class lsu_model;
     late_arbiter late;
     tb_memory memory[NUM_THREADS];
@@ -250,6 +256,8 @@ package tb_units_pkg;
     longint violations;
     longint released_kill_all;  // released stores waiting to drain when their thread is flushed
     longint released_kill_younger;  // the same under a branch kill whose id they compare younger to
+    logic hold_fills;  // every load that does not fault misses, and its fill waits for release()
+    held_t held[$];
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -259,6 +267,7 @@ package tb_units_pkg;
       drain_stall_pct = drain_stall;
       miss_latency = MISS_CYCLES;
       miss_threads = '1;
+      hold_fills = 1'b0;
       released_kill_all = 0;
       released_kill_younger = 0;
       misses = 0;
@@ -282,6 +291,23 @@ package tb_units_pkg;
       statuses.delete();
       hits.delete();
       dones.delete();
+      held.delete();
+    endfunction
+
+    function int find_held(input tid_t tid, input logic [63:0] addr);
+      foreach (held[i]) begin
+        if (held[i].fill.wb.tid == tid && held[i].addr == addr) return i;
+      end
+      return -1;
+    endfunction
+
+    // The fill goes to the late arbiter, due in the given cycle
+    function void release_fill(input int index, input longint due);
+      result_t r;
+      r = held[index].fill;
+      r.due = due;
+      late.push(held[index].cls, r);
+      held.delete(index);
     endfunction
 
     function logic idle(input int t);
@@ -355,6 +381,12 @@ package tb_units_pkg;
         end
         if (killed_by(kill, dones[i].done.tid, dones[i].done.rob)) dones.delete(i);
       end
+      for (int i = held.size() - 1; i >= 0; i--) begin
+        if (killed_by(kill, held[i].fill.wb.tid, held[i].fill.wb.rob)) begin
+          misses_out[held[i].fill.wb.tid]--;
+          held.delete(i);
+        end
+      end
       for (int c = 0; c < 2; c++) begin
         for (int i = late.waiting[c].size() - 1; i >= 0; i--) begin
           if (late.waiting[c][i].bus < 0 &&
@@ -424,7 +456,7 @@ package tb_units_pkg;
             if (loads[iss.tid][j].rob == iss.rob) loads[iss.tid].delete(j);
           end
           loads[iss.tid].push_back('{rob: iss.rob, addr: addr, mask: byte_mask(op, addr)});
-          if (miss_threads[iss.tid] && $urandom_range(99) < miss_pct) begin
+          if (hold_fills || (miss_threads[iss.tid] && $urandom_range(99) < miss_pct)) begin
             status.status = LD_MISS;
             misses++;
             misses_out[iss.tid]++;
@@ -432,7 +464,8 @@ package tb_units_pkg;
             r.due = view.cycle + miss_latency - 1;
             r.bus = -1;
             r.wb = wb;
-            late.push((iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, r);
+            if (hold_fills) held.push_back('{fill: r, cls: (iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, addr: addr});
+            else late.push((iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, r);
           end else begin
             status.status = LD_HIT;
             hits.push_back('{due: view.cycle + 3, bus: WB_LD0 + l, wb: wb});
