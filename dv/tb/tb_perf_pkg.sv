@@ -773,7 +773,8 @@ package tb_perf_pkg;
       if (view.trap[t].valid && !view.trap[t].is_irq) begin
         exact = 1'b0;
         foreach (flush_addi_pc[t][k]) begin
-          if (view.trap[t].pc == flush_addi_pc[t][k] + 64'd8 && last_commit_cycle == view.cycle - 1 &&
+          // The ECALL is the oldest micro-op in the cycle after the addi commit, and traps in the next
+          if (view.trap[t].pc == flush_addi_pc[t][k] + 64'd8 && view.cycle - last_commit_cycle <= 2 &&
               last_commits.size() >= 2 && last_commits[$] == flush_addi_pc[t][k] + 64'd4 &&
               last_commits[$-1] == flush_addi_pc[t][k]) begin
             exact = 1'b1;
@@ -808,8 +809,8 @@ package tb_perf_pkg;
         end
         "issue_timing": check_timing();
         "flush_commit": begin
-          $display("scenario: %0d traps right after the two addi committed, %0d other traps", flush_exact, flush_other);
-          if (flush_exact == 0) report_error("no trap in the cycle after its two older addi committed");
+          $display("scenario: %0d traps within two cycles of the two addi committing, %0d other traps", flush_exact, flush_other);
+          if (flush_exact == 0) report_error("no trap right after its two older addi committed");
         end
         default: ;
       endcase
