@@ -1498,7 +1498,11 @@ package tb_isa_pkg;
         s.prologue();
         timing_alu_first = s.pc;
         for (int unsigned i = 0; i < TIMING_ALU_CHAIN; i++) s.put(insn_addi(5'd1, 5'd1, 12'd1));
-        s.put(insn_addi(5'd10, 5'd31, 12'h400));
+
+        // The pointer chase waits for the ALU chain, so that the two never compete for a port
+        s.put(enc_r(7'b0100000, 5'd1, 5'd1, 3'b000, 5'd10, 7'b0110011));  // sub x10, x1, x1
+        s.put(enc_r(7'b0, 5'd31, 5'd10, 3'b000, 5'd10, 7'b0110011));  // add x10, x10, x31
+        s.put(insn_addi(5'd10, 5'd10, 12'h400));
         timing_load_first = s.pc;
         for (int unsigned k = 0; k < TIMING_LOAD_CHAIN; k++) begin
           // Node k holds the base that puts node k + 1 at offset 8 (k + 1)
