@@ -1310,6 +1310,7 @@ package tb_isa_pkg;
   localparam int unsigned TIMING_ALU_CHAIN = 48;
   localparam int unsigned TIMING_LOAD_CHAIN = 24;
   localparam logic [63:0] TIMING_NODES = RANDOM_DATA + 64'h400;
+  localparam logic [63:0] QUEUE_FILL_SINK = MEM_BASE + 64'h8000;
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
@@ -1417,7 +1418,7 @@ package tb_isa_pkg;
 
     // Mispredicted branch whose wrong path parks multiplies in queue A behind a held load. The
     // FP form keeps its fill off the integer late bus.
-    function void branch_over_queue_fill(input int unsigned k, input logic fp);
+    function void branch_over_queue_fill(input int unsigned k, input logic fp, input int unsigned wrong);
       data(8 * k, 64'd1);
       if (fp) begin
         put(insn_fld(5'd5, 5'd31, 12'(8 * k)));
@@ -1425,9 +1426,12 @@ package tb_isa_pkg;
       end else begin
         put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
       end
-      put(enc_b(13'(4 * (QUEUE_FILL_WRONG + 2)), 5'd0, 5'd5, 3'b001));
+      put(enc_b(13'(4 * (wrong + 3)), 5'd0, 5'd5, 3'b001));
       put(insn_ld(5'd9, 5'd31, 12'(1024 + 8 * k)));
-      for (int i = 0; i < QUEUE_FILL_WRONG; i++) put(insn_muldiv(3'b000, 5'd10, 5'd9, 5'd9));
+      for (int i = 0; i < wrong; i++) put(insn_muldiv(3'b000, 5'd10, 5'd9, 5'd9));
+
+      // The wrong path ends in fences, so that it parks nothing else in the queues
+      put(enc_j(21'(QUEUE_FILL_SINK - pc), 5'd0));
       put(insn_muldiv(3'b000, 5'd11, 5'd12, 5'd12));
       put(insn_addi(5'd13, 5'd11, 12'd1));
     endfunction
@@ -1457,7 +1461,12 @@ package tb_isa_pkg;
       end
       "queue_full_recovery": begin
         s.prologue();
-        for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) s.branch_over_queue_fill(k, tid == 1);
+        // The threads take turns to park enough wrong-path work to fill queue A, while the
+        // other parks two entries, its reserve
+        for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+          s.branch_over_queue_fill(k, tid == 1, (k % 2 == tid) ? QUEUE_FILL_WRONG : 2);
+        end
+        for (int i = 0; i < 256; i++) image.write32(QUEUE_FILL_SINK + 64'(4 * i), 32'h0ff0_000f);
       end
       "flush_commit": begin
         if (tid != 2) return '0;

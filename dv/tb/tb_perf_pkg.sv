@@ -642,6 +642,8 @@ package tb_perf_pkg;
             if (actors[0].event_at == actors[1].event_at) begin
               pair_check_at = view.cycle + 1;
               pair_resolved = view.cycle - 1;
+              $display("scenario: round %0d, both threads killed in cycle %0d with %0d and %0d micro-ops in flight before",
+                       round, view.cycle, inflight_before[actors[0].tid], inflight_before[actors[1].tid]);
             end
           end
           if (all || view.cycle > target + 300) finish_round(view.cycle);
