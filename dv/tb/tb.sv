@@ -381,8 +381,157 @@ module tb;
     if (traffic && (setup_in_reset ? fe_count[0] : first_offer) == 0) begin
       report_error("no micro-op offered in the first cycle after reset");
     end
+    if (reset_checks && traffic && setup_in_reset && fe_count[0] != 0 && fe_take[0] == 0) begin
+      report_error($sformatf("cycle %0d: nothing taken of thread 0's offer of %0d in the first cycle after reset",
+                             cycle, fe_count[0]));
+    end
+    if (reset_checks) fresh_map = 1'b1;
     psel <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  // RESET AT THE PORTS
+  localparam logic [11:0] REG_CAP_CKPT = 12'h038;
+  logic reset_checks = 1'b0;  // outputs low in every reset cycle, inputs then ignored
+  int unsigned garbage_left = 0;
+  int unsigned reset_faults = 0;
+  logic fresh_map = 1'b0;  // no commit yet since reset, so tags 0 to 32 x threads - 1 are mapped
+  logic inactive_quiet = 1'b0;  // one-thread mode since reset, so threads 1 to 3 get nothing
+
+  function automatic void reset_fault(input string reason);
+    reset_faults++;
+    if (reset_faults <= 8) report_error(reason);
+  endfunction
+
+  function automatic void check_reset_outputs();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (fe_take[t] !== '0) reset_fault($sformatf("cycle %0d: fe_take[%0d] is %0d during reset", cycle, t, fe_take[t]));
+      if (kill[t].valid !== 1'b0 || trap[t].valid !== 1'b0 || fe_redirect[t].valid !== 1'b0) begin
+        reset_fault($sformatf("cycle %0d: kill, trap or redirect of thread %0d valid during reset", cycle, t));
+      end
+    end
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      if (iss[p].valid !== 1'b0) reset_fault($sformatf("cycle %0d: issue port %0d valid during reset", cycle, p));
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      if (cm[i].valid !== 1'b0) reset_fault($sformatf("cycle %0d: commit slot %0d valid during reset", cycle, i));
+    end
+    for (int i = 0; i < NUM_STORE_RELEASE; i++) begin
+      if (st_release[i].valid !== 1'b0) reset_fault($sformatf("cycle %0d: store release %0d valid during reset", cycle, i));
+    end
+    if (pready !== 1'b0) reset_fault($sformatf("cycle %0d: pready high during reset", cycle));
+  endfunction
+
+  // Tags mapped at reset are never handed out before the first commit frees one
+  function automatic void check_fresh_map();
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      if (iss[p].valid && iss[p].dst_valid && iss[p].dst_tag < 32 * NUM_THREADS) begin
+        reset_fault($sformatf("cycle %0d: port %0d writes register %0d of class %0d, mapped since reset",
+                              cycle, p, iss[p].dst_tag, iss[p].dst_class));
+      end
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      if (!cm[i].valid) continue;
+      if (cm[i].dst_valid && cm[i].dst_tag < 32 * NUM_THREADS) begin
+        reset_fault($sformatf("cycle %0d: first commit after reset names register %0d, mapped since reset", cycle, cm[i].dst_tag));
+      end
+      fresh_map = 1'b0;
+    end
+  endfunction
+
+  // Reset cycles carry random writebacks, statuses and LSU events, which must be ignored
+  task automatic drive_garbage();
+    wb_t bus;
+    ld_status_t status;
+    for (int b = 0; b < NUM_WB; b++) begin
+      bus = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      bus.valid = 1'b1;
+      wb_held[b] <= bus;
+    end
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      status = {$urandom(), $urandom()};
+      status.valid = 1'b1;
+      ld_status[l] <= status;
+    end
+    st_done <= {$urandom(), $urandom(), $urandom()};
+    order_viol <= {$urandom(), $urandom()};
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      st_drained[t] <= 2'($urandom());
+      miss_pending[t] <= 1'($urandom());
+    end
+  endtask
+
+  // Power-up reset with a POLICY write whose access phase is the first cycle after it
+  task automatic reset_with_write(input int unsigned cycles);
+    logic [31:0] rdata;
+    rst_n <= 1'b0;
+    reset_checks = 1'b1;
+    garbage_left = cycles - 1;
+    repeat (cycles) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= REG_POLICY;
+    pwdata <= 32'h1;
+    @(posedge clk);
+    release_reset();
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      report_error($sformatf("POLICY write in the first cycle after reset: pready %b pslverr %b", pready, pslverr));
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    apb_read(REG_POLICY, rdata);
+    if (rdata !== 32'h1) report_error($sformatf("POLICY reads %h after a write in the first cycle after reset", rdata));
+  endtask
+
+  // Reset of a few cycles in mid-traffic, asserted in the access phase of a CAP_CKPT write that
+  // the master holds until it completes in the first cycle after the reset
+  task automatic reset_in_transfer(input int unsigned cycles);
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic [31:0] caps[7];
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= REG_CAP_CKPT;
+    pwdata <= 32'd5;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n <= 1'b0;
+    garbage_left = cycles - 1;
+    repeat (cycles) @(posedge clk);
+    release_reset();
+    fresh_map = 1'b1;
+    inactive_quiet = 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      report_error($sformatf("CAP_CKPT write held through reset: pready %b pslverr %b in the first cycle after it",
+                             pready, pslverr));
+    end
+    if (fe_count[0] == 0) report_error("no micro-op offered in the first cycle after reset");
+    else if (fe_take[0] == 0) begin
+      report_error($sformatf("cycle %0d: nothing taken of thread 0's offer of %0d in the first cycle after reset, slot 0 pc %h class %0d dst %h",
+                             cycle, fe_count[0], fe_uop[0][0].pc, fe_uop[0][0].uclass, fe_uop[0][0].dst));
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+
+    // Reset values, and the write of the first cycle
+    caps = '{192, 128, 32, 32, 40, 32, 5};
+    for (int i = 0; i < 7; i++) expect_read(REG_CAP_INT + 12'(4 * i), caps[i]);
+    expect_read(REG_MODE, 32'h0);
+    expect_read(REG_POLICY, 32'h0);
+    apb_read(REG_STATUS, status);
+    if (status[0] !== 1'b0 || status[2:1] !== 2'd0) report_error($sformatf("STATUS %h after reset: busy or mode wrong", status));
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < 3; i++) expect_read(REG_THREAD + THREAD_STRIDE * t + 12'(4 * i), 32'h0);
+    end
+    apb_write(REG_CAP_CKPT, 32'd32);
   endtask
 
   // PER-CYCLE MODELS
@@ -424,6 +573,14 @@ module tb;
     view.st_release = st_release;
     view.trap = trap;
     for (int t = 0; t < NUM_THREADS; t++) kill_list[t] = kill[t];
+
+    if (reset_checks && in_reset) check_reset_outputs();
+    if (fresh_map && !in_reset) check_fresh_map();
+    if (inactive_quiet && !in_reset) begin
+      for (int t = 1; t < NUM_THREADS; t++) begin
+        if (fe_take[t] != 0) reset_fault($sformatf("cycle %0d: thread %0d taken in one-thread mode after reset", cycle, t));
+      end
+    end
 
     if (models_ready) begin
       if (in_reset) begin
@@ -499,6 +656,10 @@ module tb;
         end
         for (int i = 0; i < WIDTH; i++) fe_uop[t][i] <= slots[i];
       end
+    end
+    if (in_reset && garbage_left > 0) begin
+      drive_garbage();
+      garbage_left--;
     end
 
     if (cycle >= watchdog) begin
@@ -954,7 +1115,8 @@ module tb;
     end
 
     repeat (2) @(posedge clk);
-    reset_engine(4, 1'b0);
+    if ($test$plusargs("RESET_PORTS")) reset_with_write(4);
+    else reset_engine(4, 1'b0);
     apb_read(REG_ID, rdata);
     check_id(rdata, "after reset");
     if ($test$plusargs("APB_CHECKS")) apb_checks();
@@ -971,6 +1133,17 @@ module tb;
       committed = 0;
       full_take_cycles = 0;
       start_cycle = cycle;
+      if (mode != MODE_SMT1 || policy != POLICY_RR) configure();
+    end
+
+    if (plusarg_int("RESET_TRANSFER_AT", 0) > 0) begin
+      while (cycle < plusarg_int("RESET_TRANSFER_AT", 0)) @(posedge clk);
+      reset_in_transfer(3);
+      renamed = 0;
+      committed = 0;
+      full_take_cycles = 0;
+      start_cycle = cycle;
+      inactive_quiet = 1'b0;
       if (mode != MODE_SMT1 || policy != POLICY_RR) configure();
     end
 
