@@ -14,3 +14,4 @@ kv_flush_ctrl_chk.sv
 kv_ctrl_apb_chk.sv
 kv_perf_counters_chk.sv
 kv_engine_chk.sv
+kv_regs_chk.sv
