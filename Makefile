@@ -104,18 +104,23 @@ $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=8 $< $@
 
 # FORMAL PROOFS
-FORMAL_TASKS := names classes names_narrow classes_narrow reach
+# The induction task runs two solver processes and the cover task one.
+FORMAL_TASKS := prove reach
+FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal:
-	mkdir -p $(BUILD)/formal
+	mkdir -p $(FORMAL_DIR)
 	status=0; \
 	for task in $(FORMAL_TASKS); do \
-	  (cd formal && sby -f kv_rename_inv.sby $$task -d $(CURDIR)/$(BUILD)/formal/$$task \
-	    > $(CURDIR)/$(BUILD)/formal/$$task.log 2>&1; echo $$? > $(CURDIR)/$(BUILD)/formal/$$task.rc) & \
+	  (cd formal && sby -f kv_rename_inv.sby $$task -d $(FORMAL_DIR)/$$task \
+	    > $(FORMAL_DIR)/$$task.log 2>&1; echo $$? > $(FORMAL_DIR)/$$task.rc) & \
 	done; wait; \
 	for task in $(FORMAL_TASKS); do \
-	  rc=$$(cat $(BUILD)/formal/$$task.rc); tail -n 1 $(BUILD)/formal/$$task.log; \
-	  [ "$$rc" = 0 ] || { echo "formal task $$task failed with status $$rc"; status=1; }; \
+	  rc=$$(cat $(FORMAL_DIR)/$$task.rc); tail -n 1 $(FORMAL_DIR)/$$task.log; \
+	  grep -h 'summary: engine_0' $(FORMAL_DIR)/$$task.log; \
+	  if [ "$$rc" != 0 ] || ! tail -n 1 $(FORMAL_DIR)/$$task.log | grep -q 'DONE (PASS'; then \
+	    echo "formal task $$task did not pass (status $$rc)"; status=1; \
+	  fi; \
 	done; exit $$status
 
 # COVERAGE (outside CI)

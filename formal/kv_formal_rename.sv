@@ -682,4 +682,495 @@ module kv_formal_rename
     end
   end
 
+  // STRENGTHENING INVARIANTS
+  // The proof by induction starts from any state that satisfies every
+  // assertion, so the assertions below tie each register of the units to the
+  // in-order model. They are proved together with the register invariants.
+  localparam int unsigned SNAP_FP_BASE = INT_PREGS;
+
+  pvec_t   [1:0]                map_valid;
+  tid_t    [1:0][INT_PREGS-1:0] map_owner;
+  areg_t   [1:0][INT_PREGS-1:0] map_name;
+  pvec_t   [1:0]                committed;
+  pvec_t   [1:0]                fl_avail;
+  pvec_t   [1:0]                fl_inflight;
+  tid_t    [1:0][INT_PREGS-1:0] fl_owner;
+  rob_id_t [1:0][INT_PREGS-1:0] fl_rob;
+
+  always_comb begin
+    map_valid[RC_INT]   = pvec_t'(u_map_if.int_valid);
+    map_valid[RC_FP]    = pvec_t'(u_map_if.fp_valid);
+    committed[RC_INT]   = pvec_t'(u_checkpoint_store.int_committed_q);
+    committed[RC_FP]    = pvec_t'(u_checkpoint_store.fp_committed_q);
+    fl_avail[RC_INT]    = pvec_t'(u_int_free_list.avail_q);
+    fl_avail[RC_FP]     = pvec_t'(u_fp_free_list.avail_q);
+    fl_inflight[RC_INT] = pvec_t'(u_int_free_list.inflight_q);
+    fl_inflight[RC_FP]  = pvec_t'(u_fp_free_list.inflight_q);
+    for (int p = 0; p < INT_PREGS; p++) begin
+      map_owner[RC_INT][p] = u_map_if.int_owner[p];
+      map_owner[RC_FP][p]  = u_map_if.fp_owner[p];
+      map_name[RC_INT][p]  = u_rename.u_int_cam.entry_name[p];
+      map_name[RC_FP][p]   = u_rename.u_fp_cam.entry_name[p];
+      fl_owner[RC_INT][p]  = u_int_free_list.owner_q[p];
+      fl_owner[RC_FP][p]   = u_fp_free_list.owner_q[p];
+      fl_rob[RC_INT][p]    = u_int_free_list.rob_q[p];
+      fl_rob[RC_FP][p]     = u_fp_free_list.rob_q[p];
+    end
+  end
+
+  // Current and committed tag of each name
+  ptag_t [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] map_tag;
+  ptag_t [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] committed_tag;
+  logic  [1:0]                                 committed_missing;
+  logic  [1:0]                                 committed_twice;
+
+  always_comb begin
+    logic [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] seen;
+    map_tag = '0;
+    committed_tag = '0;
+    committed_twice = '0;
+    seen = '0;
+    for (int r = 0; r < 2; r++) begin
+      for (int p = 0; p < INT_PREGS; p++) begin
+        if (map_valid[r][p]) begin
+          map_tag[r][map_owner[r][p]][map_name[r][p]] =
+              map_tag[r][map_owner[r][p]][map_name[r][p]] | ptag_t'(p);
+        end
+        if (committed[r][p]) begin
+          committed_tag[r][map_owner[r][p]][map_name[r][p]] =
+              committed_tag[r][map_owner[r][p]][map_name[r][p]] | ptag_t'(p);
+          committed_twice[r] = committed_twice[r] || seen[r][map_owner[r][p]][map_name[r][p]];
+          seen[r][map_owner[r][p]][map_name[r][p]] = 1'b1;
+        end
+      end
+      committed_missing[r] = seen[r] != '1;
+    end
+  end
+
+  // Uncommitted writers from DS on
+  seq_t  [NUM_THREADS-1:0][ENTRIES-1:0]                held_seq;
+  ptag_t [NUM_THREADS-1:0][ENTRIES-1:0]                held_pred;  // expected old tag
+  logic  [NUM_THREADS-1:0][ENTRIES-1:0]                held_newest;
+  logic  [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0]         has_writer;
+  pvec_t [1:0]                                         held_new_set;
+  pvec_t [1:0]                                         newest_set;
+
+  always_comb begin
+    has_writer = '0;
+    held_new_set = '0;
+    newest_set = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < QUEUE; k++) begin
+        held_seq[t][k] = head_q[t] + seq_t'(k);
+      end
+      for (int i = 0; i < WIDTH; i++) begin
+        held_seq[t][QUEUE+i] = ds_seq[i];
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        held_pred[t][e] = committed_tag[held_class[t][e]][t][held_areg[t][e]];
+        for (int y = 0; y < e; y++) begin
+          if (held_valid[t][y] && (held_class[t][y] == held_class[t][e]) &&
+              (held_areg[t][y] == held_areg[t][e])) begin
+            held_pred[t][e] = held_new[t][y];
+          end
+        end
+        held_newest[t][e] = held_valid[t][e];
+        for (int y = e + 1; y < ENTRIES; y++) begin
+          if (held_valid[t][y] && (held_class[t][y] == held_class[t][e]) &&
+              (held_areg[t][y] == held_areg[t][e])) begin
+            held_newest[t][e] = 1'b0;
+          end
+        end
+        if (held_valid[t][e]) begin
+          has_writer[held_class[t][e]][t][held_areg[t][e]] = 1'b1;
+          held_new_set[held_class[t][e]][held_new[t][e]] = 1'b1;
+        end
+        if (held_newest[t][e]) begin
+          newest_set[held_class[t][e]][held_new[t][e]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The map holds the newest uncommitted writer of each name, else the
+  // committed one.
+  pvec_t [1:0] expected_valid;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      for (int p = 0; p < INT_PREGS; p++) begin
+        expected_valid[r][p] = newest_set[r][p] ||
+            (committed[r][p] && !has_writer[r][map_owner[r][p]][map_name[r][p]]);
+      end
+    end
+  end
+
+  logic held_ok;
+
+  always_comb begin
+    held_ok = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (held_valid[t][e]) begin
+          if ((int'(held_new[t][e]) >= INT_PREGS) ||
+              (held_old[t][e] != held_pred[t][e]) ||
+              (map_owner[held_class[t][e]][held_new[t][e]] != tid_t'(t)) ||
+              (map_name[held_class[t][e]][held_new[t][e]] != held_areg[t][e]) ||
+              (fl_owner[held_class[t][e]][held_new[t][e]] != tid_t'(t)) ||
+              (fl_rob[held_class[t][e]][held_new[t][e]] != rob_of(tid_t'(t), held_seq[t][e]))) begin
+            held_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // RN2, RN1 and DS slots against the model
+  seq_t [NUM_THREADS-1:0] rn2_count;
+  seq_t [NUM_THREADS-1:0] rn1_count;
+  seq_t [WIDTH-1:0]       rn2_seq;
+  seq_t [WIDTH-1:0]       rn1_seq;
+  logic [WIDTH-1:0]       rn2_writes;
+  rclass_e [WIDTH-1:0]    rn2_class;
+  pvec_t [1:0]            rn2_new_set;
+  logic                   rn2_new_twice;
+  logic                   rn2_stale_alloc;
+  logic                   rn2_busy;
+  logic                   rn2_alloc_wrong;
+
+  always_comb begin
+    rn2_count = '0;
+    rn1_count = '0;
+    rn2_new_set = '0;
+    rn2_new_twice = 1'b0;
+    rn2_stale_alloc = 1'b0;
+    rn2_busy = 1'b0;
+    rn2_alloc_wrong = 1'b0;
+    for (int i = 0; i < WIDTH; i++) begin
+      rn2_class[i] = u_rename.rn2_slot[i].uop.dst.rclass;
+      rn2_writes[i] = u_rename.rn2_slot[i].valid && u_rename.rn2_alloc[i];
+      rn2_seq[i] = dispatched_q[u_rename.rn2_slot[i].tid] + ds_count[u_rename.rn2_slot[i].tid] +
+          rn2_count[u_rename.rn2_slot[i].tid];
+      if (u_rename.rn2_slot[i].valid) begin
+        rn2_busy = 1'b1;
+        rn2_count[u_rename.rn2_slot[i].tid] = rn2_count[u_rename.rn2_slot[i].tid] + 1'b1;
+      end
+      if (rn2_writes[i]) begin
+        rn2_new_twice = rn2_new_twice || rn2_new_set[rn2_class[i]][u_rename.rn2_new_tag[i]];
+        rn2_new_set[rn2_class[i]][u_rename.rn2_new_tag[i]] = 1'b1;
+      end
+      if (u_rename.rn2_alloc[i] && !u_rename.rn2_slot[i].valid) begin
+        rn2_stale_alloc = 1'b1;
+      end
+      if (u_rename.rn2_slot[i].valid &&
+          (u_rename.rn2_alloc[i] != u_rename.rn2_slot[i].uop.dst.valid)) begin
+        rn2_alloc_wrong = 1'b1;
+      end
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      rn1_seq[i] = dispatched_q[ts_tid_q[i]] + ds_count[ts_tid_q[i]] + rn2_count[ts_tid_q[i]] +
+          rn1_count[ts_tid_q[i]];
+      if (ts_valid_q[i]) begin
+        rn1_count[ts_tid_q[i]] = rn1_count[ts_tid_q[i]] + 1'b1;
+      end
+    end
+  end
+
+  // Old tag an RN2 slot must send: an older writer in its group, else the map.
+  logic rn2_ok;
+
+  always_comb begin
+    ptag_t expected_old;
+    rn2_ok = 1'b1;
+    for (int j = 0; j < WIDTH; j++) begin
+      expected_old = map_tag[rn2_class[j]][u_rename.rn2_slot[j].tid]
+          [u_rename.rn2_slot[j].uop.dst.areg];
+      for (int i = 0; i < j; i++) begin
+        if (rn2_writes[i] && (u_rename.rn2_slot[i].tid == u_rename.rn2_slot[j].tid) &&
+            (rn2_class[i] == rn2_class[j]) &&
+            (u_rename.rn2_slot[i].uop.dst.areg == u_rename.rn2_slot[j].uop.dst.areg)) begin
+          expected_old = u_rename.rn2_new_tag[i];
+        end
+      end
+      if (u_rename.rn2_slot[j].valid &&
+          (u_rename.rn2_slot[j].rob != rob_of(u_rename.rn2_slot[j].tid, rn2_seq[j]))) begin
+        rn2_ok = 1'b0;
+      end
+      if (rn2_writes[j]) begin
+        if ((int'(u_rename.rn2_new_tag[j]) >= INT_PREGS) ||
+            (u_rename.rn2_out[j].pdst_old != expected_old) ||
+            map_valid[rn2_class[j]][u_rename.rn2_new_tag[j]] ||
+            (fl_owner[rn2_class[j]][u_rename.rn2_new_tag[j]] != u_rename.rn2_slot[j].tid) ||
+            (fl_rob[rn2_class[j]][u_rename.rn2_new_tag[j]] != u_rename.rn2_slot[j].rob)) begin
+          rn2_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [NUM_THREADS-1:0] stages_ok;
+  logic                   rn1_ok;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] rn1_int_count;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] rn1_fp_count;
+  logic [TAKE_W-1:0]      rn1_int_total;
+  logic [TAKE_W-1:0]      rn1_fp_total;
+
+  always_comb begin
+    rn1_ok = 1'b1;
+    rn1_int_total = '0;
+    rn1_fp_total = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (ts_valid_q[i] && (ts_rob_q[i] != rob_of(ts_tid_q[i], rn1_seq[i]))) begin
+        rn1_ok = 1'b0;
+      end
+      if (ts_valid_q[i] && (ts_uclass_q[i] != UC_NONE) && ts_dst_q[i].valid) begin
+        if ((ts_dst_q[i].rclass == RC_INT) && (ts_dst_q[i].areg != '0)) begin
+          rn1_int_total = rn1_int_total + 1'b1;
+        end
+        if (ts_dst_q[i].rclass == RC_FP) begin
+          rn1_fp_total = rn1_fp_total + 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stages_ok[t] = (in_rob[t] <= in_flight[t]) && (in_flight[t] <= seq_t'(QUEUE)) &&
+          (int'(tail_q[t] - dispatched_q[t]) == int'(ds_count[t]) + int'(rn2_count[t]) + int'(rn1_count[t]));
+    end
+  end
+
+  // Checkpoints: each slot that carries a checkpoint names the live entry of
+  // its own branch, and the snapshot of a branch past DS is the map of its
+  // thread as it stood just after the branch.
+  logic ckpt_slots_ok;
+  logic ckpt_model_ok;
+  logic ckpt_store_ok;
+  logic snap_pending_ok;
+  logic snap_ok;
+
+  function automatic logic names_ckpt(input logic valid, input logic ckpt_valid,
+                                      input ckpt_id_t ckpt, input tid_t tid, input seq_t seq,
+                                      input int c, input logic live, input tid_t live_tid,
+                                      input seq_t live_seq);
+    return !valid || ((ckpt_valid && (ckpt == ckpt_id_t'(c))) ==
+        (live && (live_tid == tid) && (live_seq == seq)));
+  endfunction
+
+  always_comb begin
+    ckpt_slots_ok = 1'b1;
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (!names_ckpt(u_ds_if.slot[i].valid, u_ds_if.slot[i].ckpt_valid, u_ds_if.slot[i].ckpt,
+                        u_ds_if.slot[i].tid, ds_seq[i], c, ckpt_live_q[c], ckpt_tid_q[c],
+                        ckpt_seq_q[c]) ||
+            !names_ckpt(u_rename.rn2_slot[i].valid, u_rename.rn2_slot[i].ckpt_valid,
+                        u_rename.rn2_slot[i].ckpt, u_rename.rn2_slot[i].tid, rn2_seq[i], c,
+                        ckpt_live_q[c], ckpt_tid_q[c], ckpt_seq_q[c]) ||
+            !names_ckpt(ts_valid_q[i], ts_ckpt_valid_q[i], ts_ckpt_q[i], ts_tid_q[i], rn1_seq[i],
+                        c, ckpt_live_q[c], ckpt_tid_q[c], ckpt_seq_q[c])) begin
+          ckpt_slots_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A checkpoint closes its thread's part of a group, so no younger slot of
+  // the thread follows it in the same stage.
+  logic ckpt_last_ok;
+
+  always_comb begin
+    ckpt_last_ok = 1'b1;
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int j = i + 1; j < WIDTH; j++) begin
+        if ((u_ds_if.slot[i].valid && u_ds_if.slot[i].ckpt_valid && u_ds_if.slot[j].valid &&
+             (u_ds_if.slot[j].tid == u_ds_if.slot[i].tid)) ||
+            (u_rename.rn2_slot[i].valid && u_rename.rn2_slot[i].ckpt_valid &&
+             u_rename.rn2_slot[j].valid &&
+             (u_rename.rn2_slot[j].tid == u_rename.rn2_slot[i].tid)) ||
+            (ts_valid_q[i] && ts_ckpt_valid_q[i] && ts_valid_q[j] &&
+             (ts_tid_q[j] == ts_tid_q[i]))) begin
+          ckpt_last_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [CKPT_COUNT_W-1:0] ckpt_idle;
+
+  always_comb begin
+    ckpt_model_ok = 1'b1;
+    ckpt_store_ok = 1'b1;
+    ckpt_idle = '0;
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      ckpt_idle = ckpt_idle + CKPT_COUNT_W'(!ckpt_live_q[c]);
+      if (ckpt_live_q[c] && ((ckpt_seq_q[c] - head_q[ckpt_tid_q[c]]) >= in_flight[ckpt_tid_q[c]])) begin
+        ckpt_model_ok = 1'b0;
+      end
+      for (int d = c + 1; d < CHECKPOINTS; d++) begin
+        if (ckpt_live_q[c] && ckpt_live_q[d] && (ckpt_tid_q[c] == ckpt_tid_q[d]) &&
+            (ckpt_seq_q[c] == ckpt_seq_q[d])) begin
+          ckpt_model_ok = 1'b0;
+        end
+      end
+      if ((u_checkpoint_store.used_q[c] != ckpt_live_q[c]) ||
+          (ckpt_live_q[c] && ((u_checkpoint_store.ckpt_tid_q[c] != ckpt_tid_q[c]) ||
+          (u_checkpoint_store.ckpt_rob_q[c] != rob_of(ckpt_tid_q[c], ckpt_seq_q[c]))))) begin
+        ckpt_store_ok = 1'b0;
+      end
+    end
+    if ((u_ckpt_if.free_count != ckpt_idle) ||
+        ((ckpt_idle != '0) && (ckpt_live_q[u_ckpt_if.free_id[0]] ||
+        ckpt_live_q[u_ckpt_if.free_id[1]])) ||
+        ((ckpt_idle > CKPT_COUNT_W'(1)) && (u_ckpt_if.free_id[0] == u_ckpt_if.free_id[1]))) begin
+      ckpt_store_ok = 1'b0;
+    end
+  end
+
+  // Snapshot copy in flight: DS slots with a checkpoint, lowest slot first.
+  always_comb begin
+    logic [1:0] expected_valid_q;
+    ckpt_id_t [1:0] expected_id;
+    tid_t [1:0] expected_tid;
+    expected_valid_q = '0;
+    expected_id = '0;
+    expected_tid = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (u_ds_if.slot[i].valid && u_ds_if.slot[i].ckpt_valid) begin
+        if (!expected_valid_q[0]) begin
+          expected_valid_q[0] = 1'b1;
+          expected_id[0] = u_ds_if.slot[i].ckpt;
+          expected_tid[0] = u_ds_if.slot[i].tid;
+        end else begin
+          expected_valid_q[1] = 1'b1;
+          expected_id[1] = u_ds_if.slot[i].ckpt;
+          expected_tid[1] = u_ds_if.slot[i].tid;
+        end
+      end
+    end
+    snap_pending_ok = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if ((u_checkpoint_store.snap_valid_q[k] != expected_valid_q[k]) ||
+          (expected_valid_q[k] && ((u_checkpoint_store.snap_id_q[k] != expected_id[k]) ||
+          (u_checkpoint_store.snap_tid_q[k] != expected_tid[k])))) begin
+        snap_pending_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    seq_t position;
+    logic [QUEUE-1:0] older;
+    logic [QUEUE-1:0] latest;
+    logic [1:0][ARCH_REGS-1:0] written;
+    logic [1:0][INT_PREGS-1:0] expected;
+    logic [INT_PREGS+FP_PREGS-1:0] stored;
+    snap_ok = 1'b1;
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        position = ckpt_seq_q[c] - head_q[t];
+        if (ckpt_live_q[c] && (ckpt_tid_q[c] == tid_t'(t)) && (position < in_rob[t])) begin
+          written = '0;
+          for (int k = 0; k < QUEUE; k++) begin
+            older[k] = held_valid[t][k] && (seq_t'(k) <= position);
+            if (older[k]) begin
+              written[held_class[t][k]][held_areg[t][k]] = 1'b1;
+            end
+          end
+          for (int k = 0; k < QUEUE; k++) begin
+            latest[k] = older[k];
+            for (int y = k + 1; y < QUEUE; y++) begin
+              if (older[y] && (held_class[t][y] == held_class[t][k]) &&
+                  (held_areg[t][y] == held_areg[t][k])) begin
+                latest[k] = 1'b0;
+              end
+            end
+          end
+          for (int r = 0; r < 2; r++) begin
+            for (int p = 0; p < INT_PREGS; p++) begin
+              expected[r][p] = committed[r][p] && !written[r][map_name[r][p]];
+              for (int k = 0; k < QUEUE; k++) begin
+                if (latest[k] && (held_class[t][k] == rclass_e'(r)) &&
+                    (held_new[t][k] == ptag_t'(p))) begin
+                  expected[r][p] = 1'b1;
+                end
+              end
+              expected[r][p] = expected[r][p] && (map_owner[r][p] == tid_t'(t));
+            end
+          end
+          stored = u_checkpoint_store.u_snap_ram.mem[c];
+          if ((stored[INT_PREGS-1:0] != expected[RC_INT]) ||
+              (stored[SNAP_FP_BASE+:FP_PREGS] != expected[RC_FP])) begin
+            snap_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Free lists: pre-picked tags are distinct registers outside the free vector.
+  logic [1:0] queue_ok;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      queue_ok[r] = 1'b1;
+    end
+    if (u_int_fl_if.prepick_count > QCOUNT_W'(PREPICK_DEPTH)) begin
+      queue_ok[RC_INT] = 1'b0;
+    end
+    if (u_fp_fl_if.prepick_count > QCOUNT_W'(PREPICK_DEPTH)) begin
+      queue_ok[RC_FP] = 1'b0;
+    end
+    for (int j = 0; j < PREPICK_DEPTH; j++) begin
+      if (QCOUNT_W'(j) < u_int_fl_if.prepick_count) begin
+        if ((int'(u_int_fl_if.prepick_tag[j]) >= INT_PREGS) ||
+            fl_avail[RC_INT][u_int_fl_if.prepick_tag[j]]) begin
+          queue_ok[RC_INT] = 1'b0;
+        end
+        for (int k = j + 1; k < PREPICK_DEPTH; k++) begin
+          if ((QCOUNT_W'(k) < u_int_fl_if.prepick_count) &&
+              (u_int_fl_if.prepick_tag[k] == u_int_fl_if.prepick_tag[j])) begin
+            queue_ok[RC_INT] = 1'b0;
+          end
+        end
+      end
+      if (QCOUNT_W'(j) < u_fp_fl_if.prepick_count) begin
+        if ((int'(u_fp_fl_if.prepick_tag[j]) >= FP_PREGS) ||
+            fl_avail[RC_FP][u_fp_fl_if.prepick_tag[j]]) begin
+          queue_ok[RC_FP] = 1'b0;
+        end
+        for (int k = j + 1; k < PREPICK_DEPTH; k++) begin
+          if ((QCOUNT_W'(k) < u_fp_fl_if.prepick_count) &&
+              (u_fp_fl_if.prepick_tag[k] == u_fp_fl_if.prepick_tag[j])) begin
+            queue_ok[RC_FP] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_held : assert (held_ok);
+      a_rn2 : assert (rn2_ok && !rn2_new_twice && !rn2_alloc_wrong && !(rn2_stale_alloc && rn2_busy));
+      a_rn1 : assert (rn1_ok && (granted_int_q == rn1_int_total) && (granted_fp_q == rn1_fp_total));
+      a_stages : assert (stages_ok == '1);
+      a_renaming : assert (renaming_q == rn2_new_set);
+      a_ckpt_slots : assert (ckpt_slots_ok && ckpt_last_ok);
+      a_ckpt_model : assert (ckpt_model_ok);
+      a_ckpt_store : assert (ckpt_store_ok);
+      a_snap_pending : assert (snap_pending_ok);
+      a_snapshot : assert (snap_ok);
+    end
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_strengthen
+    always_comb begin
+      if (rst_n) begin
+        a_map_exact : assert (map_valid[r] == expected_valid[r]);
+        a_committed_once : assert (!committed_missing[r] && !committed_twice[r]);
+        a_inflight : assert (fl_inflight[r] == (held_new_set[r] | rn2_new_set[r]));
+        a_queue : assert (queue_ok[r]);
+      end
+    end
+  end
+
 endmodule

@@ -1,31 +1,20 @@
 [tasks]
-names: bmc full
-classes: bmc full
-names_narrow: bmc names narrow
-classes_narrow: bmc classes narrow
-reach
 prove
+reach
 
 [options]
-bmc: mode bmc
-reach: mode cover
-reach: depth 12
-full: depth 6
-names_narrow: depth 8
-classes_narrow: depth 7
-~prove: timeout 3600
 prove: mode prove
-prove: depth 4
+prove: depth 1
+reach: mode cover
+reach: depth 9
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-~narrow: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
-narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 prep -top kv_formal_rename
-names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* %d
-classes: chformal -assert -remove kv_formal_rename/*a_name_*
 reach: chformal -assert -remove
 
 [files]
