@@ -934,7 +934,7 @@ module kv_formal_rename
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       stages_ok[t] = (in_rob[t] <= in_flight[t]) && (in_flight[t] <= seq_t'(QUEUE)) &&
-          (int'(tail_q[t] - dispatched_q[t]) == int'(ds_count[t]) + int'(rn2_count[t]) + int'(rn1_count[t]));
+          (int'(seq_t'(tail_q[t] - dispatched_q[t])) == int'(ds_count[t]) + int'(rn2_count[t]) + int'(rn1_count[t]));
     end
   end
 
@@ -1172,5 +1172,41 @@ module kv_formal_rename
       end
     end
   end
+
+  // SPLIT PROOF
+  // A split task proves only some assertions, so every assertion is also
+  // assumed to have held one cycle earlier. Each split task is then an
+  // induction step over the whole set, and the split is sound once every
+  // task passes.
+  logic       all_ok;
+  logic [1:0] class_ok;
+  logic       all_ok_q;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      class_ok[r] = ((free[r] & mapped[r]) == '0) && ((free[r] & awaiting[r]) == '0) &&
+          ((mapped[r] & awaiting[r]) == '0) && ((free[r] | mapped[r] | awaiting[r]) == '1) &&
+          !awaiting_twice[r] && !name_missing[r] && !name_twice[r] &&
+          (map_valid[r] == expected_valid[r]) && !committed_missing[r] && !committed_twice[r] &&
+          (fl_inflight[r] == (held_new_set[r] | rn2_new_set[r])) && queue_ok[r];
+    end
+    all_ok = !rst_n || ((class_ok == '1) && ds_order &&
+        (u_int_fl_if.pop_count <= u_int_fl_if.prepick_count) &&
+        (u_fp_fl_if.pop_count <= u_fp_fl_if.prepick_count) && held_ok &&
+        rn2_ok && !rn2_new_twice && !rn2_alloc_wrong && !(rn2_stale_alloc && rn2_busy) &&
+        rn1_ok && (granted_int_q == rn1_int_total) && (granted_fp_q == rn1_fp_total) &&
+        (stages_ok == '1) && (renaming_q == rn2_new_set) && ckpt_slots_ok && ckpt_last_ok &&
+        ckpt_model_ok && ckpt_store_ok && snap_pending_ok && snap_ok);
+  end
+
+  always_ff @(posedge clk) begin
+    all_ok_q <= all_ok;
+  end
+
+`ifdef KV_FORMAL_SPLIT
+  always_comb begin
+    assume (all_ok_q);
+  end
+`endif
 
 endmodule
