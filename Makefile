@@ -104,18 +104,21 @@ $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=8 $< $@
 
 # FORMAL PROOFS
-# The induction task runs two solver processes and the cover task one.
-FORMAL_TASKS := prove reach
+# Tasks run in waves of at most three solver processes: the induction task
+# takes two (base case and step), every other task one.
+FORMAL_WAVES := prove,reach names,classes,names_narrow classes_narrow
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal:
 	mkdir -p $(FORMAL_DIR)
 	status=0; \
-	for task in $(FORMAL_TASKS); do \
-	  (cd formal && sby -f kv_rename_inv.sby $$task -d $(FORMAL_DIR)/$$task \
-	    > $(FORMAL_DIR)/$$task.log 2>&1; echo $$? > $(FORMAL_DIR)/$$task.rc) & \
-	done; wait; \
-	for task in $(FORMAL_TASKS); do \
+	for wave in $(FORMAL_WAVES); do \
+	  for task in $$(echo $$wave | tr , ' '); do \
+	    (cd formal && sby -f kv_rename_inv.sby $$task -d $(FORMAL_DIR)/$$task \
+	      > $(FORMAL_DIR)/$$task.log 2>&1; echo $$? > $(FORMAL_DIR)/$$task.rc) & \
+	  done; wait; \
+	done; \
+	for task in $$(echo $(FORMAL_WAVES) | tr , ' '); do \
 	  rc=$$(cat $(FORMAL_DIR)/$$task.rc); tail -n 1 $(FORMAL_DIR)/$$task.log; \
 	  grep -h 'summary: engine_0' $(FORMAL_DIR)/$$task.log; \
 	  if [ "$$rc" != 0 ] || ! tail -n 1 $(FORMAL_DIR)/$$task.log | grep -q 'DONE (PASS'; then \

@@ -23,8 +23,8 @@ with its thread and the position of its branch.
 The free inputs pick, every cycle, a thread select group, the commits and
 the recoveries. Assumptions keep them to what the engine can do:
 
-- A group holds up to ``GROUP_SLOTS`` slots (six unless a task lowers it)
-  of at most two different threads, packed from slot 0, with ids taken in order from the thread's next id and no
+- A group holds up to six slots of at most two different threads, packed
+  from slot 0, with ids taken in order from the thread's next id and no
   more slots than the thread's queue has room for.
 - A group takes no more tags of a class than ``prepick_count`` less the
   grant still in RN1.
@@ -102,14 +102,92 @@ second. The harness also checks that DS delivers each thread's ids in order
 (``a_ds_order``) and that RN1 never takes more tags than are pre-picked
 (``a_int_pop_in_queue``, ``a_fp_pop_in_queue``).
 
+Strengthening invariants
+------------------------
+
+Induction starts from any state in which every assertion holds, so the
+harness also asserts how each register of the units follows from the
+model. They are checked in the same runs as the properties above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - ``a_held``
+     - every uncommitted micro-op from DS on has a new tag in range, owned in
+       the map by its thread and name, in flight in the free list with its
+       thread and reorder buffer id, and an old tag equal to the new tag of
+       the previous writer of its name, else the committed register
+   * - ``a_map_exact``
+     - the map's valid bits are the newest uncommitted writer of each name,
+       else its committed register
+   * - ``a_committed_once``
+     - the committed vector holds exactly one register per name
+   * - ``a_inflight``
+     - the free list's in-flight bits are the new tags of the micro-ops from
+       RN2 on
+   * - ``a_queue``
+     - the first ``prepick_count`` pre-picked tags are distinct, in range
+       and outside the free vector, and the count is at most
+       ``PREPICK_DEPTH``
+   * - ``a_rn2``
+     - every RN2 slot has the next id of its thread and an allocation bit
+       equal to its destination's valid bit, its new tag is in range, not
+       valid in the map, not repeated in the group and in flight with its
+       thread and id, and its old tag (after the bypass) is the previous
+       writer of its name in the group, else the map
+   * - ``a_renaming``
+     - the tags counted as taken in RN1 are exactly the RN2 destinations
+   * - ``a_rn1``
+     - every RN1 slot has the next id of its thread, and the grant held by
+       the harness counts the RN1 destinations
+   * - ``a_stages``
+     - each thread's DS, RN2 and RN1 slots fill exactly the ids between the
+       DS position and the next id, and at most one queue is in flight
+   * - ``a_ckpt_slots``
+     - a slot carries a checkpoint exactly when it is the branch of a live
+       checkpoint, and it is the last slot of its thread in its stage
+   * - ``a_ckpt_model``
+     - live checkpoints lie in flight, one per branch
+   * - ``a_ckpt_store``
+     - the store's used bits, threads and ids match the live checkpoints,
+       ``free_count`` counts the idle ones and ``free_id`` names idle,
+       distinct entries
+   * - ``a_snap_pending``
+     - the snapshot copy in flight names the checkpoints of the DS slots
+   * - ``a_snapshot``
+     - the snapshot of every live checkpoint whose branch has left DS is the
+       map of its thread as it stood just after the branch
+
+The harness reads the registers below inside the units. A rewrite of a unit
+that renames or re-encodes one of them must update the harness.
+
+- ``kv_free_list``: ``avail_q``, ``inflight_q``, ``owner_q``, ``rob_q``
+- ``kv_map_cam``: ``entry_name``
+- ``kv_rename``: ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``, ``rn2_out``
+- ``kv_checkpoint_store``: ``used_q``, ``ckpt_tid_q``, ``ckpt_rob_q``,
+  ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
+  ``fp_committed_q`` and the snapshot array ``u_snap_ram.mem``.
+
+The free count, the free checkpoint ids and the pre-pick queue are read at
+the interfaces, so a unit that keeps its counts from flopped events instead
+of recounts needs no change to the harness as long as the interface values
+stay the same.
+
 Results
 -------
 
-All runs use the smtbmc engine with Bitwuzla. A bounded task of depth d
-checks cycles 0 to d-1, where cycle 0 is the reset cycle. The first group leaves thread
-select in cycle 1 and reaches DS in cycle 4, so a commit or a restore can
-first be seen in cycle 6. The times below were measured on a shared
-machine and include about 45 seconds of elaboration.
+The register invariants are not yet proved by induction. The ``prove`` task
+runs k-induction at depth 1 with every assertion above. Its base case passes
+at once, and its step had given no answer when this was written (see
+below). The bounded tasks of the earlier harness stay in the run, each
+restricted to its own assertions, so the strengthening invariants do not
+slow them down.
+
+A bounded task of depth d checks cycles 0 to d-1, where cycle 0 is the
+reset cycle. The first group leaves thread select in cycle 1 and reaches DS
+in cycle 4, so a commit or a restore can first be seen in cycle 6.
 
 .. list-table::
    :header-rows: 1
@@ -119,44 +197,47 @@ machine and include about 45 seconds of elaboration.
      - assertions
      - depth
      - result
-     - time
+   * - ``prove``
+     - up to 6 slots
+     - all
+     - induction, depth 1
+     - base case passes, step undecided
    * - ``names``
      - up to 6 slots
      - ``a_name_*``
      - 6
      - pass
-     - 2 min
    * - ``classes``
      - up to 6 slots
-     - all others
+     - first invariant and harness checks
      - 6
      - pass
-     - 2 min
    * - ``names_narrow``
      - up to 2 slots
      - ``a_name_*``
      - 8
      - pass
-     - 2 min
    * - ``classes_narrow``
      - up to 2 slots
-     - all others
+     - first invariant and harness checks
      - 7
      - pass
-     - 3 min
    * - ``reach``
      - up to 6 slots
      - covers
-     - 12
+     - 9
      - all reached by cycle 8
-     - 6 min
 
-The depths were chosen from longer runs. With six-slot groups neither task
-finished cycle 6 within 30 minutes, so the full group width is checked only
-until just before the first commit or restore takes effect. With groups of
-at most two slots, ``names_narrow`` also passed cycle 8 (depth 9, 18
-minutes), while ``classes_narrow`` had not finished cycle 7 after 26
-minutes.
+The bounded results were measured before the strengthening invariants were
+added and have not been run again since. The harness assumptions they
+depend on did not change. ``reach`` was run again with the new harness and
+reached every cover in 11 minutes of wall time.
+
+The bounded depths do not cover a wrap of a thread's reorder buffer queue.
+By our count the shortest trace that commits, restores and flushes each
+thread after its eight ids have wrapped is about 13 cycles long at full
+group width, and no bounded task comes near that depth in the time CI
+allows.
 
 The ``reach`` task shows that the assumptions leave the interesting cases
 open. It reaches a six-slot group of two threads, two checkpoints reserved
@@ -168,70 +249,133 @@ The commands, from the repository root:
 
 .. code-block:: sh
 
-   cd formal && sby -f kv_rename_inv.sby names -d ../build/formal/names
-   cd formal && sby -f kv_rename_inv.sby classes -d ../build/formal/classes
-   cd formal && sby -f kv_rename_inv.sby names_narrow -d ../build/formal/names_narrow
-   cd formal && sby -f kv_rename_inv.sby classes_narrow -d ../build/formal/classes_narrow
-   cd formal && sby -f kv_rename_inv.sby reach -d ../build/formal/reach
+   make formal BUILD=build
+   cd formal && sby -f kv_rename_inv.sby prove -d ../build/formal/prove
 
-Every task exits with a non-zero status on a failed assertion, an
-unreached cover, or when it has run for an hour without an answer.
+The target runs the tasks in waves of at most three solver processes and
+fails unless every task ends in ``DONE (PASS``. A failed assertion, an
+unreached cover, or an hour without an answer all fail it, so ``make
+formal`` fails for as long as the induction step is undecided.
 
-Induction
----------
+Induction runs
+--------------
 
-The ``prove`` task runs k-induction at depth 4. Its base case passes and
-its induction step fails, in about 5 minutes in all, so the result is
-undecided and the task is not part of the regular run. The counterexample
-to induction starts from a state that reset cannot reach, in which several
-DS slots carry tag 31, outside the 24 registers.
+Every run of the step so far ended in a counterexample from a state that
+reset cannot reach, and each one added or corrected an invariant:
 
-A proof by induction needs invariants that tie every state element to the
-model. We have not written them. They would have to cover at least:
+- two checkpoints of one thread in a single DS group, whose older snapshot
+  would have held the younger branch's write, so ``a_ckpt_slots`` now
+  requires a checkpoint to close its thread's part of a stage;
+- an RN2 slot whose allocation bit disagreed with its destination, so
+  ``a_rn2`` now ties the two;
+- a thread whose ids wrapped between DS and the next id, where the stage
+  count was read as a 32-bit difference, so ``a_stages`` now takes it in
+  the width of a queue position. This one was a false invariant, which a
+  bounded run past the wrap would also have found.
 
-- the in-flight bits, owners and ids of each free list against the new tags
-  of the uncommitted micro-ops;
-- the map's valid bits, owners and names against the committed mapping and
-  the newest uncommitted writer of each register;
-- the committed vector against the committed mapping;
-- each live checkpoint's snapshot against the mapping just after its
-  branch, and the checkpoint table against the model's checkpoints;
-- the RN2, previous-group and DS registers of rename against the micro-ops
-  the model has in those stages, including the lookups done in RN1.
+On the shared machine, at a load average of 60 to 76 on eight cores, each
+of these counterexamples took 3 to 38 minutes of wall time after three to
+four minutes of elaboration. The step with the corrected set was still
+running with Yices (the solver of ``prove``) when this was written.
+
+Split proof
+-----------
+
+With ``KV_FORMAL_SPLIT`` defined, the harness assumes that every assertion
+held one cycle earlier (``all_ok_q``). A task can then keep only some of the
+assertions and still prove an induction step over the whole set, and the
+set is proved once every such task passes. It is meant to spread the step
+over several solver processes once the set is inductive. No split task has
+finished yet.
+
+Simulation checkers
+-------------------
+
+Every top-level test binds ``rtl/chk/kv_regs_chk.sv`` and
+``rtl/chk/kv_engine_chk.sv`` to ``kv_engine`` through ``rtl/chk/kv_chk.f``,
+so the concurrent assertions below run in every test of
+``dv/tests/top.list`` and in ``make spike``. Reset cycles are excluded.
+
+``kv_regs_chk`` keeps its own record of the uncommitted destinations,
+written from ``kv_ds_if`` and cleared by ``kv_commit_if`` and by kills, and
+checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - harness counterpart
+   * - ``a_free_mapped``, ``a_free_awaiting``, ``a_mapped_awaiting``,
+       ``a_classified``, ``a_awaiting_once``
+     - the same names
+   * - ``a_committed_once``
+     - ``a_committed_once``
+   * - ``a_inflight``
+     - ``a_inflight``
+   * - ``a_queue``
+     - ``a_queue``
+
+In simulation a register is awaiting release when it is the old tag of an
+uncommitted micro-op. The proof also counts the new tag of a superseded
+writer, which ``a_held`` shows is the old tag of its successor, so the two
+classes agree wherever the chain holds.
+
+``kv_engine_chk`` carries ``a_int_one_entry`` and ``a_fp_one_entry``, the
+counterparts of ``a_name_mapped`` and ``a_name_once``, and the flush
+isolation checks below.
+
+The remaining strengthening invariants (``a_held``, ``a_map_exact``,
+``a_rn2``, ``a_renaming``, ``a_rn1``, ``a_stages``, the checkpoint and
+snapshot assertions) are stated against the harness model and have no
+concurrent counterpart yet.
+
+Flush isolation
+---------------
+
+The third invariant is checked in simulation only. In the cycle after any
+kill, ``kv_engine_chk`` compares each thread that was not killed with the
+cycle before. Such a thread may change only through its own rename writes
+(its DS slots in the cycle after), its own commits, its own dispatch and
+branch resolutions. The state compared:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - state of the spared thread
+   * - ``a_flush_map``
+     - valid bit, owner and name of every map entry it owns, in both
+       classes
+   * - ``a_flush_committed``
+     - committed vector bits of the registers it owns
+   * - ``a_flush_free_list``
+     - in-flight bit, owner and reorder buffer id of its in-flight registers
+   * - ``a_flush_rob``
+     - head and tail of its reorder buffer queue, which move only with its
+       own commits and dispatch
+   * - ``a_flush_checkpoints``
+     - used bit, thread and branch id of each of its checkpoints, and the
+       snapshot contents of each
+
+The multi-thread tests of ``dv/tests/top.list`` exercise it: the
+``tb_smt2_*`` and ``tb_smt4_*`` tests, ``tb_mode_switch``, ``tb_apb``,
+``tb_recovery_short``, ``tb_corner_*`` and ``tb_irq_head``.
+
+With both checkers in place, ``tb_smt2_rr_random``, ``tb_smt2_icount_random``,
+``tb_smt4_rr_random``, ``tb_corner_recoveries``, ``tb_corner_released_kill``,
+``tb_mode_switch`` and ``tb_random_init`` passed at seed 1. The rest of the
+list has not been run with them yet.
 
 Not proved
 ----------
 
-- Either invariant beyond the depths above. The first invariant is
-  checked through cycle 6 only, the first cycle in which a commit or a
-  restore can be seen, and six-slot groups only through cycle 5.
+- Either register invariant beyond the bounded depths above, until the
+  induction step passes. The first invariant is checked through cycle 6
+  only, the first cycle in which a commit or a restore can be seen, and
+  six-slot groups only through cycle 5.
 - The one- and four-thread reorder buffer layouts, the product and place
   and route sizes, and a mode change.
 - Thread select, dispatch, the reorder buffer and the flush controller. The
-  harness assumes their behavior, and only the simulation checker below
-  sees the real units together.
-- The third invariant, that a flush of one thread changes no other
-  thread's state.
-
-Simulation checker
-------------------
-
-``rtl/chk/kv_engine_chk.sv`` is bound to ``kv_engine`` and checks the same
-invariants as concurrent assertions in every top-level simulation, reset
-excluded:
-
-- no register is both free and valid in the map (``a_int_free_not_valid``,
-  ``a_fp_free_not_valid``);
-- every thread and architectural register has exactly one valid map entry
-  (``a_int_one_entry``, ``a_fp_one_entry``);
-- free, mapped and held registers add up to the number of registers
-  (``a_int_conserved``, ``a_fp_conserved``).
-
-The held count is the sum of dispatch's per-thread in-flight counts
-(``kv_credit_if.int_inflight`` and ``fp_inflight``) less the tags RN1 takes
-in the cycle, since dispatch counts a grant from the cycle after thread
-select while the free list gives up the tags only at the RN1 take. The
-count is not checked in a restore cycle, because dispatch already shows the
-restored counts while the map and the free lists change at the end of that
-cycle. The checker reads the free vectors and the map's architectural names
-through hierarchical references into ``kv_free_list`` and ``kv_map_cam``.
+  harness assumes their behavior, and only the simulation checkers see the
+  real units together.
+- The third invariant, which is checked in simulation only.

@@ -1,20 +1,32 @@
 [tasks]
 prove
+names: bmc full
+classes: bmc full
+names_narrow: bmc names narrow
+classes_narrow: bmc classes narrow
 reach
 
 [options]
 prove: mode prove
 prove: depth 1
+bmc: mode bmc
+full: depth 6
+names_narrow: depth 8
+classes_narrow: depth 7
 reach: mode cover
 reach: depth 9
 timeout 3600
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+~prove: smtbmc bitwuzla
 
 [script]
-read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+~narrow: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 prep -top kv_formal_rename
+names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* %d
+classes: chformal -assert -remove t:$check kv_formal_rename/*a_free_* kv_formal_rename/*a_mapped_* kv_formal_rename/*a_classified* kv_formal_rename/*a_awaiting_* kv_formal_rename/*a_ds_order* kv_formal_rename/*pop_in_queue* %u %u %u %u %u %d
 reach: chformal -assert -remove
 
 [files]
