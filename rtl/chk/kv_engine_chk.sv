@@ -275,10 +275,12 @@ module kv_engine_chk
   end
 
   // Registers named by last cycle's rename writes (now on DS) and commits
-  logic [INT_PREGS-1:0] int_renamed;
-  logic [FP_PREGS-1:0]  fp_renamed;
-  logic [INT_PREGS-1:0] int_retired;
-  logic [FP_PREGS-1:0]  fp_retired;
+  localparam int unsigned TAGS = 1 << PTAG_W;
+
+  logic [TAGS-1:0] int_renamed;
+  logic [TAGS-1:0] fp_renamed;
+  logic [TAGS-1:0] int_retired;
+  logic [TAGS-1:0] fp_retired;
 
   always_comb begin
     int_renamed = '0;
