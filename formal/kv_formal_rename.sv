@@ -685,7 +685,7 @@ module kv_formal_rename
   // STRENGTHENING INVARIANTS
   // The proof by induction starts from any state that satisfies every
   // assertion, so the assertions below tie each register of the units to the
-  // in-order model. They are proved together with the register invariants.
+  // in-order model. They are checked in the same tasks as the register invariants.
   localparam int unsigned SNAP_FP_BASE = INT_PREGS;
 
   pvec_t   [1:0]                map_valid;
