@@ -275,8 +275,9 @@ reset cannot reach, and each one added or corrected an invariant:
 
 On the shared machine, at a load average of 60 to 76 on eight cores, each
 of these counterexamples took 3 to 38 minutes of wall time after three to
-four minutes of elaboration. The step with the corrected set was still
-running with Yices (the solver of ``prove``) when this was written.
+four minutes of elaboration. The step with the corrected set had run
+for more than 30 minutes with Yices (the solver of ``prove``) without an
+answer when this was written.
 
 Split proof
 -----------
@@ -285,8 +286,9 @@ With ``KV_FORMAL_SPLIT`` defined, the harness assumes that every assertion
 held one cycle earlier (``all_ok_q``). A task can then keep only some of the
 assertions and still prove an induction step over the whole set, and the
 set is proved once every such task passes. It is meant to spread the step
-over several solver processes once the set is inductive. No split task has
-finished yet.
+over several solver processes once the set is inductive. A pair of split
+tasks (``a_snapshot`` alone, and every other assertion) had run for more
+than 30 minutes each without an answer when this was written.
 
 Simulation checkers
 -------------------
