@@ -286,8 +286,9 @@ With ``KV_FORMAL_SPLIT`` defined, the harness assumes that every assertion
 held one cycle earlier (``all_ok_q``). A task can then keep only some of the
 assertions and still prove an induction step over the whole set, and the
 set is proved once every such task passes. It is meant to spread the step
-over several solver processes once the set is inductive. A pair of split
-tasks (``a_snapshot`` alone, and every other assertion) had run for more
+over several solver processes once the set is inductive. The pair of split
+tasks in ``formal/kv_rename_inv.sby`` (``split_snapshot`` with
+``a_snapshot`` alone, ``split_rest`` with every other assertion) had run for more
 than 30 minutes each without an answer when this was written.
 
 Simulation checkers

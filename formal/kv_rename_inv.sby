@@ -1,14 +1,18 @@
 [tasks]
-prove
-names: bmc full
-classes: bmc full
+prove: plain
+split_snapshot: split
+split_rest: split
+names: bmc full plain
+classes: bmc full plain
 names_narrow: bmc names narrow
 classes_narrow: bmc classes narrow
-reach
+reach: plain
 
 [options]
 prove: mode prove
 prove: depth 1
+split: mode prove
+split: depth 1
 bmc: mode bmc
 full: depth 6
 names_narrow: depth 8
@@ -19,15 +23,19 @@ timeout 3600
 
 [engines]
 prove: smtbmc yices
+split: smtbmc yices
 ~prove: smtbmc bitwuzla
 
 [script]
-~narrow: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+plain: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 prep -top kv_formal_rename
 names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* %d
 classes: chformal -assert -remove t:$check kv_formal_rename/*a_free_* kv_formal_rename/*a_mapped_* kv_formal_rename/*a_classified* kv_formal_rename/*a_awaiting_* kv_formal_rename/*a_ds_order* kv_formal_rename/*pop_in_queue* %u %u %u %u %u %d
 reach: chformal -assert -remove
+split_snapshot: chformal -assert -remove t:$check kv_formal_rename/*a_snapshot* %d
+split_rest: chformal -assert -remove kv_formal_rename/*a_snapshot*
 
 [files]
 ../rtl/kv_pkg.sv
