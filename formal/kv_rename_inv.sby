@@ -24,7 +24,8 @@ timeout 3600
 [engines]
 prove: smtbmc yices
 split: smtbmc yices
-~prove: smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 
 [script]
 split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
