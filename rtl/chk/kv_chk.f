@@ -15,3 +15,4 @@ kv_ctrl_apb_chk.sv
 kv_perf_counters_chk.sv
 kv_engine_chk.sv
 kv_select_chk.sv
+kv_regs_chk.sv
