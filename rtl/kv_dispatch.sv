@@ -144,35 +144,58 @@ module kv_dispatch
   end
 
   // SOURCE READINESS
-  function automatic logic [SHADOW_SLOTS:0] source_state(input logic src_valid,
-                                                         input rclass_e src_class,
-                                                         input ptag_t tag,
-                                                         input int unsigned slot,
-                                                         input rn_slot_t [WIDTH-1:0] group,
-                                                         input logic [WIDTH-1:0] group_writes,
-                                                         input logic [NUM_WAKE-1:0] valid,
-                                                         input wakeup_t [NUM_WAKE-1:0] bus,
-                                                         input logic table_ready,
-                                                         input shadow_t table_shadow,
-                                                         input shadow_t close_mask,
-                                                         input shadow_t cancel_mask);
+  // The tables are read through views padded to a power of two, so a tag past
+  // the last register reads not ready in the netlist as in simulation.
+  localparam int unsigned INT_VIEW = 2 ** INT_IDX_W;
+  localparam int unsigned FP_VIEW = 2 ** FP_IDX_W;
+
+  typedef logic [INT_VIEW-1:0] int_ready_view_t;
+  typedef shadow_t [INT_VIEW-1:0] int_shadow_view_t;
+  typedef logic [FP_VIEW-1:0] fp_ready_view_t;
+  typedef shadow_t [FP_VIEW-1:0] fp_shadow_view_t;
+
+  int_ready_view_t  int_ready_view;
+  int_shadow_view_t int_shadow_view;
+  fp_ready_view_t   fp_ready_view;
+  fp_shadow_view_t  fp_shadow_view;
+
+  assign int_ready_view = int_ready_view_t'(int_ready_q);
+  assign int_shadow_view = int_shadow_view_t'(int_shadow_q);
+  assign fp_ready_view = fp_ready_view_t'(fp_ready_q);
+  assign fp_shadow_view = fp_shadow_view_t'(fp_shadow_q);
+
+  // {ready, shadow} of one source of slot, seen at DS
+  // verilator lint_off UNUSEDSIGNAL
+  // The architectural name of the source is not needed once it is renamed.
+  function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
+                                                         input int unsigned slot);
+    // verilator lint_on UNUSEDSIGNAL
     logic [NUM_WAKE-1:0] match;
+    logic                table_ready;
+    shadow_t             table_shadow;
     logic                ready;
     shadow_t             shadow;
-    if (!src_valid) return {1'b1, shadow_t'(0)};
+    if (!src.valid) return {1'b1, shadow_t'(0)};
     for (int older = 0; older < WIDTH; older++) begin
-      if ((older < slot) && group_writes[older] && (group[older].uop.dst.rclass == src_class)
-          && (group[older].pdst == tag)) begin
+      if ((older < slot) && writes_dst[older] && (ds_in.slot[older].uop.dst.rclass == src.rclass)
+          && (ds_in.slot[older].pdst == tag)) begin
         return '0;
       end
     end
-    match = wake_match(src_class, tag, bus, valid);
+    if (src.rclass == RC_INT) begin
+      table_ready = int_ready_view[INT_IDX_W'(tag)];
+      table_shadow = int_shadow_view[INT_IDX_W'(tag)];
+    end else begin
+      table_ready = fp_ready_view[FP_IDX_W'(tag)];
+      table_shadow = fp_shadow_view[FP_IDX_W'(tag)];
+    end
+    match = wake_match(src.rclass, tag, wake.wake, wake_live);
     if (match != '0) begin
       ready = 1'b1;
-      shadow = wake_shadow(match, bus) & ~close_mask;
+      shadow = wake_shadow(match, wake.wake) & ~wake.close_mask;
     end else begin
-      ready = table_ready && ((table_shadow & cancel_mask) == '0);
-      shadow = ready ? (table_shadow & ~close_mask) : '0;
+      ready = table_ready && ((table_shadow & wake.cancel_mask) == '0);
+      shadow = ready ? (table_shadow & ~wake.close_mask) : '0;
     end
     return {ready, shadow};
   endfunction
@@ -233,27 +256,9 @@ module kv_dispatch
         end
       end
 
-      state1 = source_state(slot.uop.src1.valid, slot.uop.src1.rclass, slot.psrc1, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src1.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc1)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc1)],
-                            (slot.uop.src1.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc1)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc1)],
-                            wake.close_mask, wake.cancel_mask);
-      state2 = source_state(slot.uop.src2.valid, slot.uop.src2.rclass, slot.psrc2, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src2.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc2)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc2)],
-                            (slot.uop.src2.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc2)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc2)],
-                            wake.close_mask, wake.cancel_mask);
-      state3 = source_state(slot.uop.src3.valid, slot.uop.src3.rclass, slot.psrc3, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src3.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc3)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc3)],
-                            (slot.uop.src3.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc3)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc3)],
-                            wake.close_mask, wake.cancel_mask);
+      state1 = source_state(slot.uop.src1, slot.psrc1, s);
+      state2 = source_state(slot.uop.src2, slot.psrc2, s);
+      state3 = source_state(slot.uop.src3, slot.psrc3, s);
 
       entry[s].tid = slot.tid;
       entry[s].rob = slot.rob;

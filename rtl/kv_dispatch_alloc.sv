@@ -12,150 +12,291 @@ module kv_dispatch_alloc
     kv_wb_if.unit wbus
 );
 
-  // Pointers are kept as an offset into the thread's queue with a wrap bit
-  // above it, so a repartition only has to clear them. Queue sizes need not
-  // be powers of two (48 store ids).
-  localparam int unsigned CALC_W = 16;
-
-  typedef logic [CALC_W-1:0] calc_t;
+  // Every counter is a register fed by events flopped one cycle earlier, and
+  // the credits show its next value, so thread select sees the grants and
+  // commits of the previous cycle exactly as before. Pointers are absolute ids
+  // (wrap bit above the index) inside the thread's range of cfg.part.
   typedef logic [ROB_ID_W-1:0] rob_ptr_t;
   typedef logic [LQ_ID_W-1:0] lq_ptr_t;
   typedef logic [SQ_ID_W-1:0] sq_ptr_t;
+  typedef logic [ROB_COUNT_W-1:0] rob_count_t;
+  typedef logic [LQ_ID_W-1:0] lq_count_t;
+  typedef logic [SQ_ID_W-1:0] sq_count_t;
   typedef logic [PCOUNT_W-1:0] reg_count_t;
+  typedef logic [TAKE_W-1:0] take_t;
+  typedef logic [1:0] pair_t;
 
-  function automatic calc_t queue_size(input int unsigned ids, input mode_e mode);
-    return calc_t'(ids >> mode_shift(mode));
-  endfunction
-
-  function automatic calc_t offset_of(input calc_t pointer, input int unsigned idx_w);
-    return pointer & ((calc_t'(1) << idx_w) - 1);
-  endfunction
-
-  function automatic calc_t pointer_advance(input calc_t pointer, input calc_t count,
-                                            input int unsigned idx_w, input int unsigned ids,
-                                            input mode_e mode);
-    calc_t offset;
-    logic  wrap;
-    offset = offset_of(pointer, idx_w) + count;
-    wrap = pointer[idx_w];
-    if (offset >= queue_size(ids, mode)) begin
-      offset -= queue_size(ids, mode);
+  // POINTER ARITHMETIC
+  // The index stays below end, and a count never exceeds the queue size, so
+  // one subtraction of the size is enough on a wrap.
+  function automatic rob_ptr_t rob_advance(input rob_ptr_t pointer, input take_t count,
+                                           input rob_count_t last, input rob_count_t size);
+    rob_count_t index;
+    logic       wrap;
+    index = rob_count_t'(pointer[ROB_IDX_W-1:0]) + rob_count_t'(count);
+    wrap = pointer[ROB_IDX_W];
+    if (index >= last) begin
+      index = index - size;
       wrap = !wrap;
     end
-    return offset | (calc_t'(wrap) << idx_w);
+    return {wrap, index[ROB_IDX_W-1:0]};
   endfunction
 
-  function automatic calc_t pointer_free(input calc_t tail, input calc_t head,
-                                         input int unsigned idx_w, input int unsigned ids,
-                                         input mode_e mode);
-    if (tail[idx_w] == head[idx_w]) begin
-      return queue_size(ids, mode) - offset_of(tail, idx_w) + offset_of(head, idx_w);
+  function automatic lq_ptr_t lq_advance(input lq_ptr_t pointer, input take_t count,
+                                         input lq_count_t last, input lq_count_t size);
+    lq_count_t index;
+    logic      wrap;
+    index = lq_count_t'(pointer[LQ_IDX_W-1:0]) + lq_count_t'(count);
+    wrap = pointer[LQ_IDX_W];
+    if (index >= last) begin
+      index = index - size;
+      wrap = !wrap;
     end
-    return offset_of(head, idx_w) - offset_of(tail, idx_w);
+    return {wrap, index[LQ_IDX_W-1:0]};
   endfunction
 
-  function automatic calc_t pointer_to_id(input calc_t pointer, input tid_t thread,
-                                          input int unsigned idx_w, input int unsigned ids,
-                                          input mode_e mode);
-    return (queue_size(ids, mode) * calc_t'(thread) + offset_of(pointer, idx_w))
-           | (calc_t'(pointer[idx_w]) << idx_w);
+  function automatic sq_ptr_t sq_advance(input sq_ptr_t pointer, input take_t count,
+                                         input sq_count_t last, input sq_count_t size);
+    sq_count_t index;
+    logic      wrap;
+    index = sq_count_t'(pointer[SQ_IDX_W-1:0]) + sq_count_t'(count);
+    wrap = pointer[SQ_IDX_W];
+    if (index >= last) begin
+      index = index - size;
+      wrap = !wrap;
+    end
+    return {wrap, index[SQ_IDX_W-1:0]};
   endfunction
 
-  function automatic calc_t id_to_pointer(input calc_t id, input tid_t thread,
-                                          input int unsigned idx_w, input int unsigned ids,
-                                          input mode_e mode);
-    return (offset_of(id, idx_w) - queue_size(ids, mode) * calc_t'(thread))
-           | (calc_t'(id[idx_w]) << idx_w);
+  // Entries from head up to tail, both of one thread's range
+  function automatic rob_count_t rob_distance(input rob_ptr_t head, input rob_ptr_t tail,
+                                              input rob_count_t size);
+    rob_count_t diff;
+    diff = rob_count_t'(tail[ROB_IDX_W-1:0]) - rob_count_t'(head[ROB_IDX_W-1:0]);
+    return (head[ROB_IDX_W] != tail[ROB_IDX_W]) ? diff + size : diff;
   endfunction
+
+  function automatic lq_count_t lq_distance(input lq_ptr_t head, input lq_ptr_t tail,
+                                            input lq_count_t size);
+    lq_count_t diff;
+    diff = lq_count_t'(tail[LQ_IDX_W-1:0]) - lq_count_t'(head[LQ_IDX_W-1:0]);
+    return (head[LQ_IDX_W] != tail[LQ_IDX_W]) ? diff + size : diff;
+  endfunction
+
+  function automatic sq_count_t sq_distance(input sq_ptr_t head, input sq_ptr_t tail,
+                                            input sq_count_t size);
+    sq_count_t diff;
+    diff = sq_count_t'(tail[SQ_IDX_W-1:0]) - sq_count_t'(head[SQ_IDX_W-1:0]);
+    return (head[SQ_IDX_W] != tail[SQ_IDX_W]) ? diff + size : diff;
+  endfunction
+
+  // FLOPPED EVENTS
+  // A thread's grant in its own restore cycle belongs to a group that the
+  // kill drops, so it is never counted.
+  take_t [NUM_THREADS-1:0] grant_rob_q;
+  take_t [NUM_THREADS-1:0] grant_lq_q;
+  take_t [NUM_THREADS-1:0] grant_sq_q;
+  take_t [NUM_THREADS-1:0] grant_int_q;
+  take_t [NUM_THREADS-1:0] grant_fp_q;
+  take_t [NUM_THREADS-1:0] commit_rob_q;
+  take_t [NUM_THREADS-1:0] commit_lq_q;
+  pair_t [NUM_THREADS-1:0] commit_sq_q;
+  take_t [NUM_THREADS-1:0] commit_int_q;
+  take_t [NUM_THREADS-1:0] commit_fp_q;
+  pair_t [NUM_THREADS-1:0] drain_sq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_rob_q <= '0;
+      grant_lq_q <= '0;
+      grant_sq_q <= '0;
+      grant_int_q <= '0;
+      grant_fp_q <= '0;
+      commit_rob_q <= '0;
+      commit_lq_q <= '0;
+      commit_sq_q <= '0;
+      commit_int_q <= '0;
+      commit_fp_q <= '0;
+      drain_sq_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (flush.kill[t].valid) begin
+          grant_rob_q[t] <= '0;
+          grant_lq_q[t] <= '0;
+          grant_sq_q[t] <= '0;
+          grant_int_q[t] <= '0;
+          grant_fp_q[t] <= '0;
+        end else begin
+          grant_rob_q[t] <= credit.grant_rob[t];
+          grant_lq_q[t] <= credit.grant_lq[t];
+          grant_sq_q[t] <= credit.grant_sq[t];
+          grant_int_q[t] <= credit.grant_int[t];
+          grant_fp_q[t] <= credit.grant_fp[t];
+        end
+      end
+      commit_rob_q <= commit.count;
+      commit_lq_q <= commit.load_count;
+      commit_sq_q <= commit.store_count;
+      commit_int_q <= commit.int_count;
+      commit_fp_q <= commit.fp_count;
+      drain_sq_q <= wbus.st_drained;
+    end
+  end
 
   // COUNTERS
+  // fresh_q marks the first cycle after reset or a repartition, when every
+  // pointer is loaded with the base of the partition now in force.
+  logic                         fresh_q;
   rob_ptr_t   [NUM_THREADS-1:0] rob_tail_q;
   rob_ptr_t   [NUM_THREADS-1:0] rob_head_q;
+  rob_count_t [NUM_THREADS-1:0] rob_used_q;
   lq_ptr_t    [NUM_THREADS-1:0] lq_tail_q;
   lq_ptr_t    [NUM_THREADS-1:0] lq_head_q;
+  lq_count_t  [NUM_THREADS-1:0] lq_used_q;
   sq_ptr_t    [NUM_THREADS-1:0] sq_tail_q;
   sq_ptr_t    [NUM_THREADS-1:0] sq_commit_q;  // committed, not yet drained
   sq_ptr_t    [NUM_THREADS-1:0] sq_head_q;
+  sq_count_t  [NUM_THREADS-1:0] sq_used_q;
   reg_count_t [NUM_THREADS-1:0] int_alloc_q;
   reg_count_t [NUM_THREADS-1:0] int_commit_q;
+  reg_count_t [NUM_THREADS-1:0] int_inflight_q;
   reg_count_t [NUM_THREADS-1:0] fp_alloc_q;
   reg_count_t [NUM_THREADS-1:0] fp_commit_q;
+  reg_count_t [NUM_THREADS-1:0] fp_inflight_q;
 
   rob_ptr_t   [NUM_THREADS-1:0] rob_tail_d;
   rob_ptr_t   [NUM_THREADS-1:0] rob_head_d;
+  rob_count_t [NUM_THREADS-1:0] rob_used_d;
   lq_ptr_t    [NUM_THREADS-1:0] lq_tail_d;
   lq_ptr_t    [NUM_THREADS-1:0] lq_head_d;
+  lq_count_t  [NUM_THREADS-1:0] lq_used_d;
   sq_ptr_t    [NUM_THREADS-1:0] sq_tail_d;
   sq_ptr_t    [NUM_THREADS-1:0] sq_commit_d;
   sq_ptr_t    [NUM_THREADS-1:0] sq_head_d;
+  sq_count_t  [NUM_THREADS-1:0] sq_used_d;
   reg_count_t [NUM_THREADS-1:0] int_alloc_d;
   reg_count_t [NUM_THREADS-1:0] int_commit_d;
+  reg_count_t [NUM_THREADS-1:0] int_inflight_d;
   reg_count_t [NUM_THREADS-1:0] fp_alloc_d;
   reg_count_t [NUM_THREADS-1:0] fp_commit_d;
+  reg_count_t [NUM_THREADS-1:0] fp_inflight_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       alloc_state_t restore;
+      rob_ptr_t     rob_base;
+      lq_ptr_t      lq_base;
+      sq_ptr_t      sq_base;
       restore = ckpt.restore_state[t];
+      rob_base = rob_ptr_t'(cfg.part.rob_base[t]);
+      lq_base = lq_ptr_t'(cfg.part.lq_base[t]);
+      sq_base = sq_ptr_t'(cfg.part.sq_base[t]);
 
-      // Releases
-      rob_head_d[t] = rob_ptr_t'(pointer_advance(calc_t'(rob_head_q[t]), calc_t'(commit.count[t]),
-                                                 ROB_IDX_W, ROB_ENTRIES, cfg.mode));
-      lq_head_d[t] = lq_ptr_t'(pointer_advance(calc_t'(lq_head_q[t]), calc_t'(commit.load_count[t]),
-                                               LQ_IDX_W, LQ_IDS, cfg.mode));
-      sq_commit_d[t] = sq_ptr_t'(pointer_advance(calc_t'(sq_commit_q[t]),
-          calc_t'(commit.store_count[t]), SQ_IDX_W, SQ_IDS, cfg.mode));
-      sq_head_d[t] = sq_ptr_t'(pointer_advance(calc_t'(sq_head_q[t]), calc_t'(wbus.st_drained[t]),
-                                               SQ_IDX_W, SQ_IDS, cfg.mode));
-      int_commit_d[t] = int_commit_q[t] + reg_count_t'(commit.int_count[t]);
-      fp_commit_d[t] = fp_commit_q[t] + reg_count_t'(commit.fp_count[t]);
+      // Commits and drains
+      int_commit_d[t] = int_commit_q[t] + reg_count_t'(commit_int_q[t]);
+      fp_commit_d[t] = fp_commit_q[t] + reg_count_t'(commit_fp_q[t]);
+      if (fresh_q) begin
+        rob_head_d[t] = rob_base;
+        lq_head_d[t] = lq_base;
+        sq_commit_d[t] = sq_base;
+        sq_head_d[t] = sq_base;
+      end else begin
+        rob_head_d[t] = rob_advance(rob_head_q[t], commit_rob_q[t], cfg.part.rob_end[t],
+                                    cfg.part.rob_size);
+        lq_head_d[t] = lq_advance(lq_head_q[t], commit_lq_q[t], cfg.part.lq_end[t],
+                                  cfg.part.lq_size);
+        sq_commit_d[t] = sq_advance(sq_commit_q[t], take_t'(commit_sq_q[t]), cfg.part.sq_end[t],
+                                    cfg.part.sq_size);
+        sq_head_d[t] = sq_advance(sq_head_q[t], take_t'(drain_sq_q[t]), cfg.part.sq_end[t],
+                                  cfg.part.sq_size);
+      end
 
       // Allocation
-      if (flush.kill[t].valid && ckpt.restore_valid[t]) begin
-        rob_tail_d[t] = rob_ptr_t'(id_to_pointer(calc_t'(restore.rob_tail), tid_t'(t), ROB_IDX_W,
-                                                 ROB_ENTRIES, cfg.mode));
-        lq_tail_d[t] = lq_ptr_t'(id_to_pointer(calc_t'(restore.lq_tail), tid_t'(t), LQ_IDX_W, LQ_IDS,
-                                               cfg.mode));
-        sq_tail_d[t] = sq_ptr_t'(id_to_pointer(calc_t'(restore.sq_tail), tid_t'(t), SQ_IDX_W, SQ_IDS,
-                                               cfg.mode));
+      // A restore reloads the state stored with the checkpoint, and a full
+      // flush takes the next commit values, which hold the commits of the
+      // event cycle. The grants still flopped for the thread are dropped.
+      if (fresh_q) begin
+        rob_tail_d[t] = rob_base;
+        lq_tail_d[t] = lq_base;
+        sq_tail_d[t] = sq_base;
+        rob_used_d[t] = '0;
+        lq_used_d[t] = '0;
+        sq_used_d[t] = '0;
+        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int_q[t]);
+        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp_q[t]);
+        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int_q[t])
+                            - reg_count_t'(commit_int_q[t]);
+        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp_q[t])
+                           - reg_count_t'(commit_fp_q[t]);
+      end else if (flush.kill[t].valid && ckpt.restore_valid[t]) begin
+        rob_tail_d[t] = restore.rob_tail;
+        lq_tail_d[t] = restore.lq_tail;
+        sq_tail_d[t] = restore.sq_tail;
+        rob_used_d[t] = rob_distance(rob_head_d[t], restore.rob_tail, cfg.part.rob_size);
+        lq_used_d[t] = lq_distance(lq_head_d[t], restore.lq_tail, cfg.part.lq_size);
+        sq_used_d[t] = sq_distance(sq_head_d[t], restore.sq_tail, cfg.part.sq_size);
         int_alloc_d[t] = restore.int_alloc;
         fp_alloc_d[t] = restore.fp_alloc;
+        int_inflight_d[t] = restore.int_alloc - int_commit_d[t];
+        fp_inflight_d[t] = restore.fp_alloc - fp_commit_d[t];
       end else if (flush.kill[t].valid) begin
         rob_tail_d[t] = rob_head_d[t];
         lq_tail_d[t] = lq_head_d[t];
         sq_tail_d[t] = sq_commit_d[t];
+        rob_used_d[t] = '0;
+        lq_used_d[t] = '0;
+        sq_used_d[t] = sq_distance(sq_head_d[t], sq_commit_d[t], cfg.part.sq_size);
         int_alloc_d[t] = int_commit_d[t];
         fp_alloc_d[t] = fp_commit_d[t];
+        int_inflight_d[t] = '0;
+        fp_inflight_d[t] = '0;
       end else begin
-        rob_tail_d[t] = rob_ptr_t'(pointer_advance(calc_t'(rob_tail_q[t]), calc_t'(credit.grant_rob[t]),
-                                                   ROB_IDX_W, ROB_ENTRIES, cfg.mode));
-        lq_tail_d[t] = lq_ptr_t'(pointer_advance(calc_t'(lq_tail_q[t]), calc_t'(credit.grant_lq[t]),
-                                                 LQ_IDX_W, LQ_IDS, cfg.mode));
-        sq_tail_d[t] = sq_ptr_t'(pointer_advance(calc_t'(sq_tail_q[t]), calc_t'(credit.grant_sq[t]),
-                                                 SQ_IDX_W, SQ_IDS, cfg.mode));
-        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(credit.grant_int[t]);
-        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(credit.grant_fp[t]);
+        rob_tail_d[t] = rob_advance(rob_tail_q[t], grant_rob_q[t], cfg.part.rob_end[t],
+                                    cfg.part.rob_size);
+        lq_tail_d[t] = lq_advance(lq_tail_q[t], grant_lq_q[t], cfg.part.lq_end[t],
+                                  cfg.part.lq_size);
+        sq_tail_d[t] = sq_advance(sq_tail_q[t], grant_sq_q[t], cfg.part.sq_end[t],
+                                  cfg.part.sq_size);
+        rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob_q[t])
+                        - rob_count_t'(commit_rob_q[t]);
+        lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq_q[t]) - lq_count_t'(commit_lq_q[t]);
+        sq_used_d[t] = sq_used_q[t] + sq_count_t'(grant_sq_q[t]) - sq_count_t'(drain_sq_q[t]);
+        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int_q[t]);
+        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp_q[t]);
+        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int_q[t])
+                            - reg_count_t'(commit_int_q[t]);
+        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp_q[t])
+                           - reg_count_t'(commit_fp_q[t]);
       end
     end
   end
 
+  // Pointers and queue counts start again at every repartition
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.repartition) begin
+      fresh_q <= 1'b1;
       rob_tail_q <= '0;
       rob_head_q <= '0;
+      rob_used_q <= '0;
       lq_tail_q <= '0;
       lq_head_q <= '0;
+      lq_used_q <= '0;
       sq_tail_q <= '0;
       sq_commit_q <= '0;
       sq_head_q <= '0;
+      sq_used_q <= '0;
     end else begin
+      fresh_q <= 1'b0;
       rob_tail_q <= rob_tail_d;
       rob_head_q <= rob_head_d;
+      rob_used_q <= rob_used_d;
       lq_tail_q <= lq_tail_d;
       lq_head_q <= lq_head_d;
+      lq_used_q <= lq_used_d;
       sq_tail_q <= sq_tail_d;
       sq_commit_q <= sq_commit_d;
       sq_head_q <= sq_head_d;
+      sq_used_q <= sq_used_d;
     end
   end
 
@@ -163,52 +304,35 @@ module kv_dispatch_alloc
     if (!rst_n) begin
       int_alloc_q <= '0;
       int_commit_q <= '0;
+      int_inflight_q <= '0;
       fp_alloc_q <= '0;
       fp_commit_q <= '0;
+      fp_inflight_q <= '0;
     end else begin
       int_alloc_q <= int_alloc_d;
       int_commit_q <= int_commit_d;
+      int_inflight_q <= int_inflight_d;
       fp_alloc_q <= fp_alloc_d;
       fp_commit_q <= fp_commit_d;
+      fp_inflight_q <= fp_inflight_d;
     end
   end
 
   // CREDITS
-  // A thread in its restore cycle shows the state it is restored to.
+  // Next values, so a thread in its restore cycle already shows the state it
+  // is restored to.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rob_ptr_t   rob_tail;
-      lq_ptr_t    lq_tail;
-      sq_ptr_t    sq_tail;
-      reg_count_t int_alloc;
-      reg_count_t fp_alloc;
-      if (flush.kill[t].valid) begin
-        rob_tail = rob_tail_d[t];
-        lq_tail = lq_tail_d[t];
-        sq_tail = sq_tail_d[t];
-        int_alloc = int_alloc_d[t];
-        fp_alloc = fp_alloc_d[t];
-      end else begin
-        rob_tail = rob_tail_q[t];
-        lq_tail = lq_tail_q[t];
-        sq_tail = sq_tail_q[t];
-        int_alloc = int_alloc_q[t];
-        fp_alloc = fp_alloc_q[t];
-      end
-      credit.rob_tail[t] = rob_id_t'(pointer_to_id(calc_t'(rob_tail), tid_t'(t), ROB_IDX_W, ROB_ENTRIES,
-                                                     cfg.mode));
-      credit.rob_free[t] = ROB_COUNT_W'(pointer_free(calc_t'(rob_tail), calc_t'(rob_head_q[t]),
-                                                     ROB_IDX_W, ROB_ENTRIES, cfg.mode));
-      credit.lq_tail[t] = lq_id_t'(pointer_to_id(calc_t'(lq_tail), tid_t'(t), LQ_IDX_W, LQ_IDS, cfg.mode));
-      credit.lq_free[t] = LQ_ID_W'(pointer_free(calc_t'(lq_tail), calc_t'(lq_head_q[t]),
-                                                LQ_IDX_W, LQ_IDS, cfg.mode));
-      credit.sq_tail[t] = sq_id_t'(pointer_to_id(calc_t'(sq_tail), tid_t'(t), SQ_IDX_W, SQ_IDS, cfg.mode));
-      credit.sq_free[t] = SQ_ID_W'(pointer_free(calc_t'(sq_tail), calc_t'(sq_head_q[t]),
-                                                SQ_IDX_W, SQ_IDS, cfg.mode));
-      credit.int_alloc[t] = int_alloc;
-      credit.fp_alloc[t] = fp_alloc;
-      credit.int_inflight[t] = int_alloc - int_commit_q[t];
-      credit.fp_inflight[t] = fp_alloc - fp_commit_q[t];
+      credit.rob_tail[t] = rob_tail_d[t];
+      credit.rob_free[t] = cfg.part.rob_size - rob_used_d[t];
+      credit.lq_tail[t] = lq_tail_d[t];
+      credit.lq_free[t] = cfg.part.lq_size - lq_used_d[t];
+      credit.sq_tail[t] = sq_tail_d[t];
+      credit.sq_free[t] = cfg.part.sq_size - sq_used_d[t];
+      credit.int_alloc[t] = int_alloc_d[t];
+      credit.fp_alloc[t] = fp_alloc_d[t];
+      credit.int_inflight[t] = int_inflight_d[t];
+      credit.fp_inflight[t] = fp_inflight_d[t];
     end
   end
 

@@ -50,16 +50,19 @@ module kv_rob
 
   // PARTITION
   // Pointers are kept relative to the thread's queue (wrap bit and offset),
-  // so a repartition only clears them and the bases follow cfg.mode.
+  // so a repartition only clears them. Queue sizes are powers of two, so the
+  // offset mask is every bit below the single bit set in the size.
   rob_idx_t                     part_mask;
   rob_count_t                   part_size;
   rob_idx_t   [NUM_THREADS-1:0] part_base;
 
   always_comb begin
-    part_mask = rob_idx_t'((ROB_ENTRIES - 1) >> mode_shift(cfg.mode));
-    part_size = rob_count_t'(part_mask) + rob_count_t'(1);
+    part_size = cfg.part.rob_size;
+    for (int i = 0; i < ROB_IDX_W; i++) begin
+      part_mask[i] = |(part_size >> (i + 1));
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      part_base[t] = rob_idx_t'(t) << (ROB_IDX_W - mode_shift(cfg.mode));
+      part_base[t] = cfg.part.rob_base[t][ROB_IDX_W-1:0];
     end
   end
 
@@ -423,9 +426,18 @@ module kv_rob
   end
 
   // SLOTS
+  // The second thread's window is padded to a power of two, because an
+  // unused slot can compute an offset past its last entry.
+  localparam int unsigned WIN_VIEW = 2 ** SLOT_W;
+
+  typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
+
+  win_view_t           second_win;
   logic    [WIDTH-1:0] slot_valid;
   tid_t    [WIDTH-1:0] slot_tid;
   rob_id_t [WIDTH-1:0] slot_id;
+
+  assign second_win = win_view_t'(win_id[second]);
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
@@ -439,7 +451,7 @@ module kv_rob
       end else if (second_k < second_take) begin
         slot_valid[i] = 1'b1;
         slot_tid[i] = second;
-        slot_id[i] = win_id[second][second_k[SLOT_W-1:0]];
+        slot_id[i] = second_win[second_k[SLOT_W-1:0]];
       end
     end
   end
@@ -591,29 +603,41 @@ module kv_rob
   end
 
   // IDLE
-  logic [OUTSTANDING_W-1:0] outstanding_q;
-  logic [OUTSTANDING_W-1:0] outstanding_d;
+  // Store releases and drains are counted from flops. Idle compares the next
+  // value of the count, so it still sees the events of the last cycle.
+  typedef logic [OUTSTANDING_W-1:0] outstanding_t;
+
+  store_count_t [NUM_THREADS-1:0] drained_q;
+  store_count_t                   released_q;
+  outstanding_t                   outstanding_q;
+  outstanding_t                   outstanding_d;
+  store_count_t                   released_d;
 
   always_comb begin
-    outstanding_d = outstanding_q;
+    released_d = '0;
     for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
-      outstanding_d = outstanding_d + OUTSTANDING_W'(release_d[j].valid);
+      released_d = released_d + store_count_t'(release_d[j].valid);
     end
+    outstanding_d = outstanding_q + outstanding_t'(released_q);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      outstanding_d = outstanding_d - OUTSTANDING_W'(wbus.st_drained[t]);
+      outstanding_d = outstanding_d - outstanding_t'(drained_q[t]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      released_q <= '0;
+      drained_q <= '0;
       outstanding_q <= '0;
     end else begin
+      released_q <= released_d;
+      drained_q <= wbus.st_drained;
       outstanding_q <= outstanding_d;
     end
   end
 
   always_comb begin
-    idle = outstanding_q == '0;
+    idle = outstanding_d == '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (occupancy[t] != '0) begin
         idle = 1'b0;

@@ -116,6 +116,7 @@ module tb_dispatch;
   int seen_flush;
   int seen_repartition;
   int seen_ds_kill;
+  int seen_tr2;
 
   function automatic int rand_range(input int low, input int high);
     if (high <= low) return low;
@@ -374,6 +375,150 @@ module tb_dispatch;
                size_of(SQ_IDS) - (c.sq_alloc - c.sq_head), u_credit_if.int_alloc[t],
                c.int_alloc % REG_MOD, u_credit_if.int_inflight[t],
                (c.int_alloc - c.int_commit) % REG_MOD);
+        errors++;
+      end
+    end
+  endtask
+
+  // ENTRY MODEL
+  // Every entry a thread holds is kept as its allocation number, and each
+  // count the credits show is recounted from the held entries every cycle.
+  int rob_held[NT][$];
+  int lq_held[NT][$];
+  int sq_held[NT][$];  // allocated, not committed
+  int sq_done[NT][$];  // committed, not drained
+  int int_held[NT][$];
+  int fp_held[NT][$];
+  int rob_next[NT];
+  int lq_next[NT];
+  int sq_next[NT];
+  int int_next[NT];
+  int fp_next[NT];
+
+  // Entries kept by a restore to the id or count given
+  function automatic int kept_by_id(ref int held[$], input int next, input int id, input int ids,
+                                    input int idx_w, input int t);
+    foreach (held[i]) begin
+      if (id_of(held[i], ids, idx_w, t) == id) return i;
+    end
+    if (id_of(next, ids, idx_w, t) == id) return held.size();
+    return -1;
+  endfunction
+
+  function automatic int kept_by_count(ref int held[$], input int next, input int count);
+    foreach (held[i]) begin
+      if (held[i] % REG_MOD == count) return i;
+    end
+    if (next % REG_MOD == count) return held.size();
+    return -1;
+  endfunction
+
+  task automatic reset_entries(input bit pointers_only);
+    for (int t = 0; t < NT; t++) begin
+      rob_held[t].delete();
+      lq_held[t].delete();
+      sq_held[t].delete();
+      sq_done[t].delete();
+      rob_next[t] = 0;
+      lq_next[t] = 0;
+      sq_next[t] = 0;
+      if (!pointers_only) begin
+        int_held[t].delete();
+        fp_held[t].delete();
+        int_next[t] = 0;
+        fp_next[t] = 0;
+      end
+    end
+  endtask
+
+  task automatic advance_entries();
+    for (int t = 0; t < NT; t++) begin
+      int keep;
+      repeat (int'(u_commit_if.count[t])) void'(rob_held[t].pop_front());
+      repeat (int'(u_commit_if.load_count[t])) void'(lq_held[t].pop_front());
+      repeat (int'(u_commit_if.store_count[t])) sq_done[t].push_back(sq_held[t].pop_front());
+      repeat (int'(u_wb_if.st_drained[t])) void'(sq_done[t].pop_front());
+      repeat (int'(u_commit_if.int_count[t])) void'(int_held[t].pop_front());
+      repeat (int'(u_commit_if.fp_count[t])) void'(fp_held[t].pop_front());
+
+      if (u_flush_if.kill[t].valid && u_flush_if.restore_ckpt[t]) begin
+        alloc_state_t state;
+        state = u_ckpt_if.restore_state[t];
+        keep = kept_by_id(rob_held[t], rob_next[t], int'(state.rob_tail), ROB_ENTRIES, ROB_IDX_W, t);
+        if (keep < rob_held[t].size()) rob_next[t] = rob_held[t][keep];
+        while (rob_held[t].size() > keep) void'(rob_held[t].pop_back());
+        keep = kept_by_id(lq_held[t], lq_next[t], int'(state.lq_tail), LQ_IDS, LQ_IDX_W, t);
+        if (keep < lq_held[t].size()) lq_next[t] = lq_held[t][keep];
+        while (lq_held[t].size() > keep) void'(lq_held[t].pop_back());
+        keep = kept_by_id(sq_held[t], sq_next[t], int'(state.sq_tail), SQ_IDS, SQ_IDX_W, t);
+        if (keep < sq_held[t].size()) sq_next[t] = sq_held[t][keep];
+        while (sq_held[t].size() > keep) void'(sq_held[t].pop_back());
+        keep = kept_by_count(int_held[t], int_next[t], int'(state.int_alloc));
+        if (keep < int_held[t].size()) int_next[t] = int_held[t][keep];
+        while (int_held[t].size() > keep) void'(int_held[t].pop_back());
+        keep = kept_by_count(fp_held[t], fp_next[t], int'(state.fp_alloc));
+        if (keep < fp_held[t].size()) fp_next[t] = fp_held[t][keep];
+        while (fp_held[t].size() > keep) void'(fp_held[t].pop_back());
+      end else if (u_flush_if.kill[t].valid) begin
+        if (rob_held[t].size() != 0) rob_next[t] = rob_held[t][0];
+        if (lq_held[t].size() != 0) lq_next[t] = lq_held[t][0];
+        if (sq_held[t].size() != 0) sq_next[t] = sq_held[t][0];
+        if (int_held[t].size() != 0) int_next[t] = int_held[t][0];
+        if (fp_held[t].size() != 0) fp_next[t] = fp_held[t][0];
+        rob_held[t].delete();
+        lq_held[t].delete();
+        sq_held[t].delete();
+        int_held[t].delete();
+        fp_held[t].delete();
+      end else begin
+        repeat (int'(u_credit_if.grant_rob[t])) rob_held[t].push_back(rob_next[t]++);
+        repeat (int'(u_credit_if.grant_lq[t])) lq_held[t].push_back(lq_next[t]++);
+        repeat (int'(u_credit_if.grant_sq[t])) sq_held[t].push_back(sq_next[t]++);
+        repeat (int'(u_credit_if.grant_int[t])) int_held[t].push_back(int_next[t]++);
+        repeat (int'(u_credit_if.grant_fp[t])) fp_held[t].push_back(fp_next[t]++);
+      end
+    end
+  endtask
+
+  // Credits against the recount of the held entries, after the clock edge
+  task automatic check_recount();
+    for (int t = 0; t < NT; t++) begin
+      int rob_free;
+      int lq_free;
+      int sq_free;
+      if (!u_cfg_if.active[t]) continue;
+      rob_free = size_of(ROB_ENTRIES) - rob_held[t].size();
+      lq_free = size_of(LQ_IDS) - lq_held[t].size();
+      sq_free = size_of(SQ_IDS) - sq_held[t].size() - sq_done[t].size();
+      if (int'(u_credit_if.rob_free[t]) != rob_free
+          || int'(u_credit_if.rob_tail[t]) != id_of(rob_next[t], ROB_ENTRIES, ROB_IDX_W, t)) begin
+        $error("cycle %0d: thread %0d reorder buffer free %0d tail %0d, recount %0d tail %0d", cycle, t,
+               u_credit_if.rob_free[t], u_credit_if.rob_tail[t], rob_free,
+               id_of(rob_next[t], ROB_ENTRIES, ROB_IDX_W, t));
+        errors++;
+      end
+      if (int'(u_credit_if.lq_free[t]) != lq_free
+          || int'(u_credit_if.lq_tail[t]) != id_of(lq_next[t], LQ_IDS, LQ_IDX_W, t)) begin
+        $error("cycle %0d: thread %0d load ids free %0d tail %0d, recount %0d tail %0d", cycle, t,
+               u_credit_if.lq_free[t], u_credit_if.lq_tail[t], lq_free,
+               id_of(lq_next[t], LQ_IDS, LQ_IDX_W, t));
+        errors++;
+      end
+      if (int'(u_credit_if.sq_free[t]) != sq_free
+          || int'(u_credit_if.sq_tail[t]) != id_of(sq_next[t], SQ_IDS, SQ_IDX_W, t)) begin
+        $error("cycle %0d: thread %0d store ids free %0d tail %0d, recount %0d tail %0d", cycle, t,
+               u_credit_if.sq_free[t], u_credit_if.sq_tail[t], sq_free,
+               id_of(sq_next[t], SQ_IDS, SQ_IDX_W, t));
+        errors++;
+      end
+      if (int'(u_credit_if.int_inflight[t]) != int_held[t].size()
+          || int'(u_credit_if.int_alloc[t]) != int_next[t] % REG_MOD
+          || int'(u_credit_if.fp_inflight[t]) != fp_held[t].size()
+          || int'(u_credit_if.fp_alloc[t]) != fp_next[t] % REG_MOD) begin
+        $error("cycle %0d: thread %0d registers in flight %0d/%0d allocated %0d/%0d, recount %0d/%0d allocated %0d/%0d",
+               cycle, t, u_credit_if.int_inflight[t], u_credit_if.fp_inflight[t],
+               u_credit_if.int_alloc[t], u_credit_if.fp_alloc[t], int_held[t].size(),
+               fp_held[t].size(), int_next[t] % REG_MOD, fp_next[t] % REG_MOD);
         errors++;
       end
     end
@@ -641,6 +786,7 @@ module tb_dispatch;
 
   task automatic reset_model();
     for (int t = 0; t < NT; t++) cnt[t] = '{default: 0};
+    reset_entries(1'b0);
     for (int p = 0; p < INT_PREGS; p++) begin
       int_ready[p] = 1;
       int_shadow[p] = '0;
@@ -700,10 +846,12 @@ module tb_dispatch;
     check_restore_view();
     check_ds();
     advance_counters();
+    advance_entries();
     advance_ready();
     @(posedge clk);
     #1;
     check_credit();
+    check_recount();
   endtask
 
   task automatic random_phase(input string name, input mode_e new_mode, input int cycles);
@@ -751,12 +899,14 @@ module tb_dispatch;
       cnt[t].sq_commit = 0;
       cnt[t].sq_head = 0;
     end
+    reset_entries(1'b1);
     u_cfg_if.repartition = 1'b0;
     mode = new_mode;
     u_cfg_if.mode = new_mode;
     u_cfg_if.active = mode_active(new_mode);
     #1;
     check_credit();
+    check_recount();
     seen_repartition++;
   endtask
 
@@ -799,16 +949,83 @@ module tb_dispatch;
     check_restore_view();
     check_ds();
     advance_counters();
+    advance_entries();
     advance_ready();
     @(posedge clk);
     #1;
     check_credit();
+    check_recount();
     quiet_inputs();
+  endtask
+
+  // FLUSH AFTER COMMITS OF THE SAME CYCLE
+  // A thread holds two addi and an ecall. In cycle R both addi commit and the
+  // ecall faults at the head, and in R+1 the thread is flushed. The flush must
+  // count the two commits of R, or the in-flight count becomes -2 and the
+  // register cap check never passes again.
+  task automatic tr2_case();
+    int t;
+    int cap;
+    int room;
+    int take;
+    t = (NT > 2) ? 2 : NT - 1;
+    cap = INT_PREGS - NT * ARCH_REGS - (NT - 1) * REG_RESERVE;
+
+    // Start from an empty thread
+    quiet_inputs();
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.kill[t].all = 1'b1;
+    step();
+    quiet_inputs();
+    step();
+
+    quiet_inputs();
+    u_credit_if.grant_rob[t] = TAKE_W'(3);
+    u_credit_if.grant_int[t] = TAKE_W'(2);
+    step();
+    quiet_inputs();
+    step();
+
+    quiet_inputs();
+    u_commit_if.count[t] = TAKE_W'(2);
+    u_commit_if.int_count[t] = TAKE_W'(2);
+    step();
+
+    quiet_inputs();
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.kill[t].all = 1'b1;
+    #2;
+    if (int'(u_credit_if.int_inflight[t]) != 0) begin
+      $error("cycle %0d: thread %0d has %0d integer registers in flight in its flush cycle, expected 0",
+             cycle, t, u_credit_if.int_inflight[t]);
+      errors++;
+    end
+    step();
+
+    quiet_inputs();
+    room = cap - int'(u_credit_if.int_inflight[t]);
+    if (int'(u_credit_if.int_inflight[t]) != 0 || room < 1) begin
+      $error("cycle %0d: thread %0d has %0d integer registers in flight after its flush, so the cap of %0d leaves room for %0d",
+             cycle, t, u_credit_if.int_inflight[t], cap, room);
+      errors++;
+    end
+    take = (room > WIDTH) ? WIDTH : ((room < 0) ? 0 : room);
+    u_credit_if.grant_rob[t] = TAKE_W'(take);
+    u_credit_if.grant_int[t] = TAKE_W'(take);
+    step();
+    quiet_inputs();
+    if (take == 0 || int'(u_credit_if.int_inflight[t]) != take) begin
+      $error("cycle %0d: thread %0d shows %0d integer registers in flight after a grant of %0d",
+             cycle, t, u_credit_if.int_inflight[t], take);
+      errors++;
+    end
+    seen_tr2++;
   endtask
 
   // MAIN
   initial begin
     int unsigned seed;
+    string       test_name;
     errors = 0;
     seen_wake_capture = 0;
     seen_close_capture = 0;
@@ -819,6 +1036,7 @@ module tb_dispatch;
     seen_flush = 0;
     seen_repartition = 0;
     seen_ds_kill = 0;
+    seen_tr2 = 0;
     seed = $urandom;
     $display("tb_dispatch: first random draw %0d", seed);
     mode = MODE_SMT4;
@@ -829,7 +1047,18 @@ module tb_dispatch;
     knob_hot = 70;
     do_reset();
 
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (test_name == "tr2") begin
+      tr2_case();
+      random_phase("after the flush", MODE_SMT4, 500);
+      tr2_case();
+      if (errors != 0) $fatal(1, "tb_dispatch: %0d errors", errors);
+      $display("TEST PASSED tb_dispatch tr2");
+      $finish;
+    end
+
     dr4_case();
+    tr2_case();
     random_phase("four threads", MODE_SMT4, 4000);
     repartition_to(MODE_SMT2);
     random_phase("two threads", MODE_SMT2, 3000);
@@ -854,7 +1083,7 @@ module tb_dispatch;
              seen_cancel_drop, seen_restore, seen_flush, seen_repartition, seen_ds_kill);
     if (seen_wake_capture == 0 || seen_close_capture == 0 || seen_cancel_source == 0
         || seen_group_dep == 0 || seen_cancel_drop == 0 || seen_restore == 0 || seen_flush == 0
-        || seen_repartition == 0) begin
+        || seen_repartition == 0 || seen_tr2 == 0) begin
       $error("a case of the random stimulus was never reached");
       errors++;
     end

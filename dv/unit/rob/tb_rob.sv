@@ -174,6 +174,24 @@ module tb_rob;
       fail($sformatf("st_release is %p, expected %p", st_release, exp.st_release));
     end
     if (idle !== exp.idle) fail($sformatf("idle is %b, expected %b", idle, exp.idle));
+    check_counts();
+  endfunction
+
+  // Counts of the unit against a recount of the model's entries
+  function automatic void check_counts();
+    int released;
+    released = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      released += model.released[t];
+      if (int'(u_dut.occupancy[t]) != model.q[t].size()) begin
+        fail($sformatf("thread %0d holds %0d entries, model %0d", t, u_dut.occupancy[t],
+                       model.q[t].size()));
+      end
+    end
+    if (int'(u_dut.outstanding_d) != released) begin
+      fail($sformatf("%0d stores released and not drained, model %0d", u_dut.outstanding_d,
+                     released));
+    end
   endfunction
 
   // STIMULUS HELPERS
