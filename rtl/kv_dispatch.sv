@@ -20,9 +20,11 @@ module kv_dispatch
 
   localparam int unsigned INT_IDX_W = $clog2(INT_PREGS);
   localparam int unsigned FP_IDX_W = $clog2(FP_PREGS);
+  localparam int unsigned BALANCE_W = $clog2(WIDTH + 1) + 2;
 
   typedef logic [3:0] port_t;
-  typedef logic [IQ_COUNT_W:0] bind_count_t;
+  typedef logic signed [IQ_COUNT_W:0] bind_count_t;
+  typedef logic signed [BALANCE_W-1:0] balance_t;
 
   // ALLOCATION COUNTERS
   kv_dispatch_alloc u_alloc (
@@ -205,19 +207,29 @@ module kv_dispatch
   // entries, counting the bindings made by earlier slots of this cycle. A
   // three-source FP micro-op is bound to port 7 and an FP divide to port 8,
   // which keeps the third-operand and divider limits out of select.
+  // Only the sign of the difference between the pair's counts decides, and
+  // six slots can move it by six at most, so the chain across the slots
+  // carries the difference clamped to +-7 in a few bits.
+  localparam int unsigned BALANCE_LIMIT = WIDTH + 1;
+
+  function automatic balance_t balance_start(input logic [IQ_COUNT_W-1:0] first_occ,
+                                             input logic [IQ_COUNT_W-1:0] second_occ);
+    bind_count_t diff;
+    diff = bind_count_t'({1'b0, second_occ}) - bind_count_t'({1'b0, first_occ});
+    if (diff > bind_count_t'(BALANCE_LIMIT)) return balance_t'(BALANCE_LIMIT);
+    if (diff < -bind_count_t'(BALANCE_LIMIT)) return -balance_t'(BALANCE_LIMIT);
+    return balance_t'(diff);
+  endfunction
+
   iq_entry_t   [WIDTH-1:0] entry;
   logic        [NUM_IQS-1:0][WIDTH-1:0] write;
-  bind_count_t [NUM_IQS-1:0][1:0] bound;
+  balance_t    [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
 
   always_comb begin
-    bound[IQ_A][0] = bind_count_t'(iq_a.port_occ[0]);
-    bound[IQ_A][1] = bind_count_t'(iq_a.port_occ[1]);
-    bound[IQ_B][0] = bind_count_t'(iq_b.port_occ[0]);
-    bound[IQ_B][1] = bind_count_t'(iq_b.port_occ[1]);
-    bound[IQ_MEM][0] = bind_count_t'(iq_mem.port_occ[0]);
-    bound[IQ_MEM][1] = bind_count_t'(iq_mem.port_occ[1]);
-    bound[IQ_FP][0] = bind_count_t'(iq_fp.port_occ[0]);
-    bound[IQ_FP][1] = bind_count_t'(iq_fp.port_occ[1]);
+    balance[IQ_A] = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
+    balance[IQ_B] = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
+    balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
+    balance[IQ_FP] = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
     write = '0;
 
     for (int s = 0; s < WIDTH; s++) begin
@@ -233,7 +245,7 @@ module kv_dispatch
       slot = ds_in.slot[s];
 
       // Pair member with fewer bound entries, ties to the first
-      pair_second = bound[slot.iq][1] < bound[slot.iq][0];
+      pair_second = balance[slot.iq] < 0;
       unique case (slot.uop.uclass)
         UC_BR: pair_second = 1'b0;
         UC_FP: pair_second = pair_second && !slot.uop.src3.valid;
@@ -252,7 +264,8 @@ module kv_dispatch
       if (enters[s]) begin
         write[slot.iq][s] = 1'b1;
         if (!((slot.iq == 2'(IQ_MEM)) && (slot.uop.uclass == UC_STORE))) begin
-          bound[slot.iq][pair_second] += 1'b1;
+          balance[slot.iq] = pair_second ? balance[slot.iq] + balance_t'(1)
+                                         : balance[slot.iq] - balance_t'(1);
         end
       end
 

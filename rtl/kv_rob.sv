@@ -101,6 +101,9 @@ module kv_rob
   logic     [ROB_ENTRIES-1:0] mispredict_q;
   logic     [ROB_ENTRIES-1:0] viol_q;
   logic     [ROB_ENTRIES-1:0] store_q;
+  logic     [ROB_ENTRIES-1:0] load_q;
+  logic     [ROB_ENTRIES-1:0] int_dst_q;
+  logic     [ROB_ENTRIES-1:0] fp_dst_q;
 
   fault_t   [NUM_THREADS-1:0] fault_rec_q;  // oldest known exception per thread
   fault_t   [COMPLETIONS-1:0] fault_event_q;  // exceptional completions of the last cycle
@@ -111,6 +114,9 @@ module kv_rob
   logic     [      WIDTH-1:0] ds_done;
   logic     [      WIDTH-1:0] ds_fault;
   logic     [      WIDTH-1:0] ds_store;
+  logic     [      WIDTH-1:0] ds_load;
+  logic     [      WIDTH-1:0] ds_int_dst;
+  logic     [      WIDTH-1:0] ds_fp_dst;
   payload_t [      WIDTH-1:0] ds_payload;
   take_t    [NUM_THREADS-1:0] ds_count;
   fault_t   [NUM_THREADS-1:0] ds_fault_rec;
@@ -125,6 +131,9 @@ module kv_rob
       ds_done[i] = ds_in.slot[i].uop.exc_valid || ds_in.slot[i].uop.uclass == UC_NONE;
       ds_fault[i] = ds_in.slot[i].uop.exc_valid;
       ds_store[i] = plain && ds_in.slot[i].uop.uclass == UC_STORE;
+      ds_load[i] = plain && ds_in.slot[i].uop.uclass == UC_LOAD;
+      ds_int_dst[i] = ds_in.slot[i].uop.dst.valid && ds_in.slot[i].uop.dst.rclass == RC_INT;
+      ds_fp_dst[i] = ds_in.slot[i].uop.dst.valid && ds_in.slot[i].uop.dst.rclass == RC_FP;
 
       ds_payload[i].pc = ds_in.slot[i].uop.pc;
       ds_payload[i].dst_valid = ds_in.slot[i].uop.dst.valid;
@@ -132,7 +141,7 @@ module kv_rob
       ds_payload[i].dst_areg = ds_in.slot[i].uop.dst.areg;
       ds_payload[i].dst_tag = ds_in.slot[i].pdst;
       ds_payload[i].old_tag = ds_in.slot[i].pdst_old;
-      ds_payload[i].is_load = plain && ds_in.slot[i].uop.uclass == UC_LOAD;
+      ds_payload[i].is_load = ds_load[i];
       ds_payload[i].is_store = ds_store[i];
       ds_payload[i].lq_id = ds_in.slot[i].lq_id;
       ds_payload[i].sq_id = ds_in.slot[i].sq_id;
@@ -208,6 +217,18 @@ module kv_rob
 
   // Entries killed in this cycle may still be marked here. They lie past the
   // new tail, and dispatch rewrites every flag before they are used again.
+  // The class flags repeat payload fields, so the commit counts need no
+  // payload read.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WIDTH; i++) begin
+      if (ds_write[i]) begin
+        load_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_load[i];
+        int_dst_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_int_dst[i];
+        fp_dst_q[ds_in.slot[i].rob[ROB_IDX_W-1:0]] <= ds_fp_dst[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_q <= '0;
@@ -306,11 +327,32 @@ module kv_rob
   end
 
   // COMMIT WINDOW
+  // The ids of the six entries from each head are registers, so the flag
+  // reads start at flops. The next window is picked from head + 0 to 11 by
+  // the commit count of the cycle.
+  localparam int unsigned AHEAD = 2 * WIDTH;
+
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_q;
+  rob_id_t [NUM_THREADS-1:0][AHEAD-1:0] ahead;  // head + j, absolute
   rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_id;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_valid;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_store;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_load;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_int;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
   store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < AHEAD; j++) begin
+        rob_id_t ptr;
+        ptr = ptr_add(head_q[t], take_t'((j > WIDTH) ? WIDTH : j), part_mask);
+        ptr = ptr_add(ptr, take_t'((j > WIDTH) ? j - WIDTH : 0), part_mask);
+        ahead[t][j] = {ptr[ROB_IDX_W], part_base[t] | ptr[ROB_IDX_W-1:0]};
+      end
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -319,13 +361,14 @@ module kv_rob
       prefix_ok = 1'b1;
       stores = '0;
       for (int k = 0; k < WIDTH; k++) begin
-        rob_id_t  ptr;
         rob_idx_t idx;
-        ptr = ptr_add(head_q[t], take_t'(k), part_mask);
-        idx = part_base[t] | ptr[ROB_IDX_W-1:0];
-        win_id[t][k] = {ptr[ROB_IDX_W], idx};
+        idx = win_q[t][k][ROB_IDX_W-1:0];
+        win_id[t][k] = win_q[t][k];
         win_valid[t][k] = occupancy[t] > rob_count_t'(k);
         win_store[t][k] = store_q[idx];
+        win_load[t][k] = load_q[idx];
+        win_int[t][k] = int_dst_q[idx];
+        win_fp[t][k] = fp_dst_q[idx];
         prefix_ok = prefix_ok && win_valid[t][k] && done_q[idx] && !fault_q[idx] && !viol_q[idx];
         win_ready[t][k] = prefix_ok;
         stores_before[t][k] = stores;
@@ -351,9 +394,11 @@ module kv_rob
     for (int t = 0; t < NUM_THREADS; t++) begin
       rob_idx_t idx;
       idx = win_id[t][0][ROB_IDX_W-1:0];
+      // A kill cannot remove an event at a head that is still valid and not
+      // restoring, so the pending check skips the kill compares.
       head_pending[t] = 1'b0;
       for (int s = 0; s < COMPLETIONS; s++) begin
-        if (event_live[s] && fault_event_q[s].tid == tid_t'(t)
+        if (fault_event_q[s].valid && fault_event_q[s].tid == tid_t'(t)
             && fault_event_q[s].rob == head_id[t]) begin
           head_pending[t] = 1'b1;
         end
@@ -399,29 +444,72 @@ module kv_rob
   end
 
   // COMMIT COUNTS
-  // A commit stops after the second store of the cycle, counted over both threads.
-  take_t        first_take;
-  store_count_t first_stores;
-  take_t        second_take;
+  // A commit stops after the second store of the cycle, counted over both
+  // threads. Each thread's take is counted for every number of stores still
+  // allowed, beside the pick, and the pick only selects.
+  take_t        [NUM_THREADS-1:0][STORES_PER_CYCLE:0] ready_len;
+  store_count_t [NUM_THREADS-1:0]                     ready_stores;
+  take_t                                              first_take;
+  store_count_t                                       first_stores;
+  take_t                                              second_len;
+  take_t                                              second_take;
 
   always_comb begin
-    first_take   = '0;
-    first_stores = '0;
-    second_take  = '0;
-    for (int k = 0; k < WIDTH; k++) begin
-      if (first_valid && win_ready[first][k] && stores_before[first][k] < 2'd2) begin
-        first_take = first_take + take_t'(1);
-        if (win_store[first][k]) begin
-          first_stores = first_stores + 2'd1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ready_stores[t] = '0;
+      ready_len[t][0] = '0;
+      for (int a = 1; a <= STORES_PER_CYCLE; a++) begin
+        ready_len[t][a] = '0;
+        for (int k = 0; k < WIDTH; k++) begin
+          if (win_ready[t][k] && stores_before[t][k] < store_count_t'(a)) begin
+            ready_len[t][a] = ready_len[t][a] + take_t'(1);
+          end
+        end
+      end
+      for (int k = 0; k < WIDTH; k++) begin
+        if (win_ready[t][k] && stores_before[t][k] < store_count_t'(STORES_PER_CYCLE)
+            && win_store[t][k]) begin
+          ready_stores[t] = ready_stores[t] + 2'd1;
         end
       end
     end
-    for (int k = 0; k < WIDTH; k++) begin
-      if (second_valid && win_ready[second][k]
-          && {1'b0, stores_before[second][k]} + {1'b0, first_stores} < 3'd2
-          && k + int'(first_take) < WIDTH) begin
-        second_take = second_take + take_t'(1);
+
+    first_take = first_valid ? ready_len[first][STORES_PER_CYCLE] : '0;
+    first_stores = first_valid ? ready_stores[first] : '0;
+    unique case (first_stores)
+      2'd0: second_len = ready_len[second][2];
+      2'd1: second_len = ready_len[second][1];
+      default: second_len = '0;
+    endcase
+    second_take = '0;
+    if (second_valid) begin
+      second_take = (second_len > take_t'(WIDTH) - first_take) ? take_t'(WIDTH) - first_take
+                                                               : second_len;
+    end
+  end
+
+  // Class counts of every prefix of each window, selected by the takes
+  take_t        [NUM_THREADS-1:0][WIDTH:0] int_prefix;
+  take_t        [NUM_THREADS-1:0][WIDTH:0] fp_prefix;
+  take_t        [NUM_THREADS-1:0][WIDTH:0] load_prefix;
+  store_count_t [NUM_THREADS-1:0][WIDTH:0] store_prefix;
+  take_t        [NUM_THREADS-1:0]          take;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int_prefix[t][0] = '0;
+      fp_prefix[t][0] = '0;
+      load_prefix[t][0] = '0;
+      store_prefix[t][0] = '0;
+      for (int k = 0; k < WIDTH; k++) begin
+        int_prefix[t][k+1] = int_prefix[t][k] + take_t'(win_int[t][k]);
+        fp_prefix[t][k+1] = fp_prefix[t][k] + take_t'(win_fp[t][k]);
+        load_prefix[t][k+1] = load_prefix[t][k] + take_t'(win_load[t][k]);
+        store_prefix[t][k+1] = store_prefix[t][k] + store_count_t'(win_store[t][k]);
       end
+      take[t] = '0;
+      if (first_valid && first == tid_t'(t)) take[t] = first_take;
+      if (second_valid && second == tid_t'(t)) take[t] = second_take;
     end
   end
 
@@ -431,13 +519,17 @@ module kv_rob
   localparam int unsigned WIN_VIEW = 2 ** SLOT_W;
 
   typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
+  typedef logic [WIN_VIEW-1:0] flag_view_t;
 
   win_view_t           second_win;
+  flag_view_t          second_store;
   logic    [WIDTH-1:0] slot_valid;
   tid_t    [WIDTH-1:0] slot_tid;
   rob_id_t [WIDTH-1:0] slot_id;
+  logic    [WIDTH-1:0] slot_store;
 
   assign second_win = win_view_t'(win_id[second]);
+  assign second_store = flag_view_t'(win_store[second]);
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
@@ -446,12 +538,14 @@ module kv_rob
       slot_valid[i] = 1'b0;
       slot_tid[i] = first;
       slot_id[i] = win_id[first][i];
+      slot_store[i] = win_store[first][i];
       if (take_t'(i) < first_take) begin
         slot_valid[i] = 1'b1;
       end else if (second_k < second_take) begin
         slot_valid[i] = 1'b1;
         slot_tid[i] = second;
         slot_id[i] = second_win[second_k[SLOT_W-1:0]];
+        slot_store[i] = second_store[second_k[SLOT_W-1:0]];
       end
     end
   end
@@ -513,40 +607,53 @@ module kv_rob
     end
   end
 
+  // Counts and release slots come from the class flags, so only the release
+  // payload fields wait for the payload read.
+  logic [NUM_STORE_RELEASE-1:0][WIDTH-1:0] release_hot;  // slot of each release
+
   always_comb begin
     int unsigned releases;
-    commit.count = '0;
-    commit.int_count = '0;
-    commit.fp_count = '0;
-    commit.load_count = '0;
-    commit.store_count = '0;
-    release_d = '0;
-    releases = 0;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (cm[i].valid) begin
-        commit.count[cm[i].tid] = commit.count[cm[i].tid] + take_t'(1);
-        if (cm[i].dst_valid && cm[i].dst_class == RC_INT) begin
-          commit.int_count[cm[i].tid] = commit.int_count[cm[i].tid] + take_t'(1);
-        end
-        if (cm[i].dst_valid && cm[i].dst_class == RC_FP) begin
-          commit.fp_count[cm[i].tid] = commit.fp_count[cm[i].tid] + take_t'(1);
-        end
-        if (cm[i].is_load) begin
-          commit.load_count[cm[i].tid] = commit.load_count[cm[i].tid] + take_t'(1);
-        end
-        if (cm[i].is_store) begin
-          commit.store_count[cm[i].tid] = commit.store_count[cm[i].tid] + 2'd1;
-          if (releases < NUM_STORE_RELEASE) begin
-            release_d[releases].valid = 1'b1;
-            release_d[releases].tid   = cm[i].tid;
-            release_d[releases].rob   = cm[i].rob;
-            release_d[releases].sq_id = cm[i].sq_id;
-          end
-          releases++;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      commit.count[t] = take[t];
+      commit.int_count[t] = '0;
+      commit.fp_count[t] = '0;
+      commit.load_count[t] = '0;
+      commit.store_count[t] = '0;
+      for (int n = 1; n <= WIDTH; n++) begin
+        if (take[t] == take_t'(n)) begin
+          commit.int_count[t] = int_prefix[t][n];
+          commit.fp_count[t] = fp_prefix[t][n];
+          commit.load_count[t] = load_prefix[t][n];
+          commit.store_count[t] = store_prefix[t][n];
         end
       end
     end
-    commit_count = commit.count;
+    commit_count = take;
+
+    release_hot = '0;
+    releases = 0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (slot_valid[i] && slot_store[i]) begin
+        if (releases < NUM_STORE_RELEASE) begin
+          release_hot[releases][i] = 1'b1;
+        end
+        releases++;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
+      release_d[j] = '0;
+      release_d[j].valid = release_hot[j] != '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (release_hot[j][i]) begin
+          release_d[j].tid   = release_d[j].tid | cm[i].tid;
+          release_d[j].rob   = release_d[j].rob | cm[i].rob;
+          release_d[j].sq_id = release_d[j].sq_id | cm[i].sq_id;
+        end
+      end
+    end
   end
 
   assign commit.cm  = cm;
@@ -568,12 +675,22 @@ module kv_rob
   // POINTER UPDATE
   rob_id_t [NUM_THREADS-1:0] head_d;
   rob_id_t [NUM_THREADS-1:0] tail_d;
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       rob_id_t kill_ptr;
+      rob_id_t next_head;
+      next_head = ahead[t][0];
+      win_d[t] = ahead[t][WIDTH-1:0];
+      for (int n = 1; n <= WIDTH; n++) begin
+        if (commit_count[t] == take_t'(n)) begin
+          next_head = ahead[t][n];
+          win_d[t] = ahead[t][n+:WIDTH];
+        end
+      end
       kill_ptr  = {flush.kill[t].rob[ROB_IDX_W], flush.kill[t].rob[ROB_IDX_W-1:0] & part_mask};
-      head_d[t] = ptr_add(head_q[t], commit_count[t], part_mask);
+      head_d[t] = {next_head[ROB_IDX_W], next_head[ROB_IDX_W-1:0] & part_mask};
       if (flush.kill[t].valid && flush.kill[t].all) begin
         tail_d[t] = head_q[t];
       end else if (flush.kill[t].valid) begin
@@ -584,6 +701,8 @@ module kv_rob
     end
   end
 
+  // The window is not reloaded at a repartition. The thread is empty then,
+  // and the window follows the cleared head from the next cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.repartition) begin
       head_q <= '0;
@@ -591,6 +710,14 @@ module kv_rob
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_q <= '0;
+    end else begin
+      win_q <= win_d;
     end
   end
 
