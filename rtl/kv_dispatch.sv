@@ -221,15 +221,42 @@ module kv_dispatch
     return balance_t'(diff);
   endfunction
 
-  iq_entry_t   [WIDTH-1:0] entry;
-  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
-  balance_t    [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
+  // Each queue keeps its own chain with a constant index, so no slot waits
+  // on a mux of the other queues' chains.
+  logic [WIDTH-1:0] pair_second;
 
   always_comb begin
+    balance_t [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
     balance[IQ_A] = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
     balance[IQ_B] = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
     balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
     balance[IQ_FP] = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
+    for (int s = 0; s < WIDTH; s++) begin
+      logic [NUM_IQS-1:0] choice;
+      logic               counted;
+      counted = enters[s] && !((ds_in.slot[s].iq == 2'(IQ_MEM))
+                               && (ds_in.slot[s].uop.uclass == UC_STORE));
+      for (int q = 0; q < NUM_IQS; q++) begin
+        // Pair member with fewer bound entries, ties to the first
+        choice[q] = balance[q] < 0;
+        unique case (ds_in.slot[s].uop.uclass)
+          UC_BR: choice[q] = 1'b0;
+          UC_FP: choice[q] = choice[q] && !ds_in.slot[s].uop.src3.valid;
+          UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: choice[q] = 1'b1;
+          default: ;
+        endcase
+        if (counted && (ds_in.slot[s].iq == 2'(q))) begin
+          balance[q] = choice[q] ? balance[q] + balance_t'(1) : balance[q] - balance_t'(1);
+        end
+      end
+      pair_second[s] = choice[ds_in.slot[s].iq];
+    end
+  end
+
+  iq_entry_t   [WIDTH-1:0] entry;
+  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
+
+  always_comb begin
     write = '0;
 
     for (int s = 0; s < WIDTH; s++) begin
@@ -240,33 +267,20 @@ module kv_dispatch
       logic [SHADOW_SLOTS:0]   state1;
       logic [SHADOW_SLOTS:0]   state2;
       logic [SHADOW_SLOTS:0]   state3;
-      logic                    pair_second;
       port_t                   port;
       slot = ds_in.slot[s];
 
-      // Pair member with fewer bound entries, ties to the first
-      pair_second = balance[slot.iq] < 0;
-      unique case (slot.uop.uclass)
-        UC_BR: pair_second = 1'b0;
-        UC_FP: pair_second = pair_second && !slot.uop.src3.valid;
-        UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: pair_second = 1'b1;
-        default: ;
-      endcase
       unique case (slot.iq)
-        2'(IQ_A): port = pair_second ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
-        2'(IQ_B): port = pair_second ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
+        2'(IQ_A): port = pair_second[s] ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
+        2'(IQ_B): port = pair_second[s] ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
         2'(IQ_MEM): begin
           if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
-          else port = pair_second ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
+          else port = pair_second[s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
         end
-        default: port = pair_second ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
+        default: port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
       endcase
       if (enters[s]) begin
         write[slot.iq][s] = 1'b1;
-        if (!((slot.iq == 2'(IQ_MEM)) && (slot.uop.uclass == UC_STORE))) begin
-          balance[slot.iq] = pair_second ? balance[slot.iq] + balance_t'(1)
-                                         : balance[slot.iq] - balance_t'(1);
-        end
       end
 
       state1 = source_state(slot.uop.src1, slot.psrc1, s);
