@@ -20,9 +20,11 @@ module kv_dispatch
 
   localparam int unsigned INT_IDX_W = $clog2(INT_PREGS);
   localparam int unsigned FP_IDX_W = $clog2(FP_PREGS);
+  localparam int unsigned BALANCE_W = $clog2(WIDTH + 1) + 2;
 
   typedef logic [3:0] port_t;
-  typedef logic [IQ_COUNT_W:0] bind_count_t;
+  typedef logic signed [IQ_COUNT_W:0] bind_count_t;
+  typedef logic signed [BALANCE_W-1:0] balance_t;
 
   // ALLOCATION COUNTERS
   kv_dispatch_alloc u_alloc (
@@ -144,35 +146,58 @@ module kv_dispatch
   end
 
   // SOURCE READINESS
-  function automatic logic [SHADOW_SLOTS:0] source_state(input logic src_valid,
-                                                         input rclass_e src_class,
-                                                         input ptag_t tag,
-                                                         input int unsigned slot,
-                                                         input rn_slot_t [WIDTH-1:0] group,
-                                                         input logic [WIDTH-1:0] group_writes,
-                                                         input logic [NUM_WAKE-1:0] valid,
-                                                         input wakeup_t [NUM_WAKE-1:0] bus,
-                                                         input logic table_ready,
-                                                         input shadow_t table_shadow,
-                                                         input shadow_t close_mask,
-                                                         input shadow_t cancel_mask);
+  // The tables are read through views padded to a power of two, so a tag past
+  // the last register reads not ready in the netlist as in simulation.
+  localparam int unsigned INT_VIEW = 2 ** INT_IDX_W;
+  localparam int unsigned FP_VIEW = 2 ** FP_IDX_W;
+
+  typedef logic [INT_VIEW-1:0] int_ready_view_t;
+  typedef shadow_t [INT_VIEW-1:0] int_shadow_view_t;
+  typedef logic [FP_VIEW-1:0] fp_ready_view_t;
+  typedef shadow_t [FP_VIEW-1:0] fp_shadow_view_t;
+
+  int_ready_view_t  int_ready_view;
+  int_shadow_view_t int_shadow_view;
+  fp_ready_view_t   fp_ready_view;
+  fp_shadow_view_t  fp_shadow_view;
+
+  assign int_ready_view = int_ready_view_t'(int_ready_q);
+  assign int_shadow_view = int_shadow_view_t'(int_shadow_q);
+  assign fp_ready_view = fp_ready_view_t'(fp_ready_q);
+  assign fp_shadow_view = fp_shadow_view_t'(fp_shadow_q);
+
+  // {ready, shadow} of one source of slot, seen at DS
+  // verilator lint_off UNUSEDSIGNAL
+  // The architectural name of the source is not needed once it is renamed.
+  function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
+                                                         input int unsigned slot);
+    // verilator lint_on UNUSEDSIGNAL
     logic [NUM_WAKE-1:0] match;
+    logic                table_ready;
+    shadow_t             table_shadow;
     logic                ready;
     shadow_t             shadow;
-    if (!src_valid) return {1'b1, shadow_t'(0)};
+    if (!src.valid) return {1'b1, shadow_t'(0)};
     for (int older = 0; older < WIDTH; older++) begin
-      if ((older < slot) && group_writes[older] && (group[older].uop.dst.rclass == src_class)
-          && (group[older].pdst == tag)) begin
+      if ((older < slot) && writes_dst[older] && (ds_in.slot[older].uop.dst.rclass == src.rclass)
+          && (ds_in.slot[older].pdst == tag)) begin
         return '0;
       end
     end
-    match = wake_match(src_class, tag, bus, valid);
+    if (src.rclass == RC_INT) begin
+      table_ready = int_ready_view[INT_IDX_W'(tag)];
+      table_shadow = int_shadow_view[INT_IDX_W'(tag)];
+    end else begin
+      table_ready = fp_ready_view[FP_IDX_W'(tag)];
+      table_shadow = fp_shadow_view[FP_IDX_W'(tag)];
+    end
+    match = wake_match(src.rclass, tag, wake.wake, wake_live);
     if (match != '0) begin
       ready = 1'b1;
-      shadow = wake_shadow(match, bus) & ~close_mask;
+      shadow = wake_shadow(match, wake.wake) & ~wake.close_mask;
     end else begin
-      ready = table_ready && ((table_shadow & cancel_mask) == '0);
-      shadow = ready ? (table_shadow & ~close_mask) : '0;
+      ready = table_ready && ((table_shadow & wake.cancel_mask) == '0);
+      shadow = ready ? (table_shadow & ~wake.close_mask) : '0;
     end
     return {ready, shadow};
   endfunction
@@ -182,19 +207,56 @@ module kv_dispatch
   // entries, counting the bindings made by earlier slots of this cycle. A
   // three-source FP micro-op is bound to port 7 and an FP divide to port 8,
   // which keeps the third-operand and divider limits out of select.
-  iq_entry_t   [WIDTH-1:0] entry;
-  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
-  bind_count_t [NUM_IQS-1:0][1:0] bound;
+  // Only the sign of the difference between the pair's counts decides, and
+  // six slots can move it by six at most, so the chain across the slots
+  // carries the difference clamped to +-7 in a few bits.
+  localparam int unsigned BALANCE_LIMIT = WIDTH + 1;
+
+  function automatic balance_t balance_start(input logic [IQ_COUNT_W-1:0] first_occ,
+                                             input logic [IQ_COUNT_W-1:0] second_occ);
+    bind_count_t diff;
+    diff = bind_count_t'({1'b0, second_occ}) - bind_count_t'({1'b0, first_occ});
+    if (diff > bind_count_t'(BALANCE_LIMIT)) return balance_t'(BALANCE_LIMIT);
+    if (diff < -bind_count_t'(BALANCE_LIMIT)) return -balance_t'(BALANCE_LIMIT);
+    return balance_t'(diff);
+  endfunction
+
+  // Each queue keeps its own chain with a constant index, so no slot waits
+  // on a mux of the other queues' chains.
+  logic [WIDTH-1:0] pair_second;
 
   always_comb begin
-    bound[IQ_A][0] = bind_count_t'(iq_a.port_occ[0]);
-    bound[IQ_A][1] = bind_count_t'(iq_a.port_occ[1]);
-    bound[IQ_B][0] = bind_count_t'(iq_b.port_occ[0]);
-    bound[IQ_B][1] = bind_count_t'(iq_b.port_occ[1]);
-    bound[IQ_MEM][0] = bind_count_t'(iq_mem.port_occ[0]);
-    bound[IQ_MEM][1] = bind_count_t'(iq_mem.port_occ[1]);
-    bound[IQ_FP][0] = bind_count_t'(iq_fp.port_occ[0]);
-    bound[IQ_FP][1] = bind_count_t'(iq_fp.port_occ[1]);
+    balance_t [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
+    balance[IQ_A] = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
+    balance[IQ_B] = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
+    balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
+    balance[IQ_FP] = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
+    for (int s = 0; s < WIDTH; s++) begin
+      logic [NUM_IQS-1:0] choice;
+      logic               counted;
+      counted = enters[s] && !((ds_in.slot[s].iq == 2'(IQ_MEM))
+                               && (ds_in.slot[s].uop.uclass == UC_STORE));
+      for (int q = 0; q < NUM_IQS; q++) begin
+        // Pair member with fewer bound entries, ties to the first
+        choice[q] = balance[q] < 0;
+        unique case (ds_in.slot[s].uop.uclass)
+          UC_BR: choice[q] = 1'b0;
+          UC_FP: choice[q] = choice[q] && !ds_in.slot[s].uop.src3.valid;
+          UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: choice[q] = 1'b1;
+          default: ;
+        endcase
+        if (counted && (ds_in.slot[s].iq == 2'(q))) begin
+          balance[q] = choice[q] ? balance[q] + balance_t'(1) : balance[q] - balance_t'(1);
+        end
+      end
+      pair_second[s] = choice[ds_in.slot[s].iq];
+    end
+  end
+
+  iq_entry_t   [WIDTH-1:0] entry;
+  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
+
+  always_comb begin
     write = '0;
 
     for (int s = 0; s < WIDTH; s++) begin
@@ -205,55 +267,25 @@ module kv_dispatch
       logic [SHADOW_SLOTS:0]   state1;
       logic [SHADOW_SLOTS:0]   state2;
       logic [SHADOW_SLOTS:0]   state3;
-      logic                    pair_second;
       port_t                   port;
       slot = ds_in.slot[s];
 
-      // Pair member with fewer bound entries, ties to the first
-      pair_second = bound[slot.iq][1] < bound[slot.iq][0];
-      unique case (slot.uop.uclass)
-        UC_BR: pair_second = 1'b0;
-        UC_FP: pair_second = pair_second && !slot.uop.src3.valid;
-        UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: pair_second = 1'b1;
-        default: ;
-      endcase
       unique case (slot.iq)
-        2'(IQ_A): port = pair_second ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
-        2'(IQ_B): port = pair_second ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
+        2'(IQ_A): port = pair_second[s] ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
+        2'(IQ_B): port = pair_second[s] ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
         2'(IQ_MEM): begin
           if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
-          else port = pair_second ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
+          else port = pair_second[s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
         end
-        default: port = pair_second ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
+        default: port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
       endcase
       if (enters[s]) begin
         write[slot.iq][s] = 1'b1;
-        if (!((slot.iq == 2'(IQ_MEM)) && (slot.uop.uclass == UC_STORE))) begin
-          bound[slot.iq][pair_second] += 1'b1;
-        end
       end
 
-      state1 = source_state(slot.uop.src1.valid, slot.uop.src1.rclass, slot.psrc1, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src1.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc1)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc1)],
-                            (slot.uop.src1.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc1)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc1)],
-                            wake.close_mask, wake.cancel_mask);
-      state2 = source_state(slot.uop.src2.valid, slot.uop.src2.rclass, slot.psrc2, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src2.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc2)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc2)],
-                            (slot.uop.src2.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc2)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc2)],
-                            wake.close_mask, wake.cancel_mask);
-      state3 = source_state(slot.uop.src3.valid, slot.uop.src3.rclass, slot.psrc3, s, ds_in.slot, writes_dst, wake_live,
-                            wake.wake,
-                            (slot.uop.src3.rclass == RC_INT) ? int_ready_q[INT_IDX_W'(slot.psrc3)]
-                                                             : fp_ready_q[FP_IDX_W'(slot.psrc3)],
-                            (slot.uop.src3.rclass == RC_INT) ? int_shadow_q[INT_IDX_W'(slot.psrc3)]
-                                                             : fp_shadow_q[FP_IDX_W'(slot.psrc3)],
-                            wake.close_mask, wake.cancel_mask);
+      state1 = source_state(slot.uop.src1, slot.psrc1, s);
+      state2 = source_state(slot.uop.src2, slot.psrc2, s);
+      state3 = source_state(slot.uop.src3, slot.psrc3, s);
 
       entry[s].tid = slot.tid;
       entry[s].rob = slot.rob;
