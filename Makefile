@@ -71,7 +71,7 @@ spike: sw
 	cd $(SPIKE_DIR) && $(SIM_CMD) $(SIM_FILES_OPT) $(CURDIR)/rtl/kv_engine.f \
 	  $(SIM_FILES_OPT) $(CURDIR)/rtl/chk/kv_chk.f $(SIM_FILES_OPT) $(CURDIR)/dv/tb/tb.f \
 	  $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(SEED) +TEST=spike \
-	  +PROG=$(CURDIR)/$(BUILD)/sw/$(SPIKE_NAME).hex \
+	  +PROG=$(abspath $(BUILD))/sw/$(SPIKE_NAME).hex \
 	  +MODE=$(SPIKE_MODE) +POLICY=$(POLICY) +COMMITLOG=engine_ +WATCHDOG=400000 > sim.log
 	for t in $$(seq 0 $$(($(THREADS)-1))); do \
 	  python3 scripts/commitlog.py $(SPIKE_DIR)/engine_$$t.log $(SPIKE_DIR)/emulator.log || exit 1; \
