@@ -91,15 +91,17 @@ report_checks -path_count 10 -digits 1 -format end > $opt(out)/endpoints.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)/limits.txt
 
 # WATCHED PATHS
-# The wakeup-select loop ends at the ready bits of the queues, and the map
-# lookup starts at the CAM entries. A pattern that finds no register would
+# The wakeup-select loop ends at the ready bits of the queues, the map
+# lookup starts at the CAM entries, and the bypass runs from the writeback
+# inputs to the issue flops. A pattern that finds no register would
 # report the worst path of the whole design, so it is reported as missing.
 set watched [dict create \
   select_int [list -to [get_cells -quiet u_int_sched_*.u_core.ready_q*]] \
   select_fp [list -to [get_cells -quiet u_fp_sched.u_core.ready_q*]] \
   select_mem [list -to [get_cells -quiet u_mem_sched.src_ready_q*]] \
   cam_int [list -from [get_cells -quiet u_rename.u_int_cam.*]] \
-  cam_fp [list -from [get_cells -quiet u_rename.u_fp_cam.*]]]
+  cam_fp [list -from [get_cells -quiet u_rename.u_fp_cam.*]] \
+  wb_operand [list -from [get_ports -quiet wb*] -to [get_cells -quiet u_regread.iss_q*]]]
 dict for {name options} $watched {
   if {[llength [lindex $options 1]] > 0} {
     report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/watch_$name.txt
