@@ -275,7 +275,11 @@ Issue ports
 -----------
 
 A micro-op selected in cycle S drives its issue port in cycle S+2 for
-exactly one cycle. ``iss[p].valid`` alone qualifies the port.
+exactly one cycle. ``iss[p].valid`` alone qualifies the port. When its port
+is free, a dependent issues in D+1 after an ALU or branch micro-op issued in
+D, in D+3 after a multiply, in D+4 after an integer-to-FP move, an FP
+micro-op or a load that hits, and in X+4 after a late-bus result in cycle
+X.
 
 .. list-table:: Issue ports
    :header-rows: 1
@@ -413,7 +417,10 @@ Writeback buses
      - as issued
 
 A result on a bus in cycle X is written to the register file at the end of
-X and is forwarded to micro-ops reading their operands in X. Every issued
+X+1 and is forwarded to micro-ops reading their operands in X and X+1. The
+bus of each operand in X is picked from the wakeups of X-2, so a result
+must be on exactly the bus and in exactly the cycle its port's latency
+gives. Every issued
 micro-op other than a store completes exactly once, on one bus, unless it
 is killed first. A branch without ``needs_ckpt`` (JAL) must resolve with
 ``br_mispredict`` clear.
@@ -550,7 +557,9 @@ A micro-op with an exception traps when it is the oldest in its thread.
 An exception that comes on a writeback bus in cycle X can trap at the head
 from X+2. An exception found by the front end traps with ``tval`` zero. In
 the following cycle the engine kills the whole thread, redirects it to
-``trap_vector[t]`` and presents ``trap[t]`` for one cycle. An interrupt
+``trap_vector[t]`` and presents ``trap[t]`` for one cycle. When the older
+micro-ops of the thread commit in cycle C, the faulting micro-op is oldest
+in C+1, and the trap record, kill and redirect come in C+2. An interrupt
 request on ``irq[t]`` is taken when thread t has a micro-op at its head and
 no exception is pending there. The head micro-op is not committed, and the
 trap record names its PC.
@@ -816,8 +825,13 @@ A MODE write accepted in cycle W raises the drain from W+1. The engine
 checks for idle from W+5 onward, switches the partition in the cycle after
 it first finds the engine idle, and the new mode is in force, with busy
 clear, from the cycle after that. Thread counters count only while their
-thread is active. A write of 1 to COUNTER_CTRL zeroes every counter at the
-end of the following cycle, so events of those two cycles are not counted.
+thread is active. Each counter adds the events of a cycle to its register
+at the end of the next cycle, and a read returns the register together
+with the events it still holds. A read whose access phase is in cycle X
+therefore returns every event up to and including cycle X-1 and none of
+cycle X. A write of 1 to COUNTER_CTRL in access cycle W zeroes every counter
+at the end of W+1 and drops the events of W and W+1, so a read in W+2, the
+earliest an APB master can make, returns zero.
 Reading CYCLES_LO latches the upper half for CYCLES_HI.
 
 The C header ``include/kv_regs.h`` gives the same map for software.

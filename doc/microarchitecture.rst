@@ -247,8 +247,16 @@ cycle W makes a matching source ready for select in W+1. Dispatch keeps a
 ready bit and mask per physical register, clears it for each new
 destination tag in DS, and catches the wakeups of the DS cycle itself.
 
-A late-bus result in cycle X is written to the register file at the end of
-X and broadcast by ``kv_regread`` on its wakeup channel in X+1.
+A late-bus result in cycle X is flopped at the end of X, written to the
+register file at the end of X+1 and broadcast by ``kv_regread`` on its
+wakeup channel in X+1, so its first dependent reads the file in X+3.
+
+Register read picks the bypass of every operand from flops. Each wakeup
+names the tag that its bus carries two cycles later. The wakeups are
+flopped twice and compared with the source tags at the start of register
+read, so only the AND-OR data multiplexer follows the late writeback
+inputs. The register files are written from the flopped buses a cycle
+later, and those flopped buses are bypassed by their flopped tags.
 
 Each scheduler keeps one result slot reservation per port, so no two
 fixed-latency results of a port are due in one cycle, and a flopped
