@@ -134,9 +134,22 @@ counters. In-flight counts are their difference.
 - A mispredict restore reloads the allocation state stored with the
   checkpoint (``kv_ckpt_if.restore_state``). A full flush sets allocation
   to the commit counts, and the store tail to the committed stores.
-- Queue occupancy per thread is recounted from the entries' valid bits
-  every cycle (``kv_iq_if.occ``). TS adds its own grants still in RN1, RN2
-  and DS.
+- Queue occupancy per thread, per port and in total is a register moved
+  every cycle by popcounts of the cycle's events (``kv_iq_if.occ``): the
+  DS writes, and the entries that leave, counted over the OR of each
+  entry's release and kill so that an entry leaves at most once. A select
+  that frees its entry is taken off after the grant, at most one per port.
+  The counts are exact every cycle, so the kill of R+1 shows at R+2. TS
+  adds its own grants still in RN1, RN2 and DS.
+
+No count is recomputed over all entries, and nothing in the cycle decodes
+the mode. The partitions (queue size, base and end per thread of the
+reorder buffer and the load and store ids) are registers of the APB block
+(``kv_cfg_if.part``), written only while the engine is drained. Tails,
+heads, in-flight counts and credits are registers fed by flopped events,
+and ``kv_credit_if`` shows their next values, so a restore is visible in
+its own cycle. The counters of ``kv_perf_counters`` add each event one
+cycle after it.
 
 The checkpoint store records, with each checkpoint that TS reserves, the
 thread's allocation state after the group (``kv_ckpt_if.alloc_state``).
@@ -146,8 +159,9 @@ two or four equal queues. Thread t's queue starts at t times the queue
 size. An id is the index plus a wrap bit that flips when the thread's
 pointer passes the end of its queue, and ``kv_pkg::rob_younger`` compares
 two ids of one thread. A mode change happens only when the engine is idle,
-and ``cfg.repartition`` is asserted for one cycle before the new mode is
-in force, so every unit resets its pointers to the new queue bases.
+and ``cfg.repartition`` is asserted for one cycle before the new mode and
+partitions are in force, so every unit resets its pointers to the new
+queue bases.
 
 Free lists
 ----------
@@ -304,7 +318,7 @@ redirect and trap ports. Every unit then:
   delay lines and shadow slots;
 - drops writebacks and resolutions of the cycle that fall in the killed
   range (``kv_pkg::is_killed``);
-- returns the credits of what it dropped through the recount or the
+- returns the credits of what it dropped through its event counts or the
   restored allocation state.
 
 TS takes nothing from a thread in its restore cycle and puts it first in
