@@ -134,6 +134,21 @@ skips the faulting instruction. ``+FAULT_PCT=n`` puts loads from address 0
 and illegal words into n percent of a random image, so that a thread can
 trap many times.
 
+Held fills and directed scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+HOLD_FILLS`` every load that does not fault misses, and its fill
+waits until the scenario driver releases it. ``+SCENARIO=name`` gives each
+thread a short straight-line program, and loads are found by thread and
+address because the load ports carry no PC. The recovery scenarios run in
+rounds. The driver waits until each actor's load is held, then releases
+the fills so that the actors' events (a branch's kill or a trap record)
+land on one target cycle. It keeps the shortest fill-to-event delay seen,
+because a branch that loses its port comes a cycle late.
+``+CHECK_ROB_LIMIT`` fails a test in which a thread has more micro-ops
+taken, not committed and not killed than its reorder buffer queue holds.
+In resumed tests an ECALL returns unless a7 holds 93.
+
 Micro-op encoding
 -----------------
 
@@ -191,6 +206,26 @@ store has drained, must equal the reference model's memory. The testbench
 also checks the port rules that it can see: each class on its own ports,
 no killed micro-op issued, no second divide while the divider is busy, no
 two results due on one bus, store releases that name an issued store.
+
+Checkers bound inside the engine run in every top-level test:
+
+- ``kv_select_chk`` follows each micro-op from select to commit or kill. It
+  fails any reselect whose earlier select carried no shadow slot that was
+  later cancelled (or was not a bank-conflicting load), a double select in
+  one cycle, and a cancel or close that no load status accounts for. It
+  prints the reselects by cause at the end of a test.
+- ``kv_regs_chk`` checks that every physical register is exactly one of
+  free, mapped or awaiting release, with the strengthening invariants of
+  the proof that have a concurrent form (``doc/formal.rst``).
+- ``kv_engine_chk`` checks one valid map entry per thread and architectural
+  register, and that a flush of one thread changes no other thread's
+  state. In the cycle after a kill, every thread not killed is compared
+  with the cycle before: the valid bit, owner and name of each map entry it
+  owns in both classes, its committed-vector bits, the in-flight bit,
+  owner and id of its registers in the free lists, its reorder buffer head
+  and tail, and the used bit, thread, id and snapshot of each of its
+  checkpoints, allowing only its own renames, commits, dispatch and
+  resolutions.
 
 Any failed check reports ``$error`` with a one-line reason. A test passes
 only when every active thread has trapped as its reference model does and
@@ -263,8 +298,29 @@ marked random start the engine from a random two-state register state.
    * - ``tb_recovery_short``
      - the recovery target on a short independent stream
    * - ``tb_corner_recoveries``
-     - mispredicts in two threads with an exception in a third in one
-       cycle, and a younger branch's restore overtaken by an older one
+     - directed rounds with held fills: mispredicts in threads 0 and 1 and
+       a fault in thread 2 in one cycle, and thread 3's older branch
+       overtaking a younger branch's restore, built at every seed
+   * - ``tb_corner_recoveries_random``
+     - the random control stream with simultaneous recoveries and every
+       check but the two corners, which the directed test requires
+   * - ``tb_queue_full_recovery``
+     - two threads recover in one cycle while queue A holds one thread's
+       wrong-path multiplies, and both must be taken two cycles after the
+       resolution
+   * - ``tb_issue_timing``
+     - at the issue ports, dependent ALU micro-ops one cycle apart and a
+       load's dependent four cycles after the load
+   * - ``tb_flush_commit``
+     - thread 2 commits two ``addi``, traps on an ECALL, returns and keeps
+       renaming, 24 times, while the other threads run random programs
+   * - ``tb_rob_fill``
+     - each thread fills its reorder buffer queue behind a held load and
+       refills it as entries retire, never holding more than its queue
+   * - ``tb_reset_ports``
+     - outputs low in every reset cycle with random inputs, APB transfers
+       completing in the first cycle after reset and across mid-traffic
+       resets, an offer taken in the first cycle after reset, reset values
    * - ``tb_corner_cancel``
      - load cancels with a dependent's dependent in flight
    * - ``tb_corner_hold_regs``
@@ -298,6 +354,17 @@ and must not be taken.
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
 log with QEMU's.
+
+Gate-level runs
+---------------
+
+``make gls`` runs the synthesized netlist of the reduced build
+(``make pnr-synth``) with the PDK's cell models and every flop starting
+unknown. ``tb_xstart`` holds reset for four cycles with idle inputs and
+fails unless ``fe_take``, every issue, kill, commit, store release, trap and
+redirect valid, ``pready`` and ``pslverr`` are known from the second reset
+cycle on, then reads ID and writes and reads POLICY in the first cycles
+after reset. The netlist then runs ``tb_qsort`` with the reference model.
 
 Measurements
 ------------
@@ -464,9 +531,12 @@ Not yet checked
 - The STATUS field of active threads, which can be read as a count or as a
   mask.
 - A load cancel in the exact cycle in which a dependent's dependent is
-  selected, because select is not seen at the ports. The test counts the
-  cancels that have such a micro-op in flight.
+  selected is not seen at the ports. The test counts the cancels that have
+  such a micro-op in flight, and the cover point ``cancel_cg`` reads the
+  select inside the engine.
+- Issue timing of multiply, integer-to-FP, FP and late-bus dependents.
 - Multiple violations per store: only the oldest violating load is
   reported.
 - ``tval`` of front-end exceptions, which the micro-op cannot carry.
-- The place-and-route configuration.
+- The place-and-route configuration at the top level, beyond the
+  gate-level run of ``tb_qsort``.
