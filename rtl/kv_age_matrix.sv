@@ -1,17 +1,17 @@
 // Relative age of every pair of queue entries.
 module kv_age_matrix #(
     parameter int unsigned ENTRIES = 32,
-    parameter int unsigned WRITES = 6
+    parameter int unsigned WRITES  = 6
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  logic [WRITES-1:0][ENTRIES-1:0]  alloc,  // one-hot entry per write slot, slot 0 oldest
-    output logic [ENTRIES-1:0][ENTRIES-1:0] older  // [i][j]: j is older than i
+    input  logic [ WRITES-1:0][ENTRIES-1:0] alloc,  // one-hot entry per write slot, slot 0 oldest
+    output logic [ENTRIES-1:0][ENTRIES-1:0] older   // [i][j]: j is older than i
 );
 
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
-  logic [WRITES-1:0][ENTRIES-1:0]  written_from;  // written by this slot or a later one
+  logic [ WRITES-1:0][ENTRIES-1:0] written_from;  // written by this slot or a later one
   logic [ENTRIES-1:0]              written;
 
   // SAME-CYCLE ORDER

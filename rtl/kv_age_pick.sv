@@ -3,7 +3,7 @@ module kv_age_pick #(
     parameter int unsigned ENTRIES = 32
 ) (
     input  logic [ENTRIES-1:0]              request,
-    input  logic [ENTRIES-1:0][ENTRIES-1:0] older,  // [i][j]: j is older than i
+    input  logic [ENTRIES-1:0][ENTRIES-1:0] older,    // [i][j]: j is older than i
     output logic [ENTRIES-1:0]              grant
 );
 

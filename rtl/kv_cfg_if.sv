@@ -2,17 +2,17 @@
 interface kv_cfg_if;
   import kv_pkg::*;
 
-  mode_e                               mode;
-  part_t                               part;  // registered, changes only while drained
-  tmask_t                              active;
-  policy_e                             policy;
-  logic    [PCOUNT_W-1:0]              cap_int_reg;
-  logic    [PCOUNT_W-1:0]              cap_fp_reg;
-  logic    [NUM_IQS-1:0][IQ_COUNT_W-1:0] cap_iq;
-  logic    [CKPT_COUNT_W-1:0]          cap_ckpt;
-  logic                                drain;  // thread select takes nothing
-  logic                                repartition;  // one cycle, mode changes after it
-  logic                                idle;  // every ROB queue empty, every released store drained
+  mode_e mode;
+  part_t part;  // registered, changes only while drained
+  tmask_t active;
+  policy_e policy;
+  logic [PCOUNT_W-1:0] cap_int_reg;
+  logic [PCOUNT_W-1:0] cap_fp_reg;
+  logic [NUM_IQS-1:0][IQ_COUNT_W-1:0] cap_iq;
+  logic [CKPT_COUNT_W-1:0] cap_ckpt;
+  logic drain;  // thread select takes nothing
+  logic repartition;  // one cycle, mode changes after it
+  logic idle;  // every ROB queue empty, every released store drained
 
   modport ctrl(
       output mode,

@@ -2,8 +2,8 @@
 module kv_checkpoint_store
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_ckpt_if.store ckpt,
@@ -17,14 +17,14 @@ module kv_checkpoint_store
   typedef logic [CKPT_COUNT_W-1:0] ccount_t;
 
   // CHECKPOINT TABLE
-  logic     [CHECKPOINTS-1:0]      used_q;
-  tid_t     [CHECKPOINTS-1:0]      ckpt_tid_q;
-  rob_id_t  [CHECKPOINTS-1:0]      ckpt_rob_q;
+  logic     [     CHECKPOINTS-1:0] used_q;
+  tid_t     [     CHECKPOINTS-1:0] ckpt_tid_q;
+  rob_id_t  [     CHECKPOINTS-1:0] ckpt_rob_q;
   ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_q;
 
   // RESTORE REQUESTS
-  logic [NUM_THREADS-1:0] ckpt_restore;
-  logic [NUM_THREADS-1:0] full_restore;
+  logic     [     NUM_THREADS-1:0] ckpt_restore;
+  logic     [     NUM_THREADS-1:0] full_restore;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -59,7 +59,7 @@ module kv_checkpoint_store
   // Thread select only takes the offered ids, so the allocation of the cycle
   // is known as which of the two offers were taken.
   logic [CHECKPOINTS-1:0] alloc_set;
-  logic [1:0]             offer_taken;
+  logic [            1:0] offer_taken;
 
   always_comb begin
     alloc_set   = '0;
@@ -98,9 +98,9 @@ module kv_checkpoint_store
   // whenever two entries are free. The search runs on the table after this
   // cycle's releases for each way the offers can be taken, and the take only
   // picks the result.
-  logic     [CHECKPOINTS-1:0]      open;
-  ckpt_id_t [3:0][1:0]             offer_option;
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_next;
+  logic     [     CHECKPOINTS-1:0]      open;
+  ckpt_id_t [                 3:0][1:0] offer_option;
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      free_id_next;
 
   always_comb begin
     open = ~(used_q & ~released);
@@ -134,7 +134,7 @@ module kv_checkpoint_store
   ccount_t [NUM_THREADS-1:0] alloc_thread;
 
   always_comb begin
-    released_count = '0;
+    released_count  = '0;
     released_thread = '0;
     for (int c = 0; c < CHECKPOINTS; c++) begin
       released_count = released_count + ccount_t'(released[c]);
@@ -143,7 +143,7 @@ module kv_checkpoint_store
             ccount_t'(released[c] && (ckpt_tid_q[c] == tid_t'(t)));
       end
     end
-    alloc_count = '0;
+    alloc_count  = '0;
     alloc_thread = '0;
     for (int k = 0; k < 2; k++) begin
       alloc_count = alloc_count + ccount_t'(ckpt.alloc_valid[k]);
@@ -192,10 +192,10 @@ module kv_checkpoint_store
   // The state of a reservation is written a cycle after thread select, from
   // registers. Its branch cannot resolve that early, so no restore reads it
   // before the write.
-  logic     [1:0]              state_we_q;
-  ckpt_id_t [1:0]              state_waddr_q;
-  logic     [1:0][STATE_W-1:0] state_wdata_q;
-  ckpt_id_t [NUM_THREADS-1:0]  state_raddr;
+  logic     [            1:0]              state_we_q;
+  ckpt_id_t [            1:0]              state_waddr_q;
+  logic     [            1:0][STATE_W-1:0] state_wdata_q;
+  ckpt_id_t [NUM_THREADS-1:0]              state_raddr;
   logic     [NUM_THREADS-1:0][STATE_W-1:0] state_rdata;
 
   always_ff @(posedge clk) begin
@@ -317,13 +317,13 @@ module kv_checkpoint_store
 
   // COMMITTED VECTOR
   logic [INT_PREGS-1:0] int_committed_q;
-  logic [FP_PREGS-1:0]  fp_committed_q;
+  logic [ FP_PREGS-1:0] fp_committed_q;
   logic [INT_PREGS-1:0] int_commit_set;
   logic [INT_PREGS-1:0] int_commit_clear;
-  logic [FP_PREGS-1:0]  fp_commit_set;
-  logic [FP_PREGS-1:0]  fp_commit_clear;
-  logic [WIDTH-1:0]     int_slot;
-  logic [WIDTH-1:0]     fp_slot;
+  logic [ FP_PREGS-1:0] fp_commit_set;
+  logic [ FP_PREGS-1:0] fp_commit_clear;
+  logic [    WIDTH-1:0] int_slot;
+  logic [    WIDTH-1:0] fp_slot;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
@@ -378,7 +378,7 @@ module kv_checkpoint_store
 
   // RESTORE DRIVE
   logic [NUM_THREADS-1:0][INT_PREGS-1:0] int_thread_mask;
-  logic [NUM_THREADS-1:0][FP_PREGS-1:0]  fp_thread_mask;
+  logic [NUM_THREADS-1:0][ FP_PREGS-1:0] fp_thread_mask;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin

@@ -3,25 +3,25 @@ interface kv_ckpt_if;
   import kv_pkg::*;
 
   // Store to thread select, registered
-  ckpt_id_t     [NUM_BRANCH_PORTS-1:0] free_id;
-  logic         [CKPT_COUNT_W-1:0]     free_count;
-  logic         [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id;
+  logic [CKPT_COUNT_W-1:0] free_count;
+  logic [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;
 
   // Thread select reserves in TS
-  logic         [1:0]                  alloc_valid;
-  ckpt_id_t     [1:0]                  alloc_id;
-  tid_t         [1:0]                  alloc_tid;
-  rob_id_t      [1:0]                  alloc_rob;
-  alloc_state_t [1:0]                  alloc_state;  // thread's allocation state after the group
+  logic [1:0] alloc_valid;
+  ckpt_id_t [1:0] alloc_id;
+  tid_t [1:0] alloc_tid;
+  rob_id_t [1:0] alloc_rob;
+  alloc_state_t [1:0] alloc_state;  // thread's allocation state after the group
 
   // Rename commands the snapshot in RN2, the store copies the map in the next cycle
-  logic         [1:0]                  snap_valid;
-  ckpt_id_t     [1:0]                  snap_id;
-  tid_t         [1:0]                  snap_tid;
+  logic [1:0] snap_valid;
+  ckpt_id_t [1:0] snap_id;
+  tid_t [1:0] snap_tid;
 
   // Store to dispatch, in the restore cycle
-  logic         [NUM_THREADS-1:0]      restore_valid;
-  alloc_state_t [NUM_THREADS-1:0]      restore_state;
+  logic [NUM_THREADS-1:0] restore_valid;
+  alloc_state_t [NUM_THREADS-1:0] restore_state;
 
   modport store(
       output free_id,
@@ -50,11 +50,7 @@ interface kv_ckpt_if;
       output alloc_state
   );
 
-  modport rn(
-      output snap_valid,
-      output snap_id,
-      output snap_tid
-  );
+  modport rn(output snap_valid, output snap_id, output snap_tid);
 
   modport ds(input restore_valid, input restore_state);
 

@@ -2,13 +2,13 @@
 interface kv_commit_if;
   import kv_pkg::*;
 
-  commit_t [WIDTH-1:0]                    cm;  // committed this cycle
-  ptag_t   [WIDTH-1:0]                    old_tag;  // released mapping, valid with cm.dst_valid
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]  count;  // micro-ops committed per thread
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]  int_count;  // with an integer destination
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]  fp_count;  // with an FP destination
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]  load_count;
-  logic    [NUM_THREADS-1:0][1:0]         store_count;
+  commit_t [      WIDTH-1:0]              cm;  // committed this cycle
+  ptag_t   [      WIDTH-1:0]              old_tag;  // released mapping, valid with cm.dst_valid
+  logic    [NUM_THREADS-1:0][ TAKE_W-1:0] count;  // micro-ops committed per thread
+  logic    [NUM_THREADS-1:0][ TAKE_W-1:0] int_count;  // with an integer destination
+  logic    [NUM_THREADS-1:0][ TAKE_W-1:0] fp_count;  // with an FP destination
+  logic    [NUM_THREADS-1:0][ TAKE_W-1:0] load_count;
+  logic    [NUM_THREADS-1:0][        1:0] store_count;
 
   // Head events, one per thread; the flush controller acts in the next cycle
   logic    [NUM_THREADS-1:0]              head_exc;
@@ -16,7 +16,7 @@ interface kv_commit_if;
   logic    [NUM_THREADS-1:0]              head_irq;  // interrupt accepted
   logic    [NUM_THREADS-1:0][CAUSE_W-1:0] head_cause;
   xdata_t  [NUM_THREADS-1:0]              head_tval;
-  logic    [NUM_THREADS-1:0][XLEN-1:0]    head_pc;
+  logic    [NUM_THREADS-1:0][   XLEN-1:0] head_pc;
 
   modport rob(
       output cm,

@@ -5,23 +5,23 @@ interface kv_credit_if;
   // Allocation state per thread, registered. In a thread's restore cycle its
   // fields already show the restored state, so thread select can size the
   // thread's first group after recovery a cycle early.
-  rob_id_t [NUM_THREADS-1:0]                   rob_tail;
-  logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0]  rob_free;
-  lq_id_t  [NUM_THREADS-1:0]                   lq_tail;
-  logic    [NUM_THREADS-1:0][LQ_ID_W-1:0]      lq_free;
-  sq_id_t  [NUM_THREADS-1:0]                   sq_tail;
-  logic    [NUM_THREADS-1:0][SQ_ID_W-1:0]      sq_free;
-  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     int_inflight;
-  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     fp_inflight;
-  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     int_alloc;
-  logic    [NUM_THREADS-1:0][PCOUNT_W-1:0]     fp_alloc;
+  rob_id_t [NUM_THREADS-1:0]                  rob_tail;
+  logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free;
+  lq_id_t  [NUM_THREADS-1:0]                  lq_tail;
+  logic    [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free;
+  sq_id_t  [NUM_THREADS-1:0]                  sq_tail;
+  logic    [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_alloc;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_alloc;
 
   // Grants of thread select, in the TS cycle
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_rob;
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_lq;
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_sq;
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_int;
-  logic    [NUM_THREADS-1:0][TAKE_W-1:0]       grant_fp;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_int;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_fp;
 
   modport ds(
       output rob_tail,

@@ -2,8 +2,8 @@
 module kv_dispatch
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_ds_if.ds ds_in,
@@ -102,7 +102,7 @@ module kv_dispatch
       int_shadow_d[p] = int_ready_d[p] ? (int_shadow_q[p] & ~wake.close_mask) : '0;
       match = wake_match(RC_INT, ptag_t'(p), wake.wake, wake_live);
       if (match != '0) begin
-        int_ready_d[p] = 1'b1;
+        int_ready_d[p]  = 1'b1;
         int_shadow_d[p] = wake_shadow(match, wake.wake) & ~wake.close_mask;
       end
     end
@@ -112,7 +112,7 @@ module kv_dispatch
       fp_shadow_d[p] = fp_ready_d[p] ? (fp_shadow_q[p] & ~wake.close_mask) : '0;
       match = wake_match(RC_FP, ptag_t'(p), wake.wake, wake_live);
       if (match != '0) begin
-        fp_ready_d[p] = 1'b1;
+        fp_ready_d[p]  = 1'b1;
         fp_shadow_d[p] = wake_shadow(match, wake.wake) & ~wake.close_mask;
       end
     end
@@ -121,10 +121,10 @@ module kv_dispatch
     for (int s = 0; s < WIDTH; s++) begin
       if (writes_dst[s]) begin
         if (ds_in.slot[s].uop.dst.rclass == RC_INT) begin
-          int_ready_d[INT_IDX_W'(ds_in.slot[s].pdst)] = 1'b0;
+          int_ready_d[INT_IDX_W'(ds_in.slot[s].pdst)]  = 1'b0;
           int_shadow_d[INT_IDX_W'(ds_in.slot[s].pdst)] = '0;
         end else begin
-          fp_ready_d[FP_IDX_W'(ds_in.slot[s].pdst)] = 1'b0;
+          fp_ready_d[FP_IDX_W'(ds_in.slot[s].pdst)]  = 1'b0;
           fp_shadow_d[FP_IDX_W'(ds_in.slot[s].pdst)] = '0;
         end
       end
@@ -133,15 +133,15 @@ module kv_dispatch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      int_ready_q <= '1;
+      int_ready_q  <= '1;
       int_shadow_q <= '0;
-      fp_ready_q <= '1;
-      fp_shadow_q <= '0;
+      fp_ready_q   <= '1;
+      fp_shadow_q  <= '0;
     end else begin
-      int_ready_q <= int_ready_d;
+      int_ready_q  <= int_ready_d;
       int_shadow_q <= int_shadow_d;
-      fp_ready_q <= fp_ready_d;
-      fp_shadow_q <= fp_shadow_d;
+      fp_ready_q   <= fp_ready_d;
+      fp_shadow_q  <= fp_shadow_d;
     end
   end
 
@@ -161,10 +161,10 @@ module kv_dispatch
   fp_ready_view_t   fp_ready_view;
   fp_shadow_view_t  fp_shadow_view;
 
-  assign int_ready_view = int_ready_view_t'(int_ready_q);
+  assign int_ready_view  = int_ready_view_t'(int_ready_q);
   assign int_shadow_view = int_shadow_view_t'(int_shadow_q);
-  assign fp_ready_view = fp_ready_view_t'(fp_ready_q);
-  assign fp_shadow_view = fp_shadow_view_t'(fp_shadow_q);
+  assign fp_ready_view   = fp_ready_view_t'(fp_ready_q);
+  assign fp_shadow_view  = fp_shadow_view_t'(fp_shadow_q);
 
   // {ready, shadow} of one source of slot, seen at DS
   // verilator lint_off UNUSEDSIGNAL
@@ -172,11 +172,11 @@ module kv_dispatch
   function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
                                                          input int unsigned slot);
     // verilator lint_on UNUSEDSIGNAL
-    logic [NUM_WAKE-1:0] match;
-    logic                table_ready;
-    shadow_t             table_shadow;
-    logic                ready;
-    shadow_t             shadow;
+    logic    [NUM_WAKE-1:0] match;
+    logic                   table_ready;
+    shadow_t                table_shadow;
+    logic                   ready;
+    shadow_t                shadow;
     if (!src.valid) return {1'b1, shadow_t'(0)};
     for (int older = 0; older < WIDTH; older++) begin
       if ((older < slot) && writes_dst[older] && (ds_in.slot[older].uop.dst.rclass == src.rclass)
@@ -185,18 +185,18 @@ module kv_dispatch
       end
     end
     if (src.rclass == RC_INT) begin
-      table_ready = int_ready_view[INT_IDX_W'(tag)];
+      table_ready  = int_ready_view[INT_IDX_W'(tag)];
       table_shadow = int_shadow_view[INT_IDX_W'(tag)];
     end else begin
-      table_ready = fp_ready_view[FP_IDX_W'(tag)];
+      table_ready  = fp_ready_view[FP_IDX_W'(tag)];
       table_shadow = fp_shadow_view[FP_IDX_W'(tag)];
     end
     match = wake_match(src.rclass, tag, wake.wake, wake_live);
     if (match != '0) begin
-      ready = 1'b1;
+      ready  = 1'b1;
       shadow = wake_shadow(match, wake.wake) & ~wake.close_mask;
     end else begin
-      ready = table_ready && ((table_shadow & wake.cancel_mask) == '0);
+      ready  = table_ready && ((table_shadow & wake.cancel_mask) == '0);
       shadow = ready ? (table_shadow & ~wake.close_mask) : '0;
     end
     return {ready, shadow};
@@ -227,10 +227,10 @@ module kv_dispatch
 
   always_comb begin
     balance_t [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
-    balance[IQ_A] = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
-    balance[IQ_B] = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
+    balance[IQ_A]   = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
+    balance[IQ_B]   = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
     balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
-    balance[IQ_FP] = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
+    balance[IQ_FP]  = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
     for (int s = 0; s < WIDTH; s++) begin
       logic [NUM_IQS-1:0] choice;
       logic               counted;
@@ -253,8 +253,8 @@ module kv_dispatch
     end
   end
 
-  iq_entry_t   [WIDTH-1:0] entry;
-  logic        [NUM_IQS-1:0][WIDTH-1:0] write;
+  iq_entry_t [  WIDTH-1:0]            entry;
+  logic      [NUM_IQS-1:0][WIDTH-1:0] write;
 
   always_comb begin
     write = '0;
@@ -262,12 +262,12 @@ module kv_dispatch
     for (int s = 0; s < WIDTH; s++) begin
       // verilator lint_off UNUSEDSIGNAL
       // The slot's valid and old mapping are not needed to build its entry.
-      rn_slot_t                slot;
+      rn_slot_t                  slot;
       // verilator lint_on UNUSEDSIGNAL
-      logic [SHADOW_SLOTS:0]   state1;
-      logic [SHADOW_SLOTS:0]   state2;
-      logic [SHADOW_SLOTS:0]   state3;
-      port_t                   port;
+      logic     [SHADOW_SLOTS:0] state1;
+      logic     [SHADOW_SLOTS:0] state2;
+      logic     [SHADOW_SLOTS:0] state3;
+      port_t                     port;
       slot = ds_in.slot[s];
 
       unique case (slot.iq)
@@ -277,7 +277,7 @@ module kv_dispatch
           if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
           else port = pair_second[s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
         end
-        default: port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
+        default:  port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
       endcase
       if (enters[s]) begin
         write[slot.iq][s] = 1'b1;
@@ -320,13 +320,13 @@ module kv_dispatch
     end
   end
 
-  assign iq_a.wr_valid = write[IQ_A];
-  assign iq_b.wr_valid = write[IQ_B];
+  assign iq_a.wr_valid   = write[IQ_A];
+  assign iq_b.wr_valid   = write[IQ_B];
   assign iq_mem.wr_valid = write[IQ_MEM];
-  assign iq_fp.wr_valid = write[IQ_FP];
-  assign iq_a.wr_entry = entry;
-  assign iq_b.wr_entry = entry;
+  assign iq_fp.wr_valid  = write[IQ_FP];
+  assign iq_a.wr_entry   = entry;
+  assign iq_b.wr_entry   = entry;
   assign iq_mem.wr_entry = entry;
-  assign iq_fp.wr_entry = entry;
+  assign iq_fp.wr_entry  = entry;
 
 endmodule

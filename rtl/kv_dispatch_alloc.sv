@@ -2,8 +2,8 @@
 module kv_dispatch_alloc
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_credit_if.ds credit,
@@ -34,10 +34,10 @@ module kv_dispatch_alloc
     rob_count_t index;
     logic       wrap;
     index = rob_count_t'(pointer[ROB_IDX_W-1:0]) + rob_count_t'(count);
-    wrap = pointer[ROB_IDX_W];
+    wrap  = pointer[ROB_IDX_W];
     if (index >= last) begin
       index = index - size;
-      wrap = !wrap;
+      wrap  = !wrap;
     end
     return {wrap, index[ROB_IDX_W-1:0]};
   endfunction
@@ -47,10 +47,10 @@ module kv_dispatch_alloc
     lq_count_t index;
     logic      wrap;
     index = lq_count_t'(pointer[LQ_IDX_W-1:0]) + lq_count_t'(count);
-    wrap = pointer[LQ_IDX_W];
+    wrap  = pointer[LQ_IDX_W];
     if (index >= last) begin
       index = index - size;
-      wrap = !wrap;
+      wrap  = !wrap;
     end
     return {wrap, index[LQ_IDX_W-1:0]};
   endfunction
@@ -60,10 +60,10 @@ module kv_dispatch_alloc
     sq_count_t index;
     logic      wrap;
     index = sq_count_t'(pointer[SQ_IDX_W-1:0]) + sq_count_t'(count);
-    wrap = pointer[SQ_IDX_W];
+    wrap  = pointer[SQ_IDX_W];
     if (index >= last) begin
       index = index - size;
-      wrap = !wrap;
+      wrap  = !wrap;
     end
     return {wrap, index[SQ_IDX_W-1:0]};
   endfunction
@@ -107,39 +107,39 @@ module kv_dispatch_alloc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_rob_q <= '0;
-      grant_lq_q <= '0;
-      grant_sq_q <= '0;
-      grant_int_q <= '0;
-      grant_fp_q <= '0;
+      grant_rob_q  <= '0;
+      grant_lq_q   <= '0;
+      grant_sq_q   <= '0;
+      grant_int_q  <= '0;
+      grant_fp_q   <= '0;
       commit_rob_q <= '0;
-      commit_lq_q <= '0;
-      commit_sq_q <= '0;
+      commit_lq_q  <= '0;
+      commit_sq_q  <= '0;
       commit_int_q <= '0;
-      commit_fp_q <= '0;
-      drain_sq_q <= '0;
+      commit_fp_q  <= '0;
+      drain_sq_q   <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (flush.kill[t].valid) begin
           grant_rob_q[t] <= '0;
-          grant_lq_q[t] <= '0;
-          grant_sq_q[t] <= '0;
+          grant_lq_q[t]  <= '0;
+          grant_sq_q[t]  <= '0;
           grant_int_q[t] <= '0;
-          grant_fp_q[t] <= '0;
+          grant_fp_q[t]  <= '0;
         end else begin
           grant_rob_q[t] <= credit.grant_rob[t];
-          grant_lq_q[t] <= credit.grant_lq[t];
-          grant_sq_q[t] <= credit.grant_sq[t];
+          grant_lq_q[t]  <= credit.grant_lq[t];
+          grant_sq_q[t]  <= credit.grant_sq[t];
           grant_int_q[t] <= credit.grant_int[t];
-          grant_fp_q[t] <= credit.grant_fp[t];
+          grant_fp_q[t]  <= credit.grant_fp[t];
         end
       end
       commit_rob_q <= commit.count;
-      commit_lq_q <= commit.load_count;
-      commit_sq_q <= commit.store_count;
+      commit_lq_q  <= commit.load_count;
+      commit_sq_q  <= commit.store_count;
       commit_int_q <= commit.int_count;
-      commit_fp_q <= commit.fp_count;
-      drain_sq_q <= wbus.st_drained;
+      commit_fp_q  <= commit.fp_count;
+      drain_sq_q   <= wbus.st_drained;
     end
   end
 
@@ -196,19 +196,19 @@ module kv_dispatch_alloc
       int_commit_d[t] = int_commit_q[t] + reg_count_t'(commit_int_q[t]);
       fp_commit_d[t] = fp_commit_q[t] + reg_count_t'(commit_fp_q[t]);
       if (fresh_q) begin
-        rob_head_d[t] = rob_base;
-        lq_head_d[t] = lq_base;
+        rob_head_d[t]  = rob_base;
+        lq_head_d[t]   = lq_base;
         sq_commit_d[t] = sq_base;
-        sq_head_d[t] = sq_base;
+        sq_head_d[t]   = sq_base;
       end else begin
-        rob_head_d[t] = rob_advance(rob_head_q[t], commit_rob_q[t], cfg.part.rob_end[t],
-                                    cfg.part.rob_size);
-        lq_head_d[t] = lq_advance(lq_head_q[t], commit_lq_q[t], cfg.part.lq_end[t],
-                                  cfg.part.lq_size);
+        rob_head_d[t] =
+            rob_advance(rob_head_q[t], commit_rob_q[t], cfg.part.rob_end[t], cfg.part.rob_size);
+        lq_head_d[t] =
+            lq_advance(lq_head_q[t], commit_lq_q[t], cfg.part.lq_end[t], cfg.part.lq_size);
         sq_commit_d[t] = sq_advance(sq_commit_q[t], take_t'(commit_sq_q[t]), cfg.part.sq_end[t],
                                     cfg.part.sq_size);
-        sq_head_d[t] = sq_advance(sq_head_q[t], take_t'(drain_sq_q[t]), cfg.part.sq_end[t],
-                                  cfg.part.sq_size);
+        sq_head_d[t] =
+            sq_advance(sq_head_q[t], take_t'(drain_sq_q[t]), cfg.part.sq_end[t], cfg.part.sq_size);
       end
 
       // Allocation
@@ -251,12 +251,12 @@ module kv_dispatch_alloc
         int_inflight_d[t] = '0;
         fp_inflight_d[t] = '0;
       end else begin
-        rob_tail_d[t] = rob_advance(rob_tail_q[t], grant_rob_q[t], cfg.part.rob_end[t],
-                                    cfg.part.rob_size);
-        lq_tail_d[t] = lq_advance(lq_tail_q[t], grant_lq_q[t], cfg.part.lq_end[t],
-                                  cfg.part.lq_size);
-        sq_tail_d[t] = sq_advance(sq_tail_q[t], grant_sq_q[t], cfg.part.sq_end[t],
-                                  cfg.part.sq_size);
+        rob_tail_d[t] =
+            rob_advance(rob_tail_q[t], grant_rob_q[t], cfg.part.rob_end[t], cfg.part.rob_size);
+        lq_tail_d[t] =
+            lq_advance(lq_tail_q[t], grant_lq_q[t], cfg.part.lq_end[t], cfg.part.lq_size);
+        sq_tail_d[t] =
+            sq_advance(sq_tail_q[t], grant_sq_q[t], cfg.part.sq_end[t], cfg.part.sq_size);
         rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob_q[t])
                         - rob_count_t'(commit_rob_q[t]);
         lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq_q[t]) - lq_count_t'(commit_lq_q[t]);

@@ -2,43 +2,43 @@
 module kv_engine
   import kv_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // FRONT END
-    input  uop_t        [NUM_THREADS-1:0][WIDTH-1:0]  fe_uop,
-    input  logic        [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
-    output logic        [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
-    output redirect_t   [NUM_THREADS-1:0]             fe_redirect,
+    input  uop_t      [NUM_THREADS-1:0][ WIDTH-1:0] fe_uop,
+    input  logic      [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
+    output logic      [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
+    output redirect_t [NUM_THREADS-1:0]             fe_redirect,
 
     // ISSUE PORTS
-    output issue_t      [NUM_ISSUE_PORTS-1:0]         iss,
+    output issue_t [NUM_ISSUE_PORTS-1:0] iss,
 
     // WRITEBACK AND LSU EVENTS
-    input  wb_t         [NUM_WB-1:0]                  wb,
-    input  ld_status_t  [NUM_LOAD_PORTS-1:0]          ld_status,
-    input  st_done_t                                  st_done,
-    input  order_viol_t                               order_viol,
-    input  logic        [NUM_THREADS-1:0][1:0]        st_drained,
-    input  tmask_t                                    miss_pending,
+    input wb_t         [        NUM_WB-1:0]      wb,
+    input ld_status_t  [NUM_LOAD_PORTS-1:0]      ld_status,
+    input st_done_t                              st_done,
+    input order_viol_t                           order_viol,
+    input logic        [   NUM_THREADS-1:0][1:0] st_drained,
+    input tmask_t                                miss_pending,
 
     // KILL, COMMIT AND TRAP
-    output kill_t       [NUM_THREADS-1:0]             kill,
-    output commit_t     [WIDTH-1:0]                   cm,
-    output st_release_t [NUM_STORE_RELEASE-1:0]       st_release,
-    output trap_t       [NUM_THREADS-1:0]             trap,
-    input  logic        [NUM_THREADS-1:0][XLEN-1:0]   trap_vector,
-    input  tmask_t                                    irq,
+    output kill_t       [      NUM_THREADS-1:0]           kill,
+    output commit_t     [            WIDTH-1:0]           cm,
+    output st_release_t [NUM_STORE_RELEASE-1:0]           st_release,
+    output trap_t       [      NUM_THREADS-1:0]           trap,
+    input  logic        [      NUM_THREADS-1:0][XLEN-1:0] trap_vector,
+    input  tmask_t                                        irq,
 
     // APB
-    input  logic                                      psel,
-    input  logic                                      penable,
-    input  logic                                      pwrite,
-    input  logic        [APB_ADDR_W-1:0]              paddr,
-    input  logic        [APB_DATA_W-1:0]              pwdata,
-    output logic        [APB_DATA_W-1:0]              prdata,
-    output logic                                      pready,
-    output logic                                      pslverr
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr
 );
 
   // INTERFACES
@@ -65,12 +65,12 @@ module kv_engine
   kv_perf_if u_perf_if ();
 
   // UNIT OUTPUTS BEFORE THE RESET MASK
-  logic        [NUM_THREADS-1:0][TAKE_W-1:0] unit_fe_take;
-  redirect_t   [NUM_THREADS-1:0]             unit_fe_redirect;
-  issue_t      [NUM_ISSUE_PORTS-1:0]         unit_iss;
-  commit_t     [WIDTH-1:0]                   unit_cm;
-  st_release_t [NUM_STORE_RELEASE-1:0]       unit_st_release;
-  trap_t       [NUM_THREADS-1:0]             unit_trap;
+  logic        [      NUM_THREADS-1:0][TAKE_W-1:0] unit_fe_take;
+  redirect_t   [      NUM_THREADS-1:0]             unit_fe_redirect;
+  issue_t      [  NUM_ISSUE_PORTS-1:0]             unit_iss;
+  commit_t     [            WIDTH-1:0]             unit_cm;
+  st_release_t [NUM_STORE_RELEASE-1:0]             unit_st_release;
+  trap_t       [      NUM_THREADS-1:0]             unit_trap;
 
   // OUTSIDE RESULTS
   assign u_wb_if.wb = wb;
@@ -126,7 +126,7 @@ module kv_engine
   );
 
   kv_free_list #(
-      .RCLASS(RC_INT),
+      .RCLASS  (RC_INT),
       .NUM_REGS(INT_PREGS)
   ) u_int_free_list (
       .clk(clk),
@@ -137,7 +137,7 @@ module kv_engine
   );
 
   kv_free_list #(
-      .RCLASS(RC_FP),
+      .RCLASS  (RC_FP),
       .NUM_REGS(FP_PREGS)
   ) u_fp_free_list (
       .clk(clk),

@@ -5,8 +5,8 @@ module kv_free_list
     parameter kv_pkg::rclass_e RCLASS = kv_pkg::RC_INT,
     parameter int unsigned NUM_REGS = kv_pkg::INT_PREGS
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_flush_if.unit flush,
     kv_fl_if.fl fl,
     kv_commit_if.unit commit
@@ -32,21 +32,21 @@ module kv_free_list
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
 
   // REGISTER STATE
-  logic         [NUM_REGS-1:0]      avail_q;  // free and not in the pre-pick queue
-  logic         [NUM_REGS-1:0]      inflight_q;
-  tid_t         [NUM_REGS-1:0]      owner_q;
-  rob_id_t      [NUM_REGS-1:0]      rob_q;
+  logic         [     NUM_REGS-1:0] avail_q;  // free and not in the pre-pick queue
+  logic         [     NUM_REGS-1:0] inflight_q;
+  tid_t         [     NUM_REGS-1:0] owner_q;
+  rob_id_t      [     NUM_REGS-1:0] rob_q;
   ptag_t        [PREPICK_DEPTH-1:0] queue_q;  // oldest first
   qcount_t                          queue_count_q;
   pcount_t                          free_count_q;
-  group_count_t [GROUPS-1:0]        release_count_q;  // releases of the last cycle
-  logic         [TAKE_W-1:0]        return_count_q;  // tags of killed takes, last cycle
+  group_count_t [       GROUPS-1:0] release_count_q;  // releases of the last cycle
+  logic         [       TAKE_W-1:0] return_count_q;  // tags of killed takes, last cycle
 
   // TAKE FROM THE QUEUE HEAD
-  logic    [WIDTH-1:0]         take_valid;
-  logic    [WIDTH-1:0]         take_killed;
-  logic    [NUM_REGS-1:0]      take_live;
-  logic    [NUM_REGS-1:0]      take_return;
+  logic         [        WIDTH-1:0] take_valid;
+  logic         [        WIDTH-1:0] take_killed;
+  logic         [     NUM_REGS-1:0] take_live;
+  logic         [     NUM_REGS-1:0] take_return;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
@@ -147,8 +147,8 @@ module kv_free_list
   // The take of the cycle then only selects among the results prepared for
   // each take count, so it stays a few gates from the queue registers.
   span_t [FREE_BANKS-1:0] pick_pos;
-  logic  [RANK_W-1:0]     pick_total;
-  ptag_t [SPAN-1:0]       span_tag;
+  logic  [    RANK_W-1:0] pick_total;
+  ptag_t [      SPAN-1:0] span_tag;
 
   always_comb begin
     pick_total = '0;
@@ -175,7 +175,7 @@ module kv_free_list
   end
 
   // Options for each take count
-  logic    [WIDTH:0][FREE_BANKS-1:0]    accept_option;
+  logic    [WIDTH:0][   FREE_BANKS-1:0] accept_option;
   qcount_t [WIDTH:0]                    count_option;
   ptag_t   [WIDTH:0][PREPICK_DEPTH-1:0] queue_option;
 
@@ -196,7 +196,7 @@ module kv_free_list
     end
   end
 
-  logic    [FREE_BANKS-1:0]    pick_accept;
+  logic    [   FREE_BANKS-1:0] pick_accept;
   qcount_t                     queue_count_next;
   ptag_t   [PREPICK_DEPTH-1:0] queue_next;
 
@@ -233,8 +233,8 @@ module kv_free_list
   // free and are counted by slot, which keeps the late take off the long
   // popcount.
   logic         [NUM_REGS-1:0] released;
-  group_count_t [GROUPS-1:0]   release_count;
-  logic         [TAKE_W-1:0]   return_count;
+  group_count_t [  GROUPS-1:0] release_count;
+  logic         [  TAKE_W-1:0] return_count;
   pcount_t                     release_total;
 
   assign released = commit_free | recover | take_return;

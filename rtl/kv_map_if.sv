@@ -2,15 +2,15 @@
 interface kv_map_if;
   import kv_pkg::*;
 
-  logic [INT_PREGS-1:0]            int_valid;  // registered map state
-  tid_t [INT_PREGS-1:0]            int_owner;
-  logic [FP_PREGS-1:0]             fp_valid;
-  tid_t [FP_PREGS-1:0]             fp_owner;
+  logic [INT_PREGS-1:0] int_valid;  // registered map state
+  tid_t [INT_PREGS-1:0] int_owner;
+  logic [ FP_PREGS-1:0] fp_valid;
+  tid_t [ FP_PREGS-1:0] fp_owner;
 
-  logic [INT_PREGS-1:0]            int_restore_mask;  // entries written by a restore
-  logic [INT_PREGS-1:0]            int_restore_value;
-  logic [FP_PREGS-1:0]             fp_restore_mask;
-  logic [FP_PREGS-1:0]             fp_restore_value;
+  logic [INT_PREGS-1:0] int_restore_mask;  // entries written by a restore
+  logic [INT_PREGS-1:0] int_restore_value;
+  logic [ FP_PREGS-1:0] fp_restore_mask;
+  logic [ FP_PREGS-1:0] fp_restore_value;
 
   modport map(
       output int_valid,

@@ -45,9 +45,9 @@ module kv_perf_counters
   logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
   logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
   logic                                           vertical_inc_q;
-  logic [  NUM_THREADS-1:0][       TAKE_W-1:0]    renamed_q;
-  logic [  NUM_THREADS-1:0][ISSUE_COUNT_W-1:0]    issued_q;
-  logic [  NUM_THREADS-1:0][       TAKE_W-1:0]    committed_q;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_q;
+  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_q;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_q;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
   logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_q;
@@ -81,38 +81,38 @@ module kv_perf_counters
   end
 
   // COUNTERS
-  logic   [     CYCLES_W-1:0]                       cycles;
-  count_t                                           cycles_hi_latched;
-  count_t                                           issue_used;
-  count_t                                           horizontal_waste;
-  count_t                                           vertical_waste;
-  count_t [  NUM_THREADS-1:0]                       renamed;
-  count_t [  NUM_THREADS-1:0]                       issued;
-  count_t [  NUM_THREADS-1:0]                       committed;
-  count_t [  NUM_THREADS-1:0]                       replay_miss;
-  count_t [  NUM_THREADS-1:0]                       replay_bank;
-  count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles;
+  logic   [   CYCLES_W-1:0]                       cycles;
+  count_t                                         cycles_hi_latched;
+  count_t                                         issue_used;
+  count_t                                         horizontal_waste;
+  count_t                                         vertical_waste;
+  count_t [NUM_THREADS-1:0]                       renamed;
+  count_t [NUM_THREADS-1:0]                       issued;
+  count_t [NUM_THREADS-1:0]                       committed;
+  count_t [NUM_THREADS-1:0]                       replay_miss;
+  count_t [NUM_THREADS-1:0]                       replay_bank;
+  count_t [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles;
 
   // The upper half of the cycle count takes the carry of the lower half a
   // cycle late, to keep a 64-bit carry chain out of the cycle. Reads and the
   // CYCLES_HI latch use the corrected upper half.
-  logic                                             cycles_carry_q;
-  count_t                                           cycles_hi_next;
+  logic                                           cycles_carry_q;
+  count_t                                         cycles_hi_next;
 
   assign cycles_hi_next = cycles[CYCLES_W-1:COUNT_W] + COUNT_W'(cycles_carry_q);
 
   // NEXT VALUES
   // The read port shows these, so a read sees every event up to the cycle
   // before its access phase although the registers trail by one cycle.
-  count_t                                           issue_used_next;
-  count_t                                           horizontal_waste_next;
-  count_t                                           vertical_waste_next;
-  count_t [  NUM_THREADS-1:0]                       renamed_next;
-  count_t [  NUM_THREADS-1:0]                       issued_next;
-  count_t [  NUM_THREADS-1:0]                       committed_next;
-  count_t [  NUM_THREADS-1:0]                       replay_miss_next;
-  count_t [  NUM_THREADS-1:0]                       replay_bank_next;
-  count_t [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
+  count_t                                         issue_used_next;
+  count_t                                         horizontal_waste_next;
+  count_t                                         vertical_waste_next;
+  count_t [NUM_THREADS-1:0]                       renamed_next;
+  count_t [NUM_THREADS-1:0]                       issued_next;
+  count_t [NUM_THREADS-1:0]                       committed_next;
+  count_t [NUM_THREADS-1:0]                       replay_miss_next;
+  count_t [NUM_THREADS-1:0]                       replay_bank_next;
+  count_t [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
 
   always_comb begin
     issue_used_next       = issue_used + COUNT_W'(issue_used_inc_q);
@@ -167,18 +167,18 @@ module kv_perf_counters
   // READ PORT
   // Thread and cause are matched by comparison, so no index can pass the
   // end of an array of eleven causes.
-  logic [      BLOCK_W-1:0] block;
-  logic [     OFFSET_W-1:0] offset;
-  logic [STALL_INDEX_W-1:0] stall_index;
-  logic [      BLOCK_W-1:0] thread_block;
-  logic                     thread_hit;
-  logic                     stall_hit;
-  count_t                   thread_renamed;
-  count_t                   thread_issued;
-  count_t                   thread_committed;
-  count_t                   thread_replay_miss;
-  count_t                   thread_replay_bank;
-  count_t                   thread_stall;
+  logic   [      BLOCK_W-1:0] block;
+  logic   [     OFFSET_W-1:0] offset;
+  logic   [STALL_INDEX_W-1:0] stall_index;
+  logic   [      BLOCK_W-1:0] thread_block;
+  logic                       thread_hit;
+  logic                       stall_hit;
+  count_t                     thread_renamed;
+  count_t                     thread_issued;
+  count_t                     thread_committed;
+  count_t                     thread_replay_miss;
+  count_t                     thread_replay_bank;
+  count_t                     thread_stall;
 
   assign block = perf.rd_addr[APB_ADDR_W-1:THREAD_STRIDE_W];
   assign offset = perf.rd_addr[OFFSET_W-1:0];

@@ -226,8 +226,8 @@ package kv_pkg;
     uclass_e             uclass;
     logic [FUNC_W-1:0]   func;
     logic [IMM_W-1:0]    imm;
-    logic [XLEN-1:0]     pc;  // ports 0 to 3, zero elsewhere
-    logic [FE_TAG_W-1:0] fe_tag;  // ports 0 to 3, zero elsewhere
+    logic [XLEN-1:0]     pc;          // ports 0 to 3, zero elsewhere
+    logic [FE_TAG_W-1:0] fe_tag;      // ports 0 to 3, zero elsewhere
     logic                dst_valid;
     rclass_e             dst_class;
     ptag_t               dst_tag;
@@ -252,7 +252,7 @@ package kv_pkg;
     logic               exc_valid;
     logic [CAUSE_W-1:0] exc_cause;
     xdata_t             exc_tval;
-    logic               br_valid;  // ports 0 and 2 only
+    logic               br_valid;       // ports 0 and 2 only
     logic               br_mispredict;
     logic [XLEN-1:0]    br_target;
     logic               ckpt_valid;
@@ -327,43 +327,43 @@ package kv_pkg;
   // INTERNAL GROUP FORMATS
   // Allocation state of a thread after a group, stored with its checkpoint.
   typedef struct packed {
-    rob_id_t              rob_tail;
-    lq_id_t               lq_tail;
-    sq_id_t               sq_tail;
-    logic [PCOUNT_W-1:0]  int_alloc;
-    logic [PCOUNT_W-1:0]  fp_alloc;
+    rob_id_t             rob_tail;
+    lq_id_t              lq_tail;
+    sq_id_t              sq_tail;
+    logic [PCOUNT_W-1:0] int_alloc;
+    logic [PCOUNT_W-1:0] fp_alloc;
   } alloc_state_t;
 
   // One slot of a group leaving thread select for RN1.
   typedef struct packed {
-    logic     valid;
-    tid_t     tid;
-    uop_t     uop;
-    rob_id_t  rob;
-    lq_id_t   lq_id;
-    sq_id_t   sq_id;
-    logic [1:0] iq;  // IQ_A, IQ_B, IQ_MEM, IQ_FP
-    logic     ckpt_valid;  // group ends here and owns a checkpoint
-    ckpt_id_t ckpt;
-    logic     last;  // last slot of its thread in the group
+    logic       valid;
+    tid_t       tid;
+    uop_t       uop;
+    rob_id_t    rob;
+    lq_id_t     lq_id;
+    sq_id_t     sq_id;
+    logic [1:0] iq;          // IQ_A, IQ_B, IQ_MEM, IQ_FP
+    logic       ckpt_valid;  // group ends here and owns a checkpoint
+    ckpt_id_t   ckpt;
+    logic       last;        // last slot of its thread in the group
   } ts_slot_t;
 
   // One slot of a group leaving rename for dispatch.
   typedef struct packed {
-    logic     valid;
-    tid_t     tid;
-    uop_t     uop;
-    rob_id_t  rob;
-    lq_id_t   lq_id;
-    sq_id_t   sq_id;
+    logic       valid;
+    tid_t       tid;
+    uop_t       uop;
+    rob_id_t    rob;
+    lq_id_t     lq_id;
+    sq_id_t     sq_id;
     logic [1:0] iq;
-    logic     ckpt_valid;
-    ckpt_id_t ckpt;
-    ptag_t    psrc1;
-    ptag_t    psrc2;
-    ptag_t    psrc3;
-    ptag_t    pdst;
-    ptag_t    pdst_old;
+    logic       ckpt_valid;
+    ckpt_id_t   ckpt;
+    ptag_t      psrc1;
+    ptag_t      psrc2;
+    ptag_t      psrc3;
+    ptag_t      pdst;
+    ptag_t      pdst_old;
   } rn_slot_t;
 
   // Issue queue entry as written by dispatch.
@@ -375,7 +375,7 @@ package kv_pkg;
     logic [IMM_W-1:0]    imm;
     logic [XLEN-1:0]     pc;
     logic [FE_TAG_W-1:0] fe_tag;
-    logic [3:0]          port;  // bound issue port
+    logic [3:0]          port;         // bound issue port
     logic                src1_valid;
     rclass_e             src1_class;
     ptag_t               src1_tag;
@@ -419,7 +419,7 @@ package kv_pkg;
     logic                src3_valid;
     rclass_e             src3_class;
     ptag_t               src3_tag;
-    shadow_t             shadow;  // OR of the sources' masks
+    shadow_t             shadow;      // OR of the sources' masks
     logic                dst_valid;
     rclass_e             dst_class;
     ptag_t               dst_tag;
@@ -462,8 +462,8 @@ package kv_pkg;
     mask = '0;
     unique case (mode)
       MODE_SMT1: mask[0] = 1'b1;
-      MODE_SMT2: mask[(NUM_THREADS > 1) ? 1 : 0] = 1'b1;
-      default: mask = '1;
+      MODE_SMT2: mask[(NUM_THREADS>1)?1 : 0] = 1'b1;
+      default:   mask = '1;
     endcase
     mask[0] = 1'b1;
     return mask;
@@ -475,7 +475,7 @@ package kv_pkg;
     unique case (mode)
       MODE_SMT1: return 0;
       MODE_SMT2: return 1;
-      default: return 2;
+      default:   return 2;
     endcase
   endfunction
 

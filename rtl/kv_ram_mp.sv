@@ -6,12 +6,12 @@ module kv_ram_mp #(
     parameter int unsigned READ_PORTS = 1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                                clk,
-    input  logic [WRITE_PORTS-1:0]              we,
-    input  logic [WRITE_PORTS-1:0][ADDR_W-1:0]  waddr,
-    input  logic [WRITE_PORTS-1:0][DATA_W-1:0]  wdata,
-    input  logic [READ_PORTS-1:0][ADDR_W-1:0]   raddr,
-    output logic [READ_PORTS-1:0][DATA_W-1:0]   rdata
+    input  logic                               clk,
+    input  logic [WRITE_PORTS-1:0]             we,
+    input  logic [WRITE_PORTS-1:0][ADDR_W-1:0] waddr,
+    input  logic [WRITE_PORTS-1:0][DATA_W-1:0] wdata,
+    input  logic [ READ_PORTS-1:0][ADDR_W-1:0] raddr,
+    output logic [ READ_PORTS-1:0][DATA_W-1:0] rdata
 );
 
   logic [DATA_W-1:0] mem[DEPTH];

@@ -248,7 +248,7 @@ module kv_regread
   always_comb begin
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       for (int s = 0; s < NUM_SRCS; s++) begin
-        due_sel[p][s]  = '0;
+        due_sel[p][s] = '0;
         held_sel[p][s] = '0;
         class_buses[p][s] = (src[p][s].rclass == RC_INT) ? INT_BUS_MASK : FP_BUS_MASK;
         for (int b = 0; b < NUM_SCHED_WB; b++) begin
@@ -311,7 +311,7 @@ module kv_regread
     end else begin
       store_int_read = int_rdata[MEM_READ_BASE+2];
     end
-    file_data[PORT_ST][1] = store_fp_data ? fp_rdata[FP_STORE_READ] : store_int_read;
+    file_data[PORT_ST][1]  = store_fp_data ? fp_rdata[FP_STORE_READ] : store_int_read;
 
     file_data[PORT_FP0][0] = fp_rdata[0];
     file_data[PORT_FP0][1] = fp_rdata[1];
@@ -323,15 +323,15 @@ module kv_regread
 
   // Operands with no read port stay zero, as they always have.
   localparam logic [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0] READ_MAP = {
-      3'b111,  // port 8
-      3'b111,  // port 7
-      3'b011,  // port 6
-      3'b001,  // port 5
-      3'b001,  // port 4
-      3'b011,  // port 3
-      3'b011,  // port 2
-      3'b011,  // port 1
-      3'b011  // port 0
+    3'b111,  // port 8
+    3'b111,  // port 7
+    3'b011,  // port 6
+    3'b001,  // port 5
+    3'b001,  // port 4
+    3'b011,  // port 3
+    3'b011,  // port 2
+    3'b011,  // port 1
+    3'b011  // port 0
   };
 
   always_comb begin

@@ -474,7 +474,7 @@ module kv_rob
       end
     end
 
-    first_take = first_valid ? ready_len[first][STORES_PER_CYCLE] : '0;
+    first_take   = first_valid ? ready_len[first][STORES_PER_CYCLE] : '0;
     first_stores = first_valid ? ready_stores[first] : '0;
     unique case (first_stores)
       2'd0: second_len = ready_len[second][2];
@@ -521,14 +521,14 @@ module kv_rob
   typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
   typedef logic [WIN_VIEW-1:0] flag_view_t;
 
-  win_view_t           second_win;
-  flag_view_t          second_store;
-  logic    [WIDTH-1:0] slot_valid;
-  tid_t    [WIDTH-1:0] slot_tid;
-  rob_id_t [WIDTH-1:0] slot_id;
-  logic    [WIDTH-1:0] slot_store;
+  win_view_t              second_win;
+  flag_view_t             second_store;
+  logic       [WIDTH-1:0] slot_valid;
+  tid_t       [WIDTH-1:0] slot_tid;
+  rob_id_t    [WIDTH-1:0] slot_id;
+  logic       [WIDTH-1:0] slot_store;
 
-  assign second_win = win_view_t'(win_id[second]);
+  assign second_win   = win_view_t'(win_id[second]);
   assign second_store = flag_view_t'(win_store[second]);
 
   always_comb begin
@@ -682,11 +682,11 @@ module kv_rob
       rob_id_t kill_ptr;
       rob_id_t next_head;
       next_head = ahead[t][0];
-      win_d[t] = ahead[t][WIDTH-1:0];
+      win_d[t]  = ahead[t][WIDTH-1:0];
       for (int n = 1; n <= WIDTH; n++) begin
         if (commit_count[t] == take_t'(n)) begin
           next_head = ahead[t][n];
-          win_d[t] = ahead[t][n+:WIDTH];
+          win_d[t]  = ahead[t][n+:WIDTH];
         end
       end
       kill_ptr  = {flush.kill[t].rob[ROB_IDX_W], flush.kill[t].rob[ROB_IDX_W-1:0] & part_mask};

@@ -3,10 +3,10 @@ module kv_thread_select
   import kv_pkg::*;
   import kv_thread_select_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    input  uop_t [NUM_THREADS-1:0][WIDTH-1:0] fe_uop,
-    input  logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
+    input logic clk,
+    input logic rst_n,
+    input uop_t [NUM_THREADS-1:0][WIDTH-1:0] fe_uop,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
     output logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
@@ -50,23 +50,23 @@ module kv_thread_select
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       kill_valid[t] = flush.kill[t].valid;
-      kill_all[t] = flush.kill[t].all;
+      kill_all[t]   = flush.kill[t].all;
     end
   end
 
   // LIMITS
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] grant;
-  take_t  [NUM_THREADS-1:0] take;
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;  // needs of each thread's first k offers
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
-  take_t  [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant;
+  take_t [NUM_THREADS-1:0] take;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;  // needs of each thread's first k offers
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
   tmask_t recover;
   tmask_t gated;
-  logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
-  logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
-  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
+  logic [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
 
-  assign iq_occ = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
+  assign iq_occ  = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
   assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
 
   kv_thread_select_limits u_limits (
@@ -108,11 +108,11 @@ module kv_thread_select
   // ALU and branch micro-ops go to the integer queue with more free entries,
   // counting the earlier slots of the same thread. Both threads start from the
   // registered free counts.
-  take_t     [NUM_THREADS-1:0] offered;
-  take_t     [NUM_THREADS-1:0] max_take;
+  take_t     [NUM_THREADS-1:0]            offered;
+  take_t     [NUM_THREADS-1:0]            max_take;
   queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
   res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
-  calc_t     steer_start;
+  calc_t                                  steer_start;
 
   always_comb begin
     steer_start = calc_t'(iq_a.free_count) - calc_t'(iq_b.free_count);
@@ -159,10 +159,10 @@ module kv_thread_select
   // THREAD ORDER
   // The order of the threads comes registered. The first two eligible
   // threads in it take part, each position selected one-hot.
-  tmask_t      eligible;
-  tmask_t      [POSITIONS-1:0] pos_sel;
-  logic        [POSITIONS-1:0] has;
-  tid_t        [POSITIONS-1:0] pos_tid;
+  tmask_t                 eligible;
+  tmask_t [POSITIONS-1:0] pos_sel;
+  logic   [POSITIONS-1:0] has;
+  tid_t   [POSITIONS-1:0] pos_tid;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -216,16 +216,16 @@ module kv_thread_select
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
-  logic  [POSITIONS-1:0][WIDTH:1] pos_own_fits;
-  logic  [POSITIONS-1:0] pos_recover;
+  logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
+  logic [POSITIONS-1:0] pos_recover;
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;
   take_t first_cap;
   take_t [NUM_RES-1:0] first_pool;
-  logic  second_alone;  // second's first micro-op fits on its own
+  logic second_alone;  // second's first micro-op fits on its own
   take_t [NUM_RES-1:0] second_room;
-  logic  [WIDTH:1] first_fits;
-  logic  [WIDTH:0][WIDTH:1] second_fits;
+  logic [WIDTH:1] first_fits;
+  logic [WIDTH:0][WIDTH:1] second_fits;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -292,7 +292,7 @@ module kv_thread_select
   end
 
   // GRANTS
-  logic  [POSITIONS-1:0] pos_ckpt;
+  logic [POSITIONS-1:0] pos_ckpt;
   ckpt_id_t [POSITIONS-1:0] pos_ckpt_id;
 
   always_comb begin
@@ -318,10 +318,10 @@ module kv_thread_select
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       credit.grant_rob[t] = grant[t][RES_ROB];
-      credit.grant_lq[t] = grant[t][RES_LQ];
-      credit.grant_sq[t] = grant[t][RES_SQ];
+      credit.grant_lq[t]  = grant[t][RES_LQ];
+      credit.grant_sq[t]  = grant[t][RES_SQ];
       credit.grant_int[t] = grant[t][RES_INT];
-      credit.grant_fp[t] = grant[t][RES_FP];
+      credit.grant_fp[t]  = grant[t][RES_FP];
     end
   end
 
@@ -342,24 +342,36 @@ module kv_thread_select
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int j = 0; j <= WIDTH; j++) begin
-        rob_after[t][j] = rob_id_t'(id_advance(id_calc_t'(credit.rob_tail[t]), ROB_IDX_W,
-                                               id_calc_t'(cfg.part.rob_size),
-                                               id_calc_t'(cfg.part.rob_end[t]), id_calc_t'(j)));
-        lq_plus[t][j] = lq_id_t'(id_advance(id_calc_t'(credit.lq_tail[t]), LQ_IDX_W,
-                                            id_calc_t'(cfg.part.lq_size),
-                                            id_calc_t'(cfg.part.lq_end[t]), id_calc_t'(j)));
-        sq_plus[t][j] = sq_id_t'(id_advance(id_calc_t'(credit.sq_tail[t]), SQ_IDX_W,
-                                            id_calc_t'(cfg.part.sq_size),
-                                            id_calc_t'(cfg.part.sq_end[t]), id_calc_t'(j)));
+        rob_after[t][j] = rob_id_t'(id_advance(
+          id_calc_t'(credit.rob_tail[t]),
+          ROB_IDX_W,
+          id_calc_t'(cfg.part.rob_size),
+          id_calc_t'(cfg.part.rob_end[t]),
+          id_calc_t'(j)
+        ));
+        lq_plus[t][j] = lq_id_t'(id_advance(
+          id_calc_t'(credit.lq_tail[t]),
+          LQ_IDX_W,
+          id_calc_t'(cfg.part.lq_size),
+          id_calc_t'(cfg.part.lq_end[t]),
+          id_calc_t'(j)
+        ));
+        sq_plus[t][j] = sq_id_t'(id_advance(
+          id_calc_t'(credit.sq_tail[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size),
+          id_calc_t'(cfg.part.sq_end[t]),
+          id_calc_t'(j)
+        ));
         int_plus[t][j] = credit.int_alloc[t] + PCOUNT_W'(j);
         fp_plus[t][j] = credit.fp_alloc[t] + PCOUNT_W'(j);
       end
 
       for (int k = 0; k <= WIDTH; k++) begin
-        lq_after[t][k] = '0;
-        sq_after[t][k] = '0;
+        lq_after[t][k]  = '0;
+        sq_after[t][k]  = '0;
         int_after[t][k] = '0;
-        fp_after[t][k] = '0;
+        fp_after[t][k]  = '0;
         for (int j = 0; j <= WIDTH; j++) begin
           if (prefix[t][RES_LQ][k] == take_t'(j)) lq_after[t][k] = lq_plus[t][j];
           if (prefix[t][RES_SQ][k] == take_t'(j)) sq_after[t][k] = sq_plus[t][j];
@@ -373,7 +385,7 @@ module kv_thread_select
   // CHECKPOINT RESERVATION
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      tid_t thread;
+      tid_t  thread;
       take_t count;
       thread = pos_tid[p];
       count = pos_take[p];
@@ -384,11 +396,11 @@ module kv_thread_select
       ckpt.alloc_state[p] = '0;
       for (int k = 0; k <= WIDTH; k++) begin
         if (count == take_t'(k)) begin
-          ckpt.alloc_state[p].rob_tail = rob_after[thread][k];
-          ckpt.alloc_state[p].lq_tail = lq_after[thread][k];
-          ckpt.alloc_state[p].sq_tail = sq_after[thread][k];
+          ckpt.alloc_state[p].rob_tail  = rob_after[thread][k];
+          ckpt.alloc_state[p].lq_tail   = lq_after[thread][k];
+          ckpt.alloc_state[p].sq_tail   = sq_after[thread][k];
           ckpt.alloc_state[p].int_alloc = int_after[thread][k];
-          ckpt.alloc_state[p].fp_alloc = fp_after[thread][k];
+          ckpt.alloc_state[p].fp_alloc  = fp_after[thread][k];
         end
       end
       for (int k = 1; k <= WIDTH; k++) begin
@@ -444,7 +456,7 @@ module kv_thread_select
       stall_e cause;
       logic   second;
       second = pos_sel[1][t];
-      cause = STALL_NONE;
+      cause  = STALL_NONE;
       for (int n = 1; n <= WIDTH; n++) begin
         if (take[t] == take_t'(n - 1)) begin
           if (!second) cause = solo_cause[t][n];
@@ -468,10 +480,10 @@ module kv_thread_select
   // RN1 ALIGNMENT
   // Only the thread and register names are aligned to slots in TS, for the
   // RN1 lookups. The payload is flopped per thread and aligned in RN1.
-  slot_key_t    [WIDTH-1:0] key_d;
-  slot_key_t    [WIDTH-1:0] key_q;
-  slot_source_t [WIDTH-1:0] source_d;
-  slot_source_t [WIDTH-1:0] source_q;
+  slot_key_t    [    WIDTH-1:0]            key_d;
+  slot_key_t    [    WIDTH-1:0]            key_q;
+  slot_source_t [    WIDTH-1:0]            source_d;
+  slot_source_t [    WIDTH-1:0]            source_q;
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_d;
   ts_slot_t     [POSITIONS-1:0][WIDTH-1:0] payload_q;
 
@@ -499,13 +511,13 @@ module kv_thread_select
         key_d[s].valid = 1'b1;
         key_d[s].last = (take_t'(s + 1) == pos_take[0]);
       end else if (take_t'(s) < pos_take[0] + pos_take[1]) begin
-        source_d[s].pos = POS_W'(1);
+        source_d[s].pos   = POS_W'(1);
         source_d[s].index = SLOT_W'(take_t'(s) - pos_take[0]);
         for (int k = 0; k <= s; k++) begin
           if (pos_take[0] == take_t'(k)) key_d[s] = pos_key[1][s-k];
         end
         key_d[s].valid = 1'b1;
-        key_d[s].last = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
+        key_d[s].last  = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
       end
     end
 

@@ -3,46 +3,46 @@ module kv_thread_select_limits
   import kv_pkg::*;
   import kv_thread_select_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // CONFIGURATION AND RECOVERY
-    input  tmask_t                                 active,
-    input  policy_e                                policy,
-    input  tmask_t                                 miss_pending,
-    input  logic   [PCOUNT_W-1:0]                  cap_int_reg,
-    input  logic   [PCOUNT_W-1:0]                  cap_fp_reg,
-    input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]   cap_iq,
-    input  logic   [CKPT_COUNT_W-1:0]              cap_ckpt,
-    input  tmask_t                                 kill_valid,
-    input  tmask_t                                 kill_all,
+    input tmask_t                                     active,
+    input policy_e                                    policy,
+    input tmask_t                                     miss_pending,
+    input logic    [    PCOUNT_W-1:0]                 cap_int_reg,
+    input logic    [    PCOUNT_W-1:0]                 cap_fp_reg,
+    input logic    [     NUM_IQS-1:0][IQ_COUNT_W-1:0] cap_iq,
+    input logic    [CKPT_COUNT_W-1:0]                 cap_ckpt,
+    input tmask_t                                     kill_valid,
+    input tmask_t                                     kill_all,
 
     // COUNTS
-    input  logic   [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
-    input  logic   [NUM_THREADS-1:0][LQ_ID_W-1:0]     lq_free,
-    input  logic   [NUM_THREADS-1:0][SQ_ID_W-1:0]     sq_free,
-    input  logic   [NUM_THREADS-1:0][PCOUNT_W-1:0]    int_inflight,
-    input  logic   [NUM_THREADS-1:0][PCOUNT_W-1:0]    fp_inflight,
-    input  logic   [PCOUNT_W-1:0]                     int_free,
-    input  logic   [PCOUNT_W-1:0]                     fp_free,
-    input  logic   [$clog2(PREPICK_DEPTH+1)-1:0]      int_prepick,
-    input  logic   [$clog2(PREPICK_DEPTH+1)-1:0]      fp_prepick,
-    input  logic   [CKPT_COUNT_W-1:0]                 ckpt_free,
-    input  logic   [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] ckpt_used,
-    input  logic   [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ,
-    input  logic   [NUM_IQS-1:0][IQ_COUNT_W-1:0]      iq_free,
+    input logic [            NUM_THREADS-1:0][ ROB_COUNT_W-1:0]                 rob_free,
+    input logic [            NUM_THREADS-1:0][     LQ_ID_W-1:0]                 lq_free,
+    input logic [            NUM_THREADS-1:0][     SQ_ID_W-1:0]                 sq_free,
+    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 int_inflight,
+    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 fp_inflight,
+    input logic [               PCOUNT_W-1:0]                                   int_free,
+    input logic [               PCOUNT_W-1:0]                                   fp_free,
+    input logic [$clog2(PREPICK_DEPTH+1)-1:0]                                   int_prepick,
+    input logic [$clog2(PREPICK_DEPTH+1)-1:0]                                   fp_prepick,
+    input logic [           CKPT_COUNT_W-1:0]                                   ckpt_free,
+    input logic [            NUM_THREADS-1:0][CKPT_COUNT_W-1:0]                 ckpt_used,
+    input logic [                NUM_IQS-1:0][ NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ,
+    input logic [                NUM_IQS-1:0][  IQ_COUNT_W-1:0]                 iq_free,
 
     // GRANT OF THIS CYCLE
-    input  take_t  [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of the first k offers
-    input  take_t  [NUM_THREADS-1:0]                  take,
-    input  take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     grant,
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of the first k offers
+    input take_t [NUM_THREADS-1:0]                       take,
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0]          grant,
 
     // LIMITS AND ORDER FOR THIS CYCLE
-    output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_own,  // thread's own cap
-    output take_t  [NUM_THREADS-1:0][NUM_RES-1:0]     lim_pool,  // shared pool less the others' reserves
-    output tmask_t                                    recover,  // cycle after the restore cycle
-    output tmask_t                                    gated,  // behind every ungated thread
-    output logic   [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of  // t goes ahead of u
+    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,  // thread's own cap
+    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,  // shared pool less the others' reserves
+    output tmask_t recover,  // cycle after the restore cycle
+    output tmask_t gated,  // behind every ungated thread
+    output logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of  // t goes ahead of u
 );
 
   localparam int unsigned HIST = 3;  // grants of the groups in RN1, RN2 and DS
@@ -56,30 +56,30 @@ module kv_thread_select_limits
   localparam rank_class_t CLASS_GATED = 2'd3;
 
   // STATE
-  early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
   early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_q;
-  take_t       [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
-  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] deduct_q;  // own grant and the others' beyond reserve
-  take_t       [NUM_RES-1:0] grant_total_q;
-  calc_t       [NUM_RES-1:0] pool_base_q;  // shared free counts less what landed on them since
-  take_t       [NUM_THREADS-1:0] reg_reserve_q;  // per active thread
-  take_t       [NUM_THREADS-1:0] ckpt_reserve_q;
-  take_t       [NUM_THREADS-1:0] iq_reserve_q;
-  tmask_t      recover_q;
-  tid_t        rr_q;
-  tmask_t      gated_q;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_q;
+  take_t [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_q;  // own grant and the others' beyond reserve
+  take_t [NUM_RES-1:0] grant_total_q;
+  calc_t [NUM_RES-1:0] pool_base_q;  // shared free counts less what landed on them since
+  take_t [NUM_THREADS-1:0] reg_reserve_q;  // per active thread
+  take_t [NUM_THREADS-1:0] ckpt_reserve_q;
+  take_t [NUM_THREADS-1:0] iq_reserve_q;
+  tmask_t recover_q;
+  tid_t rr_q;
+  tmask_t gated_q;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_q;
 
-  early_t      [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
+  early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
   early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
-  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;  // pool reserve each thread is owed
-  take_t       [NUM_THREADS-1:0][NUM_RES-1:0] deduct_d;
-  take_t       [NUM_RES-1:0] grant_total_d;
-  calc_t       [NUM_RES-1:0] pool_base_d;
-  tid_t        rr_d;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;  // pool reserve each thread is owed
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_d;
+  take_t [NUM_RES-1:0] grant_total_d;
+  calc_t [NUM_RES-1:0] pool_base_d;
+  tid_t rr_d;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
   rank_class_t [NUM_THREADS-1:0] rank_class_d;
-  logic        [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_d;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_d;
 
   // PENDING GROUPS
   // Grants of a killed thread's groups in RN1, RN2 and DS never reach a
@@ -124,13 +124,13 @@ module kv_thread_select_limits
   endfunction
 
   always_comb begin
-    int_reserve_total = '0;
-    fp_reserve_total = '0;
+    int_reserve_total  = '0;
+    fp_reserve_total   = '0;
     ckpt_reserve_total = '0;
-    iq_reserve_total = '0;
+    iq_reserve_total   = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(int_inflight[t]));
-      fp_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(fp_inflight[t]));
+      int_reserve[t]  = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(int_inflight[t]));
+      fp_reserve[t]   = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(fp_inflight[t]));
       ckpt_reserve[t] = reserve_left(calc_t'(ckpt_reserve_q[t]), calc_t'(ckpt_used[t]));
       int_reserve_total += int_reserve[t];
       fp_reserve_total += fp_reserve[t];
@@ -164,18 +164,17 @@ module kv_thread_select_limits
       early_pool_d[t][RES_ROB] = early_pool_t'(EARLY_MAX);
       early_pool_d[t][RES_LQ] = early_pool_t'(EARLY_MAX);
       early_pool_d[t][RES_SQ] = early_pool_t'(EARLY_MAX);
-      early_pool_d[t][RES_INT] = sat_early_pool(calc_t'(int_free) - pop_total[RES_INT]
-                                                - (int_reserve_total - int_reserve[t]) - hold);
-      early_pool_d[t][RES_FP] = sat_early_pool(calc_t'(fp_free) - pop_total[RES_FP]
-                                               - (fp_reserve_total - fp_reserve[t]) - hold);
-      early_pool_d[t][RES_CKPT] = sat_early_pool(calc_t'(ckpt_free)
-                                                 - (ckpt_reserve_total - ckpt_reserve[t]));
+      early_pool_d[t][RES_INT] = sat_early_pool(
+          calc_t'(int_free) - pop_total[RES_INT] - (int_reserve_total - int_reserve[t]) - hold);
+      early_pool_d[t][RES_FP] = sat_early_pool(
+          calc_t'(fp_free) - pop_total[RES_FP] - (fp_reserve_total - fp_reserve[t]) - hold);
+      early_pool_d[t][RES_CKPT] =
+          sat_early_pool(calc_t'(ckpt_free) - (ckpt_reserve_total - ckpt_reserve[t]));
 
       for (int q = 0; q < NUM_IQS; q++) begin
         early_own_d[t][RES_IQ0+q] = sat_early(calc_t'(cap_iq[q]) - iq_occ_eff[q][t]);
-        early_pool_d[t][RES_IQ0+q] = sat_early_pool(calc_t'(iq_free[q])
-                                                    - pending_total[RES_IQ0+q]
-                                                    - (iq_reserve_total[q] - iq_reserve[q][t]));
+        early_pool_d[t][RES_IQ0+q] = sat_early_pool(calc_t'(iq_free[q]) - pending_total[RES_IQ0+q] -
+                                                    (iq_reserve_total[q] - iq_reserve[q][t]));
       end
     end
   end
@@ -267,24 +266,28 @@ module kv_thread_select_limits
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         if (recover_q[t]) begin
-          lim_own[t][r] = OWN_NOW[r] ? sat_take(own_now[t][r]) : sat_take(calc_t'(early_own_q[t][r]));
-          lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]) + freed[r]);
+          lim_own[t][r] = OWN_NOW[r] ? sat_take(own_now[t][r]) :
+              sat_take(calc_t'(early_own_q[t][r]));
+          lim_pool[t][r] =
+              sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]) + freed[r]);
         end else begin
-          lim_own[t][r] = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r]));
+          lim_own[t][r]  = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r]));
           lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]));
         end
       end
 
       // RN1 takes only pre-picked tags
-      if (sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold)
-          < lim_pool[t][RES_INT]) begin
-        lim_pool[t][RES_INT] = sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT])
-                                        - prepick_hold);
+      if (sat_take(
+              calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold
+          ) < lim_pool[t][RES_INT]) begin
+        lim_pool[t][RES_INT] =
+            sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold);
       end
-      if (sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold)
-          < lim_pool[t][RES_FP]) begin
-        lim_pool[t][RES_FP] = sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP])
-                                       - prepick_hold);
+      if (sat_take(
+              calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold
+          ) < lim_pool[t][RES_FP]) begin
+        lim_pool[t][RES_FP] =
+            sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold);
       end
     end
   end
@@ -322,8 +325,7 @@ module kv_thread_select_limits
         if (policy == POLICY_RR) begin
           policy_before_d[t][u] = rr_ahead;
         end else begin
-          policy_before_d[t][u] = (icount[t] < icount[u])
-                                  || ((icount[t] == icount[u]) && rr_ahead);
+          policy_before_d[t][u] = (icount[t] < icount[u]) || ((icount[t] == icount[u]) && rr_ahead);
         end
       end
     end
@@ -396,9 +398,9 @@ module kv_thread_select_limits
   // after reset already hold them.
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      reg_reserve_q[t] <= active[t] ? take_t'(REG_RESERVE) : '0;
+      reg_reserve_q[t]  <= active[t] ? take_t'(REG_RESERVE) : '0;
       ckpt_reserve_q[t] <= active[t] ? take_t'(CKPT_RESERVE) : '0;
-      iq_reserve_q[t] <= active[t] ? take_t'(IQ_RESERVE) : '0;
+      iq_reserve_q[t]   <= active[t] ? take_t'(IQ_RESERVE) : '0;
     end
   end
 

@@ -104,7 +104,7 @@ package kv_thread_select_pkg;
     id_calc_t index;
     logic     wrap;
     index = (id & ((id_calc_t'(1) << idx_w) - 1)) + count;
-    wrap = id[idx_w];
+    wrap  = id[idx_w];
     if (index >= limit) begin
       index -= size;
       wrap = !wrap;

@@ -2,11 +2,11 @@
 interface kv_wake_if;
   import kv_pkg::*;
 
-  wakeup_t [1:0]          wake_int_a;  // ports 0 and 1
-  wakeup_t [1:0]          wake_int_b;  // ports 2 and 3
-  wakeup_t [1:0]          wake_mem;  // ports 4 and 5, speculative
-  wakeup_t [1:0]          wake_fp;  // ports 7 and 8
-  wakeup_t [1:0]          wake_late;  // late integer and FP buses
+  wakeup_t [         1:0] wake_int_a;  // ports 0 and 1
+  wakeup_t [         1:0] wake_int_b;  // ports 2 and 3
+  wakeup_t [         1:0] wake_mem;  // ports 4 and 5, speculative
+  wakeup_t [         1:0] wake_fp;  // ports 7 and 8
+  wakeup_t [         1:0] wake_late;  // late integer and FP buses
   shadow_t                close_mask;  // slots whose load hit, this cycle
   shadow_t                cancel_mask;  // slots whose load missed or conflicted
   wakeup_t [NUM_WAKE-1:0] wake;  // all channels in writeback bus order

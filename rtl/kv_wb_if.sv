@@ -2,12 +2,12 @@
 interface kv_wb_if;
   import kv_pkg::*;
 
-  wb_t         [NUM_WB-1:0]         wb;
-  ld_status_t  [NUM_LOAD_PORTS-1:0] ld_status;
-  st_done_t                         st_done;
-  order_viol_t                      order_viol;
-  logic        [NUM_THREADS-1:0][1:0] st_drained;  // stores drained this cycle
-  tmask_t                           miss_pending;
+  wb_t         [        NUM_WB-1:0]      wb;
+  ld_status_t  [NUM_LOAD_PORTS-1:0]      ld_status;
+  st_done_t                              st_done;
+  order_viol_t                           order_viol;
+  logic        [   NUM_THREADS-1:0][1:0] st_drained;  // stores drained this cycle
+  tmask_t                                miss_pending;
 
   modport src(
       output wb,

@@ -2,27 +2,27 @@
 module kv_checkpoint_store_chk
   import kv_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic     [CHECKPOINTS-1:0]                  used_q,
-    input tid_t     [CHECKPOINTS-1:0]                  ckpt_tid_q,
-    input logic     [1:0]                              alloc_valid,
-    input ckpt_id_t [1:0]                              alloc_id,
-    input ckpt_id_t [NUM_BRANCH_PORTS-1:0]             free_id,
-    input logic     [1:0]                              snap_valid,
-    input ckpt_id_t [1:0]                              snap_id,
-    input tid_t     [1:0]                              snap_tid,
-    input logic     [NUM_THREADS-1:0]                  ckpt_restore,
-    input ckpt_id_t [NUM_THREADS-1:0]                  restore_id,
-    input logic     [CKPT_COUNT_W-1:0]                 free_count,
-    input logic     [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_count,
-    input logic     [NUM_THREADS-1:0][INT_PREGS-1:0]   int_thread_mask,
-    input logic     [NUM_THREADS-1:0][FP_PREGS-1:0]    fp_thread_mask
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic     [     CHECKPOINTS-1:0]                   used_q,
+    input tid_t     [     CHECKPOINTS-1:0]                   ckpt_tid_q,
+    input logic     [                 1:0]                   alloc_valid,
+    input ckpt_id_t [                 1:0]                   alloc_id,
+    input ckpt_id_t [NUM_BRANCH_PORTS-1:0]                   free_id,
+    input logic     [                 1:0]                   snap_valid,
+    input ckpt_id_t [                 1:0]                   snap_id,
+    input tid_t     [                 1:0]                   snap_tid,
+    input logic     [     NUM_THREADS-1:0]                   ckpt_restore,
+    input ckpt_id_t [     NUM_THREADS-1:0]                   restore_id,
+    input logic     [    CKPT_COUNT_W-1:0]                   free_count,
+    input logic     [     NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_count,
+    input logic     [     NUM_THREADS-1:0][   INT_PREGS-1:0] int_thread_mask,
+    input logic     [     NUM_THREADS-1:0][    FP_PREGS-1:0] fp_thread_mask
 );
 
   // REFERENCE COUNTS
   int unsigned used_total;
-  int unsigned thread_total[NUM_THREADS];
+  int unsigned thread_total [NUM_THREADS];
   logic        counts_match;
 
   always_comb begin

@@ -29,28 +29,28 @@ module kv_engine_chk
     input logic [NUM_THREADS-1:0][PCOUNT_W-1:0] fp_inflight,
 
     // PER-THREAD STATE FOR FLUSH ISOLATION
-    input rn_slot_t [                  WIDTH-1:0] ds_slot,
-    input commit_t  [                  WIDTH-1:0] cm,
-    input ptag_t    [                  WIDTH-1:0] cm_old_tag,
-    input logic     [NUM_THREADS-1:0][TAKE_W-1:0] cm_count,
-    input logic     [              INT_PREGS-1:0] int_committed,
-    input logic     [               FP_PREGS-1:0] fp_committed,
-    input logic     [              INT_PREGS-1:0] int_busy,
-    input tid_t     [              INT_PREGS-1:0] int_busy_tid,
-    input rob_id_t  [              INT_PREGS-1:0] int_busy_rob,
-    input logic     [               FP_PREGS-1:0] fp_busy,
-    input tid_t     [               FP_PREGS-1:0] fp_busy_tid,
-    input rob_id_t  [               FP_PREGS-1:0] fp_busy_rob,
-    input rob_id_t  [            NUM_THREADS-1:0] rob_head,
-    input rob_id_t  [            NUM_THREADS-1:0] rob_tail,
-    input logic     [            CHECKPOINTS-1:0] ckpt_used,
-    input tid_t     [            CHECKPOINTS-1:0] ckpt_tid,
-    input rob_id_t  [            CHECKPOINTS-1:0] ckpt_rob,
-    input logic     [       NUM_BRANCH_PORTS-1:0] ckpt_free,
-    input ckpt_id_t [       NUM_BRANCH_PORTS-1:0] ckpt_free_id,
-    input logic     [                        1:0] snap_write,
-    input ckpt_id_t [                        1:0] snap_write_id,
-    input logic     [  INT_PREGS+FP_PREGS-1:0]    snap_mem   [CHECKPOINTS]
+    input rn_slot_t [             WIDTH-1:0]             ds_slot,
+    input commit_t  [             WIDTH-1:0]             cm,
+    input ptag_t    [             WIDTH-1:0]             cm_old_tag,
+    input logic     [       NUM_THREADS-1:0][TAKE_W-1:0] cm_count,
+    input logic     [         INT_PREGS-1:0]             int_committed,
+    input logic     [          FP_PREGS-1:0]             fp_committed,
+    input logic     [         INT_PREGS-1:0]             int_busy,
+    input tid_t     [         INT_PREGS-1:0]             int_busy_tid,
+    input rob_id_t  [         INT_PREGS-1:0]             int_busy_rob,
+    input logic     [          FP_PREGS-1:0]             fp_busy,
+    input tid_t     [          FP_PREGS-1:0]             fp_busy_tid,
+    input rob_id_t  [          FP_PREGS-1:0]             fp_busy_rob,
+    input rob_id_t  [       NUM_THREADS-1:0]             rob_head,
+    input rob_id_t  [       NUM_THREADS-1:0]             rob_tail,
+    input logic     [       CHECKPOINTS-1:0]             ckpt_used,
+    input tid_t     [       CHECKPOINTS-1:0]             ckpt_tid,
+    input rob_id_t  [       CHECKPOINTS-1:0]             ckpt_rob,
+    input logic     [  NUM_BRANCH_PORTS-1:0]             ckpt_free,
+    input ckpt_id_t [  NUM_BRANCH_PORTS-1:0]             ckpt_free_id,
+    input logic     [                   1:0]             snap_write,
+    input ckpt_id_t [                   1:0]             snap_write_id,
+    input logic     [INT_PREGS+FP_PREGS-1:0]             snap_mem     [CHECKPOINTS]
 );
 
   localparam int unsigned COUNT_W = PCOUNT_W + 2;
@@ -187,38 +187,38 @@ module kv_engine_chk
   // cycle later), its own commits, its own dispatch and branch resolutions.
   localparam int unsigned SNAP_W = INT_PREGS + FP_PREGS;
 
-  logic                                   last_live_q;
-  kill_t    [NUM_THREADS-1:0]             last_kill_q;
-  commit_t  [WIDTH-1:0]                   last_cm_q;
-  ptag_t    [WIDTH-1:0]                   last_cm_old_q;
-  logic     [NUM_THREADS-1:0][TAKE_W-1:0] last_cm_count_q;
-  logic     [NUM_THREADS-1:0][TAKE_W-1:0] last_ds_count_q;
-  logic     [INT_PREGS-1:0]               last_int_valid_q;
-  tid_t     [INT_PREGS-1:0]               last_int_owner_q;
-  areg_t    [INT_PREGS-1:0]               last_int_name_q;
-  logic     [INT_PREGS-1:0]               last_int_committed_q;
-  logic     [INT_PREGS-1:0]               last_int_busy_q;
-  tid_t     [INT_PREGS-1:0]               last_int_busy_tid_q;
-  rob_id_t  [INT_PREGS-1:0]               last_int_busy_rob_q;
-  logic     [FP_PREGS-1:0]                last_fp_valid_q;
-  tid_t     [FP_PREGS-1:0]                last_fp_owner_q;
-  areg_t    [FP_PREGS-1:0]                last_fp_name_q;
-  logic     [FP_PREGS-1:0]                last_fp_committed_q;
-  logic     [FP_PREGS-1:0]                last_fp_busy_q;
-  tid_t     [FP_PREGS-1:0]                last_fp_busy_tid_q;
-  rob_id_t  [FP_PREGS-1:0]                last_fp_busy_rob_q;
-  rob_id_t  [NUM_THREADS-1:0]             last_rob_head_q;
-  rob_id_t  [NUM_THREADS-1:0]             last_rob_tail_q;
-  logic     [CHECKPOINTS-1:0]             last_ckpt_used_q;
-  tid_t     [CHECKPOINTS-1:0]             last_ckpt_tid_q;
-  rob_id_t  [CHECKPOINTS-1:0]             last_ckpt_rob_q;
-  logic     [CHECKPOINTS-1:0]             last_ckpt_resolved_q;
-  logic     [CHECKPOINTS-1:0]             last_snap_written_q;
-  logic     [SNAP_W-1:0]                  last_snap_q          [CHECKPOINTS];
+  logic                                  last_live_q;
+  kill_t   [NUM_THREADS-1:0]             last_kill_q;
+  commit_t [      WIDTH-1:0]             last_cm_q;
+  ptag_t   [      WIDTH-1:0]             last_cm_old_q;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0] last_cm_count_q;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0] last_ds_count_q;
+  logic    [  INT_PREGS-1:0]             last_int_valid_q;
+  tid_t    [  INT_PREGS-1:0]             last_int_owner_q;
+  areg_t   [  INT_PREGS-1:0]             last_int_name_q;
+  logic    [  INT_PREGS-1:0]             last_int_committed_q;
+  logic    [  INT_PREGS-1:0]             last_int_busy_q;
+  tid_t    [  INT_PREGS-1:0]             last_int_busy_tid_q;
+  rob_id_t [  INT_PREGS-1:0]             last_int_busy_rob_q;
+  logic    [   FP_PREGS-1:0]             last_fp_valid_q;
+  tid_t    [   FP_PREGS-1:0]             last_fp_owner_q;
+  areg_t   [   FP_PREGS-1:0]             last_fp_name_q;
+  logic    [   FP_PREGS-1:0]             last_fp_committed_q;
+  logic    [   FP_PREGS-1:0]             last_fp_busy_q;
+  tid_t    [   FP_PREGS-1:0]             last_fp_busy_tid_q;
+  rob_id_t [   FP_PREGS-1:0]             last_fp_busy_rob_q;
+  rob_id_t [NUM_THREADS-1:0]             last_rob_head_q;
+  rob_id_t [NUM_THREADS-1:0]             last_rob_tail_q;
+  logic    [CHECKPOINTS-1:0]             last_ckpt_used_q;
+  tid_t    [CHECKPOINTS-1:0]             last_ckpt_tid_q;
+  rob_id_t [CHECKPOINTS-1:0]             last_ckpt_rob_q;
+  logic    [CHECKPOINTS-1:0]             last_ckpt_resolved_q;
+  logic    [CHECKPOINTS-1:0]             last_snap_written_q;
+  logic    [     SNAP_W-1:0]             last_snap_q          [CHECKPOINTS];
 
-  logic     [NUM_THREADS-1:0][TAKE_W-1:0] ds_count;
-  logic     [CHECKPOINTS-1:0]             ckpt_resolved;
-  logic     [CHECKPOINTS-1:0]             snap_written;
+  logic    [NUM_THREADS-1:0][TAKE_W-1:0] ds_count;
+  logic    [CHECKPOINTS-1:0]             ckpt_resolved;
+  logic    [CHECKPOINTS-1:0]             snap_written;
 
   always_comb begin
     ds_count = '0;
@@ -228,7 +228,7 @@ module kv_engine_chk
       end
     end
     ckpt_resolved = '0;
-    snap_written = '0;
+    snap_written  = '0;
     for (int c = 0; c < CHECKPOINTS; c++) begin
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
         if (ckpt_free[i] && (ckpt_free_id[i] == ckpt_id_t'(c))) begin

@@ -5,19 +5,19 @@ module kv_free_list_chk
     parameter kv_pkg::rclass_e RCLASS = kv_pkg::RC_INT,
     parameter int unsigned NUM_REGS = kv_pkg::INT_PREGS
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic    [TAKE_W-1:0]                 pop_count,
-    input logic    [$clog2(PREPICK_DEPTH+1)-1:0] prepick_count,
-    input ptag_t   [PREPICK_DEPTH-1:0]          prepick_tag,
-    input logic    [NUM_REGS-1:0]               avail_q,
-    input logic    [NUM_REGS-1:0]               inflight_q,
-    input logic    [NUM_REGS-1:0]               commit_free,
-    input logic    [NUM_REGS-1:0]               recover,
-    input logic    [WIDTH-1:0]                  commit_slot,
-    input ptag_t   [WIDTH-1:0]                  old_tag,
-    input logic    [PCOUNT_W-1:0]               free_count,
-    input logic    [PCOUNT_W-1:0]               release_total
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic  [                 TAKE_W-1:0] pop_count,
+    input logic  [$clog2(PREPICK_DEPTH+1)-1:0] prepick_count,
+    input ptag_t [          PREPICK_DEPTH-1:0] prepick_tag,
+    input logic  [               NUM_REGS-1:0] avail_q,
+    input logic  [               NUM_REGS-1:0] inflight_q,
+    input logic  [               NUM_REGS-1:0] commit_free,
+    input logic  [               NUM_REGS-1:0] recover,
+    input logic  [                  WIDTH-1:0] commit_slot,
+    input ptag_t [                  WIDTH-1:0] old_tag,
+    input logic  [               PCOUNT_W-1:0] free_count,
+    input logic  [               PCOUNT_W-1:0] release_total
 );
 
   // FREE VECTOR
@@ -64,8 +64,9 @@ module kv_free_list_chk
   // The count trails the free vector by the releases of the last cycle.
   logic free_count_match;
 
-  assign free_count_match = int'(free_count) + int'(release_total) ==
-      $countones(avail_q) + int'(prepick_count);
+  assign free_count_match = int'(free_count) + int'(release_total) == $countones(
+      avail_q
+  ) + int'(prepick_count);
 
   // PROPERTIES
   a_free_not_inflight :
@@ -80,24 +81,34 @@ module kv_free_list_chk
   a_pop_within_prepick :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(pop_count) <= int'(prepick_count) && int'(pop_count) <= WIDTH)
-  else $error("free list %0d: pop_count %0d over prepick_count %0d", RCLASS, pop_count,
-               prepick_count);
+  else
+    $error("free list %0d: pop_count %0d over prepick_count %0d", RCLASS, pop_count, prepick_count);
 
   a_prepick_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
       !queue_dup && queue_range && (avail_q & queued) == '0 &&
-      prepick_count <= ($clog2(PREPICK_DEPTH+1))'(PREPICK_DEPTH))
+      prepick_count <= ($clog2(
+      PREPICK_DEPTH + 1
+  ))'(PREPICK_DEPTH))
   else $error("free list %0d: pre-pick queue holds a tag twice or out of range", RCLASS);
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count_match)
-  else $error("free list %0d: free_count %0d and %0d releases against %0d free", RCLASS,
-               free_count, release_total, $countones(avail_q) + int'(prepick_count));
+  else
+    $error(
+        "free list %0d: free_count %0d and %0d releases against %0d free",
+        RCLASS,
+        free_count,
+        release_total,
+        $countones(
+            avail_q
+        ) + int'(prepick_count)
+    );
 
 endmodule
 
 bind kv_free_list kv_free_list_chk #(
-    .RCLASS(RCLASS),
+    .RCLASS  (RCLASS),
     .NUM_REGS(NUM_REGS)
 ) u_free_list_chk (
     .clk(clk),

@@ -2,14 +2,14 @@
 module kv_regread_chk
   import kv_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input kill_t    [    NUM_THREADS-1:0] kill,
-    input sel_uop_t [NUM_ISSUE_PORTS-1:0] rr_q,
-    input wb_t      [         NUM_WB-1:0] wb,
-    input issue_t   [NUM_ISSUE_PORTS-1:0] iss,
-    input wakeup_t  [                1:0] wake_late,
-    input logic     [NUM_ISSUE_PORTS-1:0] rr_live,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input kill_t    [    NUM_THREADS-1:0]                           kill,
+    input sel_uop_t [NUM_ISSUE_PORTS-1:0]                           rr_q,
+    input wb_t      [         NUM_WB-1:0]                           wb,
+    input issue_t   [NUM_ISSUE_PORTS-1:0]                           iss,
+    input wakeup_t  [                1:0]                           wake_late,
+    input logic     [NUM_ISSUE_PORTS-1:0]                           rr_live,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel
 );
@@ -110,8 +110,14 @@ module kv_regread_chk
       a_bus_scheduled :
       assert property (@(posedge clk) disable iff (!rst_n)
           rr_live[p] |-> bus_match[p][s][WB_LATE_INT-1:0] == due_sel[p][s][WB_LATE_INT-1:0])
-      else $error("port %0d source %0d: bypass scheduled from buses %b, the tag is on %b", p, s,
-                  due_sel[p][s], bus_match[p][s]);
+      else
+        $error(
+            "port %0d source %0d: bypass scheduled from buses %b, the tag is on %b",
+            p,
+            s,
+            due_sel[p][s],
+            bus_match[p][s]
+        );
 
       a_no_late_bypass :
       assert property (@(posedge clk) disable iff (!rst_n)

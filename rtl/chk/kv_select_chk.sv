@@ -2,14 +2,14 @@
 module kv_select_chk
   import kv_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input sel_uop_t   [NUM_ISSUE_PORTS-1:0]       sel_uop,
-    input shadow_t                                close_mask,
-    input shadow_t                                cancel_mask,
-    input kill_t      [    NUM_THREADS-1:0]       kill,
-    input commit_t    [          WIDTH-1:0]       commit,
-    input ld_status_t [ NUM_LOAD_PORTS-1:0]       ld_status
+    input logic                             clk,
+    input logic                             rst_n,
+    input sel_uop_t   [NUM_ISSUE_PORTS-1:0] sel_uop,
+    input shadow_t                          close_mask,
+    input shadow_t                          cancel_mask,
+    input kill_t      [    NUM_THREADS-1:0] kill,
+    input commit_t    [          WIDTH-1:0] commit,
+    input ld_status_t [ NUM_LOAD_PORTS-1:0] ld_status
 );
 
   localparam int unsigned ROB_IDS = 2 * ROB_ENTRIES;  // index and wrap bit
@@ -19,9 +19,9 @@ module kv_select_chk
   // until it commits or is killed. The id is then free for a new micro-op.
   typedef struct {
     bit      selected;
-    bit      cancelled;  // a slot of the last select was cancelled
-    bit      bank;  // the load itself met a bank conflict
-    shadow_t live;  // slots of the last select not yet closed or cancelled
+    bit      cancelled;     // a slot of the last select was cancelled
+    bit      bank;          // the load itself met a bank conflict
+    shadow_t live;          // slots of the last select not yet closed or cancelled
     longint  select_cycle;
     int      port;
   } record_t;
@@ -32,8 +32,8 @@ module kv_select_chk
     longint select_cycle;
   } open_t;
 
-  record_t records[NUM_THREADS][ROB_IDS];
-  open_t   open_list[$];
+  record_t records                                          [NUM_THREADS] [ROB_IDS];
+  open_t   open_list                                        [          $];
   longint  cycle;
   longint  selects;
   longint  reselect_bank;
@@ -68,7 +68,7 @@ module kv_select_chk
     if (!rst_n) begin
       foreach (records[t, r]) records[t][r] = '{default: '0};
       open_list.delete();
-      hit_status_q = 0;
+      hit_status_q   = 0;
       other_status_q = 0;
     end else begin
       open_t still_open[$];
@@ -77,14 +77,19 @@ module kv_select_chk
       // The status comes a cycle before the close or cancel it causes, and a
       // load killed or cancelled in between causes neither.
       if ($countones(cancel_mask) > other_status_q) begin
-        violation($sformatf("%0d slots cancelled after %0d miss or bank conflict statuses",
-                            $countones(cancel_mask), other_status_q));
+        violation($sformatf(
+                  "%0d slots cancelled after %0d miss or bank conflict statuses",
+                  $countones(
+                      cancel_mask
+                  ),
+                  other_status_q
+                  ));
       end
       if ($countones(close_mask) > hit_status_q) begin
-        violation($sformatf("%0d slots closed after %0d hit statuses", $countones(close_mask),
-                            hit_status_q));
+        violation($sformatf(
+                  "%0d slots closed after %0d hit statuses", $countones(close_mask), hit_status_q));
       end
-      hit_status_q = 0;
+      hit_status_q   = 0;
       other_status_q = 0;
       for (int p = 0; p < NUM_LOAD_PORTS; p++) begin
         if (ld_status[p].valid) begin
@@ -114,8 +119,11 @@ module kv_select_chk
         if (cycle - entry.select_cycle >= SLOT_WINDOW) begin
           violation($sformatf(
                     "thread %0d rob %0d selected at cycle %0d holds slots %b that never resolved",
-                    entry.tid, entry.rob, entry.select_cycle,
-                    records[entry.tid][entry.rob].live));
+                    entry.tid,
+                    entry.rob,
+                    entry.select_cycle,
+                    records[entry.tid][entry.rob].live
+                    ));
           records[entry.tid][entry.rob].live = '0;
           continue;
         end
@@ -146,17 +154,29 @@ module kv_select_chk
           selects++;
           if (records[tid][rob].selected) begin
             if (records[tid][rob].select_cycle == cycle) begin
-              violation($sformatf("thread %0d rob %0d selected on ports %0d and %0d", tid, rob,
-                                  records[tid][rob].port, p));
+              violation($sformatf(
+                        "thread %0d rob %0d selected on ports %0d and %0d",
+                        tid,
+                        rob,
+                        records[tid][rob].port,
+                        p
+                        ));
             end else if (records[tid][rob].bank) begin
               reselect_bank++;
             end else if (records[tid][rob].cancelled) begin
               reselect_chain++;
             end else begin
-              violation($sformatf("thread %0d rob %0d reselected on port %0d, %0s", tid, rob, p,
-                                  $sformatf("first on port %0d at cycle %0d, no slot cancelled",
-                                            records[tid][rob].port,
-                                            records[tid][rob].select_cycle)));
+              violation($sformatf(
+                        "thread %0d rob %0d reselected on port %0d, %0s",
+                        tid,
+                        rob,
+                        p,
+                        $sformatf(
+                            "first on port %0d at cycle %0d, no slot cancelled",
+                            records[tid][rob].port,
+                            records[tid][rob].select_cycle
+                        )
+                        ));
             end
           end
           records[tid][rob].selected = 1'b1;

@@ -2,30 +2,30 @@
 module kv_thread_select_chk
   import kv_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    fe_count,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    fe_take,
-    input tmask_t                                   active,
-    input logic                                     drain,
-    input kill_t   [NUM_THREADS-1:0]                kill,
-    input logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
-    input logic    [NUM_THREADS-1:0][LQ_ID_W-1:0]   lq_free,
-    input logic    [NUM_THREADS-1:0][SQ_ID_W-1:0]   sq_free,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    grant_rob,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    grant_lq,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    grant_sq,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    grant_int,
-    input logic    [NUM_THREADS-1:0][TAKE_W-1:0]    grant_fp,
-    input logic    [$clog2(PREPICK_DEPTH+1)-1:0]    int_prepick,
-    input logic    [$clog2(PREPICK_DEPTH+1)-1:0]    fp_prepick,
-    input logic    [1:0]                            alloc_valid,
-    input ckpt_id_t [1:0]                           alloc_id,
-    input ts_slot_t [WIDTH-1:0]                     slot,
-    input tmask_t                                   recover,
-    input tmask_t                                   eligible,
-    input logic                                     has_first,
-    input tid_t                                     first_tid
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] fe_count,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] fe_take,
+    input tmask_t                                                  active,
+    input logic                                                    drain,
+    input kill_t    [            NUM_THREADS-1:0]                  kill,
+    input logic     [            NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
+    input logic     [            NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free,
+    input logic     [            NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_int,
+    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_fp,
+    input logic     [$clog2(PREPICK_DEPTH+1)-1:0]                  int_prepick,
+    input logic     [$clog2(PREPICK_DEPTH+1)-1:0]                  fp_prepick,
+    input logic     [                        1:0]                  alloc_valid,
+    input ckpt_id_t [                        1:0]                  alloc_id,
+    input ts_slot_t [                  WIDTH-1:0]                  slot,
+    input tmask_t                                                  recover,
+    input tmask_t                                                  eligible,
+    input logic                                                    has_first,
+    input tid_t                                                    first_tid
 );
 
   // TAKES
@@ -47,35 +47,41 @@ module kv_thread_select_chk
     end
   end
 
-  a_group_width: assert property (@(posedge clk) disable iff (!rst_n)
-    take_total <= WIDTH && takers <= 2)
+  a_group_width :
+  assert property (@(posedge clk) disable iff (!rst_n) take_total <= WIDTH && takers <= 2)
   else $error("thread select: %0d micro-ops from %0d threads", take_total, takers);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    a_take_offered: assert property (@(posedge clk) disable iff (!rst_n)
-      int'(fe_take[t]) <= int'(fe_count[t]))
+    a_take_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(fe_take[t]) <= int'(fe_count[t]))
     else $error("thread select: thread %0d took more than offered", t);
 
-    a_take_allowed: assert property (@(posedge clk) disable iff (!rst_n)
+    a_take_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n)
       (!active[t] || kill[t].valid || drain) |-> fe_take[t] == '0)
     else $error("thread select: thread %0d took while inactive, killed or draining", t);
 
-    a_rob_credit: assert property (@(posedge clk) disable iff (!rst_n)
-      int'(grant_rob[t]) <= int'(rob_free[t]))
+    a_rob_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(grant_rob[t]) <= int'(rob_free[t]))
     else $error("thread select: thread %0d granted more reorder buffer entries than free", t);
 
-    a_id_credit: assert property (@(posedge clk) disable iff (!rst_n)
+    a_id_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
       int'(grant_lq[t]) <= int'(lq_free[t]) && int'(grant_sq[t]) <= int'(sq_free[t]))
     else $error("thread select: thread %0d granted more load or store ids than free", t);
   end
 
   // Integer and FP grants stay within the pre-picked tags RN1 has not taken
-  a_prepick_int: assert property (@(posedge clk) disable iff (!rst_n)
-    int_total == 0 || int_total + $past(int_total) <= int'(int_prepick))
+  a_prepick_int :
+  assert property (@(posedge clk) disable iff (!rst_n) int_total == 0 || int_total + $past(
+      int_total
+  ) <= int'(int_prepick))
   else $error("thread select: more integer tags granted than pre-picked");
 
-  a_prepick_fp: assert property (@(posedge clk) disable iff (!rst_n)
-    fp_total == 0 || fp_total + $past(fp_total) <= int'(fp_prepick))
+  a_prepick_fp :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_total == 0 || fp_total + $past(
+      fp_total
+  ) <= int'(fp_prepick))
   else $error("thread select: more FP tags granted than pre-picked");
 
   // Beside a restore cycle the other threads leave the held tags of each class
@@ -88,22 +94,28 @@ module kv_thread_select_chk
     end
   end
 
-  a_prepick_hold_int: assert property (@(posedge clk) disable iff (!rst_n)
-    restoring && int_total != 0 |-> int_total + $past(int_total) + kv_thread_select_pkg::REG_HOLD
-                                     <= int'(int_prepick))
+  a_prepick_hold_int :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restoring && int_total != 0 |-> int_total + $past(
+      int_total
+  ) + kv_thread_select_pkg::REG_HOLD <= int'(int_prepick))
   else $error("thread select: integer tags granted beside a restore left fewer than the held tags");
 
-  a_prepick_hold_fp: assert property (@(posedge clk) disable iff (!rst_n)
-    restoring && fp_total != 0 |-> fp_total + $past(fp_total) + kv_thread_select_pkg::REG_HOLD
-                                    <= int'(fp_prepick))
+  a_prepick_hold_fp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restoring && fp_total != 0 |-> fp_total + $past(
+      fp_total
+  ) + kv_thread_select_pkg::REG_HOLD <= int'(fp_prepick))
   else $error("thread select: FP tags granted beside a restore left fewer than the held tags");
 
-  a_ckpt_ids: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ckpt_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (alloc_valid == 2'b11) |-> alloc_id[0] != alloc_id[1])
   else $error("thread select: one checkpoint reserved twice");
 
   // A recovering thread that offers goes ahead of every other thread
-  a_recovery_first: assert property (@(posedge clk) disable iff (!rst_n)
+  a_recovery_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ((recover & eligible) != '0) |-> has_first && recover[first_tid])
   else $error("thread select: recovering thread not first");
 
@@ -122,7 +134,8 @@ module kv_thread_select_chk
   end
 
   for (genvar s = 0; s < WIDTH; s++) begin : g_slot
-    a_steer: assert property (@(posedge clk) disable iff (!rst_n)
+    a_steer :
+    assert property (@(posedge clk) disable iff (!rst_n)
       slot[s].valid && !slot[s].uop.exc_valid |-> int'(slot[s].iq) == int'(expected_queue[s])
         || (slot[s].uop.uclass inside {UC_ALU, UC_BR}) && slot[s].iq == 2'(IQ_B)
         || slot[s].uop.uclass == UC_NONE)
