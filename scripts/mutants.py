@@ -105,8 +105,9 @@ def draw(options):
 
 
 def relocate(options):
-    # A row follows its text when edits above it move the line. A row whose
-    # text is gone, or no longer on exactly one line, leaves the table.
+    # A row follows its text when edits above it move the line, to the
+    # nearest line holding that text. A row whose text is gone leaves the
+    # table.
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     kept = []
@@ -121,12 +122,13 @@ def relocate(options):
             kept.append(row)
             continue
         places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-        if len(places) == 1:
-            print(f"moved    {row['id']} {row['file']}:{row['line']} -> {places[0]}")
-            row["line"] = str(places[0])
+        if places:
+            place = min(places, key=lambda line: abs(line - number))
+            print(f"moved    {row['id']} {row['file']}:{row['line']} -> {place}")
+            row["line"] = str(place)
             kept.append(row)
         else:
-            print(f"gone     {row['id']} {row['file']}:{row['line']} ({len(places)} matches)")
+            print(f"gone     {row['id']} {row['file']}:{row['line']}")
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
