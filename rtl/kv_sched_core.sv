@@ -1,11 +1,14 @@
-// Issue queue shared by the integer and FP schedulers: entries, wakeup and two ports.
+// Issue queue shared by the three schedulers: entries, wakeup, age and per-port select.
 module kv_sched_core
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 32,
     parameter int unsigned PORT_LO = PORT_ALU0,  // sel.uop[0] and wake_out[0]
     parameter int unsigned PORT_HI = PORT_MUL,  // sel.uop[1] and wake_out[1]
-    parameter int unsigned LATE_WB = WB_LATE_INT  // bus on which the divider returns
+    parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
+    parameter bit          MEMORY = 1'b0,  // load and store ports, held entries
+    parameter int unsigned PORTS = MEMORY ? 3 : 2,
+    parameter int unsigned SRCS = MEMORY ? 2 : NUM_SRCS
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -13,11 +16,19 @@ module kv_sched_core
     kv_iq_if.iq iq,
     kv_wake_if.sink wake,
     kv_wb_if.unit wbus,
-    output wakeup_t [1:0] wake_out,
+    input  shadow_t                          close_mask,
+    input  shadow_t                          cancel_mask,
+    input  logic    [PORTS-1:0]              issue_ok,  // veto after select
+    input  logic    [ENTRIES-1:0]            release_entry,  // held entry leaves
+    input  logic    [ENTRIES-1:0]            retry_entry,  // held entry returns to waiting
+    output wakeup_t [PORTS-1:0]              wake_out,
+    output logic    [PORTS-1:0][ENTRIES-1:0] grant_out,
+    output logic    [PORTS-1:0][$clog2(ENTRIES)-1:0] issue_index,
+    output sel_uop_t [PORTS-1:0]             issue_uop,
+    output logic    [ENTRIES-1:0][SRCS-1:0]  int_read,  // source reads the integer file
     kv_sel_if.sched sel
 );
 
-  localparam int unsigned PORTS = 2;
   localparam int unsigned IDX_W = $clog2(ENTRIES);
   localparam int unsigned MAX_LAT = (LAT_I2F > LAT_FP) ? LAT_I2F : LAT_FP;
   localparam int unsigned OFFSETS = MAX_LAT + 2;  // a result is on its bus at select + latency + 1
@@ -63,9 +74,9 @@ module kv_sched_core
   logic    [ENTRIES-1:0]                valid_q;
   logic    [ENTRIES-1:0]                issued_q;  // selected, held until its mask is empty
   shadow_t [ENTRIES-1:0]                issued_mask_q;  // sources' masks at select, less closes
-  logic    [ENTRIES-1:0][NUM_SRCS-1:0]  ready_q;
-  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0]  mask_q;
-  src_t    [ENTRIES-1:0][NUM_SRCS-1:0]  src_q;
+  logic    [ENTRIES-1:0][SRCS-1:0]      ready_q;
+  shadow_t [ENTRIES-1:0][SRCS-1:0]      mask_q;
+  src_t    [ENTRIES-1:0][SRCS-1:0]      src_q;
   tid_t    [ENTRIES-1:0]                tid_q;
   rob_id_t [ENTRIES-1:0]                rob_q;
   uclass_e [ENTRIES-1:0]                uclass_q;
@@ -85,9 +96,12 @@ module kv_sched_core
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      entry_mask[i] = mask_q[i][0] | mask_q[i][1] | mask_q[i][2];
-      cancel_hit[i] = |(entry_mask[i] & wake.cancel_mask);
-      mask_clear[i] = !(|(entry_mask[i] & ~wake.close_mask));
+      entry_mask[i] = '0;
+      for (int s = 0; s < SRCS; s++) begin
+        entry_mask[i] = entry_mask[i] | mask_q[i][s];
+      end
+      cancel_hit[i] = |(entry_mask[i] & cancel_mask);
+      mask_clear[i] = !(|(entry_mask[i] & ~close_mask));
       killed[i] = valid_q[i] && is_killed(flush.kill[tid_q[i]], rob_q[i]);
       all_ready[i] = &ready_q[i];
     end
@@ -107,7 +121,7 @@ module kv_sched_core
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       base_request[i] = valid_q[i] && !issued_q[i] && all_ready[i] && !cancel_hit[i] &&
-          !(late_q[i] && divider_busy_q);
+          (MEMORY || !(late_q[i] && divider_busy_q));
     end
   end
 
@@ -126,6 +140,8 @@ module kv_sched_core
   );
 
   // PORTS
+  // The memory ports reserve no result slots and take their kill before the
+  // pick, so the port sees no offsets and no kill from them.
   logic    [PORTS-1:0][ENTRIES-1:0] candidate;
   logic    [PORTS-1:0][ENTRIES-1:0] pick;
   logic    [PORTS-1:0][ENTRIES-1:0] grant;
@@ -141,6 +157,9 @@ module kv_sched_core
     end
     for (int p = 0; p < PORTS; p++) begin
       candidate[p] = base_request & bound_q[p];
+      if (MEMORY) begin
+        candidate[p] = candidate[p] & ~killed;
+      end
     end
   end
 
@@ -151,14 +170,14 @@ module kv_sched_core
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
-        .close_mask  (wake.close_mask),
-        .cancel_mask (wake.cancel_mask),
+        .close_mask  (close_mask),
+        .cancel_mask (cancel_mask),
         .kill        (flush.kill),
         .older       (older),
         .candidate   (candidate[p]),
-        .offset      (offset_q),
-        .killed      (killed),
-        .issue_offset(pick_offset[p]),
+        .offset      (MEMORY ? '0 : offset_q),
+        .killed      (MEMORY ? '0 : killed),
+        .issue_offset(MEMORY ? '0 : pick_offset[p]),
         .issue_wake  (pick_wake[p]),
         .issue_rob   (pick_rob[p]),
         .pick        (pick[p]),
@@ -201,9 +220,11 @@ module kv_sched_core
           pick_uop[p].src2_valid |= src_q[i][1].valid;
           pick_uop[p].src2_class = rclass_e'(pick_uop[p].src2_class | src_q[i][1].rclass);
           pick_uop[p].src2_tag |= src_q[i][1].tag;
-          pick_uop[p].src3_valid |= src_q[i][2].valid;
-          pick_uop[p].src3_class = rclass_e'(pick_uop[p].src3_class | src_q[i][2].rclass);
-          pick_uop[p].src3_tag |= src_q[i][2].tag;
+          if (SRCS > 2) begin
+            pick_uop[p].src3_valid |= src_q[i][SRCS-1].valid;
+            pick_uop[p].src3_class = rclass_e'(pick_uop[p].src3_class | src_q[i][SRCS-1].rclass);
+            pick_uop[p].src3_tag |= src_q[i][SRCS-1].tag;
+          end
         end
         if (grant[p][i] && immediate_wake[i]) begin
           now_valid[p] = 1'b1;
@@ -213,24 +234,42 @@ module kv_sched_core
     end
   end
 
+  // A memory select passes on its mask less this cycle's close, because the
+  // slot can be handed out again before the load's own wakeup.
+  sel_uop_t [PORTS-1:0] uop;
+
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      sel.uop[p] = pick_uop[p];
-      sel.uop[p].valid = |grant[p];
-      sel.uop[p].tid = pick_wake[p].tid;
-      sel.uop[p].rob = pick_rob[p];
-      sel.uop[p].func = payload[p].func;
-      sel.uop[p].imm = payload[p].imm;
-      sel.uop[p].pc = payload[p].pc;
-      sel.uop[p].fe_tag = payload[p].fe_tag;
-      sel.uop[p].shadow = pick_shadow[p];
-      sel.uop[p].dst_valid = pick_wake[p].valid;
-      sel.uop[p].dst_class = pick_wake[p].rclass;
-      sel.uop[p].dst_tag = pick_wake[p].tag;
-      sel.uop[p].ckpt_valid = payload[p].ckpt_valid;
-      sel.uop[p].ckpt = payload[p].ckpt;
-      sel.uop[p].lq_id = payload[p].lq_id;
-      sel.uop[p].sq_id = payload[p].sq_id;
+      uop[p] = pick_uop[p];
+      uop[p].valid = |grant[p] && issue_ok[p];
+      uop[p].tid = pick_wake[p].tid;
+      uop[p].rob = pick_rob[p];
+      uop[p].func = payload[p].func;
+      uop[p].imm = payload[p].imm;
+      uop[p].pc = MEMORY ? '0 : payload[p].pc;
+      uop[p].fe_tag = MEMORY ? '0 : payload[p].fe_tag;
+      uop[p].shadow = MEMORY ? (pick_shadow[p] & ~close_mask) : pick_shadow[p];
+      uop[p].dst_valid = pick_wake[p].valid;
+      uop[p].dst_class = pick_wake[p].rclass;
+      uop[p].dst_tag = pick_wake[p].tag;
+      uop[p].ckpt_valid = payload[p].ckpt_valid;
+      uop[p].ckpt = payload[p].ckpt;
+      uop[p].lq_id = payload[p].lq_id;
+      uop[p].sq_id = payload[p].sq_id;
+    end
+  end
+
+  assign sel.uop = uop;
+  assign issue_uop = uop;
+  assign grant_out = grant;
+  assign issue_index = pick_index;
+
+  // INTEGER READS
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        int_read[i][s] = src_q[i][s].valid && (src_q[i][s].rclass == RC_INT);
+      end
     end
   end
 
@@ -351,15 +390,26 @@ module kv_sched_core
   end
 
   // Written entry, one-hot over the slots
+  // In the memory queue a write that this cycle's kill removes still takes
+  // its entry, which is left free, so the kill compare stays out of the
+  // allocation path.
+  logic      [WIDTH-1:0]   write_live;
   logic      [ENTRIES-1:0] written;
   iq_entry_t [ENTRIES-1:0] write_entry;
 
   always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      write_live[s] = iq.wr_valid[s];
+      if (MEMORY) begin
+        write_live[s] = iq.wr_valid[s] &&
+            !is_killed(flush.kill[iq.wr_entry[s].tid], iq.wr_entry[s].rob);
+      end
+    end
     for (int i = 0; i < ENTRIES; i++) begin
       written[i] = 1'b0;
       write_entry[i] = '0;
       for (int s = 0; s < WIDTH; s++) begin
-        written[i] = written[i] | alloc[s][i];
+        written[i] = written[i] | (alloc[s][i] && write_live[s]);
         write_entry[i] = write_entry[i] | (alloc[s][i] ? iq.wr_entry[s] : '0);
       end
     end
@@ -368,27 +418,32 @@ module kv_sched_core
   // Ready bits and masks of the dispatch slots
   // A written source keeps its mask only while valid and ready, less this
   // cycle's close, and loses it to this cycle's cancel.
-  logic    [WIDTH-1:0][NUM_SRCS-1:0]   slot_ready;
-  shadow_t [WIDTH-1:0][NUM_SRCS-1:0]   slot_mask;
-  logic    [ENTRIES-1:0][NUM_SRCS-1:0] write_ready;
-  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0] write_mask;
+  logic    [WIDTH-1:0][SRCS-1:0]   slot_ready;
+  shadow_t [WIDTH-1:0][SRCS-1:0]   slot_mask;
+  logic    [ENTRIES-1:0][SRCS-1:0] write_ready;
+  shadow_t [ENTRIES-1:0][SRCS-1:0] write_mask;
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
-      logic [NUM_SRCS-1:0] src_valid;
-      logic [NUM_SRCS-1:0] src_ready;
-      shadow_t [NUM_SRCS-1:0] src_shadow;
-      src_valid = {iq.wr_entry[s].src3_valid, iq.wr_entry[s].src2_valid,
-                   iq.wr_entry[s].src1_valid};
-      src_ready = {iq.wr_entry[s].src3_ready, iq.wr_entry[s].src2_ready,
-                   iq.wr_entry[s].src1_ready};
-      src_shadow = {iq.wr_entry[s].src3_shadow, iq.wr_entry[s].src2_shadow,
-                    iq.wr_entry[s].src1_shadow};
-      for (int k = 0; k < NUM_SRCS; k++) begin
+      logic [SRCS-1:0] src_valid;
+      logic [SRCS-1:0] src_ready;
+      shadow_t [SRCS-1:0] src_shadow;
+      src_valid[0] = iq.wr_entry[s].src1_valid;
+      src_ready[0] = iq.wr_entry[s].src1_ready;
+      src_shadow[0] = iq.wr_entry[s].src1_shadow;
+      src_valid[1] = iq.wr_entry[s].src2_valid;
+      src_ready[1] = iq.wr_entry[s].src2_ready;
+      src_shadow[1] = iq.wr_entry[s].src2_shadow;
+      if (SRCS > 2) begin
+        src_valid[SRCS-1] = iq.wr_entry[s].src3_valid;
+        src_ready[SRCS-1] = iq.wr_entry[s].src3_ready;
+        src_shadow[SRCS-1] = iq.wr_entry[s].src3_shadow;
+      end
+      for (int k = 0; k < SRCS; k++) begin
         logic usable;
-        usable = src_valid[k] && src_ready[k] && !(|(src_shadow[k] & wake.cancel_mask));
+        usable = src_valid[k] && src_ready[k] && !(|(src_shadow[k] & cancel_mask));
         slot_ready[s][k] = !src_valid[k] || usable;
-        slot_mask[s][k] = usable ? (src_shadow[k] & ~wake.close_mask) : '0;
+        slot_mask[s][k] = usable ? (src_shadow[k] & ~close_mask) : '0;
       end
     end
     for (int i = 0; i < ENTRIES; i++) begin
@@ -402,9 +457,9 @@ module kv_sched_core
   end
 
   // SOURCE WAKEUP
-  logic    [ENTRIES-1:0][NUM_SRCS-1:0] ready_next;
-  shadow_t [ENTRIES-1:0][NUM_SRCS-1:0] mask_next;
-  logic    [NUM_WAKE-1:0]              wake_live;
+  logic    [ENTRIES-1:0][SRCS-1:0] ready_next;
+  shadow_t [ENTRIES-1:0][SRCS-1:0] mask_next;
+  logic    [NUM_WAKE-1:0]          wake_live;
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
@@ -414,7 +469,7 @@ module kv_sched_core
       wake_live[c] = wake.wake[c].valid;
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      for (int s = 0; s < NUM_SRCS; s++) begin
+      for (int s = 0; s < SRCS; s++) begin
         logic    hit;
         shadow_t hit_mask;
         hit = 1'b0;
@@ -428,13 +483,13 @@ module kv_sched_core
         end
         if (hit) begin
           ready_next[i][s] = 1'b1;
-          mask_next[i][s] = hit_mask & ~wake.close_mask;
-        end else if (|(mask_q[i][s] & wake.cancel_mask)) begin
+          mask_next[i][s] = hit_mask & ~close_mask;
+        end else if (|(mask_q[i][s] & cancel_mask)) begin
           ready_next[i][s] = 1'b0;
           mask_next[i][s] = '0;
         end else begin
           ready_next[i][s] = ready_q[i][s];
-          mask_next[i][s] = mask_q[i][s] & ~wake.close_mask;
+          mask_next[i][s] = mask_q[i][s] & ~close_mask;
         end
       end
     end
@@ -446,20 +501,40 @@ module kv_sched_core
   // waiting with the cancelled sources not ready. The mask taken at select is
   // kept apart from the sources, because a later wakeup of a ready source
   // would otherwise replace a bit that the copy in register read still holds.
-  logic [ENTRIES-1:0] issue_now;
-  logic [ENTRIES-1:0] issued_cancel;
-  logic [ENTRIES-1:0] issued_clear;
-  logic [ENTRIES-1:0] held;
-  logic [ENTRIES-1:0] valid_next;
+  // The memory queue holds every select for at least a cycle: a store until
+  // its mask is empty, a load until its status frees it or returns it.
+  logic    [ENTRIES-1:0] issue_now;
+  logic    [ENTRIES-1:0] issued_cancel;
+  logic    [ENTRIES-1:0] issued_clear;
+  logic    [ENTRIES-1:0] released;
+  logic    [ENTRIES-1:0] held;
+  logic    [ENTRIES-1:0] valid_next;
+  // verilator lint_off UNUSEDSIGNAL
+  shadow_t [ENTRIES-1:0] held_mask;  // slots that keep the entry, for the checkers
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    issue_now = grant[0] | grant[1];
-    for (int i = 0; i < ENTRIES; i++) begin
-      issued_cancel[i] = issued_q[i] && |(issued_mask_q[i] & wake.cancel_mask);
-      issued_clear[i] = !(|(issued_mask_q[i] & ~wake.close_mask));
+    issue_now = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      issue_now = issue_now | (issue_ok[p] ? grant[p] : '0);
     end
-    held = valid_q & ~killed & ~(issued_q & issued_clear & ~issued_cancel);
-    valid_next = (held & ~(issue_now & mask_clear)) | written;
+    for (int i = 0; i < ENTRIES; i++) begin
+      issued_cancel[i] = issued_q[i] && |(issued_mask_q[i] & cancel_mask);
+      issued_clear[i] = !(|(issued_mask_q[i] & ~close_mask));
+    end
+    released = issued_q & issued_clear & ~issued_cancel;
+    if (MEMORY) begin
+      released = (released & bound_q[PORTS-1]) | release_entry;
+    end
+    held = valid_q & ~killed & ~released;
+    for (int i = 0; i < ENTRIES; i++) begin
+      held_mask[i] = issued_q[i] ? issued_mask_q[i] : entry_mask[i];
+    end
+    if (MEMORY) begin
+      valid_next = held | written;
+    end else begin
+      valid_next = (held & ~(issue_now & mask_clear)) | written;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -471,7 +546,7 @@ module kv_sched_core
     end else begin
       valid_q <= valid_next;
       for (int i = 0; i < ENTRIES; i++) begin
-        issued_q[i] <= (issued_q[i] && !issued_cancel[i]) || issue_now[i];
+        issued_q[i] <= (issued_q[i] && !issued_cancel[i] && !retry_entry[i]) || issue_now[i];
         ready_q[i] <= ready_next[i];
         mask_q[i] <= mask_next[i];
       end
@@ -487,7 +562,7 @@ module kv_sched_core
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
-      issued_mask_q[i] <= (issue_now[i] ? entry_mask[i] : issued_mask_q[i]) & ~wake.close_mask;
+      issued_mask_q[i] <= (issue_now[i] ? entry_mask[i] : issued_mask_q[i]) & ~close_mask;
     end
   end
 
@@ -498,15 +573,21 @@ module kv_sched_core
                          write_entry[i].src1_tag};
         src_q[i][1] <= '{write_entry[i].src2_valid, write_entry[i].src2_class,
                          write_entry[i].src2_tag};
-        src_q[i][2] <= '{write_entry[i].src3_valid, write_entry[i].src3_class,
-                         write_entry[i].src3_tag};
+        if (SRCS > 2) begin
+          src_q[i][SRCS-1] <= '{write_entry[i].src3_valid, write_entry[i].src3_class,
+                                write_entry[i].src3_tag};
+        end
         tid_q[i] <= write_entry[i].tid;
         rob_q[i] <= write_entry[i].rob;
         uclass_q[i] <= write_entry[i].uclass;
         bound_q[0][i] <= (write_entry[i].port == 4'(PORT_LO));
         bound_q[1][i] <= (write_entry[i].port == 4'(PORT_HI));
-        offset_q[i] <= result_offset(write_entry[i].uclass);
-        late_q[i] <= is_late(write_entry[i].uclass);
+        if (PORTS > 2) begin
+          bound_q[PORTS-1][i] <= (write_entry[i].port != 4'(PORT_LO)) &&
+              (write_entry[i].port != 4'(PORT_HI));
+        end
+        offset_q[i] <= MEMORY ? '0 : result_offset(write_entry[i].uclass);
+        late_q[i] <= !MEMORY && is_late(write_entry[i].uclass);
         dst_valid_q[i] <= write_entry[i].dst_valid;
         dst_class_q[i] <= write_entry[i].dst_class;
         dst_tag_q[i] <= write_entry[i].dst_tag;
@@ -520,11 +601,11 @@ module kv_sched_core
   logic divider_free;
 
   always_comb begin
-    late_issue = |((grant[0] | grant[1]) & late_q);
+    late_issue = !MEMORY && |(issue_now & late_q);
     late_return = wbus.wb[LATE_WB].valid && (wbus.wb[LATE_WB].tid == divider_tid_q) &&
         (wbus.wb[LATE_WB].rob == divider_rob_q);
     divider_free = late_return || is_killed(flush.kill[divider_tid_q], divider_rob_q) ||
-        |(divider_mask_q & wake.cancel_mask);
+        |(divider_mask_q & cancel_mask);
   end
 
   always_ff @(posedge clk) begin
@@ -543,11 +624,11 @@ module kv_sched_core
         if (|(grant[p] & late_q)) begin
           divider_tid_q <= pick_wake[p].tid;
           divider_rob_q <= pick_rob[p];
-          divider_mask_q <= pick_shadow[p] & ~wake.close_mask;
+          divider_mask_q <= pick_shadow[p] & ~close_mask;
         end
       end
     end else begin
-      divider_mask_q <= divider_mask_q & ~wake.close_mask;
+      divider_mask_q <= divider_mask_q & ~close_mask;
     end
   end
 
@@ -562,7 +643,7 @@ module kv_sched_core
 
   count_t [NUM_THREADS-1:0] occ_q;
   count_t                   free_count_q;
-  count_t [PORTS-1:0]       port_occ_q;
+  count_t [1:0]             port_occ_q;
 
   function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
     count_t sum;
@@ -584,27 +665,27 @@ module kv_sched_core
 
   logic [NUM_THREADS-1:0][ENTRIES-1:0] entry_of_thread;
   logic [NUM_THREADS-1:0][WIDTH-1:0]   write_of_thread;
-  logic [PORTS-1:0][WIDTH-1:0]         write_of_port;
+  logic [1:0][WIDTH-1:0]               write_of_port;
   logic [ENTRIES-1:0]                  leave;  // killed or released, never through a grant
   logic [PORTS-1:0][NUM_THREADS-1:0]   select_free;
 
   always_comb begin
-    leave = valid_q & (killed | (issued_q & issued_clear & ~issued_cancel));
+    leave = valid_q & (killed | released);
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int i = 0; i < ENTRIES; i++) begin
         entry_of_thread[t][i] = (tid_q[i] == tid_t'(t));
       end
       for (int s = 0; s < WIDTH; s++) begin
-        write_of_thread[t][s] = iq.wr_valid[s] && (iq.wr_entry[s].tid == tid_t'(t));
+        write_of_thread[t][s] = write_live[s] && (iq.wr_entry[s].tid == tid_t'(t));
       end
     end
     for (int s = 0; s < WIDTH; s++) begin
-      write_of_port[0][s] = iq.wr_valid[s] && (iq.wr_entry[s].port == 4'(PORT_LO));
-      write_of_port[1][s] = iq.wr_valid[s] && (iq.wr_entry[s].port == 4'(PORT_HI));
+      write_of_port[0][s] = write_live[s] && (iq.wr_entry[s].port == 4'(PORT_LO));
+      write_of_port[1][s] = write_live[s] && (iq.wr_entry[s].port == 4'(PORT_HI));
     end
     for (int p = 0; p < PORTS; p++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        select_free[p][t] = |(grant[p] & mask_clear & entry_of_thread[t]);
+        select_free[p][t] = !MEMORY && |(grant[p] & mask_clear & entry_of_thread[t]);
       end
     end
   end
@@ -612,15 +693,15 @@ module kv_sched_core
   // Partial sums from flops and dispatch
   count_t [NUM_THREADS-1:0] occ_base;
   count_t                   free_base;
-  count_t [PORTS-1:0]       port_occ_base;
+  count_t [1:0]             port_occ_base;
 
   always_comb begin
-    free_base = free_count_q + count_ones(leave) - count_slots(iq.wr_valid);
+    free_base = free_count_q + count_ones(leave) - count_slots(write_live);
     for (int t = 0; t < NUM_THREADS; t++) begin
       occ_base[t] = occ_q[t] + count_slots(write_of_thread[t]) -
           count_ones(leave & entry_of_thread[t]);
     end
-    for (int p = 0; p < PORTS; p++) begin
+    for (int p = 0; p < 2; p++) begin
       port_occ_base[p] = port_occ_q[p] + count_slots(write_of_port[p]) -
           count_ones(leave & bound_q[p]);
     end
@@ -629,11 +710,11 @@ module kv_sched_core
   // Select corrections
   count_t [NUM_THREADS-1:0] occ_next;
   count_t                   free_next;
-  count_t [PORTS-1:0]       port_occ_next;
-  logic   [PORTS-1:0]       port_select_free;
+  count_t [1:0]             port_occ_next;
+  logic   [1:0]             port_select_free;
 
   always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
+    for (int p = 0; p < 2; p++) begin
       port_select_free[p] = |select_free[p];
       port_occ_next[p] = port_occ_base[p] - count_t'(port_select_free[p]);
     end

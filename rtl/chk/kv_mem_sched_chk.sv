@@ -15,7 +15,7 @@ module kv_mem_sched_chk
     input shadow_t [ENTRIES-1:0]         entry_shadow,
     input logic [PORTS-1:0][ENTRIES-1:0] grant,
     input logic [PORTS-1:0]              sel_ok,
-    input logic [PORTS-1:0][1:0]         grant_reads,
+    input logic [ENTRIES-1:0][1:0]       int_read,
     input shadow_t                       close_now,
     input shadow_t                       cancel_now,
     input logic [1:0]                    resolve_valid,
@@ -27,7 +27,7 @@ module kv_mem_sched_chk
     input logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
     input logic [1:0][IQ_COUNT_W-1:0]    port_occ,
     input tid_t [ENTRIES-1:0]            tid_q,
-    input logic [ENTRIES-1:0][1:0]       port_q
+    input logic [PORTS-1:0][ENTRIES-1:0] bound_q
 );
 
   // SELECT
@@ -38,8 +38,10 @@ module kv_mem_sched_chk
     reads = '0;
     for (int p = 0; p < PORTS; p++) begin
       sel_grant[p] = sel_ok[p] ? grant[p] : '0;
-      if (sel_ok[p]) begin
-        reads = reads + 3'(grant_reads[p]);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (sel_grant[p][i]) begin
+          reads = reads + 3'(int_read[i][0]) + 3'(int_read[i][1]);
+        end
       end
     end
   end
@@ -107,8 +109,10 @@ module kv_mem_sched_chk
       if (valid_q[i]) begin
         occ_count[tid_q[i]] = occ_count[tid_q[i]] + 1'b1;
         total_count = total_count + 1'b1;
-        if (port_q[i] < 2'd2) begin
-          port_count[port_q[i][0]] = port_count[port_q[i][0]] + 1'b1;
+        for (int p = 0; p < 2; p++) begin
+          if (bound_q[p][i]) begin
+            port_count[p] = port_count[p] + 1'b1;
+          end
         end
       end
     end
@@ -133,25 +137,25 @@ bind kv_mem_sched kv_mem_sched_chk #(
 ) u_kv_mem_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .valid_q(valid_q),
-    .valid_d(valid_d),
-    .issued_q(issued_q),
-    .killed(killed),
-    .alloc(alloc),
-    .entry_shadow(entry_shadow),
+    .valid_q(u_core.valid_q),
+    .valid_d(u_core.valid_next),
+    .issued_q(u_core.issued_q),
+    .killed(u_core.killed),
+    .alloc(u_core.written),
+    .entry_shadow(u_core.held_mask),
     .grant(grant),
     .sel_ok(sel_ok),
-    .grant_reads(grant_reads),
+    .int_read(int_read),
     .close_now(close_now),
     .cancel_now(cancel_now),
     .resolve_valid(resolve_valid),
     .resolve_entry(resolve_entry),
-    .wr_ok(wr_ok),
+    .wr_ok(u_core.write_live),
     .wr_valid(iq.wr_valid),
     .wr_entry(iq.wr_entry),
     .free_count(iq.free_count),
     .occ(iq.occ),
     .port_occ(iq.port_occ),
-    .tid_q(tid_q),
-    .port_q(port_q)
+    .tid_q(u_core.tid_q),
+    .bound_q(u_core.bound_q)
 );
