@@ -98,7 +98,7 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)
 set watched [dict create \
   select_int [list -to [get_cells -quiet u_int_sched_*.u_core.ready_q*]] \
   select_fp [list -to [get_cells -quiet u_fp_sched.u_core.ready_q*]] \
-  select_mem [list -to [get_cells -quiet u_mem_sched.src_ready_q*]] \
+  select_mem [list -to [get_cells -quiet u_mem_sched.u_core.ready_q*]] \
   cam_int [list -from [get_cells -quiet u_rename.u_int_cam.*]] \
   cam_fp [list -from [get_cells -quiet u_rename.u_fp_cam.*]] \
   wb_operand [list -from [get_ports -quiet wb*] -to [get_cells -quiet u_regread.iss_q*]]]
