@@ -2,8 +2,8 @@
 module kv_fp_sched
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_iq_if.iq iq,
@@ -15,10 +15,10 @@ module kv_fp_sched
 
   // Memory queue outputs, open here
   // verilator lint_off UNUSEDSIGNAL
-  logic     [1:0][FP_IQ_ENTRIES-1:0]               grant_open;
-  logic     [1:0][$clog2(FP_IQ_ENTRIES)-1:0]       index_open;
-  sel_uop_t [1:0]                         uop_open;
-  logic     [FP_IQ_ENTRIES-1:0][NUM_SRCS-1:0]      read_open;
+  logic     [              1:0][        FP_IQ_ENTRIES-1:0] grant_open;
+  logic     [              1:0][$clog2(FP_IQ_ENTRIES)-1:0] index_open;
+  sel_uop_t [              1:0]                            uop_open;
+  logic     [FP_IQ_ENTRIES-1:0][             NUM_SRCS-1:0] read_open;
   // verilator lint_on UNUSEDSIGNAL
 
   kv_sched_core #(

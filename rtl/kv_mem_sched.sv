@@ -2,8 +2,8 @@
 module kv_mem_sched
   import kv_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_iq_if.iq iq,
@@ -27,22 +27,22 @@ module kv_mem_sched
 
   // Close and cancel come from the replay controller's flops and are used
   // here directly, not through the wakeup interface.
-  shadow_t close_now;
-  shadow_t cancel_now;
+  shadow_t                             close_now;
+  shadow_t                             cancel_now;
 
   // QUEUE CORE
-  logic     [PORTS-1:0]              sel_ok;
-  logic     [ENTRIES-1:0]            resolved_free;
-  logic     [ENTRIES-1:0]            resolved_retry;
-  logic     [PORTS-1:0][ENTRIES-1:0] grant;
-  logic     [ENTRIES-1:0][SRCS-1:0]  int_read;
+  logic     [  PORTS-1:0]              sel_ok;
+  logic     [ENTRIES-1:0]              resolved_free;
+  logic     [ENTRIES-1:0]              resolved_retry;
+  logic     [  PORTS-1:0][ENTRIES-1:0] grant;
+  logic     [ENTRIES-1:0][   SRCS-1:0] int_read;
 
   // The replay controller takes only the load ports, and the loads wake
   // their dependents from it, not from the core.
   // verilator lint_off UNUSEDSIGNAL
-  entry_t   [PORTS-1:0]              grant_idx;
-  sel_uop_t [PORTS-1:0]              sel_uop;
-  wakeup_t  [PORTS-1:0]              core_wake;
+  entry_t   [  PORTS-1:0]              grant_idx;
+  sel_uop_t [  PORTS-1:0]              sel_uop;
+  wakeup_t  [  PORTS-1:0]              core_wake;
   // verilator lint_on UNUSEDSIGNAL
 
   kv_sched_core #(
@@ -91,10 +91,10 @@ module kv_mem_sched
       logic [ENTRIES-1:0] two_reads;
       granted[p] = |grant[p];
       for (int i = 0; i < ENTRIES; i++) begin
-        one_read[i] = |int_read[i];
+        one_read[i]  = |int_read[i];
         two_reads[i] = &int_read[i];
       end
-      pick_one_read[p] = |(grant[p] & one_read);
+      pick_one_read[p]  = |(grant[p] & one_read);
       pick_two_reads[p] = |(grant[p] & two_reads);
     end
     over_budget = ($countones({pick_one_read, pick_two_reads}) > INT_READS);
@@ -119,9 +119,9 @@ module kv_mem_sched
   end
 
   // REPLAY CONTROL
-  logic       [1:0]   resolve_valid;
-  entry_t     [1:0]   resolve_entry;
-  ld_status_e [1:0]   resolve_status;
+  logic       [1:0] resolve_valid;
+  entry_t     [1:0] resolve_entry;
+  ld_status_e [1:0] resolve_status;
 
   kv_replay_ctrl #(
       .ENTRY_W(ENTRY_W)
@@ -143,12 +143,12 @@ module kv_mem_sched
       .replay_bank(perf.replay_bank)
   );
 
-  assign close_mask = close_now;
+  assign close_mask  = close_now;
   assign cancel_mask = cancel_now;
 
   // LOAD RESOLUTION
   always_comb begin
-    resolved_free = '0;
+    resolved_free  = '0;
     resolved_retry = '0;
     for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
       if (resolve_valid[l]) begin

@@ -4,44 +4,44 @@ module kv_replay_ctrl
 #(
     parameter int unsigned ENTRY_W = 6
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  kill_t      [NUM_THREADS-1:0]        kill,
-    input  logic       [NUM_LOAD_PORTS-1:0]     ld_valid,  // select of the cycle, after every gate
-    input  sel_uop_t   [NUM_LOAD_PORTS-1:0]     ld_uop,
-    input  logic       [NUM_LOAD_PORTS-1:0][ENTRY_W-1:0] ld_entry,
-    input  ld_status_t [NUM_LOAD_PORTS-1:0]     ld_status,
-    output wakeup_t    [NUM_LOAD_PORTS-1:0]     wake_out,
-    output shadow_t                             close_mask,
-    output shadow_t                             cancel_mask,
-    output logic       [NUM_LOAD_PORTS-1:0]     resolve_valid,
-    output logic       [NUM_LOAD_PORTS-1:0][ENTRY_W-1:0] resolve_entry,
-    output ld_status_e [NUM_LOAD_PORTS-1:0]     resolve_status,
-    output logic       [NUM_THREADS-1:0]        replay_miss,
-    output logic       [NUM_THREADS-1:0]        replay_bank
+    input logic clk,
+    input logic rst_n,
+    input kill_t [NUM_THREADS-1:0] kill,
+    input logic [NUM_LOAD_PORTS-1:0] ld_valid,  // select of the cycle, after every gate
+    input sel_uop_t [NUM_LOAD_PORTS-1:0] ld_uop,
+    input logic [NUM_LOAD_PORTS-1:0][ENTRY_W-1:0] ld_entry,
+    input ld_status_t [NUM_LOAD_PORTS-1:0] ld_status,
+    output wakeup_t [NUM_LOAD_PORTS-1:0] wake_out,
+    output shadow_t close_mask,
+    output shadow_t cancel_mask,
+    output logic [NUM_LOAD_PORTS-1:0] resolve_valid,
+    output logic [NUM_LOAD_PORTS-1:0][ENTRY_W-1:0] resolve_entry,
+    output ld_status_e [NUM_LOAD_PORTS-1:0] resolve_status,
+    output logic [NUM_THREADS-1:0] replay_miss,
+    output logic [NUM_THREADS-1:0] replay_bank
 );
 
   localparam int unsigned STAGES = 5;  // S+1 to S+5
   localparam int unsigned SLOT_IDX_W = $clog2(SHADOW_SLOTS);
 
   typedef struct packed {
-    logic               valid;
-    tid_t               tid;
-    rob_id_t            rob;
-    logic [ENTRY_W-1:0] entry;
-    logic               dst_valid;
-    rclass_e            dst_class;
-    ptag_t              dst_tag;
-    shadow_t            shadow;  // sources only
+    logic                  valid;
+    tid_t                  tid;
+    rob_id_t               rob;
+    logic [ENTRY_W-1:0]    entry;
+    logic                  dst_valid;
+    rclass_e               dst_class;
+    ptag_t                 dst_tag;
+    shadow_t               shadow;     // sources only
     logic [SLOT_IDX_W-1:0] slot;
-    ld_status_e         status;
+    ld_status_e            status;
   } stage_t;
 
-  stage_t [NUM_LOAD_PORTS-1:0][STAGES:1] stage_q;
-  stage_t [NUM_LOAD_PORTS-1:0][STAGES:1] stage_d;
-  logic   [1:0]                          phase_q;
-  shadow_t                               close_q;
-  shadow_t                               cancel_q;
+  stage_t  [NUM_LOAD_PORTS-1:0][STAGES:1] stage_q;
+  stage_t  [NUM_LOAD_PORTS-1:0][STAGES:1] stage_d;
+  logic    [               1:0]           phase_q;
+  shadow_t                                close_q;
+  shadow_t                                cancel_q;
 
   // SLOT PHASE
   // Slots are handed out by a fixed rotation: a load entering S+3 takes
@@ -71,12 +71,13 @@ module kv_replay_ctrl
       for (int n = 2; n <= STAGES; n++) begin
         stage_d[p][n] = stage_q[p][n-1];
         stage_d[p][n].shadow = stage_q[p][n-1].shadow & ~close_q;
-        if (is_killed(kill[stage_q[p][n-1].tid], stage_q[p][n-1].rob) ||
-            (stage_q[p][n-1].shadow & cancel_q) != '0) begin
+        if (is_killed(
+                kill[stage_q[p][n-1].tid], stage_q[p][n-1].rob
+            ) || (stage_q[p][n-1].shadow & cancel_q) != '0) begin
           stage_d[p][n].valid = 1'b0;
         end
       end
-      stage_d[p][3].slot = SLOT_IDX_W'(2 * phase_q + p);
+      stage_d[p][3].slot   = SLOT_IDX_W'(2 * phase_q + p);
       // A load whose status never came is replayed, which is safe whatever
       // the LSU did with it.
       stage_d[p][5].status = ld_status[p].valid ? ld_status[p].status : LD_BANK;
@@ -99,14 +100,12 @@ module kv_replay_ctrl
   always_comb begin
     for (int p = 0; p < NUM_LOAD_PORTS; p++) begin
       wake_out[p] = '0;
-      wake_out[p].valid = stage_q[p][3].valid && stage_q[p][3].dst_valid &&
-          !is_killed(kill[stage_q[p][3].tid], stage_q[p][3].rob) &&
-          (stage_q[p][3].shadow & cancel_q) == '0;
+      wake_out[p].valid = stage_q[p][3].valid && stage_q[p][3].dst_valid && !is_killed(
+          kill[stage_q[p][3].tid], stage_q[p][3].rob) && (stage_q[p][3].shadow & cancel_q) == '0;
       wake_out[p].rclass = stage_q[p][3].dst_class;
       wake_out[p].tag = stage_q[p][3].dst_tag;
       wake_out[p].tid = stage_q[p][3].tid;
-      wake_out[p].shadow = (stage_q[p][3].shadow & ~close_q) |
-          shadow_t'(1 << stage_q[p][3].slot);
+      wake_out[p].shadow = (stage_q[p][3].shadow & ~close_q) | shadow_t'(1 << stage_q[p][3].slot);
     end
   end
 
@@ -114,18 +113,18 @@ module kv_replay_ctrl
   // They are decoded a cycle early and driven from flops. A kill in the S+5
   // cycle does not gate them, because every holder of the slot is younger
   // than the load and goes with the same kill.
-  shadow_t                close_d;
-  shadow_t                cancel_d;
-  logic [NUM_THREADS-1:0] miss_d;
-  logic [NUM_THREADS-1:0] bank_d;
-  logic [NUM_THREADS-1:0] miss_q;
-  logic [NUM_THREADS-1:0] bank_q;
+  shadow_t                   close_d;
+  shadow_t                   cancel_d;
+  logic    [NUM_THREADS-1:0] miss_d;
+  logic    [NUM_THREADS-1:0] bank_d;
+  logic    [NUM_THREADS-1:0] miss_q;
+  logic    [NUM_THREADS-1:0] bank_q;
 
   always_comb begin
-    close_d = '0;
+    close_d  = '0;
     cancel_d = '0;
-    miss_d = '0;
-    bank_d = '0;
+    miss_d   = '0;
+    bank_d   = '0;
     for (int p = 0; p < NUM_LOAD_PORTS; p++) begin
       if (stage_d[p][5].valid) begin
         if (stage_d[p][5].status == LD_HIT) begin
@@ -145,19 +144,19 @@ module kv_replay_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      close_q <= '0;
+      close_q  <= '0;
       cancel_q <= '0;
-      miss_q <= '0;
-      bank_q <= '0;
+      miss_q   <= '0;
+      bank_q   <= '0;
     end else begin
-      close_q <= close_d;
+      close_q  <= close_d;
       cancel_q <= cancel_d;
-      miss_q <= miss_d;
-      bank_q <= bank_d;
+      miss_q   <= miss_d;
+      bank_q   <= bank_d;
     end
   end
 
-  assign close_mask = close_q;
+  assign close_mask  = close_q;
   assign cancel_mask = cancel_q;
   assign replay_miss = miss_q;
   assign replay_bank = bank_q;
@@ -165,8 +164,8 @@ module kv_replay_ctrl
   // ENTRY RESOLUTION
   always_comb begin
     for (int p = 0; p < NUM_LOAD_PORTS; p++) begin
-      resolve_valid[p] = stage_q[p][5].valid;
-      resolve_entry[p] = stage_q[p][5].entry;
+      resolve_valid[p]  = stage_q[p][5].valid;
+      resolve_entry[p]  = stage_q[p][5].entry;
       resolve_status[p] = stage_q[p][5].status;
     end
   end

@@ -3,29 +3,29 @@ module kv_sched_core
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 32,
-    parameter int unsigned PORT_LO = PORT_ALU0,  // sel.uop[0] and wake_out[0]
-    parameter int unsigned PORT_HI = PORT_MUL,  // sel.uop[1] and wake_out[1]
-    parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
-    parameter bit          MEMORY = 1'b0,  // load and store ports, held entries
-    parameter int unsigned PORTS = MEMORY ? 3 : 2,
-    parameter int unsigned SRCS = MEMORY ? 2 : NUM_SRCS
+    parameter int unsigned PORT_LO = PORT_ALU0,             // sel.uop[0] and wake_out[0]
+    parameter int unsigned PORT_HI = PORT_MUL,              // sel.uop[1] and wake_out[1]
+    parameter int unsigned LATE_WB = WB_LATE_INT,           // bus on which the divider returns
+    parameter bit          MEMORY  = 1'b0,                  // load and store ports, held entries
+    parameter int unsigned PORTS   = MEMORY ? 3 : 2,
+    parameter int unsigned SRCS    = MEMORY ? 2 : NUM_SRCS
 ) (
-    input  logic clk,
-    input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
     kv_flush_if.unit flush,
     kv_iq_if.iq iq,
     kv_wake_if.sink wake,
     kv_wb_if.unit wbus,
-    input  shadow_t                          close_mask,
-    input  shadow_t                          cancel_mask,
-    input  logic    [PORTS-1:0]              issue_ok,  // veto after select
-    input  logic    [ENTRIES-1:0]            release_entry,  // held entry leaves
-    input  logic    [ENTRIES-1:0]            retry_entry,  // held entry returns to waiting
-    output wakeup_t [PORTS-1:0]              wake_out,
-    output logic    [PORTS-1:0][ENTRIES-1:0] grant_out,
-    output logic    [PORTS-1:0][$clog2(ENTRIES)-1:0] issue_index,
-    output sel_uop_t [PORTS-1:0]             issue_uop,
-    output logic    [ENTRIES-1:0][SRCS-1:0]  int_read,  // source reads the integer file
+    input shadow_t close_mask,
+    input shadow_t cancel_mask,
+    input logic [PORTS-1:0] issue_ok,  // veto after select
+    input logic [ENTRIES-1:0] release_entry,  // held entry leaves
+    input logic [ENTRIES-1:0] retry_entry,  // held entry returns to waiting
+    output wakeup_t [PORTS-1:0] wake_out,
+    output logic [PORTS-1:0][ENTRIES-1:0] grant_out,
+    output logic [PORTS-1:0][$clog2(ENTRIES)-1:0] issue_index,
+    output sel_uop_t [PORTS-1:0] issue_uop,
+    output logic [ENTRIES-1:0][SRCS-1:0] int_read,  // source reads the integer file
     kv_sel_if.sched sel
 );
 
@@ -37,9 +37,9 @@ module kv_sched_core
   typedef logic [OFFSETS-1:0] offset_t;
 
   typedef struct packed {
-    logic                valid;
-    rclass_e             rclass;
-    ptag_t               tag;
+    logic    valid;
+    rclass_e rclass;
+    ptag_t   tag;
   } src_t;
 
   typedef struct packed {
@@ -71,28 +71,28 @@ module kv_sched_core
   endfunction
 
   // ENTRY STATE
-  logic    [ENTRIES-1:0]                valid_q;
-  logic    [ENTRIES-1:0]                issued_q;  // selected, held until its mask is empty
-  shadow_t [ENTRIES-1:0]                issued_mask_q;  // sources' masks at select, less closes
-  logic    [ENTRIES-1:0][SRCS-1:0]      ready_q;
-  shadow_t [ENTRIES-1:0][SRCS-1:0]      mask_q;
-  src_t    [ENTRIES-1:0][SRCS-1:0]      src_q;
-  tid_t    [ENTRIES-1:0]                tid_q;
-  rob_id_t [ENTRIES-1:0]                rob_q;
-  uclass_e [ENTRIES-1:0]                uclass_q;
-  logic    [PORTS-1:0][ENTRIES-1:0]     bound_q;
-  offset_t [ENTRIES-1:0]                offset_q;
-  logic    [ENTRIES-1:0]                late_q;
-  logic    [ENTRIES-1:0]                dst_valid_q;
-  rclass_e [ENTRIES-1:0]                dst_class_q;
-  ptag_t   [ENTRIES-1:0]                dst_tag_q;
+  logic [ENTRIES-1:0] valid_q;
+  logic [ENTRIES-1:0] issued_q;  // selected, held until its mask is empty
+  shadow_t [ENTRIES-1:0] issued_mask_q;  // sources' masks at select, less closes
+  logic [ENTRIES-1:0][SRCS-1:0] ready_q;
+  shadow_t [ENTRIES-1:0][SRCS-1:0] mask_q;
+  src_t [ENTRIES-1:0][SRCS-1:0] src_q;
+  tid_t [ENTRIES-1:0] tid_q;
+  rob_id_t [ENTRIES-1:0] rob_q;
+  uclass_e [ENTRIES-1:0] uclass_q;
+  logic [PORTS-1:0][ENTRIES-1:0] bound_q;
+  offset_t [ENTRIES-1:0] offset_q;
+  logic [ENTRIES-1:0] late_q;
+  logic [ENTRIES-1:0] dst_valid_q;
+  rclass_e [ENTRIES-1:0] dst_class_q;
+  ptag_t [ENTRIES-1:0] dst_tag_q;
 
   // ENTRY MASKS, CANCEL AND KILL
   shadow_t [ENTRIES-1:0] entry_mask;
-  logic    [ENTRIES-1:0] cancel_hit;
-  logic    [ENTRIES-1:0] mask_clear;  // nothing left for a cancel after this cycle's close
-  logic    [ENTRIES-1:0] killed;
-  logic    [ENTRIES-1:0] all_ready;
+  logic [ENTRIES-1:0] cancel_hit;
+  logic [ENTRIES-1:0] mask_clear;  // nothing left for a cancel after this cycle's close
+  logic [ENTRIES-1:0] killed;
+  logic [ENTRIES-1:0] all_ready;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -127,7 +127,7 @@ module kv_sched_core
 
   // AGE
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
-  logic [WIDTH-1:0][ENTRIES-1:0]   alloc;
+  logic [  WIDTH-1:0][ENTRIES-1:0] alloc;
 
   kv_age_matrix #(
       .ENTRIES(ENTRIES),
@@ -142,14 +142,14 @@ module kv_sched_core
   // PORTS
   // The memory ports reserve no result slots and take their kill before the
   // pick, so the port sees no offsets and no kill from them.
-  logic    [PORTS-1:0][ENTRIES-1:0] candidate;
-  logic    [PORTS-1:0][ENTRIES-1:0] pick;
-  logic    [PORTS-1:0][ENTRIES-1:0] grant;
-  offset_t [PORTS-1:0]              pick_offset;
-  wakeup_t [PORTS-1:0]              pick_wake;
-  rob_id_t [PORTS-1:0]              pick_rob;
-  wakeup_t [PORTS-1:0]              line_wake;
-  logic    [ENTRIES-1:0]            immediate_wake;
+  logic    [  PORTS-1:0][ENTRIES-1:0] candidate;
+  logic    [  PORTS-1:0][ENTRIES-1:0] pick;
+  logic    [  PORTS-1:0][ENTRIES-1:0] grant;
+  offset_t [  PORTS-1:0]              pick_offset;
+  wakeup_t [  PORTS-1:0]              pick_wake;
+  rob_id_t [  PORTS-1:0]              pick_rob;
+  wakeup_t [  PORTS-1:0]              line_wake;
+  logic    [ENTRIES-1:0]              immediate_wake;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -341,10 +341,10 @@ module kv_sched_core
     return sum;
   endfunction
 
-  therm_t [ENTRIES-1:0]                free_below;
-  logic   [ENTRIES-1:0][WIDTH-1:0]     free_rank;  // one-hot, zero past WIDTH - 1
-  logic   [WIDTH-1:0][WIDTH-1:0]       slot_rank;  // one-hot
-  logic   [ENTRIES-1:0]                free;
+  therm_t [ENTRIES-1:0]            free_below;
+  logic   [ENTRIES-1:0][WIDTH-1:0] free_rank;  // one-hot, zero past WIDTH - 1
+  logic   [  WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot
+  logic   [ENTRIES-1:0]            free;
 
   assign free = ~valid_q;
 
@@ -373,7 +373,7 @@ module kv_sched_core
     for (int i = 0; i < ENTRIES; i++) begin
       free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
       for (int r = 0; r < WIDTH; r++) begin
-        free_rank[i][r] = ((r == 0) || free_below[i][(r == 0) ? 1 : r]) && !free_below[i][r+1];
+        free_rank[i][r] = ((r == 0) || free_below[i][(r==0)?1 : r]) && !free_below[i][r+1];
       end
     end
     for (int s = 0; s < WIDTH; s++) begin
@@ -393,7 +393,7 @@ module kv_sched_core
   // In the memory queue a write that this cycle's kill removes still takes
   // its entry, which is left free, so the kill compare stays out of the
   // allocation path.
-  logic      [WIDTH-1:0]   write_live;
+  logic      [  WIDTH-1:0] write_live;
   logic      [ENTRIES-1:0] written;
   iq_entry_t [ENTRIES-1:0] write_entry;
 
@@ -428,15 +428,15 @@ module kv_sched_core
       logic [SRCS-1:0] src_valid;
       logic [SRCS-1:0] src_ready;
       shadow_t [SRCS-1:0] src_shadow;
-      src_valid[0] = iq.wr_entry[s].src1_valid;
-      src_ready[0] = iq.wr_entry[s].src1_ready;
+      src_valid[0]  = iq.wr_entry[s].src1_valid;
+      src_ready[0]  = iq.wr_entry[s].src1_ready;
       src_shadow[0] = iq.wr_entry[s].src1_shadow;
-      src_valid[1] = iq.wr_entry[s].src2_valid;
-      src_ready[1] = iq.wr_entry[s].src2_ready;
+      src_valid[1]  = iq.wr_entry[s].src2_valid;
+      src_ready[1]  = iq.wr_entry[s].src2_ready;
       src_shadow[1] = iq.wr_entry[s].src2_shadow;
       if (SRCS > 2) begin
-        src_valid[SRCS-1] = iq.wr_entry[s].src3_valid;
-        src_ready[SRCS-1] = iq.wr_entry[s].src3_ready;
+        src_valid[SRCS-1]  = iq.wr_entry[s].src3_valid;
+        src_ready[SRCS-1]  = iq.wr_entry[s].src3_ready;
         src_shadow[SRCS-1] = iq.wr_entry[s].src3_shadow;
       end
       for (int k = 0; k < SRCS; k++) begin
@@ -448,18 +448,18 @@ module kv_sched_core
     end
     for (int i = 0; i < ENTRIES; i++) begin
       write_ready[i] = '0;
-      write_mask[i] = '0;
+      write_mask[i]  = '0;
       for (int s = 0; s < WIDTH; s++) begin
         write_ready[i] = write_ready[i] | (alloc[s][i] ? slot_ready[s] : '0);
-        write_mask[i] = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
+        write_mask[i]  = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
       end
     end
   end
 
   // SOURCE WAKEUP
-  logic    [ENTRIES-1:0][SRCS-1:0] ready_next;
-  shadow_t [ENTRIES-1:0][SRCS-1:0] mask_next;
-  logic    [NUM_WAKE-1:0]          wake_live;
+  logic    [ ENTRIES-1:0][SRCS-1:0] ready_next;
+  shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
+  logic    [NUM_WAKE-1:0]           wake_live;
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
@@ -483,13 +483,13 @@ module kv_sched_core
         end
         if (hit) begin
           ready_next[i][s] = 1'b1;
-          mask_next[i][s] = hit_mask & ~close_mask;
+          mask_next[i][s]  = hit_mask & ~close_mask;
         end else if (|(mask_q[i][s] & cancel_mask)) begin
           ready_next[i][s] = 1'b0;
-          mask_next[i][s] = '0;
+          mask_next[i][s]  = '0;
         end else begin
           ready_next[i][s] = ready_q[i][s];
-          mask_next[i][s] = mask_q[i][s] & ~close_mask;
+          mask_next[i][s]  = mask_q[i][s] & ~close_mask;
         end
       end
     end
@@ -520,7 +520,7 @@ module kv_sched_core
     end
     for (int i = 0; i < ENTRIES; i++) begin
       issued_cancel[i] = issued_q[i] && |(issued_mask_q[i] & cancel_mask);
-      issued_clear[i] = !(|(issued_mask_q[i] & ~close_mask));
+      issued_clear[i]  = !(|(issued_mask_q[i] & ~close_mask));
     end
     released = issued_q & issued_clear & ~issued_cancel;
     if (MEMORY) begin
@@ -539,22 +539,22 @@ module kv_sched_core
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      valid_q  <= '0;
       issued_q <= '0;
-      ready_q <= '0;
-      mask_q <= '0;
+      ready_q  <= '0;
+      mask_q   <= '0;
     end else begin
       valid_q <= valid_next;
       for (int i = 0; i < ENTRIES; i++) begin
         issued_q[i] <= (issued_q[i] && !issued_cancel[i] && !retry_entry[i]) || issue_now[i];
-        ready_q[i] <= ready_next[i];
-        mask_q[i] <= mask_next[i];
+        ready_q[i]  <= ready_next[i];
+        mask_q[i]   <= mask_next[i];
       end
       for (int i = 0; i < ENTRIES; i++) begin
         if (written[i]) begin
           issued_q[i] <= 1'b0;
-          ready_q[i] <= write_ready[i];
-          mask_q[i] <= write_mask[i];
+          ready_q[i]  <= write_ready[i];
+          mask_q[i]   <= write_mask[i];
         end
       end
     end
@@ -569,13 +569,22 @@ module kv_sched_core
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
       if (written[i]) begin
-        src_q[i][0] <= '{write_entry[i].src1_valid, write_entry[i].src1_class,
-                         write_entry[i].src1_tag};
-        src_q[i][1] <= '{write_entry[i].src2_valid, write_entry[i].src2_class,
-                         write_entry[i].src2_tag};
+        src_q[i][0] <= '{
+            write_entry[i].src1_valid,
+            write_entry[i].src1_class,
+            write_entry[i].src1_tag
+        };
+        src_q[i][1] <= '{
+            write_entry[i].src2_valid,
+            write_entry[i].src2_class,
+            write_entry[i].src2_tag
+        };
         if (SRCS > 2) begin
-          src_q[i][SRCS-1] <= '{write_entry[i].src3_valid, write_entry[i].src3_class,
-                                write_entry[i].src3_tag};
+          src_q[i][SRCS-1] <= '{
+              write_entry[i].src3_valid,
+              write_entry[i].src3_class,
+              write_entry[i].src3_tag
+          };
         end
         tid_q[i] <= write_entry[i].tid;
         rob_q[i] <= write_entry[i].rob;
@@ -622,8 +631,8 @@ module kv_sched_core
     if (late_issue) begin
       for (int p = 0; p < PORTS; p++) begin
         if (|(grant[p] & late_q)) begin
-          divider_tid_q <= pick_wake[p].tid;
-          divider_rob_q <= pick_rob[p];
+          divider_tid_q  <= pick_wake[p].tid;
+          divider_rob_q  <= pick_rob[p];
           divider_mask_q <= pick_shadow[p] & ~close_mask;
         end
       end
@@ -643,7 +652,7 @@ module kv_sched_core
 
   count_t [NUM_THREADS-1:0] occ_q;
   count_t                   free_count_q;
-  count_t [1:0]             port_occ_q;
+  count_t [            1:0] port_occ_q;
 
   function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
     count_t sum;
@@ -663,11 +672,11 @@ module kv_sched_core
     return sum;
   endfunction
 
-  logic [NUM_THREADS-1:0][ENTRIES-1:0] entry_of_thread;
-  logic [NUM_THREADS-1:0][WIDTH-1:0]   write_of_thread;
-  logic [1:0][WIDTH-1:0]               write_of_port;
-  logic [ENTRIES-1:0]                  leave;  // killed or released, never through a grant
-  logic [PORTS-1:0][NUM_THREADS-1:0]   select_free;
+  logic [NUM_THREADS-1:0][    ENTRIES-1:0] entry_of_thread;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0] write_of_thread;
+  logic [            1:0][      WIDTH-1:0] write_of_port;
+  logic [    ENTRIES-1:0]                  leave;  // killed or released, never through a grant
+  logic [      PORTS-1:0][NUM_THREADS-1:0] select_free;
 
   always_comb begin
     leave = valid_q & (killed | released);
@@ -693,7 +702,7 @@ module kv_sched_core
   // Partial sums from flops and dispatch
   count_t [NUM_THREADS-1:0] occ_base;
   count_t                   free_base;
-  count_t [1:0]             port_occ_base;
+  count_t [            1:0] port_occ_base;
 
   always_comb begin
     free_base = free_count_q + count_ones(leave) - count_slots(write_live);
@@ -710,8 +719,8 @@ module kv_sched_core
   // Select corrections
   count_t [NUM_THREADS-1:0] occ_next;
   count_t                   free_next;
-  count_t [1:0]             port_occ_next;
-  logic   [1:0]             port_select_free;
+  count_t [            1:0] port_occ_next;
+  logic   [            1:0] port_select_free;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin

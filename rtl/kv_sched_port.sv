@@ -3,23 +3,23 @@ module kv_sched_port
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 32,
-    parameter int unsigned OFFSETS = 6  // result offsets from select, one-hot
+    parameter int unsigned OFFSETS = 6    // result offsets from select, one-hot
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  shadow_t                         close_mask,
-    input  shadow_t                         cancel_mask,
-    input  kill_t   [NUM_THREADS-1:0]       kill,
-    input  logic    [ENTRIES-1:0][ENTRIES-1:0] older,
-    input  logic    [ENTRIES-1:0]           candidate,  // ready and bound, before slot checks
-    input  logic    [ENTRIES-1:0][OFFSETS-1:0] offset,
-    input  logic    [ENTRIES-1:0]           killed,
-    input  logic    [OFFSETS-1:0]           issue_offset,  // of the picked entry
-    input  wakeup_t                         issue_wake,  // of the picked entry, valid when it has a destination
-    input  rob_id_t                         issue_rob,
-    output logic    [ENTRIES-1:0]           pick,
-    output logic    [ENTRIES-1:0]           grant,
-    output wakeup_t                         line_wake
+    input logic clk,
+    input logic rst_n,
+    input shadow_t close_mask,
+    input shadow_t cancel_mask,
+    input kill_t [NUM_THREADS-1:0] kill,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] older,
+    input logic [ENTRIES-1:0] candidate,  // ready and bound, before slot checks
+    input logic [ENTRIES-1:0][OFFSETS-1:0] offset,
+    input logic [ENTRIES-1:0] killed,
+    input logic [OFFSETS-1:0] issue_offset,  // of the picked entry
+    input wakeup_t issue_wake,  // of the picked entry, valid when it has a destination
+    input rob_id_t issue_rob,
+    output logic [ENTRIES-1:0] pick,
+    output logic [ENTRIES-1:0] grant,
+    output wakeup_t line_wake
 );
 
   localparam int unsigned LINE_DEPTH = OFFSETS - 3;  // wakeups due one to three cycles ahead
@@ -50,8 +50,8 @@ module kv_sched_port
       .ENTRIES(ENTRIES)
   ) u_pick (
       .request(request),
-      .older(older),
-      .grant(pick)
+      .older  (older),
+      .grant  (pick)
   );
 
   assign grant = pick & ~killed;
@@ -88,8 +88,8 @@ module kv_sched_port
       .ENTRIES(ENTRIES)
   ) u_oldest (
       .request(candidate),
-      .older(older),
-      .grant(oldest)
+      .older  (older),
+      .grant  (oldest)
   );
 
   always_comb begin
@@ -105,7 +105,7 @@ module kv_sched_port
         longer[k] |= oldest_offset[j];
       end
     end
-    skip_hold = skip_q && |(skipped_q & candidate & ~grant & ~killed);
+    skip_hold  = skip_q && |(skipped_q & candidate & ~grant & ~killed);
     skip_event = |(oldest & slot_busy & ~killed);
   end
 
@@ -159,7 +159,7 @@ module kv_sched_port
       end
       if (issue_valid && issue_wake.valid && issue_offset[j+LINE_BASE]) begin
         line_next[j].wake = issue_wake;
-        line_next[j].rob = issue_rob;
+        line_next[j].rob  = issue_rob;
       end
       line_next[j].wake.shadow = line_next[j].wake.shadow & ~close_mask;
     end

@@ -4,27 +4,27 @@ module kv_fp_sched_chk
 #(
     parameter int unsigned ENTRIES = 32
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input kill_t    [NUM_THREADS-1:0]             kill,
-    input shadow_t                                cancel_mask,
-    input wakeup_t  [NUM_WAKE-1:0]                wake,
-    input sel_uop_t [1:0]                         sel_uop,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input kill_t    [NUM_THREADS-1:0]                 kill,
+    input shadow_t                                    cancel_mask,
+    input wakeup_t  [   NUM_WAKE-1:0]                 wake,
+    input sel_uop_t [            1:0]                 sel_uop,
     input logic     [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
-    input logic     [IQ_COUNT_W-1:0]              free_count,
-    input logic     [1:0][IQ_COUNT_W-1:0]         port_occ,
-    input logic     [1:0][ENTRIES-1:0]            grant,
-    input logic     [ENTRIES-1:0]                 valid_q,
-    input logic     [ENTRIES-1:0]                 issued_q,
-    input logic     [ENTRIES-1:0]                 all_ready,
-    input logic     [ENTRIES-1:0]                 killed,
-    input logic     [ENTRIES-1:0]                 cancel_hit,
-    input tid_t     [ENTRIES-1:0]                 tid_q,
-    input logic     [1:0][ENTRIES-1:0]            bound_q,
-    input logic     [ENTRIES-1:0]                 late_q,
-    input logic                                   divider_busy_q,
-    input wakeup_t  [1:0]                         now_wake,
-    input wakeup_t  [1:0]                         line_wake
+    input logic     [ IQ_COUNT_W-1:0]                 free_count,
+    input logic     [            1:0][IQ_COUNT_W-1:0] port_occ,
+    input logic     [            1:0][   ENTRIES-1:0] grant,
+    input logic     [    ENTRIES-1:0]                 valid_q,
+    input logic     [    ENTRIES-1:0]                 issued_q,
+    input logic     [    ENTRIES-1:0]                 all_ready,
+    input logic     [    ENTRIES-1:0]                 killed,
+    input logic     [    ENTRIES-1:0]                 cancel_hit,
+    input tid_t     [    ENTRIES-1:0]                 tid_q,
+    input logic     [            1:0][   ENTRIES-1:0] bound_q,
+    input logic     [    ENTRIES-1:0]                 late_q,
+    input logic                                       divider_busy_q,
+    input wakeup_t  [            1:0]                 now_wake,
+    input wakeup_t  [            1:0]                 line_wake
 );
 
   // COMMON QUEUE CHECKS

@@ -5,27 +5,27 @@ module kv_int_sched_chk
     parameter int unsigned ENTRIES = 32,
     parameter int unsigned OFFSETS = 6
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input kill_t    [NUM_THREADS-1:0]             kill,
-    input shadow_t                                cancel_mask,
-    input wakeup_t  [NUM_WAKE-1:0]                wake,
-    input sel_uop_t [1:0]                         sel_uop,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input kill_t    [NUM_THREADS-1:0]                 kill,
+    input shadow_t                                    cancel_mask,
+    input wakeup_t  [   NUM_WAKE-1:0]                 wake,
+    input sel_uop_t [            1:0]                 sel_uop,
     input logic     [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
-    input logic     [IQ_COUNT_W-1:0]              free_count,
-    input logic     [1:0][IQ_COUNT_W-1:0]         port_occ,
-    input logic     [1:0][ENTRIES-1:0]            grant,
-    input logic     [ENTRIES-1:0]                 valid_q,
-    input logic     [ENTRIES-1:0]                 issued_q,
-    input logic     [ENTRIES-1:0]                 all_ready,
-    input logic     [ENTRIES-1:0]                 killed,
-    input logic     [ENTRIES-1:0]                 cancel_hit,
-    input tid_t     [ENTRIES-1:0]                 tid_q,
-    input logic     [1:0][ENTRIES-1:0]            bound_q,
-    input logic     [ENTRIES-1:0]                 late_q,
-    input logic                                   divider_busy_q,
-    input wakeup_t  [1:0]                         now_wake,
-    input wakeup_t  [1:0]                         line_wake
+    input logic     [ IQ_COUNT_W-1:0]                 free_count,
+    input logic     [            1:0][IQ_COUNT_W-1:0] port_occ,
+    input logic     [            1:0][   ENTRIES-1:0] grant,
+    input logic     [    ENTRIES-1:0]                 valid_q,
+    input logic     [    ENTRIES-1:0]                 issued_q,
+    input logic     [    ENTRIES-1:0]                 all_ready,
+    input logic     [    ENTRIES-1:0]                 killed,
+    input logic     [    ENTRIES-1:0]                 cancel_hit,
+    input tid_t     [    ENTRIES-1:0]                 tid_q,
+    input logic     [            1:0][   ENTRIES-1:0] bound_q,
+    input logic     [    ENTRIES-1:0]                 late_q,
+    input logic                                       divider_busy_q,
+    input wakeup_t  [            1:0]                 now_wake,
+    input wakeup_t  [            1:0]                 line_wake
 );
 
   // RESULT BUS MODEL
@@ -65,12 +65,12 @@ module kv_int_sched_chk
 
   // OCCUPANCY MODEL
   logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_count;
-  logic [1:0][IQ_COUNT_W-1:0]             port_count;
-  logic [IQ_COUNT_W-1:0]                  total_count;
+  logic [            1:0][IQ_COUNT_W-1:0] port_count;
+  logic [ IQ_COUNT_W-1:0]                 total_count;
 
   always_comb begin
-    occ_count = '0;
-    port_count = '0;
+    occ_count   = '0;
+    port_count  = '0;
     total_count = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (valid_q[i]) begin
@@ -96,8 +96,9 @@ module kv_int_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n) |(grant[p] & (killed | cancel_hit)) == 1'b0);
 
     a_sel_not_killed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sel_uop[p].valid |-> !is_killed(kill[sel_uop[p].tid], sel_uop[p].rob));
+    assert property (@(posedge clk) disable iff (!rst_n) sel_uop[p].valid |-> !is_killed(
+        kill[sel_uop[p].tid], sel_uop[p].rob
+    ));
 
     a_sel_not_cancelled :
     assert property (@(posedge clk) disable iff (!rst_n)

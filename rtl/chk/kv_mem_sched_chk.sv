@@ -3,36 +3,36 @@ module kv_mem_sched_chk
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 40,
-    parameter int unsigned PORTS = 3
+    parameter int unsigned PORTS   = 3
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [ENTRIES-1:0]            valid_q,
-    input logic [ENTRIES-1:0]            valid_d,
-    input logic [ENTRIES-1:0]            issued_q,
-    input logic [ENTRIES-1:0]            killed,
-    input logic [ENTRIES-1:0]            alloc,
-    input shadow_t [ENTRIES-1:0]         entry_shadow,
-    input logic [PORTS-1:0][ENTRIES-1:0] grant,
-    input logic [PORTS-1:0]              sel_ok,
-    input logic [ENTRIES-1:0][1:0]       int_read,
-    input shadow_t                       close_now,
-    input shadow_t                       cancel_now,
-    input logic [1:0]                    resolve_valid,
-    input logic [1:0][$clog2(ENTRIES)-1:0] resolve_entry,
-    input logic [WIDTH-1:0]              wr_ok,
-    input logic [WIDTH-1:0]              wr_valid,
-    input iq_entry_t [WIDTH-1:0]         wr_entry,
-    input logic [IQ_COUNT_W-1:0]         free_count,
-    input logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
-    input logic [1:0][IQ_COUNT_W-1:0]    port_occ,
-    input tid_t [ENTRIES-1:0]            tid_q,
-    input logic [PORTS-1:0][ENTRIES-1:0] bound_q
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic      [    ENTRIES-1:0]                      valid_q,
+    input logic      [    ENTRIES-1:0]                      valid_d,
+    input logic      [    ENTRIES-1:0]                      issued_q,
+    input logic      [    ENTRIES-1:0]                      killed,
+    input logic      [    ENTRIES-1:0]                      alloc,
+    input shadow_t   [    ENTRIES-1:0]                      entry_shadow,
+    input logic      [      PORTS-1:0][        ENTRIES-1:0] grant,
+    input logic      [      PORTS-1:0]                      sel_ok,
+    input logic      [    ENTRIES-1:0][                1:0] int_read,
+    input shadow_t                                          close_now,
+    input shadow_t                                          cancel_now,
+    input logic      [            1:0]                      resolve_valid,
+    input logic      [            1:0][$clog2(ENTRIES)-1:0] resolve_entry,
+    input logic      [      WIDTH-1:0]                      wr_ok,
+    input logic      [      WIDTH-1:0]                      wr_valid,
+    input iq_entry_t [      WIDTH-1:0]                      wr_entry,
+    input logic      [ IQ_COUNT_W-1:0]                      free_count,
+    input logic      [NUM_THREADS-1:0][     IQ_COUNT_W-1:0] occ,
+    input logic      [            1:0][     IQ_COUNT_W-1:0] port_occ,
+    input tid_t      [    ENTRIES-1:0]                      tid_q,
+    input logic      [      PORTS-1:0][        ENTRIES-1:0] bound_q
 );
 
   // SELECT
   logic [PORTS-1:0][ENTRIES-1:0] sel_grant;
-  logic [2:0]                    reads;
+  logic [      2:0]              reads;
 
   always_comb begin
     reads = '0;
@@ -46,42 +46,54 @@ module kv_mem_sched_chk
     end
   end
 
-  a_grant_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(grant[0]) && $onehot0(grant[1]) && $onehot0(grant[2]));
-  a_grant_disjoint: assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      grant[0]
+  ) && $onehot0(
+      grant[1]
+  ) && $onehot0(
+      grant[2]
+  ));
+  a_grant_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (grant[0] & grant[1]) == '0 && (grant[0] & grant[2]) == '0 && (grant[1] & grant[2]) == '0);
-  a_grant_waiting: assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ((sel_grant[0] | sel_grant[1] | sel_grant[2]) & ~(valid_q & ~issued_q & ~killed)) == '0);
-  a_read_budget: assert property (@(posedge clk) disable iff (!rst_n) reads <= 3'd3);
+  a_read_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= 3'd3);
 
   // SLOTS
-  a_close_cancel_disjoint: assert property (@(posedge clk) disable iff (!rst_n)
-    (close_now & cancel_now) == '0);
+  a_close_cancel_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (close_now & cancel_now) == '0);
 
   // An entry leaves only by a kill or once no live slot is in its mask.
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    a_free_no_live_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    a_free_no_live_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[i] && !valid_d[i] && !killed[i] |-> (entry_shadow[i] & ~close_now) == '0);
-    a_alloc_free: assert property (@(posedge clk) disable iff (!rst_n)
-      alloc[i] |-> !valid_q[i]);
+    a_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[i] |-> !valid_q[i]);
   end
 
   for (genvar l = 0; l < 2; l++) begin : g_resolve
-    a_resolve_issued: assert property (@(posedge clk) disable iff (!rst_n)
+    a_resolve_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
       resolve_valid[l] && !killed[resolve_entry[l]] |->
         valid_q[resolve_entry[l]] && issued_q[resolve_entry[l]]);
   end
 
   // WRITES
   for (genvar k = 0; k < WIDTH; k++) begin : g_write
-    a_write_port: assert property (@(posedge clk) disable iff (!rst_n)
+    a_write_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid[k] |-> wr_entry[k].port inside {4'(PORT_LD0), 4'(PORT_LD1), 4'(PORT_ST)});
-    a_write_two_sources: assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid[k] |-> !wr_entry[k].src3_valid);
+    a_write_two_sources :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[k] |-> !wr_entry[k].src3_valid);
   end
 
-  a_write_fits: assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(alloc) == $countones(wr_ok));
+  a_write_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(alloc) == $countones(wr_ok));
 
   // OCCUPANCY
   logic [IQ_COUNT_W+1:0] occ_sum;
@@ -93,17 +105,17 @@ module kv_mem_sched_chk
     end
   end
 
-  a_occupancy: assert property (@(posedge clk) disable iff (!rst_n)
-    occ_sum == (IQ_COUNT_W + 2)'(ENTRIES));
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) occ_sum == (IQ_COUNT_W + 2)'(ENTRIES));
 
   // Recount of the entries held, against the registered counts
   logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_count;
-  logic [1:0][IQ_COUNT_W-1:0]             port_count;
-  logic [IQ_COUNT_W-1:0]                  total_count;
+  logic [            1:0][IQ_COUNT_W-1:0] port_count;
+  logic [ IQ_COUNT_W-1:0]                 total_count;
 
   always_comb begin
-    occ_count = '0;
-    port_count = '0;
+    occ_count   = '0;
+    port_count  = '0;
     total_count = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (valid_q[i]) begin
@@ -118,22 +130,25 @@ module kv_mem_sched_chk
     end
   end
 
-  a_free_count: assert property (@(posedge clk) disable iff (!rst_n)
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
     free_count == IQ_COUNT_W'(ENTRIES) - total_count);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    a_occ: assert property (@(posedge clk) disable iff (!rst_n) occ[t] == occ_count[t]);
+    a_occ :
+    assert property (@(posedge clk) disable iff (!rst_n) occ[t] == occ_count[t]);
   end
 
   for (genvar p = 0; p < 2; p++) begin : g_port
-    a_port_occ: assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
+    a_port_occ :
+    assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
   end
 
 endmodule
 
 bind kv_mem_sched kv_mem_sched_chk #(
     .ENTRIES(kv_pkg::MEM_IQ_ENTRIES),
-    .PORTS(3)
+    .PORTS  (3)
 ) u_kv_mem_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
