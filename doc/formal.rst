@@ -180,10 +180,11 @@ Results
 
 The register invariants are not yet proved by induction. The ``prove`` task
 runs k-induction at depth 1 with every assertion above. Its base case passes
-at once, and its step had given no answer when this was written (see
-below). The bounded tasks of the earlier harness stay in the run, each
-restricted to its own assertions, so the strengthening invariants do not
-slow them down.
+at once, and its step gave no answer within 50 minutes (see below), so it
+runs apart from CI as ``make formal-induction``. ``make formal``, which CI
+runs, holds the bounded tasks of the earlier harness, each restricted to its
+own assertions so that the strengthening invariants do not slow them down,
+and the ``reach`` covers.
 
 A bounded task of depth d checks cycles 0 to d-1, where cycle 0 is the
 reset cycle. The first group leaves thread select in cycle 1 and reaches DS
@@ -250,12 +251,12 @@ The commands, from the repository root:
 .. code-block:: sh
 
    make formal BUILD=build
-   cd formal && sby -f kv_rename_inv.sby prove -d ../build/formal/prove
+   make formal-induction BUILD=build
 
-The target runs the tasks in waves of at most three solver processes and
-fails unless every task ends in ``DONE (PASS``. A failed assertion, an
-unreached cover, or an hour without an answer all fail it, so ``make
-formal`` fails for as long as the induction step is undecided.
+Both targets run their tasks in waves of at most three solver processes and
+fail unless every task ends in ``DONE (PASS``. A failed assertion, an
+unreached cover, or an hour without an answer all fail them, so ``make
+formal-induction`` fails for as long as the induction step is undecided.
 
 Induction runs
 --------------
@@ -275,9 +276,9 @@ reset cannot reach, and each one added or corrected an invariant:
 
 On the shared machine, at a load average of 60 to 76 on eight cores, each
 of these counterexamples took 3 to 38 minutes of wall time after three to
-four minutes of elaboration. The step with the corrected set had run
-for more than 30 minutes with Yices (the solver of ``prove``) without an
-answer when this was written.
+four minutes of elaboration. The step with the corrected set ran for 50
+minutes, its time-out, with Yices (the solver of ``prove``) and gave no
+answer.
 
 Split proof
 -----------
