@@ -11,7 +11,9 @@ module kv_regread_chk
     input wakeup_t  [                1:0]                           wake_late,
     input logic     [NUM_ISSUE_PORTS-1:0]                           rr_live,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
-    input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel
+    input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel,
+    input wakeup_t  [       NUM_WAKE-1:0]                           wake,
+    input logic     [    WB_LATE_INT-1:0]                           due_valid
 );
 
   // SOURCES PER PORT
@@ -85,6 +87,30 @@ module kv_regread_chk
       else $error("buses %0d and %0d write one register", i, j);
     end
   end
+
+  // SCHEDULE PIPELINE
+  // The schedule of a cycle is the wakeups of two cycles back, and it is
+  // empty for the two cycles after reset.
+  logic                   reset_seen_q;
+  logic [WB_LATE_INT-1:0] wake_once_q;
+  logic [WB_LATE_INT-1:0] wake_twice_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+      wake_once_q  <= '0;
+      wake_twice_q <= '0;
+    end else begin
+      for (int b = 0; b < WB_LATE_INT; b++) begin
+        wake_once_q[b] <= wake[b].valid;
+      end
+      wake_twice_q <= wake_once_q;
+    end
+  end
+
+  a_schedule_delay :
+  assert property (@(posedge clk) (rst_n && reset_seen_q === 1'b1) |-> due_valid == wake_twice_q)
+  else $error("bypass schedule is not the wakeups of two cycles back");
 
   // BYPASS SCHEDULE
   // The bus picked from the wakeups two cycles back must be the bus that
@@ -177,5 +203,16 @@ bind kv_regread kv_regread_chk u_kv_regread_chk (
     .wake_late(wake_late),
     .rr_live(rr_live),
     .due_sel(due_sel),
-    .held_sel(held_sel)
+    .held_sel(held_sel),
+    .wake(wake.wake),
+    .due_valid({
+      wake_due_q[7].valid,
+      wake_due_q[6].valid,
+      wake_due_q[5].valid,
+      wake_due_q[4].valid,
+      wake_due_q[3].valid,
+      wake_due_q[2].valid,
+      wake_due_q[1].valid,
+      wake_due_q[0].valid
+    })
 );
