@@ -14,52 +14,79 @@ Checks not in CI
 
    * - check
      - state
-   * - line and branch coverage (``make coverage``)
-     - See ``doc/coverage.rst`` for the figures measured. It is not part of
-       ``.ci/run`` yet, because the Verilator builds of the testbenches take
-       longer than the half-hour the CI aims at on a shared machine.
-   * - place and route (``make pnr``) and full synthesis (``make synth``)
-     - Run outside CI by design. See ``doc/implementation.rst`` for the
-       stage reached and the figures.
+   * - full synthesis (``make synth``), place and route (``make pnr``),
+       gate-level runs (``make gls``)
+     - Run outside CI by design. ``doc/implementation.rst`` has the
+       figures and the stage reached.
+   * - induction proof of the register invariants
+       (``make formal-induction``)
+     - Outside CI because its step has not closed (see Formal).
+   * - Murphi models (``make model``)
+     - Outside CI by design.
+
+Failing tests
+-------------
+
+- ``tb_reset_ports`` fails because nothing of an offer is taken in the
+  first cycle after reset. The pre-pick queues of the free lists start
+  empty and fill in that cycle, so a micro-op with a destination register
+  cannot be granted until the second cycle. The interface specification
+  (Clock and reset) makes that cycle a normal one. Loading the queues with
+  constant tags at reset would fix it, and was tried, but the bounded
+  proofs of the register invariants then ran past their hour. The other
+  half of the test, valids and ``fe_take`` low in the first reset cycle,
+  now passes because every valid leaving the engine is masked by
+  ``rst_n``.
 
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed. Synthesis of the product configuration
-  (``make synth``) gives a worst setup slack of -4,494 ps at 2,778 ps, and
-  the reduced configuration -2,072 ps. The worst paths run through the
-  queues' occupancy recounts, thread select's early limits, the pre-pick
-  refill and the memory queue's select loop (``doc/implementation.rst``).
-  They need pipelining in the RTL. This was the first attempt.
-- The layout of the reduced configuration (``make pnr``) reached GDS with
-  every net routed and no router DRC marker, but ``make pnr`` fails: setup
-  slack is -1,484 ps at WC and -88 ps at BC, and hold slack is -645 ps at
-  WC and -441 ps at BC. The hold misses came from port delays given on the
-  real clock; the constraints now use a virtual clock aligned with the
-  tree, which has not been laid out on the engine yet.
-- Equivalence of the routed (and of the synthesized) netlist with the RTL
-  is not proved: the checks gave no answer within their time, and no
-  gate-level run of a netlist exists.
-- The reduced build is about 770,000 cells, far past the 40,000 the
-  requirements allow for a whole-block layout, and has not been split unit
-  by unit.
-
-Coverage runs
--------------
-
-- Under Verilator, ``tb_corner_recoveries`` draws a different random stream
-  for seed 1 than the simulator does and never builds its required corner
-  (two recoveries with an exception in one cycle), so it fails there while
-  it passes in ``make test``.
+- Full-size synthesis (``make synth``) figures after the restructuring
+  are in ``doc/implementation.rst``.
+- In unit synthesis (each unit alone with registered inputs and outputs,
+  run with the project's synthesis script), two units still miss
+  2,778 ps: the reorder buffer by 166.7 ps (store id read from the payload
+  after the commit take, 51 levels) and thread select by up to 233.9 ps on
+  its ``grant``, ``stall`` and ``alloc_state`` outputs, while its
+  registers (+39.3 ps) and ``fe_take`` (+69.9 ps) meet the clock. Thread
+  select's slack moved by about 150 ps between runs of equal logic, so it
+  has no margin.
+- The layout of the reduced configuration (``make pnr``) was not run again
+  after the restructuring. The last layout, of the old RTL, failed on
+  setup and hold slack (``doc/implementation.rst``).
+- The reduced build is about 770,000 cells, far past the 40,000 at which
+  the requirements allow a whole-block layout, and it has not been split
+  unit by unit.
+- Equivalence of a synthesized or routed netlist with the RTL is not
+  proved. The checks of the old RTL gave no answer within their time.
 
 Formal
 ------
 
-- The two register invariants are proved only as bounded proofs: six cycles
-  at full group width, which ends just as the first commit or restore takes
-  effect, and seven or eight cycles with two-slot groups. k-induction
-  failed its step from unreachable states, and the strengthening
-  invariants it needs are not written (``doc/formal.rst``).
+- The two register invariants are not proved by induction. The harness
+  carries strengthening invariants (``doc/formal.rst``) and the base case
+  passes, but the step gave no answer within 50 minutes on the shared
+  machine.
+- The completed proofs are bounded: six cycles at full group width, which
+  ends as the first commit or restore takes effect, and seven or eight
+  cycles with two-slot groups. No bounded task reaches a wrap of a thread's
+  reorder buffer queue followed by a commit, a restore and a full flush,
+  which needs about 13 cycles.
+- The harness reads internal registers of the free lists, the map and the
+  checkpoint store (``doc/formal.rst``). A unit rewrite that renames them
+  must update the harness.
+- Strengthening invariants other than ``a_committed_once``, ``a_inflight``
+  and ``a_queue`` have no concurrent counterpart in simulation. Flush
+  isolation is checked in simulation only.
+
+Coverage
+--------
+
+- Cover bins that no test hits are listed with their reasons in
+  ``dv/coverage/unhit_bins.list`` (``doc/coverage.rst``).
+- The cover points read internal signals in four covergroups, so a renamed
+  signal stops the coverage build.
+- The place-and-route configuration has no top-level coverage run.
 
 Mutants
 -------
@@ -71,26 +98,32 @@ Mutants
 Design weaknesses
 -----------------
 
-- Thread select: when two threads recover together, entries freed by one
-  thread's kill are seen by the other only from R+3. If a queue was full of
-  the first thread's wrong-path entries, the second thread can miss R+2.
-  The paired recovery tests do not build that case.
-- Thread select holds back two free registers per class for a recovering
-  thread in the pool limit only, not in the pre-picked tag limit, because
-  holding them there would cap every thread at four tags per class a
-  cycle.
+- Miss gating takes effect one cycle after a miss is reported, because
+  thread select flops the thread order.
+- After a mode switch the per-thread reserves follow the new mode one
+  cycle later.
 - Thread select balances ALU and branch micro-ops between queues A and B
   from the free counts at the start of the cycle and a running balance per
-  thread; the second thread does not see the first thread's picks.
+  thread. The second thread does not see the first thread's picks.
+- A recovering thread's own reorder buffer, id and register limits rely on
+  dispatch showing the restored counts in the restore cycle.
+- The free lists show released registers in their free count one cycle
+  late, which only hides free registers.
+- The queues no longer drop incoming wakeups that carry a cancelled slot.
+  Every producer drops them, and a checker asserts this on every channel.
+- The memory queue stores the PC and front-end tag in its payload, which it
+  never reads. Synthesis removes them.
+- ``kv_sched_core`` holds about 620 lines of logic, a little past the
+  600 at which a file is split.
+- The reorder buffer's commit window registers are not reloaded at a
+  repartition. This relies on the engine being drained, and no assertion
+  checks that the window equals the head.
 - The reorder buffer assumes a thread's queue holds at least six entries,
   so four-thread mode is not supported in the formal configuration (four
   entries a thread).
-- Synthesis lint warns (SV-276) of reads that can pass the end of arrays
-  whose size is not a power of two, in ``kv_ram_mp`` (register files of
-  320 and 160 entries), ``kv_thread_select``, ``kv_dispatch``,
-  ``kv_mem_sched``, ``kv_rob`` and ``kv_perf_counters``. The indexes
-  cannot reach past the end in operation, but a netlist and the simulator
-  would differ there.
+- The select checker trusts the shadow mask on the select interface, takes
+  bank conflicts from the load status by thread and reorder buffer id, and
+  fails a test if a load's status never arrives.
 
 Test gaps
 ---------
@@ -98,11 +131,17 @@ Test gaps
 - The rename-rate target is measured on a stream with one branch in ten
   micro-ops (best possible 5.83). At one in five the best possible is
   5.41, and that stream has not been measured.
-- The testbench checks the replay target from the issue ports. A micro-op
-  cancelled in select or register read is never driven on a port, so the
-  check at the ports cannot see a wrong cancel. The unit testbenches of the
-  schedulers and the Murphi models check that a cancel returns only the
-  missing load's chain.
+- In the RTL a trap comes two cycles after the older micro-ops of its
+  thread commit, never in their cycle. ``tb_flush_commit`` builds the
+  nearest case at the top level, and ``dispatch_tr2`` builds the commits
+  and the fault in one cycle at the unit.
+- The triple corner of ``tb_corner_recoveries`` happens only in the rounds
+  in which the engine puts the two branches on ports 0 and 2, which the
+  testbench cannot force (5 of 12 rounds in every run seen).
+- The mode and policy sweep of the top-level list was run in full only for
+  SMT4 with ICOUNT at seed 11, and for one thread under round robin at
+  seed 11 on the tests that differ there.
+- Issue timing is checked at the ports for ALU and load dependents only.
 - The counters' 32-bit wrap is not exercised.
 - The tval of exceptions found by the front end is not compared, because
   the micro-op format has no field for it and the engine reports zero.
