@@ -80,8 +80,9 @@ threads and half-size tables.
 
 ## Running
 
-The CI runs `make ci`, which is `make lint test spike-all elab formal mutants`,
-after installing `gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
+The CI runs `make ci`, which is
+`make lint test spike-all elab formal mutants coverage`, after installing
+`gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
 
 | target | what it does |
 |---|---|
@@ -89,13 +90,16 @@ after installing `gcc-riscv64-unknown-elf` and `qemu-user` from Debian.
 | `make test MODE=smt4 POLICY=icount SEED=11` | unit and top-level regression on the simulator, closing with `N passed, N failed` |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | bounded proofs of the register invariants at two threads, eight architectural and 24 physical registers |
+| `make formal-induction` | the induction proof of the same invariants, which has not closed yet (outside CI) |
 | `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make spike PROG=sw/qsort.elf THREADS=4` | runs a program per thread through the engine and compares each thread's commit log with the reference simulator |
 | `make spike-all` | every program of `sw/` on one thread and `qsort` on four, each compared with the reference simulator |
 | `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
-| `make coverage` | line and branch coverage under Verilator (outside CI) |
+| `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
 | `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build (outside CI) |
+| `make gls` | the synthesized netlist of the reduced build from unknown state: the reset check `tb_xstart`, then `tb_qsort` (outside CI) |
+| `make format` | formats the RTL and checkers with the flags in `lint/verible.flags` |
 
 The tools behind each target and their versions are listed in `tools/README.rst`.
 
