@@ -127,13 +127,13 @@ test would reach it or why none does.
 Results
 -------
 
-Measured with ``make coverage BUILD=/tmp/kv_vcov JOBS=3
-COVERAGE_BUILD_JOBS=3`` at commit b245073, whose RTL is that of 50efda6,
-with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets neither.
-The target failed, because ``tb_corner_recoveries`` failed. The figures
-below are from the 33 passing runs. An earlier run at 0db4a2d, which
-differed only in how ``tb_cover`` was added to the build, gave the same
-figures and the same count in every bin.
+Measured with ``make coverage BUILD=/tmp/kv_fcov JOBS=3`` on the RTL after
+the timing restructuring (the tree of ``make synth`` in
+``doc/implementation.rst``), with seed 1 and ``+MODE=smt1 +POLICY=rr``
+where a list entry sets neither. Every top-level test passed under
+Verilator except ``tb_reset_ports``, which is listed in
+``dv/tests/known_issues.list`` and is not merged. The bound checker of the
+bypass schedule was added after this run and holds no RTL line.
 
 .. list-table::
    :header-rows: 1
@@ -142,23 +142,17 @@ figures and the same count in every bin.
      - lines
      - branches
      - cover bins
-   * - top level, 33 of 34 tests
-     - 2452/2474, 99.1%
-     - 570/580, 98.3%
-     - 108/137 hit, 29 listed as unhit
+   * - top level, 40 of 41 tests
+     - 2720/2737, 99.4%
+     - 625/640, 97.7%
+     - 119/137 hit, 18 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-The same target run on this branch merged with main at 34265cd, whose
-``kv_engine.sv`` masks the engine's outputs in reset, gave 2470/2492 lines
-(99.1%), 572/582 branches (98.3%) and the same 108 bins hit. The new block
-of ``kv_engine.sv`` holds 18 lines and 2 branches, all covered, and no
-other file changed its figures. Only ``tb_corner_recoveries`` failed there
-too.
-
-Per file, at b245073 with the four exclusions applied:
+Per file, with the four exclusions applied (files without statements are
+left out):
 
 .. list-table::
    :header-rows: 1
@@ -166,176 +160,112 @@ Per file, at b245073 with the four exclusions applied:
    * - file
      - lines
      - branches
-   * - ``kv_age_matrix.sv``
-     - 17/17
-     - 6/6
-   * - ``kv_age_pick.sv``
-     - 3/3
-     - 0/0
-   * - ``kv_checkpoint_store.sv``
-     - 147/147
-     - 30/30
-   * - ``kv_ctrl_apb.sv``
-     - 109/113
-     - 52/54
-   * - ``kv_dispatch.sv``
-     - 149/153
-     - 44/46
-   * - ``kv_dispatch_alloc.sv``
-     - 120/122
-     - 9/10
-   * - ``kv_flush_ctrl.sv``
-     - 76/76
-     - 10/10
-   * - ``kv_free_list.sv``
-     - 86/86
-     - 18/18
-   * - ``kv_map_cam.sv``
-     - 41/41
-     - 10/10
-   * - ``kv_mem_sched.sv``
-     - 220/223
-     - 54/55
-   * - ``kv_mem_sched_age.sv``
-     - 22/22
-     - 6/6
-   * - ``kv_perf_counters.sv``
-     - 67/67
-     - 30/30
-   * - ``kv_prf.sv``
-     - 5/5
-     - 0/0
-   * - ``kv_ram_mp.sv``
-     - 7/7
-     - 2/2
-   * - ``kv_regread.sv``
-     - 153/155
-     - 25/26
-   * - ``kv_rename.sv``
-     - 168/168
-     - 26/26
-   * - ``kv_replay_ctrl.sv``
-     - 72/72
-     - 20/20
-   * - ``kv_rob.sv``
-     - 312/315
-     - 72/73
-   * - ``kv_sched_core.sv``
-     - 254/256
-     - 42/43
-   * - ``kv_sched_port.sv``
-     - 67/67
-     - 14/14
-   * - ``kv_thread_select.sv``
-     - 221/223
-     - 66/67
-   * - ``kv_thread_select_limits.sv``
-     - 136/136
-     - 34/34
-
-Cover points, bins hit of bins defined:
-
-.. list-table::
-   :header-rows: 1
-
-   * - covergroup
-     - hit
-     - unhit bins
-   * - ``mode_policy_cg``
-     - 14/15
-     - one thread under ICOUNT with gating
-   * - ``stall_cg``
-     - 49/59
-     - FP registers and checkpoints, for every thread
-   * - ``recovery_cg``
-     - 12/19
-     - three or more threads at once, exceptions and interrupts with
-       another thread's redirect
-   * - ``combo_cg``
-     - 4/9
-     - both exception corners with mispredicts, exception and interrupt
-       over their own thread's mispredict, mispredict with interrupt
-   * - ``cancel_cg``
-     - 3/3
-     -
-   * - ``queue_full_cg``
-     - 11/14
-     - the memory queue, alone and in both crosses
-   * - ``miss_hold_cg``
-     - 5/6
-     - FP registers nearly all held
-   * - ``mode_switch_cg``
-     - 4/6
-     - two to one and one to two threads in mid-traffic
-   * - ``apb_error_cg``
-     - 6/6
-     -
+   * - ``rtl/kv_age_matrix.sv``
+     - 17/17, 100.0%
+     - 6/6, 100.0%
+   * - ``rtl/kv_age_pick.sv``
+     - 3/3, 100.0%
+     - 0/0, 100.0%
+   * - ``rtl/kv_checkpoint_store.sv``
+     - 174/174, 100.0%
+     - 40/40, 100.0%
+   * - ``rtl/kv_ctrl_apb.sv``
+     - 109/113, 96.5%
+     - 52/54, 96.3%
+   * - ``rtl/kv_dispatch.sv``
+     - 152/158, 96.2%
+     - 50/54, 92.6%
+   * - ``rtl/kv_dispatch_alloc.sv``
+     - 202/202, 100.0%
+     - 22/22, 100.0%
+   * - ``rtl/kv_engine.sv``
+     - 18/18, 100.0%
+     - 2/2, 100.0%
+   * - ``rtl/kv_flush_ctrl.sv``
+     - 76/76, 100.0%
+     - 10/10, 100.0%
+   * - ``rtl/kv_free_list.sv``
+     - 118/118, 100.0%
+     - 23/24, 95.8%
+   * - ``rtl/kv_map_cam.sv``
+     - 41/41, 100.0%
+     - 10/10, 100.0%
+   * - ``rtl/kv_mem_sched.sv``
+     - 33/33, 100.0%
+     - 10/10, 100.0%
+   * - ``rtl/kv_perf_counters.sv``
+     - 116/116, 100.0%
+     - 36/36, 100.0%
+   * - ``rtl/kv_prf.sv``
+     - 5/5, 100.0%
+     - 0/0, 100.0%
+   * - ``rtl/kv_ram_mp.sv``
+     - 10/10, 100.0%
+     - 2/2, 100.0%
+   * - ``rtl/kv_regread.sv``
+     - 186/186, 100.0%
+     - 34/34, 100.0%
+   * - ``rtl/kv_rename.sv``
+     - 168/168, 100.0%
+     - 26/26, 100.0%
+   * - ``rtl/kv_replay_ctrl.sv``
+     - 72/72, 100.0%
+     - 20/20, 100.0%
+   * - ``rtl/kv_rob.sv``
+     - 380/380, 100.0%
+     - 88/88, 100.0%
+   * - ``rtl/kv_sched_core.sv``
+     - 327/327, 100.0%
+     - 61/61, 100.0%
+   * - ``rtl/kv_sched_port.sv``
+     - 67/67, 100.0%
+     - 14/14, 100.0%
+   * - ``rtl/kv_thread_select.sv``
+     - 263/270, 97.4%
+     - 85/93, 91.4%
+   * - ``rtl/kv_thread_select_limits.sv``
+     - 183/183, 100.0%
+     - 34/34, 100.0%
 
 The count of every bin is in ``build/cov/cover_report.txt`` and the reason
-for every unhit bin in ``dv/coverage/unhit_bins.list``. Among the corners
-of the requirements, the dependent's dependent at a load cancel (257 cancels
-with one in flight, 327 ready selects blocked by a cancel), the overtaken
-restore (59), the integer registers nearly all held through a miss (189
-cycles) and the switch from four threads to one (once) were hit. Two
-mispredicts with an exception in a third thread were not, because the one
-test that builds that corner fails under Verilator.
+for every unhit bin in ``dv/coverage/unhit_bins.list``. The directed
+``tb_corner_recoveries`` now builds its corners under Verilator, so two
+mispredicts with an exception in a third thread, three threads redirected
+in one cycle, an exception over its own thread's mispredict and the
+checkpoint stall are hit. The unhit bins left are interrupts together with
+other recoveries, the FP register stall, a full memory queue, FP registers
+held through a long miss, one thread under ICOUNT with gating, switches to
+and from two threads in mid-traffic, and the checkpoint stall of thread 2.
 
 Time
 ~~~~
 
-The run above took 905 s: 606 s to build the image with three compile
-jobs (34 s of it to verilate) and 299 s for the 34 tests on three jobs.
-The longest tests were ``tb_intmix_miss`` (143 s), ``tb_smt4_programs``
-(135 s) and ``tb_smt2_programs`` (121 s). The machine's load average was
-about 70 on 8 cores during the run, so these times are inflated (the
-earlier run took 1,133 s). The whole flow used 820 s of CPU time, and a
-rerun of ``tb_intmix_miss`` and ``tb_smt4_programs`` alone used 58 s and
-55 s of CPU each. On 8 idle cores we therefore estimate about two
-minutes for the build and under two for the tests, or 4 to 6 minutes for
-the target, which brings ``.ci/run`` from about 15 to about 21 minutes.
-This estimate has not been measured on an idle machine.
+The run took about 21 minutes of wall time, of which 1,006 s to build the
+image. The machine ran the full regression, the performance runs, the
+mutants and full-size synthesis at the same time, at a load average of 30
+to 50 on 8 cores, so these times are inflated. An earlier run at a load of
+about 70 took 905 s in all, and its whole flow used 820 s of CPU time.
 
 Gaps
 ----
 
-Ten branches are missed. Seven of them are the ``if`` arm of a function
-whose body is a ``return``, and Verilator 5.052 does not count such an arm.
-A small function whose condition was true on all five of its calls
-recorded 0 for the arm, while its ``return`` after the ``if`` was counted 5
-times. These arms stay in the figures, because they are reachable.
+Fifteen points are missed, listed with their source lines in
+``build/cov/missed.txt``:
 
-.. list-table::
-   :header-rows: 1
+- eight ``if`` arms of functions whose body is a ``return`` (the stall
+  cause order in ``kv_thread_select``, the early exit of the source
+  readiness function in ``kv_dispatch``), which Verilator 5.052 does not
+  count even when the arm is taken;
+- the saturation arms of the cap outputs in ``kv_ctrl_apb``, reached only
+  by a cap wider than the engine holds;
+- the clamp arms of the port balance in ``kv_dispatch``, reached only when
+  one port of a pair holds far more bound entries than the other;
+- the older-slot bypass arm of the source readiness function in
+  ``kv_dispatch``;
+- the clamp of an offer above six in ``kv_thread_select``, which the front
+  end never makes;
+- a guard for a short last row in ``kv_free_list``, which no configuration
+  has.
 
-   * - point
-     - state
-   * - ``kv_dispatch.sv`` ``if (!src_valid)`` and the older writer test
-       below it, ``kv_regread.sv`` ``if (!source.valid)``,
-       ``kv_sched_core.sv`` ``entry_src_mask``, ``kv_dispatch_alloc.sv``
-       ``pointer_free``
-     - early ``return`` arms, whose conditions (an absent source, an older
-       writer in the group, no wrap between two pointers) are ordinary
-       traffic
-   * - ``kv_ctrl_apb.sv`` ``cap_reg_out`` and ``cap_ckpt_out``
-     - early ``return`` arms, and also constant false in the product build.
-       A cap write wider than its consumer in the place-and-route build
-       reaches them, which only ``ctrl_apb_pnr_cfg`` runs
-   * - ``kv_mem_sched.sv``, a source shadow cancelled in the cycle its
-       entry is written
-     - not reached at the top level
-   * - ``kv_rob.sv``, a fault event for the head in flight (``head_pending``)
-     - not reached at the top level
-   * - ``kv_thread_select.sv``, offer clamp
-     - a front end count above six, outside the interface, which no test
-       drives
-   * - ``kv_thread_select.sv``, ``STALL_FP_REG`` and ``STALL_CKPT``
-     - not reached at the top level, the same hole as the unhit stall bins
-
-The place-and-route configuration has no top-level test, so it gets no
-top-level image, and the unit testbenches that build it are left out of the
-default run to keep CI short. ``tb_corner_recoveries`` fails under Verilator
-with 23 cycles of two or more mispredict recoveries, none with an exception
-in another thread. The simulator draws another random stream from the same
-seed, and there the test passes with 26 such cycles, one of them with an
-exception. Its coverage is not merged and ``make coverage`` fails until it
-passes under Verilator.
+These points stay in the figures, because they are reachable or because
+the exclusion list does not cover them.
