@@ -249,8 +249,8 @@ about 70 took 905 s in all, and its whole flow used 820 s of CPU time.
 Gaps
 ----
 
-Fifteen points are missed, listed with their source lines in
-``build/cov/missed.txt``:
+The missed points are listed with their source lines in
+``build/cov/missed.txt``. They fall into these groups:
 
 - eight ``if`` arms of functions whose body is a ``return`` (the stall
   cause order in ``kv_thread_select``, the early exit of the source
