@@ -115,95 +115,92 @@ Results
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on the RTL of commit 61d7622. ``make pnr-synth`` ran on
-an earlier copy of the RTL, and its netlist is the one that was laid out.
-Both builds miss the clock by far.
+``make synth`` ran on the RTL after the timing restructuring (the counts
+moved by events, registered partitions and limits, the memory queue on the
+shared queue core and the bypass picked from the wakeup schedule), with
+eight threads on a machine that ran other jobs at the same time. It misses
+the clock by 630.3 ps, against 4,494.1 ps before the restructuring.
+Synthesis no longer reports the clock as out of reach, so the slacks below
+are those of paths it tried to meet.
 
-.. list-table:: Synthesis at the slow corner, 2,778 ps
+.. list-table:: Synthesis at the slow corner, 2,778 ps (``make synth``)
    :header-rows: 1
 
    * - figure
-     - product (``make synth``)
-     - reduced (``make pnr-synth``)
+     - after the restructuring
+     - before
    * - cells
+     - 1,738,012
      - 1,650,817
-     - 768,711
    * - registers
+     - 151,563
      - 149,007
-     - 71,823
    * - area (um2)
+     - 231,779.6
      - 222,589
-     - 103,244
    * - worst setup slack (ps)
+     - -630.3
      - -4,494.1
-     - -2,072.0
    * - total negative slack (ps)
+     - -1,414,462
      - -44,760,385
-     - -5,995,553
    * - run time (s)
+     - 1,335
      - 395
-     - 1,042
 
-The slacks are timed with ideal clocks and wires estimated from fan-out.
-Synthesis reported the clock as out of reach in both builds and then aimed
-at what it could meet, so paths other than the worst can miss by nearly as
-much as the worst does. The slacks below show where the logic is deep. They
-do not say how much each path would miss once the worst ones are fixed.
+Synthesis also estimates the layout (wires, clock tree, buffers at the
+ports) and puts that miss at 277 ps, with its latest path from the reorder
+buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
 
-.. list-table:: Ten worst paths, product build (``make synth``)
+.. list-table:: Ten worst paths (``make synth``)
    :header-rows: 1
 
    * - start point
      - end point
      - slack (ps)
      - levels
-   * - ``u_rename.ds_slot[51]``
-     - ``u_mem_sched.port_occ_q[11]``
-     - -4,494.1
-     - 177
-   * - ``u_rename.ds_slot[51]``
-     - ``u_mem_sched.port_occ_q[5]``
-     - -4,467.2
-     - 176
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[11]``
-     - -4,449.4
-     - 174
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[23]``
-     - -4,449.4
-     - 174
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[5]``
-     - -4,447.7
-     - 173
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[17]``
-     - -4,447.7
-     - 173
-   * - ``u_rename.ds_slot[51]``
-     - ``u_mem_sched.port_occ_q[4]``
-     - -4,384.3
-     - 174
-   * - ``u_rename.ds_slot[51]``
-     - ``u_mem_sched.port_occ_q[10]``
-     - -4,376.4
-     - 175
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[16]``
-     - -4,224.1
-     - 166
-   * - ``u_rename.ds_slot[545]``
-     - ``u_mem_sched.occ_q[22]``
-     - -4,221.4
-     - 166
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[9]``
+     - -630.3
+     - 68
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[4]``
+     - -621.4
+     - 67
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[51]``
+     - -618.8
+     - 67
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[10]``
+     - -616.6
+     - 68
+   * - ``u_rob.win_q[194]``
+     - ``u_fp_free_list.release_count_q[4]``
+     - -612.5
+     - 69
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[3]``
+     - -612.4
+     - 67
+   * - ``u_rob.win_q[194]``
+     - ``u_fp_free_list.release_count_q[10]``
+     - -609.1
+     - 68
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[5]``
+     - -604.3
+     - 66
+   * - ``u_rob.win_q[194]``
+     - ``u_fp_free_list.release_count_q[3]``
+     - -596.2
+     - 67
+   * - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[2]``
+     - -595.1
+     - 66
 
-All ten are the occupancy recount of the memory queue. The queue recounts
-``occ_q`` and ``port_occ_q`` from its next-state valid and port bits, which
-lie behind the dispatch write of the DS group, so the count of 40 entries is
-a chain behind the whole dispatch path.
-
-.. list-table:: Watched paths, product build (``make synth``)
+.. list-table:: Watched paths (``make synth``)
    :header-rows: 1
 
    * - path
@@ -211,33 +208,45 @@ a chain behind the whole dispatch path.
      - end point
      - slack (ps)
      - levels
+     - slack before (ps)
    * - wakeup-select, integer queues
-     - ``u_mem_sched.u_replay.cancel_q[2]``
-     - ``u_int_sched_b.u_core.ready_q[93]``
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_int_sched_a.u_core.ready_q[60]``
+     - -232.7
+     - 41
      - -1,643.9
-     - 43
    * - wakeup-select, FP queue
-     - ``u_mem_sched.u_replay.cancel_q[2]``
-     - ``u_fp_sched.u_core.ready_q[0]``
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_fp_sched.u_core.ready_q[24]``
+     - -189.6
+     - 39
      - -1,639.6
-     - 43
    * - wakeup-select, memory queue
-     - ``u_mem_sched.valid_q[1]``
-     - ``u_mem_sched.src_ready_q[79]``
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_mem_sched.u_core.ready_q[56]``
+     - -171.8
+     - 38
      - -3,265.7
-     - 93
    * - CAM lookup, integer map
-     - ``u_rename.u_int_cam.entry_name[1183]``
-     - ``u_rename.rn2_int_tag[146]``
-     - +1,328.1
+     - ``u_rename.u_int_cam.entry_name[302]``
+     - ``u_rename.rn2_int_tag[66]``
+     - +1,337.3
      - 19
+     - +1,328.1
    * - CAM lookup, FP map
-     - ``u_rename.u_fp_cam.entry_name[1263]``
-     - ``u_rename.rn2_fp_tag[43]``
+     - ``u_rename.u_fp_cam.entry_name[302]``
+     - ``u_rename.rn2_fp_tag[110]``
+     - +1,282.5
+     - 19
      - +1,457.1
-     - 15
+   * - writeback to operand
+     - ``wb[865]``
+     - ``u_regread.iss_q[3096]``
+     - +750.5
+     - 5
+     - -845.3
 
-.. list-table:: Worst path into each unit, product build (``make synth``)
+.. list-table:: Worst path into each unit (``make synth``)
    :header-rows: 1
 
    * - unit
@@ -246,88 +255,95 @@ a chain behind the whole dispatch path.
      - slack (ps)
      - levels
    * - ``u_checkpoint_store``
-     - ``u_ctrl_apb.mode_in_force[1]``
-     - ``u_checkpoint_store.u_state_ram.mem[0][25]``
-     - -3,242.1
-     - 111
+     - ``u_int_sched_a.u_core.free_count_q[0]``
+     - ``u_checkpoint_store.ckpt_rob_q[266]``
+     - -455.0
+     - 54
    * - ``u_ctrl_apb``
      - ``rst_n``
-     - ``u_ctrl_apb.cap_int_reg[2]``
-     - +634.3
-     - 17
+     - ``u_ctrl_apb.cap_iq_mem[3]``
+     - +914.1
+     - 18
    * - ``u_dispatch``
-     - ``u_ctrl_apb.mode_in_force[1]``
-     - ``u_dispatch.u_alloc.lq_tail_q[6]``
-     - -2,457.3
-     - 98
+     - ``u_int_sched_a.u_core.free_count_q[0]``
+     - ``u_dispatch.u_alloc.grant_int_q[3]``
+     - -147.4
+     - 51
    * - ``u_flush_ctrl``
      - ``wb[688]``
      - ``u_flush_ctrl.free_id_q[5]``
-     - -591.5
-     - 30
+     - -164.5
+     - 24
    * - ``u_fp_free_list``
-     - ``u_thread_select.key_q[29]``
-     - ``u_fp_free_list.queue_q[23]``
-     - -3,086.8
-     - 82
+     - ``u_rob.win_q[194]``
+     - ``u_fp_free_list.release_count_q[4]``
+     - -612.5
+     - 69
    * - ``u_fp_sched``
-     - ``u_rename.ds_slot[245]``
-     - ``u_fp_sched.u_core.occ_q[5]``
-     - -4,049.4
-     - 144
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_fp_sched.u_core.mask_q[179]``
+     - -313.9
+     - 42
    * - ``u_int_free_list``
-     - ``u_thread_select.source_q[11]``
-     - ``u_int_free_list.queue_q[40]``
-     - -2,677.3
-     - 84
+     - ``u_rob.win_q[194]``
+     - ``u_int_free_list.release_count_q[9]``
+     - -630.3
+     - 68
    * - ``u_int_sched_a``
-     - ``u_rename.ds_slot[409]``
-     - ``u_int_sched_a.u_core.occ_q[11]``
-     - -4,132.9
-     - 127
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_int_sched_a.u_core.mask_q[161]``
+     - -377.3
+     - 43
    * - ``u_int_sched_b``
-     - ``u_rename.ds_slot[656]``
-     - ``u_int_sched_b.u_core.occ_q[11]``
-     - -3,993.3
-     - 149
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_int_sched_b.u_core.mask_q[17]``
+     - -334.0
+     - 43
    * - ``u_mem_sched``
-     - ``u_rename.ds_slot[51]``
-     - ``u_mem_sched.port_occ_q[11]``
-     - -4,494.1
-     - 177
+     - ``u_fp_sched.u_core.tid_q[16]``
+     - ``u_mem_sched.u_core.mask_q[107]``
+     - -282.9
+     - 41
    * - ``u_perf_counters``
-     - ``u_int_sched_b.u_core.free_count_q[0]``
-     - ``u_perf_counters.stall_cycles[1249]``
-     - -2,809.6
-     - 90
+     - ``u_int_sched_a.u_core.free_count_q[0]``
+     - ``u_perf_counters.stall_q[36]``
+     - -546.3
+     - 63
    * - ``u_regread``
-     - ``wb[438]``
-     - ``u_regread.iss_q[3086]``
-     - -845.3
-     - 26
+     - ``u_mem_sched.u_core.tid_q[70]``
+     - ``u_regread.rr_q[1497]``
+     - +204.1
+     - 31
    * - ``u_rename``
-     - ``u_thread_select.source_q[11]``
-     - ``u_rename.rn2_new_tag[53]``
-     - +359.8
-     - 25
+     - ``u_rename.rn2_slot[1058]``
+     - ``u_rename.u_int_cam.entry_valid[283]``
+     - +712.3
+     - 26
    * - ``u_rob``
-     - ``u_ctrl_apb.mode_in_force[1]``
-     - ``u_rob.outstanding_q[7]``
-     - -2,284.7
-     - 91
+     - ``u_rob.fault_event_q[899]``
+     - ``u_rob.fault_rec_q[242]``
+     - -347.5
+     - 34
    * - ``u_thread_select``
-     - ``u_ctrl_apb.mode_in_force[1]``
-     - ``u_thread_select.u_limits.early_pool_q[227]``
-     - -3,397.5
-     - 123
+     - ``u_int_sched_a.u_core.free_count_q[0]``
+     - ``u_thread_select.u_limits.deduct_q[74]``
+     - -560.7
+     - 63
 
-In the reduced build the same paths are the worst: the memory queue's
-``port_occ_q`` at -2,072.0 ps (121 levels), the integer and FP wakeup-select
-loops at -435.5 ps, the memory queue's at -672.4 ps, and the CAM lookups at
-+1,498.5 ps (integer) and +1,594.0 ps (FP).
+Each unit was also synthesized alone with registered inputs and outputs
+through the same script while it was restructured. Those runs met
+2,778 ps for the four queues together (+94.0 ps), the free list
+(+566.9 ps), the checkpoint store (+519.2 ps), the counters (+355.6 ps
+with the APB ports), dispatch (+127.2 ps), register read (+326.3 ps) and
+rename (+664.8 ps). The reorder buffer missed by 166.7 ps and thread select
+by 233.9 ps on its outputs. The misses that remain in the whole engine are
+paths between units, which the unit runs cut at registered ports.
 
 Layout
 ~~~~~~
+
+The layout was not run again after the timing restructuring. The figures
+below are those of the RTL before it (commit 61d7622).
 
 ``make pnr-layout`` took the reduced netlist through every stage of the
 flow to a merged GDS in 6,556 s. Every net is routed and the router left no
@@ -413,26 +429,26 @@ The laid-out netlist is byte for byte the one that ``make pnr-synth``
 wrote from the copy of the RTL that the reference of the check was written
 from, so the reference fits the layout.
 
-What the RTL must fix
-~~~~~~~~~~~~~~~~~~~~~
+What the RTL must still fix
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock is not relaxed for any of these, and none has a timing exception.
+This was the second attempt at the clock, and the misses are listed in
+``doc/known_issues.rst``.
 
-- The occupancy and port counts of every queue (``occ_q`` and
-  ``port_occ_q`` in ``kv_mem_sched`` and ``kv_sched_core``) are recounted
-  each cycle over all entries from their next state, behind the dispatch
-  write. They need to count from the registered state plus the changes of
-  the cycle, or to be counted a cycle later.
-- The memory queue's wakeup-select loop, from ``valid_q`` to
-  ``src_ready_q``, is 93 levels deep (-3,265.7 ps). The integer and FP
-  loops start at the memory queue's cancel (``u_replay.cancel_q``) and are
-  43 levels deep (-1,643.9 ps).
-- Thread select's early limits (``u_limits.early_pool_q``), the free lists'
-  pre-pick queues, the checkpoint state, the reorder buffer's outstanding
-  counts and the load and store tails all start at
-  ``u_ctrl_apb.mode_in_force`` or at thread select's group flops and run
-  80 to 123 levels. If ``mode_in_force`` changes only while the engine is
-  drained, a multicycle path from it is a candidate, with that as its
-  reason. It has not been applied.
-- The CAM lookups of the rename map meet the clock with more than 1,300 ps
-  to spare.
+- The commit release of old tags, from the reorder buffer's commit window
+  through the commit interface to the free lists' release popcounts
+  (``release_count_q``), is 66 to 69 levels deep and misses by up to
+  630.3 ps. The release vector should be flopped before it is counted.
+- Thread select's limits, the checkpoint store's allocation state, the
+  counters' stall causes and dispatch's grant deduction start at the queue
+  free counts (``free_count_q``) and miss by 147 to 561 ps. The pool limit
+  arithmetic behind them needs another cycle of precomputation.
+- The wakeup-select loops start at a queue entry's thread (``tid_q``)
+  through the kill compare and miss by 172 to 233 ps, 38 to 41 levels.
+  The per-entry kill should enter the request from flops.
+- The exception record of the reorder buffer (``fault_event_q`` to
+  ``fault_rec_q``) misses by 347.5 ps. Comparing the record with each
+  event before picking the oldest would shorten it.
+- The flush controller's free checkpoint id from the branch writeback
+  inputs misses by 164.5 ps.
