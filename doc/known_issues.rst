@@ -41,8 +41,18 @@ Failing tests
 Timing and layout
 -----------------
 
-- Full-size synthesis (``make synth``) figures after the restructuring
-  are in ``doc/implementation.rst``.
+- The 360 MHz clock is still missed, after the second attempt. Full-size
+  synthesis (``make synth``) of the restructured RTL gives a worst setup
+  slack of -630.3 ps at 2,778 ps (-4,494.1 ps before). The misses left are
+  the commit release of old tags into the free lists' release counts
+  (-630.3 ps), paths from the queue free counts into thread select's
+  limits, the checkpoint allocation state, the stall counters and
+  dispatch's grant deduction (-147 to -561 ps), the wakeup-select loops
+  through the kill compare of each entry (-232.7 ps integer, -189.6 ps FP,
+  -171.8 ps memory), the reorder buffer's exception record (-347.5 ps) and
+  the flush controller's free checkpoint id (-164.5 ps). The CAM lookups
+  (+1,337.3 ps and +1,282.5 ps) and writeback to operand (+750.5 ps) meet
+  the clock (``doc/implementation.rst``).
 - In unit synthesis (each unit alone with registered inputs and outputs,
   run with the project's synthesis script), two units still miss
   2,778 ps: the reorder buffer by 166.7 ps (store id read from the payload
