@@ -171,14 +171,14 @@ Second review
        the restore is limited in R+2 by counts computed in R+1, before the
        restore, and misses the three-cycle recovery.
      - missed target
-     - The recovering thread's limits are computed in the restore cycle
-       from the restored counts and post-kill occupancy, and two free
-       registers per class are held back from non-recovering threads. The
-       held registers bind the pool limit but not the pre-picked tag limit,
-       and entries freed by another thread's kill in the same cycle are
-       seen a cycle late (``doc/known_issues.rst``).
+     - The recovering thread's limits are computed from the counts of the
+       cycle after its restore, and its pool limits get back everything
+       freed in the restore cycle by any thread, including the other
+       recovering thread's kills. While a thread is in its restore cycle the
+       others leave two pre-picked tags per class.
      - ``thread_select`` (each thread recovering alone and in pairs, with
-       its queue full and the pool at the hold)
+       a queue full of the first thread's killed entries, and beside a
+       short pre-pick queue); ``tb_queue_full_recovery``
 
 Timing structure review
 -----------------------
@@ -221,7 +221,8 @@ them. Each finding was fixed in the rules.
      - A restore or full flush copies the next value of its source,
        including the event cycle's commits and the snapshot group's own
        tags, and drops the thread's allocation events still on their way.
-     - ``dispatch`` (commits and a fault in one cycle); ``tb_flush_commit``
+     - ``dispatch_tr2`` (two commits and a fault in one cycle);
+       ``tb_flush_commit`` (a trap two cycles after two commits, 24 times)
    * - TR-3
      - A wrong-path load's hit status releases its memory-queue entry in
        the cycle the kill also matches it. A release count and a kill count
