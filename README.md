@@ -126,4 +126,6 @@ in `doc/coverage.rst` and proofs in `doc/formal.rst`.
 ## Status
 
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI.
+CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
+by 630 ps, the layout has not been run on the current RTL, and the
+register invariants are proved only to a bounded depth.
