@@ -148,6 +148,11 @@ are those of paths it tried to meet.
      - 1,335
      - 395
 
+The run found the flops that hold the owner of a divide in the memory
+queue's instance of the queue core without a driver, because the memory
+queue never loads them. They are reset since that run, which changes no
+other logic.
+
 Synthesis also estimates the layout (wires, clock tree, buffers at the
 ports) and puts that miss at 277 ps, with its latest path from the reorder
 buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.

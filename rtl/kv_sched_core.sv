@@ -627,12 +627,26 @@ module kv_sched_core
     end
   end
 
+  // The owner of the divide is reset because the memory queue never loads
+  // it, and synthesis would otherwise find its flops without a driver.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divider_tid_q <= '0;
+      divider_rob_q <= '0;
+    end else if (late_issue) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (|(grant[p] & late_q)) begin
+          divider_tid_q <= pick_wake[p].tid;
+          divider_rob_q <= pick_rob[p];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (late_issue) begin
       for (int p = 0; p < PORTS; p++) begin
         if (|(grant[p] & late_q)) begin
-          divider_tid_q  <= pick_wake[p].tid;
-          divider_rob_q  <= pick_rob[p];
           divider_mask_q <= pick_shadow[p] & ~close_mask;
         end
       end
