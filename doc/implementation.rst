@@ -115,7 +115,7 @@ Results
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on the RTL after the timing restructuring (the counts
+``make synth`` ran on commit 2f37947, the RTL after the timing restructuring (the counts
 moved by events, registered partitions and limits, the memory queue on the
 shared queue core and the bypass picked from the wakeup schedule), with
 eight threads on a machine that ran other jobs at the same time. It misses
@@ -334,6 +334,24 @@ buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
      - ``u_thread_select.u_limits.deduct_q[74]``
      - -560.7
      - 63
+
+``make pnr-synth`` of the reduced build (two threads, half-size tables)
+from the same RTL (commit 2f37947) gives 805,190 cells, 73,555 registers and a worst setup
+slack of -370.5 ps, again on the commit release into the free lists. In
+that build the wakeup-select loops meet the clock (+104.0 ps integer,
++103.4 ps FP, +78.8 ps memory), as do the CAM lookups (+1,417.1 ps and
++1,531.8 ps) and writeback to operand (+723.6 ps).
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gls`` ran on that reduced netlist, with the PDK's cell models and
+every flop starting unknown. ``tb_xstart`` passed: every control output
+was known from the second reset cycle on, and ID and POLICY were read and
+written in the first cycles after reset. ``tb_qsort`` then passed against
+the reference model, committing 20,949 micro-ops in 7,083 cycles. The
+netlist was that of commit 2f37947, before the reset of the divide owner
+flops and the checker changes that followed it.
 
 Each unit was also synthesized alone with registered inputs and outputs
 through the same script while it was restructured. Those runs met

@@ -68,7 +68,9 @@ Timing and layout
   the requirements allow a whole-block layout, and it has not been split
   unit by unit.
 - Equivalence of a synthesized or routed netlist with the RTL is not
-  proved. The checks of the old RTL gave no answer within their time.
+  proved. The checks of the old RTL gave no answer within their time, and
+  none was run on the restructured RTL. The synthesized netlist of the
+  reduced build passed ``make gls`` (``tb_xstart`` and ``tb_qsort``).
 
 Formal
 ------
