@@ -150,9 +150,11 @@ Test gaps
 - The triple corner of ``tb_corner_recoveries`` happens only in the rounds
   in which the engine puts the two branches on ports 0 and 2, which the
   testbench cannot force (5 of 12 rounds in every run seen).
-- The mode and policy sweep of the top-level list was run in full only for
-  SMT4 with ICOUNT at seed 11, and for one thread under round robin at
-  seed 11 on the tests that differ there.
+- The mode and policy sweep of the top-level list was run in full for SMT4
+  with ICOUNT and for SMT2 with ICOUNT and gating, both at seed 11, and for
+  one thread under round robin at seed 11 on the tests that differ there.
+  Every test passed but the listed ``tb_reset_ports``. The other mode and
+  policy pairs, and seeds 2 and 3 beyond the new tests, were not run.
 - Issue timing is checked at the ports for ALU and load dependents only.
 - The counters' 32-bit wrap is not exercised.
 - The tval of exceptions found by the front end is not compared, because
