@@ -34,3 +34,6 @@ EQUIV_CMD      = eqcheck --config
 ROUTER_EXE     = /usr/local/bin/laypnr
 
 TOOL_VERSIONS  = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Commands that CI needs from this set
+TOOL_COMMANDS  := poppy gatesyn
