@@ -20,7 +20,7 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint format test elab spike spike-all perf model formal formal-induction mutants coverage gls sw tool-versions clean
+.PHONY: all ci lint format test elab spike spike-all perf model formal formal-induction mutants coverage gls sw tool-versions tools-present clean
 
 all: ci
 
@@ -183,6 +183,15 @@ $(BUILD)/model/%: model/%.m
 
 tool-versions:
 	$(TOOL_VERSIONS)
+
+# Every command the CI targets call must be installed.
+CI_COMMANDS := $(TOOL_COMMANDS) verilator slang sby eqy yosys python3 \
+               $(RISCV_PREFIX)gcc qemu-riscv64
+
+tools-present:
+	@for tool in $(CI_COMMANDS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
