@@ -26,48 +26,6 @@ module kv_dispatch_alloc
   typedef logic [TAKE_W-1:0] take_t;
   typedef logic [1:0] pair_t;
 
-  // POINTER ARITHMETIC
-  // The index stays below end, and a count never exceeds the queue size, so
-  // one subtraction of the size is enough on a wrap.
-  function automatic rob_ptr_t rob_advance(input rob_ptr_t pointer, input take_t count,
-                                           input rob_count_t last, input rob_count_t size);
-    rob_count_t index;
-    logic       wrap;
-    index = rob_count_t'(pointer[ROB_IDX_W-1:0]) + rob_count_t'(count);
-    wrap  = pointer[ROB_IDX_W];
-    if (index >= last) begin
-      index = index - size;
-      wrap  = !wrap;
-    end
-    return {wrap, index[ROB_IDX_W-1:0]};
-  endfunction
-
-  function automatic lq_ptr_t lq_advance(input lq_ptr_t pointer, input take_t count,
-                                         input lq_count_t last, input lq_count_t size);
-    lq_count_t index;
-    logic      wrap;
-    index = lq_count_t'(pointer[LQ_IDX_W-1:0]) + lq_count_t'(count);
-    wrap  = pointer[LQ_IDX_W];
-    if (index >= last) begin
-      index = index - size;
-      wrap  = !wrap;
-    end
-    return {wrap, index[LQ_IDX_W-1:0]};
-  endfunction
-
-  function automatic sq_ptr_t sq_advance(input sq_ptr_t pointer, input take_t count,
-                                         input sq_count_t last, input sq_count_t size);
-    sq_count_t index;
-    logic      wrap;
-    index = sq_count_t'(pointer[SQ_IDX_W-1:0]) + sq_count_t'(count);
-    wrap  = pointer[SQ_IDX_W];
-    if (index >= last) begin
-      index = index - size;
-      wrap  = !wrap;
-    end
-    return {wrap, index[SQ_IDX_W-1:0]};
-  endfunction
-
   // Entries from head up to tail, both of one thread's range
   function automatic rob_count_t rob_distance(input rob_ptr_t head, input rob_ptr_t tail,
                                               input rob_count_t size);
@@ -201,14 +159,34 @@ module kv_dispatch_alloc
         sq_commit_d[t] = sq_base;
         sq_head_d[t]   = sq_base;
       end else begin
-        rob_head_d[t] =
-            rob_advance(rob_head_q[t], commit_rob_q[t], cfg.part.rob_end[t], cfg.part.rob_size);
-        lq_head_d[t] =
-            lq_advance(lq_head_q[t], commit_lq_q[t], cfg.part.lq_end[t], cfg.part.lq_size);
-        sq_commit_d[t] = sq_advance(sq_commit_q[t], take_t'(commit_sq_q[t]), cfg.part.sq_end[t],
-                                    cfg.part.sq_size);
-        sq_head_d[t] =
-            sq_advance(sq_head_q[t], take_t'(drain_sq_q[t]), cfg.part.sq_end[t], cfg.part.sq_size);
+        rob_head_d[t] = rob_ptr_t'(id_advance(
+          id_calc_t'(rob_head_q[t]),
+          ROB_IDX_W,
+          id_calc_t'(cfg.part.rob_size),
+          id_calc_t'(cfg.part.rob_end[t]),
+          id_calc_t'(commit_rob_q[t])
+        ));
+        lq_head_d[t] = lq_ptr_t'(id_advance(
+          id_calc_t'(lq_head_q[t]),
+          LQ_IDX_W,
+          id_calc_t'(cfg.part.lq_size),
+          id_calc_t'(cfg.part.lq_end[t]),
+          id_calc_t'(commit_lq_q[t])
+        ));
+        sq_commit_d[t] = sq_ptr_t'(id_advance(
+          id_calc_t'(sq_commit_q[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size),
+          id_calc_t'(cfg.part.sq_end[t]),
+          id_calc_t'(commit_sq_q[t])
+        ));
+        sq_head_d[t] = sq_ptr_t'(id_advance(
+          id_calc_t'(sq_head_q[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size),
+          id_calc_t'(cfg.part.sq_end[t]),
+          id_calc_t'(drain_sq_q[t])
+        ));
       end
 
       // Allocation
@@ -251,12 +229,27 @@ module kv_dispatch_alloc
         int_inflight_d[t] = '0;
         fp_inflight_d[t] = '0;
       end else begin
-        rob_tail_d[t] =
-            rob_advance(rob_tail_q[t], grant_rob_q[t], cfg.part.rob_end[t], cfg.part.rob_size);
-        lq_tail_d[t] =
-            lq_advance(lq_tail_q[t], grant_lq_q[t], cfg.part.lq_end[t], cfg.part.lq_size);
-        sq_tail_d[t] =
-            sq_advance(sq_tail_q[t], grant_sq_q[t], cfg.part.sq_end[t], cfg.part.sq_size);
+        rob_tail_d[t] = rob_ptr_t'(id_advance(
+          id_calc_t'(rob_tail_q[t]),
+          ROB_IDX_W,
+          id_calc_t'(cfg.part.rob_size),
+          id_calc_t'(cfg.part.rob_end[t]),
+          id_calc_t'(grant_rob_q[t])
+        ));
+        lq_tail_d[t] = lq_ptr_t'(id_advance(
+          id_calc_t'(lq_tail_q[t]),
+          LQ_IDX_W,
+          id_calc_t'(cfg.part.lq_size),
+          id_calc_t'(cfg.part.lq_end[t]),
+          id_calc_t'(grant_lq_q[t])
+        ));
+        sq_tail_d[t] = sq_ptr_t'(id_advance(
+          id_calc_t'(sq_tail_q[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size),
+          id_calc_t'(cfg.part.sq_end[t]),
+          id_calc_t'(grant_sq_q[t])
+        ));
         rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob_q[t])
                         - rob_count_t'(commit_rob_q[t]);
         lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq_q[t]) - lq_count_t'(commit_lq_q[t]);

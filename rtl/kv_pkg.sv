@@ -515,6 +515,28 @@ package kv_pkg;
     return part;
   endfunction
 
+  // ID ARITHMETIC
+  // Advances a reorder buffer, load or store id of a thread by count inside
+  // the thread's queue, which ends at limit, flipping the wrap bit past the
+  // end. Queue sizes need not be powers of two (48 store ids).
+  localparam int unsigned ID_CALC_W = 16;
+
+  typedef logic [ID_CALC_W-1:0] id_calc_t;
+
+  function automatic id_calc_t id_advance(input id_calc_t id, input int unsigned idx_w,
+                                          input id_calc_t size, input id_calc_t limit,
+                                          input id_calc_t count);
+    id_calc_t index;
+    logic     wrap;
+    index = (id & ((id_calc_t'(1) << idx_w) - 1)) + count;
+    wrap  = id[idx_w];
+    if (index >= limit) begin
+      index -= size;
+      wrap = !wrap;
+    end
+    return index | (id_calc_t'(wrap) << idx_w);
+  endfunction
+
   // Thread for a physical register at reset, and whether it is mapped then.
   function automatic logic reset_mapped(input int unsigned preg);
     return preg < NUM_THREADS * ARCH_REGS;
