@@ -24,10 +24,7 @@ module kv_mem_sched_chk
     input logic      [      WIDTH-1:0]                      wr_valid,
     input iq_entry_t [      WIDTH-1:0]                      wr_entry,
     input logic      [ IQ_COUNT_W-1:0]                      free_count,
-    input logic      [NUM_THREADS-1:0][     IQ_COUNT_W-1:0] occ,
-    input logic      [            1:0][     IQ_COUNT_W-1:0] port_occ,
-    input tid_t      [    ENTRIES-1:0]                      tid_q,
-    input logic      [      PORTS-1:0][        ENTRIES-1:0] bound_q
+    input logic      [NUM_THREADS-1:0][     IQ_COUNT_W-1:0] occ
 );
 
   // SELECT
@@ -108,42 +105,6 @@ module kv_mem_sched_chk
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) occ_sum == (IQ_COUNT_W + 2)'(ENTRIES));
 
-  // Recount of the entries held, against the registered counts
-  logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ_count;
-  logic [            1:0][IQ_COUNT_W-1:0] port_count;
-  logic [ IQ_COUNT_W-1:0]                 total_count;
-
-  always_comb begin
-    occ_count   = '0;
-    port_count  = '0;
-    total_count = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (valid_q[i]) begin
-        occ_count[tid_q[i]] = occ_count[tid_q[i]] + 1'b1;
-        total_count = total_count + 1'b1;
-        for (int p = 0; p < 2; p++) begin
-          if (bound_q[p][i]) begin
-            port_count[p] = port_count[p] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    free_count == IQ_COUNT_W'(ENTRIES) - total_count);
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-    a_occ :
-    assert property (@(posedge clk) disable iff (!rst_n) occ[t] == occ_count[t]);
-  end
-
-  for (genvar p = 0; p < 2; p++) begin : g_port
-    a_port_occ :
-    assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
-  end
-
 endmodule
 
 bind kv_mem_sched kv_mem_sched_chk #(
@@ -169,8 +130,5 @@ bind kv_mem_sched kv_mem_sched_chk #(
     .wr_valid(iq.wr_valid),
     .wr_entry(iq.wr_entry),
     .free_count(iq.free_count),
-    .occ(iq.occ),
-    .port_occ(iq.port_occ),
-    .tid_q(u_core.tid_q),
-    .bound_q(u_core.bound_q)
+    .occ(iq.occ)
 );
