@@ -1,9 +1,8 @@
 // Unit testbench for the FP scheduler, checked against a contract model.
 module tb_fp_sched;
   import kv_pkg::*;
+  import tb_sched_pkg::*;
 
-  localparam int unsigned EXT_TAGS = 24;  // tags below this are woken by the testbench
-  localparam int unsigned TAGS = 1 << PTAG_W;
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned STUCK_CYCLES = 3000;
 
@@ -24,7 +23,6 @@ module tb_fp_sched;
 
   // DUT
   kv_cfg_if u_cfg_if ();
-  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
   kv_flush_if u_flush_if ();
   kv_wb_if u_wb_if ();
   kv_wake_if u_wake_if ();
@@ -79,10 +77,6 @@ module tb_fp_sched;
   assign u_wake_if.close_mask = close_drv;
   assign u_wake_if.cancel_mask = cancel_drv;
   assign u_flush_if.kill = kill_drv;
-  assign u_flush_if.restore_ckpt = '0;
-  assign u_flush_if.ckpt = '0;
-  assign u_flush_if.ckpt_free = '0;
-  assign u_flush_if.ckpt_free_id = '0;
 
   always_comb begin
     u_wb_if.wb = '0;
@@ -90,21 +84,11 @@ module tb_fp_sched;
     u_wb_if.wb[WB_LATE_INT] = late_int_wb;
   end
 
-  assign u_wb_if.ld_status = '0;
-  assign u_wb_if.st_done = '0;
-  assign u_wb_if.order_viol = '0;
-  assign u_wb_if.st_drained = '0;
-  assign u_wb_if.miss_pending = '0;
-
-  assign u_cfg_if.mode = MODE_SMT4;
-  assign u_cfg_if.active = '1;
-  assign u_cfg_if.policy = POLICY_RR;
-  assign u_cfg_if.cap_int_reg = '1;
-  assign u_cfg_if.cap_fp_reg = '1;
-  assign u_cfg_if.cap_iq = '1;
-  assign u_cfg_if.cap_ckpt = '1;
-  assign u_cfg_if.drain = 1'b0;
-  assign u_cfg_if.repartition = 1'b0;
+  tb_sched_idle u_idle (
+      .cfg  (u_cfg_if),
+      .flush(u_flush_if),
+      .wbus (u_wb_if)
+  );
 
   // TEST KNOBS
   string test_name;
@@ -134,65 +118,19 @@ module tb_fp_sched;
   int stat_three_held = 0;  // cycles a ready three-source micro-op lost to the other port
 
   // MODEL STATE
-  typedef struct {
-    bit      live;  // held in the queue
-    bit      issued;
-    int      port;  // 0 or 1
-    tid_t    tid;
-    rob_id_t rob;
-    uclass_e uclass;
-    bit      src_valid[3];
-    rclass_e src_class[3];
-    ptag_t   src_tag[3];
-    bit      src_ready[3];
-    shadow_t src_mask[3];
-    bit      dst_valid;
-    rclass_e dst_class;
-    ptag_t   dst_tag;
-    logic [FUNC_W-1:0] func;
-    logic [IMM_W-1:0]  imm;
-    shadow_t issued_mask;
-    longint  seq;
-    int      written_at;
-    int      selects;
-    int      first_sel;
-  } muop_t;
-
-  typedef struct {
-    int      port;
-    int      due;
-    wakeup_t wake;
-    rob_id_t rob;
-  } expect_t;
-
-  typedef struct {
-    tid_t    tid;
-    rob_id_t rob;
-    ptag_t   tag;
-    shadow_t mask;
-    int      selected;
-    int      returns;  // cycle on the late bus, or -1 before it reaches the divider
-  } divide_t;
-
   muop_t uops[int];
   int key_of[string];
   int next_id = 0;
   longint next_seq = 0;
   expect_t expects[$];
 
-  bit      reg_ready[2][TAGS];
-  shadow_t reg_mask[2][TAGS];
-  bit      reg_busy[2][TAGS];  // owned by a producer in the queue or the divider
-  int      reg_refs[2][TAGS];
-  bit      reg_dead[2][TAGS];  // producer has left the queue
-  bit      reg_killed[2][TAGS];  // producer was killed, so the tag is never woken
+  sched_regs   regs;
+  shadow_slots slots;
 
   rob_id_t rob_next[NUM_THREADS];
   bit [1:0][7:0] bus_reserved;  // bit k: result bus taken k cycles ahead
   bit      divider_busy;
   divide_t divider;
-  int      slot_opened[SHADOW_SLOTS];  // cycle of the speculative wakeup, or -1
-  int      slot_free_at[SHADOW_SLOTS];
   ptag_t   late_wake_tag;
   bit      late_wake_due;
   int      forced_wake_at;  // directed FP wakeup on the late channel, or -1
@@ -204,17 +142,6 @@ module tb_fp_sched;
 
   function automatic int latency_of(uclass_e uclass);
     return (uclass == UC_FDIV) ? 0 : LAT_FP;
-  endfunction
-
-  function automatic bit killed_by(kill_t kill, rob_id_t rob);
-    logic [ROB_IDX_W-1:0] a;
-    logic [ROB_IDX_W-1:0] b;
-    if (!kill.valid) return 0;
-    if (kill.all) return 1;
-    a = rob[ROB_IDX_W-1:0];
-    b = kill.rob[ROB_IDX_W-1:0];
-    if (rob[ROB_IDX_W] == kill.rob[ROB_IDX_W]) return a > b;
-    return a < b;
   endfunction
 
   function automatic void fail(string msg);
@@ -230,23 +157,11 @@ module tb_fp_sched;
     uops.delete();
     key_of.delete();
     expects.delete();
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < TAGS; t++) begin
-        reg_ready[c][t] = (t < EXT_TAGS) ? ($urandom_range(1, 0) == 1) : 1'b1;
-        reg_mask[c][t] = '0;
-        reg_busy[c][t] = 0;
-        reg_refs[c][t] = 0;
-        reg_dead[c][t] = 0;
-        reg_killed[c][t] = 0;
-      end
-    end
+    regs.reset();
     for (int t = 0; t < NUM_THREADS; t++) rob_next[t] = ROB_ID_W'($urandom);
     bus_reserved = '0;
     divider_busy = 0;
-    for (int k = 0; k < SHADOW_SLOTS; k++) begin
-      slot_opened[k] = -1;
-      slot_free_at[k] = 0;
-    end
+    slots.reset();
     late_wake_due = 0;
     forced_wake_at = -1;
   endfunction
@@ -269,7 +184,7 @@ module tb_fp_sched;
     for (int n = 0; n < EXT_TAGS; n++) begin
       int t;
       t = (start + n) % EXT_TAGS;
-      if (!reg_ready[cls][t] && !ext_taken(cls, t)) return t;
+      if (!regs.ready[cls][t] && !ext_taken(cls, t)) return t;
     end
     return -1;
   endfunction
@@ -317,31 +232,10 @@ module tb_fp_sched;
     late_int_wb = '0;
 
     // Act on slots opened two cycles ago.
-    for (int k = 0; k < SHADOW_SLOTS; k++) begin
-      if (slot_opened[k] >= 0 && cycle - slot_opened[k] == 2) begin
-        if ($urandom_range(99, 0) < cancel_pct) begin
-          cancel_drv[k] = 1'b1;
-          stat_cancels++;
-        end
-        else close_drv[k] = 1'b1;
-        slot_opened[k] = -1;
-        slot_free_at[k] = cycle + 1;
-      end
-    end
+    stat_cancels += slots.act(cycle, cancel_pct, close_drv, cancel_drv);
 
     // Kill
-    if (allow_kill && $urandom_range(999, 0) < kill_pct) begin
-      int t;
-      t = $urandom_range(NUM_THREADS - 1, 0);
-      kill_drv[t].valid = 1'b1;
-      if ($urandom_range(9, 0) == 0) begin
-        kill_drv[t].all = 1'b1;
-        kill_drv[t].rob = rob_next[t];
-      end else begin
-        kill_drv[t].rob = rob_next[t] - ROB_ID_W'($urandom_range(12, 1));
-        rob_next[t] = kill_drv[t].rob + 1'b1;
-      end
-    end
+    if (allow_kill) random_kill(kill_pct, rob_next, kill_drv);
 
     // Divider return and its wakeup a cycle later
     if (late_wake_due) begin
@@ -378,11 +272,7 @@ module tb_fp_sched;
         int slot;
         int tag;
         rclass_e cls;
-        slot = -1;
-        for (int k = 0; k < SHADOW_SLOTS; k++) begin
-          if (slot < 0 && slot_opened[k] < 0 && int'(cycle) >= slot_free_at[k] &&
-              !close_drv[k] && !cancel_drv[k]) slot = k;
-        end
+        slot = slots.find_free(cycle, close_drv, cancel_drv);
         cls = ($urandom_range(3, 0) == 0) ? RC_INT : RC_FP;
         tag = pick_unready_ext(cls);
         if (slot >= 0 && tag >= 0) begin
@@ -391,7 +281,7 @@ module tb_fp_sched;
           ext_mem[c].tag = ptag_t'(tag);
           ext_mem[c].shadow[slot] = 1'b1;
           ext_mem[c].tid = tid_t'($urandom);
-          slot_opened[slot] = cycle;
+          slots.opened[slot] = cycle;
         end
       end
     end
@@ -405,10 +295,7 @@ module tb_fp_sched;
         ext_int_a[1].rclass = RC_FP;
         ext_int_a[1].tag = ptag_t'(tag);
         ext_int_a[1].tid = tid_t'($urandom);
-        for (int k = 0; k < SHADOW_SLOTS; k++) begin
-          if (slot_opened[k] >= 0 && slot_opened[k] < int'(cycle) && $urandom_range(3, 0) == 0)
-            ext_int_a[1].shadow[k] = 1'b1;
-        end
+        ext_int_a[1].shadow = slots.random_mask(cycle);
       end
     end
 
@@ -430,44 +317,9 @@ module tb_fp_sched;
     if ($urandom_range(99, 0) < ext_pct) ext_late[0] = int_noise();
   endfunction
 
-  // WAKEUP RULE
-  // Shared by the register model and every modelled source.
-  function automatic void apply_wake(input bit src_valid, input rclass_e cls, input ptag_t tag,
-                                     input wakeup_t wake[NUM_WAKE], inout bit ready,
-                                     inout shadow_t mask);
-    bit hit;
-    shadow_t hit_mask;
-    hit = 0;
-    hit_mask = '0;
-    for (int c = 0; c < NUM_WAKE; c++) begin
-      if (src_valid && wake[c].valid && !(|(wake[c].shadow & cancel_drv)) &&
-          wake[c].rclass == cls && wake[c].tag == tag) begin
-        hit = 1;
-        hit_mask |= wake[c].shadow;
-      end
-    end
-    if (hit) begin
-      ready = 1;
-      mask = hit_mask & ~close_drv;
-    end else if (|(mask & cancel_drv)) begin
-      ready = 0;
-      mask = '0;
-    end else begin
-      mask = mask & ~close_drv;
-    end
-  endfunction
-
   // CHECKS OF THE SELECT CYCLE
   function automatic bit eligible(int id);
-    muop_t u;
-    u = uops[id];
-    if (!u.live || u.issued) return 0;
-    for (int s = 0; s < 3; s++) begin
-      if (u.src_valid[s] && !u.src_ready[s]) return 0;
-      if (|(u.src_mask[s] & cancel_drv)) return 0;
-    end
-    if (killed_by(kill_drv[u.tid], u.rob)) return 0;
-    return 1;
+    return may_issue(uops[id], kill_drv, cancel_drv);
   endfunction
 
   function automatic bit is_three(int id);
@@ -480,7 +332,7 @@ module tb_fp_sched;
   endfunction
 
   function automatic shadow_t uop_mask(int id);
-    return uops[id].src_mask[0] | uops[id].src_mask[1] | uops[id].src_mask[2];
+    return sources_mask(uops[id]);
   endfunction
 
   // A port may pass over a ready micro-op only for the divider, or when the
@@ -659,19 +511,9 @@ module tb_fp_sched;
   // MODEL UPDATE AT THE END OF A CYCLE
   function automatic void update_model(input wakeup_t wake[NUM_WAKE]);
     int gone[$];
-    expect_t kept[$];
 
     // Pending wakeups
-    foreach (expects[n]) begin
-      expect_t e;
-      e = expects[n];
-      if (e.due <= int'(cycle)) continue;
-      if (|(e.wake.shadow & cancel_drv)) continue;
-      if (killed_by(kill_drv[e.wake.tid], e.rob)) continue;
-      e.wake.shadow &= ~close_drv;
-      kept.push_back(e);
-    end
-    expects = kept;
+    expects = pending_wakeups(expects, cycle, kill_drv, cancel_drv, close_drv);
 
     // Divider
     if (divider_busy) begin
@@ -696,33 +538,19 @@ module tb_fp_sched;
       u = uops[id];
       if (!u.live) continue;
       if (killed_by(kill_drv[u.tid], u.rob)) begin
-        if (u.dst_valid) reg_killed[u.dst_class][u.dst_tag] = 1;
+        if (u.dst_valid) regs.killed[u.dst_class][u.dst_tag] = 1;
         stat_killed++;
         gone.push_back(id);
         continue;
       end
-      for (int s = 0; s < 3; s++) begin
-        apply_wake(u.src_valid[s], u.src_class[s], u.src_tag[s], wake, u.src_ready[s],
-                   u.src_mask[s]);
-      end
-      if (u.issued) begin
-        if (|(u.issued_mask & cancel_drv)) begin
-          u.issued = 0;
-        end else begin
-          u.issued_mask &= ~close_drv;
-          if (u.issued_mask == '0) u.live = 0;
-        end
-      end
+      advance_uop(u, wake, cancel_drv, close_drv);
       uops[id] = u;
       if (!u.live) gone.push_back(id);
     end
     foreach (gone[n]) begin
       muop_t u;
       u = uops[gone[n]];
-      for (int s = 0; s < 3; s++) begin
-        if (u.src_valid[s]) reg_refs[u.src_class[s]][u.src_tag[s]]--;
-      end
-      if (u.dst_valid) reg_dead[u.dst_class][u.dst_tag] = 1;
+      regs.leave(u);
       key_of.delete(uop_key(u.tid, u.rob));
       uops.delete(gone[n]);
     end
@@ -730,59 +558,25 @@ module tb_fp_sched;
     for (int p = 0; p < 2; p++) bus_reserved[p] = bus_reserved[p] >> 1;
   endfunction
 
-  function automatic void update_registers(input wakeup_t wake[NUM_WAKE]);
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < TAGS; t++) begin
-        bit r;
-        shadow_t m;
-        r = reg_ready[c][t];
-        m = reg_mask[c][t];
-        apply_wake(1'b1, rclass_e'(c), ptag_t'(t), wake, r, m);
-        reg_ready[c][t] = r;
-        reg_mask[c][t] = m;
-      end
-    end
-  endfunction
-
   // Release finished producer tags once nothing refers to them, and let
   // outside registers become pending again.
   function automatic void recycle_tags();
     for (int c = 0; c < 2; c++) begin
       for (int t = 0; t < TAGS; t++) begin
-        if (reg_busy[c][t] && reg_dead[c][t] && reg_refs[c][t] == 0 &&
-            (reg_ready[c][t] || reg_killed[c][t])) begin
+        if (regs.finished(c, t)) begin
           bit pending;
           pending = 0;
           foreach (expects[n]) if (expects[n].wake.rclass == c && expects[n].wake.tag == t) pending = 1;
           if (divider_busy && c == RC_FP && divider.tag == t) pending = 1;
           if (late_wake_due && c == RC_FP && late_wake_tag == t) pending = 1;
-          if (!pending) reg_busy[c][t] = 0;
-        end
-      end
-      if (!ext_churn) continue;
-      for (int t = 0; t < EXT_TAGS; t++) begin
-        if (reg_ready[c][t] && reg_mask[c][t] == '0 && reg_refs[c][t] == 0 &&
-            $urandom_range(19, 0) == 0) begin
-          reg_ready[c][t] = 0;
+          if (!pending) regs.busy[c][t] = 0;
         end
       end
     end
+    if (ext_churn) regs.churn();
   endfunction
 
   // DISPATCH OF NEW MICRO-OPS
-  function automatic int free_tag(rclass_e cls);
-    int limit;
-    int start;
-    limit = (cls == RC_INT) ? INT_PREGS : FP_PREGS;
-    start = $urandom_range(limit - 1, EXT_TAGS);
-    for (int n = 0; n < limit - EXT_TAGS; n++) begin
-      int t;
-      t = EXT_TAGS + (start - EXT_TAGS + n) % (limit - EXT_TAGS);
-      if (!reg_busy[cls][t]) return t;
-    end
-    return -1;
-  endfunction
-
   // A source: an in-flight FP producer of the same thread, or an outside register.
   function automatic ptag_t random_source(tid_t tid);
     ptag_t tag;
@@ -791,7 +585,7 @@ module tb_fp_sched;
       int cands[$];
       foreach (uops[id]) begin
         if (uops[id].tid == tid && uops[id].dst_valid && uops[id].dst_class == RC_FP &&
-            !reg_dead[RC_FP][uops[id].dst_tag])
+            !regs.dead[RC_FP][uops[id].dst_tag])
           cands.push_back(id);
       end
       if (cands.size() > 0) tag = uops[cands[$urandom_range(cands.size() - 1, 0)]].dst_tag;
@@ -834,7 +628,7 @@ module tb_fp_sched;
       entry.dst_valid = (uclass == UC_FDIV) || $urandom_range(19, 0) != 0;
       entry.dst_class = (uclass == UC_FP && $urandom_range(6, 0) == 0) ? RC_INT : RC_FP;
       if (entry.dst_valid) begin
-        dst = free_tag(entry.dst_class);
+        dst = regs.free_tag(entry.dst_class);
         if (dst < 0) entry.dst_valid = 1'b0;
         else entry.dst_tag = ptag_t'(dst);
       end
@@ -860,16 +654,8 @@ module tb_fp_sched;
     u.src_tag[2] = entry.src3_tag;
     for (int k = 0; k < 3; k++) u.src_class[k] = RC_FP;
 
-    // Dispatch reads the register state after this cycle's wakeups, closes and cancels.
     for (int k = 0; k < 3; k++) begin
-      if (u.src_valid[k]) begin
-        u.src_ready[k] = reg_ready[RC_FP][u.src_tag[k]];
-        u.src_mask[k] = u.src_ready[k] ? reg_mask[RC_FP][u.src_tag[k]] : '0;
-        reg_refs[RC_FP][u.src_tag[k]]++;
-      end else begin
-        u.src_ready[k] = 1;
-        u.src_mask[k] = '0;
-      end
+      regs.read(u.src_valid[k], RC_FP, u.src_tag[k], u.src_ready[k], u.src_mask[k]);
     end
     entry.src1_ready = u.src_ready[0];
     entry.src1_shadow = u.src_mask[0];
@@ -881,13 +667,7 @@ module tb_fp_sched;
     u.dst_valid = entry.dst_valid;
     u.dst_class = entry.dst_class;
     u.dst_tag = entry.dst_tag;
-    if (u.dst_valid) begin
-      reg_busy[u.dst_class][u.dst_tag] = 1;
-      reg_dead[u.dst_class][u.dst_tag] = 0;
-      reg_killed[u.dst_class][u.dst_tag] = 0;
-      reg_ready[u.dst_class][u.dst_tag] = 0;
-      reg_mask[u.dst_class][u.dst_tag] = '0;
-    end
+    if (u.dst_valid) regs.produce(u.dst_class, u.dst_tag);
     id = next_id++;
     stat_written++;
     uops[id] = u;
@@ -980,7 +760,7 @@ module tb_fp_sched;
     for (int c = 0; c < NUM_WAKE; c++) wake[c] = u_wake_if.wake[c];
     check_selects();
     check_wakeups();
-    update_registers(wake);
+    regs.update(wake, cancel_drv, close_drv);
   endtask
 
   task automatic cycle_end(input wakeup_t wake[NUM_WAKE]);
@@ -1038,8 +818,8 @@ module tb_fp_sched;
   function automatic void settle_outside();
     ext_churn = 0;
     for (int t = 0; t < EXT_TAGS; t++) begin
-      reg_ready[RC_FP][t] = 1'b1;
-      reg_mask[RC_FP][t] = '0;
+      regs.ready[RC_FP][t] = 1'b1;
+      regs.mask[RC_FP][t] = '0;
     end
   endfunction
 
@@ -1055,7 +835,7 @@ module tb_fp_sched;
     entry.src2_tag = ptag_t'($urandom_range(EXT_TAGS - 2, 0));
     entry.src3_valid = three;
     entry.src3_tag = ptag_t'($urandom_range(EXT_TAGS - 2, 0));
-    dst = free_tag(RC_FP);
+    dst = regs.free_tag(RC_FP);
     entry.dst_valid = dst >= 0;
     entry.dst_class = RC_FP;
     entry.dst_tag = ptag_t'(dst);
@@ -1128,7 +908,7 @@ module tb_fp_sched;
 
     // A three-source micro-op waits on port 7 while younger ready ones pass it.
     blocked_tag = EXT_TAGS - 1;
-    reg_ready[RC_FP][blocked_tag] = 1'b0;
+    regs.ready[RC_FP][blocked_tag] = 1'b0;
     three_phase(300, lo, 0, blocked_tag);
     repeat (20) step(0, 0);
     forced_wake_tag = ptag_t'(blocked_tag);
@@ -1200,7 +980,7 @@ module tb_fp_sched;
               three_id = put(s, tid_t'(1), UC_FP, port, 1, uops[producer_id].dst_tag);
             end
             default: begin
-              reg_ready[RC_FP][wait_tag] = 1'b0;
+              regs.ready[RC_FP][wait_tag] = 1'b0;
               three_id = put(s, tid_t'(1), UC_FP, port, 1, wait_tag);
               forced_wake_tag = ptag_t'(wait_tag);
               forced_wake_at = cycle + 1 + $urandom_range(4, 0);
@@ -1239,6 +1019,15 @@ module tb_fp_sched;
   endtask
 
   initial begin
+    string seed_state;
+
+    // Construction draws from this thread's random generator. Its state is
+    // put back so that a seed keeps giving the same stimulus.
+    seed_state = process::self().get_randstate();
+    regs = new();
+    slots = new();
+    process::self().set_randstate(seed_state);
+
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     run_cycles = 20000;
     void'($value$plusargs("CYCLES=%d", run_cycles));

@@ -1,1 +1,3 @@
+../common/tb_sched_pkg.sv
+../common/tb_sched_idle.sv
 tb_int_sched.sv

@@ -1,10 +1,9 @@
 // Unit testbench for the two integer schedulers, checked against a contract model.
 module tb_int_sched;
   import kv_pkg::*;
+  import tb_sched_pkg::*;
 
   localparam int unsigned NQ = 2;
-  localparam int unsigned EXT_TAGS = 24;  // tags below this are woken by the testbench
-  localparam int unsigned TAGS = 1 << PTAG_W;
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned STUCK_CYCLES = 3000;
 
@@ -25,7 +24,6 @@ module tb_int_sched;
 
   // DUT
   kv_cfg_if u_cfg_if ();
-  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
   kv_flush_if u_flush_if ();
   kv_wb_if u_wb_if ();
   kv_wake_if u_wake_if ();
@@ -97,31 +95,17 @@ module tb_int_sched;
   assign u_wake_if.close_mask = close_drv;
   assign u_wake_if.cancel_mask = cancel_drv;
   assign u_flush_if.kill = kill_drv;
-  assign u_flush_if.restore_ckpt = '0;
-  assign u_flush_if.ckpt = '0;
-  assign u_flush_if.ckpt_free = '0;
-  assign u_flush_if.ckpt_free_id = '0;
 
   always_comb begin
     u_wb_if.wb = '0;
     u_wb_if.wb[WB_LATE_INT] = late_wb;
   end
 
-  assign u_wb_if.ld_status = '0;
-  assign u_wb_if.st_done = '0;
-  assign u_wb_if.order_viol = '0;
-  assign u_wb_if.st_drained = '0;
-  assign u_wb_if.miss_pending = '0;
-
-  assign u_cfg_if.mode = MODE_SMT4;
-  assign u_cfg_if.active = '1;
-  assign u_cfg_if.policy = POLICY_RR;
-  assign u_cfg_if.cap_int_reg = '1;
-  assign u_cfg_if.cap_fp_reg = '1;
-  assign u_cfg_if.cap_iq = '1;
-  assign u_cfg_if.cap_ckpt = '1;
-  assign u_cfg_if.drain = 1'b0;
-  assign u_cfg_if.repartition = 1'b0;
+  tb_sched_idle u_idle (
+      .cfg  (u_cfg_if),
+      .flush(u_flush_if),
+      .wbus (u_wb_if)
+  );
 
   // TEST KNOBS
   string test_name;
@@ -144,66 +128,19 @@ module tb_int_sched;
   int stat_skipped_slot = 0;
 
   // MODEL STATE
-  typedef struct {
-    bit      live;  // held in its queue
-    bit      issued;
-    int      q;
-    int      port;  // 0 or 1 within the queue
-    tid_t    tid;
-    rob_id_t rob;
-    uclass_e uclass;
-    bit      src_valid[3];
-    rclass_e src_class[3];
-    ptag_t   src_tag[3];
-    bit      src_ready[3];
-    shadow_t src_mask[3];
-    bit      dst_valid;
-    rclass_e dst_class;
-    ptag_t   dst_tag;
-    shadow_t issued_mask;
-    longint  seq;
-    int      written_at;
-    int      selects;
-    int      first_sel;
-    int      last_sel;
-  } muop_t;
-
-  typedef struct {
-    int      q;
-    int      port;
-    int      due;
-    wakeup_t wake;
-    rob_id_t rob;
-  } expect_t;
-
-  typedef struct {
-    tid_t    tid;
-    rob_id_t rob;
-    ptag_t   tag;
-    shadow_t mask;
-    int      selected;
-    int      returns;  // cycle on the late bus, or -1 before it reaches the divider
-  } divide_t;
-
   muop_t uops[int];
   int key_of[string];
   int next_id = 0;
   longint next_seq = 0;
   expect_t expects[$];
 
-  bit      reg_ready[2][TAGS];
-  shadow_t reg_mask[2][TAGS];
-  bit      reg_busy[2][TAGS];  // owned by a producer in a queue
-  int      reg_refs[2][TAGS];
-  bit      reg_dead[2][TAGS];  // producer has left its queue
-  bit      reg_killed[2][TAGS];  // producer was killed, so the tag is never woken
+  sched_regs   regs;
+  shadow_slots slots;
 
   rob_id_t rob_next[NUM_THREADS];
   bit [NQ-1:0][1:0][7:0] bus_reserved;  // bit k: result bus taken k cycles ahead
   bit      divider_busy;
   divide_t divider;
-  int      slot_opened[SHADOW_SLOTS];  // cycle of the speculative wakeup, or -1
-  int      slot_free_at[SHADOW_SLOTS];
   ptag_t   late_wake_tag;
   bit      late_wake_due;
 
@@ -220,17 +157,6 @@ module tb_int_sched;
     endcase
   endfunction
 
-  function automatic bit killed_by(kill_t kill, rob_id_t rob);
-    logic [ROB_IDX_W-1:0] a;
-    logic [ROB_IDX_W-1:0] b;
-    if (!kill.valid) return 0;
-    if (kill.all) return 1;
-    a = rob[ROB_IDX_W-1:0];
-    b = kill.rob[ROB_IDX_W-1:0];
-    if (rob[ROB_IDX_W] == kill.rob[ROB_IDX_W]) return a > b;
-    return a < b;
-  endfunction
-
   function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -240,23 +166,11 @@ module tb_int_sched;
     uops.delete();
     key_of.delete();
     expects.delete();
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < TAGS; t++) begin
-        reg_ready[c][t] = (t < EXT_TAGS) ? ($urandom_range(1, 0) == 1) : 1'b1;
-        reg_mask[c][t] = '0;
-        reg_busy[c][t] = 0;
-        reg_refs[c][t] = 0;
-        reg_dead[c][t] = 0;
-        reg_killed[c][t] = 0;
-      end
-    end
+    regs.reset();
     for (int t = 0; t < NUM_THREADS; t++) rob_next[t] = ROB_ID_W'($urandom);
     bus_reserved = '0;
     divider_busy = 0;
-    for (int k = 0; k < SHADOW_SLOTS; k++) begin
-      slot_opened[k] = -1;
-      slot_free_at[k] = 0;
-    end
+    slots.reset();
     late_wake_due = 0;
   endfunction
 
@@ -271,31 +185,10 @@ module tb_int_sched;
     late_wb = '0;
 
     // Act on slots opened two cycles ago.
-    for (int k = 0; k < SHADOW_SLOTS; k++) begin
-      if (slot_opened[k] >= 0 && cycle - slot_opened[k] == 2) begin
-        if ($urandom_range(99, 0) < cancel_pct) begin
-          cancel_drv[k] = 1'b1;
-          stat_cancels++;
-        end
-        else close_drv[k] = 1'b1;
-        slot_opened[k] = -1;
-        slot_free_at[k] = cycle + 1;
-      end
-    end
+    stat_cancels += slots.act(cycle, cancel_pct, close_drv, cancel_drv);
 
     // Kill
-    if (allow_kill && $urandom_range(999, 0) < kill_pct) begin
-      int t;
-      t = $urandom_range(NUM_THREADS - 1, 0);
-      kill_drv[t].valid = 1'b1;
-      if ($urandom_range(9, 0) == 0) begin
-        kill_drv[t].all = 1'b1;
-        kill_drv[t].rob = rob_next[t];
-      end else begin
-        kill_drv[t].rob = rob_next[t] - ROB_ID_W'($urandom_range(12, 1));
-        rob_next[t] = kill_drv[t].rob + 1'b1;
-      end
-    end
+    if (allow_kill) random_kill(kill_pct, rob_next, kill_drv);
 
     // Divider return and its wakeup a cycle later
     if (late_wake_due) begin
@@ -322,11 +215,7 @@ module tb_int_sched;
       if ($urandom_range(99, 0) < spec_pct) begin
         int slot;
         int tag;
-        slot = -1;
-        for (int k = 0; k < SHADOW_SLOTS; k++) begin
-          if (slot < 0 && slot_opened[k] < 0 && int'(cycle) >= slot_free_at[k] &&
-              !close_drv[k] && !cancel_drv[k]) slot = k;
-        end
+        slot = slots.find_free(cycle, close_drv, cancel_drv);
         tag = pick_unready_ext(RC_INT);
         if (slot >= 0 && tag >= 0) begin
           ext_mem[c].valid = 1'b1;
@@ -334,7 +223,7 @@ module tb_int_sched;
           ext_mem[c].tag = ptag_t'(tag);
           ext_mem[c].shadow[slot] = 1'b1;
           ext_mem[c].tid = tid_t'($urandom);
-          slot_opened[slot] = cycle;
+          slots.opened[slot] = cycle;
         end
       end
     end
@@ -350,10 +239,7 @@ module tb_int_sched;
           ext_fp[c].valid = 1'b1;
           ext_fp[c].rclass = cls;
           ext_fp[c].tag = ptag_t'(tag);
-          for (int k = 0; k < SHADOW_SLOTS; k++) begin
-            if (slot_opened[k] >= 0 && slot_opened[k] < int'(cycle) && $urandom_range(3, 0) == 0)
-              ext_fp[c].shadow[k] = 1'b1;
-          end
+          ext_fp[c].shadow = slots.random_mask(cycle);
         end
       end
     end
@@ -383,53 +269,18 @@ module tb_int_sched;
         if (ext_late[c].valid && ext_late[c].rclass == cls && ext_late[c].tag == ptag_t'(t))
           taken = 1;
       end
-      if (!reg_ready[cls][t] && !taken) return t;
+      if (!regs.ready[cls][t] && !taken) return t;
     end
     return -1;
   endfunction
 
-  // WAKEUP RULE
-  // Shared by the register model and every modelled source.
-  function automatic void apply_wake(input bit src_valid, input rclass_e cls, input ptag_t tag,
-                                     input wakeup_t wake[NUM_WAKE], inout bit ready,
-                                     inout shadow_t mask);
-    bit hit;
-    shadow_t hit_mask;
-    hit = 0;
-    hit_mask = '0;
-    for (int c = 0; c < NUM_WAKE; c++) begin
-      if (src_valid && wake[c].valid && !(|(wake[c].shadow & cancel_drv)) &&
-          wake[c].rclass == cls && wake[c].tag == tag) begin
-        hit = 1;
-        hit_mask |= wake[c].shadow;
-      end
-    end
-    if (hit) begin
-      ready = 1;
-      mask = hit_mask & ~close_drv;
-    end else if (|(mask & cancel_drv)) begin
-      ready = 0;
-      mask = '0;
-    end else begin
-      mask = mask & ~close_drv;
-    end
-  endfunction
-
   // CHECKS OF THE SELECT CYCLE
   function automatic bit eligible(int id);
-    muop_t u;
-    u = uops[id];
-    if (!u.live || u.issued) return 0;
-    for (int s = 0; s < 3; s++) begin
-      if (u.src_valid[s] && !u.src_ready[s]) return 0;
-      if (|(u.src_mask[s] & cancel_drv)) return 0;
-    end
-    if (killed_by(kill_drv[u.tid], u.rob)) return 0;
-    return 1;
+    return may_issue(uops[id], kill_drv, cancel_drv);
   endfunction
 
   function automatic shadow_t uop_mask(int id);
-    return uops[id].src_mask[0] | uops[id].src_mask[1] | uops[id].src_mask[2];
+    return sources_mask(uops[id]);
   endfunction
 
   function automatic void check_selects(input wakeup_t wake[NUM_WAKE]);
@@ -499,7 +350,6 @@ module tb_int_sched;
           uops[id].issued_mask = s.shadow;
           uops[id].selects++;
           if (uops[id].first_sel < 0) uops[id].first_sel = cycle;
-          uops[id].last_sel = cycle;
         end
 
         // Oldest ready first: no older one-cycle micro-op of the port with a
@@ -564,19 +414,9 @@ module tb_int_sched;
   // MODEL UPDATE AT THE END OF A CYCLE
   function automatic void update_model(input wakeup_t wake[NUM_WAKE]);
     int gone[$];
-    expect_t kept[$];
 
-    // Pending wakeups: drop cancelled and killed ones, apply closes.
-    foreach (expects[n]) begin
-      expect_t e;
-      e = expects[n];
-      if (e.due <= int'(cycle)) continue;
-      if (|(e.wake.shadow & cancel_drv)) continue;
-      if (killed_by(kill_drv[e.wake.tid], e.rob)) continue;
-      e.wake.shadow &= ~close_drv;
-      kept.push_back(e);
-    end
-    expects = kept;
+    // Pending wakeups
+    expects = pending_wakeups(expects, cycle, kill_drv, cancel_drv, close_drv);
 
     // Divider
     if (divider_busy) begin
@@ -598,35 +438,19 @@ module tb_int_sched;
       u = uops[id];
       if (!u.live) continue;
       if (killed_by(kill_drv[u.tid], u.rob)) begin
-        if (u.dst_valid) reg_killed[u.dst_class][u.dst_tag] = 1;
+        if (u.dst_valid) regs.killed[u.dst_class][u.dst_tag] = 1;
         stat_killed++;
         gone.push_back(id);
         continue;
       end
-      for (int s = 0; s < 3; s++) begin
-        apply_wake(u.src_valid[s], u.src_class[s], u.src_tag[s], wake, u.src_ready[s],
-                   u.src_mask[s]);
-      end
-      if (u.issued) begin
-        if (|(u.issued_mask & cancel_drv)) begin
-          u.issued = 0;
-        end else begin
-          u.issued_mask &= ~close_drv;
-          if (u.issued_mask == '0) begin
-            u.live = 0;
-          end
-        end
-      end
+      advance_uop(u, wake, cancel_drv, close_drv);
       uops[id] = u;
       if (!u.live) gone.push_back(id);
     end
     foreach (gone[n]) begin
       muop_t u;
       u = uops[gone[n]];
-      for (int s = 0; s < 3; s++) begin
-        if (u.src_valid[s]) reg_refs[u.src_class[s]][u.src_tag[s]]--;
-      end
-      if (u.dst_valid) reg_dead[u.dst_class][u.dst_tag] = 1;
+      regs.leave(u);
       key_of.delete(uop_key(u.q, u.tid, u.rob));
       uops.delete(gone[n]);
     end
@@ -639,40 +463,20 @@ module tb_int_sched;
     end
   endfunction
 
-  function automatic void update_registers(input wakeup_t wake[NUM_WAKE]);
-    for (int c = 0; c < 2; c++) begin
-      for (int t = 0; t < TAGS; t++) begin
-        bit r;
-        shadow_t m;
-        r = reg_ready[c][t];
-        m = reg_mask[c][t];
-        apply_wake(1'b1, rclass_e'(c), ptag_t'(t), wake, r, m);
-        reg_ready[c][t] = r;
-        reg_mask[c][t] = m;
-      end
-    end
-  endfunction
-
   // Release finished producer tags once nothing refers to them, and let
   // outside registers become pending again.
   function automatic void recycle_tags();
     for (int c = 0; c < 2; c++) begin
       for (int t = 0; t < TAGS; t++) begin
-        if (reg_busy[c][t] && reg_dead[c][t] && reg_refs[c][t] == 0 &&
-            (reg_ready[c][t] || reg_killed[c][t])) begin
+        if (regs.finished(c, t)) begin
           bit pending;
           pending = 0;
           foreach (expects[n]) if (expects[n].wake.rclass == c && expects[n].wake.tag == t) pending = 1;
-          if (!pending && !(divider_busy && c == RC_INT && divider.tag == t)) reg_busy[c][t] = 0;
-        end
-      end
-      for (int t = 0; t < EXT_TAGS; t++) begin
-        if (reg_ready[c][t] && reg_mask[c][t] == '0 && reg_refs[c][t] == 0 &&
-            $urandom_range(19, 0) == 0) begin
-          reg_ready[c][t] = 0;
+          if (!pending && !(divider_busy && c == RC_INT && divider.tag == t)) regs.busy[c][t] = 0;
         end
       end
     end
+    regs.churn();
   endfunction
 
   // DISPATCH OF NEW MICRO-OPS
@@ -690,19 +494,6 @@ module tb_int_sched;
     return UC_I2F;
   endfunction
 
-  function automatic int free_tag(rclass_e cls);
-    int limit;
-    int start;
-    limit = (cls == RC_INT) ? INT_PREGS : FP_PREGS;
-    start = $urandom_range(limit - 1, EXT_TAGS);
-    for (int n = 0; n < limit - EXT_TAGS; n++) begin
-      int t;
-      t = EXT_TAGS + (start - EXT_TAGS + n) % (limit - EXT_TAGS);
-      if (!reg_busy[cls][t]) return t;
-    end
-    return -1;
-  endfunction
-
   // A source: an in-flight producer of the same thread, or an outside register.
   function automatic void random_source(tid_t tid, rclass_e want, output rclass_e cls,
                                         output ptag_t tag);
@@ -712,7 +503,7 @@ module tb_int_sched;
       int cands[$];
       foreach (uops[id]) begin
         if (uops[id].tid == tid && uops[id].dst_valid && uops[id].dst_class == want &&
-            !reg_dead[want][uops[id].dst_tag])
+            !regs.dead[want][uops[id].dst_tag])
           cands.push_back(id);
       end
       if (cands.size() > 0) tag = uops[cands[$urandom_range(cands.size() - 1, 0)]].dst_tag;
@@ -737,7 +528,6 @@ module tb_int_sched;
     u.seq = next_seq++;
     u.written_at = cycle;
     u.first_sel = -1;
-    u.last_sel = -1;
     if (use_entry) begin
       entry = entry_in;
     end else begin
@@ -757,7 +547,7 @@ module tb_int_sched;
     entry.uclass = uclass;
     entry.port = 4'(q * 2 + port);
     if (entry.dst_valid && !use_entry) begin
-      dst = free_tag(entry.dst_class);
+      dst = regs.free_tag(entry.dst_class);
       if (dst < 0) entry.dst_valid = 1'b0;
       else entry.dst_tag = ptag_t'(dst);
     end
@@ -771,16 +561,8 @@ module tb_int_sched;
     u.src_class[2] = RC_INT;
     u.src_tag[2] = '0;
     entry.src3_valid = 1'b0;
-    // Dispatch reads the register state after this cycle's wakeups, closes and cancels.
     for (int s = 0; s < 2; s++) begin
-      if (u.src_valid[s]) begin
-        u.src_ready[s] = reg_ready[u.src_class[s]][u.src_tag[s]];
-        u.src_mask[s] = u.src_ready[s] ? reg_mask[u.src_class[s]][u.src_tag[s]] : '0;
-        reg_refs[u.src_class[s]][u.src_tag[s]]++;
-      end else begin
-        u.src_ready[s] = 1;
-        u.src_mask[s] = '0;
-      end
+      regs.read(u.src_valid[s], u.src_class[s], u.src_tag[s], u.src_ready[s], u.src_mask[s]);
     end
     u.src_ready[2] = 1;
     u.src_mask[2] = '0;
@@ -793,13 +575,7 @@ module tb_int_sched;
     u.dst_valid = entry.dst_valid;
     u.dst_class = entry.dst_class;
     u.dst_tag = entry.dst_tag;
-    if (u.dst_valid) begin
-      reg_busy[u.dst_class][u.dst_tag] = 1;
-      reg_dead[u.dst_class][u.dst_tag] = 0;
-      reg_killed[u.dst_class][u.dst_tag] = 0;
-      reg_ready[u.dst_class][u.dst_tag] = 0;
-      reg_mask[u.dst_class][u.dst_tag] = '0;
-    end
+    if (u.dst_valid) regs.produce(u.dst_class, u.dst_tag);
     id = next_id++;
     stat_written++;
     uops[id] = u;
@@ -901,7 +677,7 @@ module tb_int_sched;
     end
     check_selects(wake);
     check_wakeups();
-    update_registers(wake);
+    regs.update(wake, cancel_drv, close_drv);
   endtask
 
   task automatic cycle_end(input wakeup_t wake[NUM_WAKE]);
@@ -930,7 +706,7 @@ module tb_int_sched;
     entry.dst_valid = dst_valid;
     entry.dst_class = (uclass == UC_I2F) ? RC_FP : RC_INT;
     entry.dst_tag = dst_tag;
-    if (src1_valid) reg_busy[RC_INT][src1_tag] = 1;
+    if (src1_valid) regs.busy[RC_INT][src1_tag] = 1;
     id = make_uop(q, tid, uclass, port, entry, 1, written_entry);
     wr_valid_drv[q][s] = 1'b1;
     wr_entry_drv[q][s] = written_entry;
@@ -998,8 +774,8 @@ module tb_int_sched;
     int ids[$];
     ptag_t base;
     base = ptag_t'(INT_PREGS - 20);
-    reg_ready[RC_INT][base] = 1'b1;
-    for (int k = 0; k < 12; k++) reg_busy[RC_INT][base + k + 1] = 1;
+    regs.ready[RC_INT][base] = 1'b1;
+    for (int k = 0; k < 12; k++) regs.busy[RC_INT][base + k + 1] = 1;
     step_directed(ids, q, 6, UC_ALU, port_a, 1, base);
     step_directed(ids, q, 6, UC_ALU, port_b, 1, ptag_t'(base + 6));
     // The second group names the first group's last result.
@@ -1133,7 +909,7 @@ module tb_int_sched;
         // ALU traffic on port 2
         while (s < 2 && waiting_on(1, 0) < 3 && held_in(1) < int'(INT_IQ_ENTRIES) - 3) begin
           void'(put(1, s, tid_t'($urandom_range(NUM_THREADS - 1, 0)), UC_ALU, 0, 0, '0, 1'b1,
-                    ptag_t'(free_tag(RC_INT))));
+                    ptag_t'(regs.free_tag(RC_INT))));
           s++;
         end
 
@@ -1143,12 +919,12 @@ module tb_int_sched;
         if (write_div) begin
           if (kind == 1) begin
             ptag_t link;
-            link = ptag_t'(free_tag(RC_INT));
+            link = ptag_t'(regs.free_tag(RC_INT));
             producer_id = put(1, s, tid_t'(0), UC_ALU, 0, 0, '0, 1'b1, link);
             s++;
-            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 1'b1, link, 1'b1, ptag_t'(free_tag(RC_INT)));
+            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 1'b1, link, 1'b1, ptag_t'(regs.free_tag(RC_INT)));
           end else begin
-            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 0, '0, 1'b1, ptag_t'(free_tag(RC_INT)));
+            div_id = put(1, s, tid_t'(0), UC_DIV, 1, 0, '0, 1'b1, ptag_t'(regs.free_tag(RC_INT)));
             ready_at = cycle + 1;
           end
         end
@@ -1172,6 +948,15 @@ module tb_int_sched;
   endtask
 
   initial begin
+    string seed_state;
+
+    // Construction draws from this thread's random generator. Its state is
+    // put back so that a seed keeps giving the same stimulus.
+    seed_state = process::self().get_randstate();
+    regs = new();
+    slots = new();
+    process::self().set_randstate(seed_state);
+
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     run_cycles = 20000;
     void'($value$plusargs("CYCLES=%d", run_cycles));
