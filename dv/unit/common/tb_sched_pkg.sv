@@ -140,6 +140,25 @@ package tb_sched_pkg;
     return kept;
   endfunction
 
+  // The divider frees on a kill, a cancel or its return, and takes this
+  // cycle's closes otherwise. Returns 1 in the cycle after the select of a
+  // divide that stays, when its latency is to be drawn.
+  function automatic bit divider_step(inout bit busy, inout divide_t divider,
+                                      input int unsigned cycle,
+                                      input kill_t [NUM_THREADS-1:0] kill,
+                                      input shadow_t cancel, input shadow_t close);
+    if (!busy) return 0;
+    if (killed_by(kill[divider.tid], divider.rob) || |(divider.mask & cancel)) begin
+      busy = 0;
+    end else if (divider.returns == int'(cycle)) begin
+      busy = 0;
+    end else begin
+      divider.mask &= ~close;
+      return divider.returns < 0 && int'(cycle) == divider.selected + 1;
+    end
+    return 0;
+  endfunction
+
   // A random kill of one thread, younger than a recent micro-op or of all.
   function automatic void random_kill(input int unsigned per_mille,
                                       inout rob_id_t rob_next[NUM_THREADS],

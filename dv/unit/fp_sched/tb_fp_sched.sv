@@ -516,20 +516,11 @@ module tb_fp_sched;
     expects = pending_wakeups(expects, cycle, kill_drv, cancel_drv, close_drv);
 
     // Divider
-    if (divider_busy) begin
-      if (killed_by(kill_drv[divider.tid], divider.rob) || |(divider.mask & cancel_drv)) begin
-        divider_busy = 0;
-      end else if (divider.returns == int'(cycle)) begin
-        divider_busy = 0;
-      end else begin
-        divider.mask &= ~close_drv;
-        if (divider.returns < 0 && int'(cycle) == divider.selected + 1) begin
-          if ($urandom_range(99, 0) < long_pct)
-            divider.returns = cycle + 1 + $urandom_range(3 * DIV_MAX_CYCLES, DIV_MAX_CYCLES);
-          else
-            divider.returns = cycle + 1 + $urandom_range(DIV_MAX_CYCLES, DIV_MIN_CYCLES);
-        end
-      end
+    if (divider_step(divider_busy, divider, cycle, kill_drv, cancel_drv, close_drv)) begin
+      if ($urandom_range(99, 0) < long_pct)
+        divider.returns = cycle + 1 + $urandom_range(3 * DIV_MAX_CYCLES, DIV_MAX_CYCLES);
+      else
+        divider.returns = cycle + 1 + $urandom_range(DIV_MAX_CYCLES, DIV_MIN_CYCLES);
     end
 
     // Entries

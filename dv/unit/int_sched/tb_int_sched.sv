@@ -419,17 +419,8 @@ module tb_int_sched;
     expects = pending_wakeups(expects, cycle, kill_drv, cancel_drv, close_drv);
 
     // Divider
-    if (divider_busy) begin
-      if (killed_by(kill_drv[divider.tid], divider.rob) || |(divider.mask & cancel_drv)) begin
-        divider_busy = 0;
-      end else if (divider.returns == int'(cycle)) begin
-        divider_busy = 0;
-      end else begin
-        divider.mask &= ~close_drv;
-        if (divider.returns < 0 && int'(cycle) == divider.selected + 1) begin
-          divider.returns = cycle + 1 + $urandom_range(DIV_MAX_CYCLES, DIV_MIN_CYCLES);
-        end
-      end
+    if (divider_step(divider_busy, divider, cycle, kill_drv, cancel_drv, close_drv)) begin
+      divider.returns = cycle + 1 + $urandom_range(DIV_MAX_CYCLES, DIV_MIN_CYCLES);
     end
 
     // Entries
