@@ -1,3 +1,4 @@
++incdir+.
 tb_isa_pkg.sv
 tb_fe_pkg.sv
 tb_units_pkg.sv
