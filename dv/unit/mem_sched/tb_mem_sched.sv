@@ -1,6 +1,7 @@
 // Unit testbench of the memory scheduler against a model of the replay contract.
 module tb_mem_sched;
   import kv_pkg::*;
+  import tb_sched_pkg::killed_by;
 
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned MAX_UOPS = 4096;
@@ -251,7 +252,7 @@ module tb_mem_sched;
   endfunction
 
   function automatic logic killed_now(int id);
-    return is_killed(kill_now[uops[id].tid], uops[id].rob);
+    return killed_by(kill_now[uops[id].tid], uops[id].rob);
   endfunction
 
   // ONE CYCLE OF THE MODEL
@@ -372,7 +373,7 @@ module tb_mem_sched;
       int id;
       iq_entry_t e;
       id = ds_queue[0];
-      if (is_killed(kill_now[uops[id].tid], uops[id].rob)) begin
+      if (killed_by(kill_now[uops[id].tid], uops[id].rob)) begin
         break;
       end
       void'(ds_queue.pop_front());
