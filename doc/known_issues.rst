@@ -156,6 +156,12 @@ Test gaps
   Every test passed but the listed ``tb_reset_ports``. The other mode and
   policy pairs, and seeds 2 and 3 beyond the new tests, were not run.
 - Issue timing is checked at the ports for ALU and load dependents only.
+- The unit testbenches of register read and the flush controller, and the
+  execution-unit model of the top-level testbench, decide whether a kill
+  takes a micro-op with ``is_killed`` from ``kv_pkg``, which is the
+  design's own rule. A fault in that function would be mirrored there and
+  not seen. The scheduler testbenches use a rule of their own
+  (``dv/unit/common/tb_sched_pkg.sv``).
 - The counters' 32-bit wrap is not exercised.
 - The tval of exceptions found by the front end is not compared, because
   the micro-op format has no field for it and the engine reports zero.
