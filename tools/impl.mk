@@ -161,3 +161,95 @@ pnr-equivalence:
 
 pnr-check:
 	$(PNR_CHECK_STEPS)
+
+# UNIT EQUIVALENCE
+# The reduced build is synthesized with every unit instance of kv_engine kept
+# as a module, and each unit module is proved in its place: the reference is
+# the engine with every other unit as a black box, the netlist is the
+# engine's own module with the unit's module and the same boxes. A last check
+# takes the engine's glue alone with every unit boxed. UNITS_SYNTH=apart
+# synthesizes each of these pieces on its own instead, for less memory.
+# The checks take no hints, because the stages of a run describe its whole
+# flattened design, and on the reorder buffer they made the check slower.
+UNITS_DIR      := $(IMPL_DIR)/units
+UNITS_RTL_LIST  = $(UNITS_DIR)/$(RTL_PNR_LIST)
+UNITS_NETLIST  := $(UNITS_DIR)/synth/$(IMPL_TOP).v
+UNITS_SYNTH    ?= whole
+UNITS_JOBS     ?= 2
+UNITS_THREADS  ?= 2
+UNIT_WALL_S    ?= 1800
+UNIT_RSS_GB    ?= 6
+UNIT_NETLIST    = python3 $(CURDIR)/tools/unit_netlist.py
+UNIT_MODULES   ?= $(shell $(UNIT_NETLIST) units rtl/$(IMPL_TOP).sv rtl --modules | sort -u)
+UNIT_CHECKS     = glue $(UNIT_MODULES)
+
+.PHONY: pnr-equivalence-units pnr-equivalence-units-check
+
+pnr-equivalence-units:
+	@test "$(UNITS_SYNTH)" = whole -o "$(UNITS_SYNTH)" = apart || { echo "UNITS_SYNTH is whole or apart"; exit 1; }
+	@test "$(UNIT_RSS_GB)" -le 6 || { echo "UNIT_RSS_GB is at most 6"; exit 1; }
+	rm -rf $(UNITS_DIR) && mkdir -p $(UNITS_DIR)/synth $(UNITS_DIR)/check
+	cp -r rtl $(UNITS_DIR)/rtl
+ifeq ($(UNITS_SYNTH),whole)
+	@start=$$(date +%s); \
+	$(call GATESYN_RUN,$(UNITS_RTL_LIST),$(UNITS_DIR)/synth,$(foreach module,$(UNIT_MODULES),-keep $(module))) \
+	  > $(UNITS_DIR)/synth/synth.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(UNITS_DIR)/synth/summary.txt; \
+	if [ $$status -ne 0 ]; then tail -20 $(UNITS_DIR)/synth/synth.log; echo "synthesis: exit $$status"; exit 1; fi
+	test -s $(UNITS_NETLIST)
+	@grep -h 'FLOW-040' $(UNITS_DIR)/synth/synth.log
+	@grep -v '^path ' $(UNITS_DIR)/synth/summary.txt
+endif
+	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) UNIT_MODULES="$(UNIT_MODULES)" \
+	  $(addprefix $(UNITS_DIR)/check/,$(addsuffix /result.txt,$(UNIT_CHECKS)))
+	$(MAKE) --no-print-directory pnr-equivalence-units-check
+
+pnr-equivalence-units-check:
+	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(UNITS_DIR)/check
+
+# One unit check. The result holds the checker's exit status and seconds,
+# and a step that breaks before the checker leaves none, which fails the table.
+$(UNITS_DIR)/check/%/result.txt:
+	rm -rf $(@D) && mkdir -p $(@D)/in
+	gatesyn ref --top $(IMPL_TOP) --ignore-assertions --boxes-by-parameters --threads $(UNITS_THREADS) \
+	  $(foreach module,$(filter-out $*,$(UNIT_MODULES)),--blackbox $(module)) \
+	  --findings $(@D)/in/ref.found -o $(@D)/in/ref.v -F $(UNITS_RTL_LIST) > $(@D)/ref.log 2>&1 \
+	  || { tail -20 $(@D)/ref.log; exit 1; }
+ifeq ($(UNITS_SYNTH),apart)
+	mkdir -p $(@D)/synth
+	@start=$$(date +%s); \
+	$(call GATESYN_RUN,$(UNITS_RTL_LIST),$(@D)/synth, \
+	  $(foreach module,$(filter-out $*,$(UNIT_MODULES)),-blackbox $(module)) $(if $(filter glue,$*),,-keep $*)) \
+	  > $(@D)/synth.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(@D)/synth/summary.txt; \
+	if [ $$status -ne 0 ]; then tail -20 $(@D)/synth.log; echo "synthesis: exit $$status"; exit 1; fi
+	$(UNIT_NETLIST) slice $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) --unit $* \
+	  --netlist $(@D)/synth/$(IMPL_TOP).v --reference $(@D)/in/ref.v --boxes $(@D)/in/ref.v.boxes \
+	  --output $(@D)/in/netlist.v --cells $(@D)/cells.txt
+else
+	$(UNIT_NETLIST) slice $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) --unit $* \
+	  --netlist $(UNITS_NETLIST) --reference $(@D)/in/ref.v --boxes $(@D)/in/ref.v.boxes \
+	  --output $(@D)/in/netlist.v --cells $(@D)/cells.txt
+endif
+	@{ \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(IMPL_TOP)'"; \
+	  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
+	  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: dont_care"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: $(UNIT_WALL_S)"; \
+	  echo "budget_rss_gb: $(UNIT_RSS_GB)"; \
+	  echo "threads: $(UNITS_THREADS)"; \
+	} > $(@D)/job.yaml
+	@start=$$(date +%s); \
+	cd $(@D) && timeout -k 30 $$(( $(UNIT_WALL_S) + 300 )) eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	echo "$$status $$(( $$(date +%s) - start ))" > result.txt; \
+	echo "unit $*: exit $$status"; grep -h 'Verdict' eqcheck.log | cut -c1-160

@@ -2,10 +2,14 @@
 array set opt {top kv_engine threads 1 stages {} files {} sdc {} out {}}
 set libraries {}
 set dont_use {}
+set kept {}
+set boxes {}
 foreach {key value} $argv {
   switch -- $key {
     -lib { lappend libraries $value }
     -dont_use { lappend dont_use $value }
+    -keep { lappend kept $value }
+    -blackbox { lappend boxes $value }
     -files - -sdc - -out - -top - -threads - -stages {
       set opt([string range $key 1 end]) $value
     }
@@ -68,7 +72,13 @@ set_memory_limit 4194304
 set read_options [list -top $opt(top) -ignore_assertions]
 foreach define $defines { lappend read_options -define $define }
 foreach folder $include_dirs { lappend read_options -include $folder }
+foreach box $boxes { lappend read_options -blackbox $box }
+if {[llength $boxes] > 0} { lappend read_options -boxes_by_parameters }
 read_rtl {*}$read_options $sources
+
+# Kept units have the ports of their text, interfaces split by member, and
+# nothing is optimised across them, so each can be proved on its own.
+if {[llength $kept] > 0} { set_keep_hierarchy -ports {*}$kept }
 
 # Registers keep the polarity of the source, so the equivalence check can pair them.
 set_design_rules -same_polarity
@@ -95,13 +105,18 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)
 # lookup starts at the CAM entries, and the bypass runs from the writeback
 # inputs to the issue flops. A pattern that finds no register would
 # report the worst path of the whole design, so it is reported as missing.
+# Below a kept unit the first level is joined by a slash, not a dot.
+proc unit_cells {pattern} {
+  set kept [regsub {\.} $pattern /]
+  return [get_cells -quiet [list $pattern $kept]]
+}
 set watched [dict create \
-  select_int [list -to [get_cells -quiet u_int_sched_*.u_core.ready_q*]] \
-  select_fp [list -to [get_cells -quiet u_fp_sched.u_core.ready_q*]] \
-  select_mem [list -to [get_cells -quiet u_mem_sched.u_core.ready_q*]] \
-  cam_int [list -from [get_cells -quiet u_rename.u_int_cam.*]] \
-  cam_fp [list -from [get_cells -quiet u_rename.u_fp_cam.*]] \
-  wb_operand [list -from [get_ports -quiet wb*] -to [get_cells -quiet u_regread.iss_q*]]]
+  select_int [list -to [unit_cells u_int_sched_*.u_core.ready_q*]] \
+  select_fp [list -to [unit_cells u_fp_sched.u_core.ready_q*]] \
+  select_mem [list -to [unit_cells u_mem_sched.u_core.ready_q*]] \
+  cam_int [list -from [unit_cells u_rename.u_int_cam.*]] \
+  cam_fp [list -from [unit_cells u_rename.u_fp_cam.*]] \
+  wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
 dict for {name options} $watched {
   if {[llength [lindex $options 1]] > 0} {
     report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/watch_$name.txt
@@ -115,11 +130,11 @@ dict for {name options} $watched {
 set units {}
 foreach register [all_registers -cells] {
   set name [get_full_name $register]
-  if {[regexp {^(u_[^.]+)\.} $name -> unit]} { dict set units $unit 1 }
+  if {[regexp {^(u_[^./]+)[./]} $name -> unit]} { dict set units $unit 1 }
 }
 set units [lsort [dict keys $units]]
 foreach unit $units {
-  report_checks -to [get_cells $unit.*] -path_count 1 -digits 1 > $opt(out)/unit_$unit.txt
+  report_checks -to [get_cells -quiet [list $unit.* $unit/*]] -path_count 1 -digits 1 > $opt(out)/unit_$unit.txt
 }
 
 # One entry per reported path: slack, cell levels, start point and end point.
@@ -144,10 +159,16 @@ proc read_paths {file} {
 }
 
 # SUMMARY
-set cells [get_cells *]
-set registers [all_registers -cells]
+# Black boxes have no area and are not counted.
+set cells {}
 set area 0.0
-foreach cell $cells { set area [expr {$area + [get_property $cell area]}] }
+foreach cell [get_cells *] {
+  set cell_area [get_property $cell area]
+  if {$cell_area eq ""} { continue }
+  lappend cells $cell
+  set area [expr {$area + $cell_area}]
+}
+set registers [all_registers -cells]
 set channel [open $opt(out)/summary.txt w]
 puts $channel "cells [llength $cells]"
 puts $channel "registers [llength $registers]"
