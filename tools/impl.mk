@@ -166,9 +166,11 @@ pnr-check:
 # The reduced build is synthesized with every unit instance of kv_engine kept
 # as a module, and each unit module is proved in its place: the reference is
 # the engine with every other unit as a black box, the netlist is the
-# engine's own module with the unit's module and the same boxes. A last check
-# takes the engine's glue alone with every unit boxed. UNITS_SYNTH=apart
-# synthesizes each of these pieces on its own instead, for less memory.
+# engine's own module with the unit's module and the same boxes. The check
+# named glue takes the engine's own logic with every unit boxed.
+# UNITS_SYNTH=apart synthesizes the engine once for each unit instead, with
+# that unit kept and the others boxed, for less memory. Each such run has
+# its own copy of the engine's logic, so that copy is proved as well.
 # The checks take no hints, because the stages of a run describe its whole
 # flattened design, and on the reorder buffer they made the check slower.
 UNITS_DIR      := $(IMPL_DIR)/units
@@ -181,9 +183,14 @@ UNIT_WALL_S    ?= 1800
 UNIT_RSS_GB    ?= 6
 UNIT_NETLIST    = python3 $(CURDIR)/tools/unit_netlist.py
 UNIT_MODULES   ?= $(shell $(UNIT_NETLIST) units rtl/$(IMPL_TOP).sv rtl --modules | sort -u)
-UNIT_CHECKS     = glue $(UNIT_MODULES)
+UNIT_RESULTS    = $(addprefix $(UNITS_DIR)/check/,$(addsuffix /result.txt,glue $(UNIT_MODULES)))
+ifeq ($(UNITS_SYNTH),apart)
+UNIT_RESULTS   += $(addprefix $(UNITS_DIR)/check/,$(addsuffix /glue/result.txt,$(UNIT_MODULES)))
+UNIT_OWN_GLUE  := --own-glue
+endif
 
 .PHONY: pnr-equivalence-units pnr-equivalence-units-check
+.PRECIOUS: $(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v
 
 pnr-equivalence-units:
 	@test "$(UNITS_SYNTH)" = whole -o "$(UNITS_SYNTH)" = apart || { echo "UNITS_SYNTH is whole or apart"; exit 1; }
@@ -201,36 +208,33 @@ ifeq ($(UNITS_SYNTH),whole)
 	@grep -v '^path ' $(UNITS_DIR)/synth/summary.txt
 endif
 	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) UNIT_MODULES="$(UNIT_MODULES)" \
-	  $(addprefix $(UNITS_DIR)/check/,$(addsuffix /result.txt,$(UNIT_CHECKS)))
+	  $(UNIT_RESULTS)
 	$(MAKE) --no-print-directory pnr-equivalence-units-check
 
 pnr-equivalence-units-check:
-	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(UNITS_DIR)/check
+	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(UNITS_DIR)/check $(UNIT_OWN_GLUE)
 
-# One unit check. The result holds the checker's exit status and seconds,
-# and a step that breaks before the checker leaves none, which fails the table.
-$(UNITS_DIR)/check/%/result.txt:
-	rm -rf $(@D) && mkdir -p $(@D)/in
+# Reference in folder $(1) with the units $(2) as black boxes
+define UNIT_REFERENCE
+	rm -rf $(1)/in $(1)/job.yaml $(1)/eqcheck.log $(1)/eqcheck.work.* $(1)/report.json $(1)/result.txt $(1)/cells.txt
+	mkdir -p $(1)/in
 	gatesyn ref --top $(IMPL_TOP) --ignore-assertions --boxes-by-parameters --threads $(UNITS_THREADS) \
-	  $(foreach module,$(filter-out $*,$(UNIT_MODULES)),--blackbox $(module)) \
-	  --findings $(@D)/in/ref.found -o $(@D)/in/ref.v -F $(UNITS_RTL_LIST) > $(@D)/ref.log 2>&1 \
-	  || { tail -20 $(@D)/ref.log; exit 1; }
-ifeq ($(UNITS_SYNTH),apart)
-	mkdir -p $(@D)/synth
-	@start=$$(date +%s); \
-	$(call GATESYN_RUN,$(UNITS_RTL_LIST),$(@D)/synth, \
-	  $(foreach module,$(filter-out $*,$(UNIT_MODULES)),-blackbox $(module)) $(if $(filter glue,$*),,-keep $*)) \
-	  > $(@D)/synth.log 2>&1; status=$$?; \
-	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(@D)/synth/summary.txt; \
-	if [ $$status -ne 0 ]; then tail -20 $(@D)/synth.log; echo "synthesis: exit $$status"; exit 1; fi
-	$(UNIT_NETLIST) slice $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) --unit $* \
-	  --netlist $(@D)/synth/$(IMPL_TOP).v --reference $(@D)/in/ref.v --boxes $(@D)/in/ref.v.boxes \
-	  --output $(@D)/in/netlist.v --cells $(@D)/cells.txt
-else
-	$(UNIT_NETLIST) slice $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) --unit $* \
-	  --netlist $(UNITS_NETLIST) --reference $(@D)/in/ref.v --boxes $(@D)/in/ref.v.boxes \
-	  --output $(@D)/in/netlist.v --cells $(@D)/cells.txt
-endif
+	  $(foreach module,$(2),--blackbox $(module)) \
+	  --findings $(1)/in/ref.found -o $(1)/in/ref.v -F $(UNITS_RTL_LIST) > $(1)/ref.log 2>&1 \
+	  || { tail -20 $(1)/ref.log; exit 1; }
+endef
+
+# Netlist in folder $(1) for the unit module $(2), or glue, from the netlist $(3)
+define UNIT_SLICE
+	$(UNIT_NETLIST) slice $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) --unit $(2) \
+	  --netlist $(3) --reference $(1)/in/ref.v --boxes $(1)/in/ref.v.boxes \
+	  --output $(1)/in/netlist.v --cells $(1)/cells.txt
+endef
+
+# Check in folder $(1). The result holds the checker's exit status and
+# seconds, and a step that breaks before the checker leaves none, which
+# fails the table.
+define UNIT_CHECK
 	@{ \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -248,8 +252,36 @@ endif
 	  echo "budget_wall_s: $(UNIT_WALL_S)"; \
 	  echo "budget_rss_gb: $(UNIT_RSS_GB)"; \
 	  echo "threads: $(UNITS_THREADS)"; \
-	} > $(@D)/job.yaml
+	} > $(1)/job.yaml
 	@start=$$(date +%s); \
-	cd $(@D) && timeout -k 30 $$(( $(UNIT_WALL_S) + 300 )) eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	cd $(1) && timeout -k 30 $$(( $(UNIT_WALL_S) + 300 )) eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 	echo "$$status $$(( $$(date +%s) - start ))" > result.txt; \
-	echo "unit $*: exit $$status"; grep -h 'Verdict' eqcheck.log | cut -c1-160
+	echo "check $(1): exit $$status"; grep -h 'Verdict' eqcheck.log | cut -c1-160
+endef
+
+ifeq ($(UNITS_SYNTH),apart)
+# The engine with one unit kept and the others boxed, or all boxed for glue
+$(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v:
+	rm -rf $(@D) && mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(call GATESYN_RUN,$(UNITS_RTL_LIST),$(@D), \
+	  $(foreach module,$(filter-out $*,$(UNIT_MODULES)),-blackbox $(module)) $(if $(filter glue,$*),,-keep $*)) \
+	  > $(UNITS_DIR)/check/$*/synth.log 2>&1; status=$$?; \
+	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(@D)/summary.txt; \
+	if [ $$status -ne 0 ]; then tail -20 $(UNITS_DIR)/check/$*/synth.log; echo "synthesis: exit $$status"; exit 1; fi
+
+$(UNITS_DIR)/check/%/result.txt: $(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v
+	$(call UNIT_REFERENCE,$(@D),$(filter-out $*,$(UNIT_MODULES)))
+	$(call UNIT_SLICE,$(@D),$*,$<)
+	$(call UNIT_CHECK,$(@D))
+
+$(UNITS_DIR)/check/%/glue/result.txt: $(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v
+	$(call UNIT_REFERENCE,$(@D),$(UNIT_MODULES))
+	$(call UNIT_SLICE,$(@D),glue,$<)
+	$(call UNIT_CHECK,$(@D))
+else
+$(UNITS_DIR)/check/%/result.txt:
+	$(call UNIT_REFERENCE,$(@D),$(filter-out $*,$(UNIT_MODULES)))
+	$(call UNIT_SLICE,$(@D),$*,$(UNITS_NETLIST))
+	$(call UNIT_CHECK,$(@D))
+endif

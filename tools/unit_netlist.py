@@ -129,28 +129,36 @@ def command_slice(args):
 
 
 def command_report(args):
-    expected = ["glue"] + sorted({module for module, _ in source_units(args.top_file, args.source_dir)})
+    modules = sorted({module for module, _ in source_units(args.top_file, args.source_dir)})
+    expected = ["glue"] + modules
+    if args.own_glue:
+        expected += [f"{module}/glue" for module in modules]
     status = 0
-    lines = ["unit instance module cells exit seconds"]
+    lines = ["unit instance module cells exit check_s synthesis_s"]
     for unit in expected:
         folder = pathlib.Path(args.folder) / unit
         result = folder / "result.txt"
         cells = folder / "cells.txt"
         if not result.is_file() or not cells.is_file():
-            lines.append(f"{unit} - - - missing -")
+            lines.append(f"{unit} - - - missing - -")
             status = 1
             continue
         words = result.read_text().split()
         if len(words) != 2 or not all(word.isdigit() for word in words):
-            lines.append(f"{unit} - - - unreadable -")
+            lines.append(f"{unit} - - - unreadable - -")
             status = 1
             continue
         exit_code, seconds = words
         if exit_code != "0":
             status = 1
+        summary = folder / "synth" / "summary.txt"
+        synthesis = "-"
+        if summary.is_file():
+            found = re.findall(r"^run_time_s (\d+)$", summary.read_text(), re.M)
+            synthesis = found[-1] if found else "-"
         for row in cells.read_text().split("\n"):
             if row.strip():
-                lines.append(f"{unit} {row} {exit_code} {seconds}")
+                lines.append(f"{unit} {row} {exit_code} {seconds} {synthesis}")
     text = "\n".join(lines) + "\n"
     pathlib.Path(args.folder, "units.txt").write_text(text)
     print(text, end="")
@@ -183,6 +191,7 @@ def main():
     report.add_argument("top_file")
     report.add_argument("source_dir")
     report.add_argument("folder")
+    report.add_argument("--own-glue", action="store_true")
 
     args = parser.parse_args()
     if args.command == "units":
