@@ -2,6 +2,7 @@
 """Units of the engine top, and the netlist slices and result table of the unit proofs."""
 
 import argparse
+import json
 import pathlib
 import re
 import sys
@@ -134,18 +135,18 @@ def command_report(args):
     if args.own_glue:
         expected += [f"{module}/glue" for module in modules]
     status = 0
-    lines = ["unit instance module cells exit check_s synthesis_s"]
+    lines = ["unit instance module cells exit check_s peak_mb synthesis_s"]
     for unit in expected:
         folder = pathlib.Path(args.folder) / unit
         result = folder / "result.txt"
         cells = folder / "cells.txt"
         if not result.is_file() or not cells.is_file():
-            lines.append(f"{unit} - - - missing - -")
+            lines.append(f"{unit} - - - missing - - -")
             status = 1
             continue
         words = result.read_text().split()
         if len(words) != 2 or not all(word.isdigit() for word in words):
-            lines.append(f"{unit} - - - unreadable - -")
+            lines.append(f"{unit} - - - unreadable - - -")
             status = 1
             continue
         exit_code, seconds = words
@@ -156,9 +157,16 @@ def command_report(args):
         if summary.is_file():
             found = re.findall(r"^run_time_s (\d+)$", summary.read_text(), re.M)
             synthesis = found[-1] if found else "-"
+        peak = "-"
+        report = folder / "report.json"
+        if report.is_file():
+            try:
+                peak = str(json.loads(report.read_text())["resources"]["peak_rss_mb"])
+            except (ValueError, KeyError, TypeError):
+                peak = "-"
         for row in cells.read_text().split("\n"):
             if row.strip():
-                lines.append(f"{unit} {row} {exit_code} {seconds} {synthesis}")
+                lines.append(f"{unit} {row} {exit_code} {seconds} {peak} {synthesis}")
     text = "\n".join(lines) + "\n"
     pathlib.Path(args.folder, "units.txt").write_text(text)
     print(text, end="")
