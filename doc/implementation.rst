@@ -26,6 +26,11 @@ Flow
      - synthesis, layout through the stock OpenROAD-flow-scripts flow with
        ``syn/config.mk``, then the equivalence check of the routed netlist
        against the RTL, results in ``build/impl/pnr``
+   * - ``make pnr-equivalence-units``
+     - reduced (``rtl/kv_engine_pnr.f``)
+     - synthesis with the units of ``kv_engine`` kept as modules, then an
+       equivalence check of each unit in its place, results in
+       ``build/impl/units``
 
 The steps of ``make pnr`` can also be run one at a time as ``make
 pnr-synth``, ``make pnr-layout``, ``make pnr-equivalence`` and ``make
@@ -451,6 +456,217 @@ is not proved equal to the RTL.
 The laid-out netlist is byte for byte the one that ``make pnr-synth``
 wrote from the copy of the RTL that the reference of the check was written
 from, so the reference fits the layout.
+
+Unit proofs
+^^^^^^^^^^^
+
+Because the flat check gives no answer, the reduced build is also proved
+unit by unit with ``make pnr-equivalence-units``. Every unit instance of
+``kv_engine`` (the ``u_*`` instances) is kept as a module in synthesis,
+with the ports of its text and nothing optimized across them. Each unit
+module is then proved in its place:
+
+- The reference is ``kv_engine`` written from the RTL with every other unit
+  as a black box.
+- The netlist is the synthesized ``kv_engine`` module with the unit's own
+  module and the same black boxes. Boxes are compared at their pins.
+- One more check, ``glue``, takes the engine's own logic with every unit
+  boxed. That logic is the wiring of the interfaces and the reset masks of
+  the outputs.
+
+A unit is proved inside the engine and not alone, because the width of an
+interface at its ports can depend on a parameter set where the interface
+is instantiated (``PORTS`` of ``kv_sel_if`` is 3 for the memory queue).
+``kv_free_list`` and ``kv_int_sched`` have two instances each with other
+parameters, and their checks cover both.
+
+Every check uses the settings of the flat check. The run starts with
+``rst_n`` low for two cycles, an X of the RTL may take any value, and
+registers without a reset may start in any state that the RTL can match.
+Of the references only that of the ``kv_ctrl_apb`` check holds an X, for
+``drain_count`` where no arm of a ``unique case`` is taken, and none names
+an undriven net. At most two checks run at once, each with a budget of
+1,800 s and 6 GB (``UNIT_WALL_S``, ``UNIT_RSS_GB``). A check passes only
+if the checker exits with 0. A unit whose check does not end with 0, or whose reference,
+synthesis or netlist cannot be made, fails the target, and so does a unit
+instance that synthesis did not keep.
+
+By default one synthesis run of the whole reduced build keeps every unit
+(``UNITS_SYNTH=whole``). With ``UNITS_SYNTH=apart`` the engine is
+synthesized once for each unit, with only that unit kept and every other
+unit as a black box, which needs far less memory. Each of these runs has
+its own copy of the engine's logic, so the target also proves that copy
+against the RTL with every unit boxed (the checks named ``unit/glue``).
+
+How the proofs cover the block
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each unit check holds for any values at the output pins of the boxed units
+and at the engine's inputs, and it compares the engine's outputs and the
+input pins of every boxed unit in every cycle. The engine's logic in the
+netlist is proved equal to that of the RTL by a glue check, so it can be
+swapped for the RTL's in the unit check. What is left shows that, inside
+the RTL of the engine, the unit's netlist can stand in for its RTL without
+a change at any port of the engine or any pin of another unit, whatever
+the other units do. Replacing the units one at a time, and then the
+engine's logic, turns the RTL into the netlist. The units and the engine's
+logic are all of ``kv_engine``, so together the checks show that the
+netlist made of the proved engine module and the unit modules equals the
+RTL from reset.
+
+The argument holds because every signal between units crosses the pins of
+a kept module, as kept modules have the ports of their text and nothing is
+optimized across them. No unit has to be free of combinational paths from
+inputs to outputs, because each step keeps every pin equal in every
+cycle. In whole mode that netlist is the one that synthesis wrote. In
+apart mode it is made of the ``kv_engine`` module of the glue check's run
+and the unit modules of the other runs, and it is not written as one file.
+
+The unit proofs do not cover:
+
+- The layout. ``make pnr`` lays out a flat netlist from its own synthesis
+  run, which is not the hierarchical netlist proved here. The unit proofs
+  cover synthesis only, and the routed netlist is still unproved until the
+  flat check answers or a layout keeps the units.
+- Timing of the proved netlist. In apart mode each unit is timed only in
+  its own run, against black boxes.
+- Cases that the check settings leave open: a start without two reset
+  cycles, X values of the RTL, and clock crossings (the engine has one
+  clock).
+
+Unit results
+^^^^^^^^^^^^
+
+``make pnr-equivalence-units UNITS_SYNTH=apart`` ran on the RTL of commit
+c3e5c03, with two checks at a time, on a machine that also ran a layout of
+the reduced build and other jobs (load average near 65 on eight cores).
+Every check ended with a proof. The unit checks took 2,586 s of wall time
+in all, synthesis included. The per-run glue checks were added to the
+target after that, and were run on the same synthesis results in 80 s.
+
+.. list-table:: Unit proofs of the reduced build (``make pnr-equivalence-units UNITS_SYNTH=apart``)
+   :header-rows: 1
+
+   * - check
+     - instance
+     - cells
+     - result
+     - check (s)
+     - peak memory (MB)
+     - synthesis (s)
+   * - ``glue``
+     - ``kv_engine``
+     - 44
+     - proved
+     - 17
+     - 199
+     - 9
+   * - ``kv_checkpoint_store``
+     - ``u_checkpoint_store``
+     - 31,306
+     - proved
+     - 74
+     - 466
+     - 68
+   * - ``kv_ctrl_apb``
+     - ``u_ctrl_apb``
+     - 492
+     - proved
+     - 12
+     - 311
+     - 6
+   * - ``kv_dispatch``
+     - ``u_dispatch``
+     - 69,769
+     - proved
+     - 338
+     - 1,126
+     - 170
+   * - ``kv_flush_ctrl``
+     - ``u_flush_ctrl``
+     - 1,586
+     - proved
+     - 5
+     - 224
+     - 6
+   * - ``kv_fp_sched``
+     - ``u_fp_sched``
+     - 39,921
+     - proved
+     - 168
+     - 606
+     - 81
+   * - ``kv_free_list``
+     - ``u_int_free_list``, ``u_fp_free_list``
+     - 22,588 and 18,437
+     - proved
+     - 66
+     - 513
+     - 59
+   * - ``kv_int_sched``
+     - ``u_int_sched_a``, ``u_int_sched_b``
+     - 40,192 and 38,795
+     - proved
+     - 332
+     - 703
+     - 188
+   * - ``kv_mem_sched``
+     - ``u_mem_sched``
+     - 34,374
+     - proved
+     - 153
+     - 607
+     - 156
+   * - ``kv_perf_counters``
+     - ``u_perf_counters``
+     - 6,177
+     - proved
+     - 7
+     - 228
+     - 7
+   * - ``kv_regread``
+     - ``u_regread``
+     - 260,866
+     - proved
+     - 981
+     - 2,649
+     - 408
+   * - ``kv_rename``
+     - ``u_rename``
+     - 72,314
+     - proved
+     - 68
+     - 582
+     - 95
+   * - ``kv_rob``
+     - ``u_rob``
+     - 161,107
+     - proved
+     - 470
+     - 1,262
+     - 393
+   * - ``kv_thread_select``
+     - ``u_thread_select``
+     - 33,604
+     - proved
+     - 580
+     - 1,205
+     - 143
+
+The cells are those of the unit's module in the netlist, and the glue's
+are those of the engine's own module. Together they make 831,572 cells.
+The thirteen per-run glue checks (``unit/glue``, 44 cells each) were
+proved in 5 to 12 s each, under 250 MB.
+
+The checker found a fault in both kinds of check when one was planted by
+hand in a copy: a two-input AND turned into an OR inside
+``kv_flush_ctrl``, and the reset pin of ``u_rob`` fed from the clock in
+the glue. Both ended with exit 1.
+
+The default mode (``UNITS_SYNTH=whole``) was not run. It synthesizes the
+whole reduced build in one run, which we expect to need at least the
+5.5 GB seen in a flat synthesis of that build, while the machine was
+running a layout that needs up to 18 GB of its 24 GB.
 
 What the RTL must still fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

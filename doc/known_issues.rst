@@ -15,7 +15,8 @@ Checks not in CI
    * - check
      - state
    * - full synthesis (``make synth``), place and route (``make pnr``),
-       gate-level runs (``make gls``)
+       unit equivalence (``make pnr-equivalence-units``), gate-level runs
+       (``make gls``)
      - Run outside CI by design. ``doc/implementation.rst`` has the
        figures and the stage reached.
    * - induction proof of the register invariants
@@ -67,10 +68,20 @@ Timing and layout
 - The reduced build is about 770,000 cells, far past the 40,000 at which
   the requirements allow a whole-block layout, and it has not been split
   unit by unit.
-- Equivalence of a synthesized or routed netlist with the RTL is not
-  proved. The checks of the old RTL gave no answer within their time, and
-  none was run on the restructured RTL. The synthesized netlist of the
+- The routed netlist is not proved equal to the RTL. The flat checks of
+  the old RTL (``make pnr-equivalence``) gave no answer within their time,
+  and none was run on the present RTL. The synthesized netlist of the
   reduced build passed ``make gls`` (``tb_xstart`` and ``tb_qsort``).
+- The unit proofs of ``make pnr-equivalence-units`` cover synthesis, not
+  the layout, because ``make pnr`` lays out a flat netlist of its own
+  synthesis run.
+- ``make pnr-equivalence-units`` has run only with ``UNITS_SYNTH=apart``,
+  where each unit is synthesized in its own run of the engine. Every unit
+  and glue check was proved there. The default mode, one synthesis run of
+  the reduced build with every unit kept, has not been run, for lack of
+  memory beside a layout on the same machine. The netlist that the apart
+  proofs cover is not written as one file, nor timed or laid out as a
+  whole.
 
 Formal
 ------
