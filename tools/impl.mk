@@ -170,7 +170,9 @@ pnr-check:
 # named glue takes the engine's own logic with every unit boxed.
 # UNITS_SYNTH=apart synthesizes the engine once for each unit instead, with
 # that unit kept and the others boxed, for less memory. Each such run has
-# its own copy of the engine's logic, so that copy is proved as well.
+# its own copy of the engine's logic, so that copy is proved as well, and
+# the glue run's engine module and the unit modules are then joined into
+# one netlist.
 # The checks take no hints, because the stages of a run describe its whole
 # flattened design, and on the reorder buffer they made the check slower.
 UNITS_DIR      := $(IMPL_DIR)/units
@@ -210,6 +212,11 @@ endif
 	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) UNIT_MODULES="$(UNIT_MODULES)" \
 	  $(UNIT_RESULTS)
 	$(MAKE) --no-print-directory pnr-equivalence-units-check
+ifeq ($(UNITS_SYNTH),apart)
+	$(UNIT_NETLIST) join $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl --top $(IMPL_TOP) \
+	  --glue $(UNITS_DIR)/check/glue/synth/$(IMPL_TOP).v --output $(UNITS_NETLIST) \
+	  $(foreach module,$(sort $(UNIT_MODULES)),$(UNITS_DIR)/check/$(module)/synth/$(IMPL_TOP).v)
+endif
 
 pnr-equivalence-units-check:
 	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(UNITS_DIR)/check $(UNIT_OWN_GLUE)

@@ -129,6 +129,38 @@ def command_slice(args):
         table.write("\n".join(rows) + "\n")
 
 
+def command_join(args):
+    expected = source_units(args.top_file, args.source_dir)
+    glue_texts, _ = read_modules(args.glue, lambda name: name == args.top)
+    if args.top not in glue_texts:
+        fail(f"{args.glue}: no module {args.top}")
+    top_text = glue_texts[args.top]
+    joined = {}
+    for path in args.units:
+        texts, _ = read_modules(path, lambda name: True)
+        if args.top not in texts:
+            fail(f"{path}: no module {args.top}")
+        run_top = texts.pop(args.top)
+        for instance, module in instances(run_top).items():
+            if module not in texts:
+                continue
+            top_text, count = re.subn(rf"^(\s*)\S+(\s+{re.escape(instance)}\s*\()",
+                                      rf"\g<1>{module}\g<2>", top_text, count=1, flags=re.M)
+            if count != 1:
+                fail(f"{instance} of {path} is not in {args.glue}")
+        for name, text in texts.items():
+            if joined.setdefault(name, text) != text:
+                fail(f"{name} differs between the runs")
+    top_instances = instances(top_text)
+    for module, instance in expected:
+        if base_name(top_instances.get(instance, "")) != module or top_instances[instance] not in joined:
+            fail(f"no run keeps {instance} ({module})")
+    with open(args.output, "w") as output:
+        output.write(top_text)
+        for text in joined.values():
+            output.write(text)
+
+
 def command_report(args):
     modules = sorted({module for module, _ in source_units(args.top_file, args.source_dir)})
     expected = ["glue"] + modules
@@ -195,6 +227,14 @@ def main():
     slicer.add_argument("--output", required=True)
     slicer.add_argument("--cells", required=True)
 
+    joiner = sub.add_parser("join")
+    joiner.add_argument("top_file")
+    joiner.add_argument("source_dir")
+    joiner.add_argument("--top", required=True)
+    joiner.add_argument("--glue", required=True)
+    joiner.add_argument("--output", required=True)
+    joiner.add_argument("units", nargs="+")
+
     report = sub.add_parser("report")
     report.add_argument("top_file")
     report.add_argument("source_dir")
@@ -206,6 +246,8 @@ def main():
         command_units(args)
     elif args.command == "slice":
         command_slice(args)
+    elif args.command == "join":
+        command_join(args)
     else:
         sys.exit(command_report(args))
 
