@@ -240,7 +240,8 @@ endef
 
 # Check in folder $(1). The result holds the checker's exit status and
 # seconds, and a step that breaks before the checker leaves none, which
-# fails the table.
+# fails the table. The checker stays in the group of make, so that stopping
+# make stops it too.
 define UNIT_CHECK
 	@{ \
 	  echo "input_paths:"; \
@@ -261,7 +262,7 @@ define UNIT_CHECK
 	  echo "threads: $(UNITS_THREADS)"; \
 	} > $(1)/job.yaml
 	@start=$$(date +%s); \
-	cd $(1) && timeout -k 30 $$(( $(UNIT_WALL_S) + 300 )) eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	cd $(1) && timeout --foreground -k 30 $$(( $(UNIT_WALL_S) + 300 )) eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 	echo "$$status $$(( $$(date +%s) - start ))" > result.txt; \
 	echo "check $(1): exit $$status"; grep -h 'Verdict' eqcheck.log | cut -c1-160
 endef
