@@ -487,9 +487,9 @@ Of the references only that of the ``kv_ctrl_apb`` check holds an X, for
 ``drain_count`` where no arm of a ``unique case`` is taken, and none names
 an undriven net. At most two checks run at once, each with a budget of
 1,800 s and 6 GB (``UNIT_WALL_S``, ``UNIT_RSS_GB``). A check passes only
-if the checker exits with 0. A unit whose check does not end with 0, or whose reference,
-synthesis or netlist cannot be made, fails the target, and so does a unit
-instance that synthesis did not keep.
+if the checker exits with 0. A unit whose check does not end with 0, or
+whose reference, synthesis or netlist cannot be made, fails the target,
+and so does a unit instance that synthesis did not keep.
 
 By default one synthesis run of the whole reduced build keeps every unit
 (``UNITS_SYNTH=whole``). With ``UNITS_SYNTH=apart`` the engine is
@@ -497,6 +497,9 @@ synthesized once for each unit, with only that unit kept and every other
 unit as a black box, which needs far less memory. Each of these runs has
 its own copy of the engine's logic, so the target also proves that copy
 against the RTL with every unit boxed (the checks named ``unit/glue``).
+The ``kv_engine`` module of the glue check's run and the unit modules of
+the other runs are then joined into one netlist,
+``build/impl/units/synth/kv_engine.v``, where whole mode writes its own.
 
 How the proofs cover the block
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -518,9 +521,8 @@ The argument holds because every signal between units crosses the pins of
 a kept module, as kept modules have the ports of their text and nothing is
 optimized across them. No unit has to be free of combinational paths from
 inputs to outputs, because each step keeps every pin equal in every
-cycle. In whole mode that netlist is the one that synthesis wrote. In
-apart mode it is made of the ``kv_engine`` module of the glue check's run
-and the unit modules of the other runs, and it is not written as one file.
+cycle. That netlist is ``build/impl/units/synth/kv_engine.v`` in both
+modes.
 
 The unit proofs do not cover:
 
@@ -662,6 +664,15 @@ The checker found a fault in both kinds of check when one was planted by
 hand in a copy: a two-input AND turned into an OR inside
 ``kv_flush_ctrl``, and the reset pin of ``u_rob`` fed from the clock in
 the glue. Both ended with exit 1.
+
+The joined netlist was then checked once more with the checks of whole
+mode, which take the engine module and the units from that one file. We
+ran them by hand with ``UNITS_SYNTH=whole`` and ``UNITS_DIR`` set to a
+folder that held the joined netlist, at most two at a time. All 14 were
+proved, in 1,571 s of check time together. The longest was
+``kv_regread`` (499 s, 2,636 MB). A first pass had been stopped for
+memory while ``kv_regread`` and ``kv_thread_select`` ran, and both were
+run again.
 
 The default mode (``UNITS_SYNTH=whole``) was not run. It synthesizes the
 whole reduced build in one run, which we expect to need at least the

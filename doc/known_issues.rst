@@ -77,11 +77,10 @@ Timing and layout
   synthesis run.
 - ``make pnr-equivalence-units`` has run only with ``UNITS_SYNTH=apart``,
   where each unit is synthesized in its own run of the engine. Every unit
-  and glue check was proved there. The default mode, one synthesis run of
-  the reduced build with every unit kept, has not been run, for lack of
-  memory beside a layout on the same machine. The netlist that the apart
-  proofs cover is not written as one file, nor timed or laid out as a
-  whole.
+  and glue check was proved there, and again on the joined netlist. The
+  default mode, one synthesis run of the reduced build with every unit
+  kept, has not been run, for lack of memory beside a layout on the same
+  machine. The joined netlist has not been timed or laid out as a whole.
 
 Formal
 ------
