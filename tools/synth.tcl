@@ -77,7 +77,7 @@ if {[llength $boxes] > 0} { lappend read_options -boxes_by_parameters }
 read_rtl {*}$read_options $sources
 
 # Kept units have the ports of their text, interfaces split by member, and
-# nothing is optimised across them, so each can be proved on its own.
+# nothing is optimized across them, so each can be proved in its place.
 if {[llength $kept] > 0} { set_keep_hierarchy -ports {*}$kept }
 
 # Registers keep the polarity of the source, so the equivalence check can pair them.
