@@ -1,3 +1,6 @@
+# The includes hold targets, so the default goal is named here.
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include tools/impl.mk
 

@@ -98,6 +98,7 @@ The CI runs `make ci`, which is
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
 | `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
 | `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build (outside CI) |
+| `make pnr-equivalence-units` | each unit of the synthesized reduced build proved equal to its RTL in its place in the engine (outside CI) |
 | `make gls` | the synthesized netlist of the reduced build from unknown state: the reset check `tb_xstart`, then `tb_qsort` (outside CI) |
 | `make format` | formats the RTL and checkers with the flags in `lint/verible.flags` |
 
