@@ -181,6 +181,23 @@ register of the killed thread that is younger than ``kill.rob`` (or every
 one, for a full flush). Tags taken by squashed groups still in the rename
 pipeline are in-flight with younger ids, so the same compare frees them.
 
+``free_count`` counts the free vector and the pre-picked tags. A take is
+subtracted in its own cycle, and a release is added one cycle after it
+reaches the free vector, so the count can only fall short of the free
+registers, never exceed them. Every release term comes from registers:
+
+- Commit releases are counted by slot from the commit slot valids of the
+  last cycle. This is exact because the old tags of one cycle are distinct,
+  and each was written by an older micro-op than the one committing, which
+  no recovery of the same cycle can free.
+- Recovery releases are popcounted in groups of 32 registers and summed in
+  the next cycle.
+- Tags taken in the restore cycle for killed micro-ops are counted by slot.
+
+The commit interface arrives late in the cycle from the reorder buffer, so
+no popcount sits behind it. Only the old-tag decode into the free vector
+and the slot valid flops are in that cycle.
+
 At reset, thread t's architectural register a maps to physical register
 t x ``ARCH_REGS`` + a in each class, for every thread whatever the mode, and
 every other register is free.

@@ -19,7 +19,7 @@ module kv_free_list
   localparam int unsigned SPAN = PREPICK_DEPTH + WIDTH;  // queue and picks before the take
   localparam int unsigned SPAN_W = $clog2(SPAN + FREE_BANKS + 1);
   localparam int unsigned RANK_W = $clog2(FREE_BANKS + 1);
-  localparam int unsigned GROUP_REGS = 32;  // release popcount group
+  localparam int unsigned GROUP_REGS = 32;  // recovery popcount group
   localparam int unsigned GROUPS = (NUM_REGS + GROUP_REGS - 1) / GROUP_REGS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
   localparam int unsigned RESET_MAPPED = NUM_THREADS * ARCH_REGS;
@@ -39,7 +39,8 @@ module kv_free_list
   ptag_t        [PREPICK_DEPTH-1:0] queue_q;  // oldest first
   qcount_t                          queue_count_q;
   pcount_t                          free_count_q;
-  group_count_t [       GROUPS-1:0] release_count_q;  // releases of the last cycle
+  group_count_t [       GROUPS-1:0] recover_count_q;  // recovery releases, last cycle
+  logic         [        WIDTH-1:0] commit_slot_q;  // commit releases, last cycle
   logic         [       TAKE_W-1:0] return_count_q;  // tags of killed takes, last cycle
 
   // TAKE FROM THE QUEUE HEAD
@@ -227,34 +228,38 @@ module kv_free_list
   end
 
   // FREE COUNT
-  // Releases are popcounted in groups in their own cycle and summed in the
-  // next, so a release shows one cycle late while a take shows at once. The
-  // lag only ever hides free registers. Tags taken for killed micro-ops were
-  // free and are counted by slot, which keeps the late take off the long
-  // popcount.
+  // Releases reach the count one cycle after the free vector, and takes at
+  // once, so the lag only ever hides free registers. Commit releases are
+  // counted by slot from flopped slot valids, because the commit interface
+  // comes late from the reorder buffer and a popcount over the decoded old
+  // tags does not fit behind it. The slot count is exact because old tags of
+  // one cycle are distinct and never recovered in the same cycle.
   logic         [NUM_REGS-1:0] released;
-  group_count_t [  GROUPS-1:0] release_count;
+  group_count_t [  GROUPS-1:0] recover_count;
   logic         [  TAKE_W-1:0] return_count;
+  logic         [  TAKE_W-1:0] commit_count;
   pcount_t                     release_total;
 
   assign released = commit_free | recover | take_return;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      release_count[g] = '0;
+      recover_count[g] = '0;
       for (int p = g * GROUP_REGS; p < (g + 1) * GROUP_REGS; p++) begin
         if (p < NUM_REGS) begin
-          release_count[g] = release_count[g] + group_count_t'(commit_free[p] || recover[p]);
+          recover_count[g] = recover_count[g] + group_count_t'(recover[p]);
         end
       end
     end
     return_count = '0;
+    commit_count = '0;
     for (int i = 0; i < WIDTH; i++) begin
       return_count = return_count + TAKE_W'(take_valid[i] && take_killed[i]);
+      commit_count = commit_count + TAKE_W'(commit_slot_q[i]);
     end
-    release_total = pcount_t'(return_count_q);
+    release_total = pcount_t'(return_count_q) + pcount_t'(commit_count);
     for (int g = 0; g < GROUPS; g++) begin
-      release_total = release_total + pcount_t'(release_count_q[g]);
+      release_total = release_total + pcount_t'(recover_count_q[g]);
     end
   end
 
@@ -268,7 +273,8 @@ module kv_free_list
       queue_q         <= '0;
       queue_count_q   <= '0;
       free_count_q    <= pcount_t'(RESET_FREE);
-      release_count_q <= '0;
+      recover_count_q <= '0;
+      commit_slot_q   <= '0;
       return_count_q  <= '0;
     end else begin
       avail_q         <= (avail_q & ~picked) | released;
@@ -276,7 +282,8 @@ module kv_free_list
       queue_q         <= queue_next;
       queue_count_q   <= queue_count_next;
       free_count_q    <= free_count_q + release_total - pcount_t'(fl.pop_count);
-      release_count_q <= release_count;
+      recover_count_q <= recover_count;
+      commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;
     end
   end

@@ -78,6 +78,11 @@ module kv_free_list_chk
       ((commit_free | recover) & free_vec) == '0 && !old_tag_dup)
   else $error("free list %0d: a released tag was already free", RCLASS);
 
+  // Commit releases are counted by slot, which needs them apart from recovery.
+  a_release_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_free & recover) == '0)
+  else $error("free list %0d: a tag is released by commit and recovery at once", RCLASS);
+
   a_pop_within_prepick :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(pop_count) <= int'(prepick_count) && int'(pop_count) <= WIDTH)
