@@ -150,11 +150,20 @@ Test gaps
 - The triple corner of ``tb_corner_recoveries`` happens only in the rounds
   in which the engine puts the two branches on ports 0 and 2, which the
   testbench cannot force (5 of 12 rounds in every run seen).
-- The mode and policy sweep of the top-level list was run in full for SMT4
-  with ICOUNT and for SMT2 with ICOUNT and gating, both at seed 11, and for
-  one thread under round robin at seed 11 on the tests that differ there.
-  Every test passed but the listed ``tb_reset_ports``. The other mode and
-  policy pairs, and seeds 2 and 3 beyond the new tests, were not run.
+- The mode and policy sweep is incomplete (``doc/verification.rst``, Mode
+  and policy sweep, which lists what was not run). Before it, the whole
+  top-level list had run at seed 11 under four threads with ICOUNT and
+  under two threads with ICOUNT and gating, and the tests that follow the
+  settings under one thread with round robin. At seed 11 the other six
+  pairs ran 9 or 10 of the 19 tests that follow both settings, and the
+  long program tests did not run in them. At seeds 2 and 3 only the unit
+  tests, the four directed fault and ECALL tests in every pair, and most
+  tests that fix the mode under each policy ran. The tests that fix both
+  settings did not run at seeds 2 and 3. No failure was found but the
+  listed ``tb_reset_ports``.
+- The testbench takes a ``+MODE`` or ``+POLICY`` value that it does not
+  know as ``smt1`` or ``rr``, with no error, so a misspelt setting on the
+  make command line runs one thread under round robin and can pass.
 - Issue timing is checked at the ports for ALU and load dependents only.
 - The counters' 32-bit wrap is not exercised.
 - The tval of exceptions found by the front end is not compared, because

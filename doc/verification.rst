@@ -251,7 +251,8 @@ Tests
 The tests are in ``dv/tests/top.list``. Every test takes ``+MODE``
 (``smt1``, ``smt2``, ``smt4``) and ``+POLICY`` (``rr``, ``icount``,
 ``icount_gate``), which the testbench writes through APB after reset and
-before traffic. All active threads run their own copy of the program. Tests
+before traffic. A test that names its own mode or policy in the list keeps
+it (see Mode and policy sweep). All active threads run their own copy of the program. Tests
 marked random start the engine from a random two-state register state.
 
 .. list-table::
@@ -354,6 +355,168 @@ and must not be taken.
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
 log with QEMU's.
+
+Mode and policy sweep
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` passes ``+MODE`` and ``+POLICY`` to every top-level test
+after the plusargs of the test's own line, and passes neither to unit
+tests. The testbench reads both with ``$value$plusargs``, which returns the
+first match on the command line, so a mode or policy named in
+``dv/tests/top.list`` overrides make's. Of the 40 top-level tests, 19 follow
+both settings, 10 fix the mode and follow the policy, and 11 fix both.
+Every test, unit tests included, changes with ``SEED``, which seeds the
+simulator's random numbers and the random start state.
+
+The sweep ran each test alone, two at a time, with::
+
+   make test MODE=<mode> POLICY=<policy> SEED=<seed> JOBS=1 \
+     BUILD=build/sweep/s<seed>_<mode>_<policy> TEST_LISTS=<list>
+
+where the list holds the test's own line of ``top.list`` or ``unit.list``.
+Tests that fix the mode ran under ``MODE=smt4``, and unit tests under
+``MODE=smt1 POLICY=rr``, so each ran once for every setting it follows. One
+plain run of both lists (``make test MODE=smt1 POLICY=rr SEED=11 JOBS=2``)
+was stopped after its first 63 tests, to give its time to pairs not yet
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - mode
+     - policy
+     - tests
+     - passed
+     - failed
+   * - 11
+     - smt1
+     - rr
+     - the 59 unit tests, ``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``, ``tb_random_all`` (plain run, stopped)
+     - 63
+     - 0
+   * - 11
+     - smt1
+     - icount
+     - ``tb_random_all``, ``tb_random_ports``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 10
+     - 0
+   * - 11
+     - smt1
+     - icount_gate
+     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 9
+     - 0
+   * - 11
+     - smt2
+     - rr
+     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 9
+     - 0
+   * - 11
+     - smt2
+     - icount
+     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 9
+     - 0
+   * - 11
+     - smt4
+     - rr
+     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 9
+     - 0
+   * - 11
+     - smt4
+     - icount_gate
+     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 9
+     - 0
+   * - 2
+     - each of the three
+     - each of the three
+     - ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 36
+     - 0
+   * - 2
+     - own
+     - rr
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
+     - 9
+     - 1
+   * - 2
+     - own
+     - icount
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
+     - 9
+     - 1
+   * - 2
+     - own
+     - icount_gate
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
+     - 9
+     - 1
+   * - 2
+     - none
+     - none
+     - the 59 unit tests
+     - 59
+     - 0
+   * - 3
+     - each of the three
+     - each of the three
+     - ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
+     - 36
+     - 0
+   * - 3
+     - own
+     - rr
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
+     - 7
+     - 0
+   * - 3
+     - own
+     - icount
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
+     - 7
+     - 0
+   * - 3
+     - own
+     - icount_gate
+     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
+     - 6
+     - 0
+   * - 3
+     - none
+     - none
+     - the 59 unit tests
+     - 59
+     - 0
+
+In the table, own stands for the mode named in the test's line, and none
+for unit tests, which take no mode or policy. The failures are the listed
+known issue ``tb_reset_ports``, whose only errors were the known ones
+(nothing taken of thread 0's offer in the first cycle after reset, at
+cycles 705 and 1405).
+
+Not run in this sweep:
+
+- At seed 11, ``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``,
+  ``tb_intmix_miss``, ``tb_random_backpressure``, ``tb_burst_alu``,
+  ``tb_random_init``, ``tb_reset_traffic`` and ``tb_rob_fill`` in the six
+  pairs of mode and policy in the table other than one thread with round
+  robin, and ``tb_random_ports`` in five of them. The plain run under one
+  thread with round robin stopped before the other 36 top-level tests.
+- At seeds 2 and 3, 15 of the 19 tests that follow both settings, in every
+  pair. Only the four directed fault and ECALL tests ran there.
+- At seeds 2 and 3, the 11 tests that fix both settings.
+- At seed 3, ``tb_corner_released_kill``, ``tb_flush_commit`` and
+  ``tb_reset_ports`` under every policy, and ``tb_corner_cancel`` under
+  ICOUNT with gating.
+- The long runs of ``dv/tests/perf.list``.
+
+The sweep was cut to fit the time, on a machine shared with other jobs
+(load average 50 to 65 on eight cores), where one four-thread random test
+took 2.5 to 12 minutes.
 
 Gate-level runs
 ---------------
