@@ -171,9 +171,6 @@ Test gaps
   tests that fix the mode under each policy ran. The tests that fix both
   settings did not run at seeds 2 and 3. No failure was found but the
   listed ``tb_reset_ports``.
-- The testbench takes a ``+MODE`` or ``+POLICY`` value that it does not
-  know as ``smt1`` or ``rr``, with no error, so a misspelt setting on the
-  make command line runs one thread under round robin and can pass.
 - Issue timing is checked at the ports for ALU and load dependents only.
 - The unit testbenches of register read and the flush controller, and the
   execution-unit model of the top-level testbench, decide whether a kill

@@ -133,14 +133,16 @@ module tb;
     if (!$value$plusargs("POLICY=%s", policy_name)) policy_name = "rr";
     if (!$value$plusargs("COMMITLOG=%s", log_prefix)) log_prefix = "";
     case (mode_name)
+      "smt1": mode = MODE_SMT1;
       "smt2": mode = MODE_SMT2;
       "smt4": mode = MODE_SMT4;
-      default: mode = MODE_SMT1;
+      default: $fatal(1, "unknown +MODE=%s (smt1, smt2 or smt4)", mode_name);
     endcase
     case (policy_name)
+      "rr": policy = POLICY_RR;
       "icount": policy = POLICY_ICOUNT;
       "icount_gate": policy = POLICY_ICOUNT_GATE;
-      default: policy = POLICY_RR;
+      default: $fatal(1, "unknown +POLICY=%s (rr, icount or icount_gate)", policy_name);
     endcase
     thread_count = (mode == MODE_SMT4) ? 4 : (mode == MODE_SMT2) ? 2 : 1;
     if (thread_count > NUM_THREADS) thread_count = NUM_THREADS;
