@@ -32,32 +32,55 @@ module kv_flush_ctrl
   assign resolution[1] = wbus.wb[WB_P2];
 
   // The kill being broadcast filters this cycle's resolutions, because they
-  // may have left the branch unit before it saw the kill.
+  // may have left the branch unit before it saw the kill. Every thread's kill
+  // is compared and the thread id only selects the result.
   always_comb begin
     for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+      logic killed;
+      killed = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (resolution[i].tid == tid_t'(t) && is_killed(kill_q[t], resolution[i].rob)) begin
+          killed = 1'b1;
+        end
+      end
       resolution_live[i] = resolution[i].valid && resolution[i].br_valid
-                           && cfg.active[resolution[i].tid]
-                           && !is_killed(kill_q[resolution[i].tid], resolution[i].rob);
+                           && cfg.active[resolution[i].tid] && !killed;
       mispredict[i] = resolution_live[i] && resolution[i].br_mispredict;
       correct[i] = resolution_live[i] && !resolution[i].br_mispredict && resolution[i].ckpt_valid;
     end
   end
 
   // OLDEST EVENT PER THREAD
+  // The two resolutions are compared with each other straight from the
+  // buses, beside the kill filter, so neither the pick of the older
+  // mispredict nor the checkpoint free waits for a compare after a pick.
+  logic                   same_thread;
+  logic                   first_younger;  // port 0's branch is younger than port 1's
+  logic                   second_younger;
   logic [NUM_THREADS-1:0] head_event;
   logic [NUM_THREADS-1:0] branch_event;
   wb_t  [NUM_THREADS-1:0] oldest_branch;
 
+  assign same_thread    = resolution[0].tid == resolution[1].tid;
+  assign first_younger  = rob_younger(resolution[0].rob, resolution[1].rob);
+  assign second_younger = rob_younger(resolution[1].rob, resolution[0].rob);
+
+  // The pick between the two branches of a thread ignores the kill filter.
+  // A resolution removed by the kill is younger than every one of its thread
+  // that survives it, so the age compare alone already passes it over.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [NUM_BRANCH_PORTS-1:0] hit;
+      logic [NUM_BRANCH_PORTS-1:0] claim;  // before the kill filter
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
         hit[i] = mispredict[i] && resolution[i].tid == tid_t'(t);
+        claim[i] = resolution[i].valid && resolution[i].br_valid && resolution[i].br_mispredict
+                   && resolution[i].tid == tid_t'(t);
       end
       head_event[t] = cfg.active[t]
                       && (commit.head_exc[t] || commit.head_refetch[t] || commit.head_irq[t]);
       branch_event[t] = |hit;
-      if (hit[1] && (!hit[0] || rob_younger(resolution[0].rob, resolution[1].rob))) begin
+      if (claim[1] && (!claim[0] || first_younger)) begin
         oldest_branch[t] = resolution[1];
       end else begin
         oldest_branch[t] = resolution[0];
@@ -116,16 +139,19 @@ module kv_flush_ctrl
 
   // CHECKPOINT FREES
   // A correct resolution in the range of the kill decided this cycle is not
-  // freed here, because the restore in the next cycle frees it already.
+  // freed here, because the restore in the next cycle frees it already. A
+  // correct resolution is no mispredict itself, so only a mispredict of the
+  // same thread on the other port can kill it.
   logic     [NUM_BRANCH_PORTS-1:0] free_d;
   ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_d;
+  logic     [NUM_BRANCH_PORTS-1:0] behind_other;  // younger than a mispredict on the other port
+
+  assign behind_other[0] = mispredict[1] && same_thread && first_younger;
+  assign behind_other[1] = mispredict[0] && same_thread && second_younger;
 
   always_comb begin
     for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
-      tid_t tid;
-      tid = resolution[i].tid;
-      free_d[i] = correct[i] && !head_event[tid] &&
-          !(branch_event[tid] && rob_younger(resolution[i].rob, oldest_branch[tid].rob));
+      free_d[i] = correct[i] && !head_event[resolution[i].tid] && !behind_other[i];
       free_id_d[i] = free_d[i] ? resolution[i].ckpt : '0;
     end
   end
