@@ -17,8 +17,9 @@ module kv_rob
 
   localparam int unsigned COMPLETIONS = NUM_WB + 1;  // writeback buses and store completion
   localparam int unsigned ST_DONE_SRC = NUM_WB;
-  localparam int unsigned HEAD_PORT = WIDTH;  // first payload read port of the heads
-  localparam int unsigned READ_PORTS = WIDTH + NUM_THREADS;
+  localparam int unsigned SECOND_PORT = WIDTH;  // first payload read port of the second thread
+  localparam int unsigned HEAD_PORT = 2 * WIDTH;  // first payload read port of the heads
+  localparam int unsigned READ_PORTS = 2 * WIDTH + NUM_THREADS;
   localparam int unsigned STORES_PER_CYCLE = 2;
   localparam int unsigned OUTSTANDING_W = SQ_ID_W + 1;
 
@@ -37,7 +38,6 @@ module kv_rob
     logic            is_load;
     logic            is_store;
     lq_id_t          lq_id;
-    sq_id_t          sq_id;
   } payload_t;
 
   typedef struct packed {
@@ -87,11 +87,13 @@ module kv_rob
   rob_id_t    [NUM_THREADS-1:0] tail_q;
   rob_count_t [NUM_THREADS-1:0] occupancy;
   rob_id_t    [NUM_THREADS-1:0] head_id;  // absolute id of each head
+  rob_id_t    [NUM_THREADS-1:0] tail_id;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       occupancy[t] = ptr_distance(head_q[t], tail_q[t], part_size);
       head_id[t]   = {head_q[t][ROB_IDX_W], part_base[t] | head_q[t][ROB_IDX_W-1:0]};
+      tail_id[t]   = {tail_q[t][ROB_IDX_W], part_base[t] | tail_q[t][ROB_IDX_W-1:0]};
     end
   end
 
@@ -144,7 +146,6 @@ module kv_rob
       ds_payload[i].is_load = ds_load[i];
       ds_payload[i].is_store = ds_store[i];
       ds_payload[i].lq_id = ds_in.slot[i].lq_id;
-      ds_payload[i].sq_id = ds_in.slot[i].sq_id;
 
       if (ds_write[i]) begin
         ds_count[ds_in.slot[i].tid] = ds_count[ds_in.slot[i].tid] + take_t'(1);
@@ -215,6 +216,36 @@ module kv_rob
     end
   end
 
+  // The entries named by the event flops are decoded as they are loaded, so
+  // the check for a pending exception at a head is a read like the flags.
+  // Events of the active threads land in disjoint partitions, and only a
+  // live entry completes, so the index and wrap bit name the entry alone.
+  logic [ROB_ENTRIES-1:0] pending_d;
+  logic [ROB_ENTRIES-1:0] pending_wrap_d;
+  logic [ROB_ENTRIES-1:0] pending_q;  // named by an exception in the event flops
+  logic [ROB_ENTRIES-1:0] pending_wrap_q;
+
+  always_comb begin
+    pending_d = '0;
+    pending_wrap_d = '0;
+    for (int s = 0; s < COMPLETIONS; s++) begin
+      if (fault_event_d[s].valid) begin
+        pending_d[fault_event_d[s].rob[ROB_IDX_W-1:0]] = 1'b1;
+        pending_wrap_d[fault_event_d[s].rob[ROB_IDX_W-1:0]] = fault_event_d[s].rob[ROB_IDX_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      pending_wrap_q <= '0;
+    end else begin
+      pending_q <= pending_d;
+      pending_wrap_q <= pending_wrap_d;
+    end
+  end
+
   // Entries killed in this cycle may still be marked here. They lie past the
   // new tail, and dispatch rewrites every flag before they are used again.
   // The class flags repeat payload fields, so the commit counts need no
@@ -257,16 +288,14 @@ module kv_rob
   // Events of the last cycle are filtered by the kill of their own cycle and
   // by the kill of this one. The oldest survivor of a thread replaces the
   // record when it is older. A dispatch fault is younger than everything
-  // already in flight, so it only fills an empty record.
-  logic   [COMPLETIONS-1:0]                  event_live;
+  // already in flight, so it only fills an empty record. Every age compare,
+  // including the one against the record, is made on the flopped events
+  // before the pick, so the pick drives only the record mux.
   logic   [COMPLETIONS-1:0][COMPLETIONS-1:0] event_older;
   fault_t [NUM_THREADS-1:0]                  fault_rec_d;
 
   always_comb begin
     for (int s = 0; s < COMPLETIONS; s++) begin
-      event_live[s] = fault_event_q[s].valid &&
-          !is_killed(kill_q[fault_event_q[s].tid], fault_event_q[s].rob) &&
-          !is_killed(flush.kill[fault_event_q[s].tid], fault_event_q[s].rob);
       for (int r = 0; r < COMPLETIONS; r++) begin
         if (r < s) begin
           event_older[s][r] = rob_younger(fault_event_q[r].rob, fault_event_q[s].rob);
@@ -277,17 +306,22 @@ module kv_rob
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic   [COMPLETIONS-1:0] mine;
-      logic                     rec_live;
-      logic                     found;
-      fault_t                   oldest;
+      logic [COMPLETIONS-1:0] mine;
+      logic [COMPLETIONS-1:0] beats_rec;  // older than the record
+      logic [COMPLETIONS-1:0] take_event;
+      logic                   rec_live;
+      logic                   found;
+      logic                   keep_rec;
 
+      rec_live = fault_rec_q[t].valid && !is_killed(flush.kill[t], fault_rec_q[t].rob);
       for (int s = 0; s < COMPLETIONS; s++) begin
-        mine[s] = event_live[s] && fault_event_q[s].tid == tid_t'(t);
+        mine[s] = fault_event_q[s].valid && fault_event_q[s].tid == tid_t'(t) &&
+            !is_killed(kill_q[t], fault_event_q[s].rob) &&
+            !is_killed(flush.kill[t], fault_event_q[s].rob);
+        beats_rec[s] = !rec_live || rob_younger(fault_rec_q[t].rob, fault_event_q[s].rob);
       end
 
-      found  = 1'b0;
-      oldest = '0;
+      found = |mine;
       for (int s = 0; s < COMPLETIONS; s++) begin
         logic wins;
         wins = mine[s];
@@ -296,20 +330,21 @@ module kv_rob
             wins = 1'b0;
           end
         end
-        if (wins) begin
-          found  = 1'b1;
-          oldest = oldest | fault_event_q[s];
+        take_event[s] = wins && beats_rec[s];
+      end
+      keep_rec = rec_live && !(|take_event);
+
+      fault_rec_d[t] = '0;
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        if (take_event[s]) begin
+          fault_rec_d[t] = fault_rec_d[t] | fault_event_q[s];
         end
       end
-
-      rec_live = fault_rec_q[t].valid && !is_killed(flush.kill[t], fault_rec_q[t].rob);
-
-      if (found && (!rec_live || rob_younger(fault_rec_q[t].rob, oldest.rob))) begin
-        fault_rec_d[t] = oldest;
-      end else if (rec_live) begin
-        fault_rec_d[t] = fault_rec_q[t];
-      end else begin
-        fault_rec_d[t] = ds_fault_rec[t];
+      if (keep_rec) begin
+        fault_rec_d[t] = fault_rec_d[t] | fault_rec_q[t];
+      end
+      if (!rec_live && !found) begin
+        fault_rec_d[t] = fault_rec_d[t] | ds_fault_rec[t];
       end
     end
   end
@@ -341,6 +376,7 @@ module kv_rob
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_load;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_int;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
+  sq_id_t  [NUM_THREADS-1:0][WIDTH-1:0] win_sq;
   store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
 
   always_comb begin
@@ -354,17 +390,35 @@ module kv_rob
     end
   end
 
+  // A window entry is valid when neither it nor an earlier one is the tail.
+  // Comparing ids from flops keeps the occupancy's subtract and add behind
+  // the partition size out of the commit take. The window is stale in the
+  // cycle after a repartition, when every thread is empty, so it is held
+  // invalid then.
+  logic repartition_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repartition_q <= 1'b0;
+    end else begin
+      repartition_q <= cfg.repartition;
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic         prefix_ok;
+      logic         before_tail;
       store_count_t stores;
       prefix_ok = 1'b1;
+      before_tail = !repartition_q;
       stores = '0;
       for (int k = 0; k < WIDTH; k++) begin
         rob_idx_t idx;
         idx = win_q[t][k][ROB_IDX_W-1:0];
         win_id[t][k] = win_q[t][k];
-        win_valid[t][k] = occupancy[t] > rob_count_t'(k);
+        before_tail = before_tail && win_q[t][k] != tail_id[t];
+        win_valid[t][k] = before_tail;
         win_store[t][k] = store_q[idx];
         win_load[t][k] = load_q[idx];
         win_int[t][k] = int_dst_q[idx];
@@ -379,6 +433,42 @@ module kv_rob
       end
     end
   end
+
+  // STORE IDS
+  // Store ids are kept apart from the payload and read at the window, so a
+  // store release waits for the commit take but not for a payload read
+  // behind it.
+  rob_idx_t [            WIDTH-1:0] sq_waddr;
+  sq_id_t   [            WIDTH-1:0] sq_wdata;
+  rob_idx_t [NUM_THREADS*WIDTH-1:0] sq_raddr;
+  sq_id_t   [NUM_THREADS*WIDTH-1:0] sq_rdata;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      sq_waddr[i] = ds_in.slot[i].rob[ROB_IDX_W-1:0];
+      sq_wdata[i] = ds_in.slot[i].sq_id;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        sq_raddr[t*WIDTH+k] = win_q[t][k][ROB_IDX_W-1:0];
+        win_sq[t][k] = sq_rdata[t*WIDTH+k];
+      end
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH(ROB_ENTRIES),
+      .DATA_W(SQ_ID_W),
+      .WRITE_PORTS(WIDTH),
+      .READ_PORTS(NUM_THREADS * WIDTH)
+  ) u_store_id (
+      .clk(clk),
+      .we(ds_write),
+      .waddr(sq_waddr),
+      .wdata(sq_wdata),
+      .raddr(sq_raddr),
+      .rdata(sq_rdata)
+  );
 
   // HEAD EVENTS
   // An exception still in the event flops blocks an interrupt at the head,
@@ -396,13 +486,7 @@ module kv_rob
       idx = win_id[t][0][ROB_IDX_W-1:0];
       // A kill cannot remove an event at a head that is still valid and not
       // restoring, so the pending check skips the kill compares.
-      head_pending[t] = 1'b0;
-      for (int s = 0; s < COMPLETIONS; s++) begin
-        if (fault_event_q[s].valid && fault_event_q[s].tid == tid_t'(t)
-            && fault_event_q[s].rob == head_id[t]) begin
-          head_pending[t] = 1'b1;
-        end
-      end
+      head_pending[t] = pending_q[idx] && pending_wrap_q[idx] == win_id[t][0][ROB_IDX_W];
       restore[t] = flush.kill[t].valid;
       head_valid[t] = win_valid[t][0];
       head_refetch[t] = !restore[t] && head_valid[t] && viol_q[idx];
@@ -520,25 +604,34 @@ module kv_rob
 
   typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
   typedef logic [WIN_VIEW-1:0] flag_view_t;
+  typedef sq_id_t [WIN_VIEW-1:0] sq_view_t;
 
   win_view_t              second_win;
   flag_view_t             second_store;
+  sq_view_t               second_sq;
   logic       [WIDTH-1:0] slot_valid;
   tid_t       [WIDTH-1:0] slot_tid;
   rob_id_t    [WIDTH-1:0] slot_id;
   logic       [WIDTH-1:0] slot_store;
+  sq_id_t     [WIDTH-1:0] slot_sq;
+  logic       [WIDTH-1:0] slot_second;  // slot holds the second thread
+  logic       [WIDTH-1:0][SLOT_W-1:0] slot_offset;  // its place in that window
 
   assign second_win   = win_view_t'(win_id[second]);
   assign second_store = flag_view_t'(win_store[second]);
+  assign second_sq    = sq_view_t'(win_sq[second]);
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       take_t second_k;
       second_k = take_t'(i) - first_take;
+      slot_second[i] = take_t'(i) >= first_take;
+      slot_offset[i] = second_k[SLOT_W-1:0];
       slot_valid[i] = 1'b0;
       slot_tid[i] = first;
       slot_id[i] = win_id[first][i];
       slot_store[i] = win_store[first][i];
+      slot_sq[i] = win_sq[first][i];
       if (take_t'(i) < first_take) begin
         slot_valid[i] = 1'b1;
       end else if (second_k < second_take) begin
@@ -546,22 +639,39 @@ module kv_rob
         slot_tid[i] = second;
         slot_id[i] = second_win[second_k[SLOT_W-1:0]];
         slot_store[i] = second_store[second_k[SLOT_W-1:0]];
+        slot_sq[i] = second_sq[second_k[SLOT_W-1:0]];
       end
     end
   end
 
   // PAYLOAD
-  rob_idx_t [     WIDTH-1:0] payload_waddr;
-  rob_idx_t [READ_PORTS-1:0] payload_raddr;
-  payload_t [READ_PORTS-1:0] payload_rdata;
+  // The whole window of both picked threads is read, so the read address
+  // waits only for the thread pick and the commit take selects after the
+  // read.
+  typedef payload_t [WIN_VIEW-1:0] payload_view_t;
+
+  rob_idx_t      [     WIDTH-1:0] payload_waddr;
+  rob_idx_t      [READ_PORTS-1:0] payload_raddr;
+  payload_t      [READ_PORTS-1:0] payload_rdata;
+  payload_view_t                  second_payload;
+  payload_t      [     WIDTH-1:0] slot_payload;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       payload_waddr[i] = ds_in.slot[i].rob[ROB_IDX_W-1:0];
-      payload_raddr[i] = slot_id[i][ROB_IDX_W-1:0];
+      payload_raddr[i] = win_id[first][i][ROB_IDX_W-1:0];
+      payload_raddr[SECOND_PORT+i] = win_id[second][i][ROB_IDX_W-1:0];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       payload_raddr[HEAD_PORT+t] = head_id[t][ROB_IDX_W-1:0];
+    end
+  end
+
+  assign second_payload = payload_view_t'(payload_rdata[SECOND_PORT+:WIDTH]);
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      slot_payload[i] = slot_second[i] ? second_payload[slot_offset[i]] : payload_rdata[i];
     end
   end
 
@@ -593,22 +703,22 @@ module kv_rob
         cm[i].valid = 1'b1;
         cm[i].tid = slot_tid[i];
         cm[i].rob = slot_id[i];
-        cm[i].pc = payload_rdata[i].pc;
-        cm[i].dst_valid = payload_rdata[i].dst_valid;
-        cm[i].dst_class = payload_rdata[i].dst_class;
-        cm[i].dst_areg = payload_rdata[i].dst_areg;
-        cm[i].dst_tag = payload_rdata[i].dst_tag;
-        cm[i].is_load = payload_rdata[i].is_load;
-        cm[i].is_store = payload_rdata[i].is_store;
-        cm[i].lq_id = payload_rdata[i].lq_id;
-        cm[i].sq_id = payload_rdata[i].sq_id;
-        commit.old_tag[i] = payload_rdata[i].old_tag;
+        cm[i].pc = slot_payload[i].pc;
+        cm[i].dst_valid = slot_payload[i].dst_valid;
+        cm[i].dst_class = slot_payload[i].dst_class;
+        cm[i].dst_areg = slot_payload[i].dst_areg;
+        cm[i].dst_tag = slot_payload[i].dst_tag;
+        cm[i].is_load = slot_payload[i].is_load;
+        cm[i].is_store = slot_payload[i].is_store;
+        cm[i].lq_id = slot_payload[i].lq_id;
+        cm[i].sq_id = slot_sq[i];
+        commit.old_tag[i] = slot_payload[i].old_tag;
       end
     end
   end
 
-  // Counts and release slots come from the class flags, so only the release
-  // payload fields wait for the payload read.
+  // Counts, release slots and release fields come from the class flags and
+  // the window, so no release waits for the payload read.
   logic [NUM_STORE_RELEASE-1:0][WIDTH-1:0] release_hot;  // slot of each release
 
   always_comb begin
@@ -650,7 +760,7 @@ module kv_rob
         if (release_hot[j][i]) begin
           release_d[j].tid   = release_d[j].tid | cm[i].tid;
           release_d[j].rob   = release_d[j].rob | cm[i].rob;
-          release_d[j].sq_id = release_d[j].sq_id | cm[i].sq_id;
+          release_d[j].sq_id = release_d[j].sq_id | slot_sq[i];
         end
       end
     end
@@ -713,9 +823,16 @@ module kv_rob
     end
   end
 
+  // The window leaves reset at the head of the reset partition.
+  localparam part_t RESET_PART = mode_partition(MODE_SMT1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      win_q <= '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < WIDTH; k++) begin
+          win_q[t][k] <= {1'b0, RESET_PART.rob_base[t][ROB_IDX_W-1:0] | ROB_IDX_W'(k)};
+        end
+      end
     end else begin
       win_q <= win_d;
     end

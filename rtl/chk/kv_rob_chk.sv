@@ -22,6 +22,7 @@ module kv_rob_chk
     input rob_id_t     [      NUM_THREADS-1:0]                  head_id,
     input rob_id_t     [      NUM_THREADS-1:0]                  tail_q,
     input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0] occupancy,
+    input rob_id_t     [      NUM_THREADS-1:0][      WIDTH-1:0] win_q,
     input logic        [      ROB_ENTRIES-1:0]                  done_q,
     input logic        [      ROB_ENTRIES-1:0]                  fault_q,
     input logic        [      ROB_ENTRIES-1:0]                  viol_q
@@ -185,6 +186,37 @@ module kv_rob_chk
     end
   end
 
+  // COMMIT WINDOW
+  // The window registers hold the ids of the six entries from each head. In
+  // the cycle after a repartition they still hold the old window, and every
+  // thread must be empty then.
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_expected;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        logic [ROB_IDX_W:0] sum;
+        sum = {1'b0, head_id[t][ROB_IDX_W-1:0] & part_mask} + (ROB_IDX_W + 1)'(k);
+        win_expected[t][k][ROB_IDX_W] = head_id[t][ROB_IDX_W] ^ (|(sum & ~{1'b0, part_mask}));
+        win_expected[t][k][ROB_IDX_W-1:0] = part_base[t] | (sum[ROB_IDX_W-1:0] & part_mask);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_win
+    for (genvar k = 0; k < WIDTH; k++) begin : g_slot
+      a_win_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !$past(repartition) |-> win_q[t][k] == win_expected[t][k])
+      else $error("window slot %0d of thread %0d is not at head + %0d", k, t, k);
+    end
+
+    a_win_stale_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(repartition) |-> occupancy[t] == '0)
+    else $error("thread %0d is not empty in the cycle after a repartition", t);
+  end
+
   // STORE RELEASE
   int unsigned stores;
 
@@ -245,6 +277,7 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .head_id(head_id),
     .tail_q(tail_q),
     .occupancy(occupancy),
+    .win_q(win_q),
     .done_q(done_q),
     .fault_q(fault_q),
     .viol_q(viol_q)
