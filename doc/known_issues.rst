@@ -52,15 +52,27 @@ Timing and layout
   -171.8 ps memory), the reorder buffer's exception record (-347.5 ps) and
   the flush controller's free checkpoint id (-164.5 ps). The CAM lookups
   (+1,337.3 ps and +1,282.5 ps) and writeback to operand (+750.5 ps) meet
-  the clock (``doc/implementation.rst``).
+  the clock (``doc/implementation.rst``). The exception record and the
+  checkpoint free have been restructured since. In unit synthesis the
+  worst paths into them now have +228.1 ps and +348.1 ps (+70.9 ps and
+  +46.3 ps before), and the flush controller meets the clock by 63.2 ps
+  (46.3 ps before). The full-size run has not been repeated.
 - In unit synthesis (each unit alone with registered inputs and outputs,
   run with the project's synthesis script), two units still miss
-  2,778 ps: the reorder buffer by 166.7 ps (store id read from the payload
-  after the commit take, 51 levels) and thread select by up to 233.9 ps on
-  its ``grant``, ``stall`` and ``alloc_state`` outputs, while its
-  registers (+39.3 ps) and ``fe_take`` (+69.9 ps) meet the clock. Thread
-  select's slack moved by about 150 ps between runs of equal logic, so it
-  has no margin.
+  2,778 ps: the reorder buffer by 44.2 ps and thread select by up to
+  233.9 ps on its ``grant``, ``stall`` and ``alloc_state`` outputs, while
+  its registers (+39.3 ps) and ``fe_take`` (+69.9 ps) meet the clock.
+  Thread select's slack moved by about 150 ps between runs of equal logic,
+  so it has no margin.
+- The reorder buffer and the flush controller were measured with their
+  writeback inputs at the engine's arrival times and every other input and
+  output registered. The reorder buffer's store releases and commit slots
+  no longer wait for a payload read behind the commit take, and they meet
+  the clock (+112.9 ps and +162.4 ps, against -17.1 ps and +40.8 ps
+  before). The commit take into the head and window registers now misses
+  by 44.2 ps (42 levels) and into the commit counts by 29.2 ps. Before
+  the change these paths had +134.5 ps and +180.4 ps with more levels (46
+  and 45). The unit grew from 354,109 to 442,039 cells.
 - The layout of the reduced configuration (``make pnr``) was not run again
   after the restructuring. The last layout, of the old RTL, failed on
   setup and hold slack (``doc/implementation.rst``).
@@ -128,8 +140,19 @@ Design weaknesses
 - ``kv_sched_core`` holds about 620 lines of logic, a little past the
   600 at which a file is split.
 - The reorder buffer's commit window registers are not reloaded at a
-  repartition. This relies on the engine being drained, and no assertion
-  checks that the window equals the head.
+  repartition, and the window is held invalid in the cycle after it. This
+  relies on every thread being empty in that cycle. The reorder buffer's
+  checker asserts it, and asserts that the window equals the head in every
+  other cycle.
+- The flush controller picks the older of two mispredicts of one thread
+  before filtering them by the kill of the cycle. This relies on a killed
+  resolution being younger than every surviving one of its thread, which
+  the flush checker asserts in simulation only.
+- The reorder buffer's check for an exception pending at a head reads a
+  per-entry bit by the head's index and wrap bit, without the thread id.
+  This relies on the active threads' partitions being disjoint and on
+  completions reaching live entries only, which the reorder buffer's
+  checker asserts for every completion.
 - The reorder buffer assumes a thread's queue holds at least six entries,
   so four-thread mode is not supported in the formal configuration (four
   entries a thread).

@@ -324,6 +324,15 @@ redirect and trap ports. Every unit then:
 TS takes nothing from a thread in its restore cycle and puts it first in
 R+2. The reorder buffer does not commit the thread in the restore cycle.
 
+The two branch resolutions of a cycle are compared with each other, and
+each with every thread's kill, in parallel from the writeback inputs.
+Between two mispredicts of one thread the older is taken by the compare
+made before the kill filter, because a resolution removed by the kill is
+always younger than one of its thread that survives it. The flush checker
+asserts that every restore names the oldest live mispredict. A correct
+resolution frees its checkpoint unless its thread has a head event or a
+mispredict of the same thread on the other port is older.
+
 Commit
 ------
 
@@ -336,3 +345,26 @@ completion with an exception marks its entry done one cycle after the
 writeback, to keep the age compare of the exception record off the late
 writeback inputs, so an interrupt at that head is held off in between. The
 reorder buffer raises no head event for a thread in its restore cycle.
+
+The exception record of each thread is updated from the completions
+flopped in the previous cycle. Every flopped event is compared with every
+other one and with the record at the same time, and only the pick of the
+oldest event that is older than the record drives the record multiplexer.
+The entries named by the event flops are also decoded into a bit per entry
+as the flops are loaded, and each head reads its bit with its flags to hold
+off an interrupt.
+
+The ids of the six entries from each head are registers (``win_q``), so
+the flag reads of the commit window start at flops. An entry of the window
+is valid when neither it nor an earlier one equals the tail, which needs
+no occupancy count. The window registers are not reloaded at a
+repartition. Every thread is empty in the cycle after it, the window is
+held invalid in that cycle, and it follows the cleared head from then on.
+The reorder buffer's checker asserts that the window equals the head in
+every other cycle, and that every thread is empty in that one.
+
+The payload is read at the whole window of both threads picked for commit,
+so the read address waits only for the pick, and the commit take selects
+the slots after the read. Store ids are held in an array of their own
+beside the payload and read at every thread's window, so the store
+releases do not wait for the pick either.
