@@ -25,7 +25,10 @@ module kv_formal_rename
     input logic     [     NUM_THREADS-1:0] flush_all,
     input ckpt_id_t [     NUM_THREADS-1:0] flush_ckpt,
     input logic     [NUM_BRANCH_PORTS-1:0] resolve_valid,
-    input ckpt_id_t [NUM_BRANCH_PORTS-1:0] resolve_ckpt
+    input ckpt_id_t [NUM_BRANCH_PORTS-1:0] resolve_ckpt,
+
+    // QUEUE POSITION AT RESET
+    input logic [NUM_THREADS-1:0][$clog2(ROB_ENTRIES / NUM_THREADS):0] start_position
 );
 
   localparam int unsigned QUEUE = ROB_ENTRIES / NUM_THREADS;  // reorder buffer queue per thread
@@ -441,11 +444,14 @@ module kv_formal_rename
   end
 
   // MODEL UPDATE
+  // The units order ids only relative to their own thread's kill id, so a
+  // free start position relabels the ids without losing a trace, and lets a
+  // short run cross the wrap of the queue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_q <= '0;
-      dispatched_q <= '0;
-      tail_q <= '0;
+      head_q <= start_position;
+      dispatched_q <= start_position;
+      tail_q <= start_position;
       ckpt_live_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -664,6 +670,56 @@ module kv_formal_rename
       c_full_flush : cover (kill_valid[1] && flush_all[1]);
       c_commit_dst : cover (u_commit_if.cm[0].valid && u_commit_if.cm[0].dst_valid);
       c_tag_reuse : cover (int'(int_taken_q) > INT_PREGS - NUM_THREADS * ARCH_REGS);
+    end
+  end
+
+  // Events on ids that straddle the wrap of a thread's queue
+  function automatic logic straddles(input seq_t first, input seq_t count);
+    return int'(first[QUEUE_W-1:0]) + int'(count) > QUEUE;
+  endfunction
+
+  logic [NUM_THREADS-1:0] wrap_commit;
+  logic [NUM_THREADS-1:0] wrap_restore;
+  logic [NUM_THREADS-1:0] wrap_flush;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      wrap_commit[t] = rst_n && straddles(head_q[t], seq_t'(retire_count[t]));
+      wrap_restore[t] = kill_valid[t] && !flush_all[t] &&
+          straddles(kill_seq[t], tail_q[t] - kill_seq[t]);
+      wrap_flush[t] = kill_valid[t] && flush_all[t] && straddles(head_q[t], in_rob[t]);
+    end
+  end
+
+  // One thread commits across its wrap, then restores, then flushes micro-ops past DS.
+  logic [NUM_THREADS-1:0] wrap_committed_q;
+  logic [NUM_THREADS-1:0] wrap_restored_q;
+  logic [NUM_THREADS-1:0] restore_now;
+  logic [NUM_THREADS-1:0] flush_dispatched;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      restore_now[t] = kill_valid[t] && !flush_all[t];
+      flush_dispatched[t] = kill_valid[t] && flush_all[t] && (in_rob[t] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrap_committed_q <= '0;
+      wrap_restored_q <= '0;
+    end else begin
+      wrap_committed_q <= wrap_committed_q | wrap_commit;
+      wrap_restored_q <= wrap_restored_q | (restore_now & wrap_committed_q);
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_wrap
+    always_comb begin
+      c_wrap_commit : cover (wrap_commit[t]);
+      c_wrap_restore : cover (wrap_restore[t]);
+      c_wrap_flush : cover (wrap_flush[t]);
+      c_wrap_sequence : cover (wrap_restored_q[t] && flush_dispatched[t]);
     end
   end
 
