@@ -129,27 +129,27 @@ $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=8 $< $@
 
 # FORMAL PROOFS
-# Tasks run in waves of at most three solver processes: the induction task
-# takes two (base case and step), every other task one. The induction task
-# has not closed yet, so it runs apart from CI (make formal-induction).
-FORMAL_WAVES := names,classes,names_narrow classes_narrow,reach
+# FORMAL_JOBS tasks run at a time, each one solver process. The induction
+# task takes two (base case and step), so it runs alone, apart from CI,
+# because its step has not closed (make formal-induction).
+FORMAL_TASKS := classes names classes_narrow names_narrow reach reach_narrow
+FORMAL_JOBS  := 2
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal-induction:
-	$(MAKE) formal FORMAL_WAVES=prove
+	$(MAKE) formal FORMAL_TASKS=prove FORMAL_JOBS=1
 
 formal:
 	mkdir -p $(FORMAL_DIR)
+	cd $(FORMAL_DIR) && rm -f $(addsuffix .rc,$(FORMAL_TASKS)) $(addsuffix .log,$(FORMAL_TASKS))
+	echo $(FORMAL_TASKS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I {} sh -c \
+	  'cd formal && sby -f kv_rename_inv.sby {} -d $(FORMAL_DIR)/{} \
+	   > $(FORMAL_DIR)/{}.log 2>&1; echo $$? > $(FORMAL_DIR)/{}.rc'
 	status=0; \
-	for wave in $(FORMAL_WAVES); do \
-	  for task in $$(echo $$wave | tr , ' '); do \
-	    (cd formal && sby -f kv_rename_inv.sby $$task -d $(FORMAL_DIR)/$$task \
-	      > $(FORMAL_DIR)/$$task.log 2>&1; echo $$? > $(FORMAL_DIR)/$$task.rc) & \
-	  done; wait; \
-	done; \
-	for task in $$(echo $(FORMAL_WAVES) | tr , ' '); do \
-	  rc=$$(cat $(FORMAL_DIR)/$$task.rc); tail -n 1 $(FORMAL_DIR)/$$task.log; \
-	  grep -h 'summary: engine_0' $(FORMAL_DIR)/$$task.log; \
+	for task in $(FORMAL_TASKS); do \
+	  rc=$$(cat $(FORMAL_DIR)/$$task.rc 2>/dev/null || echo missing); \
+	  tail -n 1 $(FORMAL_DIR)/$$task.log; \
+	  grep -h 'summary: engine_0\|summary: Elapsed' $(FORMAL_DIR)/$$task.log; \
 	  if [ "$$rc" != 0 ] || ! tail -n 1 $(FORMAL_DIR)/$$task.log | grep -q 'DONE (PASS'; then \
 	    echo "formal task $$task did not pass (status $$rc)"; status=1; \
 	  fi; \

@@ -7,6 +7,7 @@ classes: bmc full plain
 names_narrow: bmc names narrow
 classes_narrow: bmc classes narrow
 reach: plain
+reach_narrow: narrow
 
 [options]
 prove: mode prove
@@ -19,6 +20,8 @@ names_narrow: depth 8
 classes_narrow: depth 7
 reach: mode cover
 reach: depth 9
+reach_narrow: mode cover
+reach_narrow: depth 6
 timeout 3600
 
 [engines]
@@ -26,6 +29,7 @@ prove: smtbmc yices
 split: smtbmc yices
 bmc: smtbmc bitwuzla
 reach: smtbmc bitwuzla
+reach_narrow: smtbmc bitwuzla
 
 [script]
 split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
@@ -35,6 +39,8 @@ prep -top kv_formal_rename
 names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* %d
 classes: chformal -assert -remove t:$check kv_formal_rename/*a_free_* kv_formal_rename/*a_mapped_* kv_formal_rename/*a_classified* kv_formal_rename/*a_awaiting_* kv_formal_rename/*a_ds_order* kv_formal_rename/*pop_in_queue* %u %u %u %u %u %d
 reach: chformal -assert -remove
+reach_narrow: chformal -assert -remove
+reach_narrow: chformal -cover -remove t:$check kv_formal_rename/*c_wrap_commit* kv_formal_rename/*c_wrap_restore* kv_formal_rename/*c_wrap_flush* %u %u %d
 split_snapshot: chformal -assert -remove t:$check kv_formal_rename/*a_snapshot* %d
 split_rest: chformal -assert -remove kv_formal_rename/*a_snapshot*
 
