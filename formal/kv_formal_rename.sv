@@ -678,16 +678,38 @@ module kv_formal_rename
     return int'(first[QUEUE_W-1:0]) + int'(count) > QUEUE;
   endfunction
 
+  // Each event must also release a register past DS.
+  logic [NUM_THREADS-1:0] commit_dst;
+  logic [NUM_THREADS-1:0] restore_dst;
+  logic [NUM_THREADS-1:0] flush_dst;
   logic [NUM_THREADS-1:0] wrap_commit;
   logic [NUM_THREADS-1:0] wrap_restore;
   logic [NUM_THREADS-1:0] wrap_flush;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      wrap_commit[t] = rst_n && straddles(head_q[t], seq_t'(retire_count[t]));
-      wrap_restore[t] = kill_valid[t] && !flush_all[t] &&
+      commit_dst[t]  = 1'b0;
+      restore_dst[t] = 1'b0;
+      flush_dst[t]   = 1'b0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (u_commit_if.cm[i].valid && (u_commit_if.cm[i].tid == tid_t'(t)) &&
+            u_commit_if.cm[i].dst_valid) begin
+          commit_dst[t] = 1'b1;
+        end
+      end
+      for (int k = 0; k < QUEUE; k++) begin
+        if (held_valid[t][k]) begin
+          flush_dst[t] = 1'b1;
+          if (seq_t'(k) > kill_seq[t] - head_q[t]) begin
+            restore_dst[t] = 1'b1;
+          end
+        end
+      end
+      wrap_commit[t] = rst_n && commit_dst[t] && straddles(head_q[t], seq_t'(retire_count[t]));
+      wrap_restore[t] = kill_valid[t] && !flush_all[t] && restore_dst[t] &&
           straddles(kill_seq[t], tail_q[t] - kill_seq[t]);
-      wrap_flush[t] = kill_valid[t] && flush_all[t] && straddles(head_q[t], in_rob[t]);
+      wrap_flush[t] = kill_valid[t] && flush_all[t] && flush_dst[t] &&
+          straddles(head_q[t], in_rob[t]);
     end
   end
 
