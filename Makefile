@@ -20,7 +20,7 @@ export KV_DEFINE_OPT   = $(SIM_DEFINE_OPT)
 export KV_ELAB_OPT     = $(SIM_ELAB_OPT)
 export KV_RANDOM_INIT  = $(call SIM_RANDOM_INIT,{seed},{module})
 
-.PHONY: all ci lint format test elab spike spike-all perf model formal formal-induction mutants coverage gls sw tool-versions tools-present clean
+.PHONY: all ci lint format test elab spike spike-all perf model formal formal-induction formal-deep mutants coverage gls sw tool-versions tools-present clean
 
 all: ci
 
@@ -138,6 +138,10 @@ FORMAL_DIR   := $(abspath $(BUILD))/formal
 
 formal-induction:
 	$(MAKE) formal FORMAL_TASKS=prove FORMAL_JOBS=1
+
+# One cycle deeper than CI for the first invariant, kept out of CI for time
+formal-deep:
+	$(MAKE) formal FORMAL_TASKS=classes_narrow_deep
 
 formal:
 	mkdir -p $(FORMAL_DIR)

@@ -6,6 +6,7 @@ names: bmc full plain
 classes: bmc full plain
 names_narrow: bmc names narrow
 classes_narrow: bmc classes narrow
+classes_narrow_deep: bmc classes narrow
 reach: plain
 reach_narrow: narrow
 
@@ -18,10 +19,11 @@ bmc: mode bmc
 full: depth 6
 names_narrow: depth 8
 classes_narrow: depth 7
+classes_narrow_deep: depth 8
 reach: mode cover
 reach: depth 9
 reach_narrow: mode cover
-reach_narrow: depth 6
+reach_narrow: depth 7
 timeout 3600
 
 [engines]
