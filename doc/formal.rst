@@ -20,6 +20,12 @@ Each micro-op that leaves DS is recorded with its destination class,
 architectural register, new tag and old tag. Each checkpoint is recorded
 with its thread and the position of its branch.
 
+At reset the three positions of a thread are set equal to a value that the
+solver picks (``start_position``), instead of zero. The ids of the first
+groups can therefore cross the wrap of the queue, and a bounded run sees
+commits, restores and flushes on wrapped ids within a few cycles of reset.
+The section on id relabelling below explains why this loses no trace.
+
 The free inputs pick, every cycle, a thread select group, the commits and
 the recoveries. Assumptions keep them to what the engine can do:
 
@@ -175,94 +181,224 @@ the interfaces, so a unit that keeps its counts from flopped events instead
 of recounts needs no change to the harness as long as the interface values
 stay the same.
 
+Id relabelling
+--------------
+
+A reorder buffer id of a thread is its queue position (three bits in the
+formal configuration) with the wrap bit above it, so a thread's ids run
+through 16 labels. The units under proof see these ids only as data from
+the harness:
+
+- the free lists store the id of each taken tag (``rob_q``) and compare it
+  with the kill id of the same thread through ``is_killed``;
+- the checkpoint store does the same with the id of each branch
+  (``ckpt_rob_q``), and reads it only for a used entry;
+- rename carries the ids of its slots to the free lists and to DS, and
+  kills its slots by thread alone.
+
+The only order test is ``rob_younger``. For two ids of one thread whose
+positions are a and b, it is true exactly when a - b, taken modulo 16, lies
+between 1 and 7. At most eight ids of a thread are in flight, so every pair
+that the units compare is closer than eight, and no compare meets the case
+a - b = 8. Adding the same constant to every position of one thread, modulo
+16, therefore changes no result in the units. The harness compares ids with
+``rob_of`` of its own positions and uses positions only through their
+differences and their low bits as an array index, so its assumptions and
+assertions do not change either.
+
+It follows that a run from a reset at start positions p0 and p1 is the run
+from a reset at zero, with every id of thread t relabelled by adding p_t.
+The two runs take the same inputs, and one fails an assertion in a cycle
+exactly when the other does. With ``start_position`` left free, a bounded
+task of depth d checks every trace of d cycles from reset under all 256
+pairs of relabellings. A thread that has wrapped any number of times holds
+its ids at one of the 16 placements, so the wrap itself is checked at every
+placement within the first groups. What the relabelling does not add is
+length: a history longer than the depth is still outside the bounded proof.
+
 Results
 -------
 
-The register invariants are not yet proved by induction. The ``prove`` task
-runs k-induction at depth 1 with every assertion above. Its base case passes
-at once, and its step gave no answer within 50 minutes (see below), so it
-runs apart from CI as ``make formal-induction``. ``make formal``, which CI
-runs, holds the bounded tasks of the earlier harness, each restricted to its
-own assertions so that the strengthening invariants do not slow them down,
-and the ``reach`` covers.
+The register invariants are not proved by induction. ``make formal``, which
+CI runs, holds the bounded tasks, each restricted to its own assertions so
+that the strengthening invariants do not slow it down, and two cover tasks.
+``make formal-induction`` runs the ``prove`` task (k-induction at depth 1
+with every assertion above) apart from CI. Its base case passes and its
+step is undecided (see Induction runs), so that target fails.
 
 A bounded task of depth d checks cycles 0 to d-1, where cycle 0 is the
 reset cycle. The first group leaves thread select in cycle 1 and reaches DS
-in cycle 4, so a commit or a restore can first be seen in cycle 6.
+in cycle 4. Its slots cannot take registers, because the pre-pick queues
+are empty until the end of cycle 1. The first registers are taken by a
+group in cycle 2, which is past DS in cycle 6. The covers show that a
+commit, a restore and a full flush that each release such a register can
+first be seen in cycle 6, and that with the free start positions each of
+them can already straddle the wrap of its thread's queue in that cycle,
+for either thread and with two-slot groups as well as six. A task of depth
+8 therefore checks the state that each of these events leaves after a
+wrap. For the second invariant that is ``names_narrow`` in CI, which
+passes. For the first it is ``classes_narrow_deep``, which runs apart from
+CI as ``make formal-deep`` because of its run time, and which has not
+passed. The CI task ``classes_narrow`` stops at depth 7, in the cycle of
+the event.
 
 .. list-table::
    :header-rows: 1
 
    * - task
+     - target
      - group size
-     - assertions
+     - checks
      - depth
      - result
-   * - ``prove``
-     - up to 6 slots
-     - all
-     - induction, depth 1
-     - base case passes, step undecided
+     - wall time
    * - ``names``
+     - ``make formal``
      - up to 6 slots
      - ``a_name_*``
      - 6
      - pass
+     - 4 min 15 s
    * - ``classes``
+     - ``make formal``
      - up to 6 slots
      - first invariant and harness checks
      - 6
      - pass
+     - 3 min 53 s
    * - ``names_narrow``
+     - ``make formal``
      - up to 2 slots
      - ``a_name_*``
      - 8
      - pass
+     - 4 min 48 s
    * - ``classes_narrow``
+     - ``make formal``
      - up to 2 slots
      - first invariant and harness checks
      - 7
      - pass
+     - 5 min 10 s
+   * - ``classes_narrow_deep``
+     - ``make formal-deep``
+     - up to 2 slots
+     - first invariant and harness checks
+     - 8
+     - stopped in cycle 7 without an answer
+     - 29 min 24 s, then stopped
    * - ``reach``
+     - ``make formal``
      - up to 6 slots
-     - covers
+     - every cover
      - 9
-     - all reached by cycle 8
+     - all covers reached by cycle 8
+     - 10 min 1 s
+   * - ``reach_narrow``
+     - ``make formal``
+     - up to 2 slots
+     - ``c_wrap_commit``, ``c_wrap_restore``, ``c_wrap_flush``
+     - 7
+     - all covers reached in cycle 6
+     - 5 min 28 s
 
-The bounded results were measured before the strengthening invariants were
-added and have not been run again since. The harness assumptions they
-depend on did not change. ``reach`` was run again with the new harness and
-reached every cover in 11 minutes of wall time.
+The wall times are from one run of ``make formal BUILD=build`` with two
+tasks at a time, which took 19 minutes 10 seconds in all, at a load
+average of 46 to 61 on eight cores from other jobs. Each task spent about
+two minutes of its time in elaboration. ``make formal-deep BUILD=build``
+was started as that run ended. Its task reached cycle 7 after 4 minutes
+and had no answer there after a further 25 minutes, as the load average
+fell from about 45 to 6, when we stopped it to keep to our time box. It
+found no counterexample.
 
-The bounded depths do not cover a wrap of a thread's reorder buffer queue.
-By our count the shortest trace that commits, restores and flushes each
-thread after its eight ids have wrapped is about 13 cycles long at full
-group width, and no bounded task comes near that depth in the time CI
-allows.
+The covers and the first cycle in which each was reached:
 
-The ``reach`` task shows that the assumptions leave the interesting cases
-open. It reaches a six-slot group of two threads, two checkpoints reserved
-in one group, a mispredict restore, a full flush, a commit with a
-destination, and an integer free list that has handed out more tags than
-were free at reset, so released tags come back.
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - reached when
+     - ``reach``
+     - ``reach_narrow``
+   * - ``c_six_slots``
+     - a six-slot group of two threads leaves thread select
+     - 1
+     - not in task
+   * - ``c_two_checkpoints``
+     - one group reserves two checkpoints
+     - 1
+     - not in task
+   * - ``c_mispredict``
+     - thread 0 restores a checkpoint
+     - 5
+     - not in task
+   * - ``c_full_flush``
+     - thread 1 is fully flushed
+     - 1
+     - not in task
+   * - ``c_commit_dst``
+     - a micro-op with a destination commits
+     - 6
+     - not in task
+   * - ``c_tag_reuse``
+     - the integer free list has handed out more tags than were free at
+       reset, so released tags came back
+     - 8
+     - not in task
+   * - ``g_wrap[t].c_wrap_commit``
+     - thread t commits a range of ids that straddles its wrap, with a
+       destination among them
+     - 6 (both threads)
+     - 6 (both threads)
+   * - ``g_wrap[t].c_wrap_restore``
+     - thread t restores a checkpoint whose killed range straddles its wrap
+       and holds a micro-op past DS with a destination
+     - 6 (both threads)
+     - 6 (both threads)
+   * - ``g_wrap[t].c_wrap_flush``
+     - thread t is fully flushed while its micro-ops past DS straddle its
+       wrap, one of them with a destination
+     - 6 (both threads)
+     - 6 (both threads)
+   * - ``g_wrap[t].c_wrap_sequence``
+     - thread t makes such a commit, later restores, and later still is
+       fully flushed with micro-ops past DS
+     - 8 (both threads)
+     - not in task
+
+The sequence cover is reached in cycle 8, so the state it leaves
+would need a bounded depth of 10, which no task runs (see Not
+proved).
+
+Engines were chosen by trial runs on the shared machine, at load averages
+of 50 to 76. For ``classes_narrow`` at depth 7, smtbmc with Bitwuzla passed
+in 8 minutes, with 4.3 minutes spent in cycle 6. Yices had not finished cycle 6 after 5.5 minutes, and
+ABC's ``bmc3`` had not finished it after 14 minutes, although it cleared
+cycles 0 to 5 in 6 seconds. At full width ``bmc3`` took 5 minutes for cycle
+5 of ``classes`` and had not finished cycle 6 after 4.7 minutes. With
+Bitwuzla, cycle 7 of ``names_narrow`` took 3.8 minutes, and cycle 8 had not
+finished after 5.8 minutes, so that task stays at depth 8.
 
 The commands, from the repository root:
 
 .. code-block:: sh
 
    make formal BUILD=build
+   make formal-deep BUILD=build
    make formal-induction BUILD=build
 
-Both targets run their tasks in waves of at most three solver processes and
-fail unless every task ends in ``DONE (PASS``. A failed assertion, an
-unreached cover, or an hour without an answer all fail them, so ``make
-formal-induction`` fails for as long as the induction step is undecided.
+``make formal`` runs ``FORMAL_JOBS`` tasks at a time (two by default), each
+one solver process. ``make formal-deep`` runs its one task through the same
+recipe, and ``make formal-induction`` runs ``prove`` alone because it takes
+two. All three fail unless every task ends in ``DONE (PASS``.
+A failed assertion, an unreached cover, a task that did not start, or an
+hour without an answer all fail them.
 
 Induction runs
 --------------
 
-Every run of the step so far ended in a counterexample from a state that
-reset cannot reach, and each one added or corrected an invariant:
+Every run of the k-induction step ended in a counterexample from a state
+that reset cannot reach, and each one added or corrected an invariant:
 
 - two checkpoints of one thread in a single DS group, whose older snapshot
   would have held the younger branch's write, so ``a_ckpt_slots`` now
@@ -279,6 +415,17 @@ of these counterexamples took 3 to 38 minutes of wall time after three to
 four minutes of elaboration. The step with the corrected set ran for 50
 minutes, its time-out, with Yices (the solver of ``prove``) and gave no
 answer.
+
+The last attempt ran ABC's ``pdr`` engine on the design of ``prove``, with
+every assertion and the free start positions, in the hope that it would
+find any missing strengthening itself. It ran for 35 minutes of wall time,
+of which 31 were in ``pdr`` after 4 minutes of elaboration, at a load
+average of 50 to 76 on eight cores. ``pdr`` proved none of its outputs. It
+hit its per-output time limit 249 times, started its frames over after
+each pass, and got no further than frame 6, so we stopped it to free the
+solver slot for the bounded tasks. It found no counterexample either, so no
+invariant was shown false, and the step stays undecided. That task is not
+kept in ``formal/kv_rename_inv.sby``.
 
 Split proof
 -----------
@@ -328,6 +475,13 @@ classes agree wherever the chain holds.
 counterparts of ``a_name_mapped`` and ``a_name_once``, and the flush
 isolation checks below.
 
+The harness checks proved with the first invariant have counterparts in
+unit checkers bound through the same file list: ``a_ds_order`` in
+``a_ds_at_tail`` of ``kv_rob_chk``, which compares each DS slot with the
+real reorder buffer's tail, and ``a_int_pop_in_queue`` and
+``a_fp_pop_in_queue`` in ``a_pop_within_prepick`` of ``kv_free_list_chk``.
+The covers have no simulation counterpart.
+
 The remaining strengthening invariants (``a_held``, ``a_map_exact``,
 ``a_rn2``, ``a_renaming``, ``a_rn1``, ``a_stages``, the checkpoint and
 snapshot assertions) are stated against the harness model and have no
@@ -374,9 +528,20 @@ Not proved
 ----------
 
 - Either register invariant beyond the bounded depths above, until the
-  induction step passes. The first invariant is checked through cycle 6
-  only, the first cycle in which a commit or a restore can be seen, and
-  six-slot groups only through cycle 5.
+  induction step passes. With six-slot groups both invariants are checked
+  through cycle 5, which ends before the first commit, restore or full
+  flush that releases a register. With two-slot groups the second
+  invariant is checked through cycle 7, so the state after a single such
+  commit, restore or full flush on wrapped ids is checked for each thread.
+  The first invariant is checked only through cycle 6, the cycle of that
+  event, because ``make formal-deep`` has not passed. A thread that makes
+  such a commit
+  across its wrap, then restores, then is fully flushed reaches the flush
+  in cycle 8, and the state after it (cycle 9) is not
+  checked by any task. Six-slot groups at depth 7 or more were not run.
+- Histories longer than the bounded depths. The free start positions place
+  the ids of the first groups anywhere in the queue, but do not stand in
+  for a long run (see Id relabelling).
 - The one- and four-thread reorder buffer layouts, the product and place
   and route sizes, and a mode change.
 - Thread select, dispatch, the reorder buffer and the flush controller. The

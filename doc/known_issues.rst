@@ -21,6 +21,9 @@ Checks not in CI
    * - induction proof of the register invariants
        (``make formal-induction``)
      - Outside CI because its step has not closed (see Formal).
+   * - depth-8 bounded proof of the first register invariant with
+       two-slot groups (``make formal-deep``)
+     - Outside CI for its run time. It has not passed (see Formal).
    * - Murphi models (``make model``)
      - Outside CI by design.
 
@@ -77,19 +80,35 @@ Formal
 
 - The two register invariants are not proved by induction. The harness
   carries strengthening invariants (``doc/formal.rst``) and the base case
-  passes, but the step gave no answer within 50 minutes on the shared
-  machine.
-- The completed proofs are bounded: six cycles at full group width, which
-  ends as the first commit or restore takes effect, and seven or eight
-  cycles with two-slot groups. No bounded task reaches a wrap of a thread's
-  reorder buffer queue followed by a commit, a restore and a full flush,
-  which needs about 13 cycles.
+  passes, but the k-induction step gave no answer within 50 minutes, and a
+  last attempt with ABC's ``pdr`` on the whole set proved nothing in 31
+  minutes and was stopped. ``make formal-induction`` fails for this reason.
+- The completed proofs are bounded. Six-slot groups are checked through
+  cycle 5 (depth 6), which ends before the first commit, restore or full
+  flush that releases a register (cycle 6). Two-slot groups are checked
+  through cycle 7 (depth 8) for the second invariant, which covers the
+  state after one such commit, restore or full flush on wrapped ids of
+  either thread. The first invariant is checked through cycle 6 (depth 7)
+  only. ``make formal-deep`` takes it to depth 8 but has not passed. Its
+  one run had no answer in cycle 7 after 25 minutes and was stopped. A
+  commit, a restore and a full flush of one thread in turn after its wrap
+  ends in cycle 8, and the state after it needs depth 10, which no task
+  runs. In a trial run, cycle 8 of ``names_narrow`` had not finished after
+  5.8 minutes.
+- Wraps are reached within the bounded depths only because the harness
+  starts each thread's queue positions at a free value. This relies on the
+  units ordering ids only within one thread and through ``rob_younger``
+  (``doc/formal.rst``, Id relabelling). A unit that compares ids in another
+  way would void the argument.
 - The harness reads internal registers of the free lists, the map and the
   checkpoint store (``doc/formal.rst``). A unit rewrite that renames them
   must update the harness.
 - Strengthening invariants other than ``a_committed_once``, ``a_inflight``
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
+- ``make formal`` took 19 minutes 10 seconds with two tasks at a time on
+  the shared machine (``doc/formal.rst``), which is most of the half hour
+  that CI aims at.
 
 Coverage
 --------
