@@ -34,13 +34,18 @@ Failing tests
 - ``tb_reset_ports`` fails because nothing of an offer is taken in the
   first cycle after reset. The pre-pick queues of the free lists start
   empty and fill in that cycle, so a micro-op with a destination register
-  cannot be granted until the second cycle. The interface specification
-  (Clock and reset) makes that cycle a normal one. Loading the queues with
-  constant tags at reset would fix it, and was tried, but the bounded
-  proofs of the register invariants then ran past their hour. The other
-  half of the test, valids and ``fe_take`` low in the first reset cycle,
-  now passes because every valid leaving the engine is masked by
-  ``rst_n``.
+  cannot be granted until the second cycle, and thread select's early
+  pool limits (``early_own_q``, ``early_pool_q``, ``pool_base_q``) hold
+  zero in that cycle as well. The interface specification (Clock and
+  reset) makes that cycle a normal one. Loading the queues with the lowest
+  free tags at reset and letting those limit registers take their next
+  values during reset makes the test pass in a trial on a copy of the
+  RTL, but the bounded proofs ``names`` and ``classes`` then ran out their
+  hour, because register-writing groups can start one cycle earlier and
+  every depth holds one more cycle of tag traffic. The fix waits for a
+  cheaper way to reach the same proof depth. The other half of the test,
+  valids and ``fe_take`` low in the first reset cycle, passes because every
+  valid leaving the engine is masked by ``rst_n``.
 
 Timing and layout
 -----------------
