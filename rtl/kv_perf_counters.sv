@@ -41,7 +41,10 @@ module kv_perf_counters
 
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
-  // events of its own cycle as well as the held ones.
+  // events of its own cycle as well as the held ones. Thread select flops
+  // the stall causes itself and shows each one in the cycle after its own,
+  // so they are counted without another register, and the cause shown in
+  // the cycle after a clear belongs to the clear's cycle and is dropped.
   logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
   logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
   logic                                           vertical_inc_q;
@@ -50,7 +53,16 @@ module kv_perf_counters
   logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_q;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
-  logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_q;
+  logic                                           clear_q;
+  logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_event;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        stall_event[t][c] = !clear_q && (perf.stall[t] == stall_e'(c));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
@@ -62,7 +74,6 @@ module kv_perf_counters
       committed_q      <= '0;
       replay_miss_q    <= '0;
       replay_bank_q    <= '0;
-      stall_q          <= '0;
     end else begin
       issue_used_inc_q <= issue_count;
       horizontal_inc_q <= (issue_count != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_count : '0;
@@ -73,11 +84,13 @@ module kv_perf_counters
         committed_q[t]   <= cfg.active[t] ? commit.count[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
         replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
-        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-          stall_q[t][c] <= cfg.active[t] && (perf.stall[t] == stall_e'(c));
-        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_q <= 1'b0;
+    else clear_q <= perf.clear;
   end
 
   // COUNTERS
@@ -125,7 +138,7 @@ module kv_perf_counters
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-        stall_cycles_next[t][c] = stall_cycles[t][c] + COUNT_W'(stall_q[t][c]);
+        stall_cycles_next[t][c] = stall_cycles[t][c] + COUNT_W'(stall_event[t][c]);
       end
     end
   end

@@ -411,8 +411,9 @@ module kv_thread_select
 
   // STALL CAUSES
   // The resource that stops a thread is found for every take it could end
-  // at, beside the fit, and the take only selects one. For the second thread
-  // this is done for each take of the first.
+  // at, beside the fit. These candidates are flopped with the takes, and the
+  // take selects one in the next cycle, so the counters see each cause one
+  // cycle after its cycle.
   function automatic stall_e lack_cause(input res_mask_t lacking);
     if (lacking[RES_ROB]) return STALL_ROB;
     if (lacking[RES_LQ]) return STALL_LQ;
@@ -426,6 +427,7 @@ module kv_thread_select
 
   stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause;
   stall_e [WIDTH:0][WIDTH:1] second_cause;
+  stall_e [NUM_THREADS-1:0] early_stall;  // decided without the take
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -449,30 +451,58 @@ module kv_thread_select
         second_cause[k][n] = lack_cause(lacking);
       end
     end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!cfg.active[t] || (fe_count[t] == '0)) early_stall[t] = STALL_NONE;
+      else if (kill_valid[t]) early_stall[t] = STALL_RECOVERY;
+      else if (cfg.drain) early_stall[t] = STALL_DRAIN;
+      else early_stall[t] = STALL_ARB;
+    end
   end
 
+  // Flopped candidates
+  stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause_q;
+  stall_e [WIDTH:0][WIDTH:1] second_cause_q;
+  stall_e [NUM_THREADS-1:0] early_stall_q;
+  take_t [NUM_THREADS-1:0] take_q;
+  take_t [NUM_THREADS-1:0] max_take_q;
+  take_t [POSITIONS-1:0] pos_take_q;
+  tmask_t second_q;
+  tmask_t gated_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      solo_cause_q <= '0;
+      second_cause_q <= '0;
+      early_stall_q <= {NUM_THREADS{STALL_NONE}};
+      take_q <= '0;
+      max_take_q <= '0;
+      pos_take_q <= '0;
+      second_q <= '0;
+      gated_q <= '0;
+    end else begin
+      solo_cause_q <= solo_cause;
+      second_cause_q <= second_cause;
+      early_stall_q <= early_stall;
+      take_q <= take;
+      max_take_q <= max_take;
+      pos_take_q <= pos_take;
+      second_q <= pos_sel[1];
+      gated_q <= gated;
+    end
+  end
+
+  // Cause of the previous cycle
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       stall_e cause;
-      logic   second;
-      second = pos_sel[1][t];
-      cause  = STALL_NONE;
-      for (int n = 1; n <= WIDTH; n++) begin
-        if (take[t] == take_t'(n - 1)) begin
-          if (!second) cause = solo_cause[t][n];
-          for (int k = 0; k <= WIDTH; k++) begin
-            if (second && (pos_take[0] == take_t'(k))) cause = second_cause[k][n];
-          end
-        end
-      end
+      cause = pick_cause(second_q[t], take_q[t], pos_take_q, solo_cause_q[t], second_cause_q);
 
       perf.renamed[t] = take[t];
-      if (!cfg.active[t] || (fe_count[t] == '0)) perf.stall[t] = STALL_NONE;
-      else if (kill_valid[t]) perf.stall[t] = STALL_RECOVERY;
-      else if (cfg.drain) perf.stall[t] = STALL_DRAIN;
-      else if (take[t] >= max_take[t]) perf.stall[t] = STALL_NONE;
+      if (early_stall_q[t] != STALL_ARB) perf.stall[t] = early_stall_q[t];
+      else if (take_q[t] >= max_take_q[t]) perf.stall[t] = STALL_NONE;
       else if (cause != STALL_NONE) perf.stall[t] = cause;
-      else if (gated[t]) perf.stall[t] = STALL_GATED;
+      else if (gated_q[t]) perf.stall[t] = STALL_GATED;
       else perf.stall[t] = STALL_ARB;
     end
   end

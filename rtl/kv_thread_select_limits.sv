@@ -61,7 +61,7 @@ module kv_thread_select_limits
   take_t [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_q;  // own grant and the others' beyond reserve
   take_t [NUM_RES-1:0] grant_total_q;
-  calc_t [NUM_RES-1:0] pool_base_q;  // shared free counts less what landed on them since
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_q;  // early pool limit less the pool base
   take_t [NUM_THREADS-1:0] reg_reserve_q;  // per active thread
   take_t [NUM_THREADS-1:0] ckpt_reserve_q;
   take_t [NUM_THREADS-1:0] iq_reserve_q;
@@ -76,6 +76,7 @@ module kv_thread_select_limits
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_d;
   take_t [NUM_RES-1:0] grant_total_d;
   calc_t [NUM_RES-1:0] pool_base_d;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_d;
   tid_t rr_d;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
   rank_class_t [NUM_THREADS-1:0] rank_class_d;
@@ -184,7 +185,8 @@ module kv_thread_select_limits
   // limits already took off. Next cycle's count less this base is what the
   // cycle freed, releases and kills of every thread together. The checkpoint
   // grant of this cycle is added back from its flop instead, to keep it off
-  // the path from the fit.
+  // the path from the fit. The base is taken off the early pool limit here,
+  // so a recovering thread adds only the next free count to a register.
   always_comb begin
     pool_base_d = '0;
     pool_base_d[RES_INT] = calc_t'(int_free) - pop_total[RES_INT];
@@ -192,6 +194,11 @@ module kv_thread_select_limits
     pool_base_d[RES_CKPT] = calc_t'(ckpt_free);
     for (int q = 0; q < NUM_IQS; q++) begin
       pool_base_d[RES_IQ0+q] = calc_t'(iq_free[q]) - write_total[RES_IQ0+q];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        regain_base_d[t][r] = calc_t'(early_pool_d[t][r]) - pool_base_d[r];
+      end
     end
   end
 
@@ -238,16 +245,16 @@ module kv_thread_select_limits
   localparam res_mask_t OWN_NOW = 10'b10_0111_1000;
 
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] own_now;
-  calc_t [NUM_RES-1:0] freed;
+  calc_t [NUM_RES-1:0] free_now;
   calc_t prepick_hold;
 
   always_comb begin
-    freed = '0;
-    freed[RES_INT] = calc_t'(int_free) - pool_base_q[RES_INT];
-    freed[RES_FP] = calc_t'(fp_free) - pool_base_q[RES_FP];
-    freed[RES_CKPT] = calc_t'(ckpt_free) - pool_base_q[RES_CKPT] + calc_t'(grant_total_q[RES_CKPT]);
+    free_now = '0;
+    free_now[RES_INT] = calc_t'(int_free);
+    free_now[RES_FP] = calc_t'(fp_free);
+    free_now[RES_CKPT] = calc_t'(ckpt_free) + calc_t'(grant_total_q[RES_CKPT]);
     for (int q = 0; q < NUM_IQS; q++) begin
-      freed[RES_IQ0+q] = calc_t'(iq_free[q]) - pool_base_q[RES_IQ0+q];
+      free_now[RES_IQ0+q] = calc_t'(iq_free[q]);
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -268,8 +275,7 @@ module kv_thread_select_limits
         if (recover_q[t]) begin
           lim_own[t][r] = OWN_NOW[r] ? sat_take(own_now[t][r]) :
               sat_take(calc_t'(early_own_q[t][r]));
-          lim_pool[t][r] =
-              sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]) + freed[r]);
+          lim_pool[t][r] = sat_take(regain_base_q[t][r] - calc_t'(deduct_q[t][r]) + free_now[r]);
         end else begin
           lim_own[t][r]  = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r]));
           lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]));
@@ -357,7 +363,7 @@ module kv_thread_select_limits
       early_pool_q <= '0;
       deduct_q <= '0;
       grant_total_q <= '0;
-      pool_base_q <= '0;
+      regain_base_q <= '0;
       hist_q <= '0;
       recover_q <= '0;
       rr_q <= '0;
@@ -372,7 +378,7 @@ module kv_thread_select_limits
       early_pool_q <= early_pool_d;
       deduct_q <= deduct_d;
       grant_total_q <= grant_total_d;
-      pool_base_q <= pool_base_d;
+      regain_base_q <= regain_base_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (kill_valid[t]) begin
           for (int h = 0; h < HIST; h++) begin

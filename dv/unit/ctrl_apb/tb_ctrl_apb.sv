@@ -111,6 +111,7 @@ module tb_ctrl_apb;
   m_drain_e           m_drain;
   int unsigned        m_drain_cycles;
   logic               m_clear_armed;
+  logic               m_stall_drop;  // cycle after a clear
   logic        [63:0] m_cycles;
   logic        [31:0] m_cycles_hi;
   logic        [31:0] m_issue_used;
@@ -162,6 +163,7 @@ module tb_ctrl_apb;
     m_drain = M_IDLE;
     m_drain_cycles = 0;
     m_clear_armed = 1'b0;
+    m_stall_drop = 1'b0;
     model_clear_counters();
   endtask
 
@@ -319,14 +321,22 @@ module tb_ctrl_apb;
         m_committed[t] += 32'(commit_if.count[t]);
         m_replay_miss[t] += 32'(perf_if.replay_miss[t]);
         m_replay_bank[t] += 32'(perf_if.replay_bank[t]);
-        if (perf_if.stall[t] != STALL_NONE) begin
-          m_stall[t][perf_if.stall[t]] += 1;
-        end
         for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
           if (perf_if.issued[p] && perf_if.issued_tid[p] == tid_t'(t)) begin
             m_issued[t] += 1;
           end
         end
+      end
+    end
+  endtask
+
+  // Thread select shows each stall cause a cycle after its own, already
+  // masked by the active threads, so a cause counts in the cycle it is shown
+  // and a read of that cycle sees it.
+  task automatic model_stall();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (perf_if.stall[t] != STALL_NONE) begin
+        m_stall[t][perf_if.stall[t]] += 1;
       end
     end
   endtask
@@ -364,6 +374,8 @@ module tb_ctrl_apb;
       // Counters move first on the values that this cycle shows.
       clear_now = m_clear_armed;
       m_clear_armed = 1'b0;
+      if (!m_stall_drop) model_stall();
+      m_stall_drop = 1'b0;
 
       // Transfer completing in this cycle, judged on the state before it
       write_done = 1'b0;
@@ -410,6 +422,7 @@ module tb_ctrl_apb;
       // Counters
       if (clear_now) begin
         model_clear_counters();
+        m_stall_drop = 1'b1;
       end else begin
         m_cycles += 1;
         model_count(active);

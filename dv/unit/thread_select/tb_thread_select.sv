@@ -127,6 +127,7 @@ module tb_thread_select;
   int        m_grant[NT][NR];
   int        m_queue[NT][WIDTH];
   int        m_stall[NT];
+  int        m_stall_prev[NT];  // shown by the unit one cycle late
   int        m_pos_tid[2];
   bit        m_has[2];
   bit        m_ck[2];
@@ -634,9 +635,9 @@ module tb_thread_select;
         $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
         errors++;
       end
-      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall[t]) begin
+      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall[t]);
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall_prev[t]);
         errors++;
       end
     end
@@ -729,6 +730,7 @@ module tb_thread_select;
     prev.fp_free = int'(u_fp_fl_if.free_count);
     prev.ck_free = int'(u_ckpt_if.free_count);
     prev.hist = hist;
+    for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
 
     // Round robin moves to the next active thread
     for (int step = 1; step < NT; step++) begin
@@ -765,6 +767,7 @@ module tb_thread_select;
     rr = 0;
     last_active = u_cfg_if.active;
     exp_slot_valid = 0;
+    for (int t = 0; t < NT; t++) m_stall_prev[t] = STALL_NONE;
   endtask
 
   // STIMULUS
