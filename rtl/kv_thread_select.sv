@@ -65,6 +65,9 @@ module kv_thread_select
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
   logic [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
   logic [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
+  tmask_t [POSITIONS-1:0] pos_sel;
+  take_t [POSITIONS-1:0] pos_take;
+  take_t [WIDTH:0] second_take;  // for each take of the first thread
 
   assign iq_occ  = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
   assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
@@ -95,7 +98,9 @@ module kv_thread_select
       .iq_occ(iq_occ),
       .iq_free(iq_free),
       .prefix(prefix),
-      .take(take),
+      .pos_sel(pos_sel),
+      .first_take(pos_take[0]),
+      .second_take(second_take),
       .grant(grant),
       .lim_own(lim_own),
       .lim_pool(lim_pool),
@@ -160,7 +165,6 @@ module kv_thread_select
   // The order of the threads comes registered. The first two eligible
   // threads in it take part, each position selected one-hot.
   tmask_t                 eligible;
-  tmask_t [POSITIONS-1:0] pos_sel;
   logic   [POSITIONS-1:0] has;
   tid_t   [POSITIONS-1:0] pos_tid;
 
@@ -218,8 +222,6 @@ module kv_thread_select
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
   logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
   logic [POSITIONS-1:0] pos_recover;
-  take_t [POSITIONS-1:0] pos_take;
-  take_t [WIDTH:0] second_take;
   take_t first_cap;
   take_t [NUM_RES-1:0] first_pool;
   logic second_alone;  // second's first micro-op fits on its own

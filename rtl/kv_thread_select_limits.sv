@@ -34,8 +34,10 @@ module kv_thread_select_limits
 
     // GRANT OF THIS CYCLE
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of the first k offers
-    input take_t [NUM_THREADS-1:0]                       take,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0]          grant,
+    input tmask_t [1:0] pos_sel,  // first and second thread, one-hot
+    input take_t first_take,
+    input take_t [WIDTH:0] second_take,  // for each take of the first
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
 
     // LIMITS AND ORDER FOR THIS CYCLE
     output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,  // thread's own cap
@@ -77,6 +79,7 @@ module kv_thread_select_limits
   take_t [NUM_RES-1:0] grant_total_d;
   calc_t [NUM_RES-1:0] pool_base_d;
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_d;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_offset;  // early pool limit less the base, unclamped
   tid_t rr_d;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
   rank_class_t [NUM_THREADS-1:0] rank_class_d;
@@ -172,10 +175,20 @@ module kv_thread_select_limits
       early_pool_d[t][RES_CKPT] =
           sat_early_pool(calc_t'(ckpt_free) - (ckpt_reserve_total - ckpt_reserve[t]));
 
+      pool_offset[t] = '0;
+      pool_offset[t][RES_ROB] = calc_t'(EARLY_MAX);
+      pool_offset[t][RES_LQ] = calc_t'(EARLY_MAX);
+      pool_offset[t][RES_SQ] = calc_t'(EARLY_MAX);
+      pool_offset[t][RES_INT] = -(int_reserve_total - int_reserve[t]) - hold;
+      pool_offset[t][RES_FP] = -(fp_reserve_total - fp_reserve[t]) - hold;
+      pool_offset[t][RES_CKPT] = -(ckpt_reserve_total - ckpt_reserve[t]);
+
       for (int q = 0; q < NUM_IQS; q++) begin
         early_own_d[t][RES_IQ0+q] = sat_early(calc_t'(cap_iq[q]) - iq_occ_eff[q][t]);
         early_pool_d[t][RES_IQ0+q] = sat_early_pool(calc_t'(iq_free[q]) - pending_total[RES_IQ0+q] -
                                                     (iq_reserve_total[q] - iq_reserve[q][t]));
+        pool_offset[t][RES_IQ0+q] = write_total[RES_IQ0+q] - pending_total[RES_IQ0+q] -
+            (iq_reserve_total[q] - iq_reserve[q][t]);
       end
     end
   end
@@ -186,7 +199,10 @@ module kv_thread_select_limits
   // cycle freed, releases and kills of every thread together. The checkpoint
   // grant of this cycle is added back from its flop instead, to keep it off
   // the path from the fit. The base is taken off the early pool limit here,
-  // so a recovering thread adds only the next free count to a register.
+  // so a recovering thread adds only the next free count to a register. The
+  // free counts cancel out of that difference unless the early limit was
+  // clamped, so it is built from the reserves and pending grants alone and
+  // the clamp only selects.
   always_comb begin
     pool_base_d = '0;
     pool_base_d[RES_INT] = calc_t'(int_free) - pop_total[RES_INT];
@@ -197,7 +213,13 @@ module kv_thread_select_limits
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        regain_base_d[t][r] = calc_t'(early_pool_d[t][r]) - pool_base_d[r];
+        if (early_pool_d[t][r] == early_pool_t'(EARLY_MAX)) begin
+          regain_base_d[t][r] = calc_t'(EARLY_MAX) - pool_base_d[r];
+        end else if (early_pool_d[t][r] == early_pool_t'(EARLY_MIN)) begin
+          regain_base_d[t][r] = calc_t'(EARLY_MIN) - pool_base_d[r];
+        end else begin
+          regain_base_d[t][r] = pool_offset[t][r];
+        end
       end
     end
   end
@@ -206,9 +228,19 @@ module kv_thread_select_limits
   // Another thread's grant shrinks a pool limit only by what it took beyond
   // the reserve it was owed, because that reserve was already set aside. The
   // deduction is flopped with the grant, so the next cycle only subtracts it.
-  // It never exceeds the grant total, so it fits a take. The excess is
-  // found for every take beside the fit, and the take selects it.
+  // It never exceeds the grant total, so it fits a take.
+  //
+  // Only the two threads in the group take anything. The deductions of the
+  // first thread, of the second and of every other thread, and the grant
+  // total, are summed for each of the seven takes of the first thread beside
+  // the fit, and the first take selects them, so no adder follows the fit.
   take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] excess_at;
+  take_t [1:0][NUM_RES-1:0][WIDTH:0] pos_needs;
+  take_t [1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
+  take_t [WIDTH:0][NUM_RES-1:0] first_deduct_at;
+  take_t [WIDTH:0][NUM_RES-1:0] second_deduct_at;
+  take_t [WIDTH:0][NUM_RES-1:0] other_deduct_at;
+  take_t [WIDTH:0][NUM_RES-1:0] grant_total_at;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -220,18 +252,54 @@ module kv_thread_select_limits
       end
     end
 
-    for (int r = 0; r < NUM_RES; r++) begin
-      take_t [NUM_THREADS-1:0] excess;
-      grant_total_d[r] = '0;
+    for (int p = 0; p < 2; p++) begin
+      pos_needs[p]  = '0;
+      pos_excess[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        excess[t] = prefix_at(excess_at[t][r], take[t]);
-        grant_total_d[r] += grant[t][r];
+        if (pos_sel[p][t]) begin
+          pos_needs[p]  = pos_needs[p] | prefix[t];
+          pos_excess[p] = pos_excess[p] | excess_at[t];
+        end
+      end
+    end
+
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        take_t first_grant;
+        take_t first_excess;
+        take_t second_grant;
+        take_t second_excess;
+        first_grant = pos_needs[0][r][k];
+        first_excess = pos_excess[0][r][k];
+        second_grant = prefix_at(pos_needs[1][r], second_take[k]);
+        second_excess = prefix_at(pos_excess[1][r], second_take[k]);
+        first_deduct_at[k][r] = first_grant + second_excess;
+        second_deduct_at[k][r] = first_excess + second_grant;
+        other_deduct_at[k][r] = first_excess + second_excess;
+        grant_total_at[k][r] = first_grant + second_grant;
+      end
+    end
+
+    for (int r = 0; r < NUM_RES; r++) begin
+      take_t first_deduct;
+      take_t second_deduct;
+      take_t other_deduct;
+      first_deduct = '0;
+      second_deduct = '0;
+      other_deduct = '0;
+      grant_total_d[r] = '0;
+      for (int k = 0; k <= WIDTH; k++) begin
+        if (first_take == take_t'(k)) begin
+          first_deduct = first_deduct_at[k][r];
+          second_deduct = second_deduct_at[k][r];
+          other_deduct = other_deduct_at[k][r];
+          grant_total_d[r] = grant_total_at[k][r];
+        end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        deduct_d[t][r] = grant[t][r];
-        for (int u = 0; u < NUM_THREADS; u++) begin
-          if (u != t) deduct_d[t][r] += excess[u];
-        end
+        if (pos_sel[0][t]) deduct_d[t][r] = first_deduct;
+        else if (pos_sel[1][t]) deduct_d[t][r] = second_deduct;
+        else deduct_d[t][r] = other_deduct;
       end
     end
   end
