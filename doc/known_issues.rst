@@ -52,15 +52,33 @@ Timing and layout
   -171.8 ps memory), the reorder buffer's exception record (-347.5 ps) and
   the flush controller's free checkpoint id (-164.5 ps). The CAM lookups
   (+1,337.3 ps and +1,282.5 ps) and writeback to operand (+750.5 ps) meet
-  the clock (``doc/implementation.rst``).
+  the clock (``doc/implementation.rst``). Thread select's stall causes,
+  grant deductions and recovery pool limits were restructured after that
+  run (``doc/microarchitecture.rst``, Resources and counters), and
+  ``make synth`` has not been run on the new RTL.
 - In unit synthesis (each unit alone with registered inputs and outputs,
   run with the project's synthesis script), two units still miss
   2,778 ps: the reorder buffer by 166.7 ps (store id read from the payload
-  after the commit take, 51 levels) and thread select by up to 233.9 ps on
-  its ``grant``, ``stall`` and ``alloc_state`` outputs, while its
-  registers (+39.3 ps) and ``fe_take`` (+69.9 ps) meet the clock. Thread
-  select's slack moved by about 150 ps between runs of equal logic, so it
-  has no margin.
+  after the commit take, 51 levels) and thread select. After the
+  restructuring of its limits, thread select's stall output is taken from
+  flops (+1,804.2 ps), but its worst path runs from queue B's free count
+  through the steering balance, the prefix counts and the fit to the RN1
+  keys and misses by 187.7 ps (56 levels), with the grant outputs at
+  -133.7 ps and the checkpoint reservation at -156.8 ps. The path from
+  that free count to the RN1 keys missed by 15.0 ps in a run that differed
+  only in logic off that path, and ``fe_take`` moved by 226 ps between
+  those two runs, so thread select has no margin and one run does not rank
+  two versions of it. A repeated run of the same RTL gave the same figures.
+- Thread select steers ALU and branch micro-ops from the queue free counts
+  of the cycle through a serial balance over the six slots, and that
+  balance is now the deepest start of its cycle. Flopping the balance was
+  tried and changed no limit, but it moved where the branches of
+  ``tb_queue_full_recovery`` were steered, and the test then saw no double
+  recovery, so it was not kept. A five-bit balance in place of the
+  14-bit one keeps the steering and was tried in unit synthesis only,
+  where the path still missed by 94.0 ps (60 levels). Queue A and B prefix
+  counts found for every start balance and selected by it would take the
+  balance off the path, and have not been tried.
 - The layout of the reduced configuration (``make pnr``) was not run again
   after the restructuring. The last layout, of the old RTL, failed on
   setup and hold slack (``doc/implementation.rst``).

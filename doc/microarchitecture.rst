@@ -151,6 +151,29 @@ and ``kv_credit_if`` shows their next values, so a restore is visible in
 its own cycle. The counters of ``kv_perf_counters`` add each event one
 cycle after it.
 
+TS starts its cycle from registers. Each thread's limits are prepared a
+cycle early from these counts, and at the start of the cycle only the
+flopped grant of the previous cycle is taken off. The exception is a thread
+in the cycle after its restore cycle, whose pool limits must also get back
+what the restore cycle freed. For it we flop the early pool limit less the
+pool's base, so that cycle only adds the registered free count of the
+queue, free list or checkpoint store and takes off the flopped deduction
+before the fit. The deduction that the next cycle takes off a pool limit is the
+thread's own grant plus what the other threads took beyond their reserves.
+Only the two threads of the group take anything, so the deductions of the
+first thread, the second thread and every other thread, and the grant
+total, are summed for each of the seven takes of the first thread beside
+the fit. The first thread's take then only selects them, and no adder
+follows the fit.
+
+The stall cause of a thread is found for every take it could end at,
+beside the fit. TS flops these candidates with the takes and picks the
+cause in the next cycle, so ``kv_perf_if.stall`` shows the cause of the
+previous cycle, already masked by the active threads. The counters add it
+in the cycle it is shown and drop the one shown in the cycle after a clear,
+so an APB read still sees every event up to the cycle before its access
+phase, as the interface specification (Register map) requires.
+
 The checkpoint store records, with each checkpoint that TS reserves, the
 thread's allocation state after the group (``kv_ckpt_if.alloc_state``).
 
