@@ -25,7 +25,8 @@ module kv_thread_select_chk
     input tmask_t                                                  recover,
     input tmask_t                                                  eligible,
     input logic                                                    has_first,
-    input tid_t                                                    first_tid
+    input tid_t                                                    first_tid,
+    input logic     [            NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of
 );
 
   // TAKES
@@ -119,6 +120,24 @@ module kv_thread_select_chk
     ((recover & eligible) != '0) |-> has_first && recover[first_tid])
   else $error("thread select: recovering thread not first");
 
+  // Thread order is strict: no thread ahead of itself, and of two threads
+  // exactly one ahead of the other
+  logic order_strict;
+
+  always_comb begin
+    order_strict = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (ahead_of[t][t]) order_strict = 1'b0;
+      for (int u = t + 1; u < NUM_THREADS; u++) begin
+        if (ahead_of[t][u] == ahead_of[u][t]) order_strict = 1'b0;
+      end
+    end
+  end
+
+  a_order_strict :
+  assert property (@(posedge clk) disable iff (!rst_n) order_strict)
+  else $error("thread select: thread order is not strict");
+
   // Queue by class, and ALU or branch to either integer queue
   logic [WIDTH-1:0][1:0] expected_queue;
 
@@ -168,5 +187,6 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .recover(recover),
     .eligible(eligible),
     .has_first(has[0]),
-    .first_tid(pos_tid[0])
+    .first_tid(pos_tid[0]),
+    .ahead_of(ahead_of)
 );
