@@ -315,9 +315,8 @@ module kv_rob
 
       rec_live = fault_rec_q[t].valid && !is_killed(flush.kill[t], fault_rec_q[t].rob);
       for (int s = 0; s < COMPLETIONS; s++) begin
-        mine[s] = fault_event_q[s].valid && fault_event_q[s].tid == tid_t'(t) &&
-            !is_killed(kill_q[t], fault_event_q[s].rob) &&
-            !is_killed(flush.kill[t], fault_event_q[s].rob);
+        mine[s] = fault_event_q[s].valid && fault_event_q[s].tid == tid_t'(t) && !is_killed(
+            kill_q[t], fault_event_q[s].rob) && !is_killed(flush.kill[t], fault_event_q[s].rob);
         beats_rec[s] = !rec_live || rob_younger(fault_rec_q[t].rob, fault_event_q[s].rob);
       end
 
@@ -606,15 +605,15 @@ module kv_rob
   typedef logic [WIN_VIEW-1:0] flag_view_t;
   typedef sq_id_t [WIN_VIEW-1:0] sq_view_t;
 
-  win_view_t              second_win;
-  flag_view_t             second_store;
-  sq_view_t               second_sq;
-  logic       [WIDTH-1:0] slot_valid;
-  tid_t       [WIDTH-1:0] slot_tid;
-  rob_id_t    [WIDTH-1:0] slot_id;
-  logic       [WIDTH-1:0] slot_store;
-  sq_id_t     [WIDTH-1:0] slot_sq;
-  logic       [WIDTH-1:0] slot_second;  // slot holds the second thread
+  win_view_t                          second_win;
+  flag_view_t                         second_store;
+  sq_view_t                           second_sq;
+  logic       [WIDTH-1:0]             slot_valid;
+  tid_t       [WIDTH-1:0]             slot_tid;
+  rob_id_t    [WIDTH-1:0]             slot_id;
+  logic       [WIDTH-1:0]             slot_store;
+  sq_id_t     [WIDTH-1:0]             slot_sq;
+  logic       [WIDTH-1:0]             slot_second;  // slot holds the second thread
   logic       [WIDTH-1:0][SLOT_W-1:0] slot_offset;  // its place in that window
 
   assign second_win   = win_view_t'(win_id[second]);

@@ -43,12 +43,14 @@ module kv_flush_ctrl_chk
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      live_seen[t] = 1'b0;
+      live_seen[t]   = 1'b0;
       live_oldest[t] = '0;
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
         if (resolution[i].valid && resolution[i].br_valid && resolution[i].br_mispredict
             && resolution[i].tid == tid_t'(t) && active[t]
-            && !is_killed(kill[t], resolution[i].rob)) begin
+            && !is_killed(
+                kill[t], resolution[i].rob
+            )) begin
           if (!live_seen[t] || rob_younger(live_oldest[t], resolution[i].rob)) begin
             live_oldest[t] = resolution[i].rob;
           end
@@ -60,8 +62,11 @@ module kv_flush_ctrl_chk
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_oldest
     a_restore_oldest_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      restore_ckpt[t] |-> $past(live_seen[t]) && kill[t].rob == $past(live_oldest[t]))
+    assert property (@(posedge clk) disable iff (!rst_n) restore_ckpt[t] |-> $past(
+        live_seen[t]
+    ) && kill[t].rob == $past(
+        live_oldest[t]
+    ))
     else $error("thread %0d restores from a branch that is not its oldest live mispredict", t);
   end
 

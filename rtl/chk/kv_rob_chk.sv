@@ -206,14 +206,14 @@ module kv_rob_chk
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_win
     for (genvar k = 0; k < WIDTH; k++) begin : g_slot
       a_win_head :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !$past(repartition) |-> win_q[t][k] == win_expected[t][k])
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          repartition
+      ) |-> win_q[t][k] == win_expected[t][k])
       else $error("window slot %0d of thread %0d is not at head + %0d", k, t, k);
     end
 
     a_win_stale_empty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(repartition) |-> occupancy[t] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(repartition) |-> occupancy[t] == '0)
     else $error("thread %0d is not empty in the cycle after a repartition", t);
   end
 
