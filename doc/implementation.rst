@@ -341,31 +341,96 @@ buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
      - 63
 
 ``make pnr-synth`` of the reduced build (two threads, half-size tables)
-from the same RTL (commit 2f37947) gives 805,190 cells, 73,555 registers and a worst setup
-slack of -370.5 ps, again on the commit release into the free lists. In
-that build the wakeup-select loops meet the clock (+104.0 ps integer,
-+103.4 ps FP, +78.8 ps memory), as do the CAM lookups (+1,417.1 ps and
-+1,531.8 ps) and writeback to operand (+723.6 ps).
+was run twice more. On commit c3e5c03, the RTL of the full-size run above
+with only the divide owner reset and a shared id advance added, it gave
+808,865 cells, 73,555 registers and a worst setup slack of -336.5 ps, from
+thread select's early pool limits into the stall counters and
+``fe_take``. The RTL was then changed in four units
+(``doc/microarchitecture.rst``): the free lists count commit releases by
+slot from flopped valids, the reorder buffer compares each exception event
+with the record before it picks the oldest and keeps its store ids apart
+from the payload, the flush controller frees checkpoints without waiting
+for the kill filter, and thread select precomputes its deductions and
+flops its stall causes. ``make pnr-synth`` of that RTL (commit 6d048af,
+which differs from the released RTL only in formatting) gives the figures
+below. The full-size ``make synth`` has not been run on it.
+
+.. list-table:: Synthesis of the reduced build (``make pnr-synth``)
+   :header-rows: 1
+
+   * - figure
+     - commit 6d048af
+     - commit c3e5c03
+   * - cells
+     - 857,612
+     - 808,865
+   * - registers
+     - 74,119
+     - 73,555
+   * - area (um2)
+     - 111,936.1
+     - 107,718.7
+   * - worst setup slack (ps)
+     - -217.8
+     - -336.5
+   * - total negative slack (ps)
+     - -20,954.8
+     - -107,035.7
+   * - wakeup-select, integer queues (ps)
+     - -2.7
+     - +259.5
+   * - wakeup-select, FP queue (ps)
+     - -20.9
+     - +152.3
+   * - wakeup-select, memory queue (ps)
+     - +63.9
+     - +252.2
+   * - CAM lookup, integer and FP map (ps)
+     - +1,522.2 and +1,585.1
+     - +1,495.2 and +1,611.3
+   * - writeback to operand (ps)
+     - +711.0
+     - +708.4
+   * - run time (s)
+     - 1,232
+     - 769
+
+On commit 6d048af the worst paths run from the reorder buffer's commit
+window (``u_rob.win_q``) to the ``st_release`` outputs, 38 to 40 levels,
+at -188 to -218 ps, which leaves 700 ps of output delay behind them. The
+commit release into the free lists no longer shows among the misses. The
+worst path into each unit misses in the checkpoint store (-100.2 ps from a
+queue free count), the FP free list (-99.1 ps from thread select's
+``source_q``), the four queues (-32.2 to -52.3 ps from the memory queue's
+cancel flops through the kill compare) and thread select (-33.6 ps from a
+queue free count into ``deduct_q``). The reorder buffer's own registers
+meet the clock (+68.6 ps), as do dispatch (+86.9 ps), the counters
+(+289.4 ps) and the flush controller (+361.2 ps). The wakeup-select loops
+sit within 21 ps of the clock in both runs, and their slack moves by more
+than that between runs of nearly equal logic.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gls`` ran on that reduced netlist, with the PDK's cell models and
-every flop starting unknown. ``tb_xstart`` passed: every control output
-was known from the second reset cycle on, and ID and POLICY were read and
-written in the first cycles after reset. ``tb_qsort`` then passed against
-the reference model, committing 20,949 micro-ops in 7,083 cycles. The
-netlist was that of commit 2f37947, before the reset of the divide owner
-flops and the checker changes that followed it.
+``make gls`` ran on the reduced netlists of commits c3e5c03 and 6d048af,
+with the PDK's cell models and every flop starting unknown, and passed on
+both. ``tb_xstart`` checks that every control output is known from the
+second reset cycle on and that ID and POLICY are read and written in the
+first cycles after reset. ``tb_qsort`` then ran against the reference
+model and committed 20,949 micro-ops in 7,083 cycles on each netlist.
 
 Each unit was also synthesized alone with registered inputs and outputs
 through the same script while it was restructured. Those runs met
 2,778 ps for the four queues together (+94.0 ps), the free list
-(+566.9 ps), the checkpoint store (+519.2 ps), the counters (+355.6 ps
-with the APB ports), dispatch (+127.2 ps), register read (+326.3 ps) and
-rename (+664.8 ps). The reorder buffer missed by 166.7 ps and thread select
-by 233.9 ps on its outputs. The misses that remain in the whole engine are
-paths between units, which the unit runs cut at registered ports.
+(+462.0 ps), the checkpoint store (+519.2 ps), the counters (+355.6 ps
+with the APB ports), dispatch (+127.2 ps), register read (+326.3 ps),
+rename (+664.8 ps) and the flush controller (+63.2 ps). After the last
+changes the reorder buffer misses by 44.2 ps, in its commit take into the
+head and window registers, and thread select by 187.7 ps, from a queue
+free count through the steering balance to the RN1 keys. Thread select's
+figure moved by up to 226 ps between runs of nearly equal logic. The
+misses that remain in the whole engine are paths between units, which the
+unit runs cut at registered ports.
 
 Layout
 ~~~~~~
@@ -683,22 +748,21 @@ What the RTL must still fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock is not relaxed for any of these, and none has a timing exception.
-This was the second attempt at the clock, and the misses are listed in
-``doc/known_issues.rst``.
+The clock has been attempted twice at full size, and the misses are listed
+in ``doc/known_issues.rst``. The full-size figures above are those of
+commit 2f37947. Since then the commit release into the free lists, the
+exception record, the checkpoint free, thread select's deductions and the
+stall counters were restructured, and the reduced build moved from
+-336.5 ps to -217.8 ps. What is left in the reduced build:
 
-- The commit release of old tags, from the reorder buffer's commit window
-  through the commit interface to the free lists' release popcounts
-  (``release_count_q``), is 66 to 69 levels deep and misses by up to
-  630.3 ps. The release vector should be flopped before it is counted.
-- Thread select's limits, the checkpoint store's allocation state, the
-  counters' stall causes and dispatch's grant deduction start at the queue
-  free counts (``free_count_q``) and miss by 147 to 561 ps. The pool limit
-  arithmetic behind them needs another cycle of precomputation.
-- The wakeup-select loops start at a queue entry's thread (``tid_q``)
-  through the kill compare and miss by 172 to 233 ps, 38 to 41 levels.
-  The per-entry kill should enter the request from flops.
-- The exception record of the reorder buffer (``fault_event_q`` to
-  ``fault_rec_q``) misses by 347.5 ps. Comparing the record with each
-  event before picking the oldest would shorten it.
-- The flush controller's free checkpoint id from the branch writeback
-  inputs misses by 164.5 ps.
+- The reorder buffer's commit window to the ``st_release`` outputs, 38 to
+  40 levels, misses by up to 217.8 ps. The store release could leave from
+  a flop, one cycle after the commit, if the load-store unit accepts it.
+- The queue free counts into the checkpoint store and thread select's
+  deductions miss by 34 to 100 ps, through thread select's steering
+  balance. Prefix counts found for every start balance and selected by it
+  would take the balance off the path.
+- Thread select's ``source_q`` into the FP free list's free vector misses
+  by 99.1 ps.
+- The wakeup-select loops, from the memory queue's cancel flops through
+  each entry's kill compare, sit between -52.3 ps and +63.9 ps.

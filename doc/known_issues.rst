@@ -51,56 +51,39 @@ Timing and layout
 -----------------
 
 - The 360 MHz clock is still missed, after the second attempt. Full-size
-  synthesis (``make synth``) of the restructured RTL gives a worst setup
-  slack of -630.3 ps at 2,778 ps (-4,494.1 ps before). The misses left are
-  the commit release of old tags into the free lists' release counts
-  (-630.3 ps), paths from the queue free counts into thread select's
-  limits, the checkpoint allocation state, the stall counters and
-  dispatch's grant deduction (-147 to -561 ps), the wakeup-select loops
-  through the kill compare of each entry (-232.7 ps integer, -189.6 ps FP,
-  -171.8 ps memory), the reorder buffer's exception record (-347.5 ps) and
-  the flush controller's free checkpoint id (-164.5 ps). The CAM lookups
-  (+1,337.3 ps and +1,282.5 ps) and writeback to operand (+750.5 ps) meet
-  the clock (``doc/implementation.rst``). The exception record, the
-  checkpoint free, thread select's stall causes, grant deductions and
-  recovery pool limits were restructured after that run
-  (``doc/microarchitecture.rst``), and ``make synth`` has not been run on
-  the new RTL. In unit synthesis the worst paths into the exception record
-  and the checkpoint free now have +228.1 ps and +348.1 ps (+70.9 ps and
-  +46.3 ps before), and the flush controller meets the clock by 63.2 ps
-  (46.3 ps before).
+  synthesis (``make synth``) of commit 2f37947 gives a worst setup slack
+  of -630.3 ps at 2,778 ps (-4,494.1 ps before the restructuring), and it
+  has not been run on the present RTL. The reduced build of the present RTL
+  (``make pnr-synth``, commit 6d048af) misses by 217.8 ps, against
+  -336.5 ps for commit c3e5c03. Its misses are the reorder buffer's commit
+  window to the ``st_release`` outputs (up to -217.8 ps), the queue free
+  counts through thread select's steering balance into the checkpoint
+  store and thread select's deductions (-34 to -100 ps), thread select's
+  ``source_q`` into the FP free list (-99.1 ps), and the wakeup-select
+  loops through each entry's kill compare (-2.7 ps integer, -20.9 ps FP,
+  and up to -52.3 ps into a queue's mask). The CAM lookups (+1,522.2 ps
+  and +1,585.1 ps) and writeback to operand (+711.0 ps) meet the clock
+  (``doc/implementation.rst``).
 - In unit synthesis (each unit alone with registered inputs and outputs,
   run with the project's synthesis script), two units still miss
-  2,778 ps, the reorder buffer and thread select.
-- The reorder buffer was measured with its writeback inputs at the
-  engine's arrival times and every other input and output registered. Its
-  store releases and commit slots no longer wait for a payload read behind
-  the commit take, and they meet the clock (+112.9 ps and +162.4 ps,
-  against -17.1 ps and +40.8 ps before). The commit take into the head and
-  window registers now misses by 44.2 ps (42 levels) and into the commit
-  counts by 29.2 ps. Before the change these paths had +134.5 ps and
-  +180.4 ps with more levels (46 and 45). The unit grew from 354,109 to
-  442,039 cells.
-- After the restructuring of its limits, thread select's stall output is
-  taken from flops (+1,804.2 ps), but its worst path runs from queue B's
-  free count through the steering balance, the prefix counts and the fit
-  to the RN1 keys and misses by 187.7 ps (56 levels), with the grant
-  outputs at -133.7 ps and the checkpoint reservation at -156.8 ps. The
-  path from that free count to the RN1 keys missed by 15.0 ps in a run
-  that differed only in logic off that path, and ``fe_take`` moved by
-  226 ps between those two runs, so thread select has no margin and one
-  run does not rank two versions of it. A repeated run of the same RTL
-  gave the same figures.
+  2,778 ps. The reorder buffer misses by 44.2 ps in its commit take into
+  the head and window registers (42 levels) and by 29.2 ps into the commit
+  counts, after its store releases and commit slots were taken off the
+  payload read. It grew from 354,109 to 442,039 cells in that change.
+  Thread select misses by 187.7 ps (56 levels) from queue B's free count
+  through the steering balance, the prefix counts and the fit to the RN1
+  keys, with the grant outputs at -133.7 ps and the checkpoint reservation
+  at -156.8 ps. Its figures moved by up to 226 ps between runs of nearly
+  equal logic, so one run does not rank two versions of it.
 - Thread select steers ALU and branch micro-ops from the queue free counts
   of the cycle through a serial balance over the six slots, and that
-  balance is now the deepest start of its cycle. Flopping the balance was
+  balance is the deepest start of its cycle. Flopping the balance was
   tried and changed no limit, but it moved where the branches of
   ``tb_queue_full_recovery`` were steered, and the test then saw no double
   recovery, so it was not kept. A five-bit balance in place of the
-  14-bit one keeps the steering and was tried in unit synthesis only,
-  where the path still missed by 94.0 ps (60 levels). Queue A and B prefix
-  counts found for every start balance and selected by it would take the
-  balance off the path, and have not been tried.
+  14-bit one was tried in unit synthesis only, where the path still missed
+  by 94.0 ps (60 levels). Prefix counts found for every start balance and
+  selected by it have not been tried.
 - The layout of the reduced configuration (``make pnr``) was not run again
   after the restructuring. The last layout, of the old RTL, failed on
   setup and hold slack (``doc/implementation.rst``).
