@@ -74,7 +74,7 @@ threads, 160 integer and 128 FP physical registers, a 128-entry reorder
 buffer, 16 checkpoints, queues of 16, 16, 20 and 16 entries, and 32 load
 and 24 store ids. It comes from the same ``kv_pkg`` and the same sources as
 the product. The block is laid out whole, not unit by unit. Note that the
-reduced build is still about 770,000 cells, far past the 40,000 at which the
+reduced build is still about 860,000 cells, far past the 40,000 at which the
 requirements allow reduced sizes. The units are joined by SystemVerilog
 interfaces, which the top of a layout block cannot have as ports, so a
 unit-by-unit layout would need a wrapper for every unit.
@@ -435,8 +435,57 @@ unit runs cut at registered ports.
 Layout
 ~~~~~~
 
-The layout was not run again after the timing restructuring. The figures
-below are those of the RTL before it (commit 61d7622).
+The second layout of the reduced build took the netlist of commit c3e5c03
+(808,865 cells, ``make pnr-synth`` above) through ``make pnr-layout``, with
+the port delays on the virtual clock ``core_clk_io``. It was still in
+detailed routing when these figures were written, so it has no sign-off
+report, and ``make pnr-check`` was not run on it. The figures below are
+from the flow's reports after clock tree synthesis and after global
+routing, at WC.
+
+.. list-table:: Second layout of the reduced build, after global routing (``make pnr-layout``)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack at WC (ps)
+     - -608.5
+   * - total negative setup slack at WC (ps)
+     - -481,347
+   * - setup violations at WC
+     - 3,230
+   * - worst hold slack at WC (ps)
+     - -359.5
+   * - hold violations at WC
+     - 66,533
+   * - hold buffers added in clock tree synthesis
+     - 201,023, stopped at the limit of 201,072
+   * - design area (um2) and utilization
+     - 143,184, 60%
+   * - clock latency at the registers (ps)
+     - 597 to 704
+   * - run time to the end of global routing (s)
+     - 8,973 from the floorplan on, of which 2,441 in global placement
+       and 4,667 in clock tree synthesis with repair
+   * - peak memory (GB)
+     - 11.4 through global routing, 18.1 in detailed routing when the
+       figures were written
+
+The worst setup path at WC runs from the reorder buffer's fault flags into
+the FP free list's release counts (``u_fp_free_list.release_count_q``),
+the path that the free lists now count by slot. The hold misses are at the
+inputs again. The virtual clock now follows the tree, but it has one
+latency (382 ps on the worst path), while the registers see the clock 597
+to 704 ps after the port at WC. An input launched 50 ps after the virtual
+clock, such as ``fe_uop`` into ``u_thread_select.payload_q``, therefore
+misses hold by about the spread between the two. The tool warns that the
+tree differs by corner while the virtual clock has one latency. A mode per
+corner, or input delays that take the spread of the tree, would be needed,
+and neither was tried. This was the second attempt at the layout, and the
+misses are listed in ``doc/known_issues.rst``.
+
+The first layout, of the RTL before the timing restructuring (commit
+61d7622), is kept below for comparison.
 
 ``make pnr-layout`` took the reduced netlist through every stage of the
 flow to a merged GDS in 6,556 s. Every net is routed and the router left no

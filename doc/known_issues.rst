@@ -84,12 +84,19 @@ Timing and layout
   14-bit one was tried in unit synthesis only, where the path still missed
   by 94.0 ps (60 levels). Prefix counts found for every start balance and
   selected by it have not been tried.
-- The layout of the reduced configuration (``make pnr``) was not run again
-  after the restructuring. The last layout, of the old RTL, failed on
-  setup and hold slack (``doc/implementation.rst``).
-- The reduced build is about 770,000 cells, far past the 40,000 at which
-  the requirements allow a whole-block layout, and it has not been split
-  unit by unit.
+- The layout of the reduced build (``make pnr``) fails, after its second
+  attempt. The layout of commit c3e5c03 had, after global routing, a worst
+  setup slack of -608.5 ps at WC (3,230 violations) and 66,533 hold
+  violations (worst -359.5 ps), after hold repair stopped at its limit of
+  201,072 buffers. The hold misses are at the inputs, because the virtual
+  clock of the ports has one latency while the clock tree reaches the
+  registers 597 to 704 ps after the port. Detailed routing was still
+  running when this was written, so neither routing nor the BC corner
+  has a figure for this layout, and ``make pnr-check`` was not run
+  (``doc/implementation.rst``).
+- The reduced build is about 810,000 to 860,000 cells, far past the 40,000
+  at which the requirements allow a whole-block layout, and it has not
+  been laid out unit by unit.
 - The routed netlist is not proved equal to the RTL. The flat checks of
   the old RTL (``make pnr-equivalence``) gave no answer within their time,
   and none was run on the present RTL. The synthesized netlist of the
@@ -103,6 +110,10 @@ Timing and layout
   default mode, one synthesis run of the reduced build with every unit
   kept, has not been run, for lack of memory beside a layout on the same
   machine. The joined netlist has not been timed or laid out as a whole.
+  The unit proofs ran on the RTL of commit c3e5c03, before the last timing
+  changes to the free lists, the reorder buffer, the flush controller,
+  thread select and the counters, and were not repeated on the present
+  RTL.
 
 Formal
 ------

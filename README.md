@@ -38,7 +38,9 @@ engine and are behavioral models in the testbench.
 
 Both configurations come from `rtl/kv_pkg.sv`. The place-and-route build
 (`rtl/kv_engine_pnr.f`) defines `KV_CFG_PNR` and reduces the design to two
-threads and half-size tables.
+threads and half-size tables. It is laid out as one block, not unit by
+unit, and its layout does not yet meet the clock or hold
+(`doc/known_issues.rst`).
 
 ## Layout
 
