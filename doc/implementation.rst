@@ -437,9 +437,11 @@ Layout
 
 The second layout of the reduced build took the netlist of commit c3e5c03
 (808,865 cells, ``make pnr-synth`` above) through ``make pnr-layout``, with
-the port delays on the virtual clock ``core_clk_io``. It was still in
-detailed routing when these figures were written, so it has no sign-off
-report, and ``make pnr-check`` was not run on it. The figures below are
+the port delays on the virtual clock ``core_clk_io``. It was stopped in
+detailed routing after 2,162 s, in its seventh pass with 565,642
+violations still open, because it held 18.2 GB of the machine's 24 GB and
+the CI run on the same machine needed memory. It has no sign-off report,
+and ``make pnr-check`` was not run on it. The figures below are
 from the flow's reports after clock tree synthesis and after global
 routing, at WC.
 
@@ -468,8 +470,7 @@ routing, at WC.
      - 8,973 from the floorplan on, of which 2,441 in global placement
        and 4,667 in clock tree synthesis with repair
    * - peak memory (GB)
-     - 11.4 through global routing, 18.1 in detailed routing when the
-       figures were written
+     - 11.4 through global routing, 18.2 in detailed routing
 
 The worst setup path at WC runs from the reorder buffer's fault flags into
 the FP free list's release counts (``u_fp_free_list.release_count_q``),

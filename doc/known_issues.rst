@@ -90,10 +90,10 @@ Timing and layout
   violations (worst -359.5 ps), after hold repair stopped at its limit of
   201,072 buffers. The hold misses are at the inputs, because the virtual
   clock of the ports has one latency while the clock tree reaches the
-  registers 597 to 704 ps after the port. Detailed routing was still
-  running when this was written, so neither routing nor the BC corner
-  has a figure for this layout, and ``make pnr-check`` was not run
-  (``doc/implementation.rst``).
+  registers 597 to 704 ps after the port. Detailed routing was stopped
+  after 2,162 s with 565,642 violations open, to free memory for CI on the
+  same machine, so neither routing nor the BC corner has a figure for this
+  layout, and ``make pnr-check`` was not run (``doc/implementation.rst``).
 - The reduced build is about 810,000 to 860,000 cells, far past the 40,000
   at which the requirements allow a whole-block layout, and it has not
   been laid out unit by unit.
