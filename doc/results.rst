@@ -3,7 +3,10 @@ Results
 
 These are the figures measured at the top level with seed 1, in the
 product configuration, by ``make perf MODE=smt4 POLICY=icount`` on the RTL
-after the timing restructuring. A test's own mode and policy in
+after the timing restructuring. The same command on commit 84ff60b, after
+the later changes to the free lists, the reorder buffer, the flush
+controller, thread select and the counters, gave the same figures in every
+run below. A test's own mode and policy in
 ``dv/tests/perf.list`` come before the command's, so only the rename-rate
 run takes ICOUNT from the command. Every run reads the counter registers at
 its end and checks them against the counts at the ports, so the figures
