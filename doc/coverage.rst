@@ -127,13 +127,11 @@ test would reach it or why none does.
 Results
 -------
 
-Measured with ``make coverage BUILD=/tmp/kv_fcov JOBS=3`` on the RTL after
-the timing restructuring (the tree of ``make synth`` in
-``doc/implementation.rst``), with seed 1 and ``+MODE=smt1 +POLICY=rr``
-where a list entry sets neither. Every top-level test passed under
-Verilator except ``tb_reset_ports``, which is listed in
-``dv/tests/known_issues.list`` and is not merged. The bound checker of the
-bypass schedule was added after this run and holds no RTL line.
+Measured by ``make coverage`` inside the CI run (``.ci/run``) of commit
+84ff60b, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets
+neither. Every top-level test passed under Verilator except
+``tb_reset_ports``, which is listed in ``dv/tests/known_issues.list`` and is
+not merged.
 
 .. list-table::
    :header-rows: 1
@@ -143,8 +141,8 @@ bypass schedule was added after this run and holds no RTL line.
      - branches
      - cover bins
    * - top level, 40 of 41 tests
-     - 2720/2737, 99.4%
-     - 625/640, 97.7%
+     - 2838/2857, 99.3%
+     - 635/650, 97.7%
      - 119/137 hit, 18 listed as unhit
    * - goal
      - 90%
@@ -176,16 +174,16 @@ left out):
      - 152/158, 96.2%
      - 50/54, 92.6%
    * - ``rtl/kv_dispatch_alloc.sv``
-     - 202/202, 100.0%
-     - 22/22, 100.0%
+     - 203/203, 100.0%
+     - 16/16, 100.0%
    * - ``rtl/kv_engine.sv``
      - 18/18, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_flush_ctrl.sv``
-     - 76/76, 100.0%
-     - 10/10, 100.0%
+     - 82/82, 100.0%
+     - 12/12, 100.0%
    * - ``rtl/kv_free_list.sv``
-     - 118/118, 100.0%
+     - 122/122, 100.0%
      - 23/24, 95.8%
    * - ``rtl/kv_map_cam.sv``
      - 41/41, 100.0%
@@ -194,8 +192,8 @@ left out):
      - 33/33, 100.0%
      - 10/10, 100.0%
    * - ``rtl/kv_perf_counters.sv``
-     - 116/116, 100.0%
-     - 36/36, 100.0%
+     - 120/120, 100.0%
+     - 38/38, 100.0%
    * - ``rtl/kv_prf.sv``
      - 5/5, 100.0%
      - 0/0, 100.0%
@@ -212,20 +210,20 @@ left out):
      - 72/72, 100.0%
      - 20/20, 100.0%
    * - ``rtl/kv_rob.sv``
-     - 380/380, 100.0%
-     - 88/88, 100.0%
+     - 418/418, 100.0%
+     - 98/98, 100.0%
    * - ``rtl/kv_sched_core.sv``
-     - 327/327, 100.0%
-     - 61/61, 100.0%
+     - 334/334, 100.0%
+     - 65/65, 100.0%
    * - ``rtl/kv_sched_port.sv``
      - 67/67, 100.0%
      - 14/14, 100.0%
    * - ``rtl/kv_thread_select.sv``
-     - 263/270, 97.4%
-     - 85/93, 91.4%
+     - 278/285, 97.5%
+     - 81/89, 91.0%
    * - ``rtl/kv_thread_select_limits.sv``
-     - 183/183, 100.0%
-     - 34/34, 100.0%
+     - 226/228, 99.1%
+     - 36/36, 100.0%
 
 The count of every bin is in ``build/cov/cover_report.txt`` and the reason
 for every unhit bin in ``dv/coverage/unhit_bins.list``. The directed
@@ -240,11 +238,11 @@ and from two threads in mid-traffic, and the checkpoint stall of thread 2.
 Time
 ~~~~
 
-The run took about 21 minutes of wall time, of which 1,006 s to build the
-image. The machine ran the full regression, the performance runs, the
-mutants and full-size synthesis at the same time, at a load average of 30
-to 50 on 8 cores, so these times are inflated. An earlier run at a load of
-about 70 took 905 s in all, and its whole flow used 820 s of CPU time.
+In the CI run of commit 84ff60b the coverage step took 434 s in all,
+building the image included, while a layout, a full-size synthesis and
+the performance runs shared the machine. An earlier run at a load average
+of 30 to 50 on 8 cores took about 21 minutes, of which 1,006 s to build
+the image.
 
 Gaps
 ----
