@@ -239,8 +239,8 @@ Time
 ~~~~
 
 In the CI run of commit 84ff60b the coverage step took 434 s in all,
-building the image included, while a layout, a full-size synthesis and
-the performance runs shared the machine. An earlier run at a load average
+building the image included, while a full-size synthesis and the
+performance runs shared the machine. An earlier run at a load average
 of 30 to 50 on 8 cores took about 21 minutes, of which 1,006 s to build
 the image.
 

@@ -148,7 +148,10 @@ Formal
   isolation is checked in simulation only.
 - ``make formal`` took 19 minutes 10 seconds with two tasks at a time on
   the shared machine (``doc/formal.rst``), which is most of the half hour
-  that CI aims at.
+  that CI aims at. In the full CI run of commit 84ff60b (``.ci/run``, with
+  an empty HOME) the whole run took 3,039 s, past the half hour, while a
+  layout, a full-size synthesis and the performance runs shared the
+  machine. Its ``reach`` task alone took 29 minutes 51 seconds there.
 
 Coverage
 --------
