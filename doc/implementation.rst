@@ -120,97 +120,105 @@ Results
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on commit 2f37947, the RTL after the timing restructuring (the counts
-moved by events, registered partitions and limits, the memory queue on the
-shared queue core and the bypass picked from the wakeup schedule), with
-eight threads on a machine that ran other jobs at the same time. It misses
-the clock by 630.3 ps, against 4,494.1 ps before the restructuring.
-Synthesis no longer reports the clock as out of reach, so the slacks below
-are those of paths it tried to meet.
+``make synth`` ran on commit 84ff60b, the present RTL, with six threads
+while the performance runs and the CI run shared the machine. It misses
+the clock by 499.5 ps. The table keeps the run of commit 2f37947, the
+first after the timing restructuring (the counts moved by events,
+registered partitions and limits, the memory queue on the shared queue
+core and the bypass picked from the wakeup schedule), and the RTL before
+that restructuring. Since commit 2f37947 the free lists count commit
+releases by slot, the reorder buffer compares each exception event with
+the record before it picks the oldest and keeps its store ids apart from
+the payload, the flush controller frees checkpoints without waiting for
+the kill filter, and thread select precomputes its deductions and flops
+its stall causes (``doc/microarchitecture.rst``).
 
 .. list-table:: Synthesis at the slow corner, 2,778 ps (``make synth``)
    :header-rows: 1
 
    * - figure
-     - after the restructuring
-     - before
+     - commit 84ff60b
+     - commit 2f37947
+     - before the restructuring
    * - cells
+     - 1,831,756
      - 1,738,012
      - 1,650,817
    * - registers
+     - 152,438
      - 151,563
      - 149,007
    * - area (um2)
+     - 241,603.5
      - 231,779.6
      - 222,589
    * - worst setup slack (ps)
+     - -499.5
      - -630.3
      - -4,494.1
    * - total negative slack (ps)
+     - -801,954
      - -1,414,462
      - -44,760,385
    * - run time (s)
+     - 896
      - 1,335
      - 395
 
-The run found the flops that hold the owner of a divide in the memory
-queue's instance of the queue core without a driver, because the memory
-queue never loads them. They are reset since that run, which changes no
-other logic.
-
 Synthesis also estimates the layout (wires, clock tree, buffers at the
-ports) and puts that miss at 277 ps, with its latest path from the reorder
-buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
+ports) and puts the miss of commit 84ff60b at 30 ps (277 ps for commit
+2f37947), with its latest path from the reorder buffer's commit window
+(``u_rob.win_q``) to the ``st_release`` outputs.
 
-.. list-table:: Ten worst paths (``make synth``)
+.. list-table:: Ten worst paths (``make synth``, commit 84ff60b)
    :header-rows: 1
 
    * - start point
      - end point
      - slack (ps)
      - levels
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[9]``
-     - -630.3
-     - 68
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[4]``
-     - -621.4
-     - 67
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[51]``
-     - -618.8
-     - 67
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[10]``
-     - -616.6
-     - 68
-   * - ``u_rob.win_q[194]``
-     - ``u_fp_free_list.release_count_q[4]``
-     - -612.5
-     - 69
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[3]``
-     - -612.4
-     - 67
-   * - ``u_rob.win_q[194]``
-     - ``u_fp_free_list.release_count_q[10]``
-     - -609.1
-     - 68
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[5]``
-     - -604.3
-     - 66
-   * - ``u_rob.win_q[194]``
-     - ``u_fp_free_list.release_count_q[3]``
-     - -596.2
-     - 67
-   * - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[2]``
-     - -595.1
-     - 66
+   * - ``u_rob.win_q[59]``
+     - ``st_release[11]``
+     - -499.5
+     - 50
+   * - ``u_rob.win_q[59]``
+     - ``st_release[12]``
+     - -499.5
+     - 50
+   * - ``u_rob.win_q[59]``
+     - ``st_release[6]``
+     - -492.5
+     - 50
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[243]``
+     - -490.8
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[246]``
+     - -489.7
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[249]``
+     - -489.7
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[245]``
+     - -489.6
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[248]``
+     - -489.5
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[251]``
+     - -489.3
+     - 46
+   * - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[250]``
+     - -489.0
+     - 46
 
-.. list-table:: Watched paths (``make synth``)
+.. list-table:: Watched paths (``make synth``, commit 84ff60b)
    :header-rows: 1
 
    * - path
@@ -218,45 +226,45 @@ buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
      - end point
      - slack (ps)
      - levels
-     - slack before (ps)
+     - slack at commit 2f37947 (ps)
    * - wakeup-select, integer queues
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_int_sched_a.u_core.ready_q[60]``
+     - ``u_int_sched_a.u_core.tid_q[10]``
+     - ``u_int_sched_b.u_core.ready_q[23]``
+     - -119.4
+     - 42
      - -232.7
-     - 41
-     - -1,643.9
    * - wakeup-select, FP queue
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_fp_sched.u_core.ready_q[24]``
-     - -189.6
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_fp_sched.u_core.ready_q[17]``
+     - -129.5
      - 39
-     - -1,639.6
+     - -189.6
    * - wakeup-select, memory queue
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_mem_sched.u_core.ready_q[56]``
-     - -171.8
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_mem_sched.u_core.ready_q[12]``
+     - -79.1
      - 38
-     - -3,265.7
+     - -171.8
    * - CAM lookup, integer map
-     - ``u_rename.u_int_cam.entry_name[302]``
-     - ``u_rename.rn2_int_tag[66]``
+     - ``u_rename.u_int_cam.entry_name[1263]``
+     - ``u_rename.rn2_int_tag[50]``
+     - +1,396.3
+     - 16
      - +1,337.3
-     - 19
-     - +1,328.1
    * - CAM lookup, FP map
-     - ``u_rename.u_fp_cam.entry_name[302]``
-     - ``u_rename.rn2_fp_tag[110]``
+     - ``u_rename.u_fp_cam.entry_name[1273]``
+     - ``u_rename.rn2_fp_tag[31]``
+     - +1,335.3
+     - 15
      - +1,282.5
-     - 19
-     - +1,457.1
    * - writeback to operand
-     - ``wb[865]``
-     - ``u_regread.iss_q[3096]``
+     - ``wb[150]``
+     - ``u_regread.iss_q[2273]``
+     - +737.8
+     - 4
      - +750.5
-     - 5
-     - -845.3
 
-.. list-table:: Worst path into each unit (``make synth``)
+.. list-table:: Worst path into each unit (``make synth``, commit 84ff60b)
    :header-rows: 1
 
    * - unit
@@ -265,80 +273,88 @@ buffer's commit window (``u_rob.win_q``) to the ``st_release`` outputs.
      - slack (ps)
      - levels
    * - ``u_checkpoint_store``
-     - ``u_int_sched_a.u_core.free_count_q[0]``
-     - ``u_checkpoint_store.ckpt_rob_q[266]``
-     - -455.0
-     - 54
+     - ``fe_uop[2102]``
+     - ``u_checkpoint_store.ckpt_rob_q[243]``
+     - -490.8
+     - 46
    * - ``u_ctrl_apb``
      - ``rst_n``
-     - ``u_ctrl_apb.cap_iq_mem[3]``
-     - +914.1
+     - ``u_ctrl_apb.drain_state[0]``
+     - +1,129.5
      - 18
    * - ``u_dispatch``
-     - ``u_int_sched_a.u_core.free_count_q[0]``
-     - ``u_dispatch.u_alloc.grant_int_q[3]``
-     - -147.4
-     - 51
+     - ``fe_uop[2102]``
+     - ``u_dispatch.u_alloc.grant_rob_q[0]``
+     - -285.4
+     - 44
    * - ``u_flush_ctrl``
-     - ``wb[688]``
-     - ``u_flush_ctrl.free_id_q[5]``
-     - -164.5
-     - 24
+     - ``wb[679]``
+     - ``u_flush_ctrl.redirect_q[201]``
+     - +187.3
+     - 14
    * - ``u_fp_free_list``
-     - ``u_rob.win_q[194]``
-     - ``u_fp_free_list.release_count_q[4]``
-     - -612.5
-     - 69
+     - ``u_rob.win_q[59]``
+     - ``u_fp_free_list.inflight_q[246]``
+     - -252.2
+     - 58
    * - ``u_fp_sched``
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_fp_sched.u_core.mask_q[179]``
-     - -313.9
-     - 42
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_fp_sched.u_core.mask_q[476]``
+     - -222.4
+     - 41
    * - ``u_int_free_list``
-     - ``u_rob.win_q[194]``
-     - ``u_int_free_list.release_count_q[9]``
-     - -630.3
-     - 68
+     - ``u_rob.win_q[59]``
+     - ``u_int_free_list.avail_q[290]``
+     - -198.6
+     - 50
    * - ``u_int_sched_a``
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_int_sched_a.u_core.mask_q[161]``
-     - -377.3
-     - 43
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_int_sched_a.u_core.mask_q[278]``
+     - -221.5
+     - 41
    * - ``u_int_sched_b``
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_int_sched_b.u_core.mask_q[17]``
-     - -334.0
-     - 43
+     - ``u_int_sched_a.u_core.tid_q[10]``
+     - ``u_int_sched_b.u_core.mask_q[280]``
+     - -214.3
+     - 44
    * - ``u_mem_sched``
-     - ``u_fp_sched.u_core.tid_q[16]``
-     - ``u_mem_sched.u_core.mask_q[107]``
-     - -282.9
+     - ``u_int_sched_a.u_core.tid_q[10]``
+     - ``u_mem_sched.u_core.mask_q[464]``
+     - -216.4
      - 41
    * - ``u_perf_counters``
-     - ``u_int_sched_a.u_core.free_count_q[0]``
-     - ``u_perf_counters.stall_q[36]``
-     - -546.3
-     - 63
+     - ``fe_uop[2102]``
+     - ``u_perf_counters.renamed_q[1]``
+     - -2.2
+     - 39
    * - ``u_regread``
-     - ``u_mem_sched.u_core.tid_q[70]``
-     - ``u_regread.rr_q[1497]``
-     - +204.1
-     - 31
+     - ``u_mem_sched.u_core.tid_q[66]``
+     - ``u_regread.rr_q[1233]``
+     - +144.8
+     - 32
    * - ``u_rename``
-     - ``u_rename.rn2_slot[1058]``
-     - ``u_rename.u_int_cam.entry_valid[283]``
-     - +712.3
-     - 26
+     - ``u_flush_ctrl.kill_q[10]``
+     - ``u_rename.u_int_cam.entry_valid[149]``
+     - +768.4
+     - 31
    * - ``u_rob``
-     - ``u_rob.fault_event_q[899]``
-     - ``u_rob.fault_rec_q[242]``
-     - -347.5
-     - 34
+     - ``u_rob.win_q[59]``
+     - ``u_rob.head_q[24]``
+     - -199.1
+     - 49
    * - ``u_thread_select``
-     - ``u_int_sched_a.u_core.free_count_q[0]``
-     - ``u_thread_select.u_limits.deduct_q[74]``
-     - -560.7
-     - 63
+     - ``fe_uop[2102]``
+     - ``u_thread_select.key_q[153]``
+     - -328.7
+     - 48
+
+The worst paths now end at the ``st_release`` outputs, behind 700 ps of
+output delay, and at the checkpoint store's allocation state from the
+front-end micro-ops through thread select's take (-490.8 ps). The commit
+release counts of the free lists and the exception record are no longer
+the worst paths into their units, and the flush controller meets the
+clock (+187.3 ps). The wakeup-select loops improved by 60 to 110 ps and
+still miss by 79 to 130 ps.
 
 ``make pnr-synth`` of the reduced build (two threads, half-size tables)
 was run twice more. On commit c3e5c03, the RTL of the full-size run above
@@ -353,7 +369,7 @@ from the payload, the flush controller frees checkpoints without waiting
 for the kill filter, and thread select precomputes its deductions and
 flops its stall causes. ``make pnr-synth`` of that RTL (commit 6d048af,
 which differs from the released RTL only in formatting) gives the figures
-below. The full-size ``make synth`` has not been run on it.
+below.
 
 .. list-table:: Synthesis of the reduced build (``make pnr-synth``)
    :header-rows: 1
@@ -799,20 +815,24 @@ What the RTL must still fix
 
 The clock is not relaxed for any of these, and none has a timing exception.
 The clock has been attempted twice at full size, and the misses are listed
-in ``doc/known_issues.rst``. The full-size figures above are those of
-commit 2f37947. Since then the commit release into the free lists, the
-exception record, the checkpoint free, thread select's deductions and the
-stall counters were restructured, and the reduced build moved from
--336.5 ps to -217.8 ps. What is left in the reduced build:
+in ``doc/known_issues.rst``. Full-size synthesis moved from -630.3 ps
+(commit 2f37947) to -499.5 ps (commit 84ff60b), and the reduced build from
+-336.5 ps to -217.8 ps. What is left:
 
-- The reorder buffer's commit window to the ``st_release`` outputs, 38 to
-  40 levels, misses by up to 217.8 ps. The store release could leave from
+- The reorder buffer's commit window to the ``st_release`` outputs, 50
+  levels at full size, misses by up to 499.5 ps (217.8 ps in the reduced
+  build). The store release could leave from
   a flop, one cycle after the commit, if the load-store unit accepts it.
-- The queue free counts into the checkpoint store and thread select's
-  deductions miss by 34 to 100 ps, through thread select's steering
-  balance. Prefix counts found for every start balance and selected by it
+- The front-end micro-ops and the queue free counts into the checkpoint
+  store, dispatch and thread select's keys miss by up to 490.8 ps at full
+  size (34 to 100 ps in the reduced build), through thread select's
+  steering balance. Prefix counts found for every start balance and selected by it
   would take the balance off the path.
 - Thread select's ``source_q`` into the FP free list's free vector misses
   by 99.1 ps.
-- The wakeup-select loops, from the memory queue's cancel flops through
-  each entry's kill compare, sit between -52.3 ps and +63.9 ps.
+- The wakeup-select loops, through each entry's kill compare, miss by 79
+  to 130 ps at full size and sit between -52.3 ps and +63.9 ps in the
+  reduced build.
+- The reorder buffer's commit take into its head registers misses by
+  199.1 ps at full size, and the commit window into the free lists'
+  in-flight and free vectors by up to 252.2 ps.

@@ -51,9 +51,12 @@ Timing and layout
 -----------------
 
 - The 360 MHz clock is still missed, after the second attempt. Full-size
-  synthesis (``make synth``) of commit 2f37947 gives a worst setup slack
-  of -630.3 ps at 2,778 ps (-4,494.1 ps before the restructuring), and it
-  has not been run on the present RTL. The reduced build of the present RTL
+  synthesis (``make synth``) of commit 84ff60b gives a worst setup slack
+  of -499.5 ps at 2,778 ps (-630.3 ps for commit 2f37947, -4,494.1 ps
+  before the restructuring), worst from the reorder buffer's commit window
+  to the ``st_release`` outputs and from the front-end micro-ops through
+  thread select into the checkpoint store (-490.8 ps). The wakeup-select
+  loops miss by 79.1 to 129.5 ps there. The reduced build of the present RTL
   (``make pnr-synth``, commit 6d048af) misses by 217.8 ps, against
   -336.5 ps for commit c3e5c03. Its misses are the reorder buffer's commit
   window to the ``st_release`` outputs (up to -217.8 ps), the queue free

@@ -131,5 +131,7 @@ in `doc/coverage.rst` and proofs in `doc/formal.rst`.
 
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 630 ps, the layout has not been run on the current RTL, and the
-register invariants are proved only to a bounded depth.
+by 500 ps, the layout of the reduced build misses setup and hold and was
+stopped in detailed routing, the routed netlist is not proved equal to the
+RTL (each unit of the synthesized reduced build is), the register
+invariants are proved only to a bounded depth, and `tb_reset_ports` fails.
