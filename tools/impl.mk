@@ -102,6 +102,17 @@ endef
 # lie one folder below it.
 PNR_EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
 
+# Job lines shared by the flat and the unit checks
+EQUIV_JOB_COMMON = echo "verilog_design1_top: '$(IMPL_TOP)'"; \
+  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
+  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
+  echo "mode: replace"; \
+  echo "golden_x: dont_care"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "reset: {rst_n: 0}"; \
+  echo "reset_cycles: 2";
+
 define PNR_EQUIVALENCE_STEPS
 	test -s $(PNR_EQ_NETLIST)
 	test -d $(PNR_EQ_DIR)/in/stages
@@ -110,15 +121,7 @@ define PNR_EQUIVALENCE_STEPS
 	cp $(PNR_EQ_NETLIST) $(PNR_EQ_DIR)/in/netlist.v
 	@{ \
 	  echo "input_paths: ['in/ref.v', 'in/netlist.v']"; \
-	  echo "verilog_design1_top: '$(IMPL_TOP)'"; \
-	  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
-	  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "reset: {rst_n: 0}"; \
-	  echo "reset_cycles: 2"; \
+	  $(EQUIV_JOB_COMMON) \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: 5400"; \
@@ -247,15 +250,7 @@ define UNIT_CHECK
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(IMPL_TOP)'"; \
-	  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
-	  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "reset: {rst_n: 0}"; \
-	  echo "reset_cycles: 2"; \
+	  $(EQUIV_JOB_COMMON) \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: $(UNIT_WALL_S)"; \
 	  echo "budget_rss_gb: $(UNIT_RSS_GB)"; \
