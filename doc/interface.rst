@@ -36,7 +36,13 @@ reset value. Register file contents are not reset, so a program must write
 a register before reading it (the test programs zero every register first).
 
 The first cycle after ``rst_n`` rises is a normal cycle for every port: the
-engine can accept micro-ops and APB transfers in it.
+engine can accept micro-ops, including micro-ops with destination
+registers, and APB transfers in it.
+
+Every output leaves the engine from a register, with at most the reset mask
+behind it. There are two exceptions. ``fe_take`` answers the offer of its
+own cycle, and ``iss[p].valid`` is also cleared by the kill of its own cycle
+(see `Kill`_).
 
 Ports
 -----
@@ -107,7 +113,7 @@ Ports
    * - ``cm[i]``
      - out
      - ``commit_t`` [6]
-     - micro-ops committed this cycle
+     - micro-ops committed in the previous cycle
    * - ``st_release[i]``
      - out
      - ``st_release_t`` [2]
@@ -475,10 +481,14 @@ engine then refetches the load from its PC when it reaches the head.
 Kill
 ----
 
-``kill[t]`` is valid for one cycle, the restore cycle. With ``all`` set it
-kills every micro-op of thread t that is not committed. With ``all`` clear
+``kill[t]`` is valid for one cycle, the restore cycle. With ``all`` clear
 it kills every micro-op of thread t younger than ``rob`` (the mispredicted
-branch itself lives). Several threads can be killed in one cycle.
+branch itself lives). With ``all`` set it kills every micro-op of thread t
+that is not committed, and ``rob`` names the oldest of them, the recovery
+point (the faulting micro-op, the load that is refetched, or the head
+micro-op that takes the interrupt). Everything of thread t reported on
+``cm`` or ``st_release`` in the kill cycle is older than ``rob``. Several
+threads can be killed in one cycle.
 
 .. list-table:: ``kill_t``
    :header-rows: 1
@@ -519,9 +529,10 @@ The rules for units outside the engine:
 Commit
 ------
 
-``cm[i]`` reports the micro-ops committed this cycle, at most six, from at
-most two threads, packed from slot 0, each thread's micro-ops in program
-order.
+The reorder buffer commits up to six micro-ops a cycle, from at most two
+threads. ``cm[i]`` reports them in the following cycle, packed from slot 0,
+each thread's micro-ops in program order, and ``st_release`` releases the
+committed stores among them in that same cycle.
 
 .. list-table:: ``commit_t``
    :header-rows: 1
@@ -548,18 +559,22 @@ complete, at a micro-op with an exception or a memory-order violation
 (older micro-ops still commit in that cycle), after a branch that
 mispredicted, and after the second store of the cycle, counted over both
 threads because there are two release ports. A thread commits nothing in its
-restore cycle or in the cycle in which it takes an interrupt.
+restore cycle or in the cycle in which it takes an interrupt. Because the
+report lags the commit by a cycle, ``cm`` and ``st_release`` can carry
+micro-ops of a thread in that thread's kill cycle. They are committed, are
+older than ``kill[t].rob`` and are not killed. Nothing of the thread is
+reported in the cycle after its kill cycle.
 
 Traps and interrupts
 --------------------
 
 A micro-op with an exception traps when it is the oldest in its thread.
 An exception that comes on a writeback bus in cycle X can trap at the head
-from X+2. An exception found by the front end traps with ``tval`` zero. In
-the following cycle the engine kills the whole thread, redirects it to
-``trap_vector[t]`` and presents ``trap[t]`` for one cycle. When the older
-micro-ops of the thread commit in cycle C, the faulting micro-op is oldest
-in C+1, and the trap record, kill and redirect come in C+2. An interrupt
+from X+2. In the following cycle the engine kills the whole thread,
+redirects it to ``trap_vector[t]`` and presents ``trap[t]`` for one cycle.
+When ``cm`` reports the last older micro-op of the thread in cycle C, the
+faulting micro-op is oldest from C, and the trap record, kill and redirect
+come in C+1. An interrupt
 request on ``irq[t]`` is taken when thread t has a micro-op at its head and
 no exception is pending there. The head micro-op is not committed, and the
 trap record names its PC.
@@ -588,6 +603,25 @@ trap record names its PC.
 
 A memory-order violation redirects the thread to the load's PC with cause
 refetch and presents no trap record.
+
+An exception found by the front end reports this ``tval``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - exception
+     - ``tval``
+   * - fetch fault (instruction access fault, page fault, misaligned)
+     - the micro-op's ``pc``
+   * - EBREAK
+     - the micro-op's ``pc``
+   * - illegal instruction
+     - zero, because the instruction bits do not cross the micro-op boundary
+   * - ECALL
+     - zero
+
+An exception reported on a writeback bus, store completion or load status
+keeps the ``tval`` that came with it.
 
 Recovery timing
 ---------------
@@ -634,8 +668,9 @@ Requests that meet
      - it is recovered in the following cycle, overtaking the younger one
    * - a head exception and a resolution of one thread in one cycle
      - the exception acts
-   * - a commit and a kill of one thread in one cycle
-     - cannot happen: the thread does not commit in its restore cycle
+   * - a commit report and a kill of one thread in one cycle
+     - both; the reported micro-ops are older than ``kill[t].rob`` and
+       committed, and the LSU keeps every store released in that cycle
    * - a writeback or resolution in the killed range in the kill cycle
      - ignored
    * - a late-bus result after the kill cycle for a killed micro-op
