@@ -17,6 +17,7 @@ interface kv_commit_if;
   logic    [NUM_THREADS-1:0][CAUSE_W-1:0] head_cause;
   xdata_t  [NUM_THREADS-1:0]              head_tval;
   logic    [NUM_THREADS-1:0][   XLEN-1:0] head_pc;
+  rob_id_t [NUM_THREADS-1:0]              head_rob;  // recovery point of a head event
 
   modport rob(
       output cm,
@@ -31,7 +32,8 @@ interface kv_commit_if;
       output head_irq,
       output head_cause,
       output head_tval,
-      output head_pc
+      output head_pc,
+      output head_rob
   );
 
   modport unit(
@@ -47,7 +49,8 @@ interface kv_commit_if;
       input head_irq,
       input head_cause,
       input head_tval,
-      input head_pc
+      input head_pc,
+      input head_rob
   );
 
 endinterface

@@ -106,6 +106,7 @@ module kv_flush_ctrl
       if (head_event[t]) begin
         kill_d[t].valid = 1'b1;
         kill_d[t].all = 1'b1;
+        kill_d[t].rob = commit.head_rob[t];
         redirect_d[t].valid = 1'b1;
         if (commit.head_exc[t]) begin
           redirect_d[t].cause = RD_TRAP;

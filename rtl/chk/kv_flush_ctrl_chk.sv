@@ -9,12 +9,16 @@ module kv_flush_ctrl_chk
     input logic [NUM_THREADS-1:0] head_exc,
     input logic [NUM_THREADS-1:0] head_refetch,
     input logic [NUM_THREADS-1:0] head_irq,
+    input rob_id_t [NUM_THREADS-1:0] head_rob,
     input kill_t [NUM_THREADS-1:0] kill,
     input logic [NUM_THREADS-1:0] restore_ckpt,
     input logic [NUM_BRANCH_PORTS-1:0] ckpt_free,
     input ckpt_id_t [NUM_BRANCH_PORTS-1:0] ckpt_free_id,
     input redirect_t [NUM_THREADS-1:0] redirect,
-    input trap_t [NUM_THREADS-1:0] trap
+    input trap_t [NUM_THREADS-1:0] trap,
+    input kill_t [NUM_THREADS-1:0] kill_d,
+    input redirect_t [NUM_THREADS-1:0] redirect_d,
+    input trap_t [NUM_THREADS-1:0] trap_d
 );
 
   // RAW EVENTS
@@ -95,6 +99,26 @@ module kv_flush_ctrl_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       restore_ckpt[t] |-> kill[t].valid && !kill[t].all);
 
+    a_full_flush_point :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill[t].valid && kill[t].all |-> kill[t].rob == $past(
+        head_rob[t]
+    ))
+    else $error("full flush of thread %0d does not name its head", t);
+
+    // The kill, redirect and trap leave from the decision flops.
+    a_outputs_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> kill[t] == $past(
+        kill_d[t]
+    ) && redirect[t] == $past(
+        redirect_d[t]
+    ) && trap[t] == $past(
+        trap_d[t]
+    ))
+    else $error("kill, redirect or trap of thread %0d is not registered", t);
+
     // Inputs from the reorder buffer
     a_head_active :
     assert property (@(posedge clk) disable iff (!rst_n) head_any[t] |-> active[t]);
@@ -130,10 +154,14 @@ bind kv_flush_ctrl kv_flush_ctrl_chk u_kv_flush_ctrl_chk (
     .head_exc(commit.head_exc),
     .head_refetch(commit.head_refetch),
     .head_irq(commit.head_irq),
+    .head_rob(commit.head_rob),
     .kill(flush.kill),
     .restore_ckpt(flush.restore_ckpt),
     .ckpt_free(flush.ckpt_free),
     .ckpt_free_id(flush.ckpt_free_id),
     .redirect(redirect),
-    .trap(trap)
+    .trap(trap),
+    .kill_d(kill_d),
+    .redirect_d(redirect_d),
+    .trap_d(trap_d)
 );

@@ -1,6 +1,7 @@
 // Assertions bound to kv_rob.
 module kv_rob_chk
   import kv_pkg::*;
+  import kv_rob_pkg::*;
 (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -13,6 +14,8 @@ module kv_rob_chk
     input order_viol_t                                          order_viol,
     input commit_t     [            WIDTH-1:0]                  cm,
     input st_release_t [NUM_STORE_RELEASE-1:0]                  st_release,
+    input commit_t     [            WIDTH-1:0]                  cm_report,
+    input st_release_t [NUM_STORE_RELEASE-1:0]                  st_release_out,
     input logic        [      NUM_THREADS-1:0]                  head_exc,
     input logic        [      NUM_THREADS-1:0]                  head_refetch,
     input logic        [      NUM_THREADS-1:0]                  head_irq,
@@ -23,6 +26,7 @@ module kv_rob_chk
     input rob_id_t     [      NUM_THREADS-1:0]                  tail_q,
     input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0] occupancy,
     input rob_id_t     [      NUM_THREADS-1:0][      WIDTH-1:0] win_q,
+    input row_t        [      NUM_THREADS-1:0][      BANKS-1:0] row_q,
     input logic        [      ROB_ENTRIES-1:0]                  done_q,
     input logic        [      ROB_ENTRIES-1:0]                  fault_q,
     input logic        [      ROB_ENTRIES-1:0]                  viol_q
@@ -240,6 +244,42 @@ module kv_rob_chk
       int'(st_release[0].valid) + int'(st_release[1].valid) == stores)
   else $error("store releases do not match the committed stores");
 
+  // BANKED WINDOW READ
+  // Every entry of a commit window lies in its own bank, and the row each
+  // bank reads for the thread is the row of that entry, so a bank is read at
+  // most once per thread and cycle.
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_bank_read
+    for (genvar k = 0; k < WIDTH; k++) begin : g_entry
+      a_window_row :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          repartition
+      ) |-> row_q[t][win_q[t][k][BANK_W-1:0]] == win_q[t][k][ROB_IDX_W-1:BANK_W])
+      else $error("bank of window slot %0d of thread %0d reads another row", k, t);
+
+      for (genvar j = 0; j < k; j++) begin : g_other
+        a_window_banks :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            win_q[t][k][BANK_W-1:0] != win_q[t][j][BANK_W-1:0])
+        else $error("window slots %0d and %0d of thread %0d share a bank", j, k, t);
+      end
+    end
+  end
+
+  // REGISTERED OUTPUTS
+  // The commit report and the store releases leave one cycle after the
+  // commit, straight from flops.
+  a_cm_report_late :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> cm_report == $past(cm))
+  else $error("commit report is not the commit of the last cycle");
+
+  a_release_late :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> st_release_out == $past(
+      st_release
+  ))
+  else $error("store release is not the release of the last cycle");
+
   // HEAD EVENTS
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_head
     a_head_restore :
@@ -267,7 +307,9 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .st_done(wbus.st_done),
     .order_viol(wbus.order_viol),
     .cm(cm),
-    .st_release(st_release),
+    .st_release(release_now),
+    .cm_report(cm_report),
+    .st_release_out(st_release),
     .head_exc(head_exc),
     .head_refetch(head_refetch),
     .head_irq(head_irq),
@@ -278,6 +320,7 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .tail_q(tail_q),
     .occupancy(occupancy),
     .win_q(win_q),
+    .row_q(row_q),
     .done_q(done_q),
     .fault_q(fault_q),
     .viol_q(viol_q)

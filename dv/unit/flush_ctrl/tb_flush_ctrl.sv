@@ -163,7 +163,7 @@ module tb_flush_ctrl;
       m_redirect[t] = '0;
       m_trap[t] = '0;
       if (head[t]) begin
-        m_kill[t] = '{valid: 1'b1, all: 1'b1, rob: '0};
+        m_kill[t] = '{valid: 1'b1, all: 1'b1, rob: commit_if.head_rob[t]};
         m_redirect[t].valid = 1'b1;
         m_trap[t].cause = commit_if.head_cause[t];
         m_trap[t].pc = commit_if.head_pc[t];
@@ -221,6 +221,7 @@ module tb_flush_ctrl;
       commit_if.head_cause[t] = CAUSE_W'($urandom);
       commit_if.head_tval[t] = {$urandom, $urandom};
       commit_if.head_pc[t] = {$urandom, $urandom};
+      commit_if.head_rob[t] = rob_id_t'($urandom);
     end
   endtask
 

@@ -403,6 +403,10 @@ package rob_model_pkg;
           e.done = s.uop.exc_valid || s.uop.uclass == UC_NONE;
           e.fault = s.uop.exc_valid;
           e.cause = s.uop.exc_cause;
+          // Fetch faults and EBREAK report the PC, the other front-end causes zero.
+          if (s.uop.exc_valid && s.uop.exc_cause inside {6'd0, 6'd1, 6'd3, 6'd12}) begin
+            e.tval = xdata_t'(s.uop.pc);
+          end
           e.sent = e.done;
           q[s.tid].push_back(e);
           tail[s.tid] = advance(int'(s.tid), tail[s.tid], 1);

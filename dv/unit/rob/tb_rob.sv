@@ -142,12 +142,16 @@ module tb_rob;
     if (errors >= MAX_ERRORS) $fatal(1, "TEST FAILED %s", report_name);
   endfunction
 
+  // The commit report and the store releases leave one cycle after the commit.
+  commit_t     [            WIDTH-1:0] last_cm;
+  st_release_t [NUM_STORE_RELEASE-1:0] last_release;
+
   function automatic void check(input cycle_out_t exp);
     for (int i = 0; i < WIDTH; i++) begin
       if (commit_if.cm[i] !== exp.cm[i]) begin
         fail($sformatf("cm[%0d] is %p, expected %p", i, commit_if.cm[i], exp.cm[i]));
       end
-      if (cm_report[i] !== exp.cm[i]) fail($sformatf("cm_report[%0d] differs", i));
+      if (cm_report[i] !== last_cm[i]) fail($sformatf("cm_report[%0d] differs", i));
       if (commit_if.old_tag[i] !== exp.old_tag[i]) begin
         fail($sformatf("old_tag[%0d] is %0d, expected %0d", i, commit_if.old_tag[i], exp.old_tag[i]
              ));
@@ -170,9 +174,17 @@ module tb_rob;
     if (commit_if.head_cause !== exp.head_cause) fail("head cause");
     if (commit_if.head_tval !== exp.head_tval) fail("head tval");
     if (commit_if.head_pc !== exp.head_pc) fail("head pc");
-    if (st_release !== exp.st_release) begin
-      fail($sformatf("st_release is %p, expected %p", st_release, exp.st_release));
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (model.q[t].size() != 0 && commit_if.head_rob[t] !== model.q[t][0].id) begin
+        fail($sformatf("head_rob[%0d] is %h, expected %h", t, commit_if.head_rob[t],
+                       model.q[t][0].id));
+      end
     end
+    if (st_release !== last_release) begin
+      fail($sformatf("st_release is %p, expected %p", st_release, last_release));
+    end
+    last_cm = exp.cm;
+    last_release = exp.st_release;
     if (idle !== exp.idle) fail($sformatf("idle is %b, expected %b", idle, exp.idle));
     check_counts();
   endfunction
@@ -538,6 +550,8 @@ module tb_rob;
     rst_n = 1'b1;
     model.mode = MODE_SMT1;
     model.reset();
+    last_cm = '0;
+    last_release = '0;
     kill_next = '0;
     irq_level = '0;
     ds_stage.delete();

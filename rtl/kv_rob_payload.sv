@@ -1,0 +1,116 @@
+// Banked payload and store ids of the reorder buffer.
+module kv_rob_payload
+  import kv_pkg::*;
+  import kv_rob_pkg::*;
+(
+    input  logic                                   clk,
+    input  rn_slot_t [       WIDTH-1:0]            ds_slot,
+    input  logic     [       WIDTH-1:0]            ds_write,
+    input  row_t     [ NUM_THREADS-1:0][BANKS-1:0] row,        // window row of each bank
+    input  bank_t    [ NUM_THREADS-1:0]            head_bank,
+    input  tid_t                                   first,
+    input  tid_t                                   second,
+    output payload_t [COMMIT_ROLES-1:0][BANKS-1:0] view,       // head + k of each role
+    output sq_id_t   [ NUM_THREADS-1:0][WIDTH-1:0] sq_view     // head + k of each thread
+);
+
+  // WRITE DATA
+  payload_t [WIDTH-1:0] ds_payload;
+  row_t     [WIDTH-1:0] ds_row;
+  sq_id_t   [WIDTH-1:0] ds_sq;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      logic plain;
+      plain = !ds_slot[i].uop.exc_valid;
+      ds_payload[i].pc = ds_slot[i].uop.pc;
+      ds_payload[i].dst_valid = ds_slot[i].uop.dst.valid;
+      ds_payload[i].dst_class = ds_slot[i].uop.dst.rclass;
+      ds_payload[i].dst_areg = ds_slot[i].uop.dst.areg;
+      ds_payload[i].dst_tag = ds_slot[i].pdst;
+      ds_payload[i].old_tag = ds_slot[i].pdst_old;
+      ds_payload[i].is_load = plain && ds_slot[i].uop.uclass == UC_LOAD;
+      ds_payload[i].is_store = plain && ds_slot[i].uop.uclass == UC_STORE;
+      ds_payload[i].lq_id = ds_slot[i].lq_id;
+      ds_row[i] = ds_slot[i].rob[ROB_IDX_W-1:BANK_W];
+      ds_sq[i] = ds_slot[i].sq_id;
+    end
+  end
+
+  // BANKS
+  // Every slot has a write port in every bank and writes only the bank of its
+  // entry. The payload has a read port per committing thread, and the store
+  // ids one per thread, so a store release never waits for the thread pick.
+  payload_t [BANKS-1:0][COMMIT_ROLES-1:0] payload_rdata;
+  sq_id_t   [BANKS-1:0][ NUM_THREADS-1:0] sq_rdata;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [       WIDTH-1:0] we;
+    row_t [COMMIT_ROLES-1:0] payload_raddr;
+    row_t [ NUM_THREADS-1:0] sq_raddr;
+
+    always_comb begin
+      for (int i = 0; i < WIDTH; i++) begin
+        we[i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b);
+      end
+      payload_raddr[FIRST_ROLE]  = row[first][b];
+      payload_raddr[SECOND_ROLE] = row[second][b];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        sq_raddr[t] = row[t][b];
+      end
+    end
+
+    kv_ram_mp #(
+        .DEPTH(BANK_DEPTH),
+        .DATA_W($bits(payload_t)),
+        .WRITE_PORTS(WIDTH),
+        .READ_PORTS(COMMIT_ROLES)
+    ) u_payload (
+        .clk(clk),
+        .we(we),
+        .waddr(ds_row),
+        .wdata(ds_payload),
+        .raddr(payload_raddr),
+        .rdata(payload_rdata[b])
+    );
+
+    kv_ram_mp #(
+        .DEPTH(BANK_DEPTH),
+        .DATA_W(SQ_ID_W),
+        .WRITE_PORTS(WIDTH),
+        .READ_PORTS(NUM_THREADS)
+    ) u_store_id (
+        .clk(clk),
+        .we(we),
+        .waddr(ds_row),
+        .wdata(ds_sq),
+        .raddr(sq_raddr),
+        .rdata(sq_rdata[b])
+    );
+  end
+
+  // WINDOW ORDER
+  // Entry k of a window sits in the bank k places after the head's bank.
+  bank_t [COMMIT_ROLES-1:0] role_bank;
+
+  assign role_bank[FIRST_ROLE]  = head_bank[first];
+  assign role_bank[SECOND_ROLE] = head_bank[second];
+
+  always_comb begin
+    for (int r = 0; r < COMMIT_ROLES; r++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        bank_t b;
+        b = role_bank[r] + bank_t'(k);
+        view[r][k] = payload_rdata[b][r];
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        bank_t b;
+        b = head_bank[t] + bank_t'(k);
+        sq_view[t][k] = sq_rdata[b][t];
+      end
+    end
+  end
+
+endmodule

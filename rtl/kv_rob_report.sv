@@ -1,0 +1,142 @@
+// Commit slots, store releases and the registered commit report.
+module kv_rob_report
+  import kv_pkg::*;
+  import kv_rob_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           first_valid,
+    input  tid_t                                           first,
+    input  logic        [           TAKE_W-1:0]            first_take,
+    input  tid_t                                           second,
+    input  logic        [           TAKE_W-1:0]            second_take,
+    input  rob_id_t     [      NUM_THREADS-1:0][WIDTH-1:0] win_id,
+    input  logic        [      NUM_THREADS-1:0][WIDTH-1:0] win_store,
+    input  sq_id_t      [      NUM_THREADS-1:0][WIDTH-1:0] win_sq,
+    input  payload_t    [     COMMIT_ROLES-1:0][BANKS-1:0] view,
+    output commit_t     [            WIDTH-1:0]            cm,           // commit cycle
+    output ptag_t       [            WIDTH-1:0]            old_tag,
+    output st_release_t [NUM_STORE_RELEASE-1:0]            release_now,
+    output commit_t     [            WIDTH-1:0]            cm_report,    // one cycle later
+    output st_release_t [NUM_STORE_RELEASE-1:0]            st_release
+);
+
+  typedef logic [TAKE_W-1:0] take_t;
+
+  // SLOTS
+  // The second thread's window is padded to a power of two, because an
+  // unused slot can compute an offset past its last entry.
+  localparam int unsigned WIN_VIEW = 2 ** SLOT_W;
+
+  typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
+  typedef logic [WIN_VIEW-1:0] flag_view_t;
+  typedef sq_id_t [WIN_VIEW-1:0] sq_view_t;
+
+  win_view_t              second_win;
+  flag_view_t             second_store;
+  sq_view_t               second_sq;
+  logic       [WIDTH-1:0] slot_valid;
+  tid_t       [WIDTH-1:0] slot_tid;
+  rob_id_t    [WIDTH-1:0] slot_id;
+  logic       [WIDTH-1:0] slot_store;
+  sq_id_t     [WIDTH-1:0] slot_sq;
+  payload_t   [WIDTH-1:0] slot_payload;
+
+  assign second_win   = win_view_t'(win_id[second]);
+  assign second_store = flag_view_t'(win_store[second]);
+  assign second_sq    = sq_view_t'(win_sq[second]);
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      take_t              second_k;
+      logic  [SLOT_W-1:0] offset;
+      second_k = take_t'(i) - first_take;
+      offset = second_k[SLOT_W-1:0];
+      slot_valid[i] = 1'b0;
+      slot_tid[i] = first;
+      slot_id[i] = win_id[first][i];
+      slot_store[i] = win_store[first][i];
+      slot_sq[i] = win_sq[first][i];
+      slot_payload[i] = view[FIRST_ROLE][i];
+      if (first_valid && take_t'(i) < first_take) begin
+        slot_valid[i] = 1'b1;
+      end else if (take_t'(i) >= first_take) begin
+        slot_valid[i] = second_k < second_take;
+        slot_tid[i] = second;
+        slot_id[i] = second_win[offset];
+        slot_store[i] = second_store[offset];
+        slot_sq[i] = second_sq[offset];
+        slot_payload[i] = view[SECOND_ROLE][BANK_W'(offset)];
+      end
+    end
+  end
+
+  // COMMIT PORT
+  // Fields of an empty slot are driven to zero, because the payload is not reset.
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      cm[i] = '0;
+      old_tag[i] = '0;
+      if (slot_valid[i]) begin
+        cm[i].valid = 1'b1;
+        cm[i].tid = slot_tid[i];
+        cm[i].rob = slot_id[i];
+        cm[i].pc = slot_payload[i].pc;
+        cm[i].dst_valid = slot_payload[i].dst_valid;
+        cm[i].dst_class = slot_payload[i].dst_class;
+        cm[i].dst_areg = slot_payload[i].dst_areg;
+        cm[i].dst_tag = slot_payload[i].dst_tag;
+        cm[i].is_load = slot_payload[i].is_load;
+        cm[i].is_store = slot_payload[i].is_store;
+        cm[i].lq_id = slot_payload[i].lq_id;
+        cm[i].sq_id = slot_sq[i];
+        old_tag[i] = slot_payload[i].old_tag;
+      end
+    end
+  end
+
+  // STORE RELEASES
+  // Release slots and fields come from the class flags and the window, so no
+  // release waits for the payload read.
+  logic [NUM_STORE_RELEASE-1:0][WIDTH-1:0] release_hot;  // slot of each release
+
+  always_comb begin
+    int unsigned releases;
+    release_hot = '0;
+    releases = 0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (slot_valid[i] && slot_store[i]) begin
+        if (releases < NUM_STORE_RELEASE) begin
+          release_hot[releases][i] = 1'b1;
+        end
+        releases++;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
+      release_now[j] = '0;
+      release_now[j].valid = release_hot[j] != '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (release_hot[j][i]) begin
+          release_now[j].tid   = release_now[j].tid | slot_tid[i];
+          release_now[j].rob   = release_now[j].rob | slot_id[i];
+          release_now[j].sq_id = release_now[j].sq_id | slot_sq[i];
+        end
+      end
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cm_report  <= '0;
+      st_release <= '0;
+    end else begin
+      cm_report  <= cm;
+      st_release <= release_now;
+    end
+  end
+
+endmodule
