@@ -206,9 +206,19 @@ Design weaknesses
   This relies on the active threads' partitions being disjoint and on
   completions reaching live entries only, which the reorder buffer's
   checker asserts for every completion.
-- The reorder buffer assumes a thread's queue holds at least six entries,
-  so four-thread mode is not supported in the formal configuration (four
-  entries a thread).
+- The reorder buffer's payload banks assume that a thread's queue holds a
+  multiple of eight entries and starts on a multiple of eight, so
+  four-thread mode is not supported in the formal configuration (four
+  entries a thread). Elaboration stops if a configuration has a smaller
+  partition.
+- The register block's ``prdata`` and ``pslverr`` are decoded from the APB
+  inputs of the access cycle and do not leave from flops. Registering them
+  needs either a wait state or a decode in the setup phase, and both change
+  the register map timing of the interface specification (a counter read
+  would lose the events of the cycle before its access phase). ``pready``
+  is the reset mask alone.
+- The full-flush recovery point reaches the flush controller as a new head
+  field of ``kv_commit_if`` (``head_rob``), beside the other head events.
 - The select checker trusts the shadow mask on the select interface, takes
   bank conflicts from the load status by thread and reorder buffer id, and
   fails a test if a load's status never arrives.
@@ -219,8 +229,9 @@ Test gaps
 - The rename-rate target is measured on a stream with one branch in ten
   micro-ops (best possible 5.83). At one in five the best possible is
   5.41, and that stream has not been measured.
-- In the RTL a trap comes two cycles after the older micro-ops of its
-  thread commit, never in their cycle. ``tb_flush_commit`` builds the
+- In the RTL a trap comes one cycle after ``cm`` reports the older
+  micro-ops of its thread, never in the same cycle, so no store is released
+  in the cycle of a full-flush kill of its thread. ``tb_flush_commit`` builds the
   nearest case at the top level, and ``dispatch_tr2`` builds the commits
   and the fault in one cycle at the unit.
 - The triple corner of ``tb_corner_recoveries`` happens only in the rounds
@@ -245,5 +256,6 @@ Test gaps
   not seen. The scheduler testbenches use a rule of their own
   (``dv/unit/common/tb_sched_pkg.sv``).
 - The counters' 32-bit wrap is not exercised.
-- The tval of exceptions found by the front end is not compared, because
-  the micro-op format has no field for it and the engine reports zero.
+- The tval of exceptions found by the front end is compared by the reorder
+  buffer's unit testbench only. The top-level testbench does not compare
+  it.

@@ -364,6 +364,15 @@ redirect and trap ports. Every unit then:
 TS takes nothing from a thread in its restore cycle and puts it first in
 R+2. The reorder buffer does not commit the thread in the restore cycle.
 
+A full flush names the recovery point in ``kill.rob``: the reorder buffer
+id of the head that raised the event (``kv_commit_if.head_rob``), which is
+the faulting micro-op, the refetched load or the interrupted micro-op.
+Units inside the engine still treat ``kill.all`` as the whole thread. The
+field is there for the LSU, which keeps every store released in the kill
+cycle, because such a store is older than the recovery point. The flush
+checker asserts the value, and that the kill, redirect and trap are the
+decision flops of the previous cycle.
+
 The two branch resolutions of a cycle are compared with each other, and
 each with every thread's kill, in parallel from the writeback inputs.
 Between two mispredicts of one thread the older is taken by the compare
@@ -377,7 +386,9 @@ Commit
 ------
 
 ``kv_commit_if`` carries the committed slots of the cycle with their new
-and old tags, per-thread counts and head events. A head event (exception,
+and old tags, per-thread counts and head events. The top's ``cm`` and
+``st_release`` are the same slots and releases flopped once, so they leave
+the engine one cycle after the commit. A head event (exception,
 memory-order violation, accepted interrupt) is raised in the cycle the
 faulting or interrupted micro-op is at the head with everything older
 committed, and the flush controller recovers in the next cycle. A
@@ -403,8 +414,41 @@ held invalid in that cycle, and it follows the cleared head from then on.
 The reorder buffer's checker asserts that the window equals the head in
 every other cycle, and that every thread is empty in that one.
 
-The payload is read at the whole window of both threads picked for commit,
-so the read address waits only for the pick, and the commit take selects
-the slots after the read. Store ids are held in an array of their own
-beside the payload and read at every thread's window, so the store
-releases do not wait for the pick either.
+The reorder buffer is split into four files: ``kv_rob`` holds the
+pointers, flags, window, pick and take, ``kv_rob_fault`` the exception
+record, ``kv_rob_payload`` the banks and ``kv_rob_report`` the slot
+assembly, store releases and output registers.
+
+The payload (PC, destination, new and old tags, class, load id) sits in
+eight banks selected by the low three bits of the entry index, each a
+``kv_ram_mp`` over an eighth of the depth. Every partition is a multiple
+of eight entries and starts on a multiple of eight, so the eight entries
+from a head fall in eight different banks. Each bank has a write port per
+rename slot, enabled only for the slot whose entry it holds, and two read
+ports, one for each thread picked for commit. The row each bank reads for
+a thread is a register (``row_q``) loaded beside ``win_q``, so a read
+address is a flop selected by the pick, and the window order is restored
+by rotating the eight bank outputs by the head's bank. Store ids are held
+in eight banks of their own with one read port per thread, read at every
+thread's window, so a store release does not wait for the pick.
+
+The payload has no read port for a thread that does not commit, so the
+head PC of each thread is a register. A commit loads it from the window
+read, which covers the head and the seven entries after it, so it reaches
+the new head after a take of six. When the new head is the tail, the
+register takes the PC of the thread's first dispatch slot of the cycle,
+and otherwise it holds. The checker asserts that every window entry is
+read by its own bank at the row of that entry.
+
+The entries a thread may commit form a prefix of its window. The take is
+kept as a prefix mask for each number of stores still allowed, and the
+second thread's mask is cut by the first thread's mask reversed, which is
+the limit of six slots. The pointer and window registers are selected
+with the one-hot form of the mask, so no adder sits between the flag
+reads and the head registers. The binary takes feed only the counts and
+the slot assembly.
+
+A micro-op that arrives with an exception enters the record with its
+``tval`` set as the interface specification (Traps and interrupts)
+requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
+(cause 3), zero for every other cause.

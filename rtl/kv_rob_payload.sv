@@ -14,6 +14,11 @@ module kv_rob_payload
     output sq_id_t   [ NUM_THREADS-1:0][WIDTH-1:0] sq_view     // head + k of each thread
 );
 
+  // The smallest partition must hold a whole row of banks.
+  if (ROB_ENTRIES / NUM_THREADS < BANKS) begin : g_partition_check
+    $error("a reorder buffer partition is smaller than the bank count");
+  end
+
   // WRITE DATA
   payload_t [WIDTH-1:0] ds_payload;
   row_t     [WIDTH-1:0] ds_row;
