@@ -448,8 +448,7 @@ module kv_rob
   );
 
   // COMMIT PORT AND STORE RELEASES
-  commit_t     [            WIDTH-1:0] cm;
-  st_release_t [NUM_STORE_RELEASE-1:0] release_now;
+  commit_t [WIDTH-1:0] cm;
 
   kv_rob_report u_report (
       .clk(clk),
@@ -465,7 +464,6 @@ module kv_rob
       .view(view),
       .cm(cm),
       .old_tag(commit.old_tag),
-      .release_now(release_now),
       .cm_report(cm_report),
       .st_release(st_release)
   );
@@ -620,22 +618,22 @@ module kv_rob
   end
 
   // IDLE
-  // Store releases and drains are counted from flops. Idle compares the next
-  // value of the count, so it still sees the events of the last cycle.
+  // Store releases are counted from the output registers and drains from
+  // flops. Idle compares the next value of the count, so it still sees the
+  // events of the last cycle.
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
   store_count_t [NUM_THREADS-1:0] drained_q;
-  store_count_t                   released_q;
+  store_count_t                   released;
   outstanding_t                   outstanding_q;
   outstanding_t                   outstanding_d;
-  store_count_t                   released_d;
 
   always_comb begin
-    released_d = '0;
+    released = '0;
     for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
-      released_d = released_d + store_count_t'(release_now[j].valid);
+      released = released + store_count_t'(st_release[j].valid);
     end
-    outstanding_d = outstanding_q + outstanding_t'(released_q);
+    outstanding_d = outstanding_q + outstanding_t'(released);
     for (int t = 0; t < NUM_THREADS; t++) begin
       outstanding_d = outstanding_d - outstanding_t'(drained_q[t]);
     end
@@ -643,11 +641,9 @@ module kv_rob
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      released_q <= '0;
       drained_q <= '0;
       outstanding_q <= '0;
     end else begin
-      released_q <= released_d;
       drained_q <= wbus.st_drained;
       outstanding_q <= outstanding_d;
     end

@@ -16,7 +16,6 @@ module kv_rob_report
     input  payload_t    [     COMMIT_ROLES-1:0][BANKS-1:0] view,
     output commit_t     [            WIDTH-1:0]            cm,           // commit cycle
     output ptag_t       [            WIDTH-1:0]            old_tag,
-    output st_release_t [NUM_STORE_RELEASE-1:0]            release_now,
     output commit_t     [            WIDTH-1:0]            cm_report,    // one cycle later
     output st_release_t [NUM_STORE_RELEASE-1:0]            st_release
 );
@@ -98,6 +97,7 @@ module kv_rob_report
   // STORE RELEASES
   // Release slots and fields come from the class flags and the window, so no
   // release waits for the payload read.
+  st_release_t [NUM_STORE_RELEASE-1:0] release_now;
   logic [NUM_STORE_RELEASE-1:0][WIDTH-1:0] release_hot;  // slot of each release
 
   always_comb begin

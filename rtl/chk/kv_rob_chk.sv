@@ -307,7 +307,7 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .st_done(wbus.st_done),
     .order_viol(wbus.order_viol),
     .cm(cm),
-    .st_release(release_now),
+    .st_release(u_report.release_now),
     .cm_report(cm_report),
     .st_release_out(st_release),
     .head_exc(head_exc),
