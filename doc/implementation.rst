@@ -441,9 +441,28 @@ through the same script while it was restructured. Those runs met
 (+462.0 ps), the checkpoint store (+519.2 ps), the counters (+355.6 ps
 with the APB ports), dispatch (+127.2 ps), register read (+326.3 ps),
 rename (+664.8 ps) and the flush controller (+63.2 ps). After the last
-changes the reorder buffer misses by 44.2 ps, in its commit take into the
+changes the reorder buffer missed by 44.2 ps, in its commit take into the
 head and window registers, and thread select by 187.7 ps, from a queue
-free count through the steering balance to the RN1 keys. Thread select's
+free count through the steering balance to the RN1 keys. The reorder
+buffer was synthesized alone twice more, with four threads, after its
+commit report and store releases were registered and its payload banked:
+
+- Commit cbcc10c has 282,775 cells and misses by 14.5 ps, from a window
+  register through the commit take into the count of store releases kept
+  for idle (55 levels). Its other nine worst endpoints are that count's
+  second bit (+5.9 ps) and the store release and commit report registers
+  (+15.8 to +32.6 ps). The take into the head and window registers is not
+  among the ten worst endpoints.
+- Commit ab89b18 counts the releases from the output registers. It has
+  279,335 cells and misses by 199.8 ps, from a bank row register
+  (``row_q``) through the commit take and the slot assembly into the
+  commit report registers (47 levels). The ten worst endpoints are all
+  commit report bits, at -173.9 ps and worse.
+
+The two runs differ by about 216 ps on the same kind of path, although the
+logic between them differs only in the idle count. The slot assembly was
+then changed to select by the prefix masks and the one-hot first take
+instead of the binary takes, and that version has not been synthesized. Thread select's
 figure moved by up to 226 ps between runs of nearly equal logic. The
 misses that remain in the whole engine are paths between units, which the
 unit runs cut at registered ports.

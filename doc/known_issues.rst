@@ -69,10 +69,11 @@ Timing and layout
   (``doc/implementation.rst``).
 - In unit synthesis (each unit alone with registered inputs and outputs,
   run with the project's synthesis script), two units still miss
-  2,778 ps. The reorder buffer misses by 44.2 ps in its commit take into
-  the head and window registers (42 levels) and by 29.2 ps into the commit
-  counts, after its store releases and commit slots were taken off the
-  payload read. It grew from 354,109 to 442,039 cells in that change.
+  2,778 ps. The reorder buffer with registered outputs and a banked
+  payload has about 280,000 cells and missed by 14.5 ps in one run and by
+  199.8 ps in the next, into its commit report registers through the
+  commit take and slot assembly (``doc/implementation.rst``). Its present
+  slot assembly has not been synthesized.
   Thread select misses by 187.7 ps (56 levels) from queue B's free count
   through the steering balance, the prefix counts and the fit to the RN1
   keys, with the grant outputs at -133.7 ps and the checkpoint reservation

@@ -348,8 +348,8 @@ module kv_rob
   prefix_t      [NUM_THREADS-1:0]                     take_prefix;
   logic         [NUM_THREADS-1:0][           WIDTH:0] take_hot;
   take_t        [NUM_THREADS-1:0]                     take;
-  take_t                                              first_take;
-  take_t                                              second_take;
+  prefix_t                                            first_prefix;
+  prefix_t                                            second_prefix;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -389,8 +389,8 @@ module kv_rob
       end
     end
 
-    first_take  = first_valid ? take[first] : '0;
-    second_take = second_valid ? take[second] : '0;
+    first_prefix  = first_valid ? take_prefix[first] : '0;
+    second_prefix = second_valid ? take_prefix[second] : '0;
   end
 
   // Class counts of every prefix of each window, selected by the takes
@@ -453,11 +453,11 @@ module kv_rob
   kv_rob_report u_report (
       .clk(clk),
       .rst_n(rst_n),
-      .first_valid(first_valid),
       .first(first),
-      .first_take(first_take),
+      .first_prefix(first_prefix),
+      .first_hot(take_hot[first]),
       .second(second),
-      .second_take(second_take),
+      .second_prefix(second_prefix),
       .win_id(win_id),
       .win_store(win_store),
       .win_sq(win_sq),

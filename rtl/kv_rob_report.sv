@@ -5,67 +5,68 @@ module kv_rob_report
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    input  logic                                           first_valid,
     input  tid_t                                           first,
-    input  logic        [           TAKE_W-1:0]            first_take,
+    input  logic        [            WIDTH-1:0]            first_prefix,   // entries taken
+    input  logic        [              WIDTH:0]            first_hot,      // take, one-hot
     input  tid_t                                           second,
-    input  logic        [           TAKE_W-1:0]            second_take,
+    input  logic        [            WIDTH-1:0]            second_prefix,
     input  rob_id_t     [      NUM_THREADS-1:0][WIDTH-1:0] win_id,
     input  logic        [      NUM_THREADS-1:0][WIDTH-1:0] win_store,
     input  sq_id_t      [      NUM_THREADS-1:0][WIDTH-1:0] win_sq,
     input  payload_t    [     COMMIT_ROLES-1:0][BANKS-1:0] view,
-    output commit_t     [            WIDTH-1:0]            cm,           // commit cycle
+    output commit_t     [            WIDTH-1:0]            cm,             // commit cycle
     output ptag_t       [            WIDTH-1:0]            old_tag,
-    output commit_t     [            WIDTH-1:0]            cm_report,    // one cycle later
+    output commit_t     [            WIDTH-1:0]            cm_report,      // one cycle later
     output st_release_t [NUM_STORE_RELEASE-1:0]            st_release
 );
 
-  typedef logic [TAKE_W-1:0] take_t;
-
   // SLOTS
-  // The second thread's window is padded to a power of two, because an
-  // unused slot can compute an offset past its last entry.
-  localparam int unsigned WIN_VIEW = 2 ** SLOT_W;
-
-  typedef rob_id_t [WIN_VIEW-1:0] win_view_t;
-  typedef logic [WIN_VIEW-1:0] flag_view_t;
-  typedef sq_id_t [WIN_VIEW-1:0] sq_view_t;
-
-  win_view_t              second_win;
-  flag_view_t             second_store;
-  sq_view_t               second_sq;
-  logic       [WIDTH-1:0] slot_valid;
-  tid_t       [WIDTH-1:0] slot_tid;
-  rob_id_t    [WIDTH-1:0] slot_id;
-  logic       [WIDTH-1:0] slot_store;
-  sq_id_t     [WIDTH-1:0] slot_sq;
-  payload_t   [WIDTH-1:0] slot_payload;
-
-  assign second_win   = win_view_t'(win_id[second]);
-  assign second_store = flag_view_t'(win_store[second]);
-  assign second_sq    = sq_view_t'(win_sq[second]);
+  // Slot i holds entry i of the first thread inside the first thread's
+  // prefix, and entry i - n of the second thread after a first take of n.
+  // The prefix masks and the one-hot first take select, so no slot waits
+  // for a subtract of the binary takes.
+  logic     [WIDTH-1:0] slot_valid;
+  tid_t     [WIDTH-1:0] slot_tid;
+  rob_id_t  [WIDTH-1:0] slot_id;
+  logic     [WIDTH-1:0] slot_store;
+  sq_id_t   [WIDTH-1:0] slot_sq;
+  payload_t [WIDTH-1:0] slot_payload;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      take_t              second_k;
-      logic  [SLOT_W-1:0] offset;
-      second_k = take_t'(i) - first_take;
-      offset = second_k[SLOT_W-1:0];
-      slot_valid[i] = 1'b0;
-      slot_tid[i] = first;
-      slot_id[i] = win_id[first][i];
-      slot_store[i] = win_store[first][i];
-      slot_sq[i] = win_sq[first][i];
-      slot_payload[i] = view[FIRST_ROLE][i];
-      if (first_valid && take_t'(i) < first_take) begin
+      logic     later_valid;
+      rob_id_t  later_id;
+      logic     later_store;
+      sq_id_t   later_sq;
+      payload_t later_payload;
+      later_valid = 1'b0;
+      later_id = '0;
+      later_store = 1'b0;
+      later_sq = '0;
+      later_payload = '0;
+      for (int n = 0; n <= i; n++) begin
+        if (first_hot[n]) begin
+          later_valid = later_valid | second_prefix[i-n];
+          later_id = later_id | win_id[second][i-n];
+          later_store = later_store | win_store[second][i-n];
+          later_sq = later_sq | win_sq[second][i-n];
+          later_payload = later_payload | view[SECOND_ROLE][i-n];
+        end
+      end
+      if (first_prefix[i]) begin
         slot_valid[i] = 1'b1;
-      end else if (take_t'(i) >= first_take) begin
-        slot_valid[i] = second_k < second_take;
+        slot_tid[i] = first;
+        slot_id[i] = win_id[first][i];
+        slot_store[i] = win_store[first][i];
+        slot_sq[i] = win_sq[first][i];
+        slot_payload[i] = view[FIRST_ROLE][i];
+      end else begin
+        slot_valid[i] = later_valid;
         slot_tid[i] = second;
-        slot_id[i] = second_win[offset];
-        slot_store[i] = second_store[offset];
-        slot_sq[i] = second_sq[offset];
-        slot_payload[i] = view[SECOND_ROLE][BANK_W'(offset)];
+        slot_id[i] = later_id;
+        slot_store[i] = later_store;
+        slot_sq[i] = later_sq;
+        slot_payload[i] = later_payload;
       end
     end
   end
