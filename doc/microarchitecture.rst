@@ -445,8 +445,8 @@ kept as a prefix mask for each number of stores still allowed, and the
 second thread's mask is cut by the first thread's mask reversed, which is
 the limit of six slots. The pointer and window registers are selected
 with the one-hot form of the mask, so no adder sits between the flag
-reads and the head registers. The binary takes feed only the counts and
-the slot assembly.
+reads and the head registers. The commit slots are assembled from the
+same masks, and the binary takes feed only the counts.
 
 A micro-op that arrives with an exception enters the record with its
 ``tval`` set as the interface specification (Traps and interrupts)
