@@ -507,7 +507,7 @@ module kv_rob
       head_pc_d[t] = head_pc_q[t];
       if (at_tail) begin
         if (ds_first_valid[t]) head_pc_d[t] = ds_first_pc[t];
-      end else if (take[t] != '0) begin
+      end else if (!take_hot[t][0]) begin
         head_pc_d[t] = taken_pc;
       end
     end
