@@ -226,7 +226,7 @@ module kv_sched_core
             pick_uop[p].src3_tag |= src_q[i][SRCS-1].tag;
           end
         end
-        if (grant[p][i] && immediate_wake[i]) begin
+        if (pick[p][i] && immediate_wake[i]) begin
           now_valid[p] = 1'b1;
         end
       end
@@ -276,6 +276,12 @@ module kv_sched_core
   // WAKEUP OUT
   // The delay line never holds a wakeup for a cycle in which a same-cycle
   // ALU wakeup could go out, so the two are merged by OR.
+  // The same-cycle wakeup is driven by the pick, not the grant, to keep the
+  // kill compare out of the wakeup-select loop. A pick killed in this cycle
+  // can therefore broadcast its tag once. Every consumer of that tag is
+  // younger in the same thread and leaves with the same kill, and the tag
+  // cannot have a new owner in a queue before the following cycle. Issue,
+  // counts, delay lines and the divider take the grant.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       now_wake[p] = now_valid[p] ? pick_wake[p] : '0;
@@ -321,73 +327,13 @@ module kv_sched_core
   );
 
   // ALLOCATION
-  // Each free entry learns how many free entries lie below it, up to WIDTH,
-  // as a thermometer code from a parallel prefix. Write slot s takes the free
-  // entry whose count equals the number of valid slots below s. Thermometer
-  // codes add with an AND-OR per bit, which is shorter than a saturating
-  // adder at every level of the prefix.
-  localparam int unsigned LEVELS = IDX_W;
-
-  typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
-
-  function automatic therm_t therm_add(input therm_t a, input therm_t b);
-    therm_t sum;
-    for (int m = 1; m <= WIDTH; m++) begin
-      sum[m] = a[m] | b[m];
-      for (int j = 1; j < m; j++) begin
-        sum[m] = sum[m] | (a[j] & b[m-j]);
-      end
-    end
-    return sum;
-  endfunction
-
-  therm_t [ENTRIES-1:0]            free_below;
-  logic   [ENTRIES-1:0][WIDTH-1:0] free_rank;  // one-hot, zero past WIDTH - 1
-  logic   [  WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot
-  logic   [ENTRIES-1:0]            free;
-
-  assign free = ~valid_q;
-
-  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
-    therm_t [ENTRIES-1:0] count;  // free entries in the 2^l entries up to each one
-
-    if (l == 0) begin : g_leaf
-      always_comb begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          count[i] = therm_t'(free[i]);
-        end
-      end
-    end else begin : g_node
-      always_comb begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          count[i] = g_level[l-1].count[i];
-          if (i >= (1 << (l - 1))) begin
-            count[i] = therm_add(g_level[l-1].count[i], g_level[l-1].count[i-(1<<(l-1))]);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
-      for (int r = 0; r < WIDTH; r++) begin
-        free_rank[i][r] = ((r == 0) || free_below[i][(r==0)?1 : r]) && !free_below[i][r+1];
-      end
-    end
-    for (int s = 0; s < WIDTH; s++) begin
-      int below;
-      below = 0;
-      for (int k = 0; k < s; k++) begin
-        below = below + int'(iq.wr_valid[k]);
-      end
-      slot_rank[s] = WIDTH'(1) << below;
-      for (int i = 0; i < ENTRIES; i++) begin
-        alloc[s][i] = iq.wr_valid[s] && free[i] && |(free_rank[i] & slot_rank[s]);
-      end
-    end
-  end
+  kv_sched_alloc #(
+      .ENTRIES(ENTRIES)
+  ) u_alloc (
+      .free    (~valid_q),
+      .wr_valid(iq.wr_valid),
+      .alloc   (alloc)
+  );
 
   // Written entry, one-hot over the slots
   // In the memory queue a write that this cycle's kill removes still takes
@@ -460,37 +406,37 @@ module kv_sched_core
   logic    [ ENTRIES-1:0][SRCS-1:0] ready_next;
   shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
   logic    [NUM_WAKE-1:0]           wake_live;
+  shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
-  // state, so the cancel stays out of the path behind every grant.
+  // state, so the cancel stays out of the path behind every grant. The close
+  // is taken off each bus mask and the kept masks are settled from flops
+  // beside the compare, so only an AND-OR over the hits follows it.
   always_comb begin
     for (int c = 0; c < NUM_WAKE; c++) begin
       wake_live[c] = wake.wake[c].valid;
+      wake_mask[c] = wake.wake[c].shadow & ~close_mask;
     end
     for (int i = 0; i < ENTRIES; i++) begin
       for (int s = 0; s < SRCS; s++) begin
         logic    hit;
+        logic    cancelled;
         shadow_t hit_mask;
+        shadow_t kept_mask;
         hit = 1'b0;
         hit_mask = '0;
         for (int c = 0; c < NUM_WAKE; c++) begin
           if (wake_live[c] && src_q[i][s].valid && (wake.wake[c].rclass == src_q[i][s].rclass) &&
               (wake.wake[c].tag == src_q[i][s].tag)) begin
             hit = 1'b1;
-            hit_mask |= wake.wake[c].shadow;
+            hit_mask |= wake_mask[c];
           end
         end
-        if (hit) begin
-          ready_next[i][s] = 1'b1;
-          mask_next[i][s]  = hit_mask & ~close_mask;
-        end else if (|(mask_q[i][s] & cancel_mask)) begin
-          ready_next[i][s] = 1'b0;
-          mask_next[i][s]  = '0;
-        end else begin
-          ready_next[i][s] = ready_q[i][s];
-          mask_next[i][s]  = mask_q[i][s] & ~close_mask;
-        end
+        cancelled = |(mask_q[i][s] & cancel_mask);
+        kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
+        ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
+        mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
       end
     end
   end
@@ -656,111 +602,30 @@ module kv_sched_core
   end
 
   // OCCUPANCY
-  // Counts are registers moved by the events of the cycle. Writes come from
-  // the dispatch group and leaves from flopped entry state, the flopped kill
-  // and the close and cancel masks. An entry that a kill and a release both
-  // reach leaves once, so leaves are counted over their OR. A select that
-  // frees its entry is the only event behind the grant, and it is subtracted
-  // last as a decrement of at most one per port.
-  typedef logic [IQ_COUNT_W-1:0] count_t;
+  logic [ENTRIES-1:0] leave;  // killed or released, never through a grant
 
-  count_t [NUM_THREADS-1:0] occ_q;
-  count_t                   free_count_q;
-  count_t [            1:0] port_occ_q;
+  assign leave = killed | released;
 
-  function automatic count_t count_ones(input logic [ENTRIES-1:0] bits);
-    count_t sum;
-    sum = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      sum = sum + count_t'(bits[i]);
-    end
-    return sum;
-  endfunction
-
-  function automatic count_t count_slots(input logic [WIDTH-1:0] bits);
-    count_t sum;
-    sum = '0;
-    for (int s = 0; s < WIDTH; s++) begin
-      sum = sum + count_t'(bits[s]);
-    end
-    return sum;
-  endfunction
-
-  logic [NUM_THREADS-1:0][    ENTRIES-1:0] entry_of_thread;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0] write_of_thread;
-  logic [            1:0][      WIDTH-1:0] write_of_port;
-  logic [    ENTRIES-1:0]                  leave;  // killed or released, never through a grant
-  logic [      PORTS-1:0][NUM_THREADS-1:0] select_free;
-
-  always_comb begin
-    leave = valid_q & (killed | released);
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        entry_of_thread[t][i] = (tid_q[i] == tid_t'(t));
-      end
-      for (int s = 0; s < WIDTH; s++) begin
-        write_of_thread[t][s] = write_live[s] && (iq.wr_entry[s].tid == tid_t'(t));
-      end
-    end
-    for (int s = 0; s < WIDTH; s++) begin
-      write_of_port[0][s] = write_live[s] && (iq.wr_entry[s].port == 4'(PORT_LO));
-      write_of_port[1][s] = write_live[s] && (iq.wr_entry[s].port == 4'(PORT_HI));
-    end
-    for (int p = 0; p < PORTS; p++) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        select_free[p][t] = !MEMORY && |(grant[p] & mask_clear & entry_of_thread[t]);
-      end
-    end
-  end
-
-  // Partial sums from flops and dispatch
-  count_t [NUM_THREADS-1:0] occ_base;
-  count_t                   free_base;
-  count_t [            1:0] port_occ_base;
-
-  always_comb begin
-    free_base = free_count_q + count_ones(leave) - count_slots(write_live);
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      occ_base[t] = occ_q[t] + count_slots(write_of_thread[t]) -
-          count_ones(leave & entry_of_thread[t]);
-    end
-    for (int p = 0; p < 2; p++) begin
-      port_occ_base[p] = port_occ_q[p] + count_slots(write_of_port[p]) -
-          count_ones(leave & bound_q[p]);
-    end
-  end
-
-  // Select corrections
-  count_t [NUM_THREADS-1:0] occ_next;
-  count_t                   free_next;
-  count_t [            1:0] port_occ_next;
-  logic   [            1:0] port_select_free;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      port_select_free[p] = |select_free[p];
-      port_occ_next[p] = port_occ_base[p] - count_t'(port_select_free[p]);
-    end
-    free_next = free_base + count_t'(port_select_free[0]) + count_t'(port_select_free[1]);
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      occ_next[t] = occ_base[t] - count_t'(select_free[0][t]) - count_t'(select_free[1][t]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occ_q <= '0;
-      free_count_q <= count_t'(ENTRIES);
-      port_occ_q <= '0;
-    end else begin
-      occ_q <= occ_next;
-      free_count_q <= free_next;
-      port_occ_q <= port_occ_next;
-    end
-  end
-
-  assign iq.occ = occ_q;
-  assign iq.free_count = free_count_q;
-  assign iq.port_occ = port_occ_q;
+  kv_sched_count #(
+      .ENTRIES(ENTRIES),
+      .PORT_LO(PORT_LO),
+      .PORT_HI(PORT_HI),
+      .MEMORY (MEMORY),
+      .PORTS  (PORTS)
+  ) u_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_live(write_live),
+      .wr_entry  (iq.wr_entry),
+      .valid_q   (valid_q),
+      .tid_q     (tid_q),
+      .bound_q   (bound_q[1:0]),
+      .leave     (leave),
+      .grant     (grant),
+      .mask_clear(mask_clear),
+      .occ       (iq.occ),
+      .free_count(iq.free_count),
+      .port_occ  (iq.port_occ)
+  );
 
 endmodule

@@ -1,0 +1,79 @@
+// Free-entry allocation of an issue queue for the dispatch slots of a cycle.
+module kv_sched_alloc
+  import kv_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 32
+) (
+    input  logic [ENTRIES-1:0]              free,
+    input  logic [  WIDTH-1:0]              wr_valid,
+    output logic [  WIDTH-1:0][ENTRIES-1:0] alloc      // one-hot entry per write slot
+);
+
+  // Each free entry learns how many free entries lie below it, up to WIDTH,
+  // as a thermometer code from a parallel prefix. Write slot s takes the free
+  // entry whose count equals the number of valid slots below s. Thermometer
+  // codes add with an AND-OR per bit, which is shorter than a saturating
+  // adder at every level of the prefix.
+  localparam int unsigned LEVELS = $clog2(ENTRIES);
+
+  typedef logic [WIDTH:1] therm_t;  // bit m: at least m free entries
+
+  function automatic therm_t therm_add(input therm_t a, input therm_t b);
+    therm_t sum;
+    for (int m = 1; m <= WIDTH; m++) begin
+      sum[m] = a[m] | b[m];
+      for (int j = 1; j < m; j++) begin
+        sum[m] = sum[m] | (a[j] & b[m-j]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // PREFIX COUNT
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    therm_t [ENTRIES-1:0] count;  // free entries in the 2^l entries up to each one
+
+    if (l == 0) begin : g_leaf
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = therm_t'(free[i]);
+        end
+      end
+    end else begin : g_node
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          count[i] = g_level[l-1].count[i];
+          if (i >= (1 << (l - 1))) begin
+            count[i] = therm_add(g_level[l-1].count[i], g_level[l-1].count[i-(1<<(l-1))]);
+          end
+        end
+      end
+    end
+  end
+
+  // SLOT TO ENTRY
+  therm_t [ENTRIES-1:0]            free_below;
+  logic   [ENTRIES-1:0][WIDTH-1:0] free_rank;  // one-hot, zero past WIDTH - 1
+  logic   [  WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
+      for (int r = 0; r < WIDTH; r++) begin
+        free_rank[i][r] = ((r == 0) || free_below[i][(r==0)?1 : r]) && !free_below[i][r+1];
+      end
+    end
+    for (int s = 0; s < WIDTH; s++) begin
+      int below;
+      below = 0;
+      for (int k = 0; k < s; k++) begin
+        below = below + int'(wr_valid[k]);
+      end
+      slot_rank[s] = WIDTH'(1) << below;
+      for (int i = 0; i < ENTRIES; i++) begin
+        alloc[s][i] = wr_valid[s] && free[i] && |(free_rank[i] & slot_rank[s]);
+      end
+    end
+  end
+
+endmodule
