@@ -126,6 +126,13 @@ module tb_int_sched;
   int stat_cancels = 0;
   int stat_divides = 0;
   int stat_skipped_slot = 0;
+  int stat_killed_wakes = 0;
+
+  // Directed kill and outside wakeup, applied over the random controls
+  bit kill_forced = 0;
+  kill_t [NUM_THREADS-1:0] kill_force;
+  bit ext_forced = 0;
+  wakeup_t ext_force;
 
   // MODEL STATE
   muop_t uops[int];
@@ -189,6 +196,7 @@ module tb_int_sched;
 
     // Kill
     if (allow_kill) random_kill(kill_pct, rob_next, kill_drv);
+    if (kill_forced) kill_drv = kill_force;
 
     // Divider return and its wakeup a cycle later
     if (late_wake_due) begin
@@ -227,6 +235,8 @@ module tb_int_sched;
         end
       end
     end
+
+    if (ext_forced) ext_fp[0] = ext_force;
 
     // Other outside producers, with masks of open slots on the FP buses
     for (int c = 0; c < 2; c++) begin
@@ -375,6 +385,20 @@ module tb_int_sched;
     return alu_slot_taken[q][p];
   endfunction
 
+  // A one-cycle micro-op picked in the cycle of its own kill still drives
+  // its same-cycle wakeup, and only then.
+  function automatic bit killed_pick_wake(int q, int p, wakeup_t got);
+    foreach (uops[id]) begin
+      if (uops[id].q == q && uops[id].port == p && latency_of(uops[id].uclass) == 1 &&
+          uops[id].dst_valid && killed_by(kill_drv[uops[id].tid], uops[id].rob) &&
+          may_issue(uops[id], '0, cancel_drv) && got.tag == uops[id].dst_tag &&
+          got.rclass == uops[id].dst_class && got.tid == uops[id].tid &&
+          got.shadow == uop_mask(id) && !alu_slot_taken[q][p])
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void check_wakeups();
     for (int q = 0; q < NQ; q++) begin
       for (int p = 0; p < 2; p++) begin
@@ -404,6 +428,8 @@ module tb_int_sched;
                            q, p, got.tag, got.shadow, expects[found].wake.tag,
                            expects[found].wake.shadow));
           end
+        end else if (got.valid && killed_pick_wake(q, p, got)) begin
+          stat_killed_wakes++;
         end else if (got.valid) begin
           fail($sformatf("queue %0d port %0d unexpected wakeup of tag %0d", q, p, got.tag));
         end
@@ -938,6 +964,128 @@ module tb_int_sched;
     drain(400);
   endtask
 
+  // KILLED SELECT AND TAG REUSE
+  // A producer is selected in the cycle its kill arrives, and its tag goes
+  // in the next cycle to a new owner in another thread or in its own
+  // thread's correct path. The new owner waits on an outside register, so no
+  // wakeup of the tag may go out and no consumer of it may be selected
+  // before the new owner is. Variants: ALU on port 0 of either queue,
+  // multiply on port 1 of queue A, divide on port 1 of queue B.
+  function automatic bit selected_now(int q, int id);
+    for (int p = 0; p < 2; p++) begin
+      if (sel_view[q][p].valid && sel_view[q][p].tid == uops[id].tid &&
+          sel_view[q][p].rob == uops[id].rob)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit picked_killed(int q, int p);
+    if (q == 0) return |(u_dut_a.u_core.pick[p] & u_dut_a.u_core.killed);
+    return |(u_dut_b.u_core.pick[p] & u_dut_b.u_core.killed);
+  endfunction
+
+  task automatic test_kill_reuse();
+    int trials;
+    trials = 0;
+    for (int k = 0; k < 36; k++) begin
+      wakeup_t wake[NUM_WAKE];
+      int variant;
+      bit same_thread;
+      int q;
+      int port;
+      uclass_e uclass;
+      tid_t tid_old;
+      tid_t tid_new;
+      ptag_t tag;
+      ptag_t outside;
+      rob_id_t old_rob;
+      int producer_id;
+      int owner_id;
+      int consumer_id;
+      int owner_sel;
+      int consumer_sel;
+      int wake_at;
+      bit picked;
+
+      variant = k % 3;
+      same_thread = ((k / 3) % 2) == 1;
+      q = (variant == 0) ? (k / 6) % 2 : variant - 1;
+      port = (variant == 0) ? 0 : 1;
+      uclass = (variant == 0) ? UC_ALU : (variant == 1) ? UC_MUL : UC_DIV;
+      tid_old = tid_t'(k % NUM_THREADS);
+      tid_new = same_thread ? tid_old : tid_t'((k + 1) % NUM_THREADS);
+      drain(400);
+
+      // Producer and a consumer of its tag, both on the wrong path
+      cycle_begin(wake, 0);
+      tag = ptag_t'(regs.free_tag(RC_INT));
+      producer_id = put(q, 0, tid_old, uclass, port, 0, '0, 1'b1, tag);
+      old_rob = uops[producer_id].rob;
+      void'(put(q, 1, tid_old, UC_ALU, 0, 1'b1, tag, 1'b1, ptag_t'(regs.free_tag(RC_INT))));
+      cycle_end(wake);
+
+      // Kill cycle, in which the producer is the only ready entry of its port
+      kill_force = '0;
+      kill_force[tid_old].valid = 1'b1;
+      kill_force[tid_old].rob = old_rob - 1'b1;
+      kill_forced = 1;
+      cycle_begin(wake, 0);
+      picked = picked_killed(q, port);
+      if (!picked) fail($sformatf("trial %0d: producer not picked in its kill cycle", k));
+      if (selected_now(q, producer_id)) fail($sformatf("trial %0d: killed producer issued", k));
+      cycle_end(wake);
+      kill_forced = 0;
+      if (same_thread) rob_next[tid_old] = old_rob;
+
+      // New owner of the tag and its consumer, written in the next cycle
+      cycle_begin(wake, 0);
+      outside = ptag_t'(pick_unready_ext(RC_INT));
+      owner_id = put(q, 0, tid_new, uclass, port, 1'b1, outside, 1'b1, tag);
+      consumer_id = put(q, 1, tid_new, UC_ALU, 0, 1'b1, tag, 1'b1, ptag_t'(regs.free_tag(RC_INT)));
+      cycle_end(wake);
+
+      wake_at = cycle + 1 + $urandom_range(4, 0);
+      owner_sel = -1;
+      consumer_sel = -1;
+      for (int n = 0; n < 200 && consumer_sel < 0; n++) begin
+        ext_forced = (int'(cycle) + 1 == wake_at);
+        ext_force = '0;
+        ext_force.valid = 1'b1;
+        ext_force.rclass = RC_INT;
+        ext_force.tag = outside;
+        cycle_begin(wake, 0);
+        ext_forced = 0;
+        if (owner_sel < 0 && uops.exists(owner_id) && selected_now(q, owner_id)) owner_sel = cycle;
+        if (uops.exists(consumer_id) && selected_now(q, consumer_id)) consumer_sel = cycle;
+        if (owner_sel < 0 || int'(cycle) < owner_sel + latency_of(uclass) - 1) begin
+          for (int wq = 0; wq < NQ; wq++) begin
+            for (int wp = 0; wp < 2; wp++) begin
+              if (dut_wake[wq][wp].valid && dut_wake[wq][wp].rclass == RC_INT &&
+                  dut_wake[wq][wp].tag == tag)
+                fail($sformatf("trial %0d: stale wakeup of tag %0d on queue %0d port %0d", k,
+                               tag, wq, wp));
+            end
+          end
+        end
+        if (consumer_sel >= 0 && (owner_sel < 0 || consumer_sel <= owner_sel))
+          fail($sformatf("trial %0d: consumer of the new owner selected before it", k));
+        cycle_end(wake);
+      end
+      if (owner_sel < 0) fail($sformatf("trial %0d: new owner of tag %0d never selected", k, tag));
+      else if (owner_sel != wake_at + 1)
+        fail($sformatf("trial %0d: new owner ready in cycle %0d, selected in cycle %0d", k,
+                       wake_at + 1, owner_sel));
+      if (consumer_sel < 0) fail($sformatf("trial %0d: consumer never selected", k));
+      else if (latency_of(uclass) > 0 && consumer_sel != owner_sel + latency_of(uclass))
+        fail($sformatf("trial %0d: consumer selected %0d cycles after the new owner", k,
+                       consumer_sel - owner_sel));
+      if (picked) trials++;
+    end
+    $display("%0d killed selects with the tag reused", trials);
+    drain(400);
+  endtask
+
   initial begin
     string seed_state;
 
@@ -1020,11 +1168,17 @@ module tb_int_sched;
         ext_pct = 0;
         test_div_latency();
       end
+      "kill_reuse": begin
+        spec_pct = 0;
+        ext_pct = 0;
+        test_kill_reuse();
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("written %0d, selects %0d, replays %0d, killed %0d, cancels %0d, divides %0d",
              stat_written, stat_selects, stat_replays, stat_killed, stat_cancels, stat_divides);
+    $display("wakeups of picks killed in their select cycle %0d", stat_killed_wakes);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin
