@@ -319,6 +319,37 @@ skipped micro-op issues. The integer divider and the FP divider each take
 one micro-op at a time. The scheduler selects no divide while an earlier one
 has neither returned on its late bus nor been killed.
 
+The three schedulers share one queue core (``kv_sched_core``), with its
+allocation prefix in ``kv_sched_alloc``, its counts in ``kv_sched_count``
+and the per-port select, reservation and delay line in ``kv_sched_port``.
+The wakeup-select loop of a queue holds only the ready bits, the request
+gating from flops, the age-matrix pick, the tag and mask multiplexer, the
+broadcast and the tag compare. The mask of a pick is the OR of its
+sources' flopped masks and is muxed beside the tag. Close and cancel come
+from the replay controller's flops and are applied beside the compare.
+
+The kill compare of each entry is kept out of that loop:
+
+- The same-cycle wakeup of a one-cycle micro-op is driven by the pick. An
+  entry picked in the cycle its kill arrives therefore broadcasts its tag
+  once. Every consumer of the tag is younger in the same thread and leaves
+  with the same kill, and dispatch drops the thread's slots of that cycle.
+  The tag is free at the earliest from the restore cycle, so a new owner
+  and its consumers reach a queue no earlier than the next cycle.
+- Everything that lasts past the cycle takes the grant, which is the pick
+  less the kill: the issue valid, the entry release and the counts, the
+  result slot reservation, the delay line and the divider. A killed pick
+  therefore never reaches register read, leaves its entry once through the
+  kill, and leaves no pending wakeup or busy divider behind.
+- The memory queue keeps the kill ahead of its pick, because its select
+  drives no wakeup. Its loads wake their dependents from the replay
+  controller's flops.
+
+The unit test ``int_sched_kill_reuse`` selects a producer in its kill cycle
+and gives its tag to a new owner in the next cycle, in another thread or in
+the same thread's correct path. It checks that no wakeup of the tag goes
+out and no consumer of it is selected before the new owner issues.
+
 Shadow slots and replay
 -----------------------
 
