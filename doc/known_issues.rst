@@ -190,8 +190,6 @@ Design weaknesses
   Every producer drops them, and a checker asserts this on every channel.
 - The memory queue stores the PC and front-end tag in its payload, which it
   never reads. Synthesis removes them.
-- ``kv_sched_core`` holds about 620 lines of logic, a little past the
-  600 at which a file is split.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's
