@@ -1,5 +1,8 @@
 `timescale 1ns / 1ps
 
+// Inputs move after the clock edge by the skew of the registered-output check
+`define DRIVE(target, value) if (input_skew > 0.0) target <= #(input_skew) value; else target <= value
+
 module tb;
   import kv_pkg::*;
   import tb_isa_pkg::*;
@@ -37,12 +40,65 @@ module tb;
 
   wb_t [NUM_WB-1:0] wb_held;  // everything but same-cycle ALU results
 
+  // FORCED CORNERS
+  // With +FORCE_CORNERS the branch unit makes both branches mispredict when ports 0 and 2
+  // resolve branches of two threads in one cycle, and makes a branch mispredict when it resolves
+  // in the restore cycle of a younger branch of its thread. An ALU micro-op at the head of a
+  // thread can be given an injected fault, which traps three cycles later, in the cycle of the
+  // kills of a double recovery that resolves two cycles after it.
+  localparam int unsigned INJECT_GAP = 24;  // cycles between injections into one thread
+  logic force_corners = 1'b0;
+  logic inject_faults = 1'b0;
+  logic [63:0] head_pc[NUM_THREADS];
+  logic inject_open[NUM_THREADS];
+  logic force_valid[NUM_THREADS];  // a scenario's branch to mispredict
+  logic [63:0] force_pc[NUM_THREADS];
+  logic [1:0] forced_double;  // ports 0 and 2
+  logic [1:0] forced_overtake;
+  int inject_port;
+
+  function automatic logic ckpt_branch(input issue_t slot);
+    kill_t kills[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) kills[t] = kill[t];
+    return slot.valid && slot.uclass == UC_BR && slot.ckpt_valid && !killed_by(kills, slot.tid, slot.rob);
+  endfunction
+
   // SAME-CYCLE RESULTS
   always_comb begin
     wb = wb_held;
+    forced_double = '0;
+    forced_overtake = '0;
+    inject_port = -1;
     for (int p = 0; p < 4; p++) begin
       if (iss[p].valid && (iss[p].uclass == UC_ALU || iss[p].uclass == UC_BR)) begin
         wb[p] = alu_writeback(iss[p]);
+      end
+    end
+    if (force_corners && rst_n) begin
+      if (ckpt_branch(iss[PORT_ALU0]) && ckpt_branch(iss[PORT_ALU2]) && iss[PORT_ALU0].tid != iss[PORT_ALU2].tid) begin
+        forced_double = 2'b11;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (ckpt_branch(iss[2*k]) && kill[iss[2*k].tid].valid && !kill[iss[2*k].tid].all &&
+            rob_younger(kill[iss[2*k].tid].rob, iss[2*k].rob)) begin
+          forced_overtake[k] = 1'b1;
+        end
+        if (forced_double[k] || forced_overtake[k]) wb[2*k].br_mispredict = 1'b1;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (ckpt_branch(iss[2*k]) && force_valid[iss[2*k].tid] && iss[2*k].pc == force_pc[iss[2*k].tid]) begin
+        wb[2*k].br_mispredict = 1'b1;
+      end
+    end
+    if (inject_faults && rst_n) begin
+      for (int p = 0; p < 4 && inject_port < 0; p++) begin
+        if (iss[p].valid && iss[p].uclass == UC_ALU && inject_open[iss[p].tid] && iss[p].pc == head_pc[iss[p].tid]) begin
+          inject_port = p;
+          wb[p].exc_valid = 1'b1;
+          wb[p].exc_cause = INJECT_CAUSE;
+          wb[p].exc_tval = iss[p].pc;
+        end
       end
     end
   end
@@ -66,6 +122,12 @@ module tb;
   longint switch_hold;
   longint rate_cycles;
   longint apb_cycle;
+  realtime input_skew = 0.0;  // inputs change this long after the clock edge
+  longint forced_doubles = 0;
+  longint forced_triples = 0;
+  longint forced_overtakes = 0;
+  longint injections = 0;
+  longint inject_at[NUM_THREADS];
 
   // MODELS
   tb_memory images[NUM_THREADS];
@@ -77,6 +139,7 @@ module tb;
   replay_tracker tracker;
   perf_monitor perf;
   scenario_driver scenario;
+  kill_monitor kills_seen;
 
   // STATE
   longint cycle = 0;
@@ -173,6 +236,7 @@ module tb;
     sb.resume = $test$plusargs("RESUME");
     tracker = new();
     tracker.set_mode(mode);
+    kills_seen = new();
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
 
@@ -210,6 +274,17 @@ module tb;
       lsu.image[t] = images[t];
     end
     lsu.hold_fills = $test$plusargs("HOLD_FILLS");
+    force_corners = $test$plusargs("FORCE_CORNERS");
+    if ($test$plusargs("INPUT_SKEW")) input_skew = 0.9;
+    inject_faults = $test$plusargs("INJECT_FAULTS");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_pc[t] = '0;
+      inject_open[t] = 1'b0;
+      force_valid[t] = 1'b0;
+      force_pc[t] = '0;
+      inject_at[t] = -10;
+      if (fe[t] != null) fe[t].vector = trap_vector[t];
+    end
     if (scenario_name != "") begin
       scenario = new(scenario_name, lsu, tracker, thread_count);
       scenario.check_rob_limit = $test$plusargs("CHECK_ROB_LIMIT");
@@ -333,6 +408,8 @@ module tb;
     if (reset_checks && traffic && setup_in_reset && fe_count[0] != 0 && fe_take[0] == 0) begin
       report_error($sformatf("cycle %0d: nothing taken of thread 0's offer of %0d in the first cycle after reset",
                              cycle, fe_count[0]));
+    end else if (reset_checks && traffic && setup_in_reset && fe_uop[0][0].dst.valid && taken_with_destinations() == 0) begin
+      report_error($sformatf("cycle %0d: no micro-op with a destination taken in the first cycle after reset", cycle));
     end
     if (reset_checks) fresh_map = 1'b1;
     psel <= 1'b0;
@@ -465,6 +542,8 @@ module tb;
     else if (fe_take[0] == 0) begin
       report_error($sformatf("cycle %0d: nothing taken of thread 0's offer of %0d in the first cycle after reset, slot 0 pc %h class %0d dst %h",
                              cycle, fe_count[0], fe_uop[0][0].pc, fe_uop[0][0].uclass, fe_uop[0][0].dst));
+    end else if (fe_uop[0][0].dst.valid && taken_with_destinations() == 0) begin
+      report_error($sformatf("cycle %0d: no micro-op with a destination taken in the first cycle after reset", cycle));
     end
     psel <= 1'b0;
     penable <= 1'b0;
@@ -482,6 +561,82 @@ module tb;
     end
     apb_write(REG_CAP_CKPT, 32'd32);
   endtask
+
+  // REGISTERED OUTPUTS
+  // With the inputs moved to the middle of the cycle, every output other than fe_take and the
+  // issue valids must hold from just after the clock edge to the next one, unless reset moves.
+  typedef struct packed {
+    redirect_t [NUM_THREADS-1:0]          redirect;
+    issue_t [NUM_ISSUE_PORTS-1:0]         ports;
+    kill_t [NUM_THREADS-1:0]              kills;
+    commit_t [WIDTH-1:0]                  commits;
+    st_release_t [NUM_STORE_RELEASE-1:0]  releases;
+    trap_t [NUM_THREADS-1:0]              traps;
+    logic [APB_DATA_W-1:0]                rdata;
+    logic                                 ready;
+    logic                                 error;
+  } outputs_t;
+
+  logic output_checks = 1'b0;
+  int unsigned output_faults = 0;
+
+  function automatic outputs_t registered_outputs();
+    outputs_t o;
+    o.redirect = fe_redirect;
+    o.ports = iss;
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) o.ports[p].valid = 1'b0;
+    o.kills = kill;
+    o.commits = cm;
+    o.releases = st_release;
+    o.traps = trap;
+    o.rdata = prdata;
+    o.ready = pready;
+    o.error = pslverr;
+    return o;
+  endfunction
+
+  always @(posedge clk) begin
+    outputs_t early;
+    logic reset_early;
+    if (output_checks) begin
+      #0.2;
+      early = registered_outputs();
+      reset_early = rst_n;
+      #2.4;
+      if (rst_n === reset_early && registered_outputs() !== early) begin
+        output_faults++;
+        if (output_faults <= 8) begin
+          report_error($sformatf("cycle %0d: an output other than fe_take and the issue valids changed after the clock edge%s",
+                                 cycle - 1, describe_change(early, registered_outputs())));
+        end
+      end
+    end
+  end
+
+  function automatic string describe_change(input outputs_t prior, input outputs_t later);
+    string names;
+    names = "";
+    if (prior.redirect !== later.redirect) names = {names, " fe_redirect"};
+    if (prior.ports !== later.ports) names = {names, " iss"};
+    if (prior.kills !== later.kills) names = {names, " kill"};
+    if (prior.commits !== later.commits) names = {names, " cm"};
+    if (prior.releases !== later.releases) names = {names, " st_release"};
+    if (prior.traps !== later.traps) names = {names, " trap"};
+    if (prior.rdata !== later.rdata) names = {names, " prdata"};
+    if (prior.ready !== later.ready) names = {names, " pready"};
+    if (prior.error !== later.error) names = {names, " pslverr"};
+    return {":", names};
+  endfunction
+
+  // Micro-ops with destinations among those taken from thread 0 in this cycle
+  function automatic int unsigned taken_with_destinations();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < WIDTH && i < int'(fe_take[0]); i++) begin
+      if (fe_uop[0][i].dst.valid && !(fe_uop[0][i].dst.rclass == RC_INT && fe_uop[0][i].dst.areg == 0)) count++;
+    end
+    return count;
+  endfunction
 
   // PER-CYCLE MODELS
   port_view_t view;
@@ -517,6 +672,7 @@ module tb;
     view.iss = iss;
     view.wb = wb;
     view.ld_status = ld_status;
+    view.st_done = st_done;
     view.kill = kill;
     view.cm = cm;
     view.st_release = st_release;
@@ -544,6 +700,7 @@ module tb;
         sb.observe(view);
         tracker.observe(view);
         perf.observe(view, traffic);
+        kills_seen.observe(view);
         for (int t = 0; t < thread_count; t++) begin
           fe[t].observe(view, taken);
           tracker.take(t, taken);
@@ -551,7 +708,14 @@ module tb;
         lsu.observe(view, kill_list);
         exec.observe(view, kill_list);
         late.drop(kill_list);
-        if (scenario != null) scenario.step(view);
+        if (scenario != null) begin
+          scenario.step(view);
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            force_valid[t] = scenario.force_valid[t];
+            force_pc[t] = scenario.force_pc[t];
+          end
+        end
+        count_corners();
         for (int p = 0; p < 4; p++) begin
           if (wb_held[p].valid && iss[p].valid && (iss[p].uclass == UC_ALU || iss[p].uclass == UC_BR)) begin
             report_error($sformatf("ALU result and a later result both due on bus %0d", p));
@@ -577,33 +741,27 @@ module tb;
         if (fill) lsu.fill_sent(late_wb);
         else exec.late_sent(c, late_wb);
       end
-      // Resumed exceptions, with the vector behind the head
-      if (sb.resume) begin
-        for (int t = 0; t < thread_count; t++) trap_vector[t] <= sb.reference[t].pc + 64'd4;
-      end
-
-      // Interrupts, with the vector at the head so that the handler returns at once
+      // Interrupts. The front-end model folds the handler at the fixed vector into a return.
       if (irq_permille != 0) begin
         for (int t = 0; t < thread_count; t++) begin
-          trap_vector[t] <= sb.reference[t].pc;
-          if (!traffic || sb.done[t] || (view.trap[t].valid && view.trap[t].is_irq)) irq[t] <= 1'b0;
-          else if (!irq[t] && $urandom_range(999) < irq_permille) irq[t] <= 1'b1;
+          if (!traffic || sb.done[t] || (view.trap[t].valid && view.trap[t].is_irq)) `DRIVE(irq[t], 1'b0);
+          else if (!irq[t] && $urandom_range(999) < irq_permille) `DRIVE(irq[t], 1'b1);
         end
       end
-      for (int b = 0; b < NUM_WB; b++) wb_held[b] <= buses[b];
-      for (int l = 0; l < NUM_LOAD_PORTS; l++) ld_status[l] <= status_next[l];
-      st_done <= done_next;
-      order_viol <= viol_next;
+      for (int b = 0; b < NUM_WB; b++) `DRIVE(wb_held[b], buses[b]);
+      for (int l = 0; l < NUM_LOAD_PORTS; l++) `DRIVE(ld_status[l], status_next[l]);
+      `DRIVE(st_done, done_next);
+      `DRIVE(order_viol, viol_next);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        st_drained[t] <= drained_next[t];
-        miss_pending[t] <= pending_next[t];
+        `DRIVE(st_drained[t], drained_next[t]);
+        `DRIVE(miss_pending[t], pending_next[t]);
         for (int i = 0; i < WIDTH; i++) slots[i] = '0;
         if (traffic && t < thread_count) begin
-          fe_count[t] <= TAKE_W'(fe[t].offer(slots));
+          `DRIVE(fe_count[t], TAKE_W'(fe[t].offer(slots)));
         end else begin
-          fe_count[t] <= '0;
+          `DRIVE(fe_count[t], '0);
         end
-        for (int i = 0; i < WIDTH; i++) fe_uop[t][i] <= slots[i];
+        for (int i = 0; i < WIDTH; i++) `DRIVE(fe_uop[t][i], slots[i]);
       end
     end
     if (in_reset && garbage_left > 0) begin
@@ -617,6 +775,36 @@ module tb;
       $finish;
     end
   end
+
+  // CORNER ACCOUNTING
+  // Counts the corners of the cycle that ends, then opens the heads of the next cycle to
+  // injection.
+  function automatic void count_corners();
+    int a;
+    int b;
+    if (forced_double == 2'b11) begin
+      forced_doubles++;
+      a = iss[PORT_ALU0].tid;
+      b = iss[PORT_ALU2].tid;
+      for (int c = 0; c < NUM_THREADS; c++) begin
+        if (c != a && c != b && inject_at[c] == cycle - 2) begin
+          forced_triples++;
+          break;
+        end
+      end
+    end
+    forced_overtakes += forced_overtake[0] + forced_overtake[1];
+    if (inject_port >= 0) begin
+      injections++;
+      inject_at[iss[inject_port].tid] = cycle;
+      sb.injected[iss[inject_port].tid].push_back(iss[inject_port].pc);
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_pc[t] = (t < thread_count) ? sb.reference[t].pc : '0;
+      inject_open[t] = inject_faults && traffic && t < thread_count && !sb.done[t] &&
+                       cycle + 1 >= inject_at[t] + INJECT_GAP;
+    end
+  endfunction
 
   // RESULTS
   function automatic void report_counters();
@@ -933,6 +1121,12 @@ module tb;
   endtask
 
   // TARGETS
+  function automatic void require_count(input string name, input longint seen, input string what);
+    int unsigned needed;
+    needed = plusarg_int(name, 0);
+    if (needed > 0 && seen < needed) report_error($sformatf("%0d %s seen, at least %0d required", seen, what, needed));
+  endfunction
+
   function automatic void check_targets();
     real rate;
     real target;
@@ -1008,6 +1202,25 @@ module tb;
       if ($test$plusargs("REQUIRE_TRIPLE") && perf.triple_events == 0) report_error("no two recoveries with an exception seen");
       if ($test$plusargs("REQUIRE_OVERTAKE") && perf.overtaken_restores == 0) report_error("no overtaken restore seen");
     end
+    if (force_corners || inject_faults) begin
+      $display("events: forced %0d double recoveries, %0d of them two cycles after a fault injected at the head of a third thread, %0d overtaking mispredicts; %0d faults injected",
+               forced_doubles, forced_triples, forced_overtakes, injections);
+      require_count("REQUIRE_FORCED_DOUBLE", forced_doubles, "forced double recoveries");
+      require_count("REQUIRE_FORCED_TRIPLE", forced_triples, "forced double recoveries with a fault in a third thread");
+      require_count("REQUIRE_FORCED_OVERTAKE", forced_overtakes, "forced overtaking mispredicts");
+    end
+    $display("events: %0d older micro-ops reported in their thread's kill cycle, %0d stores released in it (%0d of a refetch, %0d in one of the two cycles before a refetch)",
+             sb.kill_reports.sum(), lsu.released_in_kill, lsu.released_in_refetch, lsu.released_near_refetch);
+    $display("events: %0d traps checked against the last older commit report, %0d exceptions flushed in the cycle after a report, %0d interrupts with a report in their kill cycle",
+             sb.late_checks, sb.flush_after_report, sb.irq_with_report);
+    $display("events: %0d mispredict kills with a killed load issued in the cycle before, %0d killed destination tags given to a new micro-op within %0d cycles, %0d killed micro-ops issued",
+             kills_seen.kills_with_loads, kills_seen.tag_reuses, REUSE_WINDOW, lsu.killed_issues);
+    require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");
+    require_count("REQUIRE_TAG_REUSE", kills_seen.tag_reuses, "killed destination tags given to a new micro-op");
+    require_count("REQUIRE_FLUSH_REPORT", sb.flush_after_report, "exception flushes in the cycle after a commit report");
+    require_count("REQUIRE_IRQ_REPORT", sb.irq_with_report, "interrupts with a commit report in their kill cycle");
+    require_count("REQUIRE_REFETCH_RELEASE", lsu.released_in_refetch + lsu.released_near_refetch,
+                  "stores released in or up to two cycles before the kill cycle of a refetch");
     if ($test$plusargs("REQUIRE_RELEASED_KILL") && (lsu.released_kill_all == 0 || lsu.released_kill_younger == 0)) begin
       report_error("no released store waited through both a thread flush and a branch kill it compares younger to");
     end
@@ -1064,6 +1277,7 @@ module tb;
     end
 
     repeat (2) @(posedge clk);
+    output_checks = $test$plusargs("OUTPUT_CHECKS");
     if ($test$plusargs("RESET_PORTS")) reset_with_write(4);
     else reset_engine(4, 1'b0);
     apb_read(REG_ID, rdata);
@@ -1123,6 +1337,7 @@ module tb;
     if (counters_on) read_counters();
     if (scenario != null) scenario.finish();
     check_targets();
+    if (output_checks) $display("events: %0d cycles with an output changing away from the clock edge", output_faults);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s: %0d errors", test_name, error_count);
     $finish;

@@ -22,6 +22,18 @@ package tb_check_pkg;
     int log_fd[NUM_THREADS];
     int errors;
 
+    // Report timing around kills and traps
+    longint last_report[NUM_THREADS];  // cycle of the thread's latest cm report
+    longint kill_at[NUM_THREADS];
+    longint exc_at[NUM_THREADS][rob_id_t];  // exception results by reorder buffer id
+    longint fe_exc_take[NUM_THREADS][logic [63:0]];  // front-end exceptions by pc
+    logic [63:0] injected[NUM_THREADS][$];
+    longint kill_reports[NUM_THREADS];  // older micro-ops reported in their thread's kill cycle
+    longint exact_traps;
+    longint late_checks;
+    longint flush_after_report;  // exception traps in the cycle after a commit report
+    longint irq_with_report;  // interrupts whose kill cycle reports older micro-ops
+
     function new(input string prefix);
       log_prefix = prefix;
       errors = 0;
@@ -33,7 +45,12 @@ package tb_check_pkg;
         irq_ok[t] = 1'b0;
         interrupts[t] = 0;
         resumed[t] = 0;
+        kill_reports[t] = 0;
       end
+      exact_traps = 0;
+      late_checks = 0;
+      flush_after_report = 0;
+      irq_with_report = 0;
     endfunction
 
     function void add_thread(input int t, input rv_model model);
@@ -45,6 +62,11 @@ package tb_check_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         done[t] = 1'b0;
         commits[t] = 0;
+        last_report[t] = -10;
+        kill_at[t] = -10;
+        exc_at[t].delete();
+        fe_exc_take[t].delete();
+        injected[t].delete();
         if (reference[t] != null) reference[t].reset();
         if (log_fd[t] != 0) $fclose(log_fd[t]);
         log_fd[t] = 0;
@@ -121,7 +143,20 @@ package tb_check_pkg;
         fail($sformatf("thread %0d: trap at %h after its program ended", t, trap.pc));
         return;
       end
-      // An interrupt returns to the head, so the reference does not step
+      // An interrupt or an injected fault returns to the head, so the reference does not step
+      if (!trap.is_irq && trap.cause == INJECT_CAUSE) begin
+        for (int i = 0; i < injected[t].size(); i++) begin
+          if (injected[t][i] == trap.pc) begin
+            injected[t].delete(i);
+            if (trap.pc != reference[t].pc) begin
+              fail($sformatf("thread %0d: injected fault trapped at %h, head at %h", t, trap.pc, reference[t].pc));
+            end
+            return;
+          end
+        end
+        fail($sformatf("thread %0d: trap cause %0d at %h, no fault injected there", t, trap.cause, trap.pc));
+        return;
+      end
       if (trap.is_irq) begin
         if (!irq_ok[t]) begin
           fail($sformatf("thread %0d: interrupt trap without a request", t));
@@ -150,15 +185,128 @@ package tb_check_pkg;
       if (log_fd[t] != 0) $fflush(log_fd[t]);
     endfunction
 
+    // A kill's cycle may report older micro-ops of its thread, the cycle after it nothing
+    function void check_reports(input port_view_t view);
+      int t;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (!view.cm[i].valid) continue;
+        t = view.cm[i].tid;
+        if (view.kill[t].valid) begin
+          if (rob_younger(view.kill[t].rob, view.cm[i].rob)) kill_reports[t]++;
+          else fail($sformatf("cycle %0d: thread %0d commit of %h (id %h) reported in its kill cycle, not older than the kill's id %h",
+                              view.cycle, t, view.cm[i].pc, view.cm[i].rob, view.kill[t].rob));
+        end
+        if (kill_at[t] == view.cycle - 1) begin
+          fail($sformatf("cycle %0d: thread %0d commit of %h reported in the cycle after its kill", view.cycle, t,
+                         view.cm[i].pc));
+        end
+      end
+      for (int i = 0; i < NUM_STORE_RELEASE; i++) begin
+        if (!view.st_release[i].valid) continue;
+        t = view.st_release[i].tid;
+        if (view.kill[t].valid && !rob_younger(view.kill[t].rob, view.st_release[i].rob)) begin
+          fail($sformatf("cycle %0d: thread %0d store %h released in its kill cycle, not older than the kill's id %h",
+                         view.cycle, t, view.st_release[i].rob, view.kill[t].rob));
+        end
+        if (kill_at[t] == view.cycle - 1) begin
+          fail($sformatf("cycle %0d: thread %0d store %h released in the cycle after its kill", view.cycle, t,
+                         view.st_release[i].rob));
+        end
+      end
+    endfunction
+
+    // A trap comes with the thread's full-flush kill and redirect, in the cycle after cm reports
+    // the last micro-op older than it. When the exception was known early enough, it comes in
+    // exactly that cycle, or three cycles after an exception result that arrived later.
+    function void check_trap_cycle(input port_view_t view, input int t);
+      trap_t trap;
+      longint expected;
+      longint taken_at;
+      trap = view.trap[t];
+      if (!view.kill[t].valid || !view.kill[t].all || !view.redirect[t].valid) begin
+        fail($sformatf("cycle %0d: thread %0d trap record without a full-flush kill and a redirect", view.cycle, t));
+        return;
+      end
+      if (trap.is_irq) begin
+        for (int i = 0; i < WIDTH; i++) begin
+          if (view.cm[i].valid && view.cm[i].tid == t) begin
+            irq_with_report++;
+            break;
+          end
+        end
+        return;
+      end
+      if (last_report[t] == view.cycle - 1) flush_after_report++;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (view.cm[i].valid && view.cm[i].tid == t) begin
+          fail($sformatf("cycle %0d: thread %0d trap at %h in a cycle that reports an older commit", view.cycle, t,
+                         trap.pc));
+          return;
+        end
+      end
+      expected = -1;
+      if (exc_at[t].exists(view.kill[t].rob)) begin
+        expected = last_report[t] + 1;
+        if (exc_at[t][view.kill[t].rob] + 3 > expected) expected = exc_at[t][view.kill[t].rob] + 3;
+      end else if (fe_exc_take[t].exists(trap.pc)) begin
+        taken_at = fe_exc_take[t][trap.pc];
+        if (taken_at <= last_report[t] - 8) expected = last_report[t] + 1;
+      end
+      if (expected < 0) return;
+      late_checks++;
+      if (view.cycle == expected) exact_traps++;
+      else fail($sformatf("cycle %0d: thread %0d trap at %h, expected in cycle %0d (last older report in %0d)",
+                          view.cycle, t, trap.pc, expected, last_report[t]));
+    endfunction
+
     function void observe(input port_view_t view);
       wb_t wb;
+      int t;
+      rob_id_t killed[$];
+      rob_id_t rob;
 
       // Commits see the values written before this cycle
+      check_reports(view);
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (view.trap[t].valid && active[t] && !done[t]) check_trap_cycle(view, t);
+      end
       for (int i = 0; i < WIDTH; i++) begin
         if (view.cm[i].valid) check_commit(view.cm[i]);
       end
-      for (int t = 0; t < NUM_THREADS; t++) begin
+      for (t = 0; t < NUM_THREADS; t++) begin
         if (view.trap[t].valid) check_trap(t, view.trap[t]);
+      end
+
+      // Report and exception times
+      for (int i = 0; i < WIDTH; i++) begin
+        if (!view.cm[i].valid) continue;
+        last_report[view.cm[i].tid] = view.cycle;
+        exc_at[view.cm[i].tid].delete(view.cm[i].rob);
+      end
+      for (t = 0; t < NUM_THREADS; t++) begin
+        for (int s = 0; s < int'(view.take[t]) && s < WIDTH; s++) begin
+          if (view.uops[t][s].exc_valid) fe_exc_take[t][view.uops[t][s].pc] = view.cycle;
+        end
+        if (!view.kill[t].valid) continue;
+        kill_at[t] = view.cycle;
+        if (view.kill[t].all) begin
+          exc_at[t].delete();
+        end else begin
+          killed.delete();
+          if (exc_at[t].first(rob)) begin
+            do begin
+              if (rob_younger(rob, view.kill[t].rob)) killed.push_back(rob);
+            end while (exc_at[t].next(rob));
+          end
+          foreach (killed[i]) exc_at[t].delete(killed[i]);
+        end
+      end
+      for (int b = 0; b < NUM_WB; b++) begin
+        wb = view.wb[b];
+        if (wb.valid && wb.exc_valid && !(view.kill[wb.tid].valid && (view.kill[wb.tid].all ||
+            rob_younger(wb.rob, view.kill[wb.tid].rob)))) begin
+          exc_at[wb.tid][wb.rob] = view.cycle;
+        end
       end
 
       // Writeback monitor

@@ -10,6 +10,10 @@ package tb_fe_pkg;
 
   localparam int unsigned BUFFER_DEPTH = 12;
 
+  // Cause of the faults that the testbench's execution units inject. The handler repairs the
+  // fault and returns to the faulting instruction, which runs again.
+  localparam logic [5:0] INJECT_CAUSE = 6'd24;
+
   // PORT VIEW
   // Everything seen at the engine's ports in one cycle.
   typedef struct {
@@ -21,6 +25,7 @@ package tb_fe_pkg;
     issue_t [NUM_ISSUE_PORTS-1:0]         iss;
     wb_t [NUM_WB-1:0]                     wb;
     ld_status_t [NUM_LOAD_PORTS-1:0]      ld_status;
+    st_done_t                             st_done;
     kill_t [NUM_THREADS-1:0]              kill;
     commit_t [WIDTH-1:0]                  cm;
     st_release_t [NUM_STORE_RELEASE-1:0]  st_release;
@@ -47,6 +52,7 @@ package tb_fe_pkg;
     int unsigned throttle_pct;
     logic irq_ok;
     logic resume;
+    logic [63:0] vector;  // trap handler, folded into a return to the trapped or next pc
 
     logic running;
     fe_entry_t buffer[$];
@@ -77,6 +83,7 @@ package tb_fe_pkg;
       throttle_pct = throttle;
       irq_ok = 1'b0;
       resume = 1'b0;
+      vector = '0;
       recoveries = 0;
       recovery_sum = 0;
       recovery_max = 0;
@@ -241,28 +248,45 @@ package tb_fe_pkg;
               void'(uncommitted_seq.pop_back());
             end
             diverged = 1'b0;
-            if (oracle.pc != redirect.pc) begin
+            if (redirect.cause == RD_REFETCH && oracle.pc != redirect.pc) begin
               report_error($sformatf("thread %0d: refetch at %h, oldest uncommitted instruction is at %h", tid,
                      redirect.pc, oracle.pc));
             end
+            // An interrupt's handler returns to the interrupted head at once
+            if (redirect.cause == RD_INTERRUPT) begin
+              check_vector(redirect.pc);
+              if (oracle.pc != view.trap[tid].pc) begin
+                report_error($sformatf("thread %0d: interrupt at %h, oldest uncommitted instruction is at %h", tid,
+                                       view.trap[tid].pc, oracle.pc));
+              end
+            end
           end
           default: begin
-            // A resumed trap restarts behind the faulting head, which the oracle has not passed
+            check_vector(redirect.pc);
+            // An injected fault returns to the faulting head, a resumed trap to the instruction
+            // behind it, and neither has been passed by the oracle
             head_trap = resume && uncommitted.size() > 0 && uncommitted[0].exc;
-            if (head_trap) begin
+            if (view.trap[tid].valid && view.trap[tid].cause == INJECT_CAUSE) begin
+              while (uncommitted.size() > 0) begin
+                oracle.undo(uncommitted.pop_back());
+                void'(uncommitted_seq.pop_back());
+              end
+              diverged = 1'b0;
+              if (oracle.pc != view.trap[tid].pc) begin
+                report_error($sformatf("thread %0d: injected fault at %h, oldest uncommitted instruction is at %h",
+                                       tid, view.trap[tid].pc, oracle.pc));
+              end
+            end else if (head_trap) begin
               head_cause = uncommitted[0].cause;
               while (uncommitted.size() > 0) begin
                 oracle.undo(uncommitted.pop_back());
                 void'(uncommitted_seq.pop_back());
               end
-              head_trap = resumes(head_cause, oracle.xreg[17]);
-            end
-            if (head_trap) begin
-              oracle.pc = oracle.pc + 64'd4;
-              diverged = 1'b0;
-              if (oracle.pc != redirect.pc) begin
-                report_error($sformatf("thread %0d: trap redirect to %h, handler expected at %h", tid,
-                                       redirect.pc, oracle.pc));
+              if (resumes(head_cause, oracle.xreg[17])) begin
+                oracle.pc = oracle.pc + 64'd4;
+                diverged = 1'b0;
+              end else begin
+                running = 1'b0;
               end
             end else begin
               running = 1'b0;
@@ -284,6 +308,12 @@ package tb_fe_pkg;
                                          target: wb.br_target});
           end
         end
+      end
+    endfunction
+
+    function void check_vector(input logic [63:0] pc);
+      if (pc != vector) begin
+        report_error($sformatf("thread %0d: trap redirect to %h, trap_vector is %h", tid, pc, vector));
       end
     endfunction
 

@@ -1311,11 +1311,17 @@ package tb_isa_pkg;
   localparam int unsigned TIMING_LOAD_CHAIN = 24;
   localparam logic [63:0] TIMING_NODES = RANDOM_DATA + 64'h400;
   localparam logic [63:0] QUEUE_FILL_SINK = MEM_BASE + 64'h8000;
+  localparam int unsigned CKPT_EPISODES = 3;
+  localparam int unsigned CKPT_BRANCHES = 36;  // more than one thread's checkpoints
+  localparam int unsigned CKPT_MIDDLE = 5;  // the branch that resolves first
+  localparam int unsigned CKPT_STRIDE = 512;  // data bytes of an episode
+  localparam int unsigned REFETCH_EPISODES = 24;
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
   logic [63:0] timing_load_first;  // pc of the first load of the pointer chase
   logic [63:0] flush_addi_pc[NUM_THREADS][$];  // first of the two addi of each flush episode
+  logic [63:0] ckpt_first_branch[CKPT_EPISODES];  // oldest branch of each checkpoint episode
 
   function automatic logic [31:0] insn_addi(input logic [4:0] rd, input logic [4:0] rs1,
                                              input logic [11:0] imm);
@@ -1486,6 +1492,37 @@ package tb_isa_pkg;
           s.put(insn_addi(5'd7, 5'd1, 12'd2));
           s.put(insn_ld(5'd8, 5'd31, 12'(8 * k)));
           s.put(enc_r(7'b0, 5'd8, 5'd3, 3'b000, 5'd9, 7'b0110011));
+        end
+      end
+      "ckpt_full": begin
+        // Each branch waits for its own held load and goes on to the next word either way, so
+        // only a forced mispredict restores it. Every group renames x5 and one of x6 to x13.
+        s.prologue();
+        for (int unsigned e = 0; e < CKPT_EPISODES; e++) begin
+          for (int unsigned k = 0; k < CKPT_BRANCHES; k++) begin
+            s.data(CKPT_STRIDE * e + 8 * k, 64'(k + 1));
+            s.put(insn_ld(5'd5, 5'd31, 12'(CKPT_STRIDE * e + 8 * k)));
+            if (k == 0) ckpt_first_branch[e] = s.pc;
+            s.put(enc_b(13'd4, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +4
+            s.put(enc_r(7'b0, 5'd5, 5'(6 + k % 8), 3'b000, 5'(6 + k % 8), 7'b0110011));
+          end
+          for (int unsigned r = 6; r < 13; r++) begin
+            s.put(enc_r(7'b0, 5'(r), 5'd14, 3'b000, 5'd14, 7'b0110011));  // add x14, x14, xr
+          end
+        end
+      end
+      "store_refetch": begin
+        // The store's data waits for a divide, so the younger load to its bytes reads memory
+        // first and is flagged when the store completes
+        s.prologue();
+        for (int unsigned k = 0; k < REFETCH_EPISODES; k++) begin
+          s.data(8 * k, 64'h1000 + 64'(k));
+          s.put(insn_muldiv(3'b100, 5'd5, 5'd20, 5'(1 + k % 7)));  // div x5, x20, xn
+          s.put(insn_addi(5'd5, 5'd5, 12'(k)));
+          s.put(insn_sd(5'd5, 5'd31, 12'(8 * k)));
+          s.put(insn_ld(5'd8, 5'd31, 12'(8 * k)));
+          s.put(enc_r(7'b0, 5'd8, 5'd9, 3'b000, 5'd9, 7'b0110011));  // add x9, x9, x8
+          repeat (k % 3) s.put(insn_addi(5'd10, 5'd10, 12'd1));
         end
       end
       "rob_fill": begin

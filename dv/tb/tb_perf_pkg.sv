@@ -355,6 +355,62 @@ package tb_perf_pkg;
     endfunction
   endclass
 
+  // KILLED WORK IN FLIGHT
+  // Counts kills that meet wrong-path loads on their way to the issue ports, and destination
+  // tags of killed micro-ops that a new micro-op is given soon after the kill.
+  localparam int unsigned REUSE_WINDOW = 300;
+
+  class kill_monitor;
+    issue_t [NUM_ISSUE_PORTS-1:0] history[3];  // issues of the last three cycles, newest first
+    longint reuse_until[2][1<<PTAG_W];
+    longint kills_with_loads;
+    longint tag_reuses;
+
+    function new();
+      kills_with_loads = 0;
+      tag_reuses = 0;
+      for (int c = 0; c < 2; c++) foreach (reuse_until[c][i]) reuse_until[c][i] = -1;
+      foreach (history[h]) history[h] = '0;
+    endfunction
+
+    function logic wrong_path(input issue_t slot, input kill_t kill);
+      return slot.valid && kill.valid && (kill.all || rob_younger(slot.rob, kill.rob));
+    endfunction
+
+    function void observe(input port_view_t view);
+      issue_t slot;
+      logic load_met;
+
+      // New owners of recently killed tags
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        slot = view.iss[p];
+        if (!slot.valid || !slot.dst_valid) continue;
+        if (reuse_until[slot.dst_class][slot.dst_tag] >= view.cycle &&
+            !wrong_path(slot, view.kill[slot.tid])) begin
+          tag_reuses++;
+          reuse_until[slot.dst_class][slot.dst_tag] = -1;
+        end
+      end
+
+      // Mispredict kills and the killed work of the cycles before them
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!view.kill[t].valid || view.kill[t].all) continue;
+        load_met = 1'b0;
+        for (int h = 0; h < 3; h++) begin
+          for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+            slot = history[h][p];
+            if (slot.tid != tid_t'(t) || !wrong_path(slot, view.kill[t])) continue;
+            if (h == 0 && slot.uclass == UC_LOAD) load_met = 1'b1;
+            if (slot.dst_valid) reuse_until[slot.dst_class][slot.dst_tag] = view.cycle + REUSE_WINDOW;
+          end
+        end
+        if (load_met) kills_with_loads++;
+      end
+      for (int h = 2; h > 0; h--) history[h] = history[h-1];
+      history[0] = view.iss;
+    endfunction
+  endclass
+
   // Best mean take of two threads a cycle when each micro-op ends its thread's take with
   // probability p, for streams that never stall.
   function automatic real ideal_take(input real p);
@@ -433,6 +489,17 @@ package tb_perf_pkg;
     longint alu_issue_at[logic [63:0]];
     longint load_issue_at[logic [31:0]];
 
+    // Forced mispredicts, read by the branch unit
+    logic force_valid[NUM_THREADS];
+    logic [63:0] force_pc[NUM_THREADS];
+
+    // Every checkpoint held
+    int unsigned ckpt_episode;
+    int ckpt_state;
+    longint ckpt_since;
+    int unsigned ckpt_groups;  // new groups renamed after the middle branch resolved
+    int unsigned ckpt_restores;
+
     // Flush with commits in the event cycle
     logic [63:0] last_commits[$];
     longint last_commit_cycle;
@@ -453,6 +520,15 @@ package tb_perf_pkg;
       paired_rounds = 0;
       paired_late = 0;
       last_commit_cycle = -10;
+      ckpt_episode = 0;
+      ckpt_state = 0;
+      ckpt_since = 0;
+      ckpt_groups = 0;
+      ckpt_restores = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        force_valid[t] = 1'b0;
+        force_pc[t] = '0;
+      end
       flush_exact = 0;
       flush_other = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -520,7 +596,90 @@ package tb_perf_pkg;
         "rob_fill": step_rob_fill(view);
         "issue_timing": record_timing(view);
         "flush_commit": watch_flush(view);
+        "ckpt_full": step_ckpt_full(view);
         default: ;
+      endcase
+    endfunction
+
+    // EVERY CHECKPOINT HELD
+    // Thread 0 fills its checkpoints with branches on held loads. The middle branch resolves
+    // first, a new group must then be renamed on its checkpoint, and the oldest branch is forced
+    // to mispredict. Every fill is then released until the next episode.
+    function logic [63:0] ckpt_load(input int unsigned e, input int unsigned k);
+      return RANDOM_DATA + 64'(CKPT_STRIDE * e + 8 * k);
+    endfunction
+
+    function void step_ckpt_full(input port_view_t view);
+      int index;
+      logic all;
+      case (ckpt_state)
+        0: begin
+          if (ckpt_episode >= CKPT_EPISODES) begin
+            while (lsu.held.size() > 0) lsu.release_fill(0, view.cycle + 1);
+            return;
+          end
+          all = 1'b1;
+          for (int unsigned k = 0; k < CHECKPOINTS; k++) if (lsu.find_held(0, ckpt_load(ckpt_episode, k)) < 0) all = 1'b0;
+          if (!all) begin
+            ckpt_since = view.cycle;
+          end else if (view.cycle - ckpt_since >= 30) begin
+            if (lsu.find_held(0, ckpt_load(ckpt_episode, CHECKPOINTS + 1)) >= 0) begin
+              report_error($sformatf("episode %0d: a branch group past %0d unresolved branches was renamed",
+                                     ckpt_episode, CHECKPOINTS));
+            end
+            lsu.release_fill(lsu.find_held(0, ckpt_load(ckpt_episode, CKPT_MIDDLE)), view.cycle + 1);
+            $display("scenario: episode %0d, every checkpoint held in cycle %0d, branch %0d released", ckpt_episode,
+                     view.cycle, CKPT_MIDDLE);
+            ckpt_state = 1;
+            ckpt_since = view.cycle;
+          end
+        end
+        1: begin
+          if (lsu.find_held(0, ckpt_load(ckpt_episode, CHECKPOINTS + 1)) >= 0) begin
+            ckpt_groups++;
+            index = lsu.find_held(0, ckpt_load(ckpt_episode, 0));
+            if (index < 0) begin
+              report_error($sformatf("episode %0d: the oldest branch's load is gone", ckpt_episode));
+              ckpt_state = 3;
+              return;
+            end
+            $display("scenario: episode %0d, new group renamed by cycle %0d, oldest branch released", ckpt_episode,
+                     view.cycle);
+            force_valid[0] = 1'b1;
+            force_pc[0] = ckpt_first_branch[ckpt_episode];
+            lsu.release_fill(index, view.cycle + 1);
+            ckpt_state = 2;
+            ckpt_since = view.cycle;
+          end else if (view.cycle - ckpt_since > 200) begin
+            report_error($sformatf("episode %0d: no branch group renamed on the freed checkpoint", ckpt_episode));
+            ckpt_state = 3;
+          end
+        end
+        2: begin
+          if (view.kill[0].valid && !view.kill[0].all) begin
+            ckpt_restores++;
+            force_valid[0] = 1'b0;
+            $display("scenario: episode %0d, oldest branch restored in cycle %0d", ckpt_episode, view.cycle);
+            ckpt_state = 3;
+          end else if (view.cycle - ckpt_since > 200) begin
+            report_error($sformatf("episode %0d: the oldest branch never restored", ckpt_episode));
+            force_valid[0] = 1'b0;
+            ckpt_state = 3;
+          end
+        end
+        default: begin
+          // Everything of this episode resolves, up to the next episode's first load
+          for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+            if (ckpt_episode + 1 < CKPT_EPISODES &&
+                lsu.held[i].addr >= ckpt_load(ckpt_episode + 1, 0)) continue;
+            lsu.release_fill(i, view.cycle + 1);
+          end
+          if (ckpt_episode + 1 >= CKPT_EPISODES || lsu.find_held(0, ckpt_load(ckpt_episode + 1, 0)) >= 0) begin
+            ckpt_episode++;
+            ckpt_state = 0;
+            ckpt_since = view.cycle;
+          end
+        end
       endcase
     endfunction
 
@@ -810,6 +969,11 @@ package tb_perf_pkg;
           end
         end
         "issue_timing": check_timing();
+        "ckpt_full": begin
+          $display("scenario: %0d of %0d episodes, %0d groups renamed on a freed checkpoint, %0d restores of the oldest branch",
+                   ckpt_episode, CKPT_EPISODES, ckpt_groups, ckpt_restores);
+          if (ckpt_groups != CKPT_EPISODES || ckpt_restores != CKPT_EPISODES) report_error("checkpoint episodes incomplete");
+        end
         "flush_commit": begin
           $display("scenario: %0d traps within two cycles of the two addi committing, %0d other traps", flush_exact, flush_other);
           if (flush_exact == 0) report_error("no trap right after its two older addi committed");

@@ -233,6 +233,11 @@ package tb_units_pkg;
     logic [63:0] addr;
   } held_t;
 
+  typedef struct {
+    longint cycle;
+    kill_t  kill;
+  } recent_kill_t;
+
   class lsu_model;
     late_arbiter late;
     tb_memory memory[NUM_THREADS];
@@ -258,6 +263,12 @@ package tb_units_pkg;
     longint released_kill_younger;  // the same under a branch kill whose id they compare younger to
     logic hold_fills;  // every load that does not fault misses, and its fill waits for release()
     held_t held[$];
+    recent_kill_t recent_kills[NUM_THREADS][$];
+    longint released_in_kill;  // stores released in their thread's kill cycle
+    longint released_in_refetch;
+    longint released_near_refetch;
+    longint last_release[NUM_THREADS];
+    longint killed_issues;
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -270,6 +281,10 @@ package tb_units_pkg;
       hold_fills = 1'b0;
       released_kill_all = 0;
       released_kill_younger = 0;
+      released_in_kill = 0;
+      released_in_refetch = 0;
+      released_near_refetch = 0;
+      killed_issues = 0;
       misses = 0;
       bank_conflicts = 0;
       forwards = 0;
@@ -286,6 +301,8 @@ package tb_units_pkg;
         for (int i = 0; i < (1 << SQ_ID_W); i++) stores[t][i].valid = 1'b0;
         released[t].delete();
         loads[t].delete();
+        recent_kills[t].delete();
+        last_release[t] = -10;
         misses_out[t] = 0;
       end
       statuses.delete();
@@ -308,6 +325,18 @@ package tb_units_pkg;
       r.due = due;
       late.push(held[index].cls, r);
       held.delete(index);
+    endfunction
+
+    // A micro-op issued up to three cycles after its kill cannot be a new one with the same id,
+    // because the thread's correct path is renamed no earlier than two cycles after the kill
+    function logic killed_recently(input tid_t tid, input rob_id_t rob);
+      kill_t kills[NUM_THREADS];
+      for (int i = 0; i < recent_kills[tid].size(); i++) begin
+        for (int t = 0; t < NUM_THREADS; t++) kills[t] = '0;
+        kills[tid] = recent_kills[tid][i].kill;
+        if (killed_by(kills, tid, rob)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function logic idle(input int t);
@@ -352,6 +381,61 @@ package tb_units_pkg;
       int draw;
       st_release_t release_slot;
       store_t entry;
+
+      // Releases of the cycle, ahead of its kill
+      for (int i = 0; i < NUM_STORE_RELEASE; i++) begin
+        release_slot = view.st_release[i];
+        if (!release_slot.valid) continue;
+        entry = stores[release_slot.tid][release_slot.sq_id];
+        if (!entry.valid || !entry.issued || entry.released || entry.rob != release_slot.rob) begin
+          report_error($sformatf("thread %0d: release of store id %0d that is not an issued store", release_slot.tid,
+                 release_slot.sq_id));
+          continue;
+        end
+        if (kill[release_slot.tid].valid && !rob_younger(kill[release_slot.tid].rob, release_slot.rob)) begin
+          report_error($sformatf("cycle %0d: thread %0d releases store %h in its kill cycle, not older than the kill's id %h",
+                                 view.cycle, release_slot.tid, release_slot.rob, kill[release_slot.tid].rob));
+        end
+        if (kill[release_slot.tid].valid) released_in_kill++;
+        if (kill[release_slot.tid].valid && view.redirect[release_slot.tid].valid &&
+            view.redirect[release_slot.tid].cause == RD_REFETCH) begin
+          released_in_refetch++;
+        end
+        last_release[release_slot.tid] = view.cycle;
+        stores[release_slot.tid][release_slot.sq_id].released = 1'b1;
+        released[release_slot.tid].push_back(release_slot.sq_id);
+      end
+
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (view.redirect[t].valid && view.redirect[t].cause == RD_REFETCH && last_release[t] < view.cycle &&
+            last_release[t] >= view.cycle - 2) begin
+          released_near_refetch++;
+        end
+      end
+
+      // Stores older than a full flush's recovery point are committed, so released by now
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!kill[t].valid || !kill[t].all) continue;
+        for (int i = 0; i < (1 << SQ_ID_W); i++) begin
+          if (stores[t][i].valid && !stores[t][i].released && rob_younger(kill[t].rob, stores[t][i].rob)) begin
+            report_error($sformatf("cycle %0d: thread %0d store %h older than the flush's recovery point %h was never released",
+                                   view.cycle, t, stores[t][i].rob, kill[t].rob));
+          end
+        end
+      end
+
+      // Issue of a micro-op killed in this cycle or in the three before it
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        while (recent_kills[t].size() > 0 && recent_kills[t][0].cycle < view.cycle - 3) void'(recent_kills[t].pop_front());
+        if (kill[t].valid) recent_kills[t].push_back('{cycle: view.cycle, kill: kill[t]});
+      end
+      for (int p = PORT_LD0; p <= PORT_ST; p++) begin
+        if (view.iss[p].valid && killed_recently(view.iss[p].tid, view.iss[p].rob)) begin
+          report_error($sformatf("cycle %0d: port %0d issues killed micro-op %h of thread %0d", view.cycle, p,
+                                 view.iss[p].rob, view.iss[p].tid));
+          killed_issues++;
+        end
+      end
 
       // Kill, released stores exempt
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -408,24 +492,10 @@ package tb_units_pkg;
         end
       end
 
-      // Store release
-      for (int i = 0; i < NUM_STORE_RELEASE; i++) begin
-        release_slot = view.st_release[i];
-        if (!release_slot.valid) continue;
-        entry = stores[release_slot.tid][release_slot.sq_id];
-        if (!entry.valid || !entry.issued || entry.released || entry.rob != release_slot.rob) begin
-          report_error($sformatf("thread %0d: release of store id %0d that is not an issued store", release_slot.tid,
-                 release_slot.sq_id));
-          continue;
-        end
-        stores[release_slot.tid][release_slot.sq_id].released = 1'b1;
-        released[release_slot.tid].push_back(release_slot.sq_id);
-      end
-
       // Loads
       for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
         iss = view.iss[PORT_LD0+l];
-        if (!iss.valid || iss.uclass != UC_LOAD) continue;
+        if (!iss.valid || iss.uclass != UC_LOAD || killed_recently(iss.tid, iss.rob)) continue;
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b0);
@@ -476,7 +546,7 @@ package tb_units_pkg;
 
       // Stores
       iss = view.iss[PORT_ST];
-      if (iss.valid && iss.uclass == UC_STORE) begin
+      if (iss.valid && iss.uclass == UC_STORE && !killed_recently(iss.tid, iss.rob)) begin
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b1);
