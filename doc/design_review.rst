@@ -234,3 +234,87 @@ them. Each finding was fixed in the rules.
      - ``mem_sched_release_kill``; the recount check of every queue count
        in ``mem_sched_random_kill``, ``int_sched_random`` and
        ``fp_sched_random``
+
+Second timing pass review
+-------------------------
+
+The timing rules of the second pass (registered outputs, ids assigned one
+stage later, commit release through a flop, a banked reorder buffer, the
+kill compare out of the wakeup-select loop and pre-pick queues loaded at
+reset) were worked through once more by cases. TR-4 to TR-7 were fixed in
+the rules and in ``doc/interface.rst``. TR-8 is a stated limit of the
+sign-off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-4
+     - In one-thread mode the thread holds every checkpoint. A middle
+       branch resolves correctly and frees its id, so a new branch group
+       is granted. An id formed as a base plus a prefix count names the
+       checkpoint that the oldest branch still holds, and the new snapshot
+       overwrites it. The oldest branch's later restore marks freed
+       registers valid.
+     - data corruption
+     - Checkpoint ids come from pre-picked free ids in flops. Thread select
+       grants a group only against a pre-picked id not yet granted. Only
+       reorder buffer, load and store ids use a base and a prefix.
+     - ``tb_ckpt_full_restore``
+   * - TR-5
+     - A wrong-path load selected in the cycle before a mispredict's kill
+       sits in an issue output flop in the kill cycle. If nothing may stand
+       behind an output flop, its valid cannot be dropped by that kill. The
+       LSU keeps it, it misses, and its late fill writes a tag already
+       freed and renamed, and completes the micro-op now at its reorder
+       buffer index.
+     - data corruption
+     - The kill mask on the issue valids is a named exception to the
+       registered-output rule (``doc/interface.rst``, Clock and reset).
+     - ``tb_kill_issue_stage``; the LSU model fails any killed load or
+       store on ports 4 to 6 in the kill cycle or the three after it in
+       every test
+   * - TR-6
+     - A micro-op M commits one cycle ahead of a faulting micro-op. Its
+       release of the old tag and its committed-vector update reach the
+       free lists and the checkpoint store through the new flop in the
+       cycle of the full flush. The flush frees the thread's in-flight
+       registers while M's tag is still in flight, so M's tag is freed
+       while the committed vector maps it.
+     - data corruption
+     - A register in the release flop counts as awaiting release. A restore
+       or flush in the cycle the flopped commit arrives acts on the state
+       after it.
+     - ``tb_flush_after_commit`` (exception traps in the cycle after a
+       commit report, interrupts with reports in their kill cycle);
+       ``tb_flush_commit``
+   * - TR-7
+     - Store S commits just ahead of a load flagged for a memory-order
+       violation. S's release leaves in the cycle of the whole-thread kill.
+       The LSU still holds S as unreleased and drops it as killed, and the
+       refetched load reads memory without S.
+     - data corruption
+     - A full-flush kill names the recovery point's reorder buffer id, and
+       a store released in the kill cycle is older than it and kept
+       (``doc/interface.rst``, Kill).
+     - ``tb_refetch_release``; the LSU model takes releases ahead of the
+       kill of their cycle in every test
+   * - TR-8
+     - Unit-by-unit layout times each unit against input and output delays.
+       The wire between queue A's wakeup output and queue B's input is in
+       no routed run, and separately built clock trees share no root, so a
+       routed engine could miss the wakeup-select loop by that wire, or
+       hold between a large and a small unit, while every unit passes.
+     - unsound sign-off
+     - Not fixed in the flow. Wires and hold between units are in no
+       routed run. The flat synthesis of both builds, with its wire
+       estimate, must meet the clock, and the budget table leaves a wire
+       allowance on every path between units.
+     - ``make synth`` and ``make pnr-synth`` (flat synthesis of both
+       builds with the wire estimate), and the wire allowance of the cycle
+       budget

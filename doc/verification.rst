@@ -24,6 +24,15 @@ combinationally from ``iss`` because the specification puts them on the bus
 in the issue cycle. Reset is released at a falling clock edge, so the first
 cycle after reset is the one in whose middle ``rst_n`` rises.
 
+With ``+INPUT_SKEW`` the inputs of each cycle are applied 0.9 ns after the
+rising edge instead of with it. ``+OUTPUT_CHECKS`` then samples every
+output 0.2 ns after the edge and again 2.6 ns after it, just before the next
+edge, and fails a cycle in which anything but ``fe_take`` and the issue
+valids changed in between, unless ``rst_n`` did. A combinational path from
+any input to those outputs shows up this way, because the inputs now move
+in the middle of the cycle. APB inputs move at the falling edge in every
+test.
+
 Front end
 ~~~~~~~~~
 
@@ -91,7 +100,15 @@ drain in order, at most two a cycle per thread, with random stalls set by
 status until its fill.
 
 Every unit drops killed micro-ops from the cycle after the kill is seen, and
-released stores are never dropped. The LSU counts the released stores still
+released stores are never dropped. The LSU takes the store releases of a
+cycle before its kill, so a store released in its thread's kill cycle is
+kept. The release must name a store older than ``kill[t].rob``. After a
+full flush, a store older than the flush's recovery point that is still
+unreleased is an error, because it is committed and was never released. A
+load or store of a killed micro-op on ports 4 to 6 in the kill cycle or in
+the three cycles after it is an error and is not executed. No new
+micro-op of the thread can reach a port that early, since its correct path
+is renamed two cycles after the kill at the earliest. The LSU counts the released stores still
 waiting to drain when their thread is flushed, and when a branch kill names
 an id that they compare younger to (which happens once the thread's ids have
 wrapped past them). ``+MISS_LATENCY`` changes the miss latency and
@@ -121,16 +138,20 @@ Exceptions
 Interrupts and resumed traps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+``trap_vector[t]`` holds 0x100 + 0x40 t in every test, and a trap redirect
+must go there. The front end stands in for a handler of no length: it
+checks the redirect PC against the vector and then fetches where the
+handler would return. The vector cannot follow the head, because the
+engine may sample it before the commits of the last cycles are reported.
+
 With ``+IRQ_PERMILLE=n`` each running thread raises ``irq`` with
 probability n per thousand cycles and holds it until its interrupt trap. The
-testbench drives ``trap_vector[t]`` with the PC of the thread's oldest
-uncommitted instruction, so the handler returns at once. The scoreboard
-then expects ``is_irq``, cause zero and the head PC, and does not step the
-reference model, and the front end restarts like a refetch.
+handler returns to the interrupted PC. The scoreboard expects ``is_irq``,
+cause zero and the head PC, and does not step the reference model, and the
+front end restarts like a refetch.
 
-With ``+RESUME`` every exception but ECALL returns to the next instruction:
-``trap_vector[t]`` is driven with the head PC plus 4, and the reference model
-skips the faulting instruction. ``+FAULT_PCT=n`` puts loads from address 0
+With ``+RESUME`` every exception but ECALL returns to the next instruction,
+and the reference model skips the faulting instruction. ``+FAULT_PCT=n`` puts loads from address 0
 and illegal words into n percent of a random image, so that a thread can
 trap many times.
 
@@ -148,6 +169,38 @@ because a branch that loses its port comes a cycle late.
 ``+CHECK_ROB_LIMIT`` fails a test in which a thread has more micro-ops
 taken, not committed and not killed than its reorder buffer queue holds.
 In resumed tests an ECALL returns unless a7 holds 93.
+
+Forced corners
+~~~~~~~~~~~~~~
+
+With ``+FORCE_CORNERS`` the branch unit builds recoveries that meet,
+whenever the ports give it the chance:
+
+- When ports 0 and 2 resolve branches with ``needs_ckpt`` of two different
+  threads in one cycle, both resolve mispredicted (a double recovery).
+- When a branch with ``needs_ckpt`` resolves in the kill cycle of a younger
+  branch of its own thread, it resolves mispredicted (an overtaking
+  restore).
+
+A forced mispredict names the branch's correct target, so the thread
+refetches the path it had and its commit stream does not change. The front
+end treats it like a correctly predicted branch that resolved on stale
+data.
+
+With ``+INJECT_FAULTS`` an ALU micro-op of a thread is given a fault of
+cause 24 when it issues on ports 0 to 3 as the thread's oldest unreported
+instruction, at most once in 24 cycles per thread. It is then at the head,
+so it traps three cycles later. The handler returns to the faulting
+instruction, which runs again, and the scoreboard accepts the trap only at
+the PC of an injected fault. A forced double recovery two cycles after an
+injection in a third thread makes the three recoveries meet in one cycle.
+The testbench counts forced doubles, those with an injected fault in a
+third thread, and forced overtaking restores, and ``+REQUIRE_FORCED_DOUBLE``,
+``+REQUIRE_FORCED_TRIPLE`` and ``+REQUIRE_FORCED_OVERTAKE`` set the least
+number of each that a run must see.
+
+Scenarios can force one branch to mispredict by its PC through the same
+path.
 
 Micro-op encoding
 -----------------
@@ -200,6 +253,22 @@ every commit and checks:
 - ``is_load`` and ``is_store``;
 - every trap record against the model's next instruction: cause and PC, and
   ``tval`` for exceptions raised by the LSU. A trap ends the thread.
+
+Commit reports lag the commit by a cycle (``doc/interface.rst``, Commit),
+so the scoreboard also checks the reports around kills and traps:
+
+- In a thread's kill cycle, every micro-op of the thread on ``cm`` and
+  every store on ``st_release`` must be older than ``kill[t].rob``, for
+  both kill forms.
+- In the cycle after a thread's kill cycle, nothing of the thread may be
+  reported or released.
+- A trap record must come with a full-flush kill and a redirect of its
+  thread. For an exception, no micro-op of the thread may be reported in
+  the trap cycle. When the exception came on a writeback bus in cycle X,
+  the trap must come in max(C+1, X+3), where C is the cycle in which ``cm``
+  last reported a micro-op of the thread. When it came from the front end
+  at least eight cycles before C, the trap must come in C+1. The faulting
+  micro-op is found by ``kill[t].rob`` of the flush.
 
 At the end of a test the LSU memory of each thread, after every released
 store has drained, must equal the reference model's memory. The testbench
@@ -299,16 +368,18 @@ marked random start the engine from a random two-state register state.
    * - ``tb_recovery_short``
      - the recovery target on a short independent stream
    * - ``tb_corner_recoveries``
-     - directed rounds with held fills: mispredicts in threads 0 and 1 and
-       a fault in thread 2 in one cycle, and thread 3's older branch
-       overtaking a younger branch's restore, built at every seed
+     - a random control stream in four threads with forced corners and
+       injected faults: at least 20 double recoveries, 2 of them with an
+       injected fault in a third thread, and 2 overtaking restores, besides
+       the recovery checks
    * - ``tb_corner_recoveries_random``
-     - the random control stream with simultaneous recoveries and every
-       check but the two corners, which the directed test requires
+     - the random control stream with simultaneous recoveries, nothing
+       forced
    * - ``tb_queue_full_recovery``
      - two threads recover in one cycle while queue A holds one thread's
        wrong-path multiplies, and both must be taken two cycles after the
-       resolution
+       resolution. Forced corners are on, and at least one double recovery
+       must be forced at the ports
    * - ``tb_issue_timing``
      - at the issue ports, dependent ALU micro-ops one cycle apart and a
        load's dependent four cycles after the load
@@ -321,7 +392,9 @@ marked random start the engine from a random two-state register state.
    * - ``tb_reset_ports``
      - outputs low in every reset cycle with random inputs, APB transfers
        completing in the first cycle after reset and across mid-traffic
-       resets, an offer taken in the first cycle after reset, reset values
+       resets, an offer with destination registers taken in the first cycle
+       after reset, reset values, and registered outputs with the inputs
+       moved to the middle of the cycle
    * - ``tb_corner_cancel``
      - load cancels with a dependent's dependent in flight
    * - ``tb_corner_hold_regs``
@@ -331,6 +404,55 @@ marked random start the engine from a random two-state register state.
      - released stores waiting through flushes and wrapped branch kills
    * - ``tb_irq_head``
      - interrupts taken at the head in two threads
+   * - ``tb_ckpt_full_restore``
+     - one thread holds every checkpoint with branches on held loads, a
+       middle branch resolves first, a new branch group must be renamed on
+       its checkpoint, then the oldest branch is forced to mispredict, three
+       times; the commit stream and values must match the model
+   * - ``tb_kill_issue_stage``
+     - two threads run an independent stream with half of the branches
+       mispredicted and 30% load misses, and at least 50 mispredict kills
+       must meet a wrong-path load issued in the cycle before them, so that
+       loads selected just before the kill are on their way to the ports
+   * - ``tb_flush_after_commit``
+     - ``tb_flush_commit`` with interrupts: at least 8 exception traps in
+       the cycle after a commit report of their thread, and at least 4
+       interrupts whose kill cycle reports older micro-ops of the thread
+   * - ``tb_refetch_release``
+     - two threads store a divide's result and load it back at once, 24
+       times, so every load is refetched after a violation; at least 8
+       stores must be released in the kill cycle of the refetch or in one
+       of the two cycles before it, and the refetched load must read the
+       store's data
+   * - ``tb_kill_tag_reuse``
+     - random dependent programs in four threads with 20% of branches
+       mispredicted, and at least 50 destination tags of micro-ops killed
+       within three cycles of their issue handed to a new micro-op within
+       300 cycles; commit values show any stale wakeup or writeback
+
+The event counts that a test requires are printed on the ``events:`` lines
+of its log, and a run that sees fewer fails. Which port events each count
+takes is in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - counted event
+   * - ``+REQUIRE_KILL_LOADS``
+     - a mispredict kill of a thread whose load, younger than the branch,
+       issued in the cycle before the kill
+   * - ``+REQUIRE_TAG_REUSE``
+     - a destination tag of a micro-op issued in the three cycles before
+       its kill, seen on a later issue of a live micro-op within 300 cycles
+   * - ``+REQUIRE_FLUSH_REPORT``
+     - an exception trap in the cycle after ``cm`` reported a micro-op of
+       its thread
+   * - ``+REQUIRE_IRQ_REPORT``
+     - an interrupt whose kill cycle reports micro-ops of its thread
+   * - ``+REQUIRE_REFETCH_RELEASE``
+     - a refetch whose thread released a store in its kill cycle or in one
+       of the two cycles before it
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR

@@ -31,6 +31,7 @@ package tb_check_pkg;
     longint kill_reports[NUM_THREADS];  // older micro-ops reported in their thread's kill cycle
     longint exact_traps;
     longint late_checks;
+    longint quiet_fails[4];
     longint flush_after_report;  // exception traps in the cycle after a commit report
     longint irq_with_report;  // interrupts whose kill cycle reports older micro-ops
 
@@ -49,6 +50,7 @@ package tb_check_pkg;
       end
       exact_traps = 0;
       late_checks = 0;
+      foreach (quiet_fails[i]) quiet_fails[i] = 0;
       flush_after_report = 0;
       irq_with_report = 0;
     endfunction
@@ -83,6 +85,14 @@ package tb_check_pkg;
     function void fail(input string reason);
       errors++;
       report_error(reason);
+    endfunction
+
+    // The report checks can fire every cycle, so each prints its first eight failures only
+    function void fail_quiet(input int kind, input string reason);
+      errors++;
+      quiet_fails[kind]++;
+      if (quiet_fails[kind] <= 8) report_error(reason);
+      else error_count++;
     endfunction
 
     function void write_log(input int t, input string line);
@@ -193,11 +203,11 @@ package tb_check_pkg;
         t = view.cm[i].tid;
         if (view.kill[t].valid) begin
           if (rob_younger(view.kill[t].rob, view.cm[i].rob)) kill_reports[t]++;
-          else fail($sformatf("cycle %0d: thread %0d commit of %h (id %h) reported in its kill cycle, not older than the kill's id %h",
+          else fail_quiet(0, $sformatf("cycle %0d: thread %0d commit of %h (id %h) reported in its kill cycle, not older than the kill's id %h",
                               view.cycle, t, view.cm[i].pc, view.cm[i].rob, view.kill[t].rob));
         end
         if (kill_at[t] == view.cycle - 1) begin
-          fail($sformatf("cycle %0d: thread %0d commit of %h reported in the cycle after its kill", view.cycle, t,
+          fail_quiet(1, $sformatf("cycle %0d: thread %0d commit of %h reported in the cycle after its kill", view.cycle, t,
                          view.cm[i].pc));
         end
       end
@@ -205,11 +215,11 @@ package tb_check_pkg;
         if (!view.st_release[i].valid) continue;
         t = view.st_release[i].tid;
         if (view.kill[t].valid && !rob_younger(view.kill[t].rob, view.st_release[i].rob)) begin
-          fail($sformatf("cycle %0d: thread %0d store %h released in its kill cycle, not older than the kill's id %h",
+          fail_quiet(2, $sformatf("cycle %0d: thread %0d store %h released in its kill cycle, not older than the kill's id %h",
                          view.cycle, t, view.st_release[i].rob, view.kill[t].rob));
         end
         if (kill_at[t] == view.cycle - 1) begin
-          fail($sformatf("cycle %0d: thread %0d store %h released in the cycle after its kill", view.cycle, t,
+          fail_quiet(3, $sformatf("cycle %0d: thread %0d store %h released in the cycle after its kill", view.cycle, t,
                          view.st_release[i].rob));
         end
       end

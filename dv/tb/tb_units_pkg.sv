@@ -269,6 +269,7 @@ package tb_units_pkg;
     longint released_near_refetch;
     longint last_release[NUM_THREADS];
     longint killed_issues;
+    longint unreleased_flushes;
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -285,6 +286,7 @@ package tb_units_pkg;
       released_in_refetch = 0;
       released_near_refetch = 0;
       killed_issues = 0;
+      unreleased_flushes = 0;
       misses = 0;
       bank_conflicts = 0;
       forwards = 0;
@@ -418,8 +420,13 @@ package tb_units_pkg;
         if (!kill[t].valid || !kill[t].all) continue;
         for (int i = 0; i < (1 << SQ_ID_W); i++) begin
           if (stores[t][i].valid && !stores[t][i].released && rob_younger(kill[t].rob, stores[t][i].rob)) begin
-            report_error($sformatf("cycle %0d: thread %0d store %h older than the flush's recovery point %h was never released",
-                                   view.cycle, t, stores[t][i].rob, kill[t].rob));
+            unreleased_flushes++;
+            if (unreleased_flushes <= 8) begin
+              report_error($sformatf("cycle %0d: thread %0d store %h is not released and is older than the recovery point %h that the full flush names",
+                                     view.cycle, t, stores[t][i].rob, kill[t].rob));
+            end else begin
+              error_count++;
+            end
           end
         end
       end
