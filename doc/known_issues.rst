@@ -46,6 +46,17 @@ Failing tests
   cheaper way to reach the same proof depth. The other half of the test,
   valids and ``fe_take`` low in the first reset cycle, passes because every
   valid leaving the engine is masked by ``rst_n``.
+- Every top-level test fails on the present RTL since the testbench checks
+  the commit reports of ``doc/interface.rst`` (Commit, Traps and
+  interrupts). The RTL reports commits in their own cycle, so a thread's
+  commits appear in the cycle after its kill and a trap comes two cycles
+  after the last older report instead of one. It also names no recovery
+  point in ``kill[t].rob`` of a full flush. ``tb_ckpt_full_restore``,
+  ``tb_kill_issue_stage``, ``tb_flush_after_commit``,
+  ``tb_refetch_release`` and ``tb_kill_tag_reuse`` are listed in
+  ``dv/tests/known_issues.list`` for this reason. The flush and interrupt
+  counts of ``tb_flush_after_commit`` cannot be met on the present RTL,
+  because it reports nothing in a kill cycle.
 
 Timing and layout
 -----------------
@@ -219,13 +230,17 @@ Test gaps
 - The rename-rate target is measured on a stream with one branch in ten
   micro-ops (best possible 5.83). At one in five the best possible is
   5.41, and that stream has not been measured.
-- In the RTL a trap comes two cycles after the older micro-ops of its
-  thread commit, never in their cycle. ``tb_flush_commit`` builds the
-  nearest case at the top level, and ``dispatch_tr2`` builds the commits
-  and the fault in one cycle at the unit.
-- The triple corner of ``tb_corner_recoveries`` happens only in the rounds
-  in which the engine puts the two branches on ports 0 and 2, which the
-  testbench cannot force (5 of 12 rounds in every run seen).
+- ``tb_flush_commit`` and ``tb_flush_after_commit`` build a trap in the
+  cycle after the commit report of the older micro-ops, and
+  ``dispatch_tr2`` builds the commits and the fault in one cycle at the
+  unit.
+- The triple corner of ``tb_corner_recoveries`` needs an injected fault at
+  a thread's head two cycles before a forced double recovery of two other
+  threads, and the testbench cannot see select, so it injects first and
+  counts the doubles that follow. A wrong-path load in the issue output
+  stage in the kill cycle is not seen at the ports either.
+  ``tb_kill_issue_stage`` counts kills that meet a load issued in the cycle
+  before, and the LSU model fails any killed load that reaches a port.
 - The mode and policy sweep is incomplete (``doc/verification.rst``, Mode
   and policy sweep, which lists what was not run). Before it, the whole
   top-level list had run at seed 11 under four threads with ICOUNT and
