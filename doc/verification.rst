@@ -372,6 +372,10 @@ marked random start the engine from a random two-state register state.
        injected faults: at least 20 double recoveries, 2 of them with an
        injected fault in a third thread, and 2 overtaking restores, besides
        the recovery checks
+   * - ``tb_corner_rounds``
+     - directed rounds with held fills: mispredicts in threads 0 and 1 and
+       a fault in thread 2 lined up on one cycle, and thread 3's older
+       branch overtaking a younger branch's restore
    * - ``tb_corner_recoveries_random``
      - the random control stream with simultaneous recoveries, nothing
        forced
@@ -485,12 +489,15 @@ Mode and policy sweep
 after the plusargs of the test's own line, and passes neither to unit
 tests. The testbench reads both with ``$value$plusargs``, which returns the
 first match on the command line, so a mode or policy named in
-``dv/tests/top.list`` overrides make's. Of the 40 top-level tests, 19 follow
-both settings, 10 fix the mode and follow the policy, and 11 fix both.
+``dv/tests/top.list`` overrides make's. Of the 46 top-level tests, 19 follow
+both settings, 15 fix the mode and follow the policy, and 12 fix both.
 Every test, unit tests included, changes with ``SEED``, which seeds the
 simulator's random numbers and the random start state.
 
-The sweep ran each test alone, two at a time, with::
+The sweep below ran before the testbench checked the commit reports, trap
+timing and registered outputs of the present interface specification, and
+before the tests of the second timing pass review were added. It ran each
+test alone, two at a time, with::
 
    make test MODE=<mode> POLICY=<policy> SEED=<seed> JOBS=1 \
      BUILD=build/sweep/s<seed>_<mode>_<policy> TEST_LISTS=<list>
