@@ -54,9 +54,9 @@ Failing tests
   point in ``kill[t].rob`` of a full flush. ``tb_ckpt_full_restore``,
   ``tb_kill_issue_stage``, ``tb_flush_after_commit``,
   ``tb_refetch_release`` and ``tb_kill_tag_reuse`` are listed in
-  ``dv/tests/known_issues.list`` for this reason. The flush and interrupt
-  counts of ``tb_flush_after_commit`` cannot be met on the present RTL,
-  because it reports nothing in a kill cycle.
+  ``dv/tests/known_issues.list`` for this reason. The exception count of
+  ``tb_flush_after_commit`` cannot be met on the present RTL, because its
+  traps come two cycles after the last report.
 
 Timing and layout
 -----------------

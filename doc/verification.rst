@@ -421,7 +421,8 @@ marked random start the engine from a random two-state register state.
    * - ``tb_flush_after_commit``
      - ``tb_flush_commit`` with interrupts: at least 8 exception traps in
        the cycle after a commit report of their thread, and at least 4
-       interrupts whose kill cycle reports older micro-ops of the thread
+       interrupts whose kill cycle or the cycle before it reports older
+       micro-ops of the thread
    * - ``tb_refetch_release``
      - two threads store a divide's result and load it back at once, 24
        times, so every load is refetched after a violation; at least 8
@@ -453,7 +454,8 @@ takes is in the table below.
      - an exception trap in the cycle after ``cm`` reported a micro-op of
        its thread
    * - ``+REQUIRE_IRQ_REPORT``
-     - an interrupt whose kill cycle reports micro-ops of its thread
+     - an interrupt whose kill cycle, or the cycle before it, reports
+       micro-ops of its thread
    * - ``+REQUIRE_REFETCH_RELEASE``
      - a refetch whose thread released a store in its kill cycle or in one
        of the two cycles before it

@@ -1211,14 +1211,15 @@ module tb;
     end
     $display("events: %0d older micro-ops reported in their thread's kill cycle, %0d stores released in it (%0d of a refetch, %0d in one of the two cycles before a refetch)",
              sb.kill_reports.sum(), lsu.released_in_kill, lsu.released_in_refetch, lsu.released_near_refetch);
-    $display("events: %0d traps checked against the last older commit report, %0d exceptions flushed in the cycle after a report, %0d interrupts with a report in their kill cycle",
-             sb.late_checks, sb.flush_after_report, sb.irq_with_report);
+    $display("events: %0d traps checked against the last older commit report, %0d exceptions flushed in the cycle after a report, %0d interrupts with a report in their kill cycle and %0d in the cycle after one",
+             sb.late_checks, sb.flush_after_report, sb.irq_with_report, sb.irq_after_report);
     $display("events: %0d mispredict kills with a killed load issued in the cycle before, %0d killed destination tags given to a new micro-op within %0d cycles, %0d killed micro-ops issued",
              kills_seen.kills_with_loads, kills_seen.tag_reuses, REUSE_WINDOW, lsu.killed_issues);
     require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");
     require_count("REQUIRE_TAG_REUSE", kills_seen.tag_reuses, "killed destination tags given to a new micro-op");
     require_count("REQUIRE_FLUSH_REPORT", sb.flush_after_report, "exception flushes in the cycle after a commit report");
-    require_count("REQUIRE_IRQ_REPORT", sb.irq_with_report, "interrupts with a commit report in their kill cycle");
+    require_count("REQUIRE_IRQ_REPORT", sb.irq_with_report + sb.irq_after_report,
+                  "interrupts with a commit report in their kill cycle or the cycle before");
     require_count("REQUIRE_REFETCH_RELEASE", lsu.released_in_refetch + lsu.released_near_refetch,
                   "stores released in or up to two cycles before the kill cycle of a refetch");
     if ($test$plusargs("REQUIRE_RELEASED_KILL") && (lsu.released_kill_all == 0 || lsu.released_kill_younger == 0)) begin

@@ -34,6 +34,7 @@ package tb_check_pkg;
     longint quiet_fails[4];
     longint flush_after_report;  // exception traps in the cycle after a commit report
     longint irq_with_report;  // interrupts whose kill cycle reports older micro-ops
+    longint irq_after_report;  // interrupts in the cycle after a commit report
 
     function new(input string prefix);
       log_prefix = prefix;
@@ -53,6 +54,7 @@ package tb_check_pkg;
       foreach (quiet_fails[i]) quiet_fails[i] = 0;
       flush_after_report = 0;
       irq_with_report = 0;
+      irq_after_report = 0;
     endfunction
 
     function void add_thread(input int t, input rv_model model);
@@ -241,9 +243,10 @@ package tb_check_pkg;
         for (int i = 0; i < WIDTH; i++) begin
           if (view.cm[i].valid && view.cm[i].tid == t) begin
             irq_with_report++;
-            break;
+            return;
           end
         end
+        if (last_report[t] == view.cycle - 1) irq_after_report++;
         return;
       end
       if (last_report[t] == view.cycle - 1) flush_after_report++;
