@@ -414,7 +414,7 @@ marked random start the engine from a random two-state register state.
        its checkpoint, then the oldest branch is forced to mispredict, three
        times; the commit stream and values must match the model
    * - ``tb_kill_issue_stage``
-     - two threads run an independent stream with half of the branches
+     - two threads run an independent stream with 70% of the branches
        mispredicted and 30% load misses, and at least 50 mispredict kills
        must meet a wrong-path load issued in the cycle before them, so that
        loads selected just before the kill are on their way to the ports
