@@ -264,11 +264,13 @@ so the scoreboard also checks the reports around kills and traps:
   reported or released.
 - A trap record must come with a full-flush kill and a redirect of its
   thread. For an exception, no micro-op of the thread may be reported in
-  the trap cycle. When the exception came on a writeback bus in cycle X,
-  the trap must come in max(C+1, X+3), where C is the cycle in which ``cm``
-  last reported a micro-op of the thread. When it came from the front end
-  at least eight cycles before C, the trap must come in C+1. The faulting
-  micro-op is found by ``kill[t].rob`` of the flush.
+  the trap cycle. Let C be the cycle in which ``cm`` last reported a
+  micro-op of the thread. When the exception came on a writeback bus in
+  cycle X with X+3 at most C+1, or from the front end at least eight cycles
+  before C, the trap must come in exactly C+1. When X+3 is later than C+1,
+  the trap must not come before X+3. The specification allows a later
+  trap there, and the testbench counts those. The faulting micro-op is
+  found by ``kill[t].rob`` of the flush.
 
 At the end of a test the LSU memory of each thread, after every released
 store has drained, must equal the reference model's memory. The testbench

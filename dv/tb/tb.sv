@@ -1211,8 +1211,8 @@ module tb;
     end
     $display("events: %0d older micro-ops reported in their thread's kill cycle, %0d stores released in it (%0d of a refetch, %0d in one of the two cycles before a refetch)",
              sb.kill_reports.sum(), lsu.released_in_kill, lsu.released_in_refetch, lsu.released_near_refetch);
-    $display("events: %0d traps checked against the last older commit report, %0d exceptions flushed in the cycle after a report, %0d interrupts with a report in their kill cycle and %0d in the cycle after one",
-             sb.late_checks, sb.flush_after_report, sb.irq_with_report, sb.irq_after_report);
+    $display("events: %0d trap cycles checked, %0d exact, %0d later than an exception result allows, %0d exceptions flushed in the cycle after a report, %0d interrupts with a report in their kill cycle and %0d in the cycle after one",
+             sb.late_checks, sb.exact_traps, sb.delayed_traps, sb.flush_after_report, sb.irq_with_report, sb.irq_after_report);
     $display("events: %0d mispredict kills with a killed load issued in the cycle before, %0d killed destination tags given to a new micro-op within %0d cycles, %0d killed micro-ops issued",
              kills_seen.kills_with_loads, kills_seen.tag_reuses, REUSE_WINDOW, lsu.killed_issues);
     require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");

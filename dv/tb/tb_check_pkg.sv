@@ -31,6 +31,7 @@ package tb_check_pkg;
     longint kill_reports[NUM_THREADS];  // older micro-ops reported in their thread's kill cycle
     longint exact_traps;
     longint late_checks;
+    longint delayed_traps;  // after the cycle that an exception result allows
     longint quiet_fails[4];
     longint flush_after_report;  // exception traps in the cycle after a commit report
     longint irq_with_report;  // interrupts whose kill cycle reports older micro-ops
@@ -51,6 +52,7 @@ package tb_check_pkg;
       end
       exact_traps = 0;
       late_checks = 0;
+      delayed_traps = 0;
       foreach (quiet_fails[i]) quiet_fails[i] = 0;
       flush_after_report = 0;
       irq_with_report = 0;
@@ -228,11 +230,12 @@ package tb_check_pkg;
     endfunction
 
     // A trap comes with the thread's full-flush kill and redirect, in the cycle after cm reports
-    // the last micro-op older than it. When the exception was known early enough, it comes in
-    // exactly that cycle, or three cycles after an exception result that arrived later.
+    // the last micro-op older than it when the exception was known early enough, and no earlier
+    // than three cycles after an exception result that arrived later.
     function void check_trap_cycle(input port_view_t view, input int t);
       trap_t trap;
       longint expected;
+      longint earliest;
       longint taken_at;
       trap = view.trap[t];
       if (!view.kill[t].valid || !view.kill[t].all || !view.redirect[t].valid) begin
@@ -257,10 +260,23 @@ package tb_check_pkg;
           return;
         end
       end
+      // An exception result that arrives after the head is reached bounds the trap from below only
       expected = -1;
       if (exc_at[t].exists(view.kill[t].rob)) begin
-        expected = last_report[t] + 1;
-        if (exc_at[t][view.kill[t].rob] + 3 > expected) expected = exc_at[t][view.kill[t].rob] + 3;
+        earliest = exc_at[t][view.kill[t].rob] + 3;
+        if (earliest <= last_report[t] + 1) begin
+          expected = last_report[t] + 1;
+        end else begin
+          late_checks++;
+          if (view.cycle == earliest) exact_traps++;
+          else if (view.cycle < earliest) begin
+            fail($sformatf("cycle %0d: thread %0d trap at %h before cycle %0d, three cycles after its exception result",
+                           view.cycle, t, trap.pc, earliest));
+          end else begin
+            delayed_traps++;
+          end
+          return;
+        end
       end else if (fe_exc_take[t].exists(trap.pc)) begin
         taken_at = fe_exc_take[t][trap.pc];
         if (taken_at <= last_report[t] - 8) expected = last_report[t] + 1;
