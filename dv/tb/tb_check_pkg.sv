@@ -165,7 +165,7 @@ package tb_check_pkg;
       for (int b = 0; b < NUM_WB; b++) begin
         wb = view.wb[b];
         if (!wb.valid || !wb.dst_valid || wb.exc_valid) continue;
-        if (is_killed(view.kill[wb.tid], wb.rob)) continue;
+        if (tb_units_pkg::uop_killed(view.kill[wb.tid], wb.rob)) continue;
         written[wb.dst_class][wb.dst_tag] = wb.data;
       end
     endfunction

@@ -1,6 +1,7 @@
 // Unit testbench of the flush and trap controller.
 module tb_flush_ctrl;
   import kv_pkg::*;
+  import tb_kill_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 100000;
   localparam int unsigned RANDOM_CYCLES = 40000;
@@ -128,7 +129,7 @@ module tb_flush_ctrl;
       logic present;
       res[i] = wb_if.wb[BRANCH_BUS[i]];
       present = res[i].valid && res[i].br_valid && cfg_if.active[res[i].tid];
-      res_taken[i] = present && !is_killed(m_kill[res[i].tid], res[i].rob);
+      res_taken[i] = present && !bench_killed(m_kill[res[i].tid], res[i].rob);
       if (present && !res_taken[i]) m_dropped++;
     end
 
@@ -139,7 +140,7 @@ module tb_flush_ctrl;
       oldest[t] = '0;
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
         if (res_taken[i] && res[i].br_mispredict && res[i].tid == tid_t'(t)) begin
-          if (!branch[t] || rob_younger(oldest[t].rob, res[i].rob)) begin
+          if (!branch[t] || bench_younger(oldest[t].rob, res[i].rob)) begin
             oldest[t] = res[i];
           end
           branch[t] = 1'b1;
@@ -151,7 +152,7 @@ module tb_flush_ctrl;
       int t;
       t = int'(res[i].tid);
       m_free[i] = res_taken[i] && !res[i].br_mispredict && res[i].ckpt_valid && !head[t]
-                  && !(branch[t] && rob_younger(res[i].rob, oldest[t].rob));
+                  && !(branch[t] && bench_younger(res[i].rob, oldest[t].rob));
       m_free_id[i] = res[i].ckpt;
       if (m_free[i]) m_frees++;
     end

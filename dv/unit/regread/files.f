@@ -1,1 +1,2 @@
+../common/tb_kill_pkg.sv
 tb_regread.sv

@@ -1,5 +1,6 @@
 module tb_regread;
   import kv_pkg::*;
+  import tb_kill_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned MAX_ERRORS = 20;
@@ -312,7 +313,7 @@ module tb_regread;
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       issue_t e;
       e = issue_next[p];
-      if (e.valid && is_killed(kill[e.tid], e.rob)) begin
+      if (e.valid && bench_killed(kill[e.tid], e.rob)) begin
         e.valid = 1'b0;
         kill_drops++;
       end
@@ -326,7 +327,7 @@ module tb_regread;
     for (int c = 0; c < 2; c++) begin
       wakeup_t e;
       e = late_next[c];
-      if (e.valid && is_killed(kill[e.tid], late_rob[c])) e.valid = 1'b0;
+      if (e.valid && bench_killed(kill[e.tid], late_rob[c])) e.valid = 1'b0;
       if (e.valid !== wake_late[c].valid || (e.valid && e !== wake_late[c])) begin
         fail($sformatf("late wakeup %0d is %p, expected %p", c, wake_late[c], e));
       end
@@ -336,7 +337,7 @@ module tb_regread;
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       issue_next[p] = '0;
       if (rr[p].valid) begin
-        if (is_killed(kill[rr[p].tid], rr[p].rob)) begin
+        if (bench_killed(kill[rr[p].tid], rr[p].rob)) begin
           kill_drops++;
         end else if ((rr[p].shadow & cancel_mask) != '0) begin
           cancel_drops++;
@@ -350,7 +351,7 @@ module tb_regread;
       w = wb[c==0?WB_LATE_INT : WB_LATE_FP];
       late_next[c] = '0;
       late_rob[c] = w.rob;
-      if (w.valid && w.dst_valid && !is_killed(kill[w.tid], w.rob)) begin
+      if (w.valid && w.dst_valid && !bench_killed(kill[w.tid], w.rob)) begin
         late_next[c].valid = 1'b1;
         late_next[c].rclass = w.dst_class;
         late_next[c].tag = w.dst_tag;
