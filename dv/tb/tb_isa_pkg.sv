@@ -1309,12 +1309,21 @@ package tb_isa_pkg;
   localparam int unsigned QUEUE_FILL_WRONG = 40;  // wrong-path multiplies behind a held load
   localparam int unsigned TIMING_ALU_CHAIN = 48;
   localparam int unsigned TIMING_LOAD_CHAIN = 24;
+  localparam int unsigned TIMING_MUL_CHAIN = 16;
+  localparam int unsigned TIMING_CROSS_ROUNDS = 8;  // integer to FP, FP, FP to integer, ALU
+  localparam int unsigned TIMING_DIV_ROUNDS = 6;
+  localparam int unsigned TIMING_FDIV_ROUNDS = 4;
+  localparam int unsigned TIMING_TAIL_FENCES = 320;
   localparam logic [63:0] TIMING_NODES = RANDOM_DATA + 64'h400;
   localparam logic [63:0] QUEUE_FILL_SINK = MEM_BASE + 64'h8000;
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
   logic [63:0] timing_load_first;  // pc of the first load of the pointer chase
+  logic [63:0] timing_mul_first;
+  logic [63:0] timing_cross_first;
+  logic [63:0] timing_div_first;
+  logic [63:0] timing_fdiv_first;
   logic [63:0] flush_addi_pc[NUM_THREADS][$];  // first of the two addi of each flush episode
 
   function automatic logic [31:0] insn_addi(input logic [4:0] rd, input logic [4:0] rs1,
@@ -1521,6 +1530,38 @@ package tb_isa_pkg;
           s.put(insn_addi(5'd7, 5'd6, -12'sd1));
           s.put(insn_addi(5'd10, 5'd7, 12'd0));
         end
+
+        // Every later chain starts from the end of the one before, so that at most one
+        // micro-op of the scenario is ready in any cycle
+        s.put(insn_addi(5'd11, 5'd10, 12'd3));
+        timing_mul_first = s.pc;
+        for (int unsigned i = 0; i < TIMING_MUL_CHAIN; i++) s.put(insn_muldiv(3'b000, 5'd11, 5'd11, 5'd12));
+        s.put(insn_addi(5'd13, 5'd11, 12'd1));
+
+        timing_cross_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_CROSS_ROUNDS; k++) begin
+          s.put(enc_r(7'b1101001, 5'd2, 5'd13, 3'b000, 5'd1, 7'b1010011));  // fcvt.d.l f1, x13
+          s.put(enc_r(7'b0000001, 5'd1, 5'd1, 3'b000, 5'd2, 7'b1010011));  // fadd.d f2, f1, f1
+          s.put(insn_fmv_x_d(5'd13, 5'd2));
+          s.put(insn_addi(5'd13, 5'd13, 12'd1));
+        end
+
+        timing_div_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_DIV_ROUNDS; k++) begin
+          s.put(insn_muldiv(3'b100, 5'd14, 5'd13, 5'd12));  // div x14, x13, x12
+          s.put(insn_addi(5'd13, 5'd14, 12'd7));
+        end
+
+        s.put(enc_r(7'b1101001, 5'd2, 5'd13, 3'b000, 5'd2, 7'b1010011));  // fcvt.d.l f2, x13
+        timing_fdiv_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_FDIV_ROUNDS; k++) begin
+          s.put(enc_r(7'b0001101, 5'd2, 5'd2, 3'b000, 5'd3, 7'b1010011));  // fdiv.d f3, f2, f2
+          s.put(enc_r(7'b0000001, 5'd3, 5'd2, 3'b000, 5'd2, 7'b1010011));  // fadd.d f2, f2, f3
+        end
+
+        // Fences fill the reorder buffer behind the chains. Without them the words fetched
+        // past the final ECALL compete for the ports of the last chains.
+        repeat (TIMING_TAIL_FENCES) s.put(32'h0ff0_000f);
       end
       default: $fatal(1, "unknown scenario %s", name);
     endcase

@@ -432,6 +432,10 @@ package tb_perf_pkg;
     longint take_at[logic [63:0]];
     longint alu_issue_at[logic [63:0]];
     longint load_issue_at[logic [31:0]];
+    longint issue_by_rob[int];  // last issue of a thread and id, until it commits
+    longint late_by_rob[int];
+    longint issue_at[logic [63:0]];  // by pc, on any port, known from the commit
+    longint late_at[logic [63:0]];
 
     // Flush with commits in the event cycle
     logic [63:0] last_commits[$];
@@ -703,6 +707,30 @@ package tb_perf_pkg;
       for (int p = PORT_LD0; p < PORT_LD0 + NUM_LOAD_PORTS; p++) begin
         if (view.iss[p].valid && view.iss[p].uclass == UC_LOAD) load_issue_at[view.iss[p].imm] = view.cycle;
       end
+
+      // Ports 4 to 8 and the late buses carry no pc, so their micro-ops are named by
+      // thread and id and matched to a pc when they commit
+      foreach (issue_by_rob[key]) begin
+        if (uop_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) issue_by_rob.delete(key);
+      end
+      foreach (late_by_rob[key]) begin
+        if (uop_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) late_by_rob.delete(key);
+      end
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        if (view.iss[p].valid) issue_by_rob[1024 * int'(view.iss[p].tid) + int'(view.iss[p].rob)] = view.cycle;
+      end
+      for (int b = WB_LATE_INT; b <= WB_LATE_FP; b++) begin
+        if (view.wb[b].valid) late_by_rob[1024 * int'(view.wb[b].tid) + int'(view.wb[b].rob)] = view.cycle;
+      end
+      for (int i = 0; i < WIDTH; i++) begin
+        int key;
+        if (!view.cm[i].valid) continue;
+        key = 1024 * int'(view.cm[i].tid) + int'(view.cm[i].rob);
+        if (issue_by_rob.exists(key)) issue_at[view.cm[i].pc] = issue_by_rob[key];
+        if (late_by_rob.exists(key)) late_at[view.cm[i].pc] = late_by_rob[key];
+        issue_by_rob.delete(key);
+        late_by_rob.delete(key);
+      end
     endfunction
 
     // Consumer issued exactly gap cycles after its producer, when it had been taken early
@@ -733,6 +761,75 @@ package tb_perf_pkg;
       return alu_issue_at.exists(pc) ? alu_issue_at[pc] : -1;
     endfunction
 
+    function longint any_issue(input logic [63:0] pc);
+      return issue_at.exists(pc) ? issue_at[pc] : -1;
+    endfunction
+
+    function longint late_result(input logic [63:0] pc);
+      return late_at.exists(pc) ? late_at[pc] : -1;
+    endfunction
+
+    // Multiply, integer to FP, FP and late-bus producers, and a dependent of a dependent
+    // across queues (integer to FP, FP, FP to integer, ALU)
+    function void check_timing_more(ref int skipped, ref int wrong);
+      int checked_mul, checked_i2f, checked_fp, checked_late, checked_alu;
+      logic [63:0] pc;
+      checked_mul = 0;
+      checked_i2f = 0;
+      checked_fp = 0;
+      checked_late = 0;
+      checked_alu = 0;
+
+      // Multiplies
+      check_gap("multiply after an ALU producer", any_issue(timing_mul_first - 4), timing_mul_first,
+                any_issue(timing_mul_first), 1, checked_alu, skipped, wrong);
+      for (int i = 0; i < TIMING_MUL_CHAIN; i++) begin
+        pc = timing_mul_first + 64'(4 * i);
+        check_gap("multiply dependent", any_issue(pc), pc + 4, any_issue(pc + 4), 3, checked_mul, skipped, wrong);
+      end
+
+      // Integer to FP, FP, FP to integer, ALU
+      for (int k = 0; k < TIMING_CROSS_ROUNDS; k++) begin
+        pc = timing_cross_first + 64'(16 * k);
+        check_gap("integer-to-FP after an ALU producer", any_issue(pc - 4), pc, any_issue(pc), 1,
+                  checked_alu, skipped, wrong);
+        check_gap("integer-to-FP dependent", any_issue(pc), pc + 4, any_issue(pc + 4), 4,
+                  checked_i2f, skipped, wrong);
+        check_gap("FP dependent", any_issue(pc + 4), pc + 8, any_issue(pc + 8), 4, checked_fp, skipped, wrong);
+        check_gap("ALU dependent of an FP-to-integer move", any_issue(pc + 8), pc + 12,
+                  any_issue(pc + 12), 4, checked_fp, skipped, wrong);
+      end
+
+      // Divides
+      for (int k = 0; k < TIMING_DIV_ROUNDS; k++) begin
+        pc = timing_div_first + 64'(8 * k);
+        check_gap("divide after an ALU producer", any_issue(pc - 4), pc, any_issue(pc), 1, checked_alu, skipped, wrong);
+        check_gap("divide dependent", late_result(pc), pc + 4, any_issue(pc + 4), 4, checked_late, skipped, wrong);
+      end
+
+      // FP divides
+      pc = timing_fdiv_first - 4;
+      check_gap("integer-to-FP after an ALU producer", any_issue(pc - 4), pc, any_issue(pc), 1, checked_alu, skipped, wrong);
+      for (int k = 0; k < TIMING_FDIV_ROUNDS; k++) begin
+        pc = timing_fdiv_first + 64'(8 * k);
+        if (k == 0) begin
+          check_gap("FP divide after an integer-to-FP producer", any_issue(pc - 4), pc, any_issue(pc), 4,
+                    checked_i2f, skipped, wrong);
+        end else begin
+          check_gap("FP divide after an FP producer", any_issue(pc - 4), pc, any_issue(pc), 4,
+                    checked_fp, skipped, wrong);
+        end
+        check_gap("FP divide dependent", late_result(pc), pc + 4, any_issue(pc + 4), 4, checked_late, skipped, wrong);
+      end
+
+      $display("timing: %0d multiply, %0d integer-to-FP, %0d FP, %0d late-bus and %0d more ALU producer gaps checked",
+               checked_mul, checked_i2f, checked_fp, checked_late, checked_alu);
+      if (checked_mul < TIMING_MUL_CHAIN / 2 || checked_i2f < TIMING_CROSS_ROUNDS / 2 ||
+          checked_fp < TIMING_CROSS_ROUNDS || checked_late < (TIMING_DIV_ROUNDS + TIMING_FDIV_ROUNDS) / 2) begin
+        report_error("issue timing: too few multiply, FP or late-bus pairs could be checked");
+      end
+    endfunction
+
     function void check_timing();
       int checked_alu, checked_load, skipped, wrong;
       logic [63:0] pc;
@@ -757,6 +854,7 @@ package tb_perf_pkg;
                     checked_alu, skipped, wrong);
         end
       end
+      check_timing_more(skipped, wrong);
       $display("timing: %0d ALU producer gaps and %0d load producer gaps checked, %0d consumers taken too late to check, %0d wrong",
                checked_alu, checked_load, skipped, wrong);
       if (checked_alu < 40 || checked_load < 16) report_error("issue timing: too few dependent pairs could be checked");
