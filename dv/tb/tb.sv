@@ -171,6 +171,7 @@ module tb;
     lsu.miss_threads = NUM_THREADS'(plusarg_int("MISS_THREADS", (1 << NUM_THREADS) - 1));
     sb = new(log_prefix);
     sb.resume = $test$plusargs("RESUME");
+    sb.fe_tval = $test$plusargs("FE_TVAL");
     tracker = new();
     tracker.set_mode(mode);
     perf = new();

@@ -17,6 +17,7 @@ package tb_check_pkg;
     longint interrupts[NUM_THREADS];
     logic irq_ok[NUM_THREADS];
     logic resume;  // exceptions other than ECALL return to the next instruction
+    logic fe_tval;  // compare tval of front-end exceptions too
     longint resumed[NUM_THREADS];
     string log_prefix;
     int log_fd[NUM_THREADS];
@@ -26,6 +27,7 @@ package tb_check_pkg;
       log_prefix = prefix;
       errors = 0;
       resume = 1'b0;
+      fe_tval = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         reference[t] = null;
         active[t] = 1'b0;
@@ -136,8 +138,8 @@ package tb_check_pkg;
       if (!s.exc || s.pc != trap.pc || s.cause != trap.cause) begin
         fail($sformatf("thread %0d: trap cause %0d at %h, reference %s cause %0d at %h", t,
                        trap.cause, trap.pc, s.exc ? "traps with" : "does not trap,", s.cause, s.pc));
-      end else if (!s.uop.exc_valid && trap.tval != s.tval) begin
-        // A front-end exception carries no value in the micro-op, so only unit exceptions compare it
+      end else if ((!s.uop.exc_valid || fe_tval) && trap.tval != s.tval) begin
+        // Front-end values are compared only where a test asks, while the engine reports zero
         fail($sformatf("thread %0d: trap at %h tval %h, reference %h", t, trap.pc, trap.tval, s.tval));
       end
       write_log(t, step_line(s));

@@ -10,6 +10,7 @@ package tb_isa_pkg;
   localparam logic [63:0] RANDOM_DATA = 64'h0003_0000;  // data area of random images
 
   // EXCEPTION CAUSES
+  localparam logic [5:0] EXC_FETCH_FAULT = 6'd1;
   localparam logic [5:0] EXC_ILLEGAL = 6'd2;
   localparam logic [5:0] EXC_BREAK = 6'd3;
   localparam logic [5:0] EXC_LOAD_ALIGN = 6'd4;
@@ -425,6 +426,18 @@ package tb_isa_pkg;
     return uop;
   endfunction
 
+  // Fetch outside memory, found by the front end
+  function automatic uop_t fetch_fault_uop(input logic [63:0] pc);
+    uop_t uop;
+    uop = '0;
+    uop.pc = pc;
+    uop.uclass = UC_NONE;
+    uop.func = make_func(OP_ILLEGAL, 1'b0);
+    uop.exc_valid = 1'b1;
+    uop.exc_cause = EXC_FETCH_FAULT;
+    return uop;
+  endfunction
+
   // INTEGER EXECUTION
   function automatic logic [63:0] alu_result(input logic [15:0] func, input logic [63:0] a,
                                              input logic [63:0] b_reg, input logic [31:0] imm,
@@ -815,6 +828,10 @@ package tb_isa_pkg;
       s.pc = pc;
       s.insn = imem.fetch(pc);
       s.uop = decode(pc, s.insn);
+      if (pc < MEM_BASE || pc >= MEM_BASE + MEM_BYTES) begin
+        s.insn = '0;
+        s.uop = fetch_fault_uop(pc);
+      end
       s.next_pc = pc + 64'd4;
       op = op_e'(s.uop.func[7:0]);
       a = read_src(s.uop.src1);
@@ -823,6 +840,7 @@ package tb_isa_pkg;
       if (s.uop.exc_valid) begin
         s.exc = 1'b1;
         s.cause = s.uop.exc_cause;
+        s.tval = (s.cause == EXC_FETCH_FAULT || s.cause == EXC_BREAK) ? pc : 64'h0;
         return s;
       end
 
@@ -1276,6 +1294,25 @@ package tb_isa_pkg;
       "fault_store": begin
         code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
         code.push_back(enc_s(12'd4, 5'd4, 5'd31, 3'b011, 7'b0100011));  // sd x4, 4(x31)
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
+      "fetch_fault": begin
+        // Jump below memory, with independent work on both sides
+        code.push_back(enc_i(12'h100, 5'd0, 3'b000, 5'd5, 7'b0010011));  // addi x5, x0, 0x100
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(enc_i(12'd0, 5'd5, 3'b000, 5'd0, 7'b1100111));  // jalr x0, 0(x5)
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd6, 7'b0010011));
+      end
+      "illegal": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(32'hffff_ffff);
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
+      "ebreak": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(32'h0010_0073);
         code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
         code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
       end
