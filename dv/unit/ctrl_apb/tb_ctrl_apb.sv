@@ -89,8 +89,10 @@ module tb_ctrl_apb;
   logic idle_random = 1'b0;  // idle toggles at random
   logic idle_level = 1'b1;
 
+  logic events_manual = 1'b0;  // a sequence drives the events itself
+
   always @(negedge clk) begin
-    drive_events();
+    if (!events_manual) drive_events();
     cfg_if.idle = idle_random ? ($urandom_range(0, 3) != 0) : idle_level;
   end
 
@@ -126,6 +128,43 @@ module tb_ctrl_apb;
   int unsigned        m_repartitions = 0;
   logic               m_forced_cycles = 1'b0;
   logic        [63:0] m_forced_value;
+
+  // COUNTER PRESETS
+  // The wrap test loads values near 2^32 into the counter registers with
+  // force and release, then lets the model and the counters run on from the
+  // same value. The registers hold the events up to two cycles back, so a
+  // preset stands for those and the model applies it before counting.
+  localparam int unsigned P_RENAMED = 0;
+  localparam int unsigned P_ISSUED = 1;
+  localparam int unsigned P_COMMITTED = 2;
+  localparam int unsigned P_REPLAY_MISS = 3;
+  localparam int unsigned P_REPLAY_BANK = 4;
+  localparam int unsigned P_STALL = 5;
+  localparam int unsigned P_ISSUE_USED = 6;
+  localparam int unsigned P_HORIZONTAL = 7;
+  localparam int unsigned P_VERTICAL = 8;
+  localparam int unsigned P_CYCLES = 9;
+  localparam int unsigned COUNTER_KINDS = 10;
+
+  logic [NUM_THREADS-1:0][31:0]                       preset_renamed;
+  logic [NUM_THREADS-1:0][31:0]                       preset_issued;
+  logic [NUM_THREADS-1:0][31:0]                       preset_committed;
+  logic [NUM_THREADS-1:0][31:0]                       preset_replay_miss;
+  logic [NUM_THREADS-1:0][31:0]                       preset_replay_bank;
+  logic [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0][31:0] preset_stall;
+  logic [31:0]                                        preset_issue_used;
+  logic [31:0]                                        preset_horizontal;
+  logic [31:0]                                        preset_vertical;
+  logic [63:0]                                        preset_cycles;
+  logic [COUNTER_KINDS-1:0]                           m_preset_which = '0;
+  logic                                               m_preset_pending = 1'b0;
+
+  // Reads whose access cycle is the one at the end of which the register
+  // wraps, found from the model value of the setup cycle
+  logic        snap_valid = 1'b0;
+  addr_t       snap_addr;
+  data_t       snap_data;
+  int unsigned wrap_reads[COUNTER_KINDS];
 
   function automatic tmask_t m_active();
     return mode_active(m_mode);
@@ -166,6 +205,44 @@ module tb_ctrl_apb;
     m_stall_drop = 1'b0;
     model_clear_counters();
   endtask
+
+  task automatic model_apply_preset();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (m_preset_which[P_RENAMED]) m_renamed[t] = preset_renamed[t];
+      if (m_preset_which[P_ISSUED]) m_issued[t] = preset_issued[t];
+      if (m_preset_which[P_COMMITTED]) m_committed[t] = preset_committed[t];
+      if (m_preset_which[P_REPLAY_MISS]) m_replay_miss[t] = preset_replay_miss[t];
+      if (m_preset_which[P_REPLAY_BANK]) m_replay_bank[t] = preset_replay_bank[t];
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        if (m_preset_which[P_STALL]) m_stall[t][c] = preset_stall[t][c];
+      end
+    end
+    if (m_preset_which[P_ISSUE_USED]) m_issue_used = preset_issue_used;
+    if (m_preset_which[P_HORIZONTAL]) m_horizontal = preset_horizontal;
+    if (m_preset_which[P_VERTICAL]) m_vertical = preset_vertical;
+    m_preset_pending = 1'b0;
+  endtask
+
+  function automatic int counter_kind(input addr_t addr);
+    int thread;
+    int offset;
+    case (addr)
+      12'h100: return P_CYCLES;
+      12'h108: return P_ISSUE_USED;
+      12'h10C: return P_HORIZONTAL;
+      12'h110: return P_VERTICAL;
+      default: ;
+    endcase
+    if (!is_thread_counter(addr, thread, offset) || thread >= NUM_THREADS) return -1;
+    case (offset)
+      'h00: return P_RENAMED;
+      'h04: return P_ISSUED;
+      'h08: return P_COMMITTED;
+      'h0C: return P_REPLAY_MISS;
+      'h10: return P_REPLAY_BANK;
+      default: return (offset >= 'h20 && offset < 'h20 + 4 * NUM_STALL_CAUSES) ? int'(P_STALL) : -1;
+    endcase
+  endfunction
 
   function automatic logic is_thread_counter(input addr_t addr, output int thread,
                                              output int offset);
@@ -371,6 +448,8 @@ module tb_ctrl_apb;
       check(pready === 1'b1, "pready low out of reset");
       check_outputs();
 
+      if (m_preset_pending) model_apply_preset();
+
       // Counters move first on the values that this cycle shows.
       clear_now = m_clear_armed;
       m_clear_armed = 1'b0;
@@ -393,10 +472,23 @@ module tb_ctrl_apb;
             check(prdata == exp_data, $sformatf("read %h: %h, expected %h", paddr, prdata, exp_data
                   ));
           end
+          if (!exp_err && snap_valid && snap_addr == paddr && exp_data < snap_data
+              && counter_kind(paddr) >= 0) begin
+            wrap_reads[counter_kind(paddr)]++;
+          end
           if (paddr == 12'h100) begin
             m_cycles_hi = m_cycles[63:32];
           end
         end
+      end
+
+      // Setup phase of a read, before this cycle's events count
+      snap_valid = psel && !penable && !pwrite;
+      if (snap_valid) begin
+        logic snap_err;
+        snap_addr = paddr;
+        model_read(paddr, snap_data, snap_err);
+        snap_valid = !snap_err;
       end
 
       // Mode drain
@@ -840,7 +932,234 @@ module tb_ctrl_apb;
     read_all();
   endtask
 
+  // COUNTER WRAP
+  task automatic zero_events();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      perf_if.renamed[t] = '0;
+      commit_if.count[t] = '0;
+      perf_if.replay_miss[t] = 1'b0;
+      perf_if.replay_bank[t] = 1'b0;
+      perf_if.stall[t] = STALL_NONE;
+    end
+    perf_if.issued = '0;
+    perf_if.issued_tid = '0;
+  endtask
+
+  // Presets start from the model, which equals the registers once the events
+  // have been quiet for three cycles
+  task automatic preset_from_model();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      preset_renamed[t] = m_renamed[t];
+      preset_issued[t] = m_issued[t];
+      preset_committed[t] = m_committed[t];
+      preset_replay_miss[t] = m_replay_miss[t];
+      preset_replay_bank[t] = m_replay_bank[t];
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) preset_stall[t][c] = m_stall[t][c];
+    end
+    preset_issue_used = m_issue_used;
+    preset_horizontal = m_horizontal;
+    preset_vertical = m_vertical;
+  endtask
+
+  // Called at a falling edge; the values are in the registers from the next
+  // rising edge, and the force is released at the falling edge after it
+  task automatic force_presets(input logic [COUNTER_KINDS-1:0] which, input logic [63:0] cycles);
+    if (which[P_RENAMED]) force u_perf_counters.renamed = preset_renamed;
+    if (which[P_ISSUED]) force u_perf_counters.issued = preset_issued;
+    if (which[P_COMMITTED]) force u_perf_counters.committed = preset_committed;
+    if (which[P_REPLAY_MISS]) force u_perf_counters.replay_miss = preset_replay_miss;
+    if (which[P_REPLAY_BANK]) force u_perf_counters.replay_bank = preset_replay_bank;
+    if (which[P_STALL]) force u_perf_counters.stall_cycles = preset_stall;
+    if (which[P_ISSUE_USED]) force u_perf_counters.issue_used = preset_issue_used;
+    if (which[P_HORIZONTAL]) force u_perf_counters.horizontal_waste = preset_horizontal;
+    if (which[P_VERTICAL]) force u_perf_counters.vertical_waste = preset_vertical;
+    if (which[P_CYCLES]) begin
+      preset_cycles = cycles;
+      force u_perf_counters.cycles = preset_cycles;
+      m_forced_value  = cycles;
+      m_forced_cycles = 1'b1;
+    end
+    m_preset_which   = which;
+    m_preset_pending = 1'b1;
+  endtask
+
+  task automatic release_presets();
+    release u_perf_counters.renamed;
+    release u_perf_counters.issued;
+    release u_perf_counters.committed;
+    release u_perf_counters.replay_miss;
+    release u_perf_counters.replay_bank;
+    release u_perf_counters.stall_cycles;
+    release u_perf_counters.issue_used;
+    release u_perf_counters.horizontal_waste;
+    release u_perf_counters.vertical_waste;
+    release u_perf_counters.cycles;
+  endtask
+
+  // One event of the given kind for thread t (stall cause c)
+  task automatic drive_one_event(input int kind, input int t, input int c);
+    case (kind)
+      P_RENAMED: perf_if.renamed[t] = TAKE_W'(3);
+      P_ISSUED: begin
+        perf_if.issued[0] = 1'b1;
+        perf_if.issued[4] = 1'b1;
+        perf_if.issued_tid[0] = tid_t'(t);
+        perf_if.issued_tid[4] = tid_t'(t);
+      end
+      P_COMMITTED: commit_if.count[t] = TAKE_W'(4);
+      P_REPLAY_MISS: perf_if.replay_miss[t] = 1'b1;
+      P_REPLAY_BANK: perf_if.replay_bank[t] = 1'b1;
+      P_STALL: perf_if.stall[t] = stall_e'(c);
+      P_ISSUE_USED: for (int p = 0; p < 5; p++) perf_if.issued[p] = 1'b1;
+      P_HORIZONTAL: perf_if.issued[7] = 1'b1;
+      default: ;  // vertical waste and cycles move without events
+    endcase
+  endtask
+
+  // Places the event that wraps a counter in the cycle before the access
+  // phase of its read (a stall in the access cycle itself, since a stall
+  // counts in the cycle it is shown), so that the read returns the wrapped
+  // sum while the register still holds the old value.
+  task automatic wrap_in_read(input addr_t addr, input int t, input int c);
+    data_t data;
+    int kind;
+    int unsigned wraps_before;
+    logic [31:0] start;
+    kind = counter_kind(addr);
+    case (kind)
+      P_RENAMED: start = 32'hFFFF_FFFE;
+      P_COMMITTED: start = 32'hFFFF_FFFD;
+      P_ISSUE_USED: start = 32'hFFFF_FFFC;
+      P_HORIZONTAL: start = 32'hFFFF_FFF9;
+      P_VERTICAL: start = 32'hFFFF_FFFE;  // one idle cycle counts before the setup cycle
+      default: start = 32'hFFFF_FFFF;
+    endcase
+    wraps_before = wrap_reads[kind];
+    zero_events();
+    wait_cycles(3);
+    preset_from_model();
+    case (kind)
+      P_RENAMED: preset_renamed[t] = start;
+      P_ISSUED: preset_issued[t] = start;
+      P_COMMITTED: preset_committed[t] = start;
+      P_REPLAY_MISS: preset_replay_miss[t] = start;
+      P_REPLAY_BANK: preset_replay_bank[t] = start;
+      P_STALL: preset_stall[t][c] = start;
+      P_ISSUE_USED: preset_issue_used = start;
+      P_HORIZONTAL: preset_horizontal = start;
+      P_VERTICAL: preset_vertical = start;
+      default: ;
+    endcase
+    force_presets(COUNTER_KINDS'(1) << kind, {32'h0000_0009, 32'hFFFF_FFFE});
+
+    @(negedge clk);
+    release_presets();
+    if (kind == P_CYCLES) @(negedge clk);
+    if (kind != P_STALL) drive_one_event(kind, t, c);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+
+    @(negedge clk);
+    zero_events();
+    if (kind == P_STALL) drive_one_event(kind, t, c);
+    penable = 1'b1;
+
+    @(negedge clk);
+    zero_events();
+    apb_idle_bus();
+    check(wrap_reads[kind] == wraps_before + 1, $sformatf("read of %h did not fall in its wrap cycle", addr));
+    apb_read(addr, data, 1'b0);
+    if (kind == P_CYCLES) begin
+      apb_read(12'h104, data, 1'b0);
+      check(data == 32'hA, "CYCLES_HI did not carry in the wrap of CYCLES_LO");
+    end
+  endtask
+
+  task automatic seq_counter_wrap();
+    data_t data;
+    addr_t counters[$];
+    logic [63:0] cycles_start;
+    int random_cycles;
+
+    // Every thread active, so that every thread counter counts
+    events_on = 1'b0;
+    seq_drain((NUM_THREADS >= 4) ? MODE_SMT4 : MODE_SMT2, 0);
+    $assertoff;
+
+    foreach (read_only[i]) begin
+      if (counter_kind(read_only[i]) >= 0) counters.push_back(read_only[i]);
+    end
+
+    // Random events over presets a few events short of the wrap
+    wait_cycles(3);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      preset_renamed[t] = 32'hFFFF_FFFF - 32'($urandom_range(0, 40));
+      preset_issued[t] = 32'hFFFF_FFFF - 32'($urandom_range(0, 20));
+      preset_committed[t] = 32'hFFFF_FFFF - 32'($urandom_range(0, 40));
+      preset_replay_miss[t] = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      preset_replay_bank[t] = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        preset_stall[t][c] = 32'hFFFF_FFFF - 32'($urandom_range(0, 2));
+      end
+    end
+    preset_issue_used = 32'hFFFF_FFFF - 32'($urandom_range(0, 60));
+    preset_horizontal = 32'hFFFF_FFFF - 32'($urandom_range(0, 60));
+    preset_vertical = 32'hFFFF_FFFF - 32'($urandom_range(0, 10));
+    cycles_start = {32'($urandom_range(32'h100, 32'hFFFF_FF00)), 32'hFFFF_FFFF - 32'($urandom_range(2, 60))};
+    force_presets('1, cycles_start);
+    @(negedge clk);
+    release_presets();
+    events_on = 1'b1;
+    random_cycles = 0;
+    while (random_cycles < 400) begin
+      apb_read(counters[$urandom_range(0, counters.size() - 1)], data, 1'b0);
+      random_cycles += 2;
+    end
+    events_on = 1'b0;
+    wait_cycles(3);
+    apb_read(12'h100, data, 1'b0);
+    apb_read(12'h104, data, 1'b0);
+    check(data == cycles_start[63:32] + 1, "CYCLES_HI did not carry");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check(m_renamed[t] < preset_renamed[t], $sformatf("RENAMED of thread %0d did not wrap", t));
+      check(m_issued[t] < preset_issued[t], $sformatf("ISSUED of thread %0d did not wrap", t));
+      check(m_committed[t] < preset_committed[t], $sformatf("COMMITTED of thread %0d did not wrap", t));
+      check(m_replay_miss[t] < preset_replay_miss[t], $sformatf("REPLAY_MISS of thread %0d did not wrap", t));
+      check(m_replay_bank[t] < preset_replay_bank[t], $sformatf("REPLAY_BANK of thread %0d did not wrap", t));
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        check(m_stall[t][c] < preset_stall[t][c], $sformatf("STALL_%0d of thread %0d did not wrap", c, t));
+      end
+    end
+    check(m_issue_used < preset_issue_used, "ISSUE_USED did not wrap");
+    check(m_horizontal < preset_horizontal, "HORIZONTAL_WASTE did not wrap");
+    check(m_vertical < preset_vertical, "VERTICAL_WASTE did not wrap");
+    read_all();
+
+    // A read in the wrap cycle of every counter
+    events_manual = 1'b1;
+    foreach (counters[i]) begin
+      int thread;
+      int offset;
+      void'(is_thread_counter(counters[i], thread, offset));
+      wrap_in_read(counters[i], thread, (offset - 'h20) / 4);
+    end
+    events_manual = 1'b0;
+    read_all();
+    foreach (wrap_reads[k]) begin
+      check(wrap_reads[k] > 0, $sformatf("no read in the wrap cycle of counter kind %0d", k));
+    end
+
+    // The jumps broke the checker's tie between slot counts and cycles
+    apb_write(12'h014, 32'h1, 1'b0);
+    wait_cycles(2);
+    $asserton;
+  endtask
+
   // MAIN
+  string test_name;
+
   initial begin
     rst_n = 1'b0;
     psel = 1'bx;
@@ -851,6 +1170,17 @@ module tb_ctrl_apb;
     @(negedge clk);
     @(negedge clk);
     build_lists();
+    if ($value$plusargs("TEST=%s", test_name) && test_name == "wrap") begin
+      apb_idle_bus();
+      reset_for(2);
+      seq_counter_wrap();
+      wait_cycles(4);
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED ctrl_apb_wrap");
+      $finish;
+    end
     seq_first_access();
     seq_registers();
     seq_errors();
