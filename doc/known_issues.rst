@@ -46,6 +46,10 @@ Failing tests
   cheaper way to reach the same proof depth. The other half of the test,
   valids and ``fe_take`` low in the first reset cycle, passes because every
   valid leaving the engine is masked by ``rst_n``.
+- ``tb_fetch_fault_tval`` fails because the engine reports ``tval`` zero
+  for a fetch fault found by the front end, where the interface
+  specification (Traps and interrupts) gives the micro-op's PC.
+- ``tb_ebreak_tval`` fails for the same reason on an EBREAK.
 
 Timing and layout
 -----------------
@@ -237,13 +241,21 @@ Test gaps
   tests that fix the mode under each policy ran. The tests that fix both
   settings did not run at seeds 2 and 3. No failure was found but the
   listed ``tb_reset_ports``.
-- Issue timing is checked at the ports for ALU and load dependents only.
-- The unit testbenches of register read and the flush controller, and the
-  execution-unit model of the top-level testbench, decide whether a kill
-  takes a micro-op with ``is_killed`` from ``kv_pkg``, which is the
-  design's own rule. A fault in that function would be mirrored there and
-  not seen. The scheduler testbenches use a rule of their own
-  (``dv/unit/common/tb_sched_pkg.sv``).
-- The counters' 32-bit wrap is not exercised.
-- The tval of exceptions found by the front end is not compared, because
-  the micro-op format has no field for it and the engine reports zero.
+- Issue timing is checked at the ports in one-thread mode only, on chains
+  in which one micro-op is ready at a time. A dependent that loses its port
+  to another micro-op is not checked, because the interface specification
+  gives its cycle only when the port is free. The scenario ends in fences
+  so that the words fetched past its exit call do not take the ports.
+- The LSU model of the top-level testbench still orders loads and stores
+  with ``rob_younger`` from ``kv_pkg``, and the recovery scenarios count an
+  overtaking restore with it. Only the kill decisions of the testbenches
+  have a rule of their own.
+- The counter wrap test loads its start values with ``force`` and
+  ``release``. When the low half of the cycle count is loaded with
+  0xFFFFFFFF, the next CYCLES_HI read shows two carries, so the test loads
+  0xFFFFFFFE and lets the low half wrap by counting. Whether the second
+  carry comes only from the force is not known, because the testbench does
+  not read the counter logic.
+- The only fetch fault the testbench raises is an access fault (cause 1)
+  on a correct-path fetch outside memory. Page faults and misaligned
+  fetches are not produced.

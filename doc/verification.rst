@@ -91,7 +91,12 @@ drain in order, at most two a cycle per thread, with random stalls set by
 status until its fill.
 
 Every unit drops killed micro-ops from the cycle after the kill is seen, and
-released stores are never dropped. The LSU counts the released stores still
+released stores are never dropped. Whether a kill takes a micro-op is
+decided by a rule of the testbench (``tb_units_pkg``), not by the engine's
+``kv_pkg`` functions: a kill with ``all`` set takes every uncommitted
+micro-op of the thread whatever its id, and one with ``all`` clear takes
+the ids younger than ``rob`` by the wrap-bit rule of the interface
+specification (Kill). The LSU counts the released stores still
 waiting to drain when their thread is flushed, and when a branch kill names
 an id that they compare younger to (which happens once the thread's ids have
 wrapped past them). ``+MISS_LATENCY`` changes the miss latency and
@@ -115,8 +120,10 @@ Exceptions
      - LSU, address not a multiple of the access size
    * - 5 and 7 load and store access fault
      - LSU, access outside 0x10000 to 0x4FFFF
+   * - 1 instruction access fault
+     - front end, correct-path fetch outside 0x10000 to 0x4FFFF
    * - none
-     - instruction fetch outside the image returns NOPs
+     - wrong-path fetch outside the image returns NOPs
 
 Interrupts and resumed traps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -199,7 +206,10 @@ every commit and checks:
   range of a kill cycle are ignored, as the engine ignores them);
 - ``is_load`` and ``is_store``;
 - every trap record against the model's next instruction: cause and PC, and
-  ``tval`` for exceptions raised by the LSU. A trap ends the thread.
+  ``tval`` for exceptions raised by the LSU. With ``+FE_TVAL`` the ``tval``
+  of exceptions found by the front end is compared too, against the table
+  of the interface specification (Traps and interrupts). A trap ends the
+  thread.
 
 At the end of a test the LSU memory of each thread, after every released
 store has drained, must equal the reference model's memory. The testbench
@@ -280,6 +290,11 @@ marked random start the engine from a random two-state register state.
      - a faulting memory access in the middle of a group
    * - ``tb_ecall``
      - an exit call with younger micro-ops behind it
+   * - ``tb_fetch_fault_tval``, ``tb_illegal_tval``, ``tb_ebreak_tval``,
+       ``tb_ecall_tval``
+     - cause, PC and ``tval`` of a front-end exception in the middle of a
+       group: a JALR below memory, an illegal word, an EBREAK and the exit
+       call
    * - ``tb_reset_traffic``
      - reset in the middle of a program from a random initial state, an
        ID read and a micro-op offer in the first cycle after reset, and the
@@ -310,8 +325,12 @@ marked random start the engine from a random two-state register state.
        wrong-path multiplies, and both must be taken two cycles after the
        resolution
    * - ``tb_issue_timing``
-     - at the issue ports, dependent ALU micro-ops one cycle apart and a
-       load's dependent four cycles after the load
+     - at the issue ports, each dependent in the cycle its producer's
+       latency gives: ALU chains, a load chain, a multiply chain, rounds of
+       integer to FP, FP, FP to integer and ALU across the queues, and
+       divides and FP divides, whose dependents follow the late bus by four
+       cycles. Micro-ops of ports 4 to 8 and the late buses are matched to
+       their PC through the commit of their id.
    * - ``tb_flush_commit``
      - thread 2 commits two ``addi``, traps on an ECALL, returns and keeps
        renaming, 24 times, while the other threads run random programs
@@ -355,6 +374,17 @@ and must not be taken.
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
 log with QEMU's.
+
+The unit tests are in ``dv/tests/unit.list``. The testbenches of register
+read and the flush controller decide kills with
+``dv/unit/common/tb_kill_pkg.sv`` and the scheduler testbenches with
+``tb_sched_pkg``, so none of them follows ``kv_pkg``. ``ctrl_apb_wrap``
+loads every counter of the register block a few events short of 2^32 with
+``force`` and ``release`` after reset, runs random events through the wrap
+of each, and then reads every counter in the access cycle at the end of
+which its register wraps, so that the read returns the wrapped sum of the
+register and the events it still holds. The cycle count is taken through
+the wrap of its low half, and CYCLES_HI must show the carry.
 
 Mode and policy sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -697,9 +727,7 @@ Not yet checked
   selected is not seen at the ports. The test counts the cancels that have
   such a micro-op in flight, and the cover point ``cancel_cg`` reads the
   select inside the engine.
-- Issue timing of multiply, integer-to-FP, FP and late-bus dependents.
 - Multiple violations per store: only the oldest violating load is
   reported.
-- ``tval`` of front-end exceptions, which the micro-op cannot carry.
 - The place-and-route configuration at the top level, beyond the
   gate-level run of ``tb_qsort``.

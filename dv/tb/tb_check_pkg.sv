@@ -340,7 +340,7 @@ package tb_check_pkg;
           if (entries[t].size() > 0) next_rob[t] = entries[t][0].rob;
           entries[t].delete();
         end else begin
-          while (entries[t].size() > 0 && rob_younger(entries[t][$].rob, view.kill[t].rob)) begin
+          while (entries[t].size() > 0 && tb_units_pkg::rob_after(entries[t][$].rob, view.kill[t].rob)) begin
             void'(entries[t].pop_back());
           end
           next_rob[t] = increment(t, view.kill[t].rob);
