@@ -108,7 +108,13 @@ unreleased is an error, because it is committed and was never released. A
 load or store of a killed micro-op on ports 4 to 6 in the kill cycle or in
 the three cycles after it is an error and is not executed. No new
 micro-op of the thread can reach a port that early, since its correct path
-is renamed two cycles after the kill at the earliest. The LSU counts the released stores still
+is renamed two cycles after the kill at the earliest.
+Whether a kill takes a micro-op is
+decided by a rule of the testbench (``tb_units_pkg``), not by the engine's
+``kv_pkg`` functions: a kill with ``all`` set takes every uncommitted
+micro-op of the thread whatever its id, and one with ``all`` clear takes
+the ids younger than ``rob`` by the wrap-bit rule of the interface
+specification (Kill). The LSU counts the released stores still
 waiting to drain when their thread is flushed, and when a branch kill names
 an id that they compare younger to (which happens once the thread's ids have
 wrapped past them). ``+MISS_LATENCY`` changes the miss latency and
@@ -132,8 +138,10 @@ Exceptions
      - LSU, address not a multiple of the access size
    * - 5 and 7 load and store access fault
      - LSU, access outside 0x10000 to 0x4FFFF
+   * - 1 instruction access fault
+     - front end, correct-path fetch outside 0x10000 to 0x4FFFF
    * - none
-     - instruction fetch outside the image returns NOPs
+     - wrong-path fetch outside the image returns NOPs
 
 Interrupts and resumed traps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -252,7 +260,10 @@ every commit and checks:
   range of a kill cycle are ignored, as the engine ignores them);
 - ``is_load`` and ``is_store``;
 - every trap record against the model's next instruction: cause and PC, and
-  ``tval`` for exceptions raised by the LSU. A trap ends the thread.
+  ``tval`` for exceptions raised by the LSU. With ``+FE_TVAL`` the ``tval``
+  of exceptions found by the front end is compared too, against the table
+  of the interface specification (Traps and interrupts). A trap ends the
+  thread.
 
 Commit reports lag the commit by a cycle (``doc/interface.rst``, Commit),
 so the scoreboard also checks the reports around kills and traps:
@@ -351,6 +362,11 @@ marked random start the engine from a random two-state register state.
      - a faulting memory access in the middle of a group
    * - ``tb_ecall``
      - an exit call with younger micro-ops behind it
+   * - ``tb_fetch_fault_tval``, ``tb_illegal_tval``, ``tb_ebreak_tval``,
+       ``tb_ecall_tval``
+     - cause, PC and ``tval`` of a front-end exception in the middle of a
+       group: a JALR below memory, an illegal word, an EBREAK and the exit
+       call
    * - ``tb_reset_traffic``
      - reset in the middle of a program from a random initial state, an
        ID read and a micro-op offer in the first cycle after reset, and the
@@ -387,8 +403,12 @@ marked random start the engine from a random two-state register state.
        resolution. Forced corners are on, and at least one double recovery
        must be forced at the ports
    * - ``tb_issue_timing``
-     - at the issue ports, dependent ALU micro-ops one cycle apart and a
-       load's dependent four cycles after the load
+     - at the issue ports, each dependent in the cycle its producer's
+       latency gives: ALU chains, a load chain, a multiply chain, rounds of
+       integer to FP, FP, FP to integer and ALU across the queues, and
+       divides and FP divides, whose dependents follow the late bus by four
+       cycles. Micro-ops of ports 4 to 8 and the late buses are matched to
+       their PC through the commit of their id.
    * - ``tb_flush_commit``
      - thread 2 commits two ``addi``, traps on an ECALL, returns and keeps
        renaming, 24 times, while the other threads run random programs
@@ -485,6 +505,17 @@ and must not be taken.
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
 log with QEMU's.
+
+The unit tests are in ``dv/tests/unit.list``. The testbenches of register
+read and the flush controller decide kills with
+``dv/unit/common/tb_kill_pkg.sv`` and the scheduler testbenches with
+``tb_sched_pkg``, so none of them follows ``kv_pkg``. ``ctrl_apb_wrap``
+loads every counter of the register block a few events short of 2^32 with
+``force`` and ``release`` after reset, runs random events through the wrap
+of each, and then reads every counter in the access cycle at the end of
+which its register wraps, so that the read returns the wrapped sum of the
+register and the events it still holds. The cycle count is taken through
+the wrap of its low half, and CYCLES_HI must show the carry.
 
 Mode and policy sweep
 ~~~~~~~~~~~~~~~~~~~~~
@@ -830,9 +861,7 @@ Not yet checked
   selected is not seen at the ports. The test counts the cancels that have
   such a micro-op in flight, and the cover point ``cancel_cg`` reads the
   select inside the engine.
-- Issue timing of multiply, integer-to-FP, FP and late-bus dependents.
 - Multiple violations per store: only the oldest violating load is
   reported.
-- ``tval`` of front-end exceptions, which the micro-op cannot carry.
 - The place-and-route configuration at the top level, beyond the
   gate-level run of ``tb_qsort``.

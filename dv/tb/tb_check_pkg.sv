@@ -17,6 +17,7 @@ package tb_check_pkg;
     longint interrupts[NUM_THREADS];
     logic irq_ok[NUM_THREADS];
     logic resume;  // exceptions other than ECALL return to the next instruction
+    logic fe_tval;  // compare tval of front-end exceptions too
     longint resumed[NUM_THREADS];
     string log_prefix;
     int log_fd[NUM_THREADS];
@@ -41,6 +42,7 @@ package tb_check_pkg;
       log_prefix = prefix;
       errors = 0;
       resume = 1'b0;
+      fe_tval = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         reference[t] = null;
         active[t] = 1'b0;
@@ -185,8 +187,8 @@ package tb_check_pkg;
       if (!s.exc || s.pc != trap.pc || s.cause != trap.cause) begin
         fail($sformatf("thread %0d: trap cause %0d at %h, reference %s cause %0d at %h", t,
                        trap.cause, trap.pc, s.exc ? "traps with" : "does not trap,", s.cause, s.pc));
-      end else if (!s.uop.exc_valid && trap.tval != s.tval) begin
-        // A front-end exception carries no value in the micro-op, so only unit exceptions compare it
+      end else if ((!s.uop.exc_valid || fe_tval) && trap.tval != s.tval) begin
+        // Front-end values are compared only where a test asks, while the engine reports zero
         fail($sformatf("thread %0d: trap at %h tval %h, reference %h", t, trap.pc, trap.tval, s.tval));
       end
       write_log(t, step_line(s));
@@ -342,7 +344,7 @@ package tb_check_pkg;
       for (int b = 0; b < NUM_WB; b++) begin
         wb = view.wb[b];
         if (!wb.valid || !wb.dst_valid || wb.exc_valid) continue;
-        if (is_killed(view.kill[wb.tid], wb.rob)) continue;
+        if (tb_units_pkg::uop_killed(view.kill[wb.tid], wb.rob)) continue;
         written[wb.dst_class][wb.dst_tag] = wb.data;
       end
     endfunction
@@ -515,7 +517,7 @@ package tb_check_pkg;
           if (entries[t].size() > 0) next_rob[t] = entries[t][0].rob;
           entries[t].delete();
         end else begin
-          while (entries[t].size() > 0 && rob_younger(entries[t][$].rob, view.kill[t].rob)) begin
+          while (entries[t].size() > 0 && tb_units_pkg::rob_after(entries[t][$].rob, view.kill[t].rob)) begin
             void'(entries[t].pop_back());
           end
           next_rob[t] = increment(t, view.kill[t].rob);

@@ -10,6 +10,7 @@ package tb_isa_pkg;
   localparam logic [63:0] RANDOM_DATA = 64'h0003_0000;  // data area of random images
 
   // EXCEPTION CAUSES
+  localparam logic [5:0] EXC_FETCH_FAULT = 6'd1;
   localparam logic [5:0] EXC_ILLEGAL = 6'd2;
   localparam logic [5:0] EXC_BREAK = 6'd3;
   localparam logic [5:0] EXC_LOAD_ALIGN = 6'd4;
@@ -425,6 +426,18 @@ package tb_isa_pkg;
     return uop;
   endfunction
 
+  // Fetch outside memory, found by the front end
+  function automatic uop_t fetch_fault_uop(input logic [63:0] pc);
+    uop_t uop;
+    uop = '0;
+    uop.pc = pc;
+    uop.uclass = UC_NONE;
+    uop.func = make_func(OP_ILLEGAL, 1'b0);
+    uop.exc_valid = 1'b1;
+    uop.exc_cause = EXC_FETCH_FAULT;
+    return uop;
+  endfunction
+
   // INTEGER EXECUTION
   function automatic logic [63:0] alu_result(input logic [15:0] func, input logic [63:0] a,
                                              input logic [63:0] b_reg, input logic [31:0] imm,
@@ -815,6 +828,10 @@ package tb_isa_pkg;
       s.pc = pc;
       s.insn = imem.fetch(pc);
       s.uop = decode(pc, s.insn);
+      if (pc < MEM_BASE || pc >= MEM_BASE + MEM_BYTES) begin
+        s.insn = '0;
+        s.uop = fetch_fault_uop(pc);
+      end
       s.next_pc = pc + 64'd4;
       op = op_e'(s.uop.func[7:0]);
       a = read_src(s.uop.src1);
@@ -823,6 +840,7 @@ package tb_isa_pkg;
       if (s.uop.exc_valid) begin
         s.exc = 1'b1;
         s.cause = s.uop.exc_cause;
+        s.tval = (s.cause == EXC_FETCH_FAULT || s.cause == EXC_BREAK) ? pc : 64'h0;
         return s;
       end
 
@@ -1279,6 +1297,25 @@ package tb_isa_pkg;
         code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
         code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
       end
+      "fetch_fault": begin
+        // Jump below memory, with independent work on both sides
+        code.push_back(enc_i(12'h100, 5'd0, 3'b000, 5'd5, 7'b0010011));  // addi x5, x0, 0x100
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(enc_i(12'd0, 5'd5, 3'b000, 5'd0, 7'b1100111));  // jalr x0, 0(x5)
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd6, 7'b0010011));
+      end
+      "illegal": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(32'hffff_ffff);
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
+      "ebreak": begin
+        code.push_back(enc_i(12'd3, 5'd2, 3'b000, 5'd4, 7'b0010011));
+        code.push_back(32'h0010_0073);
+        code.push_back(enc_i(12'd1, 5'd4, 3'b000, 5'd5, 7'b0010011));
+        code.push_back(enc_s(12'd8, 5'd5, 5'd31, 3'b011, 7'b0100011));
+      end
       default: begin
         // Exit call with younger micro-ops behind it in the same group
         code.push_back(enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
@@ -1309,6 +1346,11 @@ package tb_isa_pkg;
   localparam int unsigned QUEUE_FILL_WRONG = 40;  // wrong-path multiplies behind a held load
   localparam int unsigned TIMING_ALU_CHAIN = 48;
   localparam int unsigned TIMING_LOAD_CHAIN = 24;
+  localparam int unsigned TIMING_MUL_CHAIN = 16;
+  localparam int unsigned TIMING_CROSS_ROUNDS = 8;  // integer to FP, FP, FP to integer, ALU
+  localparam int unsigned TIMING_DIV_ROUNDS = 6;
+  localparam int unsigned TIMING_FDIV_ROUNDS = 4;
+  localparam int unsigned TIMING_TAIL_FENCES = 320;
   localparam logic [63:0] TIMING_NODES = RANDOM_DATA + 64'h400;
   localparam logic [63:0] QUEUE_FILL_SINK = MEM_BASE + 64'h8000;
   localparam int unsigned CKPT_EPISODES = 3;
@@ -1320,6 +1362,10 @@ package tb_isa_pkg;
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
   logic [63:0] timing_load_first;  // pc of the first load of the pointer chase
+  logic [63:0] timing_mul_first;
+  logic [63:0] timing_cross_first;
+  logic [63:0] timing_div_first;
+  logic [63:0] timing_fdiv_first;
   logic [63:0] flush_addi_pc[NUM_THREADS][$];  // first of the two addi of each flush episode
   logic [63:0] ckpt_first_branch[CKPT_EPISODES];  // oldest branch of each checkpoint episode
 
@@ -1558,6 +1604,38 @@ package tb_isa_pkg;
           s.put(insn_addi(5'd7, 5'd6, -12'sd1));
           s.put(insn_addi(5'd10, 5'd7, 12'd0));
         end
+
+        // Every later chain starts from the end of the one before, so that at most one
+        // micro-op of the scenario is ready in any cycle
+        s.put(insn_addi(5'd11, 5'd10, 12'd3));
+        timing_mul_first = s.pc;
+        for (int unsigned i = 0; i < TIMING_MUL_CHAIN; i++) s.put(insn_muldiv(3'b000, 5'd11, 5'd11, 5'd12));
+        s.put(insn_addi(5'd13, 5'd11, 12'd1));
+
+        timing_cross_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_CROSS_ROUNDS; k++) begin
+          s.put(enc_r(7'b1101001, 5'd2, 5'd13, 3'b000, 5'd1, 7'b1010011));  // fcvt.d.l f1, x13
+          s.put(enc_r(7'b0000001, 5'd1, 5'd1, 3'b000, 5'd2, 7'b1010011));  // fadd.d f2, f1, f1
+          s.put(insn_fmv_x_d(5'd13, 5'd2));
+          s.put(insn_addi(5'd13, 5'd13, 12'd1));
+        end
+
+        timing_div_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_DIV_ROUNDS; k++) begin
+          s.put(insn_muldiv(3'b100, 5'd14, 5'd13, 5'd12));  // div x14, x13, x12
+          s.put(insn_addi(5'd13, 5'd14, 12'd7));
+        end
+
+        s.put(enc_r(7'b1101001, 5'd2, 5'd13, 3'b000, 5'd2, 7'b1010011));  // fcvt.d.l f2, x13
+        timing_fdiv_first = s.pc;
+        for (int unsigned k = 0; k < TIMING_FDIV_ROUNDS; k++) begin
+          s.put(enc_r(7'b0001101, 5'd2, 5'd2, 3'b000, 5'd3, 7'b1010011));  // fdiv.d f3, f2, f2
+          s.put(enc_r(7'b0000001, 5'd3, 5'd2, 3'b000, 5'd2, 7'b1010011));  // fadd.d f2, f2, f3
+        end
+
+        // Fences fill the reorder buffer behind the chains. Without them the words fetched
+        // past the final ECALL compete for the ports of the last chains.
+        repeat (TIMING_TAIL_FENCES) s.put(32'h0ff0_000f);
       end
       default: $fatal(1, "unknown scenario %s", name);
     endcase
