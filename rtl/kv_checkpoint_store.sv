@@ -322,6 +322,8 @@ module kv_checkpoint_store
   logic [INT_PREGS-1:0] int_commit_clear;
   logic [ FP_PREGS-1:0] fp_commit_set;
   logic [ FP_PREGS-1:0] fp_commit_clear;
+  logic [INT_PREGS-1:0] int_committed_next;
+  logic [ FP_PREGS-1:0] fp_committed_next;
   logic [    WIDTH-1:0] int_slot;
   logic [    WIDTH-1:0] fp_slot;
 
@@ -362,6 +364,9 @@ module kv_checkpoint_store
     end
   end
 
+  assign int_committed_next = (int_committed_q | int_commit_set) & ~int_commit_clear;
+  assign fp_committed_next  = (fp_committed_q | fp_commit_set) & ~fp_commit_clear;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < INT_PREGS; p++) begin
@@ -371,8 +376,8 @@ module kv_checkpoint_store
         fp_committed_q[p] <= reset_mapped(p);
       end
     end else begin
-      int_committed_q <= (int_committed_q | int_commit_set) & ~int_commit_clear;
-      fp_committed_q  <= (fp_committed_q | fp_commit_set) & ~fp_commit_clear;
+      int_committed_q <= int_committed_next;
+      fp_committed_q  <= fp_committed_next;
     end
   end
 
@@ -400,10 +405,13 @@ module kv_checkpoint_store
     end
   end
 
+  // A full flush restores the committed vector with the registered commit of
+  // its own cycle applied, so the released tag is not restored and the new
+  // one is.
   always_comb begin
     for (int p = 0; p < INT_PREGS; p++) begin
       if (!ckpt_restore[map.int_owner[p]]) begin
-        map.int_restore_value[p] = int_committed_q[p];
+        map.int_restore_value[p] = int_committed_next[p];
       end else if (map.int_owner[p] == read_tid[0]) begin
         map.int_restore_value[p] = snap_rdata[0][p];
       end else begin
@@ -412,7 +420,7 @@ module kv_checkpoint_store
     end
     for (int p = 0; p < FP_PREGS; p++) begin
       if (!ckpt_restore[map.fp_owner[p]]) begin
-        map.fp_restore_value[p] = fp_committed_q[p];
+        map.fp_restore_value[p] = fp_committed_next[p];
       end else if (map.fp_owner[p] == read_tid[0]) begin
         map.fp_restore_value[p] = snap_rdata[0][INT_PREGS+p];
       end else begin

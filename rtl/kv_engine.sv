@@ -62,6 +62,7 @@ module kv_engine
   kv_sel_if #(.PORTS(3)) u_sel_mem_if ();
   kv_sel_if #(.PORTS(2)) u_sel_fp_if ();
   kv_commit_if u_commit_if ();
+  kv_commit_if u_release_if ();
   kv_perf_if u_perf_if ();
 
   // UNIT OUTPUTS BEFORE THE RESET MASK
@@ -122,7 +123,7 @@ module kv_engine
       .flush(u_flush_if.unit),
       .ckpt(u_ckpt_if.store),
       .map(u_map_if.store),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
   );
 
   kv_free_list #(
@@ -133,7 +134,7 @@ module kv_engine
       .rst_n(rst_n),
       .flush(u_flush_if.unit),
       .fl(u_int_fl_if.fl),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
   );
 
   kv_free_list #(
@@ -144,7 +145,7 @@ module kv_engine
       .rst_n(rst_n),
       .flush(u_flush_if.unit),
       .fl(u_fp_fl_if.fl),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
   );
 
   kv_dispatch u_dispatch (
@@ -271,6 +272,16 @@ module kv_engine
       .idle(rob_idle)
   );
 
+  // Releases to the free lists, the committed vector and the counters leave
+  // through this register. Dispatch keeps the unregistered counts because it
+  // registers them itself, and the flush controller reads the head events.
+  kv_commit_stage u_commit_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(u_commit_if.unit),
+      .release_out(u_release_if.rob)
+  );
+
   kv_flush_ctrl u_flush_ctrl (
       .clk(clk),
       .rst_n(rst_n),
@@ -303,7 +314,7 @@ module kv_engine
       .clk(clk),
       .rst_n(rst_n),
       .cfg(u_cfg_if.unit),
-      .commit(u_commit_if.unit),
+      .commit(u_release_if.unit),
       .perf(u_perf_if.counters)
   );
 

@@ -24,6 +24,7 @@ module kv_free_list
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
   localparam int unsigned RESET_MAPPED = NUM_THREADS * ARCH_REGS;
   localparam int unsigned RESET_FREE = NUM_REGS - RESET_MAPPED;
+  localparam int unsigned RESET_QUEUED = (RESET_FREE < PREPICK_DEPTH) ? RESET_FREE : PREPICK_DEPTH;
 
   typedef logic [QCOUNT_W-1:0] qcount_t;
   typedef logic [SPAN_W-1:0] span_t;
@@ -73,6 +74,8 @@ module kv_free_list
   end
 
   // COMMIT
+  // The commit interface here is the registered one, a cycle after the
+  // reorder buffer decided it.
   logic [WIDTH-1:0]    commit_slot;
   logic [NUM_REGS-1:0] commit_done;
   logic [NUM_REGS-1:0] commit_free;
@@ -100,11 +103,14 @@ module kv_free_list
   end
 
   // RECOVERY RELEASE
+  // A recovery acts on the state after the registered commit of its cycle. A
+  // tag committed now is mapped by the committed vector, so a full flush in
+  // the same cycle must not free it.
   logic [NUM_REGS-1:0] recover;
 
   always_comb begin
     for (int p = 0; p < NUM_REGS; p++) begin
-      recover[p] = inflight_q[p] && is_killed(flush.kill[owner_q[p]], rob_q[p]);
+      recover[p] = inflight_q[p] && !commit_done[p] && is_killed(flush.kill[owner_q[p]], rob_q[p]);
     end
   end
 
@@ -230,10 +236,9 @@ module kv_free_list
   // FREE COUNT
   // Releases reach the count one cycle after the free vector, and takes at
   // once, so the lag only ever hides free registers. Commit releases are
-  // counted by slot from flopped slot valids, because the commit interface
-  // comes late from the reorder buffer and a popcount over the decoded old
-  // tags does not fit behind it. The slot count is exact because old tags of
-  // one cycle are distinct and never recovered in the same cycle.
+  // counted by slot rather than over the decoded old tags. The slot count is
+  // exact because old tags of one cycle are distinct and never recovered in
+  // the same cycle.
   logic         [NUM_REGS-1:0] released;
   group_count_t [  GROUPS-1:0] recover_count;
   logic         [  TAKE_W-1:0] return_count;
@@ -267,11 +272,13 @@ module kv_free_list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_REGS; p++) begin
-        avail_q[p] <= !reset_mapped(p);
+        avail_q[p] <= (p >= RESET_MAPPED + RESET_QUEUED);
       end
-      inflight_q      <= '0;
-      queue_q         <= '0;
-      queue_count_q   <= '0;
+      inflight_q <= '0;
+      for (int j = 0; j < PREPICK_DEPTH; j++) begin
+        queue_q[j] <= (j < RESET_QUEUED) ? ptag_t'(RESET_MAPPED + j) : '0;
+      end
+      queue_count_q   <= qcount_t'(RESET_QUEUED);
       free_count_q    <= pcount_t'(RESET_FREE);
       recover_count_q <= '0;
       commit_slot_q   <= '0;

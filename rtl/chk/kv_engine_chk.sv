@@ -27,6 +27,8 @@ module kv_engine_chk
     // UNCOMMITTED DESTINATIONS
     input logic [NUM_THREADS-1:0][PCOUNT_W-1:0] int_inflight,
     input logic [NUM_THREADS-1:0][PCOUNT_W-1:0] fp_inflight,
+    input logic [NUM_THREADS-1:0][  TAKE_W-1:0] int_staged,
+    input logic [NUM_THREADS-1:0][  TAKE_W-1:0] fp_staged,
 
     // PER-THREAD STATE FOR FLUSH ISOLATION
     input rn_slot_t [             WIDTH-1:0]             ds_slot,
@@ -106,7 +108,8 @@ module kv_engine_chk
   // COUNTS
   // Dispatch counts every granted destination until it commits, and tags of
   // the group in RN1 are still in the registered free list, so the RN1 take
-  // is subtracted. In a restore cycle dispatch already shows the restored
+  // is subtracted. Old tags in the commit register are not yet free, so the
+  // register's destination counts are added. In a restore cycle dispatch already shows the restored
   // counts while the map and free lists change at the end of the cycle, so
   // the count is not checked then.
   count_t int_free_count;
@@ -134,8 +137,8 @@ module kv_engine_chk
     fp_held_count  = '0;
     restoring      = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_held_count = int_held_count + count_t'(int_inflight[t]);
-      fp_held_count  = fp_held_count + count_t'(fp_inflight[t]);
+      int_held_count = int_held_count + count_t'(int_inflight[t]) + count_t'(int_staged[t]);
+      fp_held_count  = fp_held_count + count_t'(fp_inflight[t]) + count_t'(fp_staged[t]);
       restoring      = restoring || kill[t].valid;
     end
     int_held_count = int_held_count - count_t'(int_pop_count);
@@ -431,9 +434,11 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .fp_name(u_rename.u_fp_cam.entry_name),
     .int_inflight(u_credit_if.int_inflight),
     .fp_inflight(u_credit_if.fp_inflight),
+    .int_staged(u_release_if.int_count),
+    .fp_staged(u_release_if.fp_count),
     .ds_slot(u_ds_if.slot),
-    .cm(u_commit_if.cm),
-    .cm_old_tag(u_commit_if.old_tag),
+    .cm(u_release_if.cm),
+    .cm_old_tag(u_release_if.old_tag),
     .cm_count(u_commit_if.count),
     .int_committed(u_checkpoint_store.int_committed_q),
     .fp_committed(u_checkpoint_store.fp_committed_q),

@@ -13,6 +13,7 @@ module kv_free_list_chk
     input logic  [               NUM_REGS-1:0] avail_q,
     input logic  [               NUM_REGS-1:0] inflight_q,
     input logic  [               NUM_REGS-1:0] commit_free,
+    input logic  [               NUM_REGS-1:0] commit_done,
     input logic  [               NUM_REGS-1:0] recover,
     input logic  [                  WIDTH-1:0] commit_slot,
     input ptag_t [                  WIDTH-1:0] old_tag,
@@ -83,6 +84,11 @@ module kv_free_list_chk
   assert property (@(posedge clk) disable iff (!rst_n) (commit_free & recover) == '0)
   else $error("free list %0d: a tag is released by commit and recovery at once", RCLASS);
 
+  // A flush in the cycle of the registered commit acts after that commit.
+  a_commit_not_recovered :
+  assert property (@(posedge clk) disable iff (!rst_n) (commit_done & recover) == '0)
+  else $error("free list %0d: a tag committed this cycle is also recovered", RCLASS);
+
   a_pop_within_prepick :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(pop_count) <= int'(prepick_count) && int'(pop_count) <= WIDTH)
@@ -124,6 +130,7 @@ bind kv_free_list kv_free_list_chk #(
     .avail_q(avail_q),
     .inflight_q(inflight_q),
     .commit_free(commit_free),
+    .commit_done(commit_done),
     .recover(recover),
     .commit_slot(commit_slot),
     .old_tag(commit.old_tag),

@@ -39,8 +39,9 @@ module kv_regs_chk
   typedef logic [PREGS-1:0] pvec_t;
 
   // UNCOMMITTED DESTINATIONS
-  // Every destination that has left DS and not yet committed or been killed,
-  // indexed by reorder buffer slot.
+  // Every destination that has left DS and whose commit has not yet left the
+  // commit register, and that has not been killed, indexed by reorder buffer
+  // slot. A destination in the commit register is still awaiting release.
   logic    [ROB_ENTRIES-1:0] held_q;
   tid_t    [ROB_ENTRIES-1:0] held_tid_q;
   rob_id_t [ROB_ENTRIES-1:0] held_rob_q;
@@ -196,6 +197,17 @@ module kv_regs_chk
     inflight[RC_FP][FP_PREGS-1:0] = fp_inflight;
   end
 
+  // COMMITTED NOT FREE
+  // A flush in the cycle the registered commit arrives applies that commit
+  // first, so a register of the committed vector is never free.
+  pvec_t [1:0] committed;
+
+  always_comb begin
+    committed = '0;
+    committed[RC_INT][INT_PREGS-1:0] = int_committed;
+    committed[RC_FP][FP_PREGS-1:0] = fp_committed;
+  end
+
   // PROPERTIES
   for (genvar r = 0; r < 2; r++) begin : g_class
     a_free_mapped :
@@ -222,6 +234,10 @@ module kv_regs_chk
     a_committed_once :
     assert property (@(posedge clk) disable iff (!rst_n) !committed_bad[r])
     else $error("registers: class %0d name with no or two committed registers", r);
+
+    a_committed_not_free :
+    assert property (@(posedge clk) disable iff (!rst_n) (committed[r] & free[r]) == '0)
+    else $error("registers: class %0d register in the committed vector and free", r);
 
     a_inflight :
     assert property (@(posedge clk) disable iff (!rst_n) inflight[r] == (held_new[r] | renaming_q[r]))
@@ -257,5 +273,5 @@ bind kv_engine kv_regs_chk u_regs_chk (
     .fp_name(u_rename.u_fp_cam.entry_name),
     .fp_committed(u_checkpoint_store.fp_committed_q),
     .ds_slot(u_ds_if.slot),
-    .cm(u_commit_if.cm)
+    .cm(u_release_if.cm)
 );
