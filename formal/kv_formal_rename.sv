@@ -69,6 +69,7 @@ module kv_formal_rename
   kv_ckpt_if u_ckpt_if ();
   kv_map_if u_map_if ();
   kv_commit_if u_commit_if ();
+  kv_commit_if u_release_if ();
 
   kv_rename u_rename (
       .clk(clk),
@@ -89,7 +90,7 @@ module kv_formal_rename
       .flush(u_flush_if.unit),
       .ckpt(u_ckpt_if.store),
       .map(u_map_if.store),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
   );
 
   kv_free_list #(
@@ -100,7 +101,7 @@ module kv_formal_rename
       .rst_n(rst_n),
       .flush(u_flush_if.unit),
       .fl(u_int_fl_if.fl),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
   );
 
   kv_free_list #(
@@ -111,7 +112,14 @@ module kv_formal_rename
       .rst_n(rst_n),
       .flush(u_flush_if.unit),
       .fl(u_fp_fl_if.fl),
-      .commit(u_commit_if.unit)
+      .commit(u_release_if.unit)
+  );
+
+  kv_commit_stage u_commit_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(u_commit_if.unit),
+      .release_out(u_release_if.rob)
   );
 
   assign u_cfg_if.mode = MODE_SMT2;
@@ -129,6 +137,9 @@ module kv_formal_rename
   // IN-ORDER MODEL
   // Per thread, head is the oldest uncommitted micro-op, dispatched is the
   // first one not yet through DS, and tail is the next id thread select gives.
+  // Released trails head by the commit register: micro-ops from released up
+  // to head have committed, and their releases reach the units this cycle.
+  seq_t    [NUM_THREADS-1:0]            released_q;
   seq_t    [NUM_THREADS-1:0]            head_q;
   seq_t    [NUM_THREADS-1:0]            dispatched_q;
   seq_t    [NUM_THREADS-1:0]            tail_q;
@@ -144,11 +155,13 @@ module kv_formal_rename
 
   seq_t    [NUM_THREADS-1:0]            in_flight;
   seq_t    [NUM_THREADS-1:0]            in_rob;
+  seq_t    [NUM_THREADS-1:0]            in_release;  // from released to dispatched
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       in_flight[t] = tail_q[t] - head_q[t];
       in_rob[t] = dispatched_q[t] - head_q[t];
+      in_release[t] = dispatched_q[t] - released_q[t];
     end
   end
 
@@ -258,8 +271,22 @@ module kv_formal_rename
   // Grant limits: two distinct threads, none in its restore cycle, room in
   // the thread's queue, pre-picked tags not promised to the group in RN1,
   // and a free checkpoint for each branch.
+  //
+  // The pre-pick queues are full from reset, but the group of the first cycle
+  // after reset is held to micro-ops without registers. Register traffic then
+  // starts in the same cycle as before the queues were loaded at reset, which
+  // keeps the bounded depths within their run time.
+  logic after_reset_q;
+
+  always_ff @(posedge clk) begin
+    after_reset_q <= !rst_n;
+  end
+
   always_comb begin
     if (rst_n) begin
+      if (after_reset_q) begin
+        assume (group_int_count == '0 && group_fp_count == '0);
+      end
       assume (group_count <= TAKE_W'(GROUP_SLOTS));
       assume (group_split <= group_count);
       if (part_count[0] != '0 && part_count[1] != '0) begin
@@ -449,11 +476,13 @@ module kv_formal_rename
   // short run cross the wrap of the queue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      released_q <= start_position;
       head_q <= start_position;
       dispatched_q <= start_position;
       tail_q <= start_position;
       ckpt_live_q <= '0;
     end else begin
+      released_q <= head_q;
       for (int t = 0; t < NUM_THREADS; t++) begin
         head_q[t] <= head_q[t] + seq_t'(retire_count[t]);
         if (kill_valid[t]) begin
@@ -499,8 +528,9 @@ module kv_formal_rename
   end
 
   // REGISTER CLASSES
-  // Uncommitted micro-ops from DS on, each thread oldest first: the model's
-  // entries, then the thread's slots on the DS interface.
+  // Unreleased micro-ops from DS on, each thread oldest first: the model's
+  // entries from the released position, then the thread's slots on the DS
+  // interface. A micro-op in the commit register is still held.
   logic    [NUM_THREADS-1:0][ENTRIES-1:0] held_valid;
   rclass_e [NUM_THREADS-1:0][ENTRIES-1:0] held_class;
   areg_t   [NUM_THREADS-1:0][ENTRIES-1:0] held_areg;
@@ -511,8 +541,8 @@ module kv_formal_rename
     seq_t position;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int k = 0; k < QUEUE; k++) begin
-        position = head_q[t] + seq_t'(k);
-        held_valid[t][k] = (seq_t'(k) < in_rob[t]) && entry_dst_q[t][position[QUEUE_W-1:0]];
+        position = released_q[t] + seq_t'(k);
+        held_valid[t][k] = (seq_t'(k) < in_release[t]) && entry_dst_q[t][position[QUEUE_W-1:0]];
         held_class[t][k] = entry_class_q[t][position[QUEUE_W-1:0]];
         held_areg[t][k] = entry_areg_q[t][position[QUEUE_W-1:0]];
         held_new[t][k] = entry_new_q[t][position[QUEUE_W-1:0]];
@@ -796,6 +826,40 @@ module kv_formal_rename
     end
   end
 
+  // RELEASE BEFORE RECOVERY
+  // Tags of the micro-ops in the commit register, from the model, against the
+  // recovery release of the same cycle. A register of the committed vector is
+  // never free, even when a full flush meets the registered commit.
+  pvec_t [1:0] staged_tags;
+  pvec_t [1:0] recovering;
+
+  always_comb begin
+    seq_t position;
+    staged_tags = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < QUEUE; k++) begin
+        position = released_q[t] + seq_t'(k);
+        if ((seq_t'(k) < head_q[t] - released_q[t]) && entry_dst_q[t][position[QUEUE_W-1:0]]) begin
+          staged_tags[entry_class_q[t][position[QUEUE_W-1:0]]]
+              [entry_new_q[t][position[QUEUE_W-1:0]]] = 1'b1;
+          staged_tags[entry_class_q[t][position[QUEUE_W-1:0]]]
+              [entry_old_q[t][position[QUEUE_W-1:0]]] = 1'b1;
+        end
+      end
+    end
+    recovering[RC_INT] = pvec_t'(u_int_free_list.recover);
+    recovering[RC_FP]  = pvec_t'(u_fp_free_list.recover);
+  end
+
+  for (genvar r = 0; r < 2; r++) begin : g_release
+    always_comb begin
+      if (rst_n) begin
+        a_release_apart : assert ((staged_tags[r] & recovering[r]) == '0);
+        a_release_kept : assert ((committed[r] & free[r]) == '0);
+      end
+    end
+  end
+
   // Current and committed tag of each name
   ptag_t [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] map_tag;
   ptag_t [1:0][NUM_THREADS-1:0][ARCH_REGS-1:0] committed_tag;
@@ -839,7 +903,7 @@ module kv_formal_rename
     newest_set = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int k = 0; k < QUEUE; k++) begin
-        held_seq[t][k] = head_q[t] + seq_t'(k);
+        held_seq[t][k] = released_q[t] + seq_t'(k);
       end
       for (int i = 0; i < WIDTH; i++) begin
         held_seq[t][QUEUE+i] = ds_seq[i];
@@ -1144,8 +1208,8 @@ module kv_formal_rename
     snap_ok = 1'b1;
     for (int c = 0; c < CHECKPOINTS; c++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        position = ckpt_seq_q[c] - head_q[t];
-        if (ckpt_live_q[c] && (ckpt_tid_q[c] == tid_t'(t)) && (position < in_rob[t])) begin
+        position = ckpt_seq_q[c] - released_q[t];
+        if (ckpt_live_q[c] && (ckpt_tid_q[c] == tid_t'(t)) && (position < in_release[t])) begin
           written = '0;
           for (int k = 0; k < QUEUE; k++) begin
             older[k] = held_valid[t][k] && (seq_t'(k) <= position);

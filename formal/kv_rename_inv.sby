@@ -34,11 +34,11 @@ reach: smtbmc bitwuzla
 reach_narrow: smtbmc bitwuzla
 
 [script]
-split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
-plain: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
-narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+plain: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 prep -top kv_formal_rename
-names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* %d
+names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* kv_formal_rename/*a_release_* %u %d
 classes: chformal -assert -remove t:$check kv_formal_rename/*a_free_* kv_formal_rename/*a_mapped_* kv_formal_rename/*a_classified* kv_formal_rename/*a_awaiting_* kv_formal_rename/*a_ds_order* kv_formal_rename/*pop_in_queue* %u %u %u %u %u %d
 reach: chformal -assert -remove
 reach_narrow: chformal -assert -remove
@@ -56,6 +56,7 @@ split_rest: chformal -assert -remove kv_formal_rename/*a_snapshot*
 ../rtl/kv_ckpt_if.sv
 ../rtl/kv_map_if.sv
 ../rtl/kv_commit_if.sv
+../rtl/kv_commit_stage.sv
 ../rtl/kv_ram_mp.sv
 ../rtl/kv_map_cam.sv
 ../rtl/kv_rename.sv

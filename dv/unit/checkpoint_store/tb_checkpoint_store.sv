@@ -88,6 +88,9 @@ module tb_checkpoint_store;
   int                       req_alloc[$];
   int                       req_commits;
   int                       req_churn;
+  ptag_t                    req_commit_new[$];  // directed commits, used before random ones
+  ptag_t                    req_commit_old[$];
+  rclass_e                  req_commit_class[$];
 
   // Event counts
   int                       n_ckpt_restores;
@@ -99,6 +102,7 @@ module tb_checkpoint_store;
   int                       n_allocs;
   int                       n_dropped_snaps;
   int                       n_dr5_freed;
+  int                       n_flush_commits;
 
   function automatic void fail(input string msg);
     errors++;
@@ -232,6 +236,9 @@ module tb_checkpoint_store;
     req_alloc.delete();
     req_commits = 0;
     req_churn = 0;
+    req_commit_new.delete();
+    req_commit_old.delete();
+    req_commit_class.delete();
   endtask
 
   // Reset is held for several cycles with random values on every input.
@@ -360,7 +367,17 @@ module tb_checkpoint_store;
     end
 
     // Commits
-    for (int i = 0; i < req_commits && i < WIDTH; i++) begin
+    while (req_commit_new.size() > 0 && new_tags.size() < WIDTH) begin
+      u_commit_if.cm[new_tags.size()].valid = 1'b1;
+      u_commit_if.cm[new_tags.size()].dst_valid = 1'b1;
+      u_commit_if.cm[new_tags.size()].dst_class = req_commit_class[0];
+      u_commit_if.cm[new_tags.size()].dst_tag = req_commit_new[0];
+      u_commit_if.old_tag[new_tags.size()] = req_commit_old[0];
+      new_tags.push_back(req_commit_new.pop_front());
+      old_tags.push_back(req_commit_old.pop_front());
+      classes.push_back(req_commit_class.pop_front());
+    end
+    for (int i = new_tags.size(); i < req_commits && i < WIDTH; i++) begin
       rclass_e cls;
       int limit;
       ptag_t new_tag;
@@ -410,7 +427,19 @@ module tb_checkpoint_store;
       u_commit_if.old_tag[new_tags.size()] = ptag_t'($urandom);
     end
 
-    // Expected restore, from the map and committed vectors at the start of the cycle
+    // Committed vector, slot by slot. The commit interface is the registered
+    // one, and a full flush of the same cycle restores the vector after it.
+    for (int i = 0; i < new_tags.size(); i++) begin
+      if (classes[i] == RC_INT) begin
+        int_committed_m[new_tags[i]] = 1'b1;
+        int_committed_m[old_tags[i]] = 1'b0;
+      end else begin
+        fp_committed_m[new_tags[i]] = 1'b1;
+        fp_committed_m[old_tags[i]] = 1'b0;
+      end
+    end
+
+    // Expected restore, from the map at the start of the cycle
     for (int p = 0; p < INT_PREGS; p++) begin
       int t;
       t = int'(int_owner_m[p]);
@@ -547,17 +576,6 @@ module tb_checkpoint_store;
       n_allocs++;
     end
 
-    // Committed vector, slot by slot
-    for (int i = 0; i < new_tags.size(); i++) begin
-      if (classes[i] == RC_INT) begin
-        int_committed_m[new_tags[i]] = 1'b1;
-        int_committed_m[old_tags[i]] = 1'b0;
-      end else begin
-        fp_committed_m[new_tags[i]] = 1'b1;
-        fp_committed_m[old_tags[i]] = 1'b0;
-      end
-    end
-
     // Map: RN2 writes of live threads win over the restore.
     int_written = '0;
     fp_written = '0;
@@ -686,6 +704,39 @@ module tb_checkpoint_store;
     idle_cycles(4);
   endtask
 
+  // DIRECTED: FULL FLUSH IN THE CYCLE OF A REGISTERED COMMIT
+  // Thread 0 commits a new tag over its old one, in each class, in the cycle
+  // it is fully flushed. The restore must map the new tag and not the old one.
+  task automatic phase_flush_with_commit();
+    int new_tag;
+    reset_dut();
+    idle_cycles(2);
+    for (int r = 0; r < 2; r++) begin
+      new_tag = RESET_MAPPED + r;
+      if (r == 0) begin
+        int_owner_m[new_tag] = '0;
+      end else begin
+        fp_owner_m[new_tag] = '0;
+      end
+      req_commit_new.push_back(ptag_t'(new_tag));
+      req_commit_old.push_back(ptag_t'(3));
+      req_commit_class.push_back((r == 0) ? RC_INT : RC_FP);
+    end
+    req_kill[0] = KILL_FULL;
+    run_cycle();
+    if (!int_committed_m[RESET_MAPPED] || int_committed_m[3] ||
+        !fp_committed_m[RESET_MAPPED + 1] || fp_committed_m[3]) begin
+      fail("flush with commit: model committed vector not updated");
+    end
+    if (!u_dut.int_committed_q[RESET_MAPPED] || u_dut.int_committed_q[3] ||
+        !u_dut.fp_committed_q[RESET_MAPPED + 1] || u_dut.fp_committed_q[3]) begin
+      fail("flush with commit: committed vector lost the commit of the flush cycle");
+    end else begin
+      n_flush_commits++;
+    end
+    idle_cycles(4);
+  endtask
+
   // DIRECTED: TWO RESTORES AND A FULL FLUSH IN ONE CYCLE
   task automatic phase_dual_restore();
     int first;
@@ -785,9 +836,11 @@ module tb_checkpoint_store;
     n_allocs = 0;
     n_dropped_snaps = 0;
     n_dr5_freed = 0;
+    n_flush_commits = 0;
     rst_n = 1'b0;
     drive_idle();
     phase_flush_frees_all();
+    phase_flush_with_commit();
     phase_dual_restore();
     phase_random();
     run_cycle();
@@ -797,6 +850,7 @@ module tb_checkpoint_store;
              n_full_flushes, n_dual_restores, n_mixed_cycles);
     $display("snapshot copies dropped %0d, cycles %0d", n_dropped_snaps, cycle);
     if (n_dual_restores == 0 || n_younger_freed == 0 || n_dr5_freed == 0 ||
+        n_flush_commits == 0 ||
         (NUM_THREADS > 2 && n_mixed_cycles == 0)) begin
       fail("a required case did not occur");
     end

@@ -677,6 +677,70 @@ module tb_free_list;
     drain_check("two banks");
   endtask
 
+  // FULL FLUSH IN THE CYCLE OF A REGISTERED COMMIT
+  // Thread 0 holds, in each class, two writers of one name and a third micro-op
+  // of another name. The first two commit in the cycle the thread is fully
+  // flushed. The second writer's tag stays mapped, the reset tag and the first
+  // writer's tag are freed once by the commit, and only the third micro-op's
+  // tag is freed by the flush.
+  int flush_commit_cases;
+
+  task automatic phase_flush_with_commit();
+    int want[NUM_CLASSES];
+    uop_rec_t held[$];
+    int free_before[NUM_CLASSES];
+    reset_dut();
+    want = '{0, 0};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      void'(add_pop(0, c, 5, want));
+      void'(add_pop(0, c, 5, want));
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      void'(add_pop(0, c, 6, want));
+    end
+    if (pops.size() != 6) begin
+      fail("flush with commit: the first cycle after reset took fewer than six tags");
+    end
+    run_cycle();
+    run_cycle();
+    held = uops[0];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      free_before[c] = model_free[c];
+    end
+
+    // Commits in program order: both writers of name 5 in each class
+    for (int i = 0; i < held.size(); i++) begin
+      if (held[i].areg == 5) begin
+        cm_tid.push_back(0);
+      end else begin
+        break;
+      end
+    end
+    kill_kind[0] = 2;
+    run_cycle();
+    run_cycle();
+
+    for (int i = 0; i < held.size(); i++) begin
+      int c;
+      c = int'(held[i].cls);
+      if (held[i].areg == 5 && held[i].old_tag != ptag_t'(5)) begin
+        if (tag_state[c][held[i].new_tag] != ST_MAPPED || dut_inflight[c][held[i].new_tag] ||
+            dut_avail[c][held[i].new_tag]) begin
+          fail($sformatf("flush with commit: class %0d new tag %0d not kept mapped", c,
+                         held[i].new_tag));
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (model_free[c] != free_before[c] + 3 || free_count_s[c] != model_free[c]) begin
+        fail($sformatf("flush with commit: class %0d free_count %0d, model %0d, before %0d", c,
+                       free_count_s[c], model_free[c], free_before[c]));
+      end
+    end
+    flush_commit_cases++;
+    drain_check("flush with commit");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic phase_random();
     int cycles;
@@ -785,9 +849,14 @@ module tb_free_list;
     drive_idle();
     phase_rate();
     phase_two_banks();
+    flush_commit_cases = 0;
+    phase_flush_with_commit();
     phase_random();
     run_cycle();
     $display("tags taken: %0d integer, %0d FP, %0d cycles", pops_total[0], pops_total[1], cycle);
+    if (flush_commit_cases == 0) begin
+      fail("the flush with commit case did not run");
+    end
     if (errors == 0) begin
       $display("TEST PASSED free_list");
     end else begin
