@@ -42,15 +42,16 @@ module kv_perf_counters
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
   // events of its own cycle as well as the held ones. Thread select flops
-  // the stall causes itself and shows each one in the cycle after its own,
-  // so they are counted without another register, and the cause shown in
-  // the cycle after a clear belongs to the clear's cycle and is dropped.
+  // the stall causes itself, and the commit counts arrive through the commit
+  // register, so each is shown in the cycle after its own. They are counted
+  // without another register, and what is shown in the cycle after a clear
+  // belongs to the clear's cycle and is dropped.
   logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
   logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
   logic                                           vertical_inc_q;
   logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_q;
   logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_q;
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_q;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
   logic                                           clear_q;
@@ -58,6 +59,7 @@ module kv_perf_counters
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      committed_event[t] = (!clear_q && cfg.active[t]) ? commit.count[t] : '0;
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
         stall_event[t][c] = !clear_q && (perf.stall[t] == stall_e'(c));
       end
@@ -71,7 +73,6 @@ module kv_perf_counters
       vertical_inc_q   <= 1'b0;
       renamed_q        <= '0;
       issued_q         <= '0;
-      committed_q      <= '0;
       replay_miss_q    <= '0;
       replay_bank_q    <= '0;
     end else begin
@@ -81,7 +82,6 @@ module kv_perf_counters
       issued_q         <= thread_issue_count;
       for (int t = 0; t < NUM_THREADS; t++) begin
         renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
-        committed_q[t]   <= cfg.active[t] ? commit.count[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
         replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
       end
@@ -134,7 +134,7 @@ module kv_perf_counters
     for (int t = 0; t < NUM_THREADS; t++) begin
       renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
       issued_next[t]      = issued[t] + COUNT_W'(issued_q[t]);
-      committed_next[t]   = committed[t] + COUNT_W'(committed_q[t]);
+      committed_next[t]   = committed[t] + COUNT_W'(committed_event[t]);
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin

@@ -318,7 +318,6 @@ module tb_ctrl_apb;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (active[t]) begin
         m_renamed[t] += 32'(perf_if.renamed[t]);
-        m_committed[t] += 32'(commit_if.count[t]);
         m_replay_miss[t] += 32'(perf_if.replay_miss[t]);
         m_replay_bank[t] += 32'(perf_if.replay_bank[t]);
         for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
@@ -331,12 +330,16 @@ module tb_ctrl_apb;
   endtask
 
   // Thread select shows each stall cause a cycle after its own, already
-  // masked by the active threads, so a cause counts in the cycle it is shown
-  // and a read of that cycle sees it.
-  task automatic model_stall();
+  // masked by the active threads, and the commit counts come from the commit
+  // register a cycle late as well. Both count in the cycle they are shown,
+  // and a read of that cycle sees them.
+  task automatic model_shown(input tmask_t active);
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (perf_if.stall[t] != STALL_NONE) begin
         m_stall[t][perf_if.stall[t]] += 1;
+      end
+      if (active[t]) begin
+        m_committed[t] += 32'(commit_if.count[t]);
       end
     end
   endtask
@@ -374,7 +377,7 @@ module tb_ctrl_apb;
       // Counters move first on the values that this cycle shows.
       clear_now = m_clear_armed;
       m_clear_armed = 1'b0;
-      if (!m_stall_drop) model_stall();
+      if (!m_stall_drop) model_shown(active);
       m_stall_drop = 1'b0;
 
       // Transfer completing in this cycle, judged on the state before it
