@@ -692,6 +692,19 @@ module kv_formal_rename
     end
   end
 
+  // Thread 0 is fully flushed while its registered commit releases a register.
+  logic staged_dst;
+
+  always_comb begin
+    staged_dst = 1'b0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (u_release_if.cm[i].valid && (u_release_if.cm[i].tid == '0) &&
+          u_release_if.cm[i].dst_valid) begin
+        staged_dst = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       c_six_slots : cover (group_count == TAKE_W'(WIDTH) && part_count[1] != '0);
@@ -700,6 +713,7 @@ module kv_formal_rename
       c_full_flush : cover (kill_valid[1] && flush_all[1]);
       c_commit_dst : cover (u_commit_if.cm[0].valid && u_commit_if.cm[0].dst_valid);
       c_tag_reuse : cover (int'(int_taken_q) > INT_PREGS - NUM_THREADS * ARCH_REGS);
+      c_flush_meets_commit : cover (kill_valid[0] && flush_all[0] && staged_dst);
     end
   end
 
