@@ -6,16 +6,21 @@ the formal configuration (``KV_CFG_FORMAL``): two threads, eight
 architectural registers per class, 24 integer and 24 FP physical registers,
 four checkpoints and a 16-entry reorder buffer. The proof design is
 ``formal/kv_formal_rename.sv``. It instantiates ``kv_rename``, both
-``kv_free_list`` instances and ``kv_checkpoint_store``, connected as in
-``kv_engine``, and drives everything else from free inputs.
+``kv_free_list`` instances, ``kv_checkpoint_store`` and the commit register
+``kv_commit_stage``, connected as in ``kv_engine``, and drives everything
+else from free inputs.
 
 Harness
 -------
 
 Thread select, the reorder buffer and the flush controller are replaced by
-an in-order model. Per thread it keeps three positions in the reorder
-buffer queue (eight entries in two-thread mode): the oldest uncommitted
-micro-op, the first one not yet through DS, and the next id to hand out.
+an in-order model. Per thread it keeps four positions in the reorder
+buffer queue (eight entries in two-thread mode): the oldest micro-op whose
+commit has not yet left the commit register (the released position), the
+oldest uncommitted micro-op, the first one not yet through DS, and the next
+id to hand out. The released position is the uncommitted one of the cycle
+before. The model's commits drive the commit register, and the units see
+them a cycle later, as in the engine.
 Each micro-op that leaves DS is recorded with its destination class,
 architectural register, new tag and old tag. Each checkpoint is recorded
 with its thread and the position of its branch.
@@ -29,6 +34,8 @@ The section on id relabelling below explains why this loses no trace.
 The free inputs pick, every cycle, a thread select group, the commits and
 the recoveries. Assumptions keep them to what the engine can do:
 
+- The group of the first cycle after reset takes no registers (see
+  Results).
 - A group holds up to six slots of at most two different threads, packed
   from slot 0, with ids taken in order from the thread's next id and no
   more slots than the thread's queue has room for.
@@ -69,12 +76,14 @@ class by their registered state:
      - valid in the map, or taken by RN1 in the previous cycle and written
        into the map at the end of this one
    * - awaiting release
-     - the old tag of an uncommitted micro-op that has reached DS, or the new
+     - the old tag of an unreleased micro-op that has reached DS, or the new
        tag of such a micro-op that a younger one of its thread, class and
        architectural register has superseded
 
-Micro-ops on ``kv_ds_if`` count as uncommitted, because the map already
-holds their write. A register taken in RN1 is counted as mapped for the
+A micro-op is unreleased from DS until its commit leaves the commit
+register, so the tags of a micro-op in that register are still awaiting
+release. Micro-ops on ``kv_ds_if`` count as unreleased, because the map
+already holds their write. A register taken in RN1 is counted as mapped for the
 one cycle before its map write lands, including when RN2 drops it, since
 recovery frees it at the end of that cycle.
 
@@ -97,15 +106,29 @@ Each property is an immediate assertion, checked for both classes:
    * - ``a_classified``
      - every register is in at least one class
    * - ``a_awaiting_once``
-     - no two uncommitted micro-ops hold the same old tag
+     - no two unreleased micro-ops hold the same old tag
    * - ``a_name_mapped``
      - every thread and architectural register has a valid map entry
    * - ``a_name_once``
      - no thread and architectural register has two valid map entries
 
 The first five together are the first invariant, and the last two the
-second. The harness also checks that DS delivers each thread's ids in order
-(``a_ds_order``) and that RN1 never takes more tags than are pre-picked
+second. Two more assertions check that a recovery acts after the commit
+that leaves the commit register in its own cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - checks
+   * - ``a_release_apart``
+     - no tag of a micro-op in the commit register, new or old, is freed by
+       the recovery of the same cycle
+   * - ``a_release_kept``
+     - no register of the committed vector is free
+
+They are checked in the ``names`` tasks. The harness also checks that DS
+delivers each thread's ids in order (``a_ds_order``) and that RN1 never takes more tags than are pre-picked
 (``a_int_pop_in_queue``, ``a_fp_pop_in_queue``).
 
 Strengthening invariants
@@ -121,18 +144,18 @@ model. They are checked in the same runs as the properties above.
    * - assertion
      - checks
    * - ``a_held``
-     - every uncommitted micro-op from DS on has a new tag in range, owned in
+     - every unreleased micro-op from DS on has a new tag in range, owned in
        the map by its thread and name, in flight in the free list with its
        thread and reorder buffer id, and an old tag equal to the new tag of
        the previous writer of its name, else the committed register
    * - ``a_map_exact``
-     - the map's valid bits are the newest uncommitted writer of each name,
+     - the map's valid bits are the newest unreleased writer of each name,
        else its committed register
    * - ``a_committed_once``
      - the committed vector holds exactly one register per name
    * - ``a_inflight``
-     - the free list's in-flight bits are the new tags of the micro-ops from
-       RN2 on
+     - the free list's in-flight bits are the new tags of the unreleased
+       micro-ops from RN2 on
    * - ``a_queue``
      - the first ``prepick_count`` pre-picked tags are distinct, in range
        and outside the free vector, and the count is at most
@@ -170,6 +193,7 @@ The harness reads the registers below inside the units. A rewrite of a unit
 that renames or re-encodes one of them must update the harness.
 
 - ``kv_free_list``: ``avail_q``, ``inflight_q``, ``owner_q``, ``rob_q``
+  and the recovery release vector ``recover``
 - ``kv_map_cam``: ``entry_name``
 - ``kv_rename``: ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``, ``rn2_out``
 - ``kv_checkpoint_store``: ``used_q``, ``ckpt_tid_q``, ``ckpt_rob_q``,
@@ -228,19 +252,35 @@ step is undecided (see Induction runs), so that target fails.
 
 A bounded task of depth d checks cycles 0 to d-1, where cycle 0 is the
 reset cycle. The first group leaves thread select in cycle 1 and reaches DS
-in cycle 4. Its slots cannot take registers, because the pre-pick queues
-are empty until the end of cycle 1. The first registers are taken by a
-group in cycle 2, which is past DS in cycle 6. The covers show that a
-commit, a restore and a full flush that each release such a register can
-first be seen in cycle 6, and that with the free start positions each of
-them can already straddle the wrap of its thread's queue in that cycle,
-for either thread and with two-slot groups as well as six. A task of depth
-8 therefore checks the state that each of these events leaves after a
-wrap. For the second invariant that is ``names_narrow`` in CI, which
-passes. For the first it is ``classes_narrow_deep``, which runs apart from
-CI as ``make formal-deep`` because of its run time, and which has not
-passed. The CI task ``classes_narrow`` stops at depth 7, in the cycle of
-the event.
+in cycle 4. The pre-pick queues already hold tags in cycle 1, because they
+are loaded during reset, but the harness keeps the group of cycle 1 to
+micro-ops without registers. Without that assumption register traffic
+starts a cycle earlier and every depth holds one more cycle of it, and a
+trial of the reset loading on a copy of the RTL ran ``names`` and
+``classes`` past their hour (see the known issues). With it, the first
+registers are taken by a group in cycle 2, as before the queues were loaded
+at reset, so no depth changed. A take in the first cycle after reset is
+checked in simulation instead, by ``tb_reset_ports`` and by the free list's
+unit test, which takes six tags in that cycle.
+
+That group is past DS in cycle 6. The covers show that a commit, a restore
+and a full flush that each release such a register can first be seen in
+cycle 6, and that with the free start positions each of them can already
+straddle the wrap of its thread's queue in that cycle, for either thread
+and with two-slot groups as well as six. A restore or a full flush frees
+its registers at the end of its own cycle. A commit's releases reach the
+free lists and the committed vector from the commit register a cycle
+later, in cycle 7, and ``c_flush_meets_commit`` shows that a full flush of
+the same thread can meet them there. A task of depth 8 therefore checks
+the state that a restore or a full flush leaves after a wrap, the cycle in
+which the first commit release arrives, and the recovery that meets it.
+For the second invariant and the release assertions that is
+``names_narrow`` in CI, which passes. For the first invariant it is
+``classes_narrow_deep``, which runs apart from CI as ``make formal-deep``
+because of its run time, and which has not passed. The CI task
+``classes_narrow`` stops at depth 7, in the cycle of the event, with the
+committed micro-op in the commit register. The state after a commit
+release (cycle 8) is checked by no task.
 
 .. list-table::
    :header-rows: 1
@@ -255,31 +295,31 @@ the event.
    * - ``names``
      - ``make formal``
      - up to 6 slots
-     - ``a_name_*``
+     - ``a_name_*``, ``a_release_*``
      - 6
      - pass
-     - 4 min 15 s
+     - 4 min 28 s
    * - ``classes``
      - ``make formal``
      - up to 6 slots
      - first invariant and harness checks
      - 6
      - pass
-     - 3 min 53 s
+     - 3 min 43 s
    * - ``names_narrow``
      - ``make formal``
      - up to 2 slots
-     - ``a_name_*``
+     - ``a_name_*``, ``a_release_*``
      - 8
      - pass
-     - 4 min 48 s
+     - 8 min 17 s
    * - ``classes_narrow``
      - ``make formal``
      - up to 2 slots
      - first invariant and harness checks
      - 7
      - pass
-     - 5 min 10 s
+     - 4 min 57 s
    * - ``classes_narrow_deep``
      - ``make formal-deep``
      - up to 2 slots
@@ -293,23 +333,27 @@ the event.
      - every cover
      - 9
      - all covers reached by cycle 8
-     - 10 min 1 s
+     - 14 min 19 s
    * - ``reach_narrow``
      - ``make formal``
      - up to 2 slots
      - ``c_wrap_commit``, ``c_wrap_restore``, ``c_wrap_flush``
      - 7
      - all covers reached in cycle 6
-     - 5 min 28 s
+     - 8 min 9 s
 
 The wall times are from one run of ``make formal BUILD=build`` with two
-tasks at a time, which took 19 minutes 10 seconds in all, at a load
-average of 46 to 61 on eight cores from other jobs. Each task spent about
-two minutes of its time in elaboration. ``make formal-deep BUILD=build``
-was started as that run ended. Its task reached cycle 7 after 4 minutes
-and had no answer there after a further 25 minutes, as the load average
-fell from about 45 to 6, when we stopped it to keep to our time box. It
-found no counterexample.
+tasks at a time, which took 23 minutes in all, at a load average of 65 to
+94 on eight cores from other jobs, with two top-level simulations of ours
+among them. An earlier run, before the commit register, took 19 minutes 10
+seconds at a load average of 46 to 61, and each task spent about two
+minutes of its time in elaboration. The ``names`` tasks hold the two
+release assertions beside the second invariant. ``make formal-deep
+BUILD=build`` was started as the earlier run ended, and has not been run
+with the commit register. Its task reached cycle 7 after 4 minutes and had
+no answer there after a further 25 minutes, as the load average fell from
+about 45 to 6, when we stopped it to keep to our time box. It found no
+counterexample.
 
 The covers and the first cycle in which each was reached:
 
@@ -339,6 +383,11 @@ The covers and the first cycle in which each was reached:
    * - ``c_commit_dst``
      - a micro-op with a destination commits
      - 6
+     - not in task
+   * - ``c_flush_meets_commit``
+     - thread 0 is fully flushed while its commit in the commit register
+       releases a register
+     - 7
      - not in task
    * - ``c_tag_reuse``
      - the integer free list has handed out more tags than were free at
@@ -447,9 +496,10 @@ Every top-level test binds ``rtl/chk/kv_regs_chk.sv`` and
 so the concurrent assertions below run in every test of
 ``dv/tests/top.list`` and in ``make spike``. Reset cycles are excluded.
 
-``kv_regs_chk`` keeps its own record of the uncommitted destinations,
-written from ``kv_ds_if`` and cleared by ``kv_commit_if`` and by kills, and
-checks:
+``kv_regs_chk`` keeps its own record of the unreleased destinations,
+written from ``kv_ds_if`` and cleared by kills and by the registered
+commit interface (``u_release_if``), so a destination in the commit
+register is still awaiting release. It checks:
 
 .. list-table::
    :header-rows: 1
@@ -465,15 +515,26 @@ checks:
      - ``a_inflight``
    * - ``a_queue``
      - ``a_queue``
+   * - ``a_committed_not_free``
+     - ``a_release_kept``
+
+``kv_free_list_chk`` adds ``a_commit_not_recovered``, the counterpart of
+``a_release_apart`` for new tags: no tag committed by the registered commit
+is freed by the recovery of the same cycle. Its ``a_release_disjoint``
+covers the old tags.
 
 In simulation a register is awaiting release when it is the old tag of an
-uncommitted micro-op. The proof also counts the new tag of a superseded
+unreleased micro-op. The proof also counts the new tag of a superseded
 writer, which ``a_held`` shows is the old tag of its successor, so the two
 classes agree wherever the chain holds.
 
 ``kv_engine_chk`` carries ``a_int_one_entry`` and ``a_fp_one_entry``, the
 counterparts of ``a_name_mapped`` and ``a_name_once``, and the flush
-isolation checks below.
+isolation checks below. Its register balance (``a_int_conserved``,
+``a_fp_conserved``) counts the destinations of the commit register as
+awaiting release, and it reads commits for flush isolation from the
+registered interface, which is where the free lists and the committed
+vector take them.
 
 The harness checks proved with the first invariant have counterparts in
 unit checkers bound through the same file list: ``a_ds_order`` in
@@ -531,14 +592,17 @@ Not proved
   induction step passes. With six-slot groups both invariants are checked
   through cycle 5, which ends before the first commit, restore or full
   flush that releases a register. With two-slot groups the second
-  invariant is checked through cycle 7, so the state after a single such
-  commit, restore or full flush on wrapped ids is checked for each thread.
-  The first invariant is checked only through cycle 6, the cycle of that
-  event, because ``make formal-deep`` has not passed. A thread that makes
-  such a commit
-  across its wrap, then restores, then is fully flushed reaches the flush
-  in cycle 8, and the state after it (cycle 9) is not
-  checked by any task. Six-slot groups at depth 7 or more were not run.
+  invariant is checked through cycle 7, so the state after a single
+  restore or full flush on wrapped ids is checked for each thread, and a
+  commit's release is checked in the cycle it arrives from the commit
+  register but not after it. The first invariant is checked only through
+  cycle 6, the cycle of that event, because ``make formal-deep`` has not
+  passed. A thread that makes such a commit across its wrap, then
+  restores, then is fully flushed reaches the flush in cycle 8, and the
+  state after it (cycle 9) is not checked by any task. Six-slot groups at
+  depth 7 or more were not run.
+- A register take in the first cycle after reset, which the harness
+  excludes (see Results).
 - Histories longer than the bounded depths. The free start positions place
   the ids of the first groups anywhere in the queue, but do not stand in
   for a long run (see Id relabelling).

@@ -32,20 +32,17 @@ Failing tests
 -------------
 
 - ``tb_reset_ports`` fails because nothing of an offer is taken in the
-  first cycle after reset. The pre-pick queues of the free lists start
-  empty and fill in that cycle, so a micro-op with a destination register
-  cannot be granted until the second cycle, and thread select's early
-  pool limits (``early_own_q``, ``early_pool_q``, ``pool_base_q``) hold
-  zero in that cycle as well. The interface specification (Clock and
-  reset) makes that cycle a normal one. Loading the queues with the lowest
-  free tags at reset and letting those limit registers take their next
-  values during reset makes the test pass in a trial on a copy of the
-  RTL, but the bounded proofs ``names`` and ``classes`` then ran out their
-  hour, because register-writing groups can start one cycle earlier and
-  every depth holds one more cycle of tag traffic. The fix waits for a
-  cheaper way to reach the same proof depth. The other half of the test,
-  valids and ``fe_take`` low in the first reset cycle, passes because every
-  valid leaving the engine is masked by ``rst_n``.
+  first cycle after reset, which the interface specification (Clock and
+  reset) makes a normal cycle. The free lists now load their pre-pick
+  queues with the lowest free tags during reset, but thread select's early
+  pool limits (``early_own_q``, ``early_pool_q``, ``pool_base_q``) still
+  hold zero in that cycle, so no micro-op with a destination is granted
+  until the second cycle. Those registers must take their reset-state
+  values during reset as well. The proof harness holds the first group
+  after reset to micro-ops without registers, so the loaded queues did not
+  change any proof depth (``doc/formal.rst``, Results). The other half of
+  the test, valids and ``fe_take`` low in the first reset cycle, passes
+  because every valid leaving the engine is masked by ``rst_n``.
 
 Timing and layout
 -----------------
@@ -130,9 +127,11 @@ Formal
   cycle 5 (depth 6), which ends before the first commit, restore or full
   flush that releases a register (cycle 6). Two-slot groups are checked
   through cycle 7 (depth 8) for the second invariant, which covers the
-  state after one such commit, restore or full flush on wrapped ids of
-  either thread. The first invariant is checked through cycle 6 (depth 7)
-  only. ``make formal-deep`` takes it to depth 8 but has not passed. Its
+  state after one such restore or full flush on wrapped ids of either
+  thread. A commit's releases arrive from the commit register in cycle 7,
+  so that task checks their cycle and a full flush meeting them, but not
+  the state they leave. The first invariant is checked through cycle 6
+  (depth 7) only. ``make formal-deep`` takes it to depth 8 but has not passed. Its
   one run had no answer in cycle 7 after 25 minutes and was stopped. A
   commit, a restore and a full flush of one thread in turn after its wrap
   ends in cycle 8, and the state after it needs depth 10, which no task

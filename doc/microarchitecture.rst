@@ -149,7 +149,9 @@ reorder buffer and the load and store ids) are registers of the APB block
 heads, in-flight counts and credits are registers fed by flopped events,
 and ``kv_credit_if`` shows their next values, so a restore is visible in
 its own cycle. The counters of ``kv_perf_counters`` add each event one
-cycle after it.
+cycle after it. Commit counts already arrive a cycle late through the
+commit register, so the counters take them without a register of their
+own.
 
 TS starts its cycle from registers. Each thread's limits are prepared a
 cycle early from these counts, and at the start of the cycle only the
@@ -198,11 +200,19 @@ previous cycle and RN1 has not yet taken.
 
 Each register records its owner, the reorder buffer id of the micro-op that
 allocated it and an in-flight bit, set at the RN1 take and cleared when that
-micro-op commits. Commit frees the old tag of every committed micro-op with
-a destination. In the restore cycle the free list frees every in-flight
-register of the killed thread that is younger than ``kill.rob`` (or every
-one, for a full flush). Tags taken by squashed groups still in the rename
-pipeline are in-flight with younger ids, so the same compare frees them.
+micro-op's commit leaves the commit register (see Commit). Commit frees the
+old tag of every committed micro-op with a destination, in the same cycle.
+In the restore cycle the free list frees every in-flight register of the
+killed thread that is younger than ``kill.rob`` (or every one, for a full
+flush). Tags taken by squashed groups still in the rename pipeline are
+in-flight with younger ids, so the same compare frees them.
+
+A recovery in the cycle that a commit leaves the commit register acts on
+the state after that commit. The recovery compare skips every new tag of
+the registered commit, so a full flush cannot free a register that the
+committed vector maps from that cycle on. The old tags of the registered
+commit are never in flight, because their writers have committed, so
+commit and recovery never release the same tag.
 
 ``free_count`` counts the free vector and the pre-picked tags. A take is
 subtracted in its own cycle, and a release is added one cycle after it
@@ -217,13 +227,12 @@ registers, never exceed them. Every release term comes from registers:
   the next cycle.
 - Tags taken in the restore cycle for killed micro-ops are counted by slot.
 
-The commit interface arrives late in the cycle from the reorder buffer, so
-no popcount sits behind it. Only the old-tag decode into the free vector
-and the slot valid flops are in that cycle.
-
 At reset, thread t's architectural register a maps to physical register
 t x ``ARCH_REGS`` + a in each class, for every thread whatever the mode, and
-every other register is free.
+every other register is free. The pre-pick queue is loaded during reset
+with the lowest free tags (``NUM_THREADS`` x ``ARCH_REGS`` upward), so RN1
+can take tags in the first cycle after reset. Those tags are not in the
+free vector, and ``free_count`` starts at every free register.
 
 Map and checkpoints
 -------------------
@@ -248,7 +257,10 @@ thread's checkpoints. ``flush.ckpt_free`` frees the checkpoint of a branch
 that resolved correctly.
 
 The committed vector is set for each committed new tag and cleared for
-each committed old tag.
+each committed old tag, from the commit register. A full flush in the cycle
+that a commit leaves the register restores the committed vector with that
+commit applied, so the new tag is restored as mapped and the released old
+tag is not.
 
 Schedulers and wakeup
 ---------------------
@@ -377,7 +389,40 @@ Commit
 ------
 
 ``kv_commit_if`` carries the committed slots of the cycle with their new
-and old tags, per-thread counts and head events. A head event (exception,
+and old tags, per-thread counts and head events.
+
+The releases pass through one register at the reorder buffer's boundary
+(``kv_commit_stage``), which drives a second ``kv_commit_if``
+(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. Its
+consumers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - consumer
+     - interface
+     - fields read
+   * - ``kv_free_list`` (both classes)
+     - registered
+     - slots, new and old tags
+   * - ``kv_checkpoint_store``
+     - registered
+     - slots, new and old tags
+   * - ``kv_perf_counters``
+     - registered
+     - per-thread count
+   * - ``kv_dispatch``
+     - direct
+     - per-thread counts, which it registers itself
+   * - ``kv_flush_ctrl``
+     - direct
+     - head events
+
+A register in the commit register is awaiting release. Dispatch moves its
+commit counts in the same cycle as the free lists release, so the
+reservations that thread select reads already hold the extra cycle, and a
+full flush still sets the allocation counts from commit counts that hold
+the commits of the cycle before the flush. A head event (exception,
 memory-order violation, accepted interrupt) is raised in the cycle the
 faulting or interrupted micro-op is at the head with everything older
 committed, and the flush controller recovers in the next cycle. A
