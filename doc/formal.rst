@@ -255,9 +255,13 @@ reset cycle. The first group leaves thread select in cycle 1 and reaches DS
 in cycle 4. The pre-pick queues already hold tags in cycle 1, because they
 are loaded during reset, but the harness keeps the group of cycle 1 to
 micro-ops without registers. Without that assumption register traffic
-starts a cycle earlier and every depth holds one more cycle of it, and a
-trial of the reset loading on a copy of the RTL ran ``names`` and
-``classes`` past their hour (see the known issues). With it, the first
+starts a cycle earlier and every depth holds one more cycle of it. A trial
+of the reset loading on a copy of the RTL ran ``names`` and ``classes``
+past their hour (see the known issues), and on the present RTL ``names``
+without the assumption reached cycle 5 after 3 minutes and had no answer
+there after a further 18 minutes, at a load average of about 60, when we
+stopped it. The task with the assumption passes in 4 minutes 28 seconds.
+With it, the first
 registers are taken by a group in cycle 2, as before the queues were loaded
 at reset, so no depth changed. A take in the first cycle after reset is
 checked in simulation instead, by ``tb_reset_ports`` and by the free list's
