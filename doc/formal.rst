@@ -258,7 +258,7 @@ micro-ops without registers. Without that assumption register traffic
 starts a cycle earlier and every depth holds one more cycle of it. A trial
 of the reset loading on a copy of the RTL ran ``names`` and ``classes``
 past their hour (see the known issues), and on the present RTL ``names``
-without the assumption reached cycle 5 after 3 minutes and had no answer
+without the assumption reached cycle 5 after 2 minutes and had no answer
 there after a further 18 minutes, at a load average of about 60, when we
 stopped it. The task with the assumption passes in 4 minutes 28 seconds.
 With it, the first
