@@ -5,3 +5,4 @@
 ../kv_rob_payload.sv
 ../kv_rob_report.sv
 ../kv_rob.sv
+../kv_commit_stage.sv
