@@ -27,25 +27,13 @@ module kv_dispatch_alloc
   typedef logic [1:0] pair_t;
 
   // Entries from head up to tail, both of one thread's range
-  function automatic rob_count_t rob_distance(input rob_ptr_t head, input rob_ptr_t tail,
-                                              input rob_count_t size);
-    rob_count_t diff;
-    diff = rob_count_t'(tail[ROB_IDX_W-1:0]) - rob_count_t'(head[ROB_IDX_W-1:0]);
-    return (head[ROB_IDX_W] != tail[ROB_IDX_W]) ? diff + size : diff;
-  endfunction
-
-  function automatic lq_count_t lq_distance(input lq_ptr_t head, input lq_ptr_t tail,
-                                            input lq_count_t size);
-    lq_count_t diff;
-    diff = lq_count_t'(tail[LQ_IDX_W-1:0]) - lq_count_t'(head[LQ_IDX_W-1:0]);
-    return (head[LQ_IDX_W] != tail[LQ_IDX_W]) ? diff + size : diff;
-  endfunction
-
-  function automatic sq_count_t sq_distance(input sq_ptr_t head, input sq_ptr_t tail,
-                                            input sq_count_t size);
-    sq_count_t diff;
-    diff = sq_count_t'(tail[SQ_IDX_W-1:0]) - sq_count_t'(head[SQ_IDX_W-1:0]);
-    return (head[SQ_IDX_W] != tail[SQ_IDX_W]) ? diff + size : diff;
+  function automatic id_calc_t id_distance(input id_calc_t head, input id_calc_t tail,
+                                           input int unsigned idx_w, input id_calc_t size);
+    id_calc_t index_mask;
+    id_calc_t diff;
+    index_mask = (id_calc_t'(1) << idx_w) - 1;
+    diff = (tail & index_mask) - (head & index_mask);
+    return (head[idx_w] != tail[idx_w]) ? diff + size : diff;
   endfunction
 
   // FLOPPED EVENTS
@@ -210,9 +198,24 @@ module kv_dispatch_alloc
         rob_tail_d[t] = restore.rob_tail;
         lq_tail_d[t] = restore.lq_tail;
         sq_tail_d[t] = restore.sq_tail;
-        rob_used_d[t] = rob_distance(rob_head_d[t], restore.rob_tail, cfg.part.rob_size);
-        lq_used_d[t] = lq_distance(lq_head_d[t], restore.lq_tail, cfg.part.lq_size);
-        sq_used_d[t] = sq_distance(sq_head_d[t], restore.sq_tail, cfg.part.sq_size);
+        rob_used_d[t] = rob_count_t'(id_distance(
+          id_calc_t'(rob_head_d[t]),
+          id_calc_t'(restore.rob_tail),
+          ROB_IDX_W,
+          id_calc_t'(cfg.part.rob_size)
+        ));
+        lq_used_d[t] = lq_count_t'(id_distance(
+          id_calc_t'(lq_head_d[t]),
+          id_calc_t'(restore.lq_tail),
+          LQ_IDX_W,
+          id_calc_t'(cfg.part.lq_size)
+        ));
+        sq_used_d[t] = sq_count_t'(id_distance(
+          id_calc_t'(sq_head_d[t]),
+          id_calc_t'(restore.sq_tail),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size)
+        ));
         int_alloc_d[t] = restore.int_alloc;
         fp_alloc_d[t] = restore.fp_alloc;
         int_inflight_d[t] = restore.int_alloc - int_commit_d[t];
@@ -223,7 +226,12 @@ module kv_dispatch_alloc
         sq_tail_d[t] = sq_commit_d[t];
         rob_used_d[t] = '0;
         lq_used_d[t] = '0;
-        sq_used_d[t] = sq_distance(sq_head_d[t], sq_commit_d[t], cfg.part.sq_size);
+        sq_used_d[t] = sq_count_t'(id_distance(
+          id_calc_t'(sq_head_d[t]),
+          id_calc_t'(sq_commit_d[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size)
+        ));
         int_alloc_d[t] = int_commit_d[t];
         fp_alloc_d[t] = fp_commit_d[t];
         int_inflight_d[t] = '0;
