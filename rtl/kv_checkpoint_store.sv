@@ -189,9 +189,9 @@ module kv_checkpoint_store
   assign ckpt.used       = used_count_q;
 
   // ALLOCATION STATE
-  // The state of a reservation is written a cycle after thread select, from
-  // registers. Its branch cannot resolve that early, so no restore reads it
-  // before the write.
+  // RN1 sends the state of a reservation a cycle after thread select, and it
+  // is written one cycle later, from registers. Its branch cannot resolve
+  // that early, so no restore reads it before the write.
   logic     [            1:0]              state_we_q;
   ckpt_id_t [            1:0]              state_waddr_q;
   logic     [            1:0][STATE_W-1:0] state_wdata_q;
@@ -202,13 +202,13 @@ module kv_checkpoint_store
     if (!rst_n) begin
       state_we_q <= '0;
     end else begin
-      state_we_q <= ckpt.alloc_valid;
+      state_we_q <= ckpt.alloc_state_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      state_waddr_q[k] <= ckpt.alloc_id[k];
+      state_waddr_q[k] <= ckpt.alloc_state_id[k];
       state_wdata_q[k] <= ckpt.alloc_state[k];
     end
   end

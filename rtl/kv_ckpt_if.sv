@@ -11,7 +11,11 @@ interface kv_ckpt_if;
   logic [1:0] alloc_valid;
   ckpt_id_t [1:0] alloc_id;
   tid_t [1:0] alloc_tid;
-  rob_id_t [1:0] alloc_rob;
+  rob_id_t [1:0] alloc_rob;  // first index of the group
+
+  // RN1 records the allocation state of the groups reserved a cycle earlier
+  logic [1:0] alloc_state_valid;
+  ckpt_id_t [1:0] alloc_state_id;
   alloc_state_t [1:0] alloc_state;  // thread's allocation state after the group
 
   // Rename commands the snapshot in RN2, the store copies the map in the next cycle
@@ -31,6 +35,8 @@ interface kv_ckpt_if;
       input alloc_id,
       input alloc_tid,
       input alloc_rob,
+      input alloc_state_valid,
+      input alloc_state_id,
       input alloc_state,
       input snap_valid,
       input snap_id,
@@ -47,6 +53,8 @@ interface kv_ckpt_if;
       output alloc_id,
       output alloc_tid,
       output alloc_rob,
+      output alloc_state_valid,
+      output alloc_state_id,
       output alloc_state
   );
 

@@ -25,7 +25,6 @@ module kv_thread_select
 
   localparam int unsigned POSITIONS = 2;  // threads per group
   localparam int unsigned POS_W = $clog2(POSITIONS);
-  localparam int unsigned STEER_LIMIT = 7;
 
   typedef logic [1:0] queue_t;
 
@@ -69,6 +68,8 @@ module kv_thread_select
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;  // for each take of the first thread
 
+  take_t [NUM_THREADS-1:0] take_q;
+
   assign iq_occ  = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
   assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
 
@@ -109,40 +110,57 @@ module kv_thread_select
       .ahead_of(ahead_of)
   );
 
+  // STEERING
+  // ALU and branch micro-ops alternate between the integer queues by slot,
+  // in a phase kept per thread, unless the previous cycle's free counts lean
+  // to one queue by a whole group. Every input is a flop.
+  localparam int unsigned STEER_LEAN = WIDTH;
+
+  logic   lean_a_q;
+  logic   lean_b_q;
+  tmask_t phase_q;  // XOR of the thread's takes up to two cycles back
+  tmask_t phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lean_a_q <= 1'b0;
+      lean_b_q <= 1'b0;
+      phase_q  <= '0;
+    end else begin
+      lean_a_q <= calc_t'(iq_a.free_count) >= calc_t'(iq_b.free_count) + calc_t'(STEER_LEAN);
+      lean_b_q <= calc_t'(iq_b.free_count) >= calc_t'(iq_a.free_count) + calc_t'(STEER_LEAN);
+      phase_q  <= phase;
+    end
+  end
+
   // OFFERS
-  // ALU and branch micro-ops go to the integer queue with more free entries,
-  // counting the earlier slots of the same thread. Both threads start from the
-  // registered free counts.
   take_t     [NUM_THREADS-1:0]            offered;
   take_t     [NUM_THREADS-1:0]            max_take;
   queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
   res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
-  calc_t                                  steer_start;
 
   always_comb begin
-    steer_start = calc_t'(iq_a.free_count) - calc_t'(iq_b.free_count);
-    if (steer_start > calc_t'(STEER_LIMIT)) steer_start = calc_t'(STEER_LIMIT);
-    if (steer_start < -calc_t'(STEER_LIMIT)) steer_start = -calc_t'(STEER_LIMIT);
-
     for (int t = 0; t < NUM_THREADS; t++) begin
-      calc_t balance;
-      logic  ended;
+      logic ended;
+      phase[t] = phase_q[t] ^ take_q[t][0];
       offered[t] = (fe_count[t] > take_t'(WIDTH)) ? take_t'(WIDTH) : fe_count[t];
       max_take[t] = offered[t];
-      balance = steer_start;
       ended = 1'b0;
       for (int i = 0; i < WIDTH; i++) begin
+        queue_t balanced;
+        if (lean_a_q) balanced = queue_t'(IQ_A);
+        else if (lean_b_q) balanced = queue_t'(IQ_B);
+        else if ((i % 2 == 1) != phase[t]) balanced = queue_t'(IQ_B);
+        else balanced = queue_t'(IQ_A);
+
         unique case (fe_uop[t][i].uclass)
-          UC_ALU, UC_BR: steer[t][i] = (balance >= 0) ? queue_t'(IQ_A) : queue_t'(IQ_B);
+          UC_ALU, UC_BR: steer[t][i] = balanced;
+          UC_MUL, UC_I2F: steer[t][i] = queue_t'(IQ_A);
           UC_DIV: steer[t][i] = queue_t'(IQ_B);
           UC_LOAD, UC_STORE: steer[t][i] = queue_t'(IQ_MEM);
           UC_FP, UC_FDIV: steer[t][i] = queue_t'(IQ_FP);
           default: steer[t][i] = queue_t'(IQ_A);
         endcase
-        if (uop_executes(fe_uop[t][i])) begin
-          if (steer[t][i] == queue_t'(IQ_A)) balance -= 1;
-          if (steer[t][i] == queue_t'(IQ_B)) balance += 1;
-        end
         needs[t][i] = (take_t'(i) < offered[t]) ? uop_needs(fe_uop[t][i], steer[t][i]) : '0;
 
         // Group ends after the first micro-op that needs a checkpoint
@@ -170,7 +188,7 @@ module kv_thread_select
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
+      eligible[t] = rst_n && cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -327,87 +345,17 @@ module kv_thread_select
     end
   end
 
-  // GROUP IDS
-  // Ids and allocation counts of each thread after j more loads, stores or
-  // registers come from the registered tails alone. The prefix counts of a
-  // group then only select among them.
-  rob_id_t [NUM_THREADS-1:0][WIDTH:0] rob_after;
-  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_plus;
-  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_plus;
-  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_plus;
-  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_plus;
-  lq_id_t  [NUM_THREADS-1:0][WIDTH:0] lq_after;
-  sq_id_t  [NUM_THREADS-1:0][WIDTH:0] sq_after;
-  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] int_after;
-  logic    [NUM_THREADS-1:0][WIDTH:0][PCOUNT_W-1:0] fp_after;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int j = 0; j <= WIDTH; j++) begin
-        rob_after[t][j] = rob_id_t'(id_advance(
-          id_calc_t'(credit.rob_tail[t]),
-          ROB_IDX_W,
-          id_calc_t'(cfg.part.rob_size),
-          id_calc_t'(cfg.part.rob_end[t]),
-          id_calc_t'(j)
-        ));
-        lq_plus[t][j] = lq_id_t'(id_advance(
-          id_calc_t'(credit.lq_tail[t]),
-          LQ_IDX_W,
-          id_calc_t'(cfg.part.lq_size),
-          id_calc_t'(cfg.part.lq_end[t]),
-          id_calc_t'(j)
-        ));
-        sq_plus[t][j] = sq_id_t'(id_advance(
-          id_calc_t'(credit.sq_tail[t]),
-          SQ_IDX_W,
-          id_calc_t'(cfg.part.sq_size),
-          id_calc_t'(cfg.part.sq_end[t]),
-          id_calc_t'(j)
-        ));
-        int_plus[t][j] = credit.int_alloc[t] + PCOUNT_W'(j);
-        fp_plus[t][j] = credit.fp_alloc[t] + PCOUNT_W'(j);
-      end
-
-      for (int k = 0; k <= WIDTH; k++) begin
-        lq_after[t][k]  = '0;
-        sq_after[t][k]  = '0;
-        int_after[t][k] = '0;
-        fp_after[t][k]  = '0;
-        for (int j = 0; j <= WIDTH; j++) begin
-          if (prefix[t][RES_LQ][k] == take_t'(j)) lq_after[t][k] = lq_plus[t][j];
-          if (prefix[t][RES_SQ][k] == take_t'(j)) sq_after[t][k] = sq_plus[t][j];
-          if (prefix[t][RES_INT][k] == take_t'(j)) int_after[t][k] = int_plus[t][j];
-          if (prefix[t][RES_FP][k] == take_t'(j)) fp_after[t][k] = fp_plus[t][j];
-        end
-      end
-    end
-  end
-
   // CHECKPOINT RESERVATION
+  // The reservation names the group's first reorder buffer index. A partial
+  // kill always names a branch, which ends its group, so this index releases
+  // the checkpoint exactly as its branch's own would. The branch's index and
+  // the allocation state follow from RN1.
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      tid_t  thread;
-      take_t count;
-      thread = pos_tid[p];
-      count = pos_take[p];
       ckpt.alloc_valid[p] = pos_ckpt[p];
       ckpt.alloc_id[p] = pos_ckpt_id[p];
-      ckpt.alloc_tid[p] = thread;
-      ckpt.alloc_rob[p] = '0;
-      ckpt.alloc_state[p] = '0;
-      for (int k = 0; k <= WIDTH; k++) begin
-        if (count == take_t'(k)) begin
-          ckpt.alloc_state[p].rob_tail  = rob_after[thread][k];
-          ckpt.alloc_state[p].lq_tail   = lq_after[thread][k];
-          ckpt.alloc_state[p].sq_tail   = sq_after[thread][k];
-          ckpt.alloc_state[p].int_alloc = int_after[thread][k];
-          ckpt.alloc_state[p].fp_alloc  = fp_after[thread][k];
-        end
-      end
-      for (int k = 1; k <= WIDTH; k++) begin
-        if (count == take_t'(k)) ckpt.alloc_rob[p] = rob_after[thread][k-1];
-      end
+      ckpt.alloc_tid[p] = pos_tid[p];
+      ckpt.alloc_rob[p] = credit.rob_tail[pos_tid[p]];
     end
   end
 
@@ -466,7 +414,6 @@ module kv_thread_select
   stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause_q;
   stall_e [WIDTH:0][WIDTH:1] second_cause_q;
   stall_e [NUM_THREADS-1:0] early_stall_q;
-  take_t [NUM_THREADS-1:0] take_q;
   take_t [NUM_THREADS-1:0] max_take_q;
   take_t [POSITIONS-1:0] pos_take_q;
   tmask_t second_q;
@@ -560,9 +507,6 @@ module kv_thread_select
         payload_d[p][i] = '0;
         payload_d[p][i].tid = thread;
         payload_d[p][i].uop = fe_uop[thread][i];
-        payload_d[p][i].rob = rob_after[thread][i];
-        if (needs[thread][i][RES_LQ]) payload_d[p][i].lq_id = lq_after[thread][i];
-        if (needs[thread][i][RES_SQ]) payload_d[p][i].sq_id = sq_after[thread][i];
         payload_d[p][i].iq = steer[thread][i];
         payload_d[p][i].ckpt_valid = needs[thread][i][RES_CKPT];
         payload_d[p][i].ckpt = pos_ckpt_id[p];
@@ -584,19 +528,145 @@ module kv_thread_select
     payload_q <= payload_d;
   end
 
+  // RN1 ID BASES
+  // The tails that dispatch shows in the TS cycle already hold every earlier
+  // grant, so flopped they are the bases of the group in RN1. The prefix
+  // counts of each position's offers do not depend on the take and are
+  // flopped with them.
+  localparam int unsigned COUNT_LQ = 0;
+  localparam int unsigned COUNT_SQ = 1;
+  localparam int unsigned COUNT_INT = 2;
+  localparam int unsigned COUNT_FP = 3;
+  localparam int unsigned COUNTS = 4;
+
+  typedef take_t [COUNTS-1:0][WIDTH:0] count_rows_t;
+
+  rob_id_t     [NUM_THREADS-1:0]               rob_base_q;
+  lq_id_t      [NUM_THREADS-1:0]               lq_base_q;
+  sq_id_t      [NUM_THREADS-1:0]               sq_base_q;
+  logic        [NUM_THREADS-1:0][PCOUNT_W-1:0] int_base_q;
+  logic        [NUM_THREADS-1:0][PCOUNT_W-1:0] fp_base_q;
+  count_rows_t [  POSITIONS-1:0]               count_d;
+  count_rows_t [  POSITIONS-1:0]               count_q;
+  logic        [  POSITIONS-1:0]               pos_ckpt_q;
+  tid_t        [  POSITIONS-1:0]               pos_tid_q;
+  ckpt_id_t    [  POSITIONS-1:0]               pos_ckpt_id_q;
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      count_d[p][COUNT_LQ]  = pos_prefix[p][RES_LQ];
+      count_d[p][COUNT_SQ]  = pos_prefix[p][RES_SQ];
+      count_d[p][COUNT_INT] = pos_prefix[p][RES_INT];
+      count_d[p][COUNT_FP]  = pos_prefix[p][RES_FP];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos_ckpt_q <= '0;
+    end else begin
+      pos_ckpt_q <= pos_ckpt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rob_base_q <= credit.rob_tail;
+    lq_base_q <= credit.lq_tail;
+    sq_base_q <= credit.sq_tail;
+    int_base_q <= credit.int_alloc;
+    fp_base_q <= credit.fp_alloc;
+    count_q <= count_d;
+    pos_tid_q <= pos_tid;
+    pos_ckpt_id_q <= pos_ckpt_id;
+  end
+
+  function automatic rob_id_t rob_plus(input rob_id_t base, input tid_t thread, input take_t count);
+    return rob_id_t'(id_advance(
+        id_calc_t'(base),
+        ROB_IDX_W,
+        id_calc_t'(cfg.part.rob_size),
+        id_calc_t'(cfg.part.rob_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+
+  function automatic lq_id_t lq_plus(input lq_id_t base, input tid_t thread, input take_t count);
+    return lq_id_t'(id_advance(
+        id_calc_t'(base),
+        LQ_IDX_W,
+        id_calc_t'(cfg.part.lq_size),
+        id_calc_t'(cfg.part.lq_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+
+  function automatic sq_id_t sq_plus(input sq_id_t base, input tid_t thread, input take_t count);
+    return sq_id_t'(id_advance(
+        id_calc_t'(base),
+        SQ_IDX_W,
+        id_calc_t'(cfg.part.sq_size),
+        id_calc_t'(cfg.part.sq_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+
+  // RN1 SLOTS
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
+      tid_t thread;
+      logic [POS_W-1:0] pos;
+      take_t index;
+      take_t loads;
+      take_t stores;
+      thread = key_q[s].tid;
+      pos = source_q[s].pos;
+      index = take_t'(source_q[s].index);
+      loads = prefix_at(count_q[pos][COUNT_LQ], index);
+      stores = prefix_at(count_q[pos][COUNT_SQ], index);
+
       ts_out.slot[s] = '0;
       for (int i = 0; i < WIDTH; i++) begin
-        if (source_q[s].index == SLOT_W'(i)) ts_out.slot[s] = payload_q[source_q[s].pos][i];
+        if (source_q[s].index == SLOT_W'(i)) ts_out.slot[s] = payload_q[pos][i];
       end
-      ts_out.slot[s].valid = key_q[s].valid && !flush.kill[key_q[s].tid].valid;
-      ts_out.slot[s].tid = key_q[s].tid;
+      ts_out.slot[s].valid = key_q[s].valid && !flush.kill[thread].valid;
+      ts_out.slot[s].tid = thread;
       ts_out.slot[s].uop.src1 = key_q[s].src1;
       ts_out.slot[s].uop.src2 = key_q[s].src2;
       ts_out.slot[s].uop.src3 = key_q[s].src3;
       ts_out.slot[s].uop.dst = key_q[s].dst;
       ts_out.slot[s].last = key_q[s].last;
+      ts_out.slot[s].rob = rob_plus(rob_base_q[thread], thread, index);
+      ts_out.slot[s].lq_id = '0;
+      ts_out.slot[s].sq_id = '0;
+      if (prefix_at(count_q[pos][COUNT_LQ], index + take_t'(1)) != loads) begin
+        ts_out.slot[s].lq_id = lq_plus(lq_base_q[thread], thread, loads);
+      end
+      if (prefix_at(count_q[pos][COUNT_SQ], index + take_t'(1)) != stores) begin
+        ts_out.slot[s].sq_id = sq_plus(sq_base_q[thread], thread, stores);
+      end
+    end
+  end
+
+  // RN1 CHECKPOINT STATE
+  // The branch ends its thread's group, so the state after the group is the
+  // thread's bases advanced by the whole take.
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      tid_t  thread;
+      take_t count;
+      thread = pos_tid_q[p];
+      count = pos_take_q[p];
+      ckpt.alloc_state_valid[p] = pos_ckpt_q[p] && !flush.kill[thread].valid;
+      ckpt.alloc_state_id[p] = pos_ckpt_id_q[p];
+      ckpt.alloc_state[p].rob_tail = rob_plus(rob_base_q[thread], thread, count);
+      ckpt.alloc_state[p].lq_tail =
+          lq_plus(lq_base_q[thread], thread, prefix_at(count_q[p][COUNT_LQ], count));
+      ckpt.alloc_state[p].sq_tail =
+          sq_plus(sq_base_q[thread], thread, prefix_at(count_q[p][COUNT_SQ], count));
+      ckpt.alloc_state[p].int_alloc = int_base_q[thread] +
+          PCOUNT_W'(prefix_at(count_q[p][COUNT_INT], count));
+      ckpt.alloc_state[p].fp_alloc = fp_base_q[thread] +
+          PCOUNT_W'(prefix_at(count_q[p][COUNT_FP], count));
     end
   end
 

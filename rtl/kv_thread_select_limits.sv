@@ -427,11 +427,8 @@ module kv_thread_select_limits
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      early_own_q <= '0;
-      early_pool_q <= '0;
       deduct_q <= '0;
       grant_total_q <= '0;
-      regain_base_q <= '0;
       hist_q <= '0;
       recover_q <= '0;
       rr_q <= '0;
@@ -442,11 +439,8 @@ module kv_thread_select_limits
         end
       end
     end else begin
-      early_own_q <= early_own_d;
-      early_pool_q <= early_pool_d;
       deduct_q <= deduct_d;
       grant_total_q <= grant_total_d;
-      regain_base_q <= regain_base_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (kill_valid[t]) begin
           for (int h = 0; h < HIST; h++) begin
@@ -468,9 +462,14 @@ module kv_thread_select_limits
     end
   end
 
-  // Reserves follow the configuration in reset too, so the first limits
-  // after reset already hold them.
+  // The early limits and the reserves follow the counts and the
+  // configuration in reset too. Every count they read is in its reset state
+  // by the last reset cycle, so the first cycle after reset already has full
+  // limits.
   always_ff @(posedge clk) begin
+    early_own_q   <= early_own_d;
+    early_pool_q  <= early_pool_d;
+    regain_base_q <= regain_base_d;
     for (int t = 0; t < NUM_THREADS; t++) begin
       reg_reserve_q[t]  <= active[t] ? take_t'(REG_RESERVE) : '0;
       ckpt_reserve_q[t] <= active[t] ? take_t'(CKPT_RESERVE) : '0;

@@ -63,6 +63,9 @@ module tb_checkpoint_store;
   int                       ck_tid[CHECKPOINTS];
   int                       ck_seq[CHECKPOINTS];  // program position of the branch
   alloc_state_t             ck_state[CHECKPOINTS];
+  logic     [1:0]           rn1_valid;  // allocation state RN1 sends in the next cycle
+  ckpt_id_t [1:0]           rn1_id;
+  alloc_state_t [1:0]       rn1_state;
   bit                       ck_snapped[CHECKPOINTS];
   int                       ck_snap_cycle[CHECKPOINTS];
   logic     [INT_PREGS-1:0] ck_int[CHECKPOINTS];
@@ -165,6 +168,8 @@ module tb_checkpoint_store;
     u_ckpt_if.alloc_id = '0;
     u_ckpt_if.alloc_tid = '0;
     u_ckpt_if.alloc_rob = '0;
+    u_ckpt_if.alloc_state_valid = '0;
+    u_ckpt_if.alloc_state_id = '0;
     u_ckpt_if.alloc_state = '0;
     u_ckpt_if.snap_valid = '0;
     u_ckpt_if.snap_id = '0;
@@ -205,6 +210,7 @@ module tb_checkpoint_store;
   endtask
 
   task automatic model_reset();
+    rn1_valid = '0;
     for (int p = 0; p < INT_PREGS; p++) begin
       int_valid_m[p] = p < RESET_MAPPED;
       int_owner_m[p] = (p < RESET_MAPPED) ? tid_t'(p / ARCH_REGS) : tid_t'($urandom);
@@ -333,6 +339,12 @@ module tb_checkpoint_store;
       u_flush_if.ckpt_free_id[i] = ckpt_id_t'(req_free[i]);
     end
 
+    // Allocation state of the previous cycle's reservations, from RN1
+    u_ckpt_if.alloc_state_valid = rn1_valid;
+    u_ckpt_if.alloc_state_id = rn1_id;
+    u_ckpt_if.alloc_state = rn1_state;
+    rn1_valid = '0;
+
     // Reservations in TS, on the offered free ids
     for (int k = 0; k < req_alloc.size() && k < 2; k++) begin
       int t;
@@ -342,7 +354,9 @@ module tb_checkpoint_store;
       u_ckpt_if.alloc_id[k] = u_ckpt_if.free_id[k];
       u_ckpt_if.alloc_tid[k] = tid_t'(t);
       u_ckpt_if.alloc_rob[k] = seq_rob(t, next_seq[t]);
-      u_ckpt_if.alloc_state[k] = {$urandom, $urandom};
+      rn1_valid[k] = 1'b1;
+      rn1_id[k] = u_ckpt_if.free_id[k];
+      rn1_state[k] = {$urandom, $urandom};
     end
 
     // Snapshot commands from RN2
@@ -538,7 +552,7 @@ module tb_checkpoint_store;
       ck_used[c] = 1'b1;
       ck_tid[c] = t;
       ck_seq[c] = next_seq[t];
-      ck_state[c] = u_ckpt_if.alloc_state[k];
+      ck_state[c] = rn1_state[k];
       ck_snapped[c] = 1'b0;
       next_seq[t] += $urandom_range(3, 1);
       pend_id.push_back(c);

@@ -121,6 +121,14 @@ module tb_thread_select;
   slot_src_t exp_src[WIDTH];
   ts_slot_t  exp_slot[WIDTH];
   bit        exp_slot_valid;
+  bit        exp_state_valid[2];
+  int        exp_state_id[2];
+  alloc_state_t exp_state[2];
+  int        exp_state_tid[2];
+  mode_e     exp_mode;  // partition the RN1 ids of the expected group assume
+  bit        m_lean_a;  // steering state as the unit holds it
+  bit        m_lean_b;
+  int        m_phase[NT];
 
   // Results of the model for the current cycle
   int        m_take[NT];
@@ -177,25 +185,22 @@ module tb_thread_select;
     return !uop.exc_valid && (int'(uop.uclass) <= int'(UC_FDIV));
   endfunction
 
-  // Model of steering: a running balance of A and B free entries per thread
+  // Model of steering: ALU and branch micro-ops alternate by slot in the
+  // thread's phase, unless the previous cycle's free counts lean to a queue
   function automatic void steer_thread(input int t, output int queue[WIDTH]);
-    int balance;
-    balance = int'(u_iq_a_if.free_count) - int'(u_iq_b_if.free_count);
-    if (balance > 7) balance = 7;
-    if (balance < -7) balance = -7;
     for (int i = 0; i < WIDTH; i++) begin
+      int balanced;
+      if (m_lean_a) balanced = IQ_A;
+      else if (m_lean_b) balanced = IQ_B;
+      else balanced = (((i % 2) ^ m_phase[t]) != 0) ? IQ_B : IQ_A;
       case (fe_uop[t][i].uclass)
-        UC_ALU, UC_BR: queue[i] = (balance >= 0) ? IQ_A : IQ_B;
+        UC_ALU, UC_BR: queue[i] = balanced;
         UC_MUL, UC_I2F: queue[i] = IQ_A;
         UC_DIV: queue[i] = IQ_B;
         UC_LOAD, UC_STORE: queue[i] = IQ_MEM;
         UC_FP, UC_FDIV: queue[i] = IQ_FP;
         default: queue[i] = IQ_A;
       endcase
-      if (executes(fe_uop[t][i])) begin
-        if (queue[i] == IQ_A) balance--;
-        if (queue[i] == IQ_B) balance++;
-      end
     end
   endfunction
 
@@ -255,14 +260,6 @@ module tb_thread_select;
           pop_prev[r] += prev.hist[0][u][r];
         end
       end
-    end
-
-    if (!prev.valid) begin
-      for (int r = 0; r < NR; r++) begin
-        own[r] = 0;
-        pool[r] = 0;
-      end
-      return;
     end
 
     // A recovering thread gets back whatever its restore cycle freed in each
@@ -577,6 +574,23 @@ module tb_thread_select;
     int s;
     int thread_of[2];
     s = 0;
+    exp_mode = u_cfg_if.mode;
+    for (int p = 0; p < 2; p++) begin
+      int t;
+      exp_state_valid[p] = m_ck[p];
+      if (!m_ck[p]) continue;
+      t = m_pos_tid[p];
+      exp_state_tid[p] = t;
+      exp_state_id[p] = m_ck_id[p];
+      exp_state[p].rob_tail = rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]), ROB_IDX_W,
+                                               ROB_ENTRIES, t, u_cfg_if.mode, m_take[t]));
+      exp_state[p].lq_tail = lq_id_t'(id_add(int'(u_credit_if.lq_tail[t]), LQ_IDX_W, LQ_IDS, t,
+                                             u_cfg_if.mode, m_grant[t][R_LQ]));
+      exp_state[p].sq_tail = sq_id_t'(id_add(int'(u_credit_if.sq_tail[t]), SQ_IDX_W, SQ_IDS, t,
+                                             u_cfg_if.mode, m_grant[t][R_SQ]));
+      exp_state[p].int_alloc = u_credit_if.int_alloc[t] + PCOUNT_W'(m_grant[t][R_INT]);
+      exp_state[p].fp_alloc = u_credit_if.fp_alloc[t] + PCOUNT_W'(m_grant[t][R_FP]);
+    end
     for (int k = 0; k < WIDTH; k++) begin
       exp_src[k].valid = 0;
       exp_slot[k] = '0;
@@ -649,20 +663,9 @@ module tb_thread_select;
         errors++;
       end else if (m_ck[p]) begin
         int t;
-        alloc_state_t state;
         t = m_pos_tid[p];
-        state.rob_tail = rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]), ROB_IDX_W, ROB_ENTRIES,
-                                          t, u_cfg_if.mode, m_take[t]));
-        state.lq_tail = lq_id_t'(id_add(int'(u_credit_if.lq_tail[t]), LQ_IDX_W, LQ_IDS, t,
-                                        u_cfg_if.mode, m_grant[t][R_LQ]));
-        state.sq_tail = sq_id_t'(id_add(int'(u_credit_if.sq_tail[t]), SQ_IDX_W, SQ_IDS, t,
-                                        u_cfg_if.mode, m_grant[t][R_SQ]));
-        state.int_alloc = u_credit_if.int_alloc[t] + PCOUNT_W'(m_grant[t][R_INT]);
-        state.fp_alloc = u_credit_if.fp_alloc[t] + PCOUNT_W'(m_grant[t][R_FP]);
         if (int'(u_ckpt_if.alloc_id[p]) != m_ck_id[p] || int'(u_ckpt_if.alloc_tid[p]) != t
-            || u_ckpt_if.alloc_rob[p] != rob_id_t'(id_add(int'(u_credit_if.rob_tail[t]),
-                ROB_IDX_W, ROB_ENTRIES, t, u_cfg_if.mode, m_take[t] - 1))
-            || u_ckpt_if.alloc_state[p] != state) begin
+            || u_ckpt_if.alloc_rob[p] != u_credit_if.rob_tail[t]) begin
           $error("cycle %0d: checkpoint reservation %0d differs from the model", cycle, p);
           errors++;
         end
@@ -670,10 +673,37 @@ module tb_thread_select;
     end
   endtask
 
+  // RN1 assigns ids inside the partition in force in RN1. The engine changes
+  // the partition only while drained, but the random phases switch modes
+  // with a group in RN1, and the ids of that one group are not compared.
   task automatic check_slots();
+    bit same_mode;
+    same_mode = (u_cfg_if.mode == exp_mode);
+
+    // Allocation state of the previous cycle's reservations, from RN1
+    for (int p = 0; p < 2; p++) begin
+      bit expected;
+      expected = exp_slot_valid && exp_state_valid[p]
+                 && !u_flush_if.kill[exp_state_tid[p]].valid;
+      if (u_ckpt_if.alloc_state_valid[p] !== expected) begin
+        $error("cycle %0d: RN1 checkpoint state %0d valid %0b, model %0b", cycle, p,
+               u_ckpt_if.alloc_state_valid[p], expected);
+        errors++;
+      end else if (expected && (int'(u_ckpt_if.alloc_state_id[p]) != exp_state_id[p]
+                                || (same_mode && u_ckpt_if.alloc_state[p] !== exp_state[p]))) begin
+        $error("cycle %0d: RN1 checkpoint state %0d differs from the model\n  got      %p\n  expected %p",
+               cycle, p, u_ckpt_if.alloc_state[p], exp_state[p]);
+        errors++;
+      end
+    end
     for (int s = 0; s < WIDTH; s++) begin
       ts_slot_t expected;
       expected = exp_slot[s];
+      if (!same_mode) begin
+        expected.rob = u_ts_if.slot[s].rob;
+        expected.lq_id = u_ts_if.slot[s].lq_id;
+        expected.sq_id = u_ts_if.slot[s].sq_id;
+      end
       if (exp_slot_valid && exp_src[s].valid && u_flush_if.kill[expected.tid].valid) begin
         expected.valid = 1'b0;
       end
@@ -703,6 +733,41 @@ module tb_thread_select;
   // Registered inputs of this cycle and the grant history, for the next cycle
   task automatic advance_model();
     prev.valid = 1;
+    capture_inputs();
+    prev.hist = hist;
+    for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
+
+    // Steering state for the next cycle
+    m_lean_a = int'(u_iq_a_if.free_count) >= int'(u_iq_b_if.free_count) + WIDTH;
+    m_lean_b = int'(u_iq_b_if.free_count) >= int'(u_iq_a_if.free_count) + WIDTH;
+    for (int t = 0; t < NT; t++) m_phase[t] ^= m_take[t] % 2;
+
+    // Round robin moves to the next active thread
+    for (int step = 1; step < NT; step++) begin
+      if (u_cfg_if.active[(rr + step) % NT]) begin
+        rr = (rr + step) % NT;
+        break;
+      end
+    end
+
+    // A kill drops the thread's groups in RN1, RN2 and DS
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NR; r++) begin
+        if (u_flush_if.kill[t].valid) begin
+          hist[2][t][r] = 0;
+          hist[1][t][r] = 0;
+          hist[0][t][r] = 0;
+        end else begin
+          hist[2][t][r] = hist[1][t][r];
+          hist[1][t][r] = hist[0][t][r];
+          hist[0][t][r] = m_grant[t][r];
+        end
+      end
+    end
+  endtask
+
+  // Registered counts and configuration as the unit samples them
+  task automatic capture_inputs();
     prev.active = u_cfg_if.active;
     prev.res_active = last_active;
     last_active = u_cfg_if.active;
@@ -729,33 +794,11 @@ module tb_thread_select;
     prev.int_free = int'(u_int_fl_if.free_count);
     prev.fp_free = int'(u_fp_fl_if.free_count);
     prev.ck_free = int'(u_ckpt_if.free_count);
-    prev.hist = hist;
-    for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
-
-    // Round robin moves to the next active thread
-    for (int step = 1; step < NT; step++) begin
-      if (u_cfg_if.active[(rr + step) % NT]) begin
-        rr = (rr + step) % NT;
-        break;
-      end
-    end
-
-    // A kill drops the thread's groups in RN1, RN2 and DS
-    for (int t = 0; t < NT; t++) begin
-      for (int r = 0; r < NR; r++) begin
-        if (u_flush_if.kill[t].valid) begin
-          hist[2][t][r] = 0;
-          hist[1][t][r] = 0;
-          hist[0][t][r] = 0;
-        end else begin
-          hist[2][t][r] = hist[1][t][r];
-          hist[1][t][r] = hist[0][t][r];
-          hist[0][t][r] = m_grant[t][r];
-        end
-      end
-    end
   endtask
 
+  // The early limits load in reset from the counts as they stand, so the
+  // first cycle after reset sees them like any other. The order and the
+  // steering state start from their reset values.
   task automatic reset_model();
     prev.valid = 0;
     prev.policy = POLICY_RR;
@@ -766,6 +809,12 @@ module tb_thread_select;
     end
     rr = 0;
     last_active = u_cfg_if.active;
+    capture_inputs();
+    prev.hist = hist;
+    m_lean_a = 0;
+    m_lean_b = 0;
+    for (int t = 0; t < NT; t++) m_phase[t] = 0;
+    for (int p = 0; p < 2; p++) exp_state_valid[p] = 0;
     exp_slot_valid = 0;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = STALL_NONE;
   endtask
@@ -928,6 +977,7 @@ module tb_thread_select;
   endtask
 
   task automatic do_reset();
+    u_flush_if.kill = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
