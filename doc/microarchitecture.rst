@@ -58,12 +58,12 @@ Pipeline
      - work
    * - TS
      - ``kv_thread_select``
-     - choose up to two threads and six slots, check every resource, assign
-       reorder buffer, load and store ids, reserve checkpoints
+     - choose up to two threads and six slots, check every resource, debit
+       the reservations, reserve checkpoints
    * - RN1
      - ``kv_rename``
      - CAM lookups against the map at the start of the cycle, take pre-picked
-       tags
+       tags, assign reorder buffer, load and store ids
    * - RN2
      - ``kv_rename``
      - bypass from older slots and from the thread's previous group, map
@@ -174,8 +174,42 @@ in the cycle it is shown and drop the one shown in the cycle after a clear,
 so an APB read still sees every event up to the cycle before its access
 phase, as the interface specification (Register map) requires.
 
-The checkpoint store records, with each checkpoint that TS reserves, the
-thread's allocation state after the group (``kv_ckpt_if.alloc_state``).
+TS decides only how many micro-ops each thread gives. Every id is assigned
+in RN1 from flops, beside the CAM lookup:
+
+- TS flops the tails that ``kv_credit_if`` shows in its cycle. They already
+  hold every earlier grant, so they are the group's bases in RN1.
+- TS also flops each position's prefix counts of loads, stores and
+  destinations over its offers, which do not depend on the take.
+- A slot's reorder buffer id is its thread's base advanced by its index in
+  the thread's group. A load or store id is the base advanced by the
+  loads or stores before it. Both wrap at the end of the thread's queue
+  with the wrap bit flipped.
+- Checkpoint ids are never formed from a base, because checkpoints are
+  freed out of order. TS reserves only the ids that the checkpoint store
+  offers in ``kv_ckpt_if.free_id``, and the store takes them off its
+  offers in the same cycle, so an id is never granted twice.
+
+The reservation on ``kv_ckpt_if`` names the group's first reorder buffer
+index (``alloc_rob``). A partial kill always names a branch, and a branch
+ends its group, so this index releases the checkpoint exactly as the
+branch's own index would. In the next cycle RN1 sends the thread's
+allocation state after the group (``alloc_state``, with ``alloc_state_valid``
+and ``alloc_state_id``), and the store writes it one cycle later. Its branch
+cannot resolve before that write.
+
+TS steers ALU and branch micro-ops between the integer queues from flops
+alone. Slot i of a thread goes to queue A when i plus the thread's phase is
+even, and to queue B otherwise. The phase is the parity of the thread's
+earlier takes, so a thread alternates across its groups. When the previous
+cycle's free count of one integer queue exceeds the other's by at least
+``WIDTH``, every ALU and branch micro-op goes to the queue with more free
+entries. Multiply and integer-to-FP micro-ops always go to queue A and
+divides to queue B.
+
+The early limit registers load in reset too, from the counts in their reset
+state, so the first cycle after reset has full limits. While reset is held
+no thread is eligible and nothing is taken.
 
 The reorder buffer, load ids and store ids are split by mode into one,
 two or four equal queues. Thread t's queue starts at t times the queue
@@ -235,7 +269,8 @@ valid and owner vectors are exported on ``kv_map_if``.
 The checkpoint store takes a snapshot command from RN2 on ``kv_ckpt_if``.
 In the following cycle it copies the registered valid vector of both
 classes, masked to entries owned by the thread, so the snapshot is the map
-after the group's write. The allocation state came with the reservation in TS.
+after the group's write. The allocation state arrives from RN1 a cycle after
+the reservation.
 
 In the restore cycle (``flush.kill[t].valid``), the store drives
 ``kv_map_if`` restore masks and values: for every entry owned by t, valid
@@ -285,8 +320,8 @@ Schedulers and wakeup
      - FP, FP to integer
      - S+3, divide on the late bus
 
-Dispatch steers multiply and integer-to-FP micro-ops to queue A and divide
-to queue B. TS decides the queue of ALU and branch micro-ops. Dispatch binds
+TS decides the queue of every micro-op, as described under Resources and
+counters. Dispatch binds
 an ALU micro-op to the port of its pair with fewer bound entries
 (``kv_iq_if.port_occ``), and every other micro-op to the only port that
 takes it. Loads alternate between ports 4 and 5 by the same rule. A

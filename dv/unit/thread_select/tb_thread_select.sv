@@ -733,6 +733,7 @@ module tb_thread_select;
   // Registered inputs of this cycle and the grant history, for the next cycle
   task automatic advance_model();
     prev.valid = 1;
+    after_reset = 0;
     capture_inputs();
     prev.hist = hist;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
@@ -811,6 +812,7 @@ module tb_thread_select;
     last_active = u_cfg_if.active;
     capture_inputs();
     prev.hist = hist;
+    after_reset = 1;
     m_lean_a = 0;
     m_lean_b = 0;
     for (int t = 0; t < NT; t++) m_phase[t] = 0;
@@ -895,7 +897,7 @@ module tb_thread_select;
       u_credit_if.sq_free[t] = SQ_ID_W'(tight ? rand_range(0, 3) : rand_range(0, size));
 
       // Free counts never drop by more than the previous grant
-      if (prev.valid && !u_flush_if.kill[t].valid) begin
+      if ((prev.valid || after_reset) && !u_flush_if.kill[t].valid) begin
         if (int'(u_credit_if.rob_free[t]) < prev.rob_free[t] - hist[0][t][R_ROB]) begin
           u_credit_if.rob_free[t] = ROB_COUNT_W'(prev.rob_free[t] - hist[0][t][R_ROB]);
         end

@@ -1,0 +1,1 @@
+tb_thread_select_ckpt.sv
