@@ -34,16 +34,16 @@ Failing tests
 - ``tb_reset_ports`` fails because nothing of an offer is taken in the
   first cycle after reset. The pre-pick queues of the free lists start
   empty and fill in that cycle, so a micro-op with a destination register
-  cannot be granted until the second cycle, and thread select's early
-  pool limits (``early_own_q``, ``early_pool_q``, ``pool_base_q``) hold
-  zero in that cycle as well. The interface specification (Clock and
-  reset) makes that cycle a normal one. Loading the queues with the lowest
-  free tags at reset and letting those limit registers take their next
-  values during reset makes the test pass in a trial on a copy of the
-  RTL, but the bounded proofs ``names`` and ``classes`` then ran out their
-  hour, because register-writing groups can start one cycle earlier and
-  every depth holds one more cycle of tag traffic. The fix waits for a
-  cheaper way to reach the same proof depth. The other half of the test,
+  cannot be granted until the second cycle. The interface specification
+  (Clock and reset) makes that cycle a normal one. Thread select's early
+  limit registers (``early_own_q``, ``early_pool_q``, ``regain_base_q``)
+  now load in reset, so only the pre-pick queues hold that cycle back.
+  Loading the queues with the lowest free tags at reset as well made the
+  test pass in a trial on a copy of the RTL, but the bounded proofs
+  ``names`` and ``classes`` then ran out their hour, because
+  register-writing groups can start one cycle earlier and every depth
+  holds one more cycle of tag traffic. The fix waits for a cheaper way to
+  reach the same proof depth. The other half of the test,
   valids and ``fe_take`` low in the first reset cycle, passes because every
   valid leaving the engine is masked by ``rst_n``.
 
@@ -78,15 +78,11 @@ Timing and layout
   keys, with the grant outputs at -133.7 ps and the checkpoint reservation
   at -156.8 ps. Its figures moved by up to 226 ps between runs of nearly
   equal logic, so one run does not rank two versions of it.
-- Thread select steers ALU and branch micro-ops from the queue free counts
-  of the cycle through a serial balance over the six slots, and that
-  balance is the deepest start of its cycle. Flopping the balance was
-  tried and changed no limit, but it moved where the branches of
-  ``tb_queue_full_recovery`` were steered, and the test then saw no double
-  recovery, so it was not kept. A five-bit balance in place of the
-  14-bit one was tried in unit synthesis only, where the path still missed
-  by 94.0 ps (60 levels). Prefix counts found for every start balance and
-  selected by it have not been tried.
+- The synthesis figures above predate two changes to thread select, which
+  have not been synthesized since: ALU and branch micro-ops are steered
+  from flopped state instead of a serial balance over the six slots, and
+  reorder buffer, load and store ids and the checkpoint's allocation state
+  are formed in RN1 instead of TS.
 - The layout of the reduced build (``make pnr``) fails, after its second
   attempt. The layout of commit c3e5c03 had, after global routing, a worst
   setup slack of -608.5 ps at WC (3,230 violations) and 66,533 hold

@@ -21,6 +21,9 @@ module kv_thread_select_chk
     input logic     [$clog2(PREPICK_DEPTH+1)-1:0]                  fp_prepick,
     input logic     [                        1:0]                  alloc_valid,
     input ckpt_id_t [                        1:0]                  alloc_id,
+    input ckpt_id_t [                        1:0]                  free_id,
+    input logic     [                        1:0]                  state_valid,
+    input ckpt_id_t [                        1:0]                  state_id,
     input ts_slot_t [                  WIDTH-1:0]                  slot,
     input tmask_t                                                  recover,
     input tmask_t                                                  eligible,
@@ -152,6 +155,28 @@ module kv_thread_select_chk
     end
   end
 
+  // Checkpoints are reserved only on offered ids, and RN1 sends the state
+  // of each reservation in the next cycle under the same id
+  for (genvar p = 0; p < 2; p++) begin : g_ckpt
+    a_ckpt_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[p] |-> (alloc_id[p] == free_id[0]) || (alloc_id[p] == free_id[1]))
+    else $error("thread select: checkpoint %0d reserved without being offered", alloc_id[p]);
+
+    a_ckpt_state :
+    assert property (@(posedge clk) disable iff (!rst_n) state_valid[p] |-> $past(
+        alloc_valid[p]
+    ) && (state_id[p] == $past(
+        alloc_id[p]
+    )))
+    else $error("thread select: RN1 checkpoint state %0d without its reservation", p);
+  end
+
+  // Nothing is taken while reset is held
+  a_reset_take :
+  assert property (@(posedge clk) !rst_n |-> fe_take == '0)
+  else $error("thread select: micro-ops taken in reset");
+
   for (genvar s = 0; s < WIDTH; s++) begin : g_slot
     a_steer :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,6 +208,9 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .fp_prepick(fp_fl.prepick_count),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
+    .free_id(ckpt.free_id),
+    .state_valid(ckpt.alloc_state_valid),
+    .state_id(ckpt.alloc_state_id),
     .slot(ts_out.slot),
     .recover(recover),
     .eligible(eligible),
