@@ -1020,8 +1020,8 @@ module tb_ctrl_apb;
   endtask
 
   // Places the event that wraps a counter in the cycle before the access
-  // phase of its read (a stall in the access cycle itself, since a stall
-  // counts in the cycle it is shown), so that the read returns the wrapped
+  // phase of its read (a stall or a commit in the access cycle itself, since
+  // those count in the cycle they are shown), so that the read returns the wrapped
   // sum while the register still holds the old value.
   task automatic wrap_in_read(input addr_t addr, input int t, input int c);
     data_t data;
@@ -1058,7 +1058,7 @@ module tb_ctrl_apb;
     @(negedge clk);
     release_presets();
     if (kind == P_CYCLES) @(negedge clk);
-    if (kind != P_STALL) drive_one_event(kind, t, c);
+    if (!(kind inside {P_STALL, P_COMMITTED})) drive_one_event(kind, t, c);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1066,7 +1066,7 @@ module tb_ctrl_apb;
 
     @(negedge clk);
     zero_events();
-    if (kind == P_STALL) drive_one_event(kind, t, c);
+    if (kind inside {P_STALL, P_COMMITTED}) drive_one_event(kind, t, c);
     penable = 1'b1;
 
     @(negedge clk);
