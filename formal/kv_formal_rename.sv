@@ -311,6 +311,20 @@ module kv_formal_rename
     end
   end
 
+  // RN1 sends the allocation state of a reservation one cycle later
+  logic     [1:0] state_valid_q;
+  ckpt_id_t [1:0] state_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_valid_q <= '0;
+      state_id_q <= '0;
+    end else begin
+      state_valid_q <= u_ckpt_if.alloc_valid;
+      state_id_q <= u_ckpt_if.alloc_id;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       u_ckpt_if.alloc_valid[k] = part_ckpt[k] && rst_n;
@@ -318,6 +332,8 @@ module kv_formal_rename
       u_ckpt_if.alloc_tid[k] = part_tid[k];
       u_ckpt_if.alloc_rob[k] =
           rob_of(part_tid[k], tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1);
+      u_ckpt_if.alloc_state_valid[k] = state_valid_q[k];
+      u_ckpt_if.alloc_state_id[k] = state_id_q[k];
       u_ckpt_if.alloc_state[k] = group_state[k];
     end
   end
