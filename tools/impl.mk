@@ -38,7 +38,7 @@ define GATESYN_CHECK
 	@cat $(1)/summary.txt
 endef
 
-.PHONY: synth pnr pnr-synth pnr-layout pnr-equivalence pnr-check
+.PHONY: synth pnr-synth
 
 # FULL-SIZE SYNTHESIS
 SYNTH_DIR := $(IMPL_DIR)/synth
@@ -53,129 +53,35 @@ synth:
 	@wns=$$(awk '$$1 == "wns_ps" {print $$2}' $(SYNTH_DIR)/summary.txt); \
 	awk -v slack=$$wns 'BEGIN {exit !(slack >= 0)}' || { echo "synthesis: setup slack $$wns ps at 2778 ps"; exit 1; }
 
-# PLACE AND ROUTE
-# The layout runs on the reduced build (KV_CFG_PNR) through the stock flow.
-# Synthesis and the reference of the equivalence check read one copy of the
-# RTL, so edits made while the layout runs cannot part them.
+# FLAT SYNTHESIS OF THE REDUCED BUILD
+# The paths between units are timed here, with the wire estimate of
+# synthesis. The netlist is also the one of the gate-level runs. The layout
+# is made unit by unit below.
 PNR_DIR     := $(IMPL_DIR)/pnr
 PNR_RTL_LIST = $(PNR_DIR)/$(RTL_PNR_LIST)
-PNR_NETLIST := $(PNR_DIR)/synth/$(IMPL_TOP).v
-PNR_EQ_DIR  := $(PNR_DIR)/equivalence
-FLOW_WORK   := $(PNR_DIR)/flow
-FLOW_RESULTS = $(FLOW_WORK)/results/asap7/$(IMPL_TOP)/base
-FLOW_REPORTS = $(FLOW_WORK)/reports/asap7/$(IMPL_TOP)/base
-# The hook after the netlist is read keeps the virtual clock of the ports
-# aligned with the clock tree, which the stock scripts do not do.
-FLOW_MAKE    = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(FLOW_WORK) \
-  OPENROAD_EXE=/usr/local/bin/laypnr SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(IMPL_THREADS) \
-  POST_SYNTH_TCL=$(CURDIR)/tools/align_clocks.tcl
 
-# The stages guide the equivalence check from the RTL to the netlist.
-define PNR_SYNTH_STEPS
-	rm -rf $(PNR_DIR)/rtl $(PNR_DIR)/synth $(PNR_EQ_DIR) && mkdir -p $(PNR_DIR)/synth $(PNR_EQ_DIR)/in
+pnr-synth:
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
 	cp -r rtl $(PNR_DIR)/rtl
-	gatesyn ref --top $(IMPL_TOP) --ignore-assertions --threads $(IMPL_THREADS) \
-	  --findings $(PNR_EQ_DIR)/in/ref.found -o $(PNR_EQ_DIR)/in/ref.v -F $(PNR_RTL_LIST) \
-	  > $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
 	@start=$$(date +%s); \
-	$(call GATESYN_RUN,$(PNR_RTL_LIST),$(PNR_DIR)/synth,-stages $(PNR_EQ_DIR)/in/stages) \
-	  > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
+	$(call GATESYN_RUN,$(PNR_RTL_LIST),$(PNR_DIR)/synth) > $(PNR_DIR)/synth/synth.log 2>&1; status=$$?; \
 	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/synth/summary.txt; \
 	if [ $$status -ne 0 ]; then tail -20 $(PNR_DIR)/synth/synth.log; echo "synthesis: exit $$status"; exit 1; fi
 	$(call GATESYN_CHECK,$(PNR_DIR)/synth)
-endef
 
-define PNR_LAYOUT_STEPS
-	test -s $(PNR_NETLIST)
-	rm -rf $(FLOW_WORK) && mkdir -p $(FLOW_WORK)
-	@start=$$(date +%s); \
-	$(FLOW_MAKE) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
-	echo "run_time_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/layout_time.txt; \
-	if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/flow.log; echo "layout: exit $$status"; exit 1; fi
-	cp $(FLOW_REPORTS)/signoff.txt $(PNR_DIR)/signoff.txt
-	cat $(PNR_DIR)/layout_time.txt >> $(PNR_DIR)/signoff.txt
-endef
-
-# The routed netlist is checked unless PNR_EQ_NETLIST names another, such as
-# the synthesized one. eqcheck refuses inputs in its working folder, so they
-# lie one folder below it.
-PNR_EQ_NETLIST ?= $(FLOW_RESULTS)/6_final.v
-
-# Job lines shared by the flat and the unit checks
-EQUIV_JOB_COMMON = echo "verilog_design1_top: '$(IMPL_TOP)'"; \
-  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
-  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
-  echo "mode: replace"; \
-  echo "golden_x: dont_care"; \
-  echo "coarse_cells: true"; \
-  echo "clock: ['clk']"; \
-  echo "reset: {rst_n: 0}"; \
-  echo "reset_cycles: 2";
-
-define PNR_EQUIVALENCE_STEPS
-	test -s $(PNR_EQ_NETLIST)
-	test -d $(PNR_EQ_DIR)/in/stages
-	test -s $(PNR_EQ_DIR)/in/ref.v
-	rm -f $(PNR_EQ_DIR)/in/netlist.v $(PNR_EQ_DIR)/job.yaml
-	cp $(PNR_EQ_NETLIST) $(PNR_EQ_DIR)/in/netlist.v
-	@{ \
-	  echo "input_paths: ['in/ref.v', 'in/netlist.v']"; \
-	  $(EQUIV_JOB_COMMON) \
-	  echo "hints: ['in/stages']"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "budget_wall_s: 5400"; \
-	  echo "budget_rss_gb: 8"; \
-	  echo "threads: $(IMPL_THREADS)"; \
-	} > $(PNR_EQ_DIR)/job.yaml
-	@start=$$(date +%s); \
-	cd $(PNR_EQ_DIR) && eqcheck --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-	echo "run_time_s $$(( $$(date +%s) - start ))" > $(PNR_EQ_DIR)/time.txt; \
-	tail -5 $(PNR_EQ_DIR)/eqcheck.log; \
-	if [ $$status -ne 0 ]; then echo "equivalence: exit $$status, not proved"; exit 1; fi
-endef
-
-define PNR_CHECK_STEPS
-	@test -s $(PNR_DIR)/signoff.txt || { echo "layout: no signoff figures"; exit 1; }
-	@for key in cells area_um2 setup_wns_ps setup_tns_ps hold_wns_ps hold_tns_ps routed drc_markers run_time_s verdict; do \
-	  grep -q "^$$key " $(PNR_DIR)/signoff.txt || { echo "layout: no $$key in signoff.txt"; exit 1; }; \
-	done
-	@for corner in WC BC; do \
-	  grep -q "^setup_wns_ps $$corner " $(PNR_DIR)/signoff.txt || { echo "layout: no $$corner corner"; exit 1; }; \
-	done
-	@cat $(PNR_DIR)/signoff.txt
-	@grep -q '^verdict pass$$' $(PNR_DIR)/signoff.txt || { echo "layout: signoff failed"; exit 1; }
-endef
-
-pnr:
-	$(PNR_SYNTH_STEPS)
-	$(PNR_LAYOUT_STEPS)
-	$(PNR_EQUIVALENCE_STEPS)
-	$(PNR_CHECK_STEPS)
-
-pnr-synth:
-	$(PNR_SYNTH_STEPS)
-
-pnr-layout:
-	$(PNR_LAYOUT_STEPS)
-
-pnr-equivalence:
-	$(PNR_EQUIVALENCE_STEPS)
-
-pnr-check:
-	$(PNR_CHECK_STEPS)
-
-# UNIT EQUIVALENCE
+# UNITS
 # The reduced build is synthesized with every unit instance of kv_engine kept
-# as a module, and each unit module is proved in its place: the reference is
-# the engine with every other unit as a black box, the netlist is the
-# engine's own module with the unit's module and the same boxes. The check
-# named glue takes the engine's own logic with every unit boxed.
+# as a module, with the ports of its text and nothing optimized across them.
+# Each unit instance is laid out alone from that netlist, and each unit
+# module is proved in its place: the reference is the engine with every
+# other unit as a black box, the netlist is the engine's own module with the
+# unit's module and the same boxes. The check named glue takes the engine's
+# own logic with every unit boxed.
 # UNITS_SYNTH=apart synthesizes the engine once for each unit instead, with
 # that unit kept and the others boxed, for less memory. Each such run has
 # its own copy of the engine's logic, so that copy is proved as well, and
 # the glue run's engine module and the unit modules are then joined into
-# one netlist.
+# one netlist. The layout takes whole mode only.
 # The checks take no hints, because the stages of a run describe its whole
 # flattened design, and on the reorder buffer they made the check slower.
 UNITS_DIR      := $(IMPL_DIR)/units
@@ -188,21 +94,33 @@ UNIT_WALL_S    ?= 1800
 UNIT_RSS_GB    ?= 6
 UNIT_NETLIST    = python3 $(CURDIR)/tools/unit_netlist.py
 UNIT_MODULES   ?= $(shell $(UNIT_NETLIST) units rtl/$(IMPL_TOP).sv rtl --modules | sort -u)
+UNIT_INSTANCES ?= $(shell $(UNIT_NETLIST) units rtl/$(IMPL_TOP).sv rtl | cut -d' ' -f2)
 UNIT_RESULTS    = $(addprefix $(UNITS_DIR)/check/,$(addsuffix /result.txt,glue $(UNIT_MODULES)))
 ifeq ($(UNITS_SYNTH),apart)
 UNIT_RESULTS   += $(addprefix $(UNITS_DIR)/check/,$(addsuffix /glue/result.txt,$(UNIT_MODULES)))
 UNIT_OWN_GLUE  := --own-glue
 endif
 
+# Layout of one unit instance: UNIT=u_rob
+LAYOUT_DIR     := $(UNITS_DIR)/layout
+LAYOUT_JOBS    ?= 2
+LAYOUT_THREADS ?= 4
+LAYOUT_CAP_MB  ?= 8192
+LAYOUT_LARGE   ?= 150000
+UNIT           ?= u_flush_ctrl
+
+# Equivalence of the routed units, in the engine module of the synthesis
+ROUTED_DIR     := $(UNITS_DIR)/routed
+ROUTED_NETLIST := $(ROUTED_DIR)/$(IMPL_TOP).v
+
+.PHONY: pnr pnr-synth-units pnr-layout-units pnr-layout-unit pnr-equivalence-routed pnr-report
 .PHONY: pnr-equivalence-units pnr-equivalence-units-check
 .PRECIOUS: $(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v
 
-pnr-equivalence-units:
-	@test "$(UNITS_SYNTH)" = whole -o "$(UNITS_SYNTH)" = apart || { echo "UNITS_SYNTH is whole or apart"; exit 1; }
-	@test "$(UNIT_RSS_GB)" -le 6 || { echo "UNIT_RSS_GB is at most 6"; exit 1; }
+# One synthesis of the reduced build that keeps every unit as a module
+define UNITS_SYNTH_STEPS
 	rm -rf $(UNITS_DIR) && mkdir -p $(UNITS_DIR)/synth $(UNITS_DIR)/check
 	cp -r rtl $(UNITS_DIR)/rtl
-ifeq ($(UNITS_SYNTH),whole)
 	@start=$$(date +%s); \
 	$(call GATESYN_RUN,$(UNITS_RTL_LIST),$(UNITS_DIR)/synth,$(foreach module,$(UNIT_MODULES),-keep $(module))) \
 	  > $(UNITS_DIR)/synth/synth.log 2>&1; status=$$?; \
@@ -211,6 +129,77 @@ ifeq ($(UNITS_SYNTH),whole)
 	test -s $(UNITS_NETLIST)
 	@grep -h 'FLOW-040' $(UNITS_DIR)/synth/synth.log
 	@grep -v '^path ' $(UNITS_DIR)/synth/summary.txt
+endef
+
+# PLACE AND ROUTE
+# Synthesis keeps the units, every unit is laid out (the large ones alone),
+# the routed units are proved in the engine, and the report reader fails on
+# any miss, missing figure or unproved unit. A failed step does not stop the
+# others, so that the table shows every unit.
+pnr:
+	$(UNITS_SYNTH_STEPS)
+	-$(MAKE) --no-print-directory pnr-layout-units
+	-$(MAKE) --no-print-directory pnr-equivalence-routed
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-synth-units:
+	$(UNITS_SYNTH_STEPS)
+
+pnr-layout-units:
+	test -s $(UNITS_NETLIST)
+	$(UNIT_NETLIST) sizes $(UNITS_NETLIST) --top $(IMPL_TOP) > $(UNITS_DIR)/sizes.txt
+	@small=$$(awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}' $(UNITS_DIR)/sizes.txt); \
+	large=$$(awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}' $(UNITS_DIR)/sizes.txt); \
+	$(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; \
+	$(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; \
+	[ $$first -eq 0 ] && [ $$second -eq 0 ]
+
+pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
+
+# The flow runs under a memory cap, and its figures are copied out only if
+# it came to its end. Whether they pass is for the report. The flow gets no
+# make options from here, because with jobs of make it looks for the SDC of
+# a step before the step has written it.
+$(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(wildcard $(CURDIR)/syn/*.mk $(CURDIR)/syn/*.sdc $(CURDIR)/syn/*.tcl)
+	rm -rf $(@D) && mkdir -p $(@D)/in
+	$(UNIT_NETLIST) extract $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/in/unit.v > $(@D)/module.txt
+	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/ports.txt > /dev/null
+	@start=$$(date +%s); \
+	python3 $(CURDIR)/syn/run_capped.py --cap-mb $(LAYOUT_CAP_MB) --peak $(@D)/peak_mb.txt -- \
+	  /usr/bin/time -v -o $(@D)/time.txt \
+	  env -u MAKEFLAGS -u MFLAGS make --no-print-directory -C $(@D) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(@D)/flow OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(LAYOUT_THREADS) \
+	  SYNTH_NETLIST_FILES=$(@D)/in/unit.v UNIT=$* UNIT_MODULE=$$(cat $(@D)/module.txt) UNIT_PORTS=$(@D)/ports.txt \
+	  finish > $(@D)/flow.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -ne 0 ]; then tail -20 $(@D)/flow.log; echo "layout $*: exit $$status after $$seconds s"; exit 1; fi; \
+	{ cat $(@D)/flow/reports/asap7/$*/base/signoff.txt; \
+	  echo "run_time_s $$seconds"; \
+	  echo "peak_mb $$(cat $(@D)/peak_mb.txt)"; } > $@.part && mv $@.part $@
+	@cat $@
+
+pnr-equivalence-routed:
+	test -s $(UNITS_NETLIST)
+	rm -rf $(ROUTED_DIR) && mkdir -p $(ROUTED_DIR)/check
+	$(UNIT_NETLIST) routed $(UNITS_NETLIST) --top $(IMPL_TOP) --layouts $(LAYOUT_DIR) \
+	  --output $(ROUTED_NETLIST) --modules $(ROUTED_DIR)/modules.txt
+	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) \
+	  $$(for module in glue $$(cat $(ROUTED_DIR)/modules.txt); do echo $(ROUTED_DIR)/check/$$module/result.txt; done)
+	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(ROUTED_DIR)/check
+
+pnr-report:
+	python3 $(CURDIR)/tools/pnr_report.py --sizes $(UNITS_DIR)/sizes.txt --layouts $(LAYOUT_DIR) \
+	  --proofs $(ROUTED_DIR)/check/units.txt --output $(UNITS_DIR)/pnr.txt
+
+# UNIT EQUIVALENCE OF THE SYNTHESIS
+pnr-equivalence-units:
+	@test "$(UNITS_SYNTH)" = whole -o "$(UNITS_SYNTH)" = apart || { echo "UNITS_SYNTH is whole or apart"; exit 1; }
+	@test "$(UNIT_RSS_GB)" -le 6 || { echo "UNIT_RSS_GB is at most 6"; exit 1; }
+ifeq ($(UNITS_SYNTH),whole)
+	$(UNITS_SYNTH_STEPS)
+else
+	rm -rf $(UNITS_DIR) && mkdir -p $(UNITS_DIR)/synth $(UNITS_DIR)/check
+	cp -r rtl $(UNITS_DIR)/rtl
 endif
 	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) UNIT_MODULES="$(UNIT_MODULES)" \
 	  $(UNIT_RESULTS)
@@ -223,6 +212,17 @@ endif
 
 pnr-equivalence-units-check:
 	$(UNIT_NETLIST) report $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl $(UNITS_DIR)/check $(UNIT_OWN_GLUE)
+
+# Job lines shared by every check
+EQUIV_JOB_COMMON = echo "verilog_design1_top: '$(IMPL_TOP)'"; \
+  echo "verilog_design2_top: '$(IMPL_TOP)'"; \
+  echo "liberty_files: [$(ASAP7_LIB_LIST)]"; \
+  echo "mode: replace"; \
+  echo "golden_x: dont_care"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "reset: {rst_n: 0}"; \
+  echo "reset_cycles: 2";
 
 # Reference in folder $(1) with the units $(2) as black boxes
 define UNIT_REFERENCE
@@ -288,3 +288,8 @@ $(UNITS_DIR)/check/%/result.txt:
 	$(call UNIT_SLICE,$(@D),$*,$(UNITS_NETLIST))
 	$(call UNIT_CHECK,$(@D))
 endif
+
+$(ROUTED_DIR)/check/%/result.txt:
+	$(call UNIT_REFERENCE,$(@D),$(filter-out $*,$(UNIT_MODULES)))
+	$(call UNIT_SLICE,$(@D),$*,$(ROUTED_NETLIST))
+	$(call UNIT_CHECK,$(@D))

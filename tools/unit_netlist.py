@@ -76,6 +76,244 @@ def instances(text):
     return found
 
 
+# PORT TABLE OF A UNIT
+TOKEN = re.compile(r"(\\\S+)\s*(\[\s*(\d+)\s*(?::\s*(\d+)\s*)?\])?|([A-Za-z_][\w$]*)\s*(\[\s*(\d+)\s*(?::\s*(\d+)\s*)?\])?|\d*'[bhdo][0-9a-fA-FxXzZ_]+")
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire)\s*(?:\[\s*(\d+)\s*:\s*(\d+)\s*\])?\s*(.*)$", re.S)
+CONNECTION = re.compile(r"\.(\\\S+|[A-Za-z_][\w$]*)\s*\((.*?)\)\s*(?=,\s*\.|$)", re.S)
+CELL_OUTPUTS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
+
+
+def plain(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def statements(text):
+    body = text.split(";", 1)[1] if text.startswith("module") else text
+    return [statement.strip() for statement in body.split(";") if statement.strip()]
+
+
+def module_declarations(text):
+    """Direction and bit list of every declared name of a module."""
+    found = {}
+    for statement in statements(text):
+        match = DECLARATION.match(statement)
+        if not match:
+            continue
+        kind, high, low, names = match.groups()
+        if high is None:
+            bits = [None]
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            bits = list(range(int(high), int(low) - step, -step))
+        for name in re.findall(r"\\\S+|[A-Za-z_][\w$]*", names):
+            found[plain(name)] = (kind, bits)
+    return found
+
+
+def expression_bits(expression, declared):
+    bits = []
+    for match in TOKEN.finditer(expression):
+        name = match.group(1) or match.group(5)
+        if name is None:
+            continue
+        name = plain(name)
+        high = match.group(3) or match.group(7)
+        low = match.group(4) or match.group(8)
+        if high is None:
+            widths = declared.get(name, (None, [None]))[1]
+            bits += [f"{name}[{bit}]" if bit is not None else name for bit in widths]
+        elif low is None:
+            bits.append(f"{name}[{high}]")
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            bits += [f"{name}[{bit}]" for bit in range(int(high), int(low) - step, -step)]
+    return bits
+
+
+def read_declarations(path, top):
+    """Text of the top module and the declarations of every other module."""
+    top_text = None
+    headers = {}
+    name = None
+    lines = []
+    declaring = False
+    with open(path) as netlist:
+        for line in netlist:
+            if name is None:
+                match = MODULE_START.match(line)
+                if match:
+                    name = match.group(1)
+                    lines = [line] if name == top else []
+                continue
+            if line.startswith("endmodule"):
+                if name == top:
+                    top_text = "".join(lines)
+                else:
+                    headers[name] = module_declarations("".join(lines))
+                name = None
+                continue
+            if name != top and not declaring:
+                declaring = re.match(r"^\s*(input|output|inout)\b", line) is not None
+            if name == top or declaring:
+                lines.append(line)
+                declaring = declaring and not line.rstrip().endswith(";")
+    if top_text is None:
+        fail(f"{path}: no module {top}")
+    return top_text, headers
+
+
+def command_ports(args):
+    top_text, headers = read_declarations(args.netlist, args.top)
+    declared = module_declarations(top_text)
+    drivers = {}
+    loads = {}
+    units = {}
+    cells = {}
+
+    for name, (kind, bits) in declared.items():
+        for bit in bits:
+            node = f"{name}[{bit}]" if bit is not None else name
+            if kind == "input":
+                drivers.setdefault(node, []).append(("engine", name))
+            elif kind == "output":
+                loads.setdefault(node, []).append(("engine", name))
+
+    for statement in statements(top_text):
+        if statement.startswith("assign"):
+            target, source = statement[len("assign"):].split("=", 1)
+            for sink, origin in zip(expression_bits(target, declared), expression_bits(source, declared)):
+                drivers.setdefault(sink, []).append(("net", origin))
+                loads.setdefault(origin, []).append(("net", sink))
+            continue
+        match = INSTANCE.match(statement)
+        if not match or match.group(1) in KEYWORDS:
+            continue
+        module, instance = match.group(1), plain(match.group(2))
+        pins = CONNECTION.findall(statement[match.end() - 1:].strip()[1:].rsplit(")", 1)[0])
+        if module in headers and headers[module] and instance.startswith("u_"):
+            units[instance] = (module, pins)
+            for pin, expression in pins:
+                direction = headers[module].get(plain(pin), ("input", None))[0]
+                for bit in expression_bits(expression, declared):
+                    table = drivers if direction == "output" else loads
+                    table.setdefault(bit, []).append(("unit", instance))
+        else:
+            cells[instance] = pins
+            outputs = [bit for pin, expression in pins if plain(pin) in CELL_OUTPUTS
+                       for bit in expression_bits(expression, declared)]
+            inputs = [bit for pin, expression in pins if plain(pin) not in CELL_OUTPUTS
+                      for bit in expression_bits(expression, declared)]
+            for bit in outputs:
+                drivers.setdefault(bit, []).append(("cells", inputs))
+            for bit in inputs:
+                loads.setdefault(bit, []).append(("cells", outputs))
+
+    if args.unit not in units:
+        fail(f"{args.unit} is not kept as a module in {args.netlist}")
+    module, pins = units[args.unit]
+
+    def ends(bit, table, seen):
+        if bit in seen:
+            return set()
+        seen.add(bit)
+        found = set()
+        for kind, item in table.get(bit, []):
+            if kind == "engine":
+                found.add(f"engine:{item}")
+            elif kind == "unit":
+                if item != args.unit:
+                    found.add(f"unit:{item}")
+            elif kind == "net":
+                found |= ends(item, table, seen)
+            else:
+                for other in item:
+                    found |= ends(other, table, seen)
+        return found
+
+    connected = {plain(pin): expression for pin, expression in pins}
+    rows = []
+    for port, (direction, _) in headers[module].items():
+        if direction not in ("input", "output"):
+            continue
+        peers = set()
+        for bit in expression_bits(connected.get(port, ""), declared):
+            peers |= ends(bit, drivers if direction == "input" else loads, set())
+        rows.append(" ".join([f"{{{port}}}", direction] + sorted(peers)))
+    with open(args.output, "w") as output:
+        output.write("\n".join(rows) + "\n")
+    print(module)
+
+
+def command_extract(args):
+    """The unit's own module alone, as the netlist of its layout."""
+    top_text, _ = read_declarations(args.netlist, args.top)
+    for line in top_text.splitlines():
+        match = INSTANCE.match(line)
+        if match and plain(match.group(2)) == args.unit:
+            module = match.group(1)
+            break
+    else:
+        fail(f"{args.unit} is not an instance of {args.top} in {args.netlist}")
+    texts, _ = read_modules(args.netlist, lambda name: name == module)
+    if module not in texts:
+        fail(f"{args.netlist}: no module {module}")
+    pathlib.Path(args.output).write_text(texts[module])
+    print(module)
+
+
+def unit_instances(path, top):
+    """Module of every unit instance of the top, from the netlist."""
+    top_text, _ = read_declarations(path, top)
+    found = {}
+    for statement in statements(top_text):
+        match = INSTANCE.match(statement)
+        if match and match.group(1) not in KEYWORDS and plain(match.group(2)).startswith("u_"):
+            found[plain(match.group(2))] = match.group(1)
+    return found
+
+
+def command_sizes(args):
+    modules = unit_instances(args.netlist, args.top)
+    _, cells = read_modules(args.netlist, lambda name: False)
+    for instance, module in sorted(modules.items()):
+        if module not in cells:
+            fail(f"{instance} ({module}) is not kept as a module in {args.netlist}")
+        print(f"{instance} {cells[module]}")
+
+
+def command_routed(args):
+    """The engine module of the synthesis with every unit module that a layout routed.
+
+    A module whose instances are not all routed keeps its synthesized text, and
+    only the modules routed for every instance are listed for the proofs.
+    """
+    modules = unit_instances(args.netlist, args.top)
+    texts, _ = read_modules(args.netlist, lambda name: True)
+    routed = {}
+    for instance, module in sorted(modules.items()):
+        final = pathlib.Path(args.layouts) / instance / "flow" / "results" / "asap7" / instance / "base" / "6_final.v"
+        signoff = pathlib.Path(args.layouts) / instance / "signoff.txt"
+        if not final.is_file() or not signoff.is_file():
+            routed.setdefault(module, False)
+            continue
+        layout_texts, _ = read_modules(final, lambda name: True)
+        if set(layout_texts) != {module}:
+            fail(f"{final} holds {sorted(layout_texts)}, not {module} alone")
+        if routed.get(module) and texts[module] != layout_texts[module]:
+            fail(f"{module} is laid out twice with different results")
+        texts[module] = layout_texts[module]
+        routed.setdefault(module, True)
+    whole = {base_name(module) for module, done in routed.items() if done}
+    whole -= {base_name(module) for module, done in routed.items() if not done}
+    with open(args.output, "w") as output:
+        output.write(texts.pop(args.top))
+        for text in texts.values():
+            output.write(text)
+    pathlib.Path(args.modules).write_text("".join(f"{module}\n" for module in sorted(whole)))
+    for module, done in sorted(routed.items()):
+        print(f"{module} {'routed' if done else 'synthesized'}")
+
+
 def command_units(args):
     for module, instance in source_units(args.top_file, args.source_dir):
         print(module if args.modules else f"{module} {instance}")
@@ -235,6 +473,29 @@ def main():
     joiner.add_argument("--output", required=True)
     joiner.add_argument("units", nargs="+")
 
+    ports = sub.add_parser("ports")
+    ports.add_argument("netlist")
+    ports.add_argument("--top", required=True)
+    ports.add_argument("--unit", required=True)
+    ports.add_argument("--output", required=True)
+
+    extract = sub.add_parser("extract")
+    extract.add_argument("netlist")
+    extract.add_argument("--top", required=True)
+    extract.add_argument("--unit", required=True)
+    extract.add_argument("--output", required=True)
+
+    sizes = sub.add_parser("sizes")
+    sizes.add_argument("netlist")
+    sizes.add_argument("--top", required=True)
+
+    routed = sub.add_parser("routed")
+    routed.add_argument("netlist")
+    routed.add_argument("--top", required=True)
+    routed.add_argument("--layouts", required=True)
+    routed.add_argument("--output", required=True)
+    routed.add_argument("--modules", required=True)
+
     report = sub.add_parser("report")
     report.add_argument("top_file")
     report.add_argument("source_dir")
@@ -248,6 +509,14 @@ def main():
         command_slice(args)
     elif args.command == "join":
         command_join(args)
+    elif args.command == "ports":
+        command_ports(args)
+    elif args.command == "extract":
+        command_extract(args)
+    elif args.command == "sizes":
+        command_sizes(args)
+    elif args.command == "routed":
+        command_routed(args)
     else:
         sys.exit(command_report(args))
 

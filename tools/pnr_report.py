@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Table of the unit layouts and their proofs, failing on any miss or missing figure."""
+
+import argparse
+import pathlib
+import sys
+
+KEYS = ["cells", "area_um2", "utilization_pct", "nets", "routed_nets", "drc_markers", "run_time_s", "peak_mb",
+        "verdict"] + [f"{kind}_wns_ps {corner}" for kind in ("setup", "hold") for corner in ("WC", "BC")]
+
+
+def read_signoff(path):
+    figures = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2:
+            figures[words[0]] = words[1]
+        elif len(words) == 3 and words[0].endswith("_ps"):
+            figures[f"{words[0]} {words[1]}"] = words[2]
+    return figures
+
+
+def read_proofs(path):
+    """Exit status of the check of each unit instance; eqcheck passes only on 0."""
+    proofs = {}
+    if not path.is_file():
+        return proofs
+    for line in path.read_text().splitlines()[1:]:
+        words = line.split()
+        if len(words) >= 8 and words[0] != "glue":
+            proofs[words[1]] = "proved" if words[4] == "0" else f"exit {words[4]}"
+    return proofs
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sizes", required=True)
+    parser.add_argument("--layouts", required=True)
+    parser.add_argument("--proofs", required=True)
+    parser.add_argument("--output", required=True)
+    args = parser.parse_args()
+
+    sizes = pathlib.Path(args.sizes)
+    if not sizes.is_file():
+        print(f"pnr: no unit list {sizes}")
+        return 1
+    instances = [line.split()[0] for line in sizes.read_text().splitlines() if line.strip()]
+    proofs = read_proofs(pathlib.Path(args.proofs))
+    glue = pathlib.Path(args.proofs).parent / "glue" / "result.txt"
+    glue_proved = glue.is_file() and glue.read_text().split()[:1] == ["0"]
+
+    header = ("unit cells area_um2 util_pct setup_wc setup_bc hold_wc hold_bc "
+              "drc routed_nets equivalence run_s peak_mb")
+    rows = [header]
+    misses = []
+    for instance in instances:
+        path = pathlib.Path(args.layouts) / instance / "signoff.txt"
+        proof = proofs.get(instance, "missing")
+        if proof != "proved":
+            misses.append(f"{instance}: equivalence {proof}")
+        if not path.is_file():
+            rows.append(f"{instance} unfinished - - - - - - - - - {proof} - -")
+            misses.append(f"{instance}: no layout figures")
+            continue
+        figures = read_signoff(path)
+        absent = [key for key in KEYS if key not in figures]
+        if absent:
+            misses.append(f"{instance}: no {', '.join(absent)}")
+        value = lambda key: figures.get(key, "-")
+        for kind in ("setup", "hold"):
+            for corner in ("WC", "BC"):
+                slack = figures.get(f"{kind}_wns_ps {corner}")
+                try:
+                    if float(slack) < 0:
+                        misses.append(f"{instance}: {kind} slack {slack} ps at {corner}")
+                except (TypeError, ValueError):
+                    pass
+        if value("drc_markers") != "0":
+            misses.append(f"{instance}: {value('drc_markers')} DRC markers")
+        if value("nets") != value("routed_nets") or value("nets") == "-":
+            misses.append(f"{instance}: {value('routed_nets')} of {value('nets')} nets routed")
+        if value("verdict") != "pass":
+            misses.append(f"{instance}: sign-off verdict {value('verdict')}")
+        rows.append(" ".join([
+            instance, value("cells"), value("area_um2"), value("utilization_pct"),
+            value("setup_wns_ps WC"), value("setup_wns_ps BC"), value("hold_wns_ps WC"), value("hold_wns_ps BC"),
+            value("drc_markers"), f"{value('routed_nets')}/{value('nets')}", proof,
+            value("run_time_s"), value("peak_mb")]))
+    if not glue_proved:
+        misses.append("glue: equivalence not proved")
+
+    text = "\n".join(rows) + "\n" + "".join(f"miss {miss}\n" for miss in misses)
+    pathlib.Path(args.output).write_text(text)
+    print(text, end="")
+    if misses:
+        print(f"pnr: {len(misses)} misses")
+        return 1
+    print("pnr: every unit routed, met at WC and BC, and proved")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
