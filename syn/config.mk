@@ -1,11 +1,13 @@
-export PLATFORM        = asap7
-export DESIGN_NAME     = kv_engine
-export DESIGN_NICKNAME = kv_engine
+export PLATFORM = asap7
 
-# NETLIST AND CONSTRAINTS
-# The netlist comes from the synthesis step of the build, which passes SYNTH_NETLIST_FILES.
-export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE      = $(dir $(DESIGN_CONFIG))kv_engine.sdc
+# UNIT
+# The reduced build is laid out unit by unit. UNIT names the instance of
+# kv_engine (u_rob) and UNIT_MODULE the module that synthesis kept for it,
+# whose netlist comes in as SYNTH_NETLIST_FILES.
+export DESIGN_NAME     = $(UNIT_MODULE)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(dir $(DESIGN_CONFIG))kv_unit.sdc
 
 # CORNERS
 export CORNER       = WC
@@ -14,19 +16,43 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 45
+# Units have thousands of ports, so pins go on two layers each way. Units
+# whose pins need more edge than their cells give a core get a lower
+# utilization, and the smallest a fixed die.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.55
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+ifneq ($(filter $(UNIT),u_ctrl_apb),)
+export DIE_AREA  = 0 0 40 40
+export CORE_AREA = 2 2 38 38
+else ifneq ($(filter $(UNIT),u_flush_ctrl),)
+export DIE_AREA  = 0 0 70 70
+export CORE_AREA = 2 2 68 68
+else ifneq ($(filter $(UNIT),u_dispatch),)
+export CORE_UTILIZATION = 30
+else ifneq ($(filter $(UNIT),u_thread_select),)
+export CORE_UTILIZATION = 40
+else
+export CORE_UTILIZATION = 50
+endif
 
 # PLACEMENT
-# Global placement is neither timing- nor routability-driven. With both on, the
-# reduced build (about 770,000 cells) was still in global placement after
-# 28 minutes and over 7.8 GB, which this machine cannot spare.
-export GPL_TIMING_DRIVEN = 0
+# Global placement is neither timing- nor routability-driven, to keep the
+# large units (register read, reorder buffer) within their share of memory
+# and time.
+export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
 # REPAIR
+# Hold is repaired with 10 ps to spare, for the change from estimated to
+# routed wires, and again after the clock tree with a higher buffer limit,
+# because every port of a unit needs its own hold delay and the small units
+# have more port bits than cells.
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
+
 # Incremental repair after global routing is skipped, because the router can
 # stop with DRT-9419 after it on a clock that is missed by far.
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -16,6 +16,9 @@ foreach inst [$block getInsts] {
 }
 puts $summary "cells $cells"
 puts $summary "area_um2 [format %.1f $area]"
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $micron / $micron}]
+puts $summary "utilization_pct [format %.1f [expr {100.0 * $area / $core_area}]]"
 
 # TIMING BY CORNER
 # Slacks come back in seconds and are written in picoseconds.
@@ -38,7 +41,18 @@ foreach corner $::env(CORNERS) {
 }
 
 # ROUTING
-set routed [design_is_routed]
+# A signal net with two pins or more must have a wire.
+set nets 0
+set routed_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+  incr nets
+  if {[$net getWire] ne "NULL"} { incr routed_nets }
+}
+puts $summary "nets $nets"
+puts $summary "routed_nets $routed_nets"
+set routed [expr {[design_is_routed] && $routed_nets == $nets}]
 puts $summary "routed $routed"
 if {!$routed} { set failed 1 }
 
