@@ -3,9 +3,9 @@ set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports clk]
 
 # The outside units' flops hang on the same clock tree as the engine's, so
-# port delays are given on a virtual clock of the same period whose latency
-# the layout aligns with the tree. On the real clock every input would launch
-# a whole tree latency early, and the input flops missed hold at both corners.
+# port delays are given on a virtual clock of the same period, which
+# synthesis times from the clock's edge at the registers. The unit layouts
+# take these delays through syn/kv_unit.sdc.
 create_clock -name core_clk_io -period $clock_period
 set_clock_uncertainty 100 [get_clocks {core_clk core_clk_io}]
 
