@@ -149,7 +149,7 @@ pnr-layout-units:
 	test -s $(UNITS_NETLIST)
 	$(UNIT_NETLIST) sizes $(UNITS_NETLIST) --top $(IMPL_TOP) > $(UNITS_DIR)/sizes.txt
 	@small=$$(awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}' $(UNITS_DIR)/sizes.txt); \
-	large=$$(awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}' $(UNITS_DIR)/sizes.txt); \
+	large=$$(sort -n -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
 	$(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; \
 	$(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; \
 	[ $$first -eq 0 ] && [ $$second -eq 0 ]
