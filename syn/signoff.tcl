@@ -40,6 +40,27 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/signoff_hold_$corner.txt
 }
 
+# SETUP BY KIND OF PATH
+# A path from an input to an output of a unit carries two shares of the
+# budget between units, so the paths that start or end at a register are
+# also given alone.
+foreach corner $::env(CORNERS) {
+  set kinds [dict create \
+    through [list [list -from [all_inputs] -to [all_outputs]]] \
+    registers [list [list -to [all_registers -data_pins]] \
+                    [list -from [all_registers -clock_pins] -to [all_outputs]]]]
+  dict for {kind searches} $kinds {
+    set worst {}
+    foreach search $searches {
+      foreach path [find_timing_paths {*}$search -path_delay max -corner $corner] {
+        set slack [get_property $path slack]
+        if {$worst eq {} || $slack < $worst} { set worst $slack }
+      }
+    }
+    puts $summary "setup_${kind}_ps $corner [expr {$worst eq {} ? {none} : [format %.1f $worst]}]"
+  }
+}
+
 # ROUTING
 # A signal net with two pins or more must have a wire.
 set nets 0
