@@ -50,7 +50,7 @@ def main():
     glue_proved = glue.is_file() and glue.read_text().split()[:1] == ["0"]
 
     header = ("unit cells area_um2 util_pct setup_wc setup_bc hold_wc hold_bc "
-              "drc routed_nets equivalence run_s peak_mb")
+              "drc routed_nets equivalence run_s peak_mb setup_registers_wc setup_registers_bc")
     rows = [header]
     misses = []
     for instance in instances:
@@ -59,7 +59,7 @@ def main():
         if proof != "proved":
             misses.append(f"{instance}: equivalence {proof}")
         if not path.is_file():
-            rows.append(f"{instance} unfinished - - - - - - - - - {proof} - -")
+            rows.append(f"{instance} unfinished - - - - - - - - - {proof} - - - -")
             misses.append(f"{instance}: no layout figures")
             continue
         figures = read_signoff(path)
@@ -85,7 +85,8 @@ def main():
             instance, value("cells"), value("area_um2"), value("utilization_pct"),
             value("setup_wns_ps WC"), value("setup_wns_ps BC"), value("hold_wns_ps WC"), value("hold_wns_ps BC"),
             value("drc_markers"), f"{value('routed_nets')}/{value('nets')}", proof,
-            value("run_time_s"), value("peak_mb")]))
+            value("run_time_s"), value("peak_mb"),
+            value("setup_registers_ps WC"), value("setup_registers_ps BC")]))
     if not glue_proved:
         misses.append("glue: equivalence not proved")
 
