@@ -59,7 +59,7 @@ def main():
         if proof != "proved":
             misses.append(f"{instance}: equivalence {proof}")
         if not path.is_file():
-            rows.append(f"{instance} unfinished - - - - - - - - - {proof} - - - -")
+            rows.append(f"{instance} unfinished - - - - - - - - {proof} - - - -")
             misses.append(f"{instance}: no layout figures")
             continue
         figures = read_signoff(path)
