@@ -3,7 +3,7 @@ Implementation
 
 The engine is implemented in ASAP7 with one core clock of 2,778 ps
 (360 MHz). We synthesize the product configuration to see its size and its
-worst paths, and we place and route the reduced configuration as one block.
+worst paths, and we place and route the reduced configuration unit by unit.
 Timing is judged at the slow corner in synthesis and at the slow (WC) and
 fast (BC) corners after routing. The tools that run each step, and their
 versions, are listed in ``tools/README.rst``, and their commands are in
@@ -20,32 +20,46 @@ Flow
      - what it does
    * - ``make synth``
      - product (``rtl/kv_engine.f``)
-     - synthesis at the slow corner, reports in ``build/impl/synth``
+     - flat synthesis at the slow corner, reports in ``build/impl/synth``
+   * - ``make pnr-synth``
+     - reduced (``rtl/kv_engine_pnr.f``)
+     - flat synthesis at the slow corner, reports and the netlist of
+       ``make gls`` in ``build/impl/pnr``
    * - ``make pnr``
-     - reduced (``rtl/kv_engine_pnr.f``)
-     - synthesis, layout through the stock OpenROAD-flow-scripts flow with
-       ``syn/config.mk``, then the equivalence check of the routed netlist
-       against the RTL, results in ``build/impl/pnr``
+     - reduced
+     - synthesis with the units of ``kv_engine`` kept as modules, layout of
+       every unit through the stock OpenROAD-flow-scripts flow with
+       ``syn/config.mk`` and ``syn/kv_unit.sdc``, the equivalence check of
+       every routed unit in its place in the engine, and the table of
+       results, all in ``build/impl/units``
    * - ``make pnr-equivalence-units``
-     - reduced (``rtl/kv_engine_pnr.f``)
-     - synthesis with the units of ``kv_engine`` kept as modules, then an
-       equivalence check of each unit in its place, results in
-       ``build/impl/units``
+     - reduced
+     - the same synthesis, then the equivalence check of each synthesized
+       unit in its place
 
 The steps of ``make pnr`` can also be run one at a time as ``make
-pnr-synth``, ``make pnr-layout``, ``make pnr-equivalence`` and ``make
-pnr-check``. ``make pnr-equivalence PNR_EQ_NETLIST=FILE`` checks another
-netlist, such as the synthesized one, against the same reference.
+pnr-synth-units``, ``make pnr-layout-units``, ``make
+pnr-equivalence-routed`` and ``make pnr-report``. ``make pnr-layout-unit
+UNIT=u_rob`` lays out one unit instance.
 
 A target passes only on a complete result:
 
 - ``make synth`` fails if a figure, the ten worst paths or a watched path is
   missing from its summary, or if the setup slack is negative.
-- ``make pnr`` fails unless every net is routed, the router leaves no DRC
-  marker, setup and hold slack are not negative at WC and BC, and the
-  equivalence check ends with a proof. A step that stops early fails.
+- ``make pnr`` fails unless every unit has its sign-off figures, every net
+  of every unit is routed, the router leaves no DRC marker, setup and hold
+  slack are not negative at WC and BC, and every routed unit and the
+  engine's own logic end their equivalence checks with a proof. A layout
+  or check that stops early leaves its row of the table unfinished, which
+  fails the target. A failed unit does not stop the others.
 - ``make pnr`` synthesizes from a copy of ``rtl/`` taken at its start, and
-  the reference of the equivalence check is written from the same copy.
+  the references of the equivalence checks are written from the same copy.
+
+The whole-block layout of the reduced build (``make pnr-layout``) and the
+flat equivalence check of its routed netlist (``make pnr-equivalence``)
+were removed. The first ran for hours in most of the machine's memory and
+missed hold at every input, and the second gave no answer. The unit
+layouts and the unit proofs of the routed units replace them.
 
 Libraries and settings
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -60,11 +74,6 @@ Libraries and settings
   PDK has their ports. The memory limit of synthesis is raised so that
   they are built from flops.
 - Layout corners are WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C).
-  Core utilization is 45% and the placement density 0.55.
-- Global placement is neither timing- nor routability-driven. With both on,
-  the first layout of the reduced build was still in global placement after
-  28 minutes and had grown to 7.8 GB, when it was stopped for lack of
-  memory.
 
 Sizes for place and route
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -73,22 +82,59 @@ Place and route uses the reduced configuration (``KV_CFG_PNR``): two
 threads, 160 integer and 128 FP physical registers, a 128-entry reorder
 buffer, 16 checkpoints, queues of 16, 16, 20 and 16 entries, and 32 load
 and 24 store ids. It comes from the same ``kv_pkg`` and the same sources as
-the product. The block is laid out whole, not unit by unit. Note that the
-reduced build is still about 860,000 cells, far past the 40,000 at which the
-requirements allow reduced sizes. The units are joined by SystemVerilog
-interfaces, which the top of a layout block cannot have as ports, so a
-unit-by-unit layout would need a wrapper for every unit.
+the product. The reduced build is still about 860,000 cells, far past the
+40,000 at which the requirements allow reduced sizes, so it is laid out
+unit by unit.
+
+Unit layout
+-----------
+
+Each unit instance of ``kv_engine`` (the ``u_*`` instances) is laid out
+alone. The unit comes from the synthesis of the reduced build that keeps
+every unit as a module, with the ports that synthesis gives it, so no
+wrapper is written for any unit. An interface port becomes one port for
+each member of its modport (``cfg.mode``). ``kv_free_list`` and
+``kv_int_sched`` have two instances each, with other parameters, and each
+instance is its own module and its own layout.
+
+- ``syn/config.mk`` serves every unit. ``UNIT`` names the instance, and
+  the make include passes the module that synthesis kept for it and its
+  netlist.
+- Pins go on M4 and M6 at the left and right edges and on M5 and M7 at the
+  top and bottom, because several units have more port bits than their
+  core's edge holds on one layer. Core utilization is 50% and placement
+  density 0.60. Dispatch (10,906 port bits) takes 30% and thread select
+  (6,215) 40%, so that their edges hold their pins. The control registers
+  and the flush controller get fixed dies of 40 um and 70 um.
+- Global placement is neither timing- nor routability-driven, to keep the
+  two large units (register read, reorder buffer) within their share of
+  time and memory.
+- Hold is repaired with a margin of 10 ps. After the clock tree a second
+  hold repair may add up to as many buffers as the unit has cells, in up to
+  three passes, because every port bit needs its own hold delay and the
+  small units have more port bits than cells (``syn/repair_hold.tcl``).
+- Incremental repair after global routing is skipped, because the router
+  can stop with DRT-9419 after it on a clock that is missed by far.
+- ``syn/signoff.tcl`` writes the figures of each unit after the final
+  extraction: cells and area without fill and tap cells, utilization,
+  worst and total slack for setup and hold at each corner, the signal
+  nets with two pins or more and how many of them have a wire, and the
+  router's DRC markers.
+
+At most two units are laid out at a time (``LAYOUT_JOBS``), and a unit of
+more than 150,000 cells alone (``LAYOUT_LARGE``). Each layout runs under a
+cap of 8 GB on the sum of its processes (``LAYOUT_CAP_MB``,
+``syn/run_capped.py``), and is stopped past it.
 
 Constraints
 -----------
 
-``syn/kv_engine.sdc`` holds the core clock ``core_clk`` on ``clk``, with a
+The engine's constraints are ``syn/kv_engine.sdc``, read by both
+syntheses. They hold the core clock ``core_clk`` on ``clk``, with a
 period of 2,778 ps and 100 ps of uncertainty. The port delays are given on
 a virtual clock ``core_clk_io`` of the same period, because the outside
-units' flops hang on the same clock tree as the engine's. The layout keeps
-the latency of ``core_clk_io`` at the arrival of ``core_clk`` at the
-registers (``tools/align_clocks.tcl``), and synthesis counts port delays on
-a virtual clock from the edge at the registers. There are no timing
+units' flops hang on the same clock tree as the engine's, and synthesis
+counts them from the clock's edge at the registers. There are no timing
 exceptions.
 
 .. list-table::
@@ -113,6 +159,71 @@ exceptions.
 Every output drives 2 fF. The writeback buses arrive late because their
 results are computed in the same cycle from the issue flops, which leaves
 only the bypass multiplexer and the register file write behind them.
+
+Units
+~~~~~
+
+``syn/kv_unit.sdc`` constrains every unit. It has the same clock and
+uncertainty, and it gives every port of the unit a maximum and a minimum
+delay from a table of the unit's ports. That table is written from the
+engine module of the synthesized netlist (``tools/unit_netlist.py
+ports``), and names for each port the engine ports and the other units at
+its other end, through the engine's own gates.
+
+- A port that meets an engine port takes that port's delays from the table
+  above.
+- A port between units takes its delays from one budget table. An entry
+  gives the time after the clock at which the driving unit's output has
+  settled (its share) and a wire allowance. The driving unit's output
+  delay is the period less the share, and the loading unit's input delay
+  is the share plus the wire allowance. Both sides of a path therefore
+  split the cycle the same way, with the wire allowance left between them.
+- For hold, an output between units must not change before 100 ps after
+  its clock, and the loading unit's input delay assumes exactly that. The
+  check at the output adds the clock uncertainty to its delay, so the
+  output's minimum delay is 0 ps, and the uncertainty is counted once on
+  each side.
+- A port with several other ends takes the largest maximum and the
+  smallest minimum of them. A port with none (a constant input or an open
+  output) takes the budget of a path between units.
+- Every output drives 2 fF.
+
+.. list-table:: Budget between units (``syn/kv_unit.sdc``)
+   :header-rows: 1
+
+   * - driving unit
+     - loading unit
+     - share (ps)
+     - wire allowance (ps)
+     - output delay max / min (ps)
+     - input delay max / min (ps)
+   * - any
+     - any
+     - 1,200
+     - 150
+     - 1,578 / 0
+     - 1,350 / 100
+
+Every port delay counts from the clock's arrival at one register of the
+unit (``-reference_pin``), not from the clock's edge at the clock port.
+Before the clock tree that arrival is ideal, and after it the arrival is
+the tree's latency at that register at each corner, so hold at the ports
+is judged against the unit's own tree at WC and at BC. The first register
+of the unit is taken, and the spread of the tree within a unit is left to
+hold repair.
+
+What the unit layouts do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wires between units and hold between units are in no routed run. A
+unit's output is timed against an output delay and the next unit's input
+against an input delay, and each unit builds its own clock tree, with no
+common root. A routed engine could therefore miss the wakeup-select loop
+by the wire between two queues, or hold between a large and a small unit,
+while every unit passes. Setup on those wires rests on the wire allowance
+of the budget and on the flat synthesis of both builds (``make synth``,
+``make pnr-synth``), whose layout estimate includes wires and which must
+meet the clock. Hold between units rests on the 100 ps hold share alone.
 
 Results
 -------
@@ -451,156 +562,285 @@ unit runs cut at registered ports.
 Layout
 ~~~~~~
 
-The second layout of the reduced build took the netlist of commit c3e5c03
-(808,865 cells, ``make pnr-synth`` above) through ``make pnr-layout``, with
-the port delays on the virtual clock ``core_clk_io``. It was stopped in
-detailed routing after 2,162 s, in its seventh pass with 565,642
-violations still open, because it held 18.2 GB of the machine's 24 GB and
-the CI run on the same machine needed memory. It has no sign-off report,
-and ``make pnr-check`` was not run on it. The figures below are
-from the flow's reports after clock tree synthesis and after global
-routing, at WC.
+``make pnr`` has not been run end to end yet. Its steps were run one at a
+time on the RTL of commit 29eda61: ``make pnr-synth-units`` (above),
+``make pnr-layout-units`` with two layouts at a time, each routed module's
+check as soon as its instances were routed (the rules of ``make
+pnr-equivalence-routed``), and ``make pnr-report``. The machine was shared
+with the simulations and proofs of other work, at a load average near 70
+on eight cores, so the run times are long. The two units over 150,000
+cells, which must be laid out alone, could not be run in the time left.
 
-.. list-table:: Second layout of the reduced build, after global routing (``make pnr-layout``)
+.. _unit layout table:
+
+.. list-table:: Unit layouts of the reduced build (``make pnr`` steps, commit 29eda61)
    :header-rows: 1
 
-   * - figure
-     - value
-   * - worst setup slack at WC (ps)
-     - -608.5
-   * - total negative setup slack at WC (ps)
-     - -481,347
-   * - setup violations at WC
-     - 3,230
-   * - worst hold slack at WC (ps)
-     - -359.5
-   * - hold violations at WC
-     - 66,533
-   * - hold buffers added in clock tree synthesis
-     - 201,023, stopped at the limit of 201,072
-   * - design area (um2) and utilization
-     - 143,184, 60%
-   * - clock latency at the registers (ps)
-     - 597 to 704
-   * - run time to the end of global routing (s)
-     - 8,973 from the floorplan on, of which 2,441 in global placement
-       and 4,667 in clock tree synthesis with repair
-   * - peak memory (GB)
-     - 11.4 through global routing, 18.2 in detailed routing
-
-The worst setup path at WC runs from the reorder buffer's fault flags into
-the FP free list's release counts (``u_fp_free_list.release_count_q``),
-the path that the free lists now count by slot. The hold misses are at the
-inputs again. The virtual clock now follows the tree, but it has one
-latency (382 ps on the worst path), while the registers see the clock 597
-to 704 ps after the port at WC. An input launched 50 ps after the virtual
-clock, such as ``fe_uop`` into ``u_thread_select.payload_q``, therefore
-misses hold by about the spread between the two. The tool warns that the
-tree differs by corner while the virtual clock has one latency. A mode per
-corner, or input delays that take the spread of the tree, would be needed,
-and neither was tried. This was the second attempt at the layout, and the
-misses are listed in ``doc/known_issues.rst``.
-
-The first layout, of the RTL before the timing restructuring (commit
-61d7622), is kept below for comparison.
-
-``make pnr-layout`` took the reduced netlist through every stage of the
-flow to a merged GDS in 6,556 s. Every net is routed and the router left no
-DRC marker, but setup and hold fail at both corners, so ``make pnr-check``
-fails. This run was made with the port delays on ``core_clk`` itself,
-before the virtual clock ``core_clk_io`` was added to the constraints. The
-virtual clock has been through synthesis but not yet through a layout of
-the engine.
-
-.. list-table:: Layout of the reduced build (``make pnr-layout``)
-   :header-rows: 1
-
-   * - figure
-     - WC
-     - BC
-   * - worst setup slack (ps)
-     - -1,483.5
-     - -87.6
-   * - total negative setup slack (ps)
-     - -4,188,396
-     - -1,583
-   * - worst hold slack (ps)
-     - -645.4
-     - -440.5
-   * - total negative hold slack (ps)
-     - -3,301,331
-     - -4,179,732
-
-.. list-table:: Size, routing and run time (``make pnr-layout``)
-   :header-rows: 1
-
-   * - figure
-     - value
-   * - cells, without fill and tap cells
-     - 1,126,322
-   * - cell area (um2)
-     - 133,580
-   * - hold buffers added in clock tree synthesis
-     - 189,640
-   * - nets not routed
+   * - unit
+     - cells
+     - area (um2)
+     - utilization (%)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - setup at registers, WC (ps)
+     - DRC markers
+     - routed nets
+     - equivalence
+     - run time (s)
+     - peak memory (MB)
+   * - ``u_checkpoint_store``
+     - 69,304
+     - 7,735.3
+     - 86.5
+     - -970.2 / -639.6
+     - +27.5 / +8.5
+     - +165.7
      - 0
-   * - DRC markers left by the router
+     - 70,175 of 70,175
+     - proved
+     - 571
+     - 928
+   * - ``u_ctrl_apb``
+     - 1,184
+     - 111.3
+     - 8.7
+     - +125.3 / +387.9
+     - +49.0 / +6.7
+     - +656.0
      - 0
-   * - run time (s)
-     - 6,556, of which 1,508 in global placement, 1,052 in clock tree
-       synthesis with repair and 2,541 in detailed routing
-   * - peak memory (GB)
-     - 17.9, in detailed routing
+     - 1,245 of 1,245
+     - proved
+     - 105
+     - 335
+   * - ``u_dispatch``
+     - 86,603
+     - 9,326.0
+     - 37.0
+     - -1,544.3 / -883.2
+     - +31.0 / -0.6
+     - -508.1
+     - 0
+     - 88,469 of 88,469
+     - proved
+     - 1,396
+     - 2,313
+   * - ``u_flush_ctrl``
+     - 6,762
+     - 685.2
+     - 15.8
+     - +27.4 / +517.7
+     - +26.2 / +6.7
+     - +27.4
+     - 0
+     - 7,330 of 7,330
+     - proved
+     - 117
+     - 409
+   * - ``u_fp_free_list``
+     - 26,274
+     - 2,935.4
+     - 64.7
+     - +113.8 / +739.4
+     - +62.3 / +10.1
+     - +113.8
+     - 0
+     - 26,583 of 26,583
+     - proved
+     - 227
+     - 531
+   * - ``u_fp_sched``
+     - 65,109
+     - 7,666.4
+     - 75.0
+     - -1,162.7 / -711.6
+     - +40.9 / +1.0
+     - -84.3
+     - 0
+     - 66,719 of 66,719
+     - proved
+     - 790
+     - 1,045
+   * - ``u_int_free_list``
+     - 30,080
+     - 3,512.9
+     - 65.9
+     - +107.6 / +733.9
+     - +67.7 / +9.3
+     - +107.6
+     - 0
+     - 30,420 of 30,420
+     - proved
+     - 352
+     - 579
+   * - ``u_int_sched_a``
+     - 65,299
+     - 7,684.0
+     - 75.2
+     - -1,186.7 / -724.0
+     - +35.1 / +2.1
+     - -79.3
+     - 0
+     - 66,919 of 66,919
+     - proved
+     - 678
+     - 1,043
+   * - ``u_int_sched_b``
+     - 64,579
+     - 7,645.5
+     - 74.8
+     - -1,187.3 / -732.3
+     - +41.2 / +8.6
+     - -78.1
+     - 0
+     - 66,184 of 66,184
+     - proved
+     - 579
+     - 1,038
+   * - ``u_mem_sched``
+     - 53,852
+     - 6,349.3
+     - 72.3
+     - -1,450.0 / -864.8
+     - +41.8 / +2.7
+     - -247.9
+     - 0
+     - 54,909 of 54,909
+     - proved
+     - 628
+     - 973
+   * - ``u_perf_counters``
+     - 13,120
+     - 1,446.2
+     - 85.4
+     - -851.2 / -539.3
+     - +34.9 / +8.7
+     - -420.2
+     - 0
+     - 13,214 of 13,214
+     - proved
+     - 189
+     - 421
+   * - ``u_regread``
+     - not attempted
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+     - -
+     - -
+   * - ``u_rename``
+     - not finished
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+     - -
+     - -
+   * - ``u_rob``
+     - not attempted
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+     - -
+     - -
+   * - ``u_thread_select``
+     - 45,547
+     - 5,050.9
+     - 57.4
+     - -2,010.0 / -1,118.5
+     - +5.8 / +3.6
+     - -924.4
+     - 0
+     - 48,900 of 48,900
+     - proved
+     - 355
+     - 755
 
-The worst setup path at WC is the memory queue's recount again, from
-``u_mem_sched.port_occ_q[3]`` to ``u_mem_sched.port_occ_q[4]`` at
--1,483.5 ps. At BC the setup misses end at ``u_regread.iss_q``, behind the
-writeback inputs.
+Cells and area are those of the routed unit without fill and tap cells.
+The setup and hold columns give the worst slack of the unit at each
+corner, and the last column the worst setup slack of the paths that start
+or end at a register of the unit, leaving out the paths from an input to
+an output. The equivalence column is the check of the routed module in its
+place in the engine. ``kv_free_list`` and ``kv_int_sched`` are proved
+once for both of their routed instances. The engine's own logic (glue, 44
+cells) was proved as well.
 
-The hold misses come from the constraints, not from the RTL. The clock tree
-puts the registers several hundred picoseconds behind the clock port (the
-hold requirement at the worst input flop is 743 ps at WC and 513 ps at BC),
-while every input launched 50 ps after the port, so each input flop missed
-hold by about the tree latency. The worst is
-``u_thread_select.payload_q[2129]`` behind ``fe_uop``. Hold repair stopped
-at its buffer limit after 189,640 buffers, which are most of the growth
-from 768,711 to 1,126,322 cells. The virtual clock and its alignment with
-the tree were written for this, and were checked on a small test block
-only, where hold was met at both corners.
+What the layouts show:
+
+- Every finished unit is routed with every net and no DRC marker, and
+  meets hold at both corners except dispatch, whose ``credit`` outputs
+  miss hold at BC by up to 0.6 ps after routing.
+- The setup misses are on paths from an input to an output of the unit.
+  With the one entry of the budget table, such a path has 1,350 ps of
+  input delay and 1,578 ps of output delay, more than the period before
+  any logic. The present RTL has such paths in the checkpoint store
+  (``flush.kill`` to the map restore values), dispatch (the memory queue's
+  ``port_occ`` to the queue write entries), the queues (the cancel mask, and
+  in the memory queue the kill, to the selected micro-op) and the counters (the APB read address to the
+  read data) and thread select (the queue free counts to the checkpoint
+  allocation state). The budget table needs an entry for
+  each unit on such a chain, taken from the flat synthesis, or the RTL a
+  register on the chain.
+- At the registers, setup at WC is missed by thread select (924.4 ps),
+  dispatch (508.1 ps), the counters (420.2 ps), the memory queue
+  (247.9 ps) and the integer and FP queues (78 to 84 ps). Where such a
+  path starts at an input from another unit, it also depends on the
+  budget. The other finished units meet setup
+  at their registers, and every finished unit meets it there at BC.
+- Hold buffers are most of each unit's growth. The 100 ps clock
+  uncertainty of the constraints holds for hold checks too, and at BC
+  most paths between registers inside a unit are shorter than that. The
+  checkpoint store grew from 30,709 cells in synthesis to 69,304, and
+  the queues from about 36,700 to about 65,000.
+
+
+Before the unit layouts, the reduced build was laid out twice as one block
+through the removed ``make pnr-layout``. The layout of commit 61d7622
+(1,126,322 cells, 189,640 of them hold buffers) was routed with no DRC
+marker in 6,556 s and 17.9 GB, and missed setup by 1,483.5 ps at WC and
+hold by 645.4 ps, with every input flop short of hold by about the tree's
+latency. The layout of commit c3e5c03 was stopped in detailed routing
+after 2,162 s at 18.2 GB with 565,642 violations open, and had missed
+setup by 608.5 ps and hold by 359.5 ps after global routing.
 
 Equivalence
 ~~~~~~~~~~~
 
-The equivalence check has not given an answer yet, so the routed netlist
-is not proved equal to the RTL.
-
-- ``make pnr-equivalence`` on the routed netlist ended after 2,562 s with
-  no answer. The check dropped the synthesis stages that guide it, for
-  time and memory, and then found no relation between the registers. Its
-  job named no reset. The job now holds the reset (``rst_n`` low for two
-  cycles). A second run with it had again dropped the stages and had not
-  answered after 1,160 s when this note was written.
-- ``make pnr-equivalence PNR_EQ_NETLIST=build/impl/pnr/synth/kv_engine.v``
-  on the synthesized netlist was stopped after 2,519 s without an answer,
-  to leave memory to detailed routing.
-
-The laid-out netlist is byte for byte the one that ``make pnr-synth``
-wrote from the copy of the RTL that the reference of the check was written
-from, so the reference fits the layout.
+The flat check of the whole routed netlist of the block layout (the
+removed ``make pnr-equivalence``) ended after 2,562 s with no answer, and
+the same check of the synthesized netlist was stopped after 2,519 s. The
+reduced build is therefore proved unit by unit, both as synthesized and
+as routed.
 
 Unit proofs
 ^^^^^^^^^^^
 
-Because the flat check gives no answer, the reduced build is also proved
-unit by unit with ``make pnr-equivalence-units``. Every unit instance of
-``kv_engine`` (the ``u_*`` instances) is kept as a module in synthesis,
-with the ports of its text and nothing optimized across them. Each unit
-module is then proved in its place:
+``make pnr-equivalence-units`` proves the synthesized units and ``make
+pnr`` the routed ones. Every unit instance of ``kv_engine`` (the ``u_*``
+instances) is kept as a module in synthesis, with the ports of its text
+and nothing optimized across them. Each unit module is then proved in its
+place:
 
 - The reference is ``kv_engine`` written from the RTL with every other unit
   as a black box.
 - The netlist is the synthesized ``kv_engine`` module with the unit's own
-  module and the same black boxes. Boxes are compared at their pins.
+  module and the same black boxes. Boxes are compared at their pins. In
+  ``make pnr`` the unit's module is its routed netlist, without fill and
+  tap cells, and a module with two instances is proved once both are
+  routed, with both routed modules.
 - One more check, ``glue``, takes the engine's own logic with every unit
   boxed. That logic is the wiring of the interfaces and the reset masks of
   the outputs.
@@ -657,10 +897,8 @@ modes.
 
 The unit proofs do not cover:
 
-- The layout. ``make pnr`` lays out a flat netlist from its own synthesis
-  run, which is not the hierarchical netlist proved here. The unit proofs
-  cover synthesis only, and the routed netlist is still unproved until the
-  flat check answers or a layout keeps the units.
+- The wiring between units. It is the engine module of the synthesis,
+  which is proved by the glue check but is not routed.
 - Timing of the proved netlist. In apart mode each unit is timed only in
   its own run, against black boxes.
 - Cases that the check settings leave open: a start without two reset
@@ -805,10 +1043,14 @@ proved, in 1,571 s of check time together. The longest was
 memory while ``kv_regread`` and ``kv_thread_select`` ran, and both were
 run again.
 
-The default mode (``UNITS_SYNTH=whole``) was not run. It synthesizes the
-whole reduced build in one run, which we expect to need at least the
-5.5 GB seen in a flat synthesis of that build, while the machine was
-running a layout that needs up to 18 GB of its 24 GB.
+The synthesis of the default mode (``UNITS_SYNTH=whole``) was run on its
+own with ``make pnr-synth-units`` on commit 29eda61, with four threads. It
+kept all fifteen unit instances, gave 860,356 cells and 75,604 registers,
+and took 668 s with a peak of 1.7 GB. Its worst setup slack is -729.4 ps,
+from the memory queue's cancel flops into dispatch and the other queues,
+because no logic moves across the kept units. The flat synthesis stays the
+measure of the paths between units. The checks of whole mode have not been
+run on that netlist.
 
 What the RTL must still fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -38,9 +38,11 @@ engine and are behavioral models in the testbench.
 
 Both configurations come from `rtl/kv_pkg.sv`. The place-and-route build
 (`rtl/kv_engine_pnr.f`) defines `KV_CFG_PNR` and reduces the design to two
-threads and half-size tables. It is laid out as one block, not unit by
-unit, and its layout does not yet meet the clock or hold
-(`doc/known_issues.rst`).
+threads and half-size tables. It is laid out unit by unit, each unit from
+one synthesis that keeps the units as modules, and each routed unit is
+proved equal to its RTL in its place in the engine. The figures of every
+unit are in the unit layout table of `doc/implementation.rst` (Results,
+Layout).
 
 ## Layout
 
@@ -100,7 +102,7 @@ The CI runs `make ci`, which is
 | `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
 | `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
-| `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build (outside CI) |
+| `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build unit by unit with the proof of every routed unit (outside CI) |
 | `make pnr-equivalence-units` | each unit of the synthesized reduced build proved equal to its RTL in its place in the engine (outside CI) |
 | `make gls` | the synthesized netlist of the reduced build from unknown state: the reset check `tb_xstart`, then `tb_qsort` (outside CI) |
 | `make format` | formats the RTL and checkers with the flags in `lint/verible.flags` |
@@ -131,7 +133,7 @@ in `doc/coverage.rst` and proofs in `doc/formal.rst`.
 
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 500 ps, the layout of the reduced build misses setup and hold and was
-stopped in detailed routing, the routed netlist is not proved equal to the
-RTL (each unit of the synthesized reduced build is), the register
+by 500 ps, the unit layouts of the reduced build miss setup on paths that
+run through a unit, the two largest units have no layout yet, the wires
+and hold between units are in no routed run, the register
 invariants are proved only to a bounded depth, and `tb_reset_ports` fails.
