@@ -569,7 +569,10 @@ check as soon as its instances were routed (the rules of ``make
 pnr-equivalence-routed``), and ``make pnr-report``. The machine was shared
 with the simulations and proofs of other work, at a load average near 70
 on eight cores, so the run times are long. The two units over 150,000
-cells, which must be laid out alone, could not be run in the time left.
+cells must be laid out alone, after the others. The reorder buffer
+(210,428 cells in synthesis) was stopped in clock tree synthesis after
+1,020 s, at a peak of 3,062 MB, to end the runs in time, and register read
+(262,223 cells) was not started.
 
 .. _unit layout table:
 
@@ -721,7 +724,7 @@ cells, which must be laid out alone, could not be run in the time left.
      - 189
      - 421
    * - ``u_regread``
-     - not attempted
+     - not started
      - -
      - -
      - -
@@ -733,19 +736,19 @@ cells, which must be laid out alone, could not be run in the time left.
      - -
      - -
    * - ``u_rename``
-     - not finished
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-     - -
-     - -
+     - 107,070
+     - 12,008.7
+     - 66.8
+     - -959.2 / -599.4
+     - +27.3 / +5.4
+     - +132.6
+     - 0
+     - 108,928 of 108,928
+     - proved
+     - 1,554
+     - 1,875
    * - ``u_rob``
-     - not attempted
+     - stopped in clock tree synthesis after 1,020 s, 3,062 MB
      - -
      - -
      - -
@@ -776,7 +779,8 @@ or end at a register of the unit, leaving out the paths from an input to
 an output. The equivalence column is the check of the routed module in its
 place in the engine. ``kv_free_list`` and ``kv_int_sched`` are proved
 once for both of their routed instances. The engine's own logic (glue, 44
-cells) was proved as well.
+cells) was proved as well. The checks of the routed units took 7 to 498 s
+each (dispatch the longest) and at most 1.2 GB.
 
 What the layouts show:
 
@@ -786,26 +790,50 @@ What the layouts show:
 - The setup misses are on paths from an input to an output of the unit.
   With the one entry of the budget table, such a path has 1,350 ps of
   input delay and 1,578 ps of output delay, more than the period before
-  any logic. The present RTL has such paths in the checkpoint store
-  (``flush.kill`` to the map restore values), dispatch (the memory queue's
-  ``port_occ`` to the queue write entries), the queues (the cancel mask, and
-  in the memory queue the kill, to the selected micro-op) and the counters (the APB read address to the
-  read data) and thread select (the queue free counts to the checkpoint
-  allocation state). The budget table needs an entry for
-  each unit on such a chain, taken from the flat synthesis, or the RTL a
-  register on the chain.
+  any logic. Either the budget table gets an entry for each pair of units
+  on such a chain, with shares taken from the flat synthesis, or the RTL
+  puts a register on the chain. The worst of these paths are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - unit
+       - from
+       - to
+     * - checkpoint store
+       - ``flush.kill``
+       - the map restore values
+     * - dispatch
+       - the memory queue's ``port_occ``
+       - the queue write entries
+     * - integer and FP queues
+       - the cancel mask
+       - the selected micro-op
+     * - memory queue
+       - ``flush.kill``
+       - the selected micro-op
+     * - counters
+       - the APB read address
+       - the read data
+     * - thread select
+       - the queue free counts
+       - the checkpoint allocation state
+     * - rename
+       - thread select's slots
+       - the free lists' pop counts
+
 - At the registers, setup at WC is missed by thread select (924.4 ps),
   dispatch (508.1 ps), the counters (420.2 ps), the memory queue
   (247.9 ps) and the integer and FP queues (78 to 84 ps). Where such a
   path starts at an input from another unit, it also depends on the
-  budget. The other finished units meet setup
-  at their registers, and every finished unit meets it there at BC.
+  budget. The other finished units meet setup at their registers, and
+  every finished unit meets it there at BC.
 - Hold buffers are most of each unit's growth. The 100 ps clock
   uncertainty of the constraints holds for hold checks too, and at BC
-  most paths between registers inside a unit are shorter than that. The
-  checkpoint store grew from 30,709 cells in synthesis to 69,304, and
-  the queues from about 36,700 to about 65,000.
-
+  many paths between registers inside a unit are shorter than that (hold
+  repair found 6,135 failing endpoints in the checkpoint store). The
+  checkpoint store grew from 30,709 cells in synthesis to 69,304, and the
+  queues from about 36,700 to about 65,000.
 
 Before the unit layouts, the reduced build was laid out twice as one block
 through the removed ``make pnr-layout``. The layout of commit 61d7622
