@@ -16,6 +16,9 @@ foreach inst [$block getInsts] {
 }
 puts $summary "cells $cells"
 puts $summary "area_um2 [format %.1f $area]"
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $micron / $micron}]
+puts $summary "utilization_pct [format %.1f [expr {100.0 * $area / $core_area}]]"
 
 # TIMING BY CORNER
 # Slacks come back in seconds and are written in picoseconds.
@@ -37,8 +40,40 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/signoff_hold_$corner.txt
 }
 
+# SETUP BY KIND OF PATH
+# A path from an input to an output of a unit carries two shares of the
+# budget between units, so the paths that start or end at a register are
+# also given alone.
+foreach corner $::env(CORNERS) {
+  set kinds [dict create \
+    through [list [list -from [all_inputs] -to [all_outputs]]] \
+    registers [list [list -to [all_registers -data_pins]] \
+                    [list -from [all_registers -clock_pins] -to [all_outputs]]]]
+  dict for {kind searches} $kinds {
+    set worst {}
+    foreach search $searches {
+      foreach path [find_timing_paths {*}$search -path_delay max -corner $corner] {
+        set slack [get_property $path slack]
+        if {$worst eq {} || $slack < $worst} { set worst $slack }
+      }
+    }
+    puts $summary "setup_${kind}_ps $corner [expr {$worst eq {} ? {none} : [format %.1f $worst]}]"
+  }
+}
+
 # ROUTING
-set routed [design_is_routed]
+# A signal net with two pins or more must have a wire.
+set nets 0
+set routed_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} { continue }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+  incr nets
+  if {[$net getWire] ne "NULL"} { incr routed_nets }
+}
+puts $summary "nets $nets"
+puts $summary "routed_nets $routed_nets"
+set routed [expr {[design_is_routed] && $routed_nets == $nets}]
 puts $summary "routed $routed"
 if {!$routed} { set failed 1 }
 
