@@ -574,7 +574,9 @@ from X+2. In the following cycle the engine kills the whole thread,
 redirects it to ``trap_vector[t]`` and presents ``trap[t]`` for one cycle.
 When ``cm`` reports the last older micro-op of the thread in cycle C, the
 faulting micro-op is oldest from C, and the trap record, kill and redirect
-come in C+1. An interrupt
+come in C+1. A restore of the thread for a younger mispredicted branch
+holds the trap back by one cycle when it falls in C, and by one more for
+each restore of the thread in the cycles right after. An interrupt
 request on ``irq[t]`` is taken when thread t has a micro-op at its head and
 no exception is pending there. The head micro-op is not committed, and the
 trap record names its PC.

@@ -26,6 +26,7 @@ package tb_check_pkg;
     // Report timing around kills and traps
     longint last_report[NUM_THREADS];  // cycle of the thread's latest cm report
     longint kill_at[NUM_THREADS];
+    longint branch_kills[NUM_THREADS][$];  // recent restore cycles of branch kills
     longint exc_at[NUM_THREADS][rob_id_t];  // exception results by reorder buffer id
     longint fe_exc_take[NUM_THREADS][logic [63:0]];  // front-end exceptions by pc
     logic [63:0] injected[NUM_THREADS][$];
@@ -72,6 +73,7 @@ package tb_check_pkg;
         commits[t] = 0;
         last_report[t] = -10;
         kill_at[t] = -10;
+        branch_kills[t].delete();
         exc_at[t].delete();
         fe_exc_take[t].delete();
         injected[t].delete();
@@ -284,6 +286,11 @@ package tb_check_pkg;
         if (taken_at <= last_report[t] - 8) expected = last_report[t] + 1;
       end
       if (expected < 0) return;
+
+      // A restore of the thread in the cycle its head event is due holds the event back a cycle
+      foreach (branch_kills[t][k]) begin
+        if (branch_kills[t][k] == expected - 1) expected++;
+      end
       late_checks++;
       if (view.cycle == expected) exact_traps++;
       else fail($sformatf("cycle %0d: thread %0d trap at %h, expected in cycle %0d (last older report in %0d)",
@@ -320,6 +327,10 @@ package tb_check_pkg;
         end
         if (!view.kill[t].valid) continue;
         kill_at[t] = view.cycle;
+        if (!view.kill[t].all) begin
+          branch_kills[t].push_back(view.cycle);
+          if (branch_kills[t].size() > 8) void'(branch_kills[t].pop_front());
+        end
         if (view.kill[t].all) begin
           exc_at[t].delete();
         end else begin
