@@ -45,27 +45,80 @@ module kv_ctrl_apb
 
   // ACCESS DECODE
   logic                               access;
-  logic                               read_access;
-  logic                               write_access;
+  logic                               decode;
   logic                               reg_hit;
   logic                               reg_writable;
   logic         [     APB_DATA_W-1:0] reg_rdata;
+  logic         [     APB_DATA_W-1:0] counter_rdata;
   logic                               write_illegal;
   logic                               error;
+  logic         [     APB_DATA_W-1:0] read_data_next;
+  logic                               error_next;
+  logic                               write_accept_next;
+  logic         [     APB_DATA_W-1:0] read_data_q;
+  logic                               error_q;
+  logic                               write_accept_q;
   logic                               write_ok;
-  logic         [STATUS_ACTIVE_W-1:0] status_active;
+
+  // Access cycle state, as seen from the cycle before it
+  mode_e                              mode_seen;
+  policy_e                            policy_seen;
+  logic                               busy_seen;
+  mode_e                              mode_in_force_seen;
+  logic         [STATUS_ACTIVE_W-1:0] active_seen;
+  logic         [      CAP_REG_W-1:0] cap_int_reg_seen;
+  logic         [      CAP_REG_W-1:0] cap_fp_reg_seen;
+  logic         [       CAP_IQ_W-1:0] cap_iq_a_seen;
+  logic         [       CAP_IQ_W-1:0] cap_iq_b_seen;
+  logic         [       CAP_IQ_W-1:0] cap_iq_mem_seen;
+  logic         [       CAP_IQ_W-1:0] cap_iq_fp_seen;
+  logic         [     CAP_CKPT_W-1:0] cap_ckpt_seen;
 
   // No transfer completes while the block is in reset.
   assign pready = rst_n;
   assign access = psel && penable && rst_n;
-  assign read_access = access && !pwrite;
-  assign write_access = access && pwrite;
+
+  // A transfer is decoded in every cycle before its access phase: the setup
+  // phase, and any reset cycle, since an access phase held through reset
+  // completes in the first cycle after it.
+  assign decode = psel && (!penable || !rst_n);
 
   // The counters latch CYCLES_HI when they see the CYCLES_LO address, so the
-  // address is shown to them only in the access phase of a read.
-  assign perf.rd_addr = read_access ? paddr : '0;
+  // address is shown to them only while a read is decoded.
+  assign perf.rd_addr = (decode && !pwrite) ? paddr : '0;
 
-  assign status_active = STATUS_ACTIVE_W'(active);
+  // No write takes effect in a cycle that decodes, so the state of the access
+  // cycle is known here. A reset cycle shows the reset values, and a drain
+  // in progress stays busy unless it is switching now.
+  always_comb begin
+    if (!rst_n) begin
+      mode_seen          = MODE_SMT1;
+      policy_seen        = POLICY_RR;
+      busy_seen          = 1'b0;
+      mode_in_force_seen = MODE_SMT1;
+      cap_int_reg_seen   = CAP_INT_REG_RESET;
+      cap_fp_reg_seen    = CAP_FP_REG_RESET;
+      cap_iq_a_seen      = CAP_IQ_INT_RESET;
+      cap_iq_b_seen      = CAP_IQ_INT_RESET;
+      cap_iq_mem_seen    = CAP_IQ_MEM_RESET;
+      cap_iq_fp_seen     = CAP_IQ_FP_RESET;
+      cap_ckpt_seen      = CAP_CKPT_RESET;
+    end else begin
+      mode_seen          = mode_written;
+      policy_seen        = policy;
+      busy_seen          = drain_state == DRAIN_WAIT;
+      mode_in_force_seen = (drain_state == DRAIN_SWITCH) ? mode_written : mode_in_force;
+      cap_int_reg_seen   = cap_int_reg;
+      cap_fp_reg_seen    = cap_fp_reg;
+      cap_iq_a_seen      = cap_iq_a;
+      cap_iq_b_seen      = cap_iq_b;
+      cap_iq_mem_seen    = cap_iq_mem;
+      cap_iq_fp_seen     = cap_iq_fp;
+      cap_ckpt_seen      = cap_ckpt;
+    end
+  end
+
+  assign active_seen = STATUS_ACTIVE_W'(mode_active(mode_in_force_seen));
 
   // Write data above the widest field is ignored.
   // verilator lint_off UNUSEDSIGNAL
@@ -82,58 +135,62 @@ module kv_ctrl_apb
       ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
       ADDR_MODE: begin
         reg_writable = 1'b1;
-        reg_rdata[MODE_W-1:0] = mode_written;
+        reg_rdata[MODE_W-1:0] = mode_seen;
       end
       ADDR_POLICY: begin
         reg_writable = 1'b1;
-        reg_rdata[POLICY_W-1:0] = policy;
+        reg_rdata[POLICY_W-1:0] = policy_seen;
       end
       ADDR_STATUS: begin
-        reg_rdata[STATUS_BUSY] = drain_state != DRAIN_IDLE;
-        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force;
-        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] = status_active;
+        reg_rdata[STATUS_BUSY] = busy_seen;
+        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_seen;
+        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] = active_seen;
         reg_rdata[STATUS_IDLE] = cfg.idle;
       end
       ADDR_COUNTER_CTRL: reg_writable = 1'b1;
       ADDR_CAP_INT_REG: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = cap_int_reg;
+        reg_rdata[CAP_REG_W-1:0] = cap_int_reg_seen;
       end
       ADDR_CAP_FP_REG: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = cap_fp_reg;
+        reg_rdata[CAP_REG_W-1:0] = cap_fp_reg_seen;
       end
       ADDR_CAP_IQ_A: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_a;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_a_seen;
       end
       ADDR_CAP_IQ_B: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_b;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_b_seen;
       end
       ADDR_CAP_IQ_MEM: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_mem;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_mem_seen;
       end
       ADDR_CAP_IQ_FP: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_fp;
+        reg_rdata[CAP_IQ_W-1:0] = cap_iq_fp_seen;
       end
       ADDR_CAP_CKPT: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_CKPT_W-1:0] = cap_ckpt;
+        reg_rdata[CAP_CKPT_W-1:0] = cap_ckpt_seen;
       end
       default: reg_hit = 1'b0;
     endcase
   end
+
+  // The counters read zero in reset and while a clear is applied, because
+  // they hold those values in the access cycle.
+  assign counter_rdata = (rst_n && !counter_clear) ? perf.rd_data : '0;
 
   // ERRORS
   always_comb begin
     write_illegal = 1'b0;
     if (paddr == ADDR_MODE) begin
       unique case (pwdata[MODE_W-1:0])
-        MODE_SMT1, MODE_SMT2: write_illegal = drain_state != DRAIN_IDLE;
-        MODE_SMT4: write_illegal = (NUM_THREADS < 4) || (drain_state != DRAIN_IDLE);
+        MODE_SMT1, MODE_SMT2: write_illegal = busy_seen;
+        MODE_SMT4: write_illegal = (NUM_THREADS < 4) || busy_seen;
         default: write_illegal = 1'b1;
       endcase
     end else if (paddr == ADDR_POLICY) begin
@@ -142,17 +199,28 @@ module kv_ctrl_apb
   end
 
   assign error = pwrite ? (!reg_writable || write_illegal) : !(reg_hit || perf.rd_hit);
-  assign write_ok = write_access && !error;
 
-  // READ DATA
+  // RESPONSE REGISTERS
   always_comb begin
-    prdata = '0;
-    if (read_access && !error) begin
-      prdata = reg_hit ? reg_rdata : perf.rd_data;
+    read_data_next = '0;
+    if (decode && !pwrite && !error) begin
+      read_data_next = reg_hit ? reg_rdata : counter_rdata;
     end
   end
 
-  assign pslverr = access && error;
+  assign error_next = decode && error;
+  assign write_accept_next = decode && pwrite && !error;
+
+  // Loaded in reset as well, for an access phase in the first cycle after it.
+  always_ff @(posedge clk) begin
+    read_data_q    <= read_data_next;
+    error_q        <= error_next;
+    write_accept_q <= write_accept_next;
+  end
+
+  assign prdata   = rst_n ? read_data_q : '0;
+  assign pslverr  = rst_n && error_q;
+  assign write_ok = access && pwrite && write_accept_q;
 
   // WRITES
   always_ff @(posedge clk) begin

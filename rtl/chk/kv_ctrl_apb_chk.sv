@@ -10,6 +10,8 @@ module kv_ctrl_apb_chk
     input logic [APB_DATA_W-1:0] prdata,
     input logic pready,
     input logic pslverr,
+    input logic [APB_DATA_W-1:0] read_data_next,
+    input logic error_next,
     input mode_e mode,
     input tmask_t active,
     input logic drain,
@@ -33,6 +35,16 @@ module kv_ctrl_apb_chk
   a_data_in_read :
   assert property (@(posedge clk) disable iff (!rst_n)
     prdata != '0 |-> psel && penable && !pwrite && !pslverr);
+
+  // Both leave a register decoded in the cycle before.
+  a_prdata_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) prdata == $past(read_data_next));
+
+  a_pslverr_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr == $past(error_next));
+
+  a_no_data_with_error :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
 
   // MODE DRAIN
   a_repartition_in_drain :
@@ -78,6 +90,8 @@ bind kv_ctrl_apb kv_ctrl_apb_chk u_kv_ctrl_apb_chk (
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .read_data_next(read_data_next),
+    .error_next(error_next),
     .mode(cfg.mode),
     .active(cfg.active),
     .drain(cfg.drain),
