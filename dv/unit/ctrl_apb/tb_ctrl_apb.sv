@@ -159,11 +159,17 @@ module tb_ctrl_apb;
   logic [COUNTER_KINDS-1:0]                           m_preset_which = '0;
   logic                                               m_preset_pending = 1'b0;
 
-  // Reads whose access cycle is the one at the end of which the register
-  // wraps, found from the model value of the setup cycle
-  logic        snap_valid = 1'b0;
-  addr_t       snap_addr;
-  data_t       snap_data;
+  // Counter reads are sampled in the setup cycle, with STATUS.idle, and the
+  // rest of the register map is judged in the access cycle
+  data_t       setup_data;
+  logic        setup_idle;
+
+  // Reads sampled in the cycle at the end of which the register wraps, found
+  // from the model value of the cycle before the setup cycle
+  addr_t       prior_addr;
+  data_t       prior_data;
+  logic        prior_valid = 1'b0;
+  logic        setup_wraps = 1'b0;
   int unsigned wrap_reads[COUNTER_KINDS];
 
   function automatic tmask_t m_active();
@@ -421,6 +427,25 @@ module tb_ctrl_apb;
     end
   endtask
 
+  // The counters show zero while a clear is applied, and a read of CYCLES_LO
+  // latches CYCLES_HI at the same sample.
+  task automatic model_setup(input logic clearing);
+    logic err;
+    setup_wraps = 1'b0;
+    if (pwrite) return;
+    model_read(paddr, setup_data, err);
+    setup_idle = cfg_if.idle;
+    if (clearing && (counter_kind(paddr) >= 0 || paddr == 12'h104)) begin
+      setup_data = '0;
+    end
+    if (!err && prior_valid && prior_addr == paddr && counter_kind(paddr) >= 0) begin
+      setup_wraps = setup_data < prior_data;
+    end
+    if (paddr == 12'h100) begin
+      m_cycles_hi = m_cycles[63:32];
+    end
+  endtask
+
   // Bus monitor and model step, once per cycle on the sampled values.
   always @(posedge clk) begin
     data_t  exp_data;
@@ -432,6 +457,10 @@ module tb_ctrl_apb;
     if (!rst_n) begin
       check(pready === 1'b0, "pready high in reset");
       model_reset();
+
+      // A transfer held or set up in reset completes after it
+      if (psel === 1'b1) model_setup(1'b0);
+      prior_valid = 1'b0;
     end else begin
       check(!$isunknown({pready, pslverr, prdata}), "APB output unknown");
       check(!$isunknown(
@@ -469,30 +498,29 @@ module tb_ctrl_apb;
           write_done = !exp_err;
         end else begin
           model_read(paddr, exp_data, exp_err);
+          if (counter_kind(paddr) >= 0 || paddr == 12'h104) begin
+            exp_data = setup_data;
+          end else if (paddr == 12'h010) begin
+            exp_data[8] = setup_idle;
+          end
           check(pslverr == exp_err, $sformatf(
                 "read %h: pslverr %b, expected %b", paddr, pslverr, exp_err));
           if (!exp_err) begin
             check(prdata == exp_data, $sformatf("read %h: %h, expected %h", paddr, prdata, exp_data
                   ));
           end
-          if (!exp_err && snap_valid && snap_addr == paddr && exp_data < snap_data
-              && counter_kind(paddr) >= 0) begin
+          if (!exp_err && setup_wraps) begin
             wrap_reads[counter_kind(paddr)]++;
-          end
-          if (paddr == 12'h100) begin
-            m_cycles_hi = m_cycles[63:32];
           end
         end
       end
 
-      // Setup phase of a read, before this cycle's events count
-      snap_valid = psel && !penable && !pwrite;
-      if (snap_valid) begin
-        logic snap_err;
-        snap_addr = paddr;
-        model_read(paddr, snap_data, snap_err);
-        snap_valid = !snap_err;
-      end
+      // Setup phase, before this cycle's events count
+      if (psel && !penable) model_setup(clear_now);
+      prior_valid = !psel;
+      prior_addr = paddr;
+      model_read(paddr, prior_data, exp_err);
+      prior_valid = prior_valid && !exp_err;
 
       // Mode drain
       case (m_drain)
@@ -791,6 +819,9 @@ module tb_ctrl_apb;
               events_on = 1'b1;
               @(posedge clk);
               events_on = 1'b0;
+
+              // The next setup phase must start on a falling edge.
+              @(negedge clk);
             end
             begin
               @(negedge clk);
@@ -1019,10 +1050,10 @@ module tb_ctrl_apb;
     endcase
   endtask
 
-  // Places the event that wraps a counter in the cycle before the access
-  // phase of its read (a stall or a commit in the access cycle itself, since
-  // those count in the cycle they are shown), so that the read returns the wrapped
-  // sum while the register still holds the old value.
+  // Places the event that wraps a counter two cycles before the access phase
+  // of its read (a stall or a commit in the setup cycle, since those count in
+  // the cycle they are shown), so that the read samples the wrapped sum while
+  // the register still holds the old value.
   task automatic wrap_in_read(input addr_t addr, input int t, input int c);
     data_t data;
     int kind;
@@ -1034,7 +1065,7 @@ module tb_ctrl_apb;
       P_COMMITTED: start = 32'hFFFF_FFFD;
       P_ISSUE_USED: start = 32'hFFFF_FFFC;
       P_HORIZONTAL: start = 32'hFFFF_FFF9;
-      P_VERTICAL: start = 32'hFFFF_FFFE;  // one idle cycle counts before the setup cycle
+      P_VERTICAL: start = 32'hFFFF_FFFE;  // one idle cycle counts before the address is shown
       default: start = 32'hFFFF_FFFF;
     endcase
     wraps_before = wrap_reads[kind];
@@ -1059,7 +1090,7 @@ module tb_ctrl_apb;
     release_presets();
     if (kind == P_CYCLES) @(negedge clk);
     if (!(kind inside {P_STALL, P_COMMITTED})) drive_one_event(kind, t, c);
-    psel = 1'b1;
+    psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = addr;
@@ -1067,6 +1098,9 @@ module tb_ctrl_apb;
     @(negedge clk);
     zero_events();
     if (kind inside {P_STALL, P_COMMITTED}) drive_one_event(kind, t, c);
+    psel = 1'b1;
+
+    @(negedge clk);
     penable = 1'b1;
 
     @(negedge clk);
