@@ -692,6 +692,16 @@ byte address, clocked by ``clk``. Every transfer completes in its first
 access cycle (``pready`` high) with ``prdata`` and ``pslverr`` valid there.
 Addresses must be word aligned. ``pready`` is low during reset.
 
+The block decodes each transfer in the cycle before its access phase and
+drives ``prdata`` and ``pslverr`` from registers. That cycle is the setup
+phase, or the last reset cycle for a transfer set up or held in reset,
+which then completes in the first cycle after reset. No write takes effect
+in a setup cycle, so the block already knows the register values and the
+drain state of the access cycle, and reads and error decisions use those.
+Two values are sampled in the setup cycle instead: STATUS.idle and the
+counters. A write takes effect at the end of its access cycle. A setup
+phase that is not followed by an access phase changes nothing.
+
 .. list-table::
    :header-rows: 1
 
@@ -839,7 +849,8 @@ the 64-bit cycle count.
 - a write to a read-only register;
 - a MODE value of 3, or of 2 in a two-thread configuration, and a POLICY
   value of 3;
-- a MODE write while a drain is in progress (STATUS.busy).
+- a MODE write while a drain is in progress (STATUS.busy) in its access
+  cycle.
 
 A legal MODE write, even of the current mode, starts a drain. The engine
 takes no new micro-ops, sets STATUS.busy, waits until every reorder buffer
@@ -861,12 +872,14 @@ checks for idle from W+5 onward, switches the partition in the cycle after
 it first finds the engine idle, and the new mode is in force, with busy
 clear, from the cycle after that. Thread counters count only while their
 thread is active. Each counter adds the events of a cycle to its register
-at the end of the next cycle, and a read returns the register together
-with the events it still holds. A read whose access phase is in cycle X
-therefore returns every event up to and including cycle X-1 and none of
-cycle X. A write of 1 to COUNTER_CTRL in access cycle W zeroes every counter
-at the end of W+1 and drops the events of W and W+1, so a read in W+2, the
+at the end of the next cycle, and a read samples the register together
+with the events it still holds in its setup cycle. A read whose access
+phase is in cycle X therefore returns every event up to and including
+cycle X-2 and none of cycles X-1 and X. A write of 1 to COUNTER_CTRL in
+access cycle W zeroes every counter at the end of W+1 and drops the events
+of W and W+1. A read set up in W+1 returns zero, so a read in W+2, the
 earliest an APB master can make, returns zero.
-Reading CYCLES_LO latches the upper half for CYCLES_HI.
+Reading CYCLES_LO latches the upper half for CYCLES_HI in the same setup
+cycle in which the lower half is sampled.
 
 The C header ``include/kv_regs.h`` gives the same map for software.

@@ -173,8 +173,29 @@ beside the fit. TS flops these candidates with the takes and picks the
 cause in the next cycle, so ``kv_perf_if.stall`` shows the cause of the
 previous cycle, already masked by the active threads. The counters add it
 in the cycle it is shown and drop the one shown in the cycle after a clear,
-so an APB read still sees every event up to the cycle before its access
+so an APB read still sees every event up to the cycle before its setup
 phase, as the interface specification (Register map) requires.
+
+The APB block answers from registers. It decodes a transfer whenever
+``psel`` is high and the next cycle is its access phase (the setup phase,
+or any reset cycle) and flops the read data, the error and the write
+acceptance. The counters see ``kv_perf_if.rd_addr`` only in those cycles,
+so the CYCLES_HI latch moves with the sample. The decode reads the state
+that the access cycle will have:
+
+- In reset, every register reads its reset value and the counters read
+  zero.
+- A drain is busy in the access cycle exactly when it is waiting in the
+  setup cycle, because only an accepted MODE write starts one and a
+  switching drain ends. The STATUS mode and active fields take the
+  written mode while switching for the same reason.
+- The counters read zero while a clear is applied, since they hold zero
+  in the access cycle.
+
+A write takes effect in its access phase only if its registered acceptance
+is set, so the refusal and the write come from the same decision. The
+checker asserts that ``prdata`` and ``pslverr`` equal the decode of the
+previous cycle.
 
 TS decides only how many micro-ops each thread gives. Every id is assigned
 in RN1 from flops, beside the CAM lookup:

@@ -116,7 +116,7 @@ module kv_perf_counters
 
   // NEXT VALUES
   // The read port shows these, so a read sees every event up to the cycle
-  // before its access phase although the registers trail by one cycle.
+  // before its setup phase although the registers trail by one cycle.
   count_t                                         issue_used_next;
   count_t                                         horizontal_waste_next;
   count_t                                         vertical_waste_next;

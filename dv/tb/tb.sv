@@ -895,13 +895,13 @@ module tb;
     endcase
   endfunction
 
-  // A register read in cycle X may count up to X - 1 or up to X
+  // A register read whose access phase is in cycle X may count up to X - 2 or up to X - 1
   function automatic void compare_running(input string name, input longint value, input int kind,
                                           input longint read_cycle);
     longint earlier;
     longint now;
-    earlier = perf.count_at(kind, read_cycle - 1);
-    now = perf.count_at(kind, read_cycle);
+    earlier = perf.count_at(kind, read_cycle - 2);
+    now = perf.count_at(kind, read_cycle - 1);
     $display("perf: %-18s %12d %12d", name, value, now);
     if (value != (earlier & 64'hFFFF_FFFF) && value != (now & 64'hFFFF_FFFF)) begin
       report_error($sformatf("%s reads %0d in cycle %0d, the ports give %0d or %0d", name, value,
