@@ -193,12 +193,6 @@ Design weaknesses
   four-thread mode is not supported in the formal configuration (four
   entries a thread). Elaboration stops if a configuration has a smaller
   partition.
-- The register block's ``prdata`` and ``pslverr`` are decoded from the APB
-  inputs of the access cycle and do not leave from flops. Registering them
-  needs either a wait state or a decode in the setup phase, and both change
-  the register map timing of the interface specification (a counter read
-  would lose the events of the cycle before its access phase). ``pready``
-  is the reset mask alone.
 - The full-flush recovery point reaches the flush controller as a new head
   field of ``kv_commit_if`` (``head_rob``), beside the other head events.
 - The select checker trusts the shadow mask on the select interface, takes
