@@ -901,6 +901,36 @@ module tb_ctrl_apb;
     check(data == 32'h55, "held write lost");
   endtask
 
+  // Setup phases left without an access phase, which breaks the protocol
+  // checks, so they pause. Nothing may change.
+  task automatic seq_abandoned_setup();
+    data_t data;
+    $assertoff;
+    apb_write(12'h00C, 32'(POLICY_RR), 1'b0);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h00C;
+    pwdata = 32'(POLICY_ICOUNT);
+    @(negedge clk);
+    apb_idle_bus();
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 12'h014;
+    pwdata = 32'h1;
+    @(negedge clk);
+    apb_idle_bus();
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h100;
+    @(negedge clk);
+    apb_idle_bus();
+    wait_cycles(2);
+    $asserton;
+    apb_read(12'h00C, data, 1'b0);
+    check(data == 32'(POLICY_RR), "write without an access phase took effect");
+    read_all();
+  endtask
+
   task automatic seq_reset_in_drain();
     data_t data;
     idle_level = 1'b0;
@@ -1226,6 +1256,7 @@ module tb_ctrl_apb;
     seq_adjacent();
     seq_cycles_high();
     seq_reset_in_transfer();
+    seq_abandoned_setup();
     seq_reset_in_drain();
     seq_random();
     check(m_repartitions > 4, "too few mode changes");
