@@ -512,9 +512,9 @@ read and the flush controller decide kills with
 ``tb_sched_pkg``, so none of them follows ``kv_pkg``. ``ctrl_apb_wrap``
 loads every counter of the register block a few events short of 2^32 with
 ``force`` and ``release`` after reset, runs random events through the wrap
-of each, and then reads every counter in the access cycle at the end of
-which its register wraps, so that the read returns the wrapped sum of the
-register and the events it still holds. The cycle count is taken through
+of each, and then reads every counter with its setup cycle in the cycle at
+the end of which its register wraps, so that the read returns the wrapped
+sum of the register and the events it still holds. The cycle count is taken through
 the wrap of its low half, and CYCLES_HI must show the carry.
 
 Mode and policy sweep
