@@ -231,105 +231,110 @@ Results
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on commit 84ff60b, the present RTL, with six threads
-while the performance runs and the CI run shared the machine. It misses
-the clock by 499.5 ps. The table keeps the run of commit 2f37947, the
-first after the timing restructuring (the counts moved by events,
-registered partitions and limits, the memory queue on the shared queue
-core and the bypass picked from the wakeup schedule), and the RTL before
-that restructuring. Since commit 2f37947 the free lists count commit
-releases by slot, the reorder buffer compares each exception event with
-the record before it picks the oldest and keeps its store ids apart from
-the payload, the flush controller frees checkpoints without waiting for
-the kill filter, and thread select precomputes its deductions and flops
-its stall causes (``doc/microarchitecture.rst``).
+``make synth`` ran on commit 97b26ff with four threads, while tests and
+proofs shared the machine. That commit holds the second timing pass
+(``doc/microarchitecture.rst``) except the registered APB response, which
+changes only the register block. The commit report and store releases
+leave from flops, the reorder buffer payload is banked, thread select
+leaves reorder buffer, load and store ids to RN1 and steers from flopped
+state, commit releases pass a register before the free lists, and the
+kill compare is out of the wakeup-select loop. It misses the clock by
+296.7 ps, against 499.5 ps for commit 84ff60b. The table keeps the earlier
+runs.
 
 .. list-table:: Synthesis at the slow corner, 2,778 ps (``make synth``)
    :header-rows: 1
 
    * - figure
+     - commit 97b26ff
      - commit 84ff60b
      - commit 2f37947
      - before the restructuring
    * - cells
+     - 1,640,562
      - 1,831,756
      - 1,738,012
      - 1,650,817
    * - registers
+     - 153,673
      - 152,438
      - 151,563
      - 149,007
    * - area (um2)
+     - 218,630.7
      - 241,603.5
      - 231,779.6
      - 222,589
    * - worst setup slack (ps)
+     - -296.7
      - -499.5
      - -630.3
      - -4,494.1
    * - total negative slack (ps)
+     - -166,763
      - -801,954
      - -1,414,462
      - -44,760,385
    * - run time (s)
+     - 1,794
      - 896
      - 1,335
      - 395
 
 Synthesis also estimates the layout (wires, clock tree, buffers at the
-ports) and puts the miss of commit 84ff60b at 30 ps (277 ps for commit
-2f37947), with its latest path from the reorder buffer's commit window
-(``u_rob.win_q``) to the ``st_release`` outputs.
+ports) and puts commit 97b26ff at 66 ps to spare (a 30 ps miss for commit
+84ff60b), with its latest path from the reorder buffer's commit window
+(``u_rob.win_q``) into the head PC registers.
 
-.. list-table:: Ten worst paths (``make synth``, commit 84ff60b)
+.. list-table:: Ten worst paths (``make synth``, commit 97b26ff)
    :header-rows: 1
 
    * - start point
      - end point
      - slack (ps)
      - levels
-   * - ``u_rob.win_q[59]``
-     - ``st_release[11]``
-     - -499.5
-     - 50
-   * - ``u_rob.win_q[59]``
-     - ``st_release[12]``
-     - -499.5
-     - 50
-   * - ``u_rob.win_q[59]``
-     - ``st_release[6]``
-     - -492.5
-     - 50
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[243]``
-     - -490.8
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[246]``
-     - -489.7
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[249]``
-     - -489.7
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[245]``
-     - -489.6
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[248]``
-     - -489.5
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[251]``
-     - -489.3
-     - 46
-   * - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[250]``
-     - -489.0
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[109]``
+     - -296.7
+     - 44
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[99]``
+     - -296.3
+     - 44
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[98]``
+     - -296.3
+     - 44
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[383]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[384]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[385]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[386]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[387]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[388]``
+     - -278.5
+     - 43
+   * - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[103]``
+     - -271.5
      - 46
 
-.. list-table:: Watched paths (``make synth``, commit 84ff60b)
+.. list-table:: Watched paths (``make synth``, commit 97b26ff)
    :header-rows: 1
 
    * - path
@@ -337,45 +342,45 @@ ports) and puts the miss of commit 84ff60b at 30 ps (277 ps for commit
      - end point
      - slack (ps)
      - levels
-     - slack at commit 2f37947 (ps)
+     - slack at commit 84ff60b (ps)
    * - wakeup-select, integer queues
-     - ``u_int_sched_a.u_core.tid_q[10]``
-     - ``u_int_sched_b.u_core.ready_q[23]``
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_int_sched_a.u_core.ready_q[85]``
+     - -75.9
+     - 37
      - -119.4
-     - 42
-     - -232.7
    * - wakeup-select, FP queue
      - ``u_fp_sched.u_core.divider_busy_q``
-     - ``u_fp_sched.u_core.ready_q[17]``
-     - -129.5
+     - ``u_fp_sched.u_core.ready_q[27]``
+     - -22.7
      - 39
-     - -189.6
+     - -129.5
    * - wakeup-select, memory queue
      - ``u_fp_sched.u_core.divider_busy_q``
-     - ``u_mem_sched.u_core.ready_q[12]``
+     - ``u_mem_sched.u_core.ready_q[55]``
+     - -95.6
+     - 36
      - -79.1
-     - 38
-     - -171.8
    * - CAM lookup, integer map
      - ``u_rename.u_int_cam.entry_name[1263]``
-     - ``u_rename.rn2_int_tag[50]``
+     - ``u_rename.rn2_int_tag[51]``
+     - +1,352.8
+     - 17
      - +1,396.3
-     - 16
-     - +1,337.3
    * - CAM lookup, FP map
-     - ``u_rename.u_fp_cam.entry_name[1273]``
-     - ``u_rename.rn2_fp_tag[31]``
+     - ``u_rename.u_fp_cam.entry_name[920]``
+     - ``u_rename.rn2_fp_tag[40]``
+     - +1,378.7
+     - 17
      - +1,335.3
-     - 15
-     - +1,282.5
    * - writeback to operand
-     - ``wb[150]``
-     - ``u_regread.iss_q[2273]``
+     - ``wb[848]``
+     - ``u_regread.iss_q[2281]``
+     - +713.8
+     - 6
      - +737.8
-     - 4
-     - +750.5
 
-.. list-table:: Worst path into each unit (``make synth``, commit 84ff60b)
+.. list-table:: Worst path into each unit (``make synth``, commit 97b26ff)
    :header-rows: 1
 
    * - unit
@@ -384,88 +389,99 @@ ports) and puts the miss of commit 84ff60b at 30 ps (277 ps for commit
      - slack (ps)
      - levels
    * - ``u_checkpoint_store``
-     - ``fe_uop[2102]``
-     - ``u_checkpoint_store.ckpt_rob_q[243]``
-     - -490.8
-     - 46
+     - ``fe_count[2]``
+     - ``u_checkpoint_store.ckpt_rob_q[12]``
+     - -206.6
+     - 47
+   * - ``u_commit_stage``
+     - ``u_rob.row_q[36]``
+     - ``u_commit_stage.cm_q[563]``
+     - -13.5
+     - 45
    * - ``u_ctrl_apb``
      - ``rst_n``
-     - ``u_ctrl_apb.drain_state[0]``
-     - +1,129.5
-     - 18
+     - ``u_ctrl_apb.cap_int_reg[5]``
+     - +1,029.1
+     - 21
    * - ``u_dispatch``
-     - ``fe_uop[2102]``
-     - ``u_dispatch.u_alloc.grant_rob_q[0]``
-     - -285.4
-     - 44
+     - ``fe_count[0]``
+     - ``u_dispatch.u_alloc.grant_sq_q[9]``
+     - -53.2
+     - 41
    * - ``u_flush_ctrl``
-     - ``wb[679]``
-     - ``u_flush_ctrl.redirect_q[201]``
-     - +187.3
-     - 14
+     - ``wb[218]``
+     - ``u_flush_ctrl.kill_q[23]``
+     - +194.6
+     - 11
    * - ``u_fp_free_list``
-     - ``u_rob.win_q[59]``
-     - ``u_fp_free_list.inflight_q[246]``
-     - -252.2
-     - 58
+     - ``u_thread_select.source_q[11]``
+     - ``u_fp_free_list.inflight_q[68]``
+     - -25.1
+     - 36
    * - ``u_fp_sched``
      - ``u_fp_sched.u_core.divider_busy_q``
-     - ``u_fp_sched.u_core.mask_q[476]``
-     - -222.4
-     - 41
+     - ``u_fp_sched.u_core.mask_q[505]``
+     - -143.6
+     - 40
    * - ``u_int_free_list``
-     - ``u_rob.win_q[59]``
-     - ``u_int_free_list.avail_q[290]``
-     - -198.6
-     - 50
+     - ``u_thread_select.source_q[11]``
+     - ``u_int_free_list.avail_q[246]``
+     - -6.8
+     - 37
    * - ``u_int_sched_a``
      - ``u_fp_sched.u_core.divider_busy_q``
-     - ``u_int_sched_a.u_core.mask_q[278]``
-     - -221.5
+     - ``u_int_sched_a.u_core.mask_q[108]``
+     - -146.2
      - 41
    * - ``u_int_sched_b``
-     - ``u_int_sched_a.u_core.tid_q[10]``
-     - ``u_int_sched_b.u_core.mask_q[280]``
-     - -214.3
-     - 44
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_int_sched_b.u_core.mask_q[558]``
+     - -128.8
+     - 39
    * - ``u_mem_sched``
-     - ``u_int_sched_a.u_core.tid_q[10]``
-     - ``u_mem_sched.u_core.mask_q[464]``
-     - -216.4
-     - 41
+     - ``u_fp_sched.u_core.divider_busy_q``
+     - ``u_mem_sched.u_core.mask_q[25]``
+     - -188.0
+     - 42
    * - ``u_perf_counters``
-     - ``fe_uop[2102]``
+     - ``fe_count[0]``
      - ``u_perf_counters.renamed_q[1]``
-     - -2.2
+     - +272.3
      - 39
    * - ``u_regread``
-     - ``u_mem_sched.u_core.tid_q[66]``
-     - ``u_regread.rr_q[1233]``
-     - +144.8
-     - 32
+     - ``wb[2067]``
+     - ``u_regread.late_valid_q[0]``
+     - +319.9
+     - 12
    * - ``u_rename``
-     - ``u_flush_ctrl.kill_q[10]``
-     - ``u_rename.u_int_cam.entry_valid[149]``
-     - +768.4
-     - 31
+     - ``u_rename.rn2_slot[1013]``
+     - ``u_rename.u_int_cam.entry_valid[248]``
+     - +804.0
+     - 27
    * - ``u_rob``
-     - ``u_rob.win_q[59]``
-     - ``u_rob.head_q[24]``
-     - -199.1
-     - 49
+     - ``u_rob.row_q[36]``
+     - ``u_rob.u_report.cm_report[572]``
+     - -71.5
+     - 47
    * - ``u_thread_select``
-     - ``fe_uop[2102]``
-     - ``u_thread_select.key_q[153]``
-     - -328.7
-     - 48
+     - ``u_flush_ctrl.ckpt_q[15]``
+     - ``u_thread_select.u_limits.regain_base_q[109]``
+     - -296.7
+     - 44
 
-The worst paths now end at the ``st_release`` outputs, behind 700 ps of
-output delay, and at the checkpoint store's allocation state from the
-front-end micro-ops through thread select's take (-490.8 ps). The commit
-release counts of the free lists and the exception record are no longer
-the worst paths into their units, and the flush controller meets the
-clock (+187.3 ps). The wakeup-select loops improved by 60 to 110 ps and
-still miss by 79 to 130 ps.
+The worst paths now run from the flush controller's checkpoint registers
+into thread select's recovery pool base (``regain_base_q``), 44 levels.
+The checkpoint store misses by 206.6 ps from ``fe_count`` into the group's
+first reorder buffer index, which is still written in the TS cycle with its
+enable from the take. The queues miss by 128.8 to 188.0 ps into their mask
+registers, the reorder buffer by 71.5 ps into the commit report registers,
+dispatch by 53.2 ps from ``fe_count`` into its store id reservation, and
+the commit register and the free lists by 6.8 to 25.1 ps. The integer and
+FP wakeup-select loops improved by 43.5 and 106.8 ps and miss by 75.9 and
+22.7 ps. The memory queue's loop misses by 95.6 ps, 16.5 ps more than
+before. The CAM lookups
+and writeback to operand meet the clock. The reduced build was not
+synthesized on this RTL.
 
 ``make pnr-synth`` of the reduced build (two threads, half-size tables)
 was run twice more. On commit c3e5c03, the RTL of the full-size run above
@@ -1103,25 +1119,18 @@ What the RTL must still fix
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock is not relaxed for any of these, and none has a timing exception.
-The clock has been attempted twice at full size, and the misses are listed
-in ``doc/known_issues.rst``. Full-size synthesis moved from -630.3 ps
-(commit 2f37947) to -499.5 ps (commit 84ff60b), and the reduced build from
--336.5 ps to -217.8 ps. What is left:
+Full-size synthesis moved from -499.5 ps (commit 84ff60b) to -296.7 ps
+(commit 97b26ff) in the second timing pass, which is its first attempt at
+the clock. The reduced build has not been synthesized on that RTL. What is
+left at full size:
 
-- The reorder buffer's commit window to the ``st_release`` outputs, 50
-  levels at full size, misses by up to 499.5 ps (217.8 ps in the reduced
-  build). The store release could leave from
-  a flop, one cycle after the commit, if the load-store unit accepts it.
-- The front-end micro-ops and the queue free counts into the checkpoint
-  store, dispatch and thread select's keys miss by up to 490.8 ps at full
-  size (34 to 100 ps in the reduced build), through thread select's
-  steering balance. Prefix counts found for every start balance and selected by it
-  would take the balance off the path.
-- Thread select's ``source_q`` into the FP free list's free vector misses
-  by 99.1 ps.
-- The wakeup-select loops, through each entry's kill compare, miss by 79
-  to 130 ps at full size and sit between -52.3 ps and +63.9 ps in the
-  reduced build.
-- The reorder buffer's commit take into its head registers misses by
-  199.1 ps at full size, and the commit window into the free lists'
-  in-flight and free vectors by up to 252.2 ps.
+- The flush controller's checkpoint registers into thread select's
+  recovery pool base (``regain_base_q``) miss by up to 296.7 ps, 44 levels.
+- The checkpoint store's group index is written in the TS cycle from the
+  take and misses by 206.6 ps from ``fe_count``. Dispatch's store id
+  reservation misses by 53.2 ps on the same kind of path.
+- The queues' shadow mask registers miss by 128.8 to 188.0 ps, and the
+  wakeup-select loops by 22.7 to 95.6 ps.
+- The reorder buffer's slot assembly into the commit report registers
+  misses by 71.5 ps, and the commit register and the free lists by 6.8 to
+  25.1 ps.

@@ -35,70 +35,48 @@ Failing tests
 Timing and layout
 -----------------
 
-- The 360 MHz clock is still missed, after the second attempt. Full-size
-  synthesis (``make synth``) of commit 84ff60b gives a worst setup slack
-  of -499.5 ps at 2,778 ps (-630.3 ps for commit 2f37947, -4,494.1 ps
-  before the restructuring), worst from the reorder buffer's commit window
-  to the ``st_release`` outputs and from the front-end micro-ops through
-  thread select into the checkpoint store (-490.8 ps). The wakeup-select
-  loops miss by 79.1 to 129.5 ps there. The reduced build of the present RTL
-  (``make pnr-synth``, commit 6d048af) misses by 217.8 ps, against
-  -336.5 ps for commit c3e5c03. Its misses are the reorder buffer's commit
-  window to the ``st_release`` outputs (up to -217.8 ps), the queue free
-  counts through thread select's steering balance into the checkpoint
-  store and thread select's deductions (-34 to -100 ps), thread select's
-  ``source_q`` into the FP free list (-99.1 ps), and the wakeup-select
-  loops through each entry's kill compare (-2.7 ps integer, -20.9 ps FP,
-  and up to -52.3 ps into a queue's mask). The CAM lookups (+1,522.2 ps
-  and +1,585.1 ps) and writeback to operand (+711.0 ps) meet the clock
-  (``doc/implementation.rst``).
-- In unit synthesis (each unit alone with registered inputs and outputs,
-  run with the project's synthesis script), two units still miss
-  2,778 ps. The reorder buffer with registered outputs and a banked
-  payload has about 280,000 cells and missed by 14.5 ps in one run and by
-  199.8 ps in the next, into its commit report registers through the
-  commit take and slot assembly (``doc/implementation.rst``). Its present
-  slot assembly has not been synthesized.
-  Thread select misses by 187.7 ps (56 levels) from queue B's free count
-  through the steering balance, the prefix counts and the fit to the RN1
-  keys, with the grant outputs at -133.7 ps and the checkpoint reservation
-  at -156.8 ps. Its figures moved by up to 226 ps between runs of nearly
-  equal logic, so one run does not rank two versions of it.
-- The synthesis figures above predate two changes to thread select, which
-  have not been synthesized since: ALU and branch micro-ops are steered
-  from flopped state instead of a serial balance over the six slots, and
-  reorder buffer, load and store ids and the checkpoint's allocation state
-  are formed in RN1 instead of TS.
-- The layout of the reduced build (``make pnr``) fails, after its second
-  attempt. The layout of commit c3e5c03 had, after global routing, a worst
-  setup slack of -608.5 ps at WC (3,230 violations) and 66,533 hold
-  violations (worst -359.5 ps), after hold repair stopped at its limit of
-  201,072 buffers. The hold misses are at the inputs, because the virtual
-  clock of the ports has one latency while the clock tree reaches the
-  registers 597 to 704 ps after the port. Detailed routing was stopped
-  after 2,162 s with 565,642 violations open, to free memory for CI on the
-  same machine, so neither routing nor the BC corner has a figure for this
-  layout, and ``make pnr-check`` was not run (``doc/implementation.rst``).
-- The reduced build is about 810,000 to 860,000 cells, far past the 40,000
-  at which the requirements allow a whole-block layout, and it has not
-  been laid out unit by unit.
-- The routed netlist is not proved equal to the RTL. The flat checks of
-  the old RTL (``make pnr-equivalence``) gave no answer within their time,
-  and none was run on the present RTL. The synthesized netlist of the
-  reduced build passed ``make gls`` (``tb_xstart`` and ``tb_qsort``).
-- The unit proofs of ``make pnr-equivalence-units`` cover synthesis, not
-  the layout, because ``make pnr`` lays out a flat netlist of its own
-  synthesis run.
-- ``make pnr-equivalence-units`` has run only with ``UNITS_SYNTH=apart``,
-  where each unit is synthesized in its own run of the engine. Every unit
-  and glue check was proved there, and again on the joined netlist. The
-  default mode, one synthesis run of the reduced build with every unit
-  kept, has not been run, for lack of memory beside a layout on the same
-  machine. The joined netlist has not been timed or laid out as a whole.
-  The unit proofs ran on the RTL of commit c3e5c03, before the last timing
-  changes to the free lists, the reorder buffer, the flush controller,
-  thread select and the counters, and were not repeated on the present
-  RTL.
+- The 360 MHz clock is missed at full size. This is the first attempt of
+  the second timing pass (``doc/implementation.rst``, What the RTL must
+  still fix). ``make synth`` of commit 97b26ff gives a worst setup slack
+  of -296.7 ps at 2,778 ps, against -499.5 ps for commit 84ff60b. The worst
+  paths run from the flush controller's checkpoint registers into thread
+  select's recovery pool base (-296.7 ps), from ``fe_count`` into the
+  checkpoint store's group index, still written in the TS cycle
+  (-206.6 ps), into the queues' shadow mask registers (-128.8 to
+  -188.0 ps), and into the reorder buffer's commit report registers
+  (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
+  (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
+  and writeback to operand (+713.8 ps) meet the clock.
+- The reduced build (``make pnr-synth``) was not synthesized on the RTL of
+  the second timing pass. Its last figure, -217.8 ps, is for commit
+  6d048af.
+- APB reads are decoded in the setup phase, so a counter read returns the
+  events up to two cycles before its access phase (``doc/interface.rst``,
+  Register map). That timing ran in the APB and counter tests but was not
+  in the synthesis run above.
+- The reduced build is laid out unit by unit, and ``make pnr`` has not run
+  end to end. Its steps ran one at a time on commit 29eda61, the RTL
+  before the second timing pass (``doc/implementation.rst``, Layout). 13
+  of the 15 units were routed with every net routed and no router DRC
+  marker, and each routed unit and the engine's own logic were proved
+  equal to the RTL. Only the register block, the flush controller and the
+  two free lists meet setup. The others miss on paths that run straight
+  from an input of the unit to an output, because the budget table holds
+  one entry for every path between units, so such a path gets more port
+  delay than the cycle (up to -2,010.0 ps in thread select). Several also
+  miss at their registers (up to -924.4 ps). Dispatch misses hold at BC
+  by 0.6 ps. The reorder buffer was stopped in clock tree synthesis and
+  register read was not started.
+- Hold repair roughly doubles most units, because the 100 ps clock
+  uncertainty also applies to hold (the checkpoint store grows from 30,709
+  to 69,304 cells). A separate hold uncertainty would need a written
+  reason, and none has been set.
+- The wires between units and hold between units are in no routed run,
+  because the units are laid out apart with no common clock tree. Only the
+  flat synthesis of both builds, with its wire estimate, and the wire
+  allowance of the budget table cover them (design review row TR-8).
+- ``make pnr-equivalence-units`` (the synthesized units of one synthesis)
+  was not run on the present RTL.
 
 Formal
 ------
@@ -130,6 +108,12 @@ Formal
 - The harness reads internal registers of the free lists, the map and the
   checkpoint store (``doc/formal.rst``). A unit rewrite that renames them
   must update the harness.
+- The proof harness holds the first group after reset to micro-ops
+  without destination registers, although the free lists now load their
+  pre-pick queues in reset and the engine can take such micro-ops in that
+  cycle. Without that assumption the ``names`` task had no answer in cycle
+  5 after 18 minutes (``doc/formal.rst``). Simulation covers the first
+  cycle after reset (``tb_reset_ports``, ``free_list``).
 - Strengthening invariants other than ``a_committed_once``, ``a_inflight``
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
@@ -152,9 +136,10 @@ Coverage
 Mutants
 -------
 
-- M07 and M24 are waived as equivalent (``dv/mutants/waivers.tsv``). They
-  sit in ``kv_thread_select``, whose interface ports the equivalence run
-  does not take, so their equivalence is argued and not proved.
+- M24 is waived as equivalent (``dv/mutants/waivers.tsv``). It sits in
+  ``kv_thread_select``, whose interface ports the equivalence run does not
+  take, so its equivalence is argued and not proved. The other waived row,
+  M07, left the table with its line.
 
 Design weaknesses
 -----------------
@@ -163,9 +148,19 @@ Design weaknesses
   thread select flops the thread order.
 - After a mode switch the per-thread reserves follow the new mode one
   cycle later.
-- Thread select balances ALU and branch micro-ops between queues A and B
-  from the free counts at the start of the cycle and a running balance per
-  thread. The second thread does not see the first thread's picks.
+- Thread select steers ALU and branch micro-ops between queues A and B
+  from flopped state only. They alternate by slot from a per-thread phase
+  register, and all go to the emptier queue when the free counts of the
+  previous cycle differ by a whole group or more. The queue counts that
+  steering sees are a cycle old, so a burst from two threads can still
+  fill one queue first.
+- An entry killed in its own select cycle can still broadcast its tag in
+  that cycle, because the kill compare is kept out of the wakeup-select
+  loop. Every consumer of the tag is younger in the same thread and leaves
+  with the same kill, and the tag reaches a new owner's queue several
+  cycles later. Issue, entry release, counts, delay lines and the divider
+  use the select less the kill, so nothing else of the killed micro-op
+  lasts past the cycle (``kill_reuse`` in the integer queue testbench).
 - A recovering thread's own reorder buffer, id and register limits rely on
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
