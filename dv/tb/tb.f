@@ -1,4 +1,5 @@
 +incdir+.
+../unit/common/tb_kill_pkg.sv
 tb_isa_pkg.sv
 tb_fe_pkg.sv
 tb_units_pkg.sv

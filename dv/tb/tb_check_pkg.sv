@@ -355,7 +355,7 @@ package tb_check_pkg;
       for (int b = 0; b < NUM_WB; b++) begin
         wb = view.wb[b];
         if (!wb.valid || !wb.dst_valid || wb.exc_valid) continue;
-        if (tb_units_pkg::uop_killed(view.kill[wb.tid], wb.rob)) continue;
+        if (tb_kill_pkg::bench_killed(view.kill[wb.tid], wb.rob)) continue;
         written[wb.dst_class][wb.dst_tag] = wb.data;
       end
     endfunction
@@ -528,7 +528,7 @@ package tb_check_pkg;
           if (entries[t].size() > 0) next_rob[t] = entries[t][0].rob;
           entries[t].delete();
         end else begin
-          while (entries[t].size() > 0 && tb_units_pkg::rob_after(entries[t][$].rob, view.kill[t].rob)) begin
+          while (entries[t].size() > 0 && tb_kill_pkg::bench_younger(entries[t][$].rob, view.kill[t].rob)) begin
             void'(entries[t].pop_back());
           end
           next_rob[t] = increment(t, view.kill[t].rob);

@@ -870,10 +870,10 @@ package tb_perf_pkg;
       // Ports 4 to 8 and the late buses carry no pc, so their micro-ops are named by
       // thread and id and matched to a pc when they commit
       foreach (issue_by_rob[key]) begin
-        if (uop_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) issue_by_rob.delete(key);
+        if (tb_kill_pkg::bench_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) issue_by_rob.delete(key);
       end
       foreach (late_by_rob[key]) begin
-        if (uop_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) late_by_rob.delete(key);
+        if (tb_kill_pkg::bench_killed(view.kill[key / 1024], rob_id_t'(key % 1024))) late_by_rob.delete(key);
       end
       for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
         if (view.iss[p].valid) issue_by_rob[1024 * int'(view.iss[p].tid) + int'(view.iss[p].rob)] = view.cycle;

@@ -4,6 +4,7 @@ package tb_units_pkg;
   import kv_pkg::*;
   import tb_isa_pkg::*;
   import tb_fe_pkg::*;
+  import tb_kill_pkg::*;
 
   typedef struct {
     longint due;
@@ -12,32 +13,12 @@ package tb_units_pkg;
   } result_t;
 
   // KILL RULE
-  // Kept apart from the design's own functions, so that a fault there shows.
-  // Ages compare by index under equal wrap bits, inverted under unequal ones.
-  function automatic bit rob_after(input rob_id_t a, input rob_id_t b);
-    bit a_wrap;
-    bit b_wrap;
-    int unsigned a_index;
-    int unsigned b_index;
-    a_wrap = a[$bits(rob_id_t)-1];
-    b_wrap = b[$bits(rob_id_t)-1];
-    a_index = int'(a[$bits(rob_id_t)-2:0]);
-    b_index = int'(b[$bits(rob_id_t)-2:0]);
-    if (a_wrap == b_wrap) return a_index > b_index;
-    return a_index < b_index;
-  endfunction
-
-  // A full kill takes every uncommitted micro-op whatever its id. Released
-  // stores are committed, so the store model keeps them out itself.
-  function automatic bit uop_killed(input kill_t kill, input rob_id_t rob);
-    if (kill.valid !== 1'b1) return 0;
-    if (kill.all === 1'b1) return 1;
-    return rob_after(rob, kill.rob);
-  endfunction
-
+  // The testbench's own rule (tb_kill_pkg), kept apart from the design's
+  // functions so that a fault there shows. Released stores are committed, so
+  // the store model keeps them out itself.
   function automatic bit killed_by(input kill_t kill[NUM_THREADS], input tid_t tid,
                                    input rob_id_t rob);
-    return uop_killed(kill[tid], rob);
+    return bench_killed(kill[tid], rob);
   endfunction
 
   // Result of an ALU or branch micro-op, on its bus in its issue cycle.
@@ -472,7 +453,7 @@ package tb_units_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!kill[t].valid) continue;
         for (int i = 0; i < (1 << SQ_ID_W); i++) begin
-          if (stores[t][i].valid && !stores[t][i].released && uop_killed(kill[t], stores[t][i].rob)) begin
+          if (stores[t][i].valid && !stores[t][i].released && bench_killed(kill[t], stores[t][i].rob)) begin
             stores[t][i].valid = 1'b0;
           end
         end
@@ -481,7 +462,7 @@ package tb_units_pkg;
           else if (rob_younger(stores[t][released[t][i]].rob, kill[t].rob)) released_kill_younger++;
         end
         for (int i = loads[t].size() - 1; i >= 0; i--) begin
-          if (uop_killed(kill[t], loads[t][i].rob)) loads[t].delete(i);
+          if (bench_killed(kill[t], loads[t][i].rob)) loads[t].delete(i);
         end
       end
       for (int i = statuses.size() - 1; i >= 0; i--) begin
