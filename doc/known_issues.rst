@@ -31,6 +31,11 @@ Checks not in CI
 Failing tests
 -------------
 
+No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` fails in the
+runs that ``doc/verification.rst`` records for the present RTL, and
+``dv/tests/known_issues.list`` is empty. Those runs cover two of the nine
+mode and policy pairs (see Test gaps).
+
 
 Timing and layout
 -----------------
@@ -214,8 +219,12 @@ Test gaps
   stage in the kill cycle is not seen at the ports either.
   ``tb_kill_issue_stage`` counts kills that meet a load issued in the cycle
   before, and the LSU model fails any killed load that reaches a port.
-- The mode and policy sweep is incomplete (``doc/verification.rst``, Mode
-  and policy sweep, which lists what was not run). Before it, the whole
+- On the present RTL the whole of both lists ran at seed 11 under one
+  thread with round robin, and the top-level list under four threads with
+  ICOUNT on the RTL before the registered APB response. The other seven
+  mode and policy pairs were not run on it. The mode and policy sweep is
+  incomplete (``doc/verification.rst``, Mode and policy sweep, which lists
+  what was not run). Before it, the whole
   top-level list had run at seed 11 under four threads with ICOUNT and
   under two threads with ICOUNT and gating, and the tests that follow the
   settings under one thread with round robin. At seed 11 the other six

@@ -529,6 +529,20 @@ both settings, 15 fix the mode and follow the policy, and 12 fix both.
 Every test, unit tests included, changes with ``SEED``, which seeds the
 simulator's random numbers and the random start state.
 
+On the present RTL both lists ran whole at seed 11 under ``MODE=smt1
+POLICY=rr``, and all 116 tests passed. The top-level list also ran at seed
+11 under ``MODE=smt4 POLICY=icount`` on the RTL before the registered APB
+response, together with the unit list. Of its 116 tests, 113 passed. The
+two counter wrap rows failed because their bench still timed a commit like
+an event held for a cycle, and ``tb_corner_recoveries_random`` failed
+because the testbench expected a trap in the cycle in which a restore of
+the same thread holds it back. Both benches and the specification were
+corrected, and those three tests, ``tb_apb``, ``tb_mode_switch``,
+``tb_reset_ports``, ``tb_reset_traffic``, ``tb_smt4_icount_random``,
+``tb_ecall``, ``tb_kill_tag_reuse`` and the other two register block rows
+then passed under that pair on the present RTL. The other seven pairs were
+not run on the present RTL.
+
 The sweep below ran before the testbench checked the commit reports, trap
 timing and registered outputs of the present interface specification, and
 before the tests of the second timing pass review were added. It ran each

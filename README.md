@@ -41,8 +41,8 @@ Both configurations come from `rtl/kv_pkg.sv`. The place-and-route build
 threads and half-size tables. It is laid out unit by unit, each unit from
 one synthesis that keeps the units as modules, and each routed unit is
 proved equal to its RTL in its place in the engine. The figures of every
-unit are in the unit layout table of `doc/implementation.rst` (Results,
-Layout).
+unit, and which units are not laid out yet, are in the unit layout table
+of `doc/implementation.rst` (Results, Layout).
 
 ## Layout
 
@@ -133,7 +133,8 @@ in `doc/coverage.rst` and proofs in `doc/formal.rst`.
 
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 500 ps, the unit layouts of the reduced build miss setup on paths that
-run through a unit, the two largest units have no layout yet, the wires
-and hold between units are in no routed run, the register
-invariants are proved only to a bounded depth, and `tb_reset_ports` fails.
+by 297 ps, the reduced build has not been synthesized on the present RTL,
+the unit layouts of the reduced build miss setup on paths that run through
+a unit, the two largest units have no layout yet, the wires and hold
+between units are in no routed run, and the register invariants are proved
+only to a bounded depth.
