@@ -172,6 +172,14 @@ Design weaknesses
   late, which only hides free registers.
 - The queues no longer drop incoming wakeups that carry a cancelled slot.
   Every producer drops them, and a checker asserts this on every channel.
+- The memory queue keeps its kill compare ahead of its pick, because its
+  select drives no wakeup (loads wake from the replay controller). Its
+  wakeup-select loop missed by 95.6 ps in the last full-size synthesis,
+  16.5 ps more than before the integer and FP queues took the compare out.
+- The commit register (``kv_commit_stage``) does not pass the new head
+  field ``head_rob`` to its output interface. No unit reads head events
+  from that interface, because the flush controller takes them from the
+  reorder buffer directly.
 - The memory queue stores the PC and front-end tag in its payload, which it
   never reads. Synthesis removes them.
 - The reorder buffer's commit window registers are not reloaded at a

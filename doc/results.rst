@@ -3,10 +3,9 @@ Results
 
 These are the figures measured at the top level with seed 1, in the
 product configuration, by ``make perf MODE=smt4 POLICY=icount`` on the RTL
-after the timing restructuring. The same command on commit 84ff60b, after
-the later changes to the free lists, the reorder buffer, the flush
-controller, thread select and the counters, gave the same figures in every
-run below. A test's own mode and policy in
+of the second timing pass (registered outputs, ids in RN1, steering from
+flopped state, the commit register and the kill compare out of the
+wakeup-select loop). A test's own mode and policy in
 ``dv/tests/perf.list`` come before the command's, so only the rename-rate
 run takes ICOUNT from the command. Every run reads the counter registers at
 its end and checks them against the counts at the ports, so the figures
@@ -24,31 +23,32 @@ Targets
      - run
    * - at least 5.4 micro-ops renamed per cycle in SMT4 over 20,000
        cycles, back end never stalling
-     - 5.821 per cycle, branch share 0.100 (best possible 5.827 at that
+     - 5.827 per cycle, branch share 0.100 (best possible 5.828 at that
        share)
      - met
      - ``make perf``, ``perf_rename_rate``
    * - first correct-path micro-op renamed within 3 cycles of the
        resolution
-     - taken in R+2 after all 643 recoveries in SMT4 and 347 in SMT2
+     - taken in R+2 after all 591 recoveries in SMT4 and 320 in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - every other thread loses at most one rename cycle to a recovery
-     - no cycle lost in 1,654 checks in SMT4 and 257 in SMT2
+     - at most one cycle lost, in 4 of 1,526 checks in SMT4, and none in
+       230 checks in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - at least 3.0 committed micro-ops per cycle in SMT4 on ``intmix``
        and ``qsort`` with 10% load misses, replays only in a missing
        load's chain
-     - 3.548 per cycle over the 15,582 cycles in which all four threads
+     - 3.597 per cycle over the 15,419 cycles in which all four threads
        ran; no micro-op issued twice outside a missing load's chain, and
-       the select check inside the engine saw 1,664 reselects, all in a
-       cancelled chain, over 3,016 miss statuses
+       the select check inside the engine saw 1,774 reselects, all in a
+       cancelled chain, over 2,974 miss statuses
      - met
      - ``make perf``, ``perf_commit_miss``
    * - no active thread 2,000 cycles without a commit under ICOUNT with
        miss gating
-     - longest gap 101 cycles (thread 2), with 20% load misses, 5% bank
+     - longest gap 128 cycles (thread 2), with 20% load misses, 5% bank
        conflicts and 5% mispredicts
      - met
      - ``make perf``, ``perf_gate_progress``
@@ -70,33 +70,35 @@ Rename-rate run
      - thread 2
      - thread 3
    * - RENAMED
-     - 32,140
-     - 32,120
-     - 32,155
+     - 32,133
+     - 32,126
      - 32,117
+     - 32,132
    * - COMMITTED
      - 32,094
      - 32,094
      - 32,094
      - 32,094
    * - STALL_IQ
-     - 65
-     - 72
-     - 78
-     - 60
+     - 85
+     - 68
+     - 98
+     - 76
    * - STALL_ARB
-     - 15,838
-     - 15,867
-     - 15,748
-     - 15,845
+     - 15,809
+     - 15,868
+     - 15,825
+     - 15,844
 
-Over the whole run of 22,186 cycles the engine renamed 5.79 and committed
-5.79 micro-ops per cycle, and took six micro-ops in 20,176 cycles.
-ISSUE_USED read 128,427, equal to the issues seen at the ports. These
-counts are the same as before the restructuring.
+Over the whole run of 22,160 cycles the engine renamed 5.80 and committed
+5.79 micro-ops per cycle, and took six micro-ops in 20,220 cycles.
+ISSUE_USED read 128,427, equal to the issues seen at the ports.
 
-The commit rate on ``intmix`` and ``qsort`` with 10% misses fell from 3.70
-before the restructuring to 3.55, and the longest gap under miss gating
-went from 160 to 101 cycles. Both runs take the same programs and seed.
-Miss gating now acts a cycle after a miss is reported, and the queues'
-port balance and thread order changed, so the schedules differ.
+The commit rate on ``intmix`` and ``qsort`` with 10% misses was 3.70
+before the first timing restructuring, 3.55 after it, and is 3.60 on the
+present RTL. The longest gap under miss gating went from 160 to 101 cycles
+and is now 128. All three runs take the same programs and seed, and the
+schedules differ with the thread order, the queue steering and the commit
+register. In SMT4 four recoveries out of 1,526 cost another thread one
+rename cycle, which the target allows. Before the second timing pass none
+did.

@@ -120,11 +120,11 @@ the details and the counters behind each figure).
 
 | target | required | measured | run |
 |---|---|---|---|
-| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.82 (one branch in ten micro-ops) | `make perf`, `perf_rename_rate` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 990 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | 0 | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.55 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 101 cycles | `make perf`, `perf_gate_progress` |
+| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.83 (one branch in ten micro-ops) | `make perf`, `perf_rename_rate` |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 911 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | at most 1 (in 4 of 1,756 checks) | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.60 | `make perf`, `perf_commit_miss` |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 128 cycles | `make perf`, `perf_gate_progress` |
 
 Timing, area and layout figures are in `doc/implementation.rst`, coverage
 in `doc/coverage.rst` and proofs in `doc/formal.rst`.
