@@ -107,7 +107,7 @@ and code that no test has reached yet stays in the figures.
        ``else``
      - Every configuration has a register count that is a multiple of the
        eight banks, so the guard for a short last row is never false.
-   * - ``kv_rob.sv``, ``if (releases < NUM_STORE_RELEASE)``, ``else``
+   * - ``kv_rob_report.sv``, ``if (releases < NUM_STORE_RELEASE)``, ``else``
      - Commit stops after the second store of the cycle over both threads,
        so a third store never reaches the release slots.
    * - ``kv_ctrl_apb.sv``, ``default: drain_state <= DRAIN_IDLE;``,

@@ -137,6 +137,11 @@ Coverage
 - The cover points read internal signals in four covergroups, so a renamed
   signal stops the coverage build.
 - The place-and-route configuration has no top-level coverage run.
+- Coverage runs drive the testbench inputs at the clock edge, without the
+  input skew that ``tb_reset_ports`` asks for (``+INPUT_SKEW``), because
+  the coverage simulator lost the delayed writes to inputs picked by a loop
+  index and every test then failed at its first commit. The registered
+  output check with the skew runs in ``make test`` only.
 
 Mutants
 -------

@@ -1,7 +1,13 @@
 `timescale 1ns / 1ps
 
 // Inputs move after the clock edge by the skew of the registered-output check
+`ifdef VERILATOR
+// Delayed nonblocking writes to ports picked by a loop index are lost in the
+// coverage simulator, so its runs drive the inputs at the clock edge, unskewed.
+`define DRIVE(target, value) target <= value
+`else
 `define DRIVE(target, value) if (input_skew > 0.0) target <= #(input_skew) value; else target <= value
+`endif
 
 module tb;
   import kv_pkg::*;
