@@ -127,11 +127,11 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage`` inside the CI run (``.ci/run``) of commit
-84ff60b, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets
-neither. Every top-level test passed under Verilator except
-``tb_reset_ports``, which is listed in ``dv/tests/known_issues.list`` and is
-not merged.
+Measured by ``make coverage`` on commit 066ccb5 outside CI, with seed 1 and
+``+MODE=smt1 +POLICY=rr`` where a list entry sets neither, and reported
+again with ``--report-only`` after the unhit list was updated. Every
+top-level test passed under Verilator. The per-file table below is from
+the earlier CI run of commit 84ff60b and was not regenerated.
 
 .. list-table::
    :header-rows: 1
@@ -140,10 +140,10 @@ not merged.
      - lines
      - branches
      - cover bins
-   * - top level, 40 of 41 tests
-     - 2838/2857, 99.3%
-     - 635/650, 97.7%
-     - 119/137 hit, 18 listed as unhit
+   * - top level, 50 of 50 tests
+     - 3008/3027, 99.4%
+     - 635/651, 97.5%
+     - 121/137 hit, 16 listed as unhit
    * - goal
      - 90%
      - 90%
