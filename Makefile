@@ -44,8 +44,11 @@ format:
 	verible-verilog-format --flagfile=lint/verible.flags --inplace rtl/*.sv rtl/chk/*.sv
 
 # SIMULATION
+# ONLY picks the tests whose names hold it, for a run during development.
+ONLY ?=
+
 test: sw
-	python3 scripts/regress.py $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS) \
+	python3 scripts/regress.py $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS) --only "$(ONLY)" \
 	  --build $(BUILD)/regress +MODE=$(MODE) +POLICY=$(POLICY)
 
 # TARGET MEASUREMENTS
