@@ -103,22 +103,43 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)
 # WATCHED PATHS
 # The wakeup-select loop ends at the ready bits of the queues, the map
 # lookup starts at the CAM entries, and the bypass runs from the writeback
-# inputs to the issue flops. A pattern that finds no register would
+# inputs to the issue flops. Only the integer queues wake from their own
+# pick, so their loop is watched from their registers, within a queue and
+# from queue A into queue B. The FP queue wakes the others from flops
+# only, and fp_wake shows that path. A pattern that finds no register would
 # report the worst path of the whole design, so it is reported as missing.
 # Below a kept unit the first level is joined by a slash, not a dot.
 proc unit_cells {pattern} {
   set kept [regsub {\.} $pattern /]
   return [get_cells -quiet [list $pattern $kept]]
 }
+proc unit_registers {pattern} {
+  set names [dict create]
+  foreach cell [unit_cells $pattern] { dict set names [get_full_name $cell] 1 }
+  set found {}
+  foreach register [all_registers -cells] {
+    if {[dict exists $names [get_full_name $register]]} { lappend found $register }
+  }
+  return $found
+}
+set int_ready [unit_cells u_int_sched_*.u_core.ready_q*]
+set mem_ready [unit_cells u_mem_sched.u_core.ready_q*]
 set watched [dict create \
-  select_int [list -to [unit_cells u_int_sched_*.u_core.ready_q*]] \
+  select_int [list -from [unit_registers u_int_sched_*.u_core.*] -to $int_ready] \
+  select_int_cross [list -from [unit_registers u_int_sched_a.u_core.*] \
+    -to [unit_cells u_int_sched_b.u_core.ready_q*]] \
   select_fp [list -to [unit_cells u_fp_sched.u_core.ready_q*]] \
-  select_mem [list -to [unit_cells u_mem_sched.u_core.ready_q*]] \
+  select_mem [list -to $mem_ready] \
+  fp_wake [list -from [unit_registers u_fp_sched.*] -to [concat $int_ready $mem_ready]] \
   cam_int [list -from [unit_cells u_rename.u_int_cam.*]] \
   cam_fp [list -from [unit_cells u_rename.u_fp_cam.*]] \
   wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
 dict for {name options} $watched {
-  if {[llength [lindex $options 1]] > 0} {
+  set found 1
+  foreach {option objects} $options {
+    if {[llength $objects] == 0} { set found 0 }
+  }
+  if {$found} {
     report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/watch_$name.txt
   } else {
     set channel [open $opt(out)/watch_$name.txt w]
