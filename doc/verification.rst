@@ -6,8 +6,8 @@ from behavioral models of the front end, the execution units and the LSU.
 Every thread runs a program image in its own memory space. A
 transaction-level reference model executes the same image in order, and the
 scoreboard compares each thread's commit stream with it. The reference model
-is in turn compared with QEMU's RISC-V user-mode emulation, which stands in
-for Spike because no registry here serves Spike.
+is in turn compared with QEMU's RISC-V user-mode emulation, which we use in
+place of Spike because no package registry here serves Spike.
 
 The testbench and the reference model were written from the interface
 specification alone, without reading the RTL.
@@ -61,87 +61,71 @@ the engine takes no more than it offered, no micro-op past one with
 Execution units and LSU
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "unit", "timing from the issue cycle D"
 
-   * - unit
-     - timing from the issue cycle D
-   * - ALU, branch (ports 0 to 3)
-     - bus of the port in D
-   * - multiply (port 1)
-     - bus 1 in D+2
-   * - integer to FP (port 1)
-     - bus 1 in D+3
-   * - FP (ports 7, 8)
-     - bus 6 or 7 in D+3
-   * - divide, FP divide
-     - late bus, 11 to 39 cycles after D, one at a time per class
-   * - load hit
-     - status in D+2, data on bus 4 or 5 in D+3
-   * - load miss (``+MISS_PCT``)
-     - status in D+2, data on the late bus from D+23
-   * - bank conflict (``+BANK_PCT``)
-     - status in D+2, nothing else
-   * - store
-     - ``st_done`` from D to D+2, in order, one a cycle
+   "ALU, branch (ports 0 to 3)", "bus of the port in D"
+   "multiply (port 1)", "bus 1 in D+2"
+   "integer to FP (port 1)", "bus 1 in D+3"
+   "FP (ports 7, 8)", "bus 6 or 7 in D+3"
+   "divide, FP divide", "late bus, 11 to 39 cycles after D, one at a time per class"
+   "load hit", "status in D+2, data on bus 4 or 5 in D+3"
+   "load miss (``+MISS_PCT``)", "status in D+2, data on the late bus from D+23"
+   "bank conflict (``+BANK_PCT``)", "status in D+2, nothing else"
+   "store", "``st_done`` from D to D+2, in order, one a cycle"
 
 Load misses and divides of one class share the late bus, oldest ready
 first. FP results use SystemVerilog ``real``, which gives IEEE double
 results with round to nearest even. NaN results are replaced by the
 canonical NaN.
 
-The LSU keeps a store queue per thread indexed by ``sq_id``. A load reads
-memory, then released stores in release order, then issued older stores
-(by reorder buffer age) in program order. A store that is issued after a
-younger load of its thread has read the same bytes reports the oldest such
-load on ``order_viol`` in the cycle of its own ``st_done``. Released stores
-drain in order, at most two a cycle per thread, with random stalls set by
-``+DRAIN_STALL_PCT`` (default 20). ``miss_pending[t]`` is high from a miss
-status until its fill.
+The LSU keeps a store queue per thread indexed by ``sq_id``:
 
-Every unit drops killed micro-ops from the cycle after the kill is seen, and
-released stores are never dropped. The LSU takes the store releases of a
-cycle before its kill, so a store released in its thread's kill cycle is
-kept. The release must name a store older than ``kill[t].rob``. After a
-full flush, a store older than the flush's recovery point that is still
-unreleased is an error, because it is committed and was never released. A
-load or store of a killed micro-op on ports 4 to 6 in the kill cycle or in
-the three cycles after it is an error and is not executed. No new
-micro-op of the thread can reach a port that early, since its correct path
-is renamed two cycles after the kill at the earliest.
-Whether a kill takes a micro-op is
-decided by a rule of the testbench (``tb_units_pkg``), not by the engine's
-``kv_pkg`` functions: a kill with ``all`` set takes every uncommitted
-micro-op of the thread whatever its id, and one with ``all`` clear takes
-the ids younger than ``rob`` by the wrap-bit rule of the interface
-specification (Kill). The LSU counts the released stores still
-waiting to drain when their thread is flushed, and when a branch kill names
-an id that they compare younger to (which happens once the thread's ids have
-wrapped past them). ``+MISS_LATENCY`` changes the miss latency and
-``+MISS_THREADS`` (a thread mask) limits misses to some threads.
+- A load reads memory, then released stores in release order, then issued
+  older stores (by reorder buffer age) in program order.
+- A store that is issued after a younger load of its thread has read the
+  same bytes reports the oldest such load on ``order_viol`` in the cycle of
+  its own ``st_done``.
+- Released stores drain in order, at most two a cycle per thread, with
+  random stalls set by ``+DRAIN_STALL_PCT`` (default 20).
+- ``miss_pending[t]`` is high from a miss status until its fill.
+  ``+MISS_LATENCY`` changes the miss latency and ``+MISS_THREADS`` (a
+  thread mask) limits misses to some threads.
+
+Every unit drops killed micro-ops from the cycle after the kill is seen,
+and released stores are never dropped. The LSU takes the store releases of
+a cycle before its kill, so a store released in its thread's kill cycle is
+kept, and the release must name a store older than ``kill[t].rob``. These
+are errors:
+
+- after a full flush, a store older than the flush's recovery point that is
+  still unreleased, because it is committed and was never released
+- a load or store of a killed micro-op on ports 4 to 6 in the kill cycle or
+  in the three cycles after it, which is also not executed (no new
+  micro-op of the thread can reach a port that early, since its correct
+  path is renamed two cycles after the kill at the earliest)
+
+Whether a kill takes a micro-op is decided by the testbench's own rule in
+``dv/unit/common/tb_kill_pkg.sv``, which the unit testbenches share, and
+not by the functions of ``kv_pkg``. A kill with ``all`` set takes every
+uncommitted micro-op of the thread whatever its id, and one with ``all``
+clear takes the ids younger than ``rob`` by the wrap-bit rule of the
+interface specification (Kill). The LSU counts the released stores still
+waiting to drain when their thread is flushed, and those that a branch kill
+compares as younger (once the thread's ids have wrapped past them).
 
 Exceptions
 ~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "cause", "raised by"
 
-   * - cause
-     - raised by
-   * - 2 illegal instruction
-     - decoder: encodings outside the supported set below, any CSR
-       instruction, and FP arithmetic with a static rounding mode other
-       than round to nearest even
-   * - 3 breakpoint, 8 environment call
-     - decoder (EBREAK, ECALL)
-   * - 4 and 6 misaligned load and store
-     - LSU, address not a multiple of the access size
-   * - 5 and 7 load and store access fault
-     - LSU, access outside 0x10000 to 0x4FFFF
-   * - 1 instruction access fault
-     - front end, correct-path fetch outside 0x10000 to 0x4FFFF
-   * - none
-     - wrong-path fetch outside the image returns NOPs
+   "2 illegal instruction", "decoder: encodings outside the supported set below, any CSR instruction, and FP arithmetic with a static rounding mode other than round to nearest even"
+   "3 breakpoint, 8 environment call", "decoder (EBREAK, ECALL)"
+   "4 and 6 misaligned load and store", "LSU, address not a multiple of the access size"
+   "5 and 7 load and store access fault", "LSU, access outside 0x10000 to 0x4FFFF"
+   "1 instruction access fault", "front end, correct-path fetch outside 0x10000 to 0x4FFFF"
+   "none", "wrong-path fetch outside the image returns NOPs"
 
 Interrupts and resumed traps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,9 +143,9 @@ cause zero and the head PC, and does not step the reference model, and the
 front end restarts like a refetch.
 
 With ``+RESUME`` every exception but ECALL returns to the next instruction,
-and the reference model skips the faulting instruction. ``+FAULT_PCT=n`` puts loads from address 0
-and illegal words into n percent of a random image, so that a thread can
-trap many times.
+and the reference model skips the faulting instruction. ``+FAULT_PCT=n``
+puts loads from address 0 and illegal words into n percent of a random
+image, so that a thread can trap many times.
 
 Held fills and directed scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,34 +202,19 @@ second operand. ``imm`` holds the sign-extended immediate, the U-type value
 shifted into place, or the branch offset. A destination x0 is sent with its
 valid bit set, and the scoreboard ignores it.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "class", "operations (``func[7:0]``)"
 
-   * - class
-     - operations (``func[7:0]``)
-   * - ``UC_ALU``
-     - 0 to 16: add, sub, sll, slt, sltu, xor, srl, sra, or, and, addw,
-       subw, sllw, srlw, sraw, lui, auipc
-   * - ``UC_BR``
-     - 32 to 39: beq, bne, blt, bge, bltu, bgeu, jal, jalr
-   * - ``UC_MUL``
-     - 48 to 52: mul, mulh, mulhsu, mulhu, mulw
-   * - ``UC_DIV``
-     - 64 to 71: div, divu, rem, remu, divw, divuw, remw, remuw
-   * - ``UC_I2F``
-     - 80 to 83: fmv.d.x, fmv.w.x, fcvt.d.w, fcvt.d.l
-   * - ``UC_LOAD``
-     - 96 to 104: lb, lh, lw, ld, lbu, lhu, lwu, flw, fld
-   * - ``UC_STORE``
-     - 112 to 117: sb, sh, sw, sd, fsw, fsd
-   * - ``UC_FP``
-     - 128 to 140: fadd.d, fsub.d, fmul.d, feq.d, flt.d, fle.d, fsgnj.d,
-       fsgnjn.d, fsgnjx.d, fmv.x.d, fmv.x.w, fcvt.w.d and fcvt.l.d
-       (round towards zero only)
-   * - ``UC_FDIV``
-     - 160, 161: fdiv.d, fsqrt.d
-   * - ``UC_NONE``
-     - 176 to 178: fence, ECALL or EBREAK, illegal instruction
+   "``UC_ALU``", "0 to 16: add, sub, sll, slt, sltu, xor, srl, sra, or, and, addw, subw, sllw, srlw, sraw, lui, auipc"
+   "``UC_BR``", "32 to 39: beq, bne, blt, bge, bltu, bgeu, jal, jalr"
+   "``UC_MUL``", "48 to 52: mul, mulh, mulhsu, mulhu, mulw"
+   "``UC_DIV``", "64 to 71: div, divu, rem, remu, divw, divuw, remw, remuw"
+   "``UC_I2F``", "80 to 83: fmv.d.x, fmv.w.x, fcvt.d.w, fcvt.d.l"
+   "``UC_LOAD``", "96 to 104: lb, lh, lw, ld, lbu, lhu, lwu, flw, fld"
+   "``UC_STORE``", "112 to 117: sb, sh, sw, sd, fsw, fsd"
+   "``UC_FP``", "128 to 140: fadd.d, fsub.d, fmul.d, feq.d, flt.d, fle.d, fsgnj.d, fsgnjn.d, fsgnjx.d, fmv.x.d, fmv.x.w, fcvt.w.d and fcvt.l.d (round towards zero only)"
+   "``UC_FDIV``", "160, 161: fdiv.d, fsqrt.d"
+   "``UC_NONE``", "176 to 178: fence, ECALL or EBREAK, illegal instruction"
 
 Checking
 --------
@@ -253,12 +222,12 @@ Checking
 The scoreboard holds one reference model per thread. It steps the model at
 every commit and checks:
 
-- the PC, so a lost, duplicated or reordered commit fails at once;
-- the destination class, architectural register and valid bit;
+- the PC, so a lost, duplicated or reordered commit fails at once
+- the destination class, architectural register and valid bit
 - the value, which is the last value seen on any writeback bus for the
   committed ``dst_tag`` before the commit cycle (writebacks in the killed
-  range of a kill cycle are ignored, as the engine ignores them);
-- ``is_load`` and ``is_store``;
+  range of a kill cycle are ignored, as the engine ignores them)
+- ``is_load`` and ``is_store``
 - every trap record against the model's next instruction: cause and PC, and
   ``tval`` for exceptions raised by the LSU. With ``+FE_TVAL`` the ``tval``
   of exceptions found by the front end is compared too, against the table
@@ -323,9 +292,8 @@ the PC and the registers each instruction changed, and checks a commit log
 of the testbench against it: equal PCs, no other register changed, the
 written register holding the logged value afterwards, the same length, and
 an exit trap at the end. With ``+REF_ONLY`` the testbench runs the reference
-model alone and writes the same log. The reference model matched QEMU on
-``qsort``, ``fpmix`` and ``intmix``, and on 18 random images (three mixes,
-seeds 1 to 6) written out with ``+DUMP_IMAGE`` and wrapped into ELF files.
+model alone and writes the same log. A random image is written out with
+``+DUMP_IMAGE`` and wrapped into an ELF file for the same comparison.
 
 Tests
 -----
@@ -334,8 +302,9 @@ The tests are in ``dv/tests/top.list``. Every test takes ``+MODE``
 (``smt1``, ``smt2``, ``smt4``) and ``+POLICY`` (``rr``, ``icount``,
 ``icount_gate``), which the testbench writes through APB after reset and
 before traffic. A test that names its own mode or policy in the list keeps
-it (see Mode and policy sweep). All active threads run their own copy of the program. Tests
-marked random start the engine from a random two-state register state.
+it (see Running the tests). All active threads run their own copy of the
+program. Tests marked random start the engine from a random two-state
+register state.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +403,7 @@ marked random start the engine from a random two-state register state.
      - one thread holds every checkpoint with branches on held loads, a
        middle branch resolves first, a new branch group must be renamed on
        its checkpoint, then the oldest branch is forced to mispredict, three
-       times; the commit stream and values must match the model
+       times. The commit stream and values must match the model.
    * - ``tb_kill_issue_stage``
      - two threads run an independent stream with 70% of the branches
        mispredicted and 30% load misses, and at least 50 mispredict kills
@@ -447,7 +416,7 @@ marked random start the engine from a random two-state register state.
        micro-ops of the thread
    * - ``tb_refetch_release``
      - two threads store a divide's result and load it back at once, 24
-       times, so every load is refetched after a violation; at least 8
+       times, so every load is refetched after a violation. At least 8
        stores must be released in the kill cycle of the refetch or in one
        of the two cycles before it, and the refetched load must read the
        store's data
@@ -455,32 +424,20 @@ marked random start the engine from a random two-state register state.
      - random dependent programs in four threads with 20% of branches
        mispredicted, and at least 50 destination tags of micro-ops killed
        within three cycles of their issue handed to a new micro-op within
-       300 cycles; commit values show any stale wakeup or writeback
+       300 cycles. Commit values show any stale wakeup or writeback.
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
 takes is in the table below.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "plusarg", "counted event"
 
-   * - plusarg
-     - counted event
-   * - ``+REQUIRE_KILL_LOADS``
-     - a mispredict kill of a thread whose load, younger than the branch,
-       issued in the cycle before the kill
-   * - ``+REQUIRE_TAG_REUSE``
-     - a destination tag of a micro-op issued in the three cycles before
-       its kill, seen on a later issue of a live micro-op within 300 cycles
-   * - ``+REQUIRE_FLUSH_REPORT``
-     - an exception trap in the cycle after ``cm`` reported a micro-op of
-       its thread
-   * - ``+REQUIRE_IRQ_REPORT``
-     - an interrupt whose kill cycle, or the cycle before it, reports
-       micro-ops of its thread
-   * - ``+REQUIRE_REFETCH_RELEASE``
-     - a refetch whose thread released a store in its kill cycle or in one
-       of the two cycles before it
+   "``+REQUIRE_KILL_LOADS``", "a mispredict kill of a thread whose load, younger than the branch, issued in the cycle before the kill"
+   "``+REQUIRE_TAG_REUSE``", "a destination tag of a micro-op issued in the three cycles before its kill, seen on a later issue of a live micro-op within 300 cycles"
+   "``+REQUIRE_FLUSH_REPORT``", "an exception trap in the cycle after ``cm`` reported a micro-op of its thread"
+   "``+REQUIRE_IRQ_REPORT``", "an interrupt whose kill cycle, or the cycle before it, reports micro-ops of its thread"
+   "``+REQUIRE_REFETCH_RELEASE``", "a refetch whose thread released a store in its kill cycle or in one of the two cycles before it"
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
@@ -506,195 +463,51 @@ The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
 log with QEMU's.
 
-The unit tests are in ``dv/tests/unit.list``. The testbenches of register
-read and the flush controller decide kills with
-``dv/unit/common/tb_kill_pkg.sv`` and the scheduler testbenches with
-``tb_sched_pkg``, so none of them follows ``kv_pkg``. ``ctrl_apb_wrap``
-loads every counter of the register block a few events short of 2^32 with
-``force`` and ``release`` after reset, runs random events through the wrap
-of each, and then reads every counter with its setup cycle in the cycle at
-the end of which its register wraps, so that the read returns the wrapped
-sum of the register and the events it still holds. The cycle count is taken through
-the wrap of its low half, and CYCLES_HI must show the carry.
+Unit tests
+~~~~~~~~~~
 
-Mode and policy sweep
-~~~~~~~~~~~~~~~~~~~~~
+The unit tests are in ``dv/tests/unit.list``, one or more rows for each
+unit testbench in ``dv/unit``. Rows ending in ``_pnr_cfg`` build the unit
+with ``KV_CFG_PNR`` and rows ending in ``_formal_cfg`` with
+``KV_CFG_FORMAL``. The testbenches of register read and the flush
+controller decide kills with ``tb_kill_pkg`` and the scheduler testbenches
+with ``tb_sched_pkg``, so none of them follows ``kv_pkg``.
 
-``make test`` passes ``+MODE`` and ``+POLICY`` to every top-level test
-after the plusargs of the test's own line, and passes neither to unit
-tests. The testbench reads both with ``$value$plusargs``, which returns the
-first match on the command line, so a mode or policy named in
-``dv/tests/top.list`` overrides make's. Of the 46 top-level tests, 19 follow
-both settings, 15 fix the mode and follow the policy, and 12 fix both.
-Every test, unit tests included, changes with ``SEED``, which seeds the
-simulator's random numbers and the random start state.
+``ctrl_apb_wrap`` loads every counter of the register block a few events
+short of 2^32 with ``force`` and ``release`` after reset, and runs random
+events through the wrap of each. It then reads every counter with its setup
+cycle in the cycle at the end of which its register wraps, so that the read
+returns the wrapped sum of the register and the events it still holds. The
+cycle count is taken through the wrap of its low half, and CYCLES_HI must
+show the carry.
 
-On the present RTL both lists ran whole at seed 11 under ``MODE=smt1
-POLICY=rr``, and all 116 tests passed. The top-level list also ran at seed
-11 under ``MODE=smt4 POLICY=icount`` on the RTL before the registered APB
-response, together with the unit list. Of its 116 tests, 113 passed. The
-two counter wrap rows failed because their bench still timed a commit like
-an event held for a cycle, and ``tb_corner_recoveries_random`` failed
-because the testbench expected a trap in the cycle in which a restore of
-the same thread holds it back. Both benches and the specification were
-corrected, and those three tests, ``tb_apb``, ``tb_mode_switch``,
-``tb_reset_ports``, ``tb_reset_traffic``, ``tb_smt4_icount_random``,
-``tb_ecall``, ``tb_kill_tag_reuse`` and the other two register block rows
-then passed under that pair on the present RTL. The other seven pairs were
-not run on the present RTL.
+Running the tests
+~~~~~~~~~~~~~~~~~
 
-The sweep below ran before the testbench checked the commit reports, trap
-timing and registered outputs of the present interface specification, and
-before the tests of the second timing pass review were added. It ran each
-test alone, two at a time, with::
+``make test`` runs both lists and ends with ``N passed, N failed``. A test
+passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 
-   make test MODE=<mode> POLICY=<policy> SEED=<seed> JOBS=1 \
-     BUILD=build/sweep/s<seed>_<mode>_<policy> TEST_LISTS=<list>
+.. csv-table::
+   :header: "variable", "default", "effect"
 
-where the list holds the test's own line of ``top.list`` or ``unit.list``.
-Tests that fix the mode ran under ``MODE=smt4``, and unit tests under
-``MODE=smt1 POLICY=rr``, so each ran once for every setting it follows. One
-plain run of both lists (``make test MODE=smt1 POLICY=rr SEED=11 JOBS=2``)
-was stopped after its first 63 tests, to give its time to pairs not yet
-run.
+   "``MODE``", "``smt1``", "passed as ``+MODE`` to every top-level test"
+   "``POLICY``", "``rr``", "passed as ``+POLICY`` to every top-level test"
+   "``SEED``", "1", "seeds the simulator's random numbers and the random start state of every test, unit tests included"
+   "``JOBS``", "the number of cores", "tests run at once"
+   "``ONLY``", "empty", "runs only the tests whose names contain it"
+   "``TEST_LISTS``", "``dv/tests/unit.list dv/tests/top.list``", "the lists to run"
 
-.. list-table::
-   :header-rows: 1
+Unit tests take neither mode nor policy. The testbench reads both with
+``$value$plusargs``, which returns the first match on the command line, and
+``make test`` puts them after the plusargs of the test's own line, so a
+mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 50
+top-level tests, 23 follow both settings, 15 fix the mode and follow the
+policy, and 12 fix both. Tests named in ``dv/tests/known_issues.list`` run
+and are reported without failing the target.
 
-   * - seed
-     - mode
-     - policy
-     - tests
-     - passed
-     - failed
-   * - 11
-     - smt1
-     - rr
-     - the 59 unit tests, ``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``, ``tb_random_all`` (plain run, stopped)
-     - 63
-     - 0
-   * - 11
-     - smt1
-     - icount
-     - ``tb_random_all``, ``tb_random_ports``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 10
-     - 0
-   * - 11
-     - smt1
-     - icount_gate
-     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 9
-     - 0
-   * - 11
-     - smt2
-     - rr
-     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 9
-     - 0
-   * - 11
-     - smt2
-     - icount
-     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 9
-     - 0
-   * - 11
-     - smt4
-     - rr
-     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 9
-     - 0
-   * - 11
-     - smt4
-     - icount_gate
-     - ``tb_random_all``, ``tb_random_int``, ``tb_random_fp``, ``tb_random_mem``, ``tb_random_ctrl``, ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 9
-     - 0
-   * - 2
-     - each of the three
-     - each of the three
-     - ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 36
-     - 0
-   * - 2
-     - own
-     - rr
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
-     - 9
-     - 1
-   * - 2
-     - own
-     - icount
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
-     - 9
-     - 1
-   * - 2
-     - own
-     - icount_gate
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``, ``tb_flush_commit``, ``tb_issue_timing``, ``tb_queue_full_recovery``, ``tb_reset_ports``
-     - 9
-     - 1
-   * - 2
-     - none
-     - none
-     - the 59 unit tests
-     - 59
-     - 0
-   * - 3
-     - each of the three
-     - each of the three
-     - ``tb_fault_load``, ``tb_misaligned_load``, ``tb_fault_store``, ``tb_ecall``
-     - 36
-     - 0
-   * - 3
-     - own
-     - rr
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
-     - 7
-     - 0
-   * - 3
-     - own
-     - icount
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_corner_cancel``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
-     - 7
-     - 0
-   * - 3
-     - own
-     - icount_gate
-     - ``tb_recovery_short``, ``tb_corner_recoveries``, ``tb_corner_recoveries_random``, ``tb_irq_head``, ``tb_issue_timing``, ``tb_queue_full_recovery``
-     - 6
-     - 0
-   * - 3
-     - none
-     - none
-     - the 59 unit tests
-     - 59
-     - 0
+A subset is run under one pair of settings with, for example::
 
-In the table, own stands for the mode named in the test's line, and none
-for unit tests, which take no mode or policy. The failures are the listed
-known issue ``tb_reset_ports``, whose only errors were the known ones
-(nothing taken of thread 0's offer in the first cycle after reset, at
-cycles 705 and 1405).
-
-Not run in this sweep:
-
-- At seed 11, ``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``,
-  ``tb_intmix_miss``, ``tb_random_backpressure``, ``tb_burst_alu``,
-  ``tb_random_init``, ``tb_reset_traffic`` and ``tb_rob_fill`` in the six
-  pairs of mode and policy in the table other than one thread with round
-  robin, and ``tb_random_ports`` in five of them. The plain run under one
-  thread with round robin stopped before the other 36 top-level tests.
-- At seeds 2 and 3, 15 of the 19 tests that follow both settings, in every
-  pair. Only the four directed fault and ECALL tests ran there.
-- At seeds 2 and 3, the 11 tests that fix both settings.
-- At seed 3, ``tb_corner_released_kill``, ``tb_flush_commit`` and
-  ``tb_reset_ports`` under every policy, and ``tb_corner_cancel`` under
-  ICOUNT with gating.
-- The long runs of ``dv/tests/perf.list``.
-
-The sweep was cut to fit the time, on a machine shared with other jobs
-(load average 50 to 65 on eight cores), where one four-thread random test
-took 2.5 to 12 minutes.
+   make test ONLY=tb_corner SEED=11 MODE=smt4 POLICY=icount JOBS=2
 
 Gate-level runs
 ---------------
@@ -706,6 +519,7 @@ fails unless ``fe_take``, every issue, kill, commit, store release, trap and
 redirect valid, ``pready`` and ``pslverr`` are known from the second reset
 cycle on, then reads ID and writes and reads POLICY in the first cycles
 after reset. The netlist then runs ``tb_qsort`` with the reference model.
+The figures of the last runs are in ``doc/implementation.rst`` (Results).
 
 Measurements
 ------------
@@ -714,10 +528,10 @@ Every test prints, from the ports:
 
 - micro-ops taken per cycle (from ``fe_take``) and committed per cycle,
   from the end of configuration to the last trap, and the cycles that took
-  six micro-ops;
+  six micro-ops
 - replays, as issues of a reorder buffer id more than once, and those whose
   micro-op is not in the register dependence chain of a load with a miss
-  or bank conflict status;
+  or bank conflict status
 - for each thread, the cycles from a mispredicted resolution to the first
   correct-path take (mean and maximum).
 
@@ -740,35 +554,25 @@ its own counts in the second cycle after the clear write, and reads every
 counter register at the end of the test. It prints them as a table (lines
 that start with ``perf:``) next to its own counts and checks:
 
-- RENAMED, ISSUED, COMMITTED and ISSUE_USED equal the counts at the ports;
+- RENAMED, ISSUED, COMMITTED and ISSUE_USED equal the counts at the ports
 - CYCLES, HORIZONTAL_WASTE and VERTICAL_WASTE equal the port count up to
-  the read cycle or the cycle before it;
+  the read cycle or the cycle before it
 - REPLAY_MISS and REPLAY_BANK are at most the thread's miss and bank
-  conflict statuses;
+  conflict statuses
 - the stall counters of a thread add up to at most the cycles in which it
   had micro-ops offered and not taken, and STALL_GATED stays zero outside
   the gating policy.
 
 The targets are checked by plusargs, and a missed target fails the test.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: "plusarg", "measurement"
 
-   * - plusarg
-     - measurement
-   * - ``+RATE_CYCLES``, ``+TARGET_RENAME``
-     - micro-ops taken per cycle over a window that starts ``+RATE_START``
-       cycles into the traffic, with the branch share of the takes and the
-       best rate that share allows
-   * - ``+TARGET_RECOVERY``
-     - every first correct-path take in R+2, and at most one lost rename
-       cycle for every other thread in R+1 to R+4
-   * - ``+TARGET_COMMIT``
-     - commits per cycle while every active thread is running
-   * - ``+TARGET_REPLAY``
-     - no replay outside a missing load's chain
-   * - ``+TARGET_GAP``
-     - the longest run of cycles without a commit, per thread
+   "``+RATE_CYCLES``, ``+TARGET_RENAME``", "micro-ops taken per cycle over a window that starts ``+RATE_START`` cycles into the traffic, with the branch share of the takes and the best rate that share allows"
+   "``+TARGET_RECOVERY``", "every first correct-path take in R+2, and at most one lost rename cycle for every other thread in R+1 to R+4"
+   "``+TARGET_COMMIT``", "commits per cycle while every active thread is running"
+   "``+TARGET_REPLAY``", "no replay outside a missing load's chain"
+   "``+TARGET_GAP``", "the longest run of cycles without a commit, per thread"
 
 Another thread loses a rename cycle when it offers micro-ops, gets none,
 and fewer than two threads or six micro-ops are taken in that cycle. Threads
@@ -864,18 +668,142 @@ A MODE value of 2 is refused only in the two-thread place-and-route
 configuration, which the top-level testbench does not build. The unit
 testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 
-Not yet checked
----------------
+Results
+-------
 
-- The cause that each stall counter names, beyond their sum.
-- The cap limits at the ports, and cap saturation.
-- The STATUS field of active threads, which can be read as a count or as a
-  mask.
-- A load cancel in the exact cycle in which a dependent's dependent is
-  selected is not seen at the ports. The test counts the cancels that have
-  such a micro-op in flight, and the cover point ``cancel_cg`` reads the
-  select inside the engine.
-- Multiple violations per store: only the oldest violating load is
-  reported.
-- The place-and-route configuration at the top level, beyond the
-  gate-level run of ``tb_qsort``.
+The present RTL is that of commit b42df80 (the registered APB response).
+The runs on it were recorded with commit 2da180e. They predate commit
+784f8a7, which raised the interrupt rate of ``tb_flush_after_commit`` from
+4 to 8 per thousand cycles.
+
+.. csv-table:: Runs of both lists at seed 11
+   :header: "run", "RTL", "tests", "passed", "failed"
+
+   "``make test MODE=smt1 POLICY=rr SEED=11``", "b42df80", "116", "116", "0"
+   "``make test MODE=smt4 POLICY=icount SEED=11``", "97b26ff", "116", "113", "3"
+   "``make test MODE=smt4 POLICY=icount SEED=11`` on the three failed tests and nine others", "b42df80", "12", "12", "0"
+
+The three failures of the run on 97b26ff came from the testbenches and
+the specification. ``ctrl_apb_wrap`` and ``ctrl_apb_wrap_pnr_cfg`` still
+timed a commit like an event held for a cycle, and
+``tb_corner_recoveries_random`` expected a trap in the cycle in which a
+restore of the same thread holds it back. After both were corrected, the
+rerun on b42df80 passed those three tests, ``ctrl_apb``,
+``ctrl_apb_pnr_cfg``, ``tb_apb``, ``tb_mode_switch``, ``tb_reset_ports``,
+``tb_reset_traffic``, ``tb_smt4_icount_random``, ``tb_ecall`` and
+``tb_kill_tag_reuse``.
+
+The last sweep over modes, policies and seeds was recorded with commit
+ba18291. It ran before the testbench checked the commit reports, trap
+timing and registered outputs of the present specification, and before
+the tests of the second timing pass were added, when the lists held 59
+unit tests. Each test ran alone, two at a time, with::
+
+   make test MODE=<mode> POLICY=<policy> SEED=<seed> JOBS=1 \
+     BUILD=build/sweep/s<seed>_<mode>_<policy> TEST_LISTS=<list>
+
+where the list holds the test's own line. Tests that fix the mode ran
+under ``MODE=smt4`` and unit tests under ``MODE=smt1 POLICY=rr``, so each
+ran once for every setting it follows.
+
+.. list-table:: Mode, policy and seed sweep (``make test``, commit ba18291)
+   :header-rows: 1
+
+   * - seed
+     - settings
+     - tests
+     - passed
+     - failed
+   * - 11
+     - ``smt1``, ``rr``
+     - the unit tests, ``tb_qsort``, ``tb_qsort_mispredict``,
+       ``tb_fpmix`` and ``tb_random_all``, in a run of both lists stopped
+       after them
+     - 63
+     - 0
+   * - 11
+     - ``smt1``, ``icount``
+     - ten tests that follow both settings (``tb_random_*``, the three
+       memory fault tests, ``tb_ecall``)
+     - 10
+     - 0
+   * - 11
+     - five other pairs (``smt1`` and ``smt4`` with ``icount_gate``,
+       ``smt2`` with ``rr`` and ``icount``, ``smt4`` with ``rr``)
+     - the same tests less ``tb_random_ports``, in each pair
+     - 45
+     - 0
+   * - 2 and 3
+     - all nine pairs
+     - the three memory fault tests and ``tb_ecall``, in each pair
+     - 72
+     - 0
+   * - 2
+     - own mode, each policy
+     - ten tests that fix the mode (``tb_recovery_short``,
+       ``tb_corner_recoveries``, ``tb_corner_recoveries_random``,
+       ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``,
+       ``tb_flush_commit``, ``tb_issue_timing``,
+       ``tb_queue_full_recovery``, ``tb_reset_ports``)
+     - 27
+     - 3
+   * - 3
+     - own mode, each policy
+     - seven of them under ``rr`` and ``icount``, six under
+       ``icount_gate``
+     - 20
+     - 0
+   * - 2 and 3
+     - none
+     - the unit tests
+     - 118
+     - 0
+
+The three failures were ``tb_reset_ports``, then a listed known issue
+(nothing taken of thread 0's offer in the first cycle after reset, at
+cycles 705 and 1405). It passed in both runs on the present RTL.
+
+The reference model was compared with QEMU by hand, with ``+REF_ONLY`` and
+``scripts/commitlog.py``, and matched on ``qsort``, ``fpmix`` and
+``intmix`` and on 18 random images (three mixes, seeds 1 to 6). That
+comparison was recorded with commit e3ad6a0. ``make spike-all`` runs the
+same comparison for the programs through the engine in CI.
+
+The target measurements are in ``doc/results.rst``, coverage in
+``doc/coverage.rst`` and the proofs in ``doc/formal.rst``.
+
+Not run
+-------
+
+- The whole lists in the seven other pairs of mode and policy, and at
+  seeds other than 11, on the present RTL.
+- The whole lists after commit 784f8a7. No such run is recorded.
+- In the sweep of commit ba18291, the long program and random tests
+  (``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``, ``tb_intmix_miss``,
+  ``tb_random_backpressure``, ``tb_burst_alu``, ``tb_random_init``,
+  ``tb_reset_traffic``, ``tb_rob_fill``, and ``tb_random_ports`` in five
+  pairs) in the six pairs at seed 11 other than ``smt1`` with ``rr``, whose
+  own run stopped before the other 36 top-level tests.
+- In that sweep, at seeds 2 and 3, 15 of the 19 tests that then followed
+  both settings and the 11 that then fixed both, and at seed 3
+  ``tb_corner_released_kill``, ``tb_flush_commit`` and ``tb_reset_ports``
+  under every policy and ``tb_corner_cancel`` under ``icount_gate``.
+
+Limits of the testbench
+-----------------------
+
+The testbench does not check:
+
+- the cause that each stall counter names, beyond their sum
+- the cap limits at the ports, and cap saturation
+- the STATUS field of active threads, which can be read as a count or as a
+  mask
+- more than one violation per store, because only the oldest violating
+  load is reported
+- the place-and-route configuration at the top level, beyond the
+  gate-level run of ``tb_qsort``
+
+A load cancel in the exact cycle in which a dependent's dependent is
+selected is not seen at the ports. The test counts the cancels that have
+such a micro-op in flight, and the cover point ``cancel_cg`` reads the
+select inside the engine.
