@@ -40,18 +40,13 @@ mode and policy pairs (see Test gaps).
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed at full size. This is the first attempt of
-  the second timing pass (``doc/implementation.rst``, What the RTL must
-  still fix). ``make synth`` of commit 97b26ff gives a worst setup slack
-  of -296.7 ps at 2,778 ps, against -499.5 ps for commit 84ff60b. The worst
-  paths run from the flush controller's checkpoint registers into thread
-  select's recovery pool base (-296.7 ps), from ``fe_count`` into the
-  checkpoint store's group index, still written in the TS cycle
-  (-206.6 ps), into the queues' shadow mask registers (-128.8 to
-  -188.0 ps), and into the reorder buffer's commit report registers
-  (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
-  (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
-  and writeback to operand (+713.8 ps) meet the clock.
+- The 360 MHz clock is missed at full size. ``make synth`` of commit
+  97b26ff gives a worst setup slack of -296.7 ps, from the flush
+  controller's checkpoint registers into thread select's recovery pool
+  base. The checkpoint store's group index, the queues' shadow masks, the
+  wakeup-select loops and the reorder buffer's commit report also miss.
+  The paths left and their slack are in ``doc/implementation.rst``
+  (Results, Synthesis).
 - The reduced build (``make pnr-synth``) was not synthesized on the RTL of
   the second timing pass. Its last figure, -217.8 ps, is for commit
   6d048af.
@@ -59,19 +54,17 @@ Timing and layout
   events up to two cycles before its access phase (``doc/interface.rst``,
   Register map). That timing ran in the APB and counter tests but was not
   in the synthesis run above.
-- The reduced build is laid out unit by unit, and ``make pnr`` has not run
-  end to end. Its steps ran one at a time on commit 29eda61, the RTL
-  before the second timing pass (``doc/implementation.rst``, Layout). 13
-  of the 15 units were routed with every net routed and no router DRC
+- ``make pnr`` has not run end to end. Its steps ran on commit 29eda61,
+  before the second timing pass (``doc/implementation.rst``, Results,
+  Layout). 13 of the 15 units were routed with every net and no DRC
   marker, and each routed unit and the engine's own logic were proved
   equal to the RTL. Only the register block, the flush controller and the
-  two free lists meet setup. The others miss on paths that run straight
-  from an input of the unit to an output, because the budget table holds
-  one entry for every path between units, so such a path gets more port
-  delay than the cycle (up to -2,010.0 ps in thread select). Several also
-  miss at their registers (up to -924.4 ps). Dispatch misses hold at BC
-  by 0.6 ps. The reorder buffer was stopped in clock tree synthesis and
-  register read was not started.
+  two free lists meet setup. The others miss on paths straight through the
+  unit, because the single entry of the budget table gives such a path
+  more port delay than the cycle (up to -2,010.0 ps in thread select), and
+  several also miss at their registers (up to -924.4 ps). Dispatch misses
+  hold at BC by 0.6 ps. The reorder buffer was stopped in clock tree
+  synthesis and register read was not started.
 - Hold repair roughly doubles most units, because the 100 ps clock
   uncertainty also applies to hold (the checkpoint store grows from 30,709
   to 69,304 cells). A separate hold uncertainty would need a written
@@ -88,9 +81,8 @@ Formal
 
 - The two register invariants are not proved by induction. The harness
   carries strengthening invariants (``doc/formal.rst``) and the base case
-  passes, but the k-induction step gave no answer within 50 minutes, and a
-  last attempt with ABC's ``pdr`` on the whole set proved nothing in 31
-  minutes and was stopped. ``make formal-induction`` fails for this reason.
+  passes, but the step has given no answer (50 minutes for k-induction, 31
+  for ABC's ``pdr``). ``make formal-induction`` fails for this reason.
 - The completed proofs are bounded. Six-slot groups are checked through
   cycle 5 (depth 6), which ends before the first commit, restore or full
   flush that releases a register (cycle 6). Two-slot groups are checked
@@ -99,12 +91,10 @@ Formal
   thread. A commit's releases arrive from the commit register in cycle 7,
   so that task checks their cycle and a full flush meeting them, but not
   the state they leave. The first invariant is checked through cycle 6
-  (depth 7) only. ``make formal-deep`` takes it to depth 8 but has not passed. Its
-  one run had no answer in cycle 7 after 25 minutes and was stopped. A
-  commit, a restore and a full flush of one thread in turn after its wrap
-  ends in cycle 8, and the state after it needs depth 10, which no task
-  runs. In a trial run, cycle 8 of ``names_narrow`` had not finished after
-  5.8 minutes.
+  (depth 7) only. ``make formal-deep`` takes it to depth 8 but has not
+  passed (no answer in cycle 7 after 25 minutes). A commit, a restore and
+  a full flush of one thread in turn after its wrap ends in cycle 8, and
+  the state after it needs depth 10, which no task runs.
 - Wraps are reached within the bounded depths only because the harness
   starts each thread's queue positions at a free value. This relies on the
   units ordering ids only within one thread and through ``rob_younger``
@@ -123,11 +113,9 @@ Formal
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
 - ``make formal`` took 19 minutes 10 seconds with two tasks at a time on
-  the shared machine (``doc/formal.rst``), which is most of the half hour
-  that CI aims at. In the full CI run of commit 84ff60b (``.ci/run``, with
-  an empty HOME) the whole run took 3,039 s, past the half hour, while a
-  layout, a full-size synthesis and the performance runs shared the
-  machine. Its ``reach`` task alone took 29 minutes 51 seconds there.
+  the shared machine (``doc/formal.rst``), most of the half hour that CI
+  aims at. The full CI run of commit 84ff60b took 3,039 s on a loaded
+  machine, past the half hour.
 
 Coverage
 --------
@@ -181,8 +169,7 @@ Design weaknesses
   Every producer drops them, and a checker asserts this on every channel.
 - The memory queue keeps its kill compare ahead of its pick, because its
   select drives no wakeup (loads wake from the replay controller). Its
-  wakeup-select loop missed by 95.6 ps in the last full-size synthesis,
-  16.5 ps more than before the integer and FP queues took the compare out.
+  wakeup-select loop misses by 95.6 ps in ``make synth`` of commit 97b26ff.
 - The commit register (``kv_commit_stage``) does not pass the new head
   field ``head_rob`` to its output interface. No unit reads head events
   from that interface, because the flush controller takes them from the
@@ -234,21 +221,12 @@ Test gaps
   stage in the kill cycle is not seen at the ports either.
   ``tb_kill_issue_stage`` counts kills that meet a load issued in the cycle
   before, and the LSU model fails any killed load that reaches a port.
-- On the present RTL the whole of both lists ran at seed 11 under one
-  thread with round robin, and the top-level list under four threads with
-  ICOUNT on the RTL before the registered APB response. The other seven
-  mode and policy pairs were not run on it. The mode and policy sweep is
-  incomplete (``doc/verification.rst``, Mode and policy sweep, which lists
-  what was not run). Before it, the whole
-  top-level list had run at seed 11 under four threads with ICOUNT and
-  under two threads with ICOUNT and gating, and the tests that follow the
-  settings under one thread with round robin. At seed 11 the other six
-  pairs ran 9 or 10 of the 19 tests that follow both settings, and the
-  long program tests did not run in them. At seeds 2 and 3 only the unit
-  tests, the four directed fault and ECALL tests in every pair, and most
-  tests that fix the mode under each policy ran. The tests that fix both
-  settings did not run at seeds 2 and 3. No failure was found but the
-  listed ``tb_reset_ports``.
+- On the present RTL both lists ran whole at seed 11 under one thread with
+  round robin, and under four threads with ICOUNT on the RTL before the
+  registered APB response. The other seven mode and policy pairs and the
+  other seeds were not run on it. The last sweep over modes, policies and
+  seeds (commit ba18291) left out most long tests and predates the
+  present checks (``doc/verification.rst``, Results and Not run).
 - Issue timing is checked at the ports in one-thread mode only, on chains
   in which one micro-op is ready at a time. A dependent that loses its port
   to another micro-op is not checked, because the interface specification

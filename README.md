@@ -51,7 +51,7 @@ of `doc/implementation.rst` (Results, Layout).
 | `rtl/` | the engine, one module per file, file lists `kv_engine.f` and `kv_engine_pnr.f`; `rtl/chk/` holds the bound assertion checkers |
 | `dv/` | unit testbenches (`dv/unit/`), the top-level testbench and models (`dv/tb/`), test lists (`dv/tests/`) |
 | `sw/` | test programs for the engine and the reference simulator |
-| `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `design_review.rst`, `verification.rst` |
+| `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `implementation.rst` (flow, constraints, timing and layout results), `verification.rst` (testbench, tests and test runs), `results.rst`, `coverage.rst`, `formal.rst`, `design_review.rst`, `known_issues.rst` |
 | `include/` | `kv_regs.h`, the register map for software |
 | `syn/` | timing constraints |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools, with their versions |
@@ -126,8 +126,9 @@ the details and the counters behind each figure).
 | committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.60 | `make perf`, `perf_commit_miss` |
 | longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 128 cycles | `make perf`, `perf_gate_progress` |
 
-Timing, area and layout figures are in `doc/implementation.rst`, coverage
-in `doc/coverage.rst` and proofs in `doc/formal.rst`.
+Timing, area and layout figures are in `doc/implementation.rst` (Results),
+test runs in `doc/verification.rst` (Results), coverage in
+`doc/coverage.rst` and proofs in `doc/formal.rst`.
 
 ## Status
 
