@@ -346,7 +346,7 @@ the machine with simulations and proofs, so the run times are long.
    * - units laid out
      - 13 of 15 routed with every net and no DRC marker, 4 of them
        meeting setup and hold at both corners, worst setup -2,010.0 ps
-       (WC) and worst hold -0.6 ps (BC)
+       (WC) and worst hold -0.6 ps (BC), in the `unit layout table`_
      - ``make pnr`` steps
      - 29eda61
    * - routed units proved equal to the RTL

@@ -519,7 +519,9 @@ fails unless ``fe_take``, every issue, kill, commit, store release, trap and
 redirect valid, ``pready`` and ``pslverr`` are known from the second reset
 cycle on, then reads ID and writes and reads POLICY in the first cycles
 after reset. The netlist then runs ``tb_qsort`` with the reference model.
-The figures of the last runs are in ``doc/implementation.rst`` (Results).
+``GLS_TEST`` names another top-level test and ``GLS_NETLIST`` another
+netlist. The figures of the last runs are in ``doc/implementation.rst``
+(Results).
 
 Measurements
 ------------
