@@ -101,9 +101,9 @@ report_checks -path_count 10 -digits 1 -format end > $opt(out)/endpoints.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)/limits.txt
 
 # WATCHED PATHS
-# The wakeup-select loop ends at the ready bits of the queues, the map
-# lookup starts at the CAM entries, and the bypass runs from the writeback
-# inputs to the issue flops. A pattern that finds no register would
+# The wakeup-select loop ends at the ready bits and shadow masks of the
+# queues, the map lookup starts at the CAM entries, and the bypass runs from
+# the writeback inputs to the issue flops. A pattern that finds no register would
 # report the worst path of the whole design, so it is reported as missing.
 # Below a kept unit the first level is joined by a slash, not a dot.
 proc unit_cells {pattern} {
@@ -114,6 +114,9 @@ set watched [dict create \
   select_int [list -to [unit_cells u_int_sched_*.u_core.ready_q*]] \
   select_fp [list -to [unit_cells u_fp_sched.u_core.ready_q*]] \
   select_mem [list -to [unit_cells u_mem_sched.u_core.ready_q*]] \
+  mask_int [list -to [unit_cells u_int_sched_*.u_core.mask_q*]] \
+  mask_fp [list -to [unit_cells u_fp_sched.u_core.mask_q*]] \
+  mask_mem [list -to [unit_cells u_mem_sched.u_core.mask_q*]] \
   cam_int [list -from [unit_cells u_rename.u_int_cam.*]] \
   cam_fp [list -from [unit_cells u_rename.u_fp_cam.*]] \
   wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
