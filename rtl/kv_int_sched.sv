@@ -27,7 +27,8 @@ module kv_int_sched
       .ENTRIES(INT_IQ_ENTRIES),
       .PORT_LO((QUEUE == IQ_A) ? PORT_ALU0 : PORT_ALU2),
       .PORT_HI((QUEUE == IQ_A) ? PORT_MUL : PORT_DIV),
-      .LATE_WB(WB_LATE_INT)
+      .LATE_WB(WB_LATE_INT),
+      .SAME_CYCLE_WAKE(1'b1)
   ) u_core (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -7,6 +7,7 @@ module kv_sched_core
     parameter int unsigned PORT_HI = PORT_MUL,              // sel.uop[1] and wake_out[1]
     parameter int unsigned LATE_WB = WB_LATE_INT,           // bus on which the divider returns
     parameter bit          MEMORY  = 1'b0,                  // load and store ports, held entries
+    parameter bit          SAME_CYCLE_WAKE = 1'b0,          // one-cycle results wake from the pick
     parameter int unsigned PORTS   = MEMORY ? 3 : 2,
     parameter int unsigned SRCS    = MEMORY ? 2 : NUM_SRCS
 ) (
@@ -226,7 +227,7 @@ module kv_sched_core
             pick_uop[p].src3_tag |= src_q[i][SRCS-1].tag;
           end
         end
-        if (pick[p][i] && immediate_wake[i]) begin
+        if (SAME_CYCLE_WAKE && pick[p][i] && immediate_wake[i]) begin
           now_valid[p] = 1'b1;
         end
       end
@@ -282,6 +283,9 @@ module kv_sched_core
   // younger in the same thread and leaves with the same kill, and the tag
   // cannot have a new owner in a queue before the following cycle. Issue,
   // counts, delay lines and the divider take the grant.
+  // Only the integer queues hold one-cycle results. The other queues are
+  // built without the same-cycle wakeup, so their picks reach no ready bit
+  // and they wake dependents from the delay lines alone.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       now_wake[p] = now_valid[p] ? pick_wake[p] : '0;

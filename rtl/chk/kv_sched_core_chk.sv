@@ -3,9 +3,10 @@ module kv_sched_core_chk
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 32,
-    parameter bit          MEMORY  = 1'b0,
-    parameter int unsigned PORTS   = MEMORY ? 3 : 2,
-    parameter int unsigned OFFSETS = 6
+    parameter bit          MEMORY          = 1'b0,
+    parameter bit          SAME_CYCLE_WAKE = 1'b0,
+    parameter int unsigned PORTS           = MEMORY ? 3 : 2,
+    parameter int unsigned OFFSETS         = 6
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -25,6 +26,7 @@ module kv_sched_core_chk
     input tid_t     [    ENTRIES-1:0]                 tid_q,
     input logic     [      PORTS-1:0][   ENTRIES-1:0] bound_q,
     input logic     [    ENTRIES-1:0]                 late_q,
+    input logic     [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
     input logic                                       divider_busy_q,
     input wakeup_t  [      PORTS-1:0]                 now_wake,
     input wakeup_t  [      PORTS-1:0]                 line_wake
@@ -65,6 +67,16 @@ module kv_sched_core_chk
   for (genvar p = 0; p < 2; p++) begin : g_port_occ
     a_port_occ :
     assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
+  end
+
+  // WAKEUP FROM FLOPS ONLY
+  // A queue built without the same-cycle wakeup would select a one-cycle
+  // result and never wake its dependents.
+  if (!SAME_CYCLE_WAKE) begin : g_flop_wake
+    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+      a_no_one_cycle_offset :
+      assert property (@(posedge clk) disable iff (!rst_n) valid_q[i] |-> !offset_q[i][1+LAT_ALU]);
+    end
   end
 
   // INTEGER AND FP QUEUES
@@ -159,9 +171,11 @@ module kv_sched_core_chk
 endmodule
 
 bind kv_sched_core kv_sched_core_chk #(
-    .ENTRIES(ENTRIES),
-    .MEMORY (MEMORY),
-    .PORTS  (PORTS)
+    .ENTRIES        (ENTRIES),
+    .MEMORY         (MEMORY),
+    .SAME_CYCLE_WAKE(SAME_CYCLE_WAKE),
+    .PORTS          (PORTS),
+    .OFFSETS        (OFFSETS)
 ) u_kv_sched_core_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -181,6 +195,7 @@ bind kv_sched_core kv_sched_core_chk #(
     .tid_q         (tid_q),
     .bound_q       (bound_q),
     .late_q        (late_q),
+    .offset_q      (offset_q),
     .divider_busy_q(divider_busy_q),
     .now_wake      (now_wake),
     .line_wake     (line_wake)
