@@ -166,9 +166,9 @@ Design weaknesses
   previous cycle differ by a whole group or more. The queue counts that
   steering sees are a cycle old, so a burst from two threads can still
   fill one queue first.
-- An entry killed in its own select cycle can still broadcast its tag in
-  that cycle, because the kill compare is kept out of the wakeup-select
-  loop. Every consumer of the tag is younger in the same thread and leaves
+- An integer queue entry killed in its own select cycle can still
+  broadcast its tag in that cycle, because the kill compare is kept out of
+  the wakeup-select loop. Every consumer of the tag is younger in the same thread and leaves
   with the same kill, and the tag reaches a new owner's queue several
   cycles later. Issue, entry release, counts, delay lines and the divider
   use the select less the kill, so nothing else of the killed micro-op
@@ -179,10 +179,9 @@ Design weaknesses
   late, which only hides free registers.
 - The queues no longer drop incoming wakeups that carry a cancelled slot.
   Every producer drops them, and a checker asserts this on every channel.
-- The memory queue keeps its kill compare ahead of its pick, because its
-  select drives no wakeup (loads wake from the replay controller). Its
-  wakeup-select loop missed by 95.6 ps in the last full-size synthesis,
-  16.5 ps more than before the integer and FP queues took the compare out.
+- The memory queue takes its kill after the pick, as the other queues do,
+  so a killed load or store can take its port's pick in the kill cycle and
+  the next ready micro-op on that port waits a cycle.
 - The commit register (``kv_commit_stage``) does not pass the new head
   field ``head_rob`` to its output interface. No unit reads head events
   from that interface, because the flush controller takes them from the

@@ -409,9 +409,12 @@ The kill compare of each entry is kept out of that loop:
   result slot reservation, the delay line and the divider. A killed pick
   therefore never reaches register read, leaves its entry once through the
   kill, and leaves no pending wakeup or busy divider behind.
-- The memory queue keeps the kill ahead of its pick, because its select
-  drives no wakeup. Its loads wake their dependents from the replay
-  controller's flops.
+- The memory queue follows the same rule. A killed load or store can take
+  its port's pick in the kill cycle, which costs that port one select. The
+  read budget, the store turn, the replay controller and the held entry
+  state all take the grant, so a killed pick opens no shadow slot and sends
+  no speculative wakeup. Loads already in the replay controller are
+  dropped from its flops by the kill of the cycle.
 
 The unit test ``int_sched_kill_reuse`` selects a producer in its kill cycle
 and gives its tag to a new owner in the next cycle, in another thread or in

@@ -141,8 +141,8 @@ module kv_sched_core
   );
 
   // PORTS
-  // The memory ports reserve no result slots and take their kill before the
-  // pick, so the port sees no offsets and no kill from them.
+  // The memory ports reserve no result slots, so the port sees no offsets
+  // from them. Every queue takes its kill after the pick.
   logic    [  PORTS-1:0][ENTRIES-1:0] candidate;
   logic    [  PORTS-1:0][ENTRIES-1:0] pick;
   logic    [  PORTS-1:0][ENTRIES-1:0] grant;
@@ -158,9 +158,6 @@ module kv_sched_core
     end
     for (int p = 0; p < PORTS; p++) begin
       candidate[p] = base_request & bound_q[p];
-      if (MEMORY) begin
-        candidate[p] = candidate[p] & ~killed;
-      end
     end
   end
 
@@ -177,7 +174,7 @@ module kv_sched_core
         .older       (older),
         .candidate   (candidate[p]),
         .offset      (MEMORY ? '0 : offset_q),
-        .killed      (MEMORY ? '0 : killed),
+        .killed      (killed),
         .issue_offset(MEMORY ? '0 : pick_offset[p]),
         .issue_wake  (pick_wake[p]),
         .issue_rob   (pick_rob[p]),

@@ -437,14 +437,16 @@ module tb_mem_sched;
     return MEM_IQ_ENTRIES;
   endfunction
 
-  // Expected select of one port: the oldest model-ready entry
+  // Expected select of one port: the oldest model-ready entry. The kill of
+  // the cycle is applied after the pick, so a killed oldest entry leaves the
+  // port without a select.
   function automatic int oldest_ready(int port);
     foreach (mem_order[n]) begin
       int id;
       id = mem_order[n];
       if (uops[id].port == port && uops[id].state == U_WAIT && uop_ready(id) &&
-          !killed_now(id) && (uop_shadow(id) & exp_cancel) == '0) begin
-        return id;
+          (uop_shadow(id) & exp_cancel) == '0) begin
+        return killed_now(id) ? -1 : id;
       end
     end
     return -1;
