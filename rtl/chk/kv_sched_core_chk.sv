@@ -2,11 +2,12 @@
 module kv_sched_core_chk
   import kv_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned ENTRIES         = 32,
     parameter bit          MEMORY          = 1'b0,
     parameter bit          SAME_CYCLE_WAKE = 1'b0,
     parameter int unsigned PORTS           = MEMORY ? 3 : 2,
-    parameter int unsigned OFFSETS         = 6
+    parameter int unsigned OFFSETS         = 6,
+    parameter int unsigned SRCS            = MEMORY ? 2 : NUM_SRCS
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -27,6 +28,7 @@ module kv_sched_core_chk
     input logic     [      PORTS-1:0][   ENTRIES-1:0] bound_q,
     input logic     [    ENTRIES-1:0]                 late_q,
     input logic     [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
+    input logic     [    ENTRIES-1:0][      SRCS-1:0] mask_left,
     input logic                                       divider_busy_q,
     input wakeup_t  [      PORTS-1:0]                 now_wake,
     input wakeup_t  [      PORTS-1:0]                 line_wake
@@ -68,6 +70,12 @@ module kv_sched_core_chk
     a_port_occ :
     assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
   end
+
+  // SOURCE MASKS
+  // A wakeup's mask is ORed into the source's kept mask, which equals
+  // replacing it only while every kept bit is also in the wakeup's mask.
+  a_mask_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_left == '0);
 
   // WAKEUP FROM FLOPS ONLY
   // A queue built without the same-cycle wakeup would select a one-cycle
@@ -175,7 +183,8 @@ bind kv_sched_core kv_sched_core_chk #(
     .MEMORY         (MEMORY),
     .SAME_CYCLE_WAKE(SAME_CYCLE_WAKE),
     .PORTS          (PORTS),
-    .OFFSETS        (OFFSETS)
+    .OFFSETS        (OFFSETS),
+    .SRCS           (SRCS)
 ) u_kv_sched_core_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -196,6 +205,7 @@ bind kv_sched_core kv_sched_core_chk #(
     .bound_q       (bound_q),
     .late_q        (late_q),
     .offset_q      (offset_q),
+    .mask_left     (mask_left),
     .divider_busy_q(divider_busy_q),
     .now_wake      (now_wake),
     .line_wake     (line_wake)
