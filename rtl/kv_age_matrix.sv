@@ -1,40 +1,29 @@
 // Relative age of every pair of queue entries.
 module kv_age_matrix #(
-    parameter int unsigned ENTRIES = 32,
-    parameter int unsigned WRITES  = 6
+    parameter int unsigned ENTRIES = 32
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  logic [ WRITES-1:0][ENTRIES-1:0] alloc,  // one-hot entry per write slot, slot 0 oldest
-    output logic [ENTRIES-1:0][ENTRIES-1:0] older   // [i][j]: j is older than i
+    input  logic [ENTRIES-1:0]              written,  // entries taken this cycle
+    output logic [ENTRIES-1:0][ENTRIES-1:0] older     // [i][j]: j is older than i
 );
 
   logic [ENTRIES-1:0][ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_next;
-  logic [ WRITES-1:0][ENTRIES-1:0] written_from;  // written by this slot or a later one
-  logic [ENTRIES-1:0]              written;
-
-  // SAME-CYCLE ORDER
-  always_comb begin
-    for (int s = WRITES - 1; s >= 0; s--) begin
-      written_from[s] = alloc[s];
-      if (s < WRITES - 1) begin
-        written_from[s] = alloc[s] | written_from[s+1];
-      end
-    end
-    written = written_from[0];
-  end
 
   // ROW AND COLUMN UPDATE
-  // A new entry is younger than everything already held and than the writes
-  // of lower slots. Bits for free entries are don't-care and are rewritten as
-  // a column when that entry is allocated.
+  // A new entry is younger than everything already held. Allocation hands
+  // the free entries to the write slots in index order, so of two entries
+  // written in one cycle the lower index is the older, and the slot of each
+  // write is not needed here. Bits for free entries are don't-care and are
+  // rewritten as a column when that entry is allocated.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      older_next[i] = older_q[i] & ~written;
-      for (int s = 0; s < WRITES; s++) begin
-        if (alloc[s][i]) begin
-          older_next[i] = ~written_from[s];
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (written[i]) begin
+          older_next[i][j] = !written[j] || (j < i);
+        end else begin
+          older_next[i][j] = older_q[i][j] && !written[j];
         end
       end
     end

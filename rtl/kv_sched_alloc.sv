@@ -6,7 +6,8 @@ module kv_sched_alloc
 ) (
     input  logic [ENTRIES-1:0]              free,
     input  logic [  WIDTH-1:0]              wr_valid,
-    output logic [  WIDTH-1:0][ENTRIES-1:0] alloc      // one-hot entry per write slot
+    output logic [  WIDTH-1:0][ENTRIES-1:0] alloc,     // one-hot entry per write slot
+    output logic [ENTRIES-1:0]              taken      // entry written by any slot
 );
 
   // Each free entry learns how many free entries lie below it, up to WIDTH,
@@ -55,6 +56,7 @@ module kv_sched_alloc
   therm_t [ENTRIES-1:0]            free_below;
   logic   [ENTRIES-1:0][WIDTH-1:0] free_rank;  // one-hot, zero past WIDTH - 1
   logic   [  WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot
+  therm_t                          slots_valid;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -73,6 +75,20 @@ module kv_sched_alloc
       for (int i = 0; i < ENTRIES; i++) begin
         alloc[s][i] = wr_valid[s] && free[i] && |(free_rank[i] & slot_rank[s]);
       end
+    end
+  end
+
+  // ENTRIES TAKEN
+  // The valid slots take the free entries of the lowest ranks, so an entry
+  // is taken when fewer free entries lie below it than there are valid
+  // slots. This needs no slot mapping.
+  always_comb begin
+    slots_valid = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      slots_valid = therm_add(slots_valid, therm_t'(wr_valid[s]));
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      taken[i] = free[i] && |(slots_valid & ~free_below[i]);
     end
   end
 

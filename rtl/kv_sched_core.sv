@@ -129,15 +129,15 @@ module kv_sched_core
   // AGE
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
   logic [  WIDTH-1:0][ENTRIES-1:0] alloc;
+  logic [ENTRIES-1:0]              taken;
 
   kv_age_matrix #(
-      .ENTRIES(ENTRIES),
-      .WRITES (WIDTH)
+      .ENTRIES(ENTRIES)
   ) u_age (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .alloc(alloc),
-      .older(older)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .written(taken),
+      .older  (older)
   );
 
   // PORTS
@@ -333,7 +333,8 @@ module kv_sched_core
   ) u_alloc (
       .free    (~valid_q),
       .wr_valid(iq.wr_valid),
-      .alloc   (alloc)
+      .alloc   (alloc),
+      .taken   (taken)
   );
 
   // Written entry, one-hot over the slots

@@ -29,6 +29,8 @@ module kv_sched_core_chk
     input logic     [    ENTRIES-1:0]                 late_q,
     input logic     [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
     input logic     [    ENTRIES-1:0][      SRCS-1:0] mask_left,
+    input logic     [      WIDTH-1:0][   ENTRIES-1:0] alloc,
+    input logic     [    ENTRIES-1:0]                 taken,
     input logic                                       divider_busy_q,
     input wakeup_t  [      PORTS-1:0]                 now_wake,
     input wakeup_t  [      PORTS-1:0]                 line_wake
@@ -70,6 +72,20 @@ module kv_sched_core_chk
     a_port_occ :
     assert property (@(posedge clk) disable iff (!rst_n) port_occ[p] == port_count[p]);
   end
+
+  // ALLOCATION
+  // The age matrix takes the written entries without their slots.
+  logic [ENTRIES-1:0] alloc_any;
+
+  always_comb begin
+    alloc_any = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      alloc_any = alloc_any | alloc[s];
+    end
+  end
+
+  a_taken_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) taken == alloc_any);
 
   // SOURCE MASKS
   // A wakeup's mask is ORed into the source's kept mask, which equals
@@ -206,6 +222,8 @@ bind kv_sched_core kv_sched_core_chk #(
     .late_q        (late_q),
     .offset_q      (offset_q),
     .mask_left     (mask_left),
+    .alloc         (alloc),
+    .taken         (taken),
     .divider_busy_q(divider_busy_q),
     .now_wake      (now_wake),
     .line_wake     (line_wake)
