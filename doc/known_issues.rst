@@ -186,8 +186,6 @@ Design weaknesses
   field ``head_rob`` to its output interface. No unit reads head events
   from that interface, because the flush controller takes them from the
   reorder buffer directly.
-- The memory queue stores the PC and front-end tag in its payload, which it
-  never reads. Synthesis removes them.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's

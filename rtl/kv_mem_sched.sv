@@ -51,6 +51,7 @@ module kv_mem_sched
       .PORT_HI(PORT_LD1),
       .LATE_WB(WB_LATE_INT),
       .MEMORY (1'b1),
+      .KEEP_PC(1'b0),
       .PORTS  (PORTS),
       .SRCS   (SRCS)
   ) u_core (

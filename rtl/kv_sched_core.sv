@@ -8,6 +8,7 @@ module kv_sched_core
     parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
     parameter bit MEMORY = 1'b0,  // load and store ports, held entries
     parameter bit SAME_CYCLE_WAKE = 1'b0,  // one-cycle results wake from the pick
+    parameter bit KEEP_PC = 1'b1,  // payload holds the PC and front-end tag
     parameter int unsigned PORTS = MEMORY ? 3 : 2,
     parameter int unsigned SRCS = MEMORY ? 2 : NUM_SRCS
 ) (
@@ -44,15 +45,18 @@ module kv_sched_core
   } src_t;
 
   typedef struct packed {
-    logic [FUNC_W-1:0]   func;
-    logic [IMM_W-1:0]    imm;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0]  imm;
+    logic              ckpt_valid;
+    ckpt_id_t          ckpt;
+    lq_id_t            lq_id;
+    sq_id_t            sq_id;
+  } payload_t;
+
+  typedef struct packed {
     logic [XLEN-1:0]     pc;
     logic [FE_TAG_W-1:0] fe_tag;
-    logic                ckpt_valid;
-    ckpt_id_t            ckpt;
-    lq_id_t              lq_id;
-    sq_id_t              sq_id;
-  } payload_t;
+  } pc_payload_t;
 
   function automatic offset_t result_offset(input uclass_e uclass);
     offset_t onehot;
@@ -185,12 +189,13 @@ module kv_sched_core
   end
 
   // SELECTED MICRO-OPS
-  logic     [PORTS-1:0][IDX_W-1:0] pick_index;
-  payload_t [PORTS-1:0]            payload;
-  shadow_t  [PORTS-1:0]            pick_shadow;
-  sel_uop_t [PORTS-1:0]            pick_uop;
-  logic     [PORTS-1:0]            now_valid;
-  wakeup_t  [PORTS-1:0]            now_wake;
+  logic        [PORTS-1:0][IDX_W-1:0] pick_index;
+  payload_t    [PORTS-1:0]            payload;
+  pc_payload_t [PORTS-1:0]            pc_payload;
+  shadow_t     [PORTS-1:0]            pick_shadow;
+  sel_uop_t    [PORTS-1:0]            pick_uop;
+  logic        [PORTS-1:0]            now_valid;
+  wakeup_t     [PORTS-1:0]            now_wake;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -244,8 +249,8 @@ module kv_sched_core
       uop[p].rob = pick_rob[p];
       uop[p].func = payload[p].func;
       uop[p].imm = payload[p].imm;
-      uop[p].pc = MEMORY ? '0 : payload[p].pc;
-      uop[p].fe_tag = MEMORY ? '0 : payload[p].fe_tag;
+      uop[p].pc = pc_payload[p].pc;
+      uop[p].fe_tag = pc_payload[p].fe_tag;
       uop[p].shadow = MEMORY ? (pick_shadow[p] & ~close_mask) : pick_shadow[p];
       uop[p].dst_valid = pick_wake[p].valid;
       uop[p].dst_class = pick_wake[p].rclass;
@@ -291,19 +296,22 @@ module kv_sched_core
   end
 
   // PAYLOAD
-  payload_t [WIDTH-1:0]            wr_payload;
-  logic     [WIDTH-1:0][IDX_W-1:0] wr_index;
+  payload_t    [WIDTH-1:0]            wr_payload;
+  // verilator lint_off UNUSEDSIGNAL
+  pc_payload_t [WIDTH-1:0]            wr_pc_payload;  // open without KEEP_PC
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [WIDTH-1:0][IDX_W-1:0] wr_index;
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
       wr_payload[s].func = iq.wr_entry[s].func;
       wr_payload[s].imm = iq.wr_entry[s].imm;
-      wr_payload[s].pc = iq.wr_entry[s].pc;
-      wr_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
       wr_payload[s].ckpt_valid = iq.wr_entry[s].ckpt_valid;
       wr_payload[s].ckpt = iq.wr_entry[s].ckpt;
       wr_payload[s].lq_id = iq.wr_entry[s].lq_id;
       wr_payload[s].sq_id = iq.wr_entry[s].sq_id;
+      wr_pc_payload[s].pc = iq.wr_entry[s].pc;
+      wr_pc_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
       wr_index[s] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (alloc[s][i]) begin
@@ -326,6 +334,26 @@ module kv_sched_core
       .raddr(pick_index),
       .rdata(payload)
   );
+
+  // The memory queue never reads the PC or front-end tag, so it is built
+  // without their array.
+  if (KEEP_PC) begin : g_pc
+    kv_ram_mp #(
+        .DEPTH      (ENTRIES),
+        .DATA_W     ($bits(pc_payload_t)),
+        .WRITE_PORTS(WIDTH),
+        .READ_PORTS (PORTS)
+    ) u_pc_payload (
+        .clk  (clk),
+        .we   (iq.wr_valid),
+        .waddr(wr_index),
+        .wdata(wr_pc_payload),
+        .raddr(pick_index),
+        .rdata(pc_payload)
+    );
+  end else begin : g_no_pc
+    assign pc_payload = '0;
+  end
 
   // ALLOCATION
   kv_sched_alloc #(
