@@ -390,10 +390,20 @@ has neither returned on its late bus nor been killed.
 The three schedulers share one queue core (``kv_sched_core``), with its
 allocation prefix in ``kv_sched_alloc``, its counts in ``kv_sched_count``
 and the per-port select, reservation and delay line in ``kv_sched_port``.
+
+Only the two integer queues are built with the same-cycle wakeup from the
+pick (``SAME_CYCLE_WAKE``). The FP and memory queues hold no one-cycle
+result, so they wake dependents from their delay lines and the replay
+controller alone, and their picks reach no ready bit. The core checker
+asserts that such a queue never holds a one-cycle result offset. The
+memory queue is also built without the PC and front-end tag array of the
+payload (``KEEP_PC``), which it never reads.
+
 Allocation gives the free entries to the valid dispatch slots in index
 order, so the age matrix (``kv_age_matrix``) takes only the set of entries
 written in the cycle and orders two of them by index. That set comes
 straight from the prefix count, without the mapping of slots to entries.
+
 The wakeup-select loop of a queue holds only the ready bits, the request
 gating from flops, the age-matrix pick, the tag and mask multiplexer, the
 broadcast and the tag compare. The mask of a pick is the OR of its
