@@ -52,6 +52,21 @@ Timing and layout
   (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
   (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
   and writeback to operand (+713.8 ps) meet the clock.
+- The queue changes after commit 511b3fe (same-cycle wakeup in the integer
+  queues only, the memory queue's kill after the pick, source masks off the
+  ready decision, the age matrix written from the set of taken entries)
+  have not been through a full-size synthesis. In the unit synthesis at
+  product sizes of commit 3360e3c (``UNITS_SYNTH=apart`` with
+  ``RTL_PNR_LIST=rtl/kv_engine.f``, one queue module kept and every other
+  unit boxed) the integer, FP and memory queues meet 2,778 ps with 74.0,
+  223.3 and 359.0 ps to spare. In one run with all four queues (the
+  integer and FP queues flat, the memory queue kept) the worst path still
+  misses by 317.1 ps, against 623.2 ps on commit 511b3fe. It runs from the
+  replay controller's cancel register through the request gating and pick
+  of integer queue B to its same-cycle wakeup, whose driver feeds 85 loads
+  with a 1,003 ps slew. The layout estimate that synthesis prints for the
+  same run meets the clock with 586 ps to spare, so the two timings
+  disagree and only a full-size run can settle it.
 - The reduced build (``make pnr-synth``) was not synthesized on the RTL of
   the second timing pass. Its last figure, -217.8 ps, is for commit
   6d048af.
@@ -177,6 +192,13 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- A woken queue source ORs the wakeup's shadow mask into the mask it
+  keeps. This equals replacing the mask only because a ready source is
+  never woken again before a cancel empties it. The core checker asserts
+  it in simulation (``a_mask_replaced``), and no proof covers it.
+- The age matrix orders two entries written in one cycle by index. This
+  relies on allocation handing free entries to the dispatch slots in index
+  order, which the core checker asserts (``a_taken_alloc``).
 - The queues no longer drop incoming wakeups that carry a cancelled slot.
   Every producer drops them, and a checker asserts this on every channel.
 - The memory queue takes its kill after the pick, as the other queues do,
