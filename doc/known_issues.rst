@@ -154,9 +154,9 @@ Design weaknesses
   previous cycle differ by a whole group or more. The queue counts that
   steering sees are a cycle old, so a burst from two threads can still
   fill one queue first.
-- An entry killed in its own select cycle can still broadcast its tag in
-  that cycle, because the kill compare is kept out of the wakeup-select
-  loop. Every consumer of the tag is younger in the same thread and leaves
+- An integer queue entry killed in its own select cycle can still
+  broadcast its tag in that cycle, because the kill compare is kept out of
+  the wakeup-select loop. Every consumer of the tag is younger in the same thread and leaves
   with the same kill, and the tag reaches a new owner's queue several
   cycles later. Issue, entry release, counts, delay lines and the divider
   use the select less the kill, so nothing else of the killed micro-op
@@ -165,17 +165,22 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- A woken queue source ORs the wakeup's shadow mask into the mask it
+  keeps. This equals replacing the mask only because a ready source is
+  never woken again before a cancel empties it. The core checker asserts
+  it in simulation (``a_mask_replaced``), and no proof covers it.
+- The age matrix orders two entries written in one cycle by index. This
+  relies on allocation handing free entries to the dispatch slots in index
+  order, which the core checker asserts (``a_taken_alloc``).
 - The queues no longer drop incoming wakeups that carry a cancelled slot.
   Every producer drops them, and a checker asserts this on every channel.
-- The memory queue keeps its kill compare ahead of its pick, because its
-  select drives no wakeup (loads wake from the replay controller). Its
-  wakeup-select loop misses by 95.6 ps in ``make synth`` of commit 97b26ff.
+- The memory queue takes its kill after the pick, as the other queues do,
+  so a killed load or store can take its port's pick in the kill cycle and
+  the next ready micro-op on that port waits a cycle.
 - The commit register (``kv_commit_stage``) does not pass the new head
   field ``head_rob`` to its output interface. No unit reads head events
   from that interface, because the flush controller takes them from the
   reorder buffer directly.
-- The memory queue stores the PC and front-end tag in its payload, which it
-  never reads. Synthesis removes them.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's

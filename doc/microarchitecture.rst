@@ -390,11 +390,30 @@ has neither returned on its late bus nor been killed.
 The three schedulers share one queue core (``kv_sched_core``), with its
 allocation prefix in ``kv_sched_alloc``, its counts in ``kv_sched_count``
 and the per-port select, reservation and delay line in ``kv_sched_port``.
+
+Only the two integer queues are built with the same-cycle wakeup from the
+pick (``SAME_CYCLE_WAKE``). The FP and memory queues hold no one-cycle
+result, so they wake dependents from their delay lines and the replay
+controller alone, and their picks reach no ready bit. The core checker
+asserts that such a queue never holds a one-cycle result offset. The
+memory queue is also built without the PC and front-end tag array of the
+payload (``KEEP_PC``), which it never reads.
+
+Allocation gives the free entries to the valid dispatch slots in index
+order, so the age matrix (``kv_age_matrix``) takes only the set of entries
+written in the cycle and orders two of them by index. That set comes
+straight from the prefix count, without the mapping of slots to entries.
+
 The wakeup-select loop of a queue holds only the ready bits, the request
 gating from flops, the age-matrix pick, the tag and mask multiplexer, the
 broadcast and the tag compare. The mask of a pick is the OR of its
 sources' flopped masks and is muxed beside the tag. Close and cancel come
 from the replay controller's flops and are applied beside the compare.
+A woken source ORs the mask of each matching wakeup into the mask it keeps,
+so the mask register follows the per-channel compare and never waits for
+the ready decision. This equals replacing the mask because a ready source
+is woken again only after a cancel has emptied it. The core checker
+asserts that no kept bit is missing from the mask of such a wakeup.
 
 The kill compare of each entry is kept out of that loop:
 
@@ -409,9 +428,12 @@ The kill compare of each entry is kept out of that loop:
   result slot reservation, the delay line and the divider. A killed pick
   therefore never reaches register read, leaves its entry once through the
   kill, and leaves no pending wakeup or busy divider behind.
-- The memory queue keeps the kill ahead of its pick, because its select
-  drives no wakeup. Its loads wake their dependents from the replay
-  controller's flops.
+- The memory queue follows the same rule. A killed load or store can take
+  its port's pick in the kill cycle, which costs that port one select. The
+  read budget, the store turn, the replay controller and the held entry
+  state all take the grant, so a killed pick opens no shadow slot and sends
+  no speculative wakeup. Loads already in the replay controller are
+  dropped from its flops by the kill of the cycle.
 
 The unit test ``int_sched_kill_reuse`` selects a producer in its kill cycle
 and gives its tag to a new owner in the next cycle, in another thread or in
