@@ -101,8 +101,8 @@ report_checks -path_count 10 -digits 1 -format end > $opt(out)/endpoints.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)/limits.txt
 
 # WATCHED PATHS
-# The wakeup-select loop ends at the ready bits of the queues, the map
-# lookup starts at the CAM entries, and the bypass runs from the writeback
+# The wakeup-select loop ends at the ready bits and shadow masks of the
+# queues, the map lookup starts at the CAM entries, and the bypass runs from the writeback
 # inputs to the issue flops. Only the integer queues wake from their own
 # pick, so their loop is watched from their registers, within a queue and
 # from queue A into queue B. The FP queue wakes the others from flops
@@ -131,6 +131,9 @@ set watched [dict create \
   select_fp [list -to [unit_cells u_fp_sched.u_core.ready_q*]] \
   select_mem [list -to $mem_ready] \
   fp_wake [list -from [unit_registers u_fp_sched.*] -to [concat $int_ready $mem_ready]] \
+  mask_int [list -to [unit_cells u_int_sched_*.u_core.mask_q*]] \
+  mask_fp [list -to [unit_cells u_fp_sched.u_core.mask_q*]] \
+  mask_mem [list -to [unit_cells u_mem_sched.u_core.mask_q*]] \
   cam_int [list -from [unit_cells u_rename.u_int_cam.*]] \
   cam_fp [list -from [unit_cells u_rename.u_fp_cam.*]] \
   wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
