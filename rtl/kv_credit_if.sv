@@ -16,7 +16,15 @@ interface kv_credit_if;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_alloc;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_alloc;
 
-  // Grants of thread select, in the TS cycle
+  // The same free and in-flight counts without the restore, for the early
+  // limits. They differ from the fields above only in a restore cycle.
+  logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free_early;
+  logic    [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free_early;
+  logic    [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free_early;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight_early;
+  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight_early;
+
+  // Grants of thread select, registered, in the cycle after TS
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob;
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq;
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq;
@@ -34,6 +42,11 @@ interface kv_credit_if;
       output fp_inflight,
       output int_alloc,
       output fp_alloc,
+      output rob_free_early,
+      output lq_free_early,
+      output sq_free_early,
+      output int_inflight_early,
+      output fp_inflight_early,
       input grant_rob,
       input grant_lq,
       input grant_sq,
@@ -52,6 +65,11 @@ interface kv_credit_if;
       input fp_inflight,
       input int_alloc,
       input fp_alloc,
+      input rob_free_early,
+      input lq_free_early,
+      input sq_free_early,
+      input int_inflight_early,
+      input fp_inflight_early,
       output grant_rob,
       output grant_lq,
       output grant_sq,

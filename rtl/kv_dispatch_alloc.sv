@@ -36,14 +36,23 @@ module kv_dispatch_alloc
     return (head[idx_w] != tail[idx_w]) ? diff + size : diff;
   endfunction
 
+  // GRANTS
+  // Thread select sends its grants registered, in the cycle after TS. A
+  // thread takes nothing in its restore cycle, so no grant of a group that
+  // the kill drops ever arrives.
+  take_t [NUM_THREADS-1:0] grant_rob;
+  take_t [NUM_THREADS-1:0] grant_lq;
+  take_t [NUM_THREADS-1:0] grant_sq;
+  take_t [NUM_THREADS-1:0] grant_int;
+  take_t [NUM_THREADS-1:0] grant_fp;
+
+  assign grant_rob = credit.grant_rob;
+  assign grant_lq  = credit.grant_lq;
+  assign grant_sq  = credit.grant_sq;
+  assign grant_int = credit.grant_int;
+  assign grant_fp  = credit.grant_fp;
+
   // FLOPPED EVENTS
-  // A thread's grant in its own restore cycle belongs to a group that the
-  // kill drops, so it is never counted.
-  take_t [NUM_THREADS-1:0] grant_rob_q;
-  take_t [NUM_THREADS-1:0] grant_lq_q;
-  take_t [NUM_THREADS-1:0] grant_sq_q;
-  take_t [NUM_THREADS-1:0] grant_int_q;
-  take_t [NUM_THREADS-1:0] grant_fp_q;
   take_t [NUM_THREADS-1:0] commit_rob_q;
   take_t [NUM_THREADS-1:0] commit_lq_q;
   pair_t [NUM_THREADS-1:0] commit_sq_q;
@@ -53,11 +62,6 @@ module kv_dispatch_alloc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_rob_q  <= '0;
-      grant_lq_q   <= '0;
-      grant_sq_q   <= '0;
-      grant_int_q  <= '0;
-      grant_fp_q   <= '0;
       commit_rob_q <= '0;
       commit_lq_q  <= '0;
       commit_sq_q  <= '0;
@@ -65,21 +69,6 @@ module kv_dispatch_alloc
       commit_fp_q  <= '0;
       drain_sq_q   <= '0;
     end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (flush.kill[t].valid) begin
-          grant_rob_q[t] <= '0;
-          grant_lq_q[t]  <= '0;
-          grant_sq_q[t]  <= '0;
-          grant_int_q[t] <= '0;
-          grant_fp_q[t]  <= '0;
-        end else begin
-          grant_rob_q[t] <= credit.grant_rob[t];
-          grant_lq_q[t]  <= credit.grant_lq[t];
-          grant_sq_q[t]  <= credit.grant_sq[t];
-          grant_int_q[t] <= credit.grant_int[t];
-          grant_fp_q[t]  <= credit.grant_fp[t];
-        end
-      end
       commit_rob_q <= commit.count;
       commit_lq_q  <= commit.load_count;
       commit_sq_q  <= commit.store_count;
@@ -126,6 +115,11 @@ module kv_dispatch_alloc
   reg_count_t [NUM_THREADS-1:0] fp_alloc_d;
   reg_count_t [NUM_THREADS-1:0] fp_commit_d;
   reg_count_t [NUM_THREADS-1:0] fp_inflight_d;
+  rob_count_t [NUM_THREADS-1:0] rob_used_early;
+  lq_count_t  [NUM_THREADS-1:0] lq_used_early;
+  sq_count_t  [NUM_THREADS-1:0] sq_used_early;
+  reg_count_t [NUM_THREADS-1:0] int_inflight_early;
+  reg_count_t [NUM_THREADS-1:0] fp_inflight_early;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -180,7 +174,7 @@ module kv_dispatch_alloc
       // Allocation
       // A restore reloads the state stored with the checkpoint, and a full
       // flush takes the next commit values, which hold the commits of the
-      // event cycle. The grants still flopped for the thread are dropped.
+      // event cycle. Grants arriving for the thread are dropped.
       if (fresh_q) begin
         rob_tail_d[t] = rob_base;
         lq_tail_d[t] = lq_base;
@@ -188,11 +182,11 @@ module kv_dispatch_alloc
         rob_used_d[t] = '0;
         lq_used_d[t] = '0;
         sq_used_d[t] = '0;
-        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int_q[t]);
-        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp_q[t]);
-        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int_q[t])
+        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int[t]);
+        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp[t]);
+        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
                             - reg_count_t'(commit_int_q[t]);
-        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp_q[t])
+        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
                            - reg_count_t'(commit_fp_q[t]);
       end else if (flush.kill[t].valid && ckpt.restore_valid[t]) begin
         rob_tail_d[t] = restore.rob_tail;
@@ -242,32 +236,63 @@ module kv_dispatch_alloc
           ROB_IDX_W,
           id_calc_t'(cfg.part.rob_size),
           id_calc_t'(cfg.part.rob_end[t]),
-          id_calc_t'(grant_rob_q[t])
+          id_calc_t'(grant_rob[t])
         ));
         lq_tail_d[t] = lq_ptr_t'(id_advance(
           id_calc_t'(lq_tail_q[t]),
           LQ_IDX_W,
           id_calc_t'(cfg.part.lq_size),
           id_calc_t'(cfg.part.lq_end[t]),
-          id_calc_t'(grant_lq_q[t])
+          id_calc_t'(grant_lq[t])
         ));
         sq_tail_d[t] = sq_ptr_t'(id_advance(
           id_calc_t'(sq_tail_q[t]),
           SQ_IDX_W,
           id_calc_t'(cfg.part.sq_size),
           id_calc_t'(cfg.part.sq_end[t]),
-          id_calc_t'(grant_sq_q[t])
+          id_calc_t'(grant_sq[t])
         ));
-        rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob_q[t])
-                        - rob_count_t'(commit_rob_q[t]);
-        lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq_q[t]) - lq_count_t'(commit_lq_q[t]);
-        sq_used_d[t] = sq_used_q[t] + sq_count_t'(grant_sq_q[t]) - sq_count_t'(drain_sq_q[t]);
-        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int_q[t]);
-        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp_q[t]);
-        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int_q[t])
+        rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob[t]) - rob_count_t'(commit_rob_q[t]);
+        lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq[t]) - lq_count_t'(commit_lq_q[t]);
+        sq_used_d[t] = sq_used_q[t] + sq_count_t'(grant_sq[t]) - sq_count_t'(drain_sq_q[t]);
+        int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int[t]);
+        fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp[t]);
+        int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
                             - reg_count_t'(commit_int_q[t]);
-        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp_q[t])
+        fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
                            - reg_count_t'(commit_fp_q[t]);
+      end
+
+      // Early counts
+      // These never read the checkpoint. A thread in its restore cycle shows
+      // its counts advanced as if it had not been killed.
+      if (fresh_q) begin
+        rob_used_early[t] = '0;
+        lq_used_early[t]  = '0;
+        sq_used_early[t]  = '0;
+      end else if (flush.kill[t].valid && !ckpt.restore_valid[t]) begin
+        rob_used_early[t] = '0;
+        lq_used_early[t] = '0;
+        sq_used_early[t] = sq_count_t'(id_distance(
+          id_calc_t'(sq_head_d[t]),
+          id_calc_t'(sq_commit_d[t]),
+          SQ_IDX_W,
+          id_calc_t'(cfg.part.sq_size)
+        ));
+      end else begin
+        rob_used_early[t] = rob_used_q[t] + rob_count_t'(grant_rob[t])
+                            - rob_count_t'(commit_rob_q[t]);
+        lq_used_early[t] = lq_used_q[t] + lq_count_t'(grant_lq[t]) - lq_count_t'(commit_lq_q[t]);
+        sq_used_early[t] = sq_used_q[t] + sq_count_t'(grant_sq[t]) - sq_count_t'(drain_sq_q[t]);
+      end
+      if (flush.kill[t].valid && !ckpt.restore_valid[t] && !fresh_q) begin
+        int_inflight_early[t] = '0;
+        fp_inflight_early[t]  = '0;
+      end else begin
+        int_inflight_early[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
+                                - reg_count_t'(commit_int_q[t]);
+        fp_inflight_early[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
+                               - reg_count_t'(commit_fp_q[t]);
       end
     end
   end
@@ -334,6 +359,11 @@ module kv_dispatch_alloc
       credit.fp_alloc[t] = fp_alloc_d[t];
       credit.int_inflight[t] = int_inflight_d[t];
       credit.fp_inflight[t] = fp_inflight_d[t];
+      credit.rob_free_early[t] = cfg.part.rob_size - rob_used_early[t];
+      credit.lq_free_early[t] = cfg.part.lq_size - lq_used_early[t];
+      credit.sq_free_early[t] = cfg.part.sq_size - sq_used_early[t];
+      credit.int_inflight_early[t] = int_inflight_early[t];
+      credit.fp_inflight_early[t] = fp_inflight_early[t];
     end
   end
 

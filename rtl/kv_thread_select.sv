@@ -67,6 +67,7 @@ module kv_thread_select
   tmask_t [POSITIONS-1:0] pos_sel;
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;  // for each take of the first thread
+  logic [WIDTH:0] first_at;  // first thread takes k, one-hot
 
   take_t [NUM_THREADS-1:0] take_q;
 
@@ -85,11 +86,16 @@ module kv_thread_select
       .cap_ckpt(cfg.cap_ckpt),
       .kill_valid(kill_valid),
       .kill_all(kill_all),
-      .rob_free(credit.rob_free),
-      .lq_free(credit.lq_free),
-      .sq_free(credit.sq_free),
-      .int_inflight(credit.int_inflight),
-      .fp_inflight(credit.fp_inflight),
+      .rob_free(credit.rob_free_early),
+      .lq_free(credit.lq_free_early),
+      .sq_free(credit.sq_free_early),
+      .int_inflight(credit.int_inflight_early),
+      .fp_inflight(credit.fp_inflight_early),
+      .next_rob_free(credit.rob_free),
+      .next_lq_free(credit.lq_free),
+      .next_sq_free(credit.sq_free),
+      .next_int_inflight(credit.int_inflight),
+      .next_fp_inflight(credit.fp_inflight),
       .int_free(int_fl.free_count),
       .fp_free(fp_fl.free_count),
       .int_prepick(int_fl.prepick_count),
@@ -100,7 +106,7 @@ module kv_thread_select
       .iq_free(iq_free),
       .prefix(prefix),
       .pos_sel(pos_sel),
-      .first_take(pos_take[0]),
+      .first_at(first_at),
       .second_take(second_take),
       .grant(grant),
       .lim_own(lim_own),
@@ -134,10 +140,12 @@ module kv_thread_select
   end
 
   // OFFERS
-  take_t     [NUM_THREADS-1:0]            offered;
-  take_t     [NUM_THREADS-1:0]            max_take;
-  queue_t    [NUM_THREADS-1:0][WIDTH-1:0] steer;
-  res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
+  take_t     [NUM_THREADS-1:0]                       offered;
+  take_t     [NUM_THREADS-1:0]                       max_take;
+  queue_t    [NUM_THREADS-1:0][  WIDTH-1:0]          steer;
+  res_mask_t [NUM_THREADS-1:0][  WIDTH-1:0]          needs;
+  logic      [NUM_THREADS-1:0][    WIDTH:1]          allowed;
+  level_t    [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level;  // prefix counts as levels
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -161,7 +169,7 @@ module kv_thread_select
           UC_FP, UC_FDIV: steer[t][i] = queue_t'(IQ_FP);
           default: steer[t][i] = queue_t'(IQ_A);
         endcase
-        needs[t][i] = (take_t'(i) < offered[t]) ? uop_needs(fe_uop[t][i], steer[t][i]) : '0;
+        needs[t][i] = uop_needs(fe_uop[t][i], steer[t][i]);
 
         // Group ends after the first micro-op that needs a checkpoint
         if (!ended && (take_t'(i) < offered[t]) && fe_uop[t][i].needs_ckpt) begin
@@ -170,10 +178,23 @@ module kv_thread_select
         end
       end
 
+      // Offers past the count are left in the sums, because no take reaches
+      // them
       for (int r = 0; r < NUM_RES; r++) begin
-        prefix[t][r][0] = '0;
+        level[t][r][0] = level_t'(1);
         for (int i = 0; i < WIDTH; i++) begin
-          prefix[t][r][i+1] = prefix[t][r][i] + take_t'(needs[t][i][r]);
+          level[t][r][i+1] = level_add(level[t][r][i], needs[t][i][r]);
+        end
+        for (int i = 0; i <= WIDTH; i++) begin
+          prefix[t][r][i] = level_count(level[t][r][i]);
+        end
+      end
+
+      // Offers up to i that the count and the first checkpoint allow
+      for (int i = 1; i <= WIDTH; i++) begin
+        allowed[t][i] = fe_count[t] >= take_t'(i);
+        for (int j = 0; j < i - 1; j++) begin
+          if (fe_uop[t][j].needs_ckpt) allowed[t][i] = 1'b0;
         end
       end
     end
@@ -223,9 +244,9 @@ module kv_thread_select
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int i = 1; i <= WIDTH; i++) begin
-        own_fits[t][i] = take_t'(i) <= max_take[t];
+        own_fits[t][i] = allowed[t][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (prefix[t][r][i] > lim_own[t][r]) own_fits[t][i] = 1'b0;
+          if (level_over(level[t][r][i], lim_own[t][r])) own_fits[t][i] = 1'b0;
         end
       end
     end
@@ -234,8 +255,10 @@ module kv_thread_select
   // FIT
   // The first thread takes the longest prefix within its limits. The second
   // thread's take is found for each of the seven takes of the first, and one
-  // is picked at the end.
+  // is picked at the end. Fits only shrink as a prefix grows, so each take
+  // is read off the edge of its fit vector instead of a chain of compares.
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
+  level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
   logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
@@ -246,16 +269,38 @@ module kv_thread_select
   take_t [NUM_RES-1:0] second_room;
   logic [WIDTH:1] first_fits;
   logic [WIDTH:0][WIDTH:1] second_fits;
+  logic [WIDTH:0][WIDTH:0] second_at;  // second takes j after a first take of k
+
+  function automatic logic [WIDTH:0] take_edge(input logic [WIDTH:1] fits);
+    logic [WIDTH+1:0] padded;
+    logic [  WIDTH:0] edge_at;
+    padded = {1'b0, fits, 1'b1};
+    for (int k = 0; k <= WIDTH; k++) begin
+      edge_at[k] = padded[k] && !padded[k+1];
+    end
+    return edge_at;
+  endfunction
+
+  function automatic take_t take_count(input logic [WIDTH:0] edge_at);
+    take_t count;
+    count = '0;
+    for (int k = 1; k <= WIDTH; k++) begin
+      if (edge_at[k]) count |= take_t'(k);
+    end
+    return count;
+  endfunction
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
       pos_prefix[p] = '0;
+      pos_level[p] = '0;
       pos_own[p] = '0;
       pos_pool[p] = '0;
       pos_own_fits[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (pos_sel[p][t]) begin
           pos_prefix[p] = pos_prefix[p] | prefix[t];
+          pos_level[p] = pos_level[p] | level[t];
           pos_own[p] = pos_own[p] | lim_own[t];
           pos_pool[p] = pos_pool[p] | lim_pool[t];
           pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
@@ -284,31 +329,34 @@ module kv_thread_select
       end
     end
 
-    pos_take[0] = '0;
     for (int i = 1; i <= WIDTH; i++) begin
       first_fits[i] = pos_own_fits[0][i] && (take_t'(i) <= first_cap);
       for (int r = 0; r < NUM_RES; r++) begin
-        if (pos_prefix[0][r][i] > first_pool[r]) first_fits[i] = 1'b0;
+        if (level_over(pos_level[0][r][i], first_pool[r])) first_fits[i] = 1'b0;
       end
-      if (first_fits[i] && (pos_take[0] == take_t'(i - 1))) pos_take[0] = take_t'(i);
     end
+    first_at = take_edge(first_fits);
+    pos_take[0] = take_count(first_at);
 
     for (int k = 0; k <= WIDTH; k++) begin
-      second_take[k] = '0;
       for (int i = 1; i <= WIDTH; i++) begin
         second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][i]} + {1'b0, pos_prefix[0][r][k]}
-                                > {1'b0, pos_pool[1][r]})) begin
+          if (SHARED_RES[r] && level_sum_over(
+                  pos_level[1][r][i], pos_level[0][r][k], pos_pool[1][r]
+              )) begin
             second_fits[k][i] = 1'b0;
           end
         end
-        if (second_fits[k][i] && (second_take[k] == take_t'(i - 1))) begin
-          second_take[k] = take_t'(i);
-        end
       end
+      second_at[k]   = take_edge(second_fits[k]);
+      second_take[k] = take_count(second_at[k]);
     end
-    pos_take[1] = prefix_at(second_take, pos_take[0]);
+
+    pos_take[1] = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (first_at[k]) pos_take[1] |= second_take[k];
+    end
   end
 
   // GRANTS
@@ -334,16 +382,6 @@ module kv_thread_select
   end
 
   assign fe_take = take;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      credit.grant_rob[t] = grant[t][RES_ROB];
-      credit.grant_lq[t]  = grant[t][RES_LQ];
-      credit.grant_sq[t]  = grant[t][RES_SQ];
-      credit.grant_int[t] = grant[t][RES_INT];
-      credit.grant_fp[t]  = grant[t][RES_FP];
-    end
-  end
 
   // CHECKPOINT RESERVATION
   // The reservation names the group's first reorder buffer index. A partial
@@ -447,7 +485,7 @@ module kv_thread_select
       stall_e cause;
       cause = pick_cause(second_q[t], take_q[t], pos_take_q, solo_cause_q[t], second_cause_q);
 
-      perf.renamed[t] = take[t];
+      perf.renamed[t] = take_q[t];
       if (early_stall_q[t] != STALL_ARB) perf.stall[t] = early_stall_q[t];
       else if (take_q[t] >= max_take_q[t]) perf.stall[t] = STALL_NONE;
       else if (cause != STALL_NONE) perf.stall[t] = cause;
@@ -469,6 +507,8 @@ module kv_thread_select
   // Keys of each position's offers are picked while the fit runs, so the
   // takes only shift them into slots.
   slot_key_t    [POSITIONS-1:0][WIDTH-1:0] pos_key;
+  logic         [    WIDTH+1:1]            first_more;  // fits with the end marked
+  logic         [      WIDTH:0][WIDTH+1:1] second_more;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -482,21 +522,45 @@ module kv_thread_select
       end
     end
 
+    // Slot s holds the first thread's offer s while its fit reaches past s,
+    // or else the second's offer s - k after a first take of k
+    first_more = {1'b0, first_fits};
+    for (int k = 0; k <= WIDTH; k++) begin
+      second_more[k] = {1'b0, second_fits[k]};
+    end
+
     for (int s = 0; s < WIDTH; s++) begin
+      slot_key_t              second_key;
+      logic                   second_slot;
+      logic                   second_last;
+      logic      [SLOT_W-1:0] second_index;
+      second_key   = '0;
+      second_slot  = 1'b0;
+      second_last  = 1'b0;
+      second_index = '0;
+      for (int k = 0; k <= s; k++) begin
+        if (first_at[k]) begin
+          second_key |= pos_key[1][s-k];
+          second_index |= SLOT_W'(s - k);
+          if (second_fits[k][s-k+1]) begin
+            second_slot = 1'b1;
+            second_last = !second_more[k][s-k+2];
+          end
+        end
+      end
+
       source_d[s] = '0;
       key_d[s] = pos_key[0][s];
-      if (take_t'(s) < pos_take[0]) begin
+      if (first_fits[s+1]) begin
         source_d[s].index = SLOT_W'(s);
         key_d[s].valid = 1'b1;
-        key_d[s].last = (take_t'(s + 1) == pos_take[0]);
-      end else if (take_t'(s) < pos_take[0] + pos_take[1]) begin
-        source_d[s].pos   = POS_W'(1);
-        source_d[s].index = SLOT_W'(take_t'(s) - pos_take[0]);
-        for (int k = 0; k <= s; k++) begin
-          if (pos_take[0] == take_t'(k)) key_d[s] = pos_key[1][s-k];
-        end
+        key_d[s].last = !first_more[s+2];
+      end else if (second_slot) begin
+        source_d[s].pos = POS_W'(1);
+        source_d[s].index = second_index;
+        key_d[s] = second_key;
         key_d[s].valid = 1'b1;
-        key_d[s].last  = (take_t'(s + 1) == pos_take[0] + pos_take[1]);
+        key_d[s].last = second_last;
       end
     end
 
@@ -643,6 +707,27 @@ module kv_thread_select
       end
       if (prefix_at(count_q[pos][COUNT_SQ], index + take_t'(1)) != stores) begin
         ts_out.slot[s].sq_id = sq_plus(sq_base_q[thread], thread, stores);
+      end
+    end
+  end
+
+  // RN1 GRANTS
+  // Dispatch counts the grants from the take of the previous cycle, so its
+  // allocation registers see nothing of this cycle's offers.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      credit.grant_rob[t] = take_q[t];
+      credit.grant_lq[t]  = '0;
+      credit.grant_sq[t]  = '0;
+      credit.grant_int[t] = '0;
+      credit.grant_fp[t]  = '0;
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (pos_tid_q[p] == tid_t'(t)) begin
+          credit.grant_lq[t] |= prefix_at(count_q[p][COUNT_LQ], pos_take_q[p]);
+          credit.grant_sq[t] |= prefix_at(count_q[p][COUNT_SQ], pos_take_q[p]);
+          credit.grant_int[t] |= prefix_at(count_q[p][COUNT_INT], pos_take_q[p]);
+          credit.grant_fp[t] |= prefix_at(count_q[p][COUNT_FP], pos_take_q[p]);
+        end
       end
     end
   end

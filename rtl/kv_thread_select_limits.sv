@@ -18,11 +18,19 @@ module kv_thread_select_limits
     input tmask_t                                     kill_all,
 
     // COUNTS
+    // The plain counts leave out a checkpoint restore of this cycle, which
+    // reaches the next_ counts only. Those are flopped and used from the
+    // cycle after the restore.
     input logic [            NUM_THREADS-1:0][ ROB_COUNT_W-1:0]                 rob_free,
     input logic [            NUM_THREADS-1:0][     LQ_ID_W-1:0]                 lq_free,
     input logic [            NUM_THREADS-1:0][     SQ_ID_W-1:0]                 sq_free,
     input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 int_inflight,
     input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 fp_inflight,
+    input logic [            NUM_THREADS-1:0][ ROB_COUNT_W-1:0]                 next_rob_free,
+    input logic [            NUM_THREADS-1:0][     LQ_ID_W-1:0]                 next_lq_free,
+    input logic [            NUM_THREADS-1:0][     SQ_ID_W-1:0]                 next_sq_free,
+    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 next_int_inflight,
+    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 next_fp_inflight,
     input logic [               PCOUNT_W-1:0]                                   int_free,
     input logic [               PCOUNT_W-1:0]                                   fp_free,
     input logic [$clog2(PREPICK_DEPTH+1)-1:0]                                   int_prepick,
@@ -35,7 +43,7 @@ module kv_thread_select_limits
     // GRANT OF THIS CYCLE
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of the first k offers
     input tmask_t [1:0] pos_sel,  // first and second thread, one-hot
-    input take_t first_take,
+    input logic [WIDTH:0] first_at,  // take of the first thread, one-hot
     input take_t [WIDTH:0] second_take,  // for each take of the first
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
 
@@ -61,9 +69,14 @@ module kv_thread_select_limits
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_q;
   early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_q;
   take_t [HIST-1:0][NUM_THREADS-1:0][NUM_RES-1:0] hist_q;  // [0] is the previous cycle
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_q;  // own grant and the others' beyond reserve
-  take_t [NUM_RES-1:0] grant_total_q;
-  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_q;  // early pool limit less the pool base
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first_q;  // first thread's share of the deduction
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second_q;
+  take_t [NUM_RES-1:0] grant_first_q;
+  take_t [NUM_RES-1:0] grant_second_q;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] own_restored_q;  // own limits after a restore
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] killed_reserve_q;  // others' register reserves after a kill
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_q;  // early pool limit less the pool base
+  calc_t [NUM_RES-1:0] regain_cap_q;
   take_t [NUM_THREADS-1:0] reg_reserve_q;  // per active thread
   take_t [NUM_THREADS-1:0] ckpt_reserve_q;
   take_t [NUM_THREADS-1:0] iq_reserve_q;
@@ -75,10 +88,16 @@ module kv_thread_select_limits
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] early_own_d;
   early_pool_t [NUM_THREADS-1:0][NUM_RES-1:0] early_pool_d;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;  // pool reserve each thread is owed
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_d;
-  take_t [NUM_RES-1:0] grant_total_d;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first_d;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second_d;
+  take_t [NUM_RES-1:0] grant_first_d;
+  take_t [NUM_RES-1:0] grant_second_d;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] own_restored_d;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] restored_reserve;
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] killed_reserve_d;
   calc_t [NUM_RES-1:0] pool_base_d;
-  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_d;
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_base_d;
+  calc_t [NUM_RES-1:0] regain_cap_d;
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_offset;  // early pool limit less the base, unclamped
   tid_t rr_d;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] policy_before_d;
@@ -113,8 +132,13 @@ module kv_thread_select_limits
   end
 
   // EARLY LIMITS
+  // A killed thread's register reserve is left out of the others' pool
+  // limits here, because its count may still be restored in this cycle. It
+  // is flopped from the restored count and taken off in the next cycle.
   calc_t [NUM_THREADS-1:0] int_reserve;
   calc_t [NUM_THREADS-1:0] fp_reserve;
+  calc_t [NUM_THREADS-1:0] int_reserve_kept;
+  calc_t [NUM_THREADS-1:0] fp_reserve_kept;
   calc_t [NUM_THREADS-1:0] ckpt_reserve;
   calc_t [NUM_IQS-1:0][NUM_THREADS-1:0] iq_occ_eff;
   calc_t [NUM_IQS-1:0][NUM_THREADS-1:0] iq_reserve;
@@ -133,11 +157,13 @@ module kv_thread_select_limits
     ckpt_reserve_total = '0;
     iq_reserve_total   = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_reserve[t]  = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(int_inflight[t]));
-      fp_reserve[t]   = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(fp_inflight[t]));
+      int_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(int_inflight[t]));
+      fp_reserve[t] = reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(fp_inflight[t]));
       ckpt_reserve[t] = reserve_left(calc_t'(ckpt_reserve_q[t]), calc_t'(ckpt_used[t]));
-      int_reserve_total += int_reserve[t];
-      fp_reserve_total += fp_reserve[t];
+      int_reserve_kept[t] = kill_valid[t] ? '0 : int_reserve[t];
+      fp_reserve_kept[t] = kill_valid[t] ? '0 : fp_reserve[t];
+      int_reserve_total += int_reserve_kept[t];
+      fp_reserve_total += fp_reserve_kept[t];
       ckpt_reserve_total += ckpt_reserve[t];
       for (int q = 0; q < NUM_IQS; q++) begin
         iq_occ_eff[q][t] = calc_t'(iq_occ[q][t]) + pending[t][RES_IQ0+q];
@@ -168,10 +194,10 @@ module kv_thread_select_limits
       early_pool_d[t][RES_ROB] = early_pool_t'(EARLY_MAX);
       early_pool_d[t][RES_LQ] = early_pool_t'(EARLY_MAX);
       early_pool_d[t][RES_SQ] = early_pool_t'(EARLY_MAX);
-      early_pool_d[t][RES_INT] = sat_early_pool(
-          calc_t'(int_free) - pop_total[RES_INT] - (int_reserve_total - int_reserve[t]) - hold);
+      early_pool_d[t][RES_INT] = sat_early_pool(calc_t'(int_free) - pop_total[RES_INT] -
+                                                (int_reserve_total - int_reserve_kept[t]) - hold);
       early_pool_d[t][RES_FP] = sat_early_pool(
-          calc_t'(fp_free) - pop_total[RES_FP] - (fp_reserve_total - fp_reserve[t]) - hold);
+          calc_t'(fp_free) - pop_total[RES_FP] - (fp_reserve_total - fp_reserve_kept[t]) - hold);
       early_pool_d[t][RES_CKPT] =
           sat_early_pool(calc_t'(ckpt_free) - (ckpt_reserve_total - ckpt_reserve[t]));
 
@@ -179,8 +205,8 @@ module kv_thread_select_limits
       pool_offset[t][RES_ROB] = calc_t'(EARLY_MAX);
       pool_offset[t][RES_LQ] = calc_t'(EARLY_MAX);
       pool_offset[t][RES_SQ] = calc_t'(EARLY_MAX);
-      pool_offset[t][RES_INT] = -(int_reserve_total - int_reserve[t]) - hold;
-      pool_offset[t][RES_FP] = -(fp_reserve_total - fp_reserve[t]) - hold;
+      pool_offset[t][RES_INT] = -(int_reserve_total - int_reserve_kept[t]) - hold;
+      pool_offset[t][RES_FP] = -(fp_reserve_total - fp_reserve_kept[t]) - hold;
       pool_offset[t][RES_CKPT] = -(ckpt_reserve_total - ckpt_reserve[t]);
 
       for (int q = 0; q < NUM_IQS; q++) begin
@@ -193,6 +219,36 @@ module kv_thread_select_limits
     end
   end
 
+  // RESTORED COUNTS
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      own_restored_d[t] = '0;
+      own_restored_d[t][RES_ROB] = sat_take(calc_t'(next_rob_free[t]));
+      own_restored_d[t][RES_LQ] = sat_take(calc_t'(next_lq_free[t]));
+      own_restored_d[t][RES_SQ] = sat_take(calc_t'(next_sq_free[t]));
+      own_restored_d[t][RES_INT] = sat_take(calc_t'(cap_int_reg) - calc_t'(next_int_inflight[t]));
+      own_restored_d[t][RES_FP] = sat_take(calc_t'(cap_fp_reg) - calc_t'(next_fp_inflight[t]));
+
+      restored_reserve[t] = '0;
+      if (kill_valid[t]) begin
+        restored_reserve[t][RES_INT] =
+            reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(next_int_inflight[t]));
+        restored_reserve[t][RES_FP] =
+            reserve_left(calc_t'(reg_reserve_q[t]), calc_t'(next_fp_inflight[t]));
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_reserve_d[t] = '0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (u != t) begin
+          killed_reserve_d[t][RES_INT] += limit_t'(restored_reserve[u][RES_INT]);
+          killed_reserve_d[t][RES_FP] += limit_t'(restored_reserve[u][RES_FP]);
+        end
+      end
+    end
+  end
+
   // POOL BASES
   // Each shared free count less the events of this cycle that the early
   // limits already took off. Next cycle's count less this base is what the
@@ -200,9 +256,10 @@ module kv_thread_select_limits
   // grant of this cycle is added back from its flop instead, to keep it off
   // the path from the fit. The base is taken off the early pool limit here,
   // so a recovering thread adds only the next free count to a register. The
-  // free counts cancel out of that difference unless the early limit was
-  // clamped, so it is built from the reserves and pending grants alone and
-  // the clamp only selects.
+  // free counts cancel out of that difference, so it is built from the
+  // reserves and pending grants alone. The clamp at EARLY_MAX becomes a cap
+  // on the base, applied in the next cycle once the reserves of other killed
+  // threads are known.
   always_comb begin
     pool_base_d = '0;
     pool_base_d[RES_INT] = calc_t'(int_free) - pop_total[RES_INT];
@@ -211,36 +268,29 @@ module kv_thread_select_limits
     for (int q = 0; q < NUM_IQS; q++) begin
       pool_base_d[RES_IQ0+q] = calc_t'(iq_free[q]) - write_total[RES_IQ0+q];
     end
+    for (int r = 0; r < NUM_RES; r++) begin
+      regain_cap_d[r] = calc_t'(EARLY_MAX) - pool_base_d[r];
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        if (early_pool_d[t][r] == early_pool_t'(EARLY_MAX)) begin
-          regain_base_d[t][r] = calc_t'(EARLY_MAX) - pool_base_d[r];
-        end else if (early_pool_d[t][r] == early_pool_t'(EARLY_MIN)) begin
-          regain_base_d[t][r] = calc_t'(EARLY_MIN) - pool_base_d[r];
-        end else begin
-          regain_base_d[t][r] = pool_offset[t][r];
-        end
+        regain_base_d[t][r] = limit_t'(pool_offset[t][r]);
       end
     end
   end
 
   // GRANT DEDUCTIONS
   // Another thread's grant shrinks a pool limit only by what it took beyond
-  // the reserve it was owed, because that reserve was already set aside. The
-  // deduction is flopped with the grant, so the next cycle only subtracts it.
-  // It never exceeds the grant total, so it fits a take.
-  //
-  // Only the two threads in the group take anything. The deductions of the
-  // first thread, of the second and of every other thread, and the grant
-  // total, are summed for each of the seven takes of the first thread beside
-  // the fit, and the first take selects them, so no adder follows the fit.
+  // the reserve it was owed, because that reserve was already set aside.
+  // Only the two threads in the group take anything. Each thread's deduction
+  // is the first position's share plus the second's, and the two shares are
+  // flopped apart and added in the next cycle, so no adder follows the fit.
+  // Every share is found for each of the seven takes of the first thread
+  // beside the fit and the first take selects it.
   take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] excess_at;
   take_t [1:0][NUM_RES-1:0][WIDTH:0] pos_needs;
   take_t [1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
-  take_t [WIDTH:0][NUM_RES-1:0] first_deduct_at;
-  take_t [WIDTH:0][NUM_RES-1:0] second_deduct_at;
-  take_t [WIDTH:0][NUM_RES-1:0] other_deduct_at;
-  take_t [WIDTH:0][NUM_RES-1:0] grant_total_at;
+  take_t [WIDTH:0][NUM_RES-1:0] second_grant_at;
+  take_t [WIDTH:0][NUM_RES-1:0] second_excess_at;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -265,41 +315,29 @@ module kv_thread_select_limits
 
     for (int k = 0; k <= WIDTH; k++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        take_t first_grant;
-        take_t first_excess;
-        take_t second_grant;
-        take_t second_excess;
-        first_grant = pos_needs[0][r][k];
-        first_excess = pos_excess[0][r][k];
-        second_grant = prefix_at(pos_needs[1][r], second_take[k]);
-        second_excess = prefix_at(pos_excess[1][r], second_take[k]);
-        first_deduct_at[k][r] = first_grant + second_excess;
-        second_deduct_at[k][r] = first_excess + second_grant;
-        other_deduct_at[k][r] = first_excess + second_excess;
-        grant_total_at[k][r] = first_grant + second_grant;
+        second_grant_at[k][r]  = prefix_at(pos_needs[1][r], second_take[k]);
+        second_excess_at[k][r] = prefix_at(pos_excess[1][r], second_take[k]);
       end
     end
 
     for (int r = 0; r < NUM_RES; r++) begin
-      take_t first_deduct;
-      take_t second_deduct;
-      take_t other_deduct;
-      first_deduct = '0;
-      second_deduct = '0;
-      other_deduct = '0;
-      grant_total_d[r] = '0;
+      take_t first_excess;
+      take_t second_excess;
+      grant_first_d[r] = '0;
+      grant_second_d[r] = '0;
+      first_excess = '0;
+      second_excess = '0;
       for (int k = 0; k <= WIDTH; k++) begin
-        if (first_take == take_t'(k)) begin
-          first_deduct = first_deduct_at[k][r];
-          second_deduct = second_deduct_at[k][r];
-          other_deduct = other_deduct_at[k][r];
-          grant_total_d[r] = grant_total_at[k][r];
+        if (first_at[k]) begin
+          grant_first_d[r] |= pos_needs[0][r][k];
+          first_excess |= pos_excess[0][r][k];
+          grant_second_d[r] |= second_grant_at[k][r];
+          second_excess |= second_excess_at[k][r];
         end
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (pos_sel[0][t]) deduct_d[t][r] = first_deduct;
-        else if (pos_sel[1][t]) deduct_d[t][r] = second_deduct;
-        else deduct_d[t][r] = other_deduct;
+        deduct_first_d[t][r]  = pos_sel[0][t] ? grant_first_d[r] : first_excess;
+        deduct_second_d[t][r] = pos_sel[1][t] ? grant_second_d[r] : second_excess;
       end
     end
   end
@@ -307,20 +345,29 @@ module kv_thread_select_limits
   // LIMITS OF THIS CYCLE
   // A recovering thread's queue and checkpoint limits come straight from
   // this cycle's counts, which are exact in the cycle after the restore, and
-  // its pool limits get back what the restore cycle freed, which the early
-  // limits could not see. Dispatch shows the restored reorder buffer, id and
-  // register counts already in the restore cycle, so those early limits hold.
+  // its reorder buffer, id and register limits from the restored counts
+  // flopped in the restore cycle. Its pool limits get back what the restore
+  // cycle freed, which the early limits could not see. Every pool limit
+  // loses the register reserves of the other threads killed a cycle ago.
   localparam res_mask_t OWN_NOW = 10'b10_0111_1000;
 
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] own_now;
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] early;
+  limit_t [NUM_THREADS-1:0][NUM_RES-1:0] regain;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_capped;
   calc_t [NUM_RES-1:0] free_now;
+  calc_t [NUM_RES-1:0] grant_total;
   calc_t prepick_hold;
 
   always_comb begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      grant_total[r] = calc_t'(grant_first_q[r]) + calc_t'(grant_second_q[r]);
+    end
+
     free_now = '0;
     free_now[RES_INT] = calc_t'(int_free);
     free_now[RES_FP] = calc_t'(fp_free);
-    free_now[RES_CKPT] = calc_t'(ckpt_free) + calc_t'(grant_total_q[RES_CKPT]);
+    free_now[RES_CKPT] = calc_t'(ckpt_free) + grant_total[RES_CKPT];
     for (int q = 0; q < NUM_IQS; q++) begin
       free_now[RES_IQ0+q] = calc_t'(iq_free[q]);
     end
@@ -330,6 +377,15 @@ module kv_thread_select_limits
       own_now[t][RES_CKPT] = calc_t'(cap_ckpt) - calc_t'(ckpt_used[t]);
       for (int q = 0; q < NUM_IQS; q++) begin
         own_now[t][RES_IQ0+q] = calc_t'(cap_iq[q]) - calc_t'(iq_occ[q][t]);
+      end
+
+      for (int r = 0; r < NUM_RES; r++) begin
+        early[t][r] = limit_t'(early_pool_q[t][r]) - limit_t'(deduct_first_q[t][r])
+            - limit_t'(deduct_second_q[t][r]) - killed_reserve_q[t][r];
+        regain[t][r] = regain_base_q[t][r] - limit_t'(deduct_first_q[t][r])
+            - limit_t'(deduct_second_q[t][r]) - killed_reserve_q[t][r] + small_count(free_now[r]);
+        regain_capped[t][r] = regain_cap_q[r] - calc_t'(deduct_first_q[t][r])
+            - calc_t'(deduct_second_q[t][r]) + free_now[r];
       end
     end
 
@@ -341,27 +397,27 @@ module kv_thread_select_limits
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         if (recover_q[t]) begin
-          lim_own[t][r] = OWN_NOW[r] ? sat_take(own_now[t][r]) :
-              sat_take(calc_t'(early_own_q[t][r]));
-          lim_pool[t][r] = sat_take(regain_base_q[t][r] - calc_t'(deduct_q[t][r]) + free_now[r]);
+          lim_own[t][r]  = OWN_NOW[r] ? sat_take(own_now[t][r]) : own_restored_q[t][r];
+          lim_pool[t][r] = sat_limit(regain[t][r]);
+          if (sat_take(regain_capped[t][r]) < lim_pool[t][r]) begin
+            lim_pool[t][r] = sat_take(regain_capped[t][r]);
+          end
         end else begin
           lim_own[t][r]  = sat_take(calc_t'(early_own_q[t][r]) - calc_t'(hist_q[0][t][r]));
-          lim_pool[t][r] = sat_take(calc_t'(early_pool_q[t][r]) - calc_t'(deduct_q[t][r]));
+          lim_pool[t][r] = sat_limit(early[t][r]);
         end
       end
 
       // RN1 takes only pre-picked tags
       if (sat_take(
-              calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold
+              calc_t'(int_prepick) - grant_total[RES_INT] - prepick_hold
           ) < lim_pool[t][RES_INT]) begin
-        lim_pool[t][RES_INT] =
-            sat_take(calc_t'(int_prepick) - calc_t'(grant_total_q[RES_INT]) - prepick_hold);
+        lim_pool[t][RES_INT] = sat_take(calc_t'(int_prepick) - grant_total[RES_INT] - prepick_hold);
       end
       if (sat_take(
-              calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold
+              calc_t'(fp_prepick) - grant_total[RES_FP] - prepick_hold
           ) < lim_pool[t][RES_FP]) begin
-        lim_pool[t][RES_FP] =
-            sat_take(calc_t'(fp_prepick) - calc_t'(grant_total_q[RES_FP]) - prepick_hold);
+        lim_pool[t][RES_FP] = sat_take(calc_t'(fp_prepick) - grant_total[RES_FP] - prepick_hold);
       end
     end
   end
@@ -427,8 +483,11 @@ module kv_thread_select_limits
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      deduct_q <= '0;
-      grant_total_q <= '0;
+      deduct_first_q <= '0;
+      deduct_second_q <= '0;
+      grant_first_q <= '0;
+      grant_second_q <= '0;
+      killed_reserve_q <= '0;
       hist_q <= '0;
       recover_q <= '0;
       rr_q <= '0;
@@ -439,8 +498,11 @@ module kv_thread_select_limits
         end
       end
     end else begin
-      deduct_q <= deduct_d;
-      grant_total_q <= grant_total_d;
+      deduct_first_q <= deduct_first_d;
+      deduct_second_q <= deduct_second_d;
+      grant_first_q <= grant_first_d;
+      grant_second_q <= grant_second_d;
+      killed_reserve_q <= killed_reserve_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (kill_valid[t]) begin
           for (int h = 0; h < HIST; h++) begin
@@ -467,9 +529,11 @@ module kv_thread_select_limits
   // by the last reset cycle, so the first cycle after reset already has full
   // limits.
   always_ff @(posedge clk) begin
-    early_own_q   <= early_own_d;
-    early_pool_q  <= early_pool_d;
+    early_own_q <= early_own_d;
+    early_pool_q <= early_pool_d;
     regain_base_q <= regain_base_d;
+    regain_cap_q <= regain_cap_d;
+    own_restored_q <= own_restored_d;
     for (int t = 0; t < NUM_THREADS; t++) begin
       reg_reserve_q[t]  <= active[t] ? take_t'(REG_RESERVE) : '0;
       ckpt_reserve_q[t] <= active[t] ? take_t'(CKPT_RESERVE) : '0;

@@ -24,16 +24,22 @@ package kv_thread_select_pkg;
   // Pool limits also keep their value below zero, because a recovering
   // thread adds the entries freed in its restore cycle back onto them. No
   // pool limit can fall below EARLY_MIN (pending grants and reserves are
-  // bounded), so that clamp never binds.
+  // bounded), so that clamp never binds. Pool limits saturate higher, at
+  // POOL_MAX, because the reserves of up to three killed threads are taken
+  // off them a cycle later as well.
   localparam int unsigned EARLY_MAX = 2 * WIDTH;
+  localparam int unsigned POOL_MAX = 5 * WIDTH;
   localparam int EARLY_MIN = -64;
   localparam int unsigned EARLY_W = 7;
   localparam int unsigned CALC_W = PCOUNT_W + 4;
+  localparam int unsigned LIMIT_W = 8;  // pool offsets, reserves and deductions
+  localparam int unsigned LIMIT_MAX = 2 ** (LIMIT_W - 2) - 1;
 
   typedef logic [$clog2(EARLY_MAX+1)-1:0] early_t;
   typedef logic signed [EARLY_W-1:0] early_pool_t;
   typedef logic [TAKE_W-1:0] take_t;
   typedef logic signed [CALC_W-1:0] calc_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
   typedef logic [NUM_RES-1:0] res_mask_t;
 
   function automatic early_t sat_early(input calc_t value);
@@ -44,8 +50,20 @@ package kv_thread_select_pkg;
 
   function automatic early_pool_t sat_early_pool(input calc_t value);
     if (value < calc_t'(EARLY_MIN)) return early_pool_t'(EARLY_MIN);
-    if (value > calc_t'(EARLY_MAX)) return early_pool_t'(EARLY_MAX);
+    if (value > calc_t'(POOL_MAX)) return early_pool_t'(POOL_MAX);
     return early_pool_t'(value);
+  endfunction
+
+  function automatic take_t sat_limit(input limit_t value);
+    if (value < 0) return '0;
+    if (value > limit_t'(WIDTH)) return take_t'(WIDTH);
+    return take_t'(value);
+  endfunction
+
+  // A free count past LIMIT_MAX leaves every limit built on it at WIDTH
+  function automatic limit_t small_count(input calc_t value);
+    if (value > calc_t'(LIMIT_MAX)) return limit_t'(LIMIT_MAX);
+    return limit_t'(value);
   endfunction
 
   function automatic take_t sat_take(input calc_t value);
@@ -63,6 +81,49 @@ package kv_thread_select_pkg;
       if (index == take_t'(i)) value = row[i];
     end
     return value;
+  endfunction
+
+  // PREFIX LEVELS
+  // A prefix count is also kept as a level, bit j set when it is at least j,
+  // so the fit compares it with a limit through a few gates and no adder.
+  typedef logic [WIDTH:0] level_t;
+
+  function automatic level_t level_add(input level_t level, input logic one);
+    return one ? {level[WIDTH-1:0], 1'b1} : level;
+  endfunction
+
+  function automatic take_t level_count(input level_t level);
+    take_t count;
+    count = '0;
+    for (int j = 1; j <= WIDTH; j++) begin
+      if (level[j] && (j == WIDTH || !level[j+1])) count = take_t'(j);
+    end
+    return count;
+  endfunction
+
+  // The count is above the limit
+  function automatic logic level_over(input level_t level, input take_t limit);
+    logic over;
+    over = 1'b0;
+    for (int v = 0; v < WIDTH; v++) begin
+      if (limit == take_t'(v) && level[v+1]) over = 1'b1;
+    end
+    return over;
+  endfunction
+
+  // The sum of two counts is above the limit
+  function automatic logic level_sum_over(input level_t first, input level_t second,
+                                          input take_t limit);
+    logic over;
+    over = 1'b0;
+    for (int v = 0; v < 2 ** TAKE_W; v++) begin
+      for (int x = 0; x <= WIDTH; x++) begin
+        if (v + 1 - x >= 0 && v + 1 - x <= WIDTH) begin
+          if (limit == take_t'(v) && first[x] && second[v+1-x]) over = 1'b1;
+        end
+      end
+    end
+    return over;
   endfunction
 
   // STALL CAUSE

@@ -28,15 +28,24 @@ module kv_dispatch_chk
   endfunction
 
   // COUNTERS
+  // Grants arrive a cycle after the credits they were sized against
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_rob_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !kill[t].valid |-> int'(grant_rob[t]) <= int'(rob_free[t]))
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        kill[t].valid
+    ) |-> int'(grant_rob[t]) <= int'($past(
+        rob_free[t]
+    )))
     else $error("dispatch: thread %0d reorder buffer overflow", t);
 
     a_id_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !kill[t].valid |-> int'(grant_lq[t]) <= int'(lq_free[t]) && int'(grant_sq[t]) <= int'(sq_free[t]))
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        kill[t].valid
+    ) |-> int'(grant_lq[t]) <= int'($past(
+        lq_free[t]
+    )) && int'(grant_sq[t]) <= int'($past(
+        sq_free[t]
+    )))
     else $error("dispatch: thread %0d load or store id overflow", t);
 
     a_rob_underflow :

@@ -2,35 +2,48 @@
 module kv_thread_select_chk
   import kv_pkg::*;
 (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] fe_count,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] fe_take,
-    input tmask_t                                                  active,
-    input logic                                                    drain,
-    input kill_t    [            NUM_THREADS-1:0]                  kill,
-    input logic     [            NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
-    input logic     [            NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free,
-    input logic     [            NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_int,
-    input logic     [            NUM_THREADS-1:0][     TAKE_W-1:0] grant_fp,
-    input logic     [$clog2(PREPICK_DEPTH+1)-1:0]                  int_prepick,
-    input logic     [$clog2(PREPICK_DEPTH+1)-1:0]                  fp_prepick,
-    input logic     [                        1:0]                  alloc_valid,
-    input ckpt_id_t [                        1:0]                  alloc_id,
-    input ckpt_id_t [                        1:0]                  free_id,
-    input logic     [                        1:0]                  state_valid,
-    input ckpt_id_t [                        1:0]                  state_id,
-    input ts_slot_t [                  WIDTH-1:0]                  slot,
-    input tmask_t                                                  recover,
-    input tmask_t                                                  eligible,
-    input logic                                                    has_first,
-    input tid_t                                                    first_tid,
-    input logic     [            NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
+    input tmask_t active,
+    input logic drain,
+    input kill_t [NUM_THREADS-1:0] kill,
+    input logic [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
+    input logic [NUM_THREADS-1:0][LQ_ID_W-1:0] lq_free,
+    input logic [NUM_THREADS-1:0][SQ_ID_W-1:0] sq_free,
+    input logic [NUM_THREADS-1:0][kv_thread_select_pkg::NUM_RES-1:0][TAKE_W-1:0] grant,
+    input logic [$clog2(PREPICK_DEPTH+1)-1:0] int_prepick,
+    input logic [$clog2(PREPICK_DEPTH+1)-1:0] fp_prepick,
+    input logic [1:0] alloc_valid,
+    input ckpt_id_t [1:0] alloc_id,
+    input ckpt_id_t [1:0] free_id,
+    input logic [1:0] state_valid,
+    input ckpt_id_t [1:0] state_id,
+    input ts_slot_t [WIDTH-1:0] slot,
+    input tmask_t recover,
+    input tmask_t eligible,
+    input logic has_first,
+    input tid_t first_tid,
+    input logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of
 );
+
+  // Grants of the TS cycle, before they are registered for dispatch
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] grant_rob;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] grant_lq;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] grant_sq;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] grant_int;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] grant_fp;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      grant_rob[t] = grant[t][kv_thread_select_pkg::RES_ROB];
+      grant_lq[t]  = grant[t][kv_thread_select_pkg::RES_LQ];
+      grant_sq[t]  = grant[t][kv_thread_select_pkg::RES_SQ];
+      grant_int[t] = grant[t][kv_thread_select_pkg::RES_INT];
+      grant_fp[t]  = grant[t][kv_thread_select_pkg::RES_FP];
+    end
+  end
 
   // TAKES
   int unsigned take_total;
@@ -199,11 +212,7 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .rob_free(credit.rob_free),
     .lq_free(credit.lq_free),
     .sq_free(credit.sq_free),
-    .grant_rob(credit.grant_rob),
-    .grant_lq(credit.grant_lq),
-    .grant_sq(credit.grant_sq),
-    .grant_int(credit.grant_int),
-    .grant_fp(credit.grant_fp),
+    .grant(grant),
     .int_prepick(int_fl.prepick_count),
     .fp_prepick(fp_fl.prepick_count),
     .alloc_valid(ckpt.alloc_valid),

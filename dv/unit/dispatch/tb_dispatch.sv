@@ -34,6 +34,7 @@ module tb_dispatch;
   kv_flush_if u_flush_if ();
   kv_ds_if u_ds_if ();
   kv_credit_if u_credit_if ();
+  kv_credit_if u_ts_credit_if ();  // grants in the TS cycle
   kv_ckpt_if u_ckpt_if ();
   kv_commit_if u_commit_if ();
   kv_wb_if u_wb_if ();
@@ -42,6 +43,25 @@ module tb_dispatch;
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();
   kv_iq_if u_iq_fp_if ();
+
+  // Thread select registers its grants, and a killed thread takes nothing
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NT; t++) begin
+      if (!rst_n || u_flush_if.kill[t].valid) begin
+        u_credit_if.grant_rob[t] <= '0;
+        u_credit_if.grant_lq[t]  <= '0;
+        u_credit_if.grant_sq[t]  <= '0;
+        u_credit_if.grant_int[t] <= '0;
+        u_credit_if.grant_fp[t]  <= '0;
+      end else begin
+        u_credit_if.grant_rob[t] <= u_ts_credit_if.grant_rob[t];
+        u_credit_if.grant_lq[t]  <= u_ts_credit_if.grant_lq[t];
+        u_credit_if.grant_sq[t]  <= u_ts_credit_if.grant_sq[t];
+        u_credit_if.grant_int[t] <= u_ts_credit_if.grant_int[t];
+        u_credit_if.grant_fp[t]  <= u_ts_credit_if.grant_fp[t];
+      end
+    end
+  end
 
   kv_dispatch u_dut (
       .clk(clk),
@@ -471,11 +491,11 @@ module tb_dispatch;
         int_held[t].delete();
         fp_held[t].delete();
       end else begin
-        repeat (int'(u_credit_if.grant_rob[t])) rob_held[t].push_back(rob_next[t]++);
-        repeat (int'(u_credit_if.grant_lq[t])) lq_held[t].push_back(lq_next[t]++);
-        repeat (int'(u_credit_if.grant_sq[t])) sq_held[t].push_back(sq_next[t]++);
-        repeat (int'(u_credit_if.grant_int[t])) int_held[t].push_back(int_next[t]++);
-        repeat (int'(u_credit_if.grant_fp[t])) fp_held[t].push_back(fp_next[t]++);
+        repeat (int'(u_ts_credit_if.grant_rob[t])) rob_held[t].push_back(rob_next[t]++);
+        repeat (int'(u_ts_credit_if.grant_lq[t])) lq_held[t].push_back(lq_next[t]++);
+        repeat (int'(u_ts_credit_if.grant_sq[t])) sq_held[t].push_back(sq_next[t]++);
+        repeat (int'(u_ts_credit_if.grant_int[t])) int_held[t].push_back(int_next[t]++);
+        repeat (int'(u_ts_credit_if.grant_fp[t])) fp_held[t].push_back(fp_next[t]++);
       end
     end
   endtask
@@ -604,11 +624,11 @@ module tb_dispatch;
       u_flush_if.restore_ckpt[t] = 1'b0;
       u_ckpt_if.restore_valid[t] = 1'b0;
       u_ckpt_if.restore_state[t] = alloc_state_t'({$urandom, $urandom, $urandom});
-      u_credit_if.grant_rob[t] = '0;
-      u_credit_if.grant_lq[t] = '0;
-      u_credit_if.grant_sq[t] = '0;
-      u_credit_if.grant_int[t] = '0;
-      u_credit_if.grant_fp[t] = '0;
+      u_ts_credit_if.grant_rob[t] = '0;
+      u_ts_credit_if.grant_lq[t] = '0;
+      u_ts_credit_if.grant_sq[t] = '0;
+      u_ts_credit_if.grant_int[t] = '0;
+      u_ts_credit_if.grant_fp[t] = '0;
       u_commit_if.count[t] = '0;
       u_commit_if.int_count[t] = '0;
       u_commit_if.fp_count[t] = '0;
@@ -639,16 +659,16 @@ module tb_dispatch;
       end
 
       // Grants within the free entries
-      u_credit_if.grant_rob[t] = TAKE_W'(rand_range(0, min(WIDTH, size_of(ROB_ENTRIES)
+      u_ts_credit_if.grant_rob[t] = TAKE_W'(rand_range(0, min(WIDTH, size_of(ROB_ENTRIES)
                                                                - (c.rob_alloc - c.rob_head))));
-      u_credit_if.grant_lq[t] = TAKE_W'(rand_range(0, min(int'(u_credit_if.grant_rob[t]),
+      u_ts_credit_if.grant_lq[t] = TAKE_W'(rand_range(0, min(int'(u_ts_credit_if.grant_rob[t]),
                                                           size_of(LQ_IDS) - (c.lq_alloc - c.lq_head))));
-      u_credit_if.grant_sq[t] = TAKE_W'(rand_range(0, min(int'(u_credit_if.grant_rob[t])
-                                                          - int'(u_credit_if.grant_lq[t]),
+      u_ts_credit_if.grant_sq[t] = TAKE_W'(rand_range(0, min(int'(u_ts_credit_if.grant_rob[t])
+                                                          - int'(u_ts_credit_if.grant_lq[t]),
                                                           size_of(SQ_IDS) - (c.sq_alloc - c.sq_head))));
-      u_credit_if.grant_int[t] = TAKE_W'(rand_range(0, int'(u_credit_if.grant_rob[t])));
-      u_credit_if.grant_fp[t] = TAKE_W'(rand_range(0, int'(u_credit_if.grant_rob[t])
-                                                      - int'(u_credit_if.grant_int[t])));
+      u_ts_credit_if.grant_int[t] = TAKE_W'(rand_range(0, int'(u_ts_credit_if.grant_rob[t])));
+      u_ts_credit_if.grant_fp[t] = TAKE_W'(rand_range(0, int'(u_ts_credit_if.grant_rob[t])
+                                                      - int'(u_ts_credit_if.grant_int[t])));
 
       // Commits and drains within what is held
       u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, c.rob_alloc - c.rob_head)));
@@ -700,11 +720,11 @@ module tb_dispatch;
         cnt[t].fp_alloc = cnt[t].fp_commit;
         seen_flush++;
       end else begin
-        cnt[t].rob_alloc += int'(u_credit_if.grant_rob[t]);
-        cnt[t].lq_alloc += int'(u_credit_if.grant_lq[t]);
-        cnt[t].sq_alloc += int'(u_credit_if.grant_sq[t]);
-        cnt[t].int_alloc += int'(u_credit_if.grant_int[t]);
-        cnt[t].fp_alloc += int'(u_credit_if.grant_fp[t]);
+        cnt[t].rob_alloc += int'(u_ts_credit_if.grant_rob[t]);
+        cnt[t].lq_alloc += int'(u_ts_credit_if.grant_lq[t]);
+        cnt[t].sq_alloc += int'(u_ts_credit_if.grant_sq[t]);
+        cnt[t].int_alloc += int'(u_ts_credit_if.grant_int[t]);
+        cnt[t].fp_alloc += int'(u_ts_credit_if.grant_fp[t]);
       end
     end
   endtask
@@ -804,11 +824,11 @@ module tb_dispatch;
       u_flush_if.kill[t] = '0;
       u_flush_if.restore_ckpt[t] = 1'b0;
       u_ckpt_if.restore_valid[t] = 1'b0;
-      u_credit_if.grant_rob[t] = '0;
-      u_credit_if.grant_lq[t] = '0;
-      u_credit_if.grant_sq[t] = '0;
-      u_credit_if.grant_int[t] = '0;
-      u_credit_if.grant_fp[t] = '0;
+      u_ts_credit_if.grant_rob[t] = '0;
+      u_ts_credit_if.grant_lq[t] = '0;
+      u_ts_credit_if.grant_sq[t] = '0;
+      u_ts_credit_if.grant_int[t] = '0;
+      u_ts_credit_if.grant_fp[t] = '0;
       u_commit_if.count[t] = '0;
       u_commit_if.int_count[t] = '0;
       u_commit_if.fp_count[t] = '0;
@@ -980,8 +1000,8 @@ module tb_dispatch;
     step();
 
     quiet_inputs();
-    u_credit_if.grant_rob[t] = TAKE_W'(3);
-    u_credit_if.grant_int[t] = TAKE_W'(2);
+    u_ts_credit_if.grant_rob[t] = TAKE_W'(3);
+    u_ts_credit_if.grant_int[t] = TAKE_W'(2);
     step();
     quiet_inputs();
     step();
@@ -1010,8 +1030,8 @@ module tb_dispatch;
       errors++;
     end
     take = (room > WIDTH) ? WIDTH : ((room < 0) ? 0 : room);
-    u_credit_if.grant_rob[t] = TAKE_W'(take);
-    u_credit_if.grant_int[t] = TAKE_W'(take);
+    u_ts_credit_if.grant_rob[t] = TAKE_W'(take);
+    u_ts_credit_if.grant_int[t] = TAKE_W'(take);
     step();
     quiet_inputs();
     if (take == 0 || int'(u_credit_if.int_inflight[t]) != take) begin

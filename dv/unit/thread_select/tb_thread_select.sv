@@ -80,6 +80,11 @@ module tb_thread_select;
   kv_fl_if u_fp_fl_if ();
   kv_ckpt_if u_ckpt_if ();
   kv_credit_if u_credit_if ();
+  assign u_credit_if.rob_free_early = u_credit_if.rob_free;
+  assign u_credit_if.lq_free_early = u_credit_if.lq_free;
+  assign u_credit_if.sq_free_early = u_credit_if.sq_free;
+  assign u_credit_if.int_inflight_early = u_credit_if.int_inflight;
+  assign u_credit_if.fp_inflight_early = u_credit_if.fp_inflight;
   kv_iq_if u_iq_a_if ();
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();
@@ -112,6 +117,23 @@ module tb_thread_select;
       .perf(u_perf_if.ts)
   );
 
+  // Grants of the TS cycle, which the unit registers before dispatch sees them
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_rob;
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_lq;
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_sq;
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_int;
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_fp;
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      ts_grant_rob[t] = u_dut.grant[t][kv_thread_select_pkg::RES_ROB];
+      ts_grant_lq[t]  = u_dut.grant[t][kv_thread_select_pkg::RES_LQ];
+      ts_grant_sq[t]  = u_dut.grant[t][kv_thread_select_pkg::RES_SQ];
+      ts_grant_int[t] = u_dut.grant[t][kv_thread_select_pkg::RES_INT];
+      ts_grant_fp[t]  = u_dut.grant[t][kv_thread_select_pkg::RES_FP];
+    end
+  end
+
   // MODEL STATE
   snap_t     prev;
   tmask_t    last_active;
@@ -136,6 +158,8 @@ module tb_thread_select;
   int        m_queue[NT][WIDTH];
   int        m_stall[NT];
   int        m_stall_prev[NT];  // shown by the unit one cycle late
+  int        m_take_prev[NT];  // renamed count and grants, registered
+  int        m_grant_prev[NT][NR];
   int        m_pos_tid[2];
   bit        m_has[2];
   bit        m_ck[2];
@@ -641,17 +665,18 @@ module tb_thread_select;
         $error("cycle %0d: thread %0d take %0d, model %0d", cycle, t, fe_take[t], m_take[t]);
         errors++;
       end
-      if (int'(u_credit_if.grant_rob[t]) != m_grant[t][R_ROB]
-          || int'(u_credit_if.grant_lq[t]) != m_grant[t][R_LQ]
-          || int'(u_credit_if.grant_sq[t]) != m_grant[t][R_SQ]
-          || int'(u_credit_if.grant_int[t]) != m_grant[t][R_INT]
-          || int'(u_credit_if.grant_fp[t]) != m_grant[t][R_FP]) begin
+      if (int'(u_credit_if.grant_rob[t]) != m_grant_prev[t][R_ROB]
+          || int'(u_credit_if.grant_lq[t]) != m_grant_prev[t][R_LQ]
+          || int'(u_credit_if.grant_sq[t]) != m_grant_prev[t][R_SQ]
+          || int'(u_credit_if.grant_int[t]) != m_grant_prev[t][R_INT]
+          || int'(u_credit_if.grant_fp[t]) != m_grant_prev[t][R_FP]) begin
         $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
         errors++;
       end
-      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
+      if (int'(u_perf_if.renamed[t]) != m_take_prev[t]
+          || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall_prev[t]);
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev[t], m_stall_prev[t]);
         errors++;
       end
     end
@@ -737,6 +762,8 @@ module tb_thread_select;
     capture_inputs();
     prev.hist = hist;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
+    m_take_prev = m_take;
+    m_grant_prev = m_grant;
 
     // Steering state for the next cycle
     m_lean_a = int'(u_iq_a_if.free_count) >= int'(u_iq_b_if.free_count) + WIDTH;
@@ -819,6 +846,8 @@ module tb_thread_select;
     for (int p = 0; p < 2; p++) exp_state_valid[p] = 0;
     exp_slot_valid = 0;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = STALL_NONE;
+    m_take_prev = '{default: 0};
+    m_grant_prev = '{default: 0};
   endtask
 
   // STIMULUS
@@ -1163,7 +1192,7 @@ module tb_thread_select;
       for (int t = 0; t < NT; t++) prev_granted += hist[0][t][R_INT];
       #2;
       granted = 0;
-      for (int t = 0; t < NT; t++) granted += int'(u_credit_if.grant_int[t]);
+      for (int t = 0; t < NT; t++) granted += int'(ts_grant_int[t]);
       if (granted > max0(int'(u_int_fl_if.prepick_count) - prev_granted)) begin
         $error("cycle %0d: %0d integer tags granted with %0d pre-picked and %0d in RN1", cycle,
                granted, u_int_fl_if.prepick_count, prev_granted);
@@ -1296,11 +1325,11 @@ module tb_thread_select;
     for (int t = 0; t < NT; t++) begin
       killed[t] = res_kill_now[t].valid;
       for (int r = 0; r < NR; r++) g[t][r] = 0;
-      g[t][R_ROB] = int'(u_credit_if.grant_rob[t]);
-      g[t][R_LQ] = int'(u_credit_if.grant_lq[t]);
-      g[t][R_SQ] = int'(u_credit_if.grant_sq[t]);
-      g[t][R_INT] = int'(u_credit_if.grant_int[t]);
-      g[t][R_FP] = int'(u_credit_if.grant_fp[t]);
+      g[t][R_ROB] = int'(ts_grant_rob[t]);
+      g[t][R_LQ] = int'(ts_grant_lq[t]);
+      g[t][R_SQ] = int'(ts_grant_sq[t]);
+      g[t][R_INT] = int'(ts_grant_int[t]);
+      g[t][R_FP] = int'(ts_grant_fp[t]);
       for (int q = 0; q < NQ; q++) res_grp[0][t][q] = 0;
     end
     for (int p = 0; p < 2; p++) begin
@@ -1641,7 +1670,7 @@ module tb_thread_select;
     u_flush_if.kill[victim] = '{valid: 1'b1, all: 1'b0, rob: '0};
     #2;
     other_tags = 0;
-    for (int t = 0; t < NT; t++) other_tags += int'(u_credit_if.grant_int[t]);
+    for (int t = 0; t < NT; t++) other_tags += int'(ts_grant_int[t]);
     if (other_tags > WIDTH - HOLD) begin
       $error("cycle %0d: %0d tags granted beside a restore with %0d pre-picked", cycle, other_tags,
              WIDTH);
@@ -1654,7 +1683,7 @@ module tb_thread_select;
     u_flush_if.kill[victim] = '0;
     fe_count[victim] = TAKE_W'(WIDTH);
     #2;
-    if (u_credit_if.grant_int[victim] == '0) begin
+    if (ts_grant_int[victim] == '0) begin
       $error("cycle %0d: recovering thread %0d got no integer tag in R+2", cycle, victim);
       errors++;
     end else begin
