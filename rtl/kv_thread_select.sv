@@ -485,7 +485,7 @@ module kv_thread_select
       stall_e cause;
       cause = pick_cause(second_q[t], take_q[t], pos_take_q, solo_cause_q[t], second_cause_q);
 
-      perf.renamed[t] = take_q[t];
+      perf.renamed[t] = take[t];
       if (early_stall_q[t] != STALL_ARB) perf.stall[t] = early_stall_q[t];
       else if (take_q[t] >= max_take_q[t]) perf.stall[t] = STALL_NONE;
       else if (cause != STALL_NONE) perf.stall[t] = cause;

@@ -158,8 +158,7 @@ module tb_thread_select;
   int        m_queue[NT][WIDTH];
   int        m_stall[NT];
   int        m_stall_prev[NT];  // shown by the unit one cycle late
-  int        m_take_prev[NT];  // renamed count and grants, registered
-  int        m_grant_prev[NT][NR];
+  int        m_grant_prev[NT][NR];  // grants as dispatch sees them, registered
   int        m_pos_tid[2];
   bit        m_has[2];
   bit        m_ck[2];
@@ -673,10 +672,9 @@ module tb_thread_select;
         $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
         errors++;
       end
-      if (int'(u_perf_if.renamed[t]) != m_take_prev[t]
-          || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
+      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev[t], m_stall_prev[t]);
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall_prev[t]);
         errors++;
       end
     end
@@ -762,7 +760,6 @@ module tb_thread_select;
     capture_inputs();
     prev.hist = hist;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
-    m_take_prev = m_take;
     m_grant_prev = m_grant;
 
     // Steering state for the next cycle
@@ -846,7 +843,6 @@ module tb_thread_select;
     for (int p = 0; p < 2; p++) exp_state_valid[p] = 0;
     exp_slot_valid = 0;
     for (int t = 0; t < NT; t++) m_stall_prev[t] = STALL_NONE;
-    m_take_prev = '{default: 0};
     m_grant_prev = '{default: 0};
   endtask
 
