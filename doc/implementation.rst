@@ -552,6 +552,85 @@ meet the clock (+68.6 ps), as do dispatch (+86.9 ps), the counters
 sit within 21 ps of the clock in both runs, and their slack moves by more
 than that between runs of nearly equal logic.
 
+Unit synthesis of thread select, dispatch and the flush controller
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each figure below comes from one synthesis of the engine at product sizes
+that keeps only the named unit and leaves every other unit a black box
+(``make build/impl/units/check/<module>/synth/kv_engine.v
+UNITS_SYNTH=apart IMPL_THREADS=2 RTL_PNR_LIST=rtl/kv_engine.f``). Paths
+into or out of a black box get a guessed share of the period, so only the
+unit's own paths and its paths from the engine's ports are judged here.
+The runs before the change are on commit 511b3fe.
+
+.. list-table:: Thread select in its unit synthesis, 2,778 ps
+   :header-rows: 1
+
+   * - figure
+     - commit 511b3fe
+     - commit 7f2ebf2
+   * - worst slack (ps)
+     - -1,298.6
+     - -1,054.1
+   * - worst path
+     - ``fe_count`` to the lookup key registers (``key_q``)
+     - pool deduction (``deduct_first_q``) to the grant history (``hist_q``)
+   * - levels on the worst path
+     - 51
+     - 59
+   * - cells
+     - 53,554
+     - 61,891
+   * - layout estimate (FLOW-040)
+     - missed by 1,017 ps (port clock) and 820 ps (core clock)
+     - missed by 850 ps (port clock) and 570 ps (core clock)
+
+On commit 511b3fe the offers ran through a chain of prefix adders, the
+fits, a compare chain for each take, an adder of the two takes and the key
+shift. On commit 7f2ebf2 the prefixes are levels and the takes are edges of
+the fit vectors, and the worst paths start at the pool limits instead. The
+limits, the fit and the take now take about 2.4 ns from the deduction
+registers, and the take still fans out into the grant history and the
+deductions of the same cycle. The goal of 80 ps of slack is not met.
+
+Commit da6c296 differs from 7f2ebf2 only in thread select's renamed count,
+which dispatch and the flush controller do not read.
+
+.. list-table:: Dispatch and the flush controller in their unit synthesis, 2,778 ps
+   :header-rows: 1
+
+   * - figure
+     - dispatch, commit 511b3fe
+     - dispatch, commit da6c296
+     - flush controller, commit 511b3fe
+     - flush controller, commit da6c296
+   * - worst slack (ps)
+     - +1,223.9
+     - +1,218.8
+     - +111.7
+     - +111.7
+   * - worst path
+     - ``u_alloc.commit_rob_q`` to ``u_alloc.rob_used_q``
+     - ``u_alloc.commit_rob_q`` to ``u_alloc.rob_used_q``
+     - ``wb`` (a writeback bus) to ``redirect_q``
+     - ``wb`` (a writeback bus) to ``redirect_q``
+   * - levels on the worst path
+     - 33
+     - 29
+     - 17
+     - 17
+   * - cells
+     - 121,668
+     - 121,501
+     - 3,193
+     - 3,193
+
+Both units meet the clock with more than 80 ps to spare. Dispatch's grant
+inputs now come from thread select's registers, but in these runs they
+start at a black box pin, so the change of the path from ``fe_count`` into
+dispatch shows only in a synthesis that keeps both units, which has not
+run.
+
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
@@ -1126,9 +1205,13 @@ left at full size:
 
 - The flush controller's checkpoint registers into thread select's
   recovery pool base (``regain_base_q``) miss by up to 296.7 ps, 44 levels.
+  Since commit 7f2ebf2 the early limits no longer read restored counts,
+  and the path ends at thread select's restored-count registers. No
+  full-size run has timed it.
 - The checkpoint store's group index is written in the TS cycle from the
   take and misses by 206.6 ps from ``fe_count``. Dispatch's store id
-  reservation misses by 53.2 ps on the same kind of path.
+  reservation missed by 53.2 ps on the same kind of path. Since commit
+  7f2ebf2 dispatch counts the grants of thread select's flopped take.
 - The queues' shadow mask registers miss by 128.8 to 188.0 ps, and the
   wakeup-select loops by 22.7 to 95.6 ps.
 - The reorder buffer's slot assembly into the commit report registers

@@ -52,6 +52,20 @@ Timing and layout
   (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
   (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
   and writeback to operand (+713.8 ps) meet the clock.
+- Thread select still misses 2,778 ps in its own unit synthesis (product
+  sizes, the other units as black boxes). On commit 7f2ebf2 its worst
+  path runs from the flopped pool deduction through the limits, the fit
+  and the take into the grant history (``u_limits.hist_q``), 59 levels, at
+  -1,054.1 ps, and ``fe_take`` misses its output budget too. The take of
+  the TS cycle still feeds the grant history and the deduction registers.
+  ``doc/implementation.rst`` (Unit synthesis of thread select, dispatch
+  and the flush controller) has the figures before and after.
+- The early limits no longer read the counts of a checkpoint restore
+  (commit 7f2ebf2), so the path from the flush controller's checkpoint
+  registers now ends at thread select's restored-count registers
+  (``own_restored_q``, ``killed_reserve_q``). No synthesis that keeps the
+  flush controller, the checkpoint store, dispatch and thread select
+  flat together has timed that path yet.
 - The reduced build (``make pnr-synth``) was not synthesized on the RTL of
   the second timing pass. Its last figure, -217.8 ps, is for commit
   6d048af.
@@ -158,6 +172,21 @@ Design weaknesses
 
 - Miss gating takes effect one cycle after a miss is reported, because
   thread select flops the thread order.
+- Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
+  renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
+  the fit, so paths from the offers run through thread select into the
+  checkpoint store and the counters. Registering them would move the
+  checkpoint store's free offers and the counter reads by a cycle.
+- Other outputs of thread select and dispatch still carry inputs or adders
+  of their cycle. The RN1 slots and checkpoint states add the flopped
+  bases and prefix counts in thread select before they leave for rename
+  and the checkpoint store. Dispatch shows its credits as next values,
+  which pass the kill, the commit counts, the grants and the checkpoint
+  read, and its queue writes pass the wakeups of the cycle.
+- A recovering thread's pool limit caps its regained room with the full
+  free count less the pool base of the restore cycle. That compare is as
+  wide as the free count and sits before the fit in the cycle after the
+  restore.
 - After a mode switch the per-thread reserves follow the new mode one
   cycle later.
 - Thread select steers ALU and branch micro-ops between queues A and B

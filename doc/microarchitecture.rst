@@ -125,8 +125,9 @@ Resources and counters
 Per thread and resource, dispatch keeps monotonic allocation and release
 counters. In-flight counts are their difference.
 
-- Reorder buffer, load ids and store ids: the tail moves by TS's grant in
-  the TS cycle, so ``kv_credit_if`` shows it in the next cycle. Commit
+- Reorder buffer, load ids and store ids: TS sends its grant registered
+  in the cycle after TS, and the tail moves by it in that cycle, so
+  ``kv_credit_if`` shows it in the cycle after TS. Commit
   frees reorder buffer entries and load ids. A store id is freed when the
   LSU reports the store drained.
 - Registers: allocation moves by the grant, and commit of a micro-op with
@@ -148,7 +149,10 @@ reorder buffer and the load and store ids) are registers of the APB block
 (``kv_cfg_if.part``), written only while the engine is drained. Tails,
 heads, in-flight counts and credits are registers fed by flopped events,
 and ``kv_credit_if`` shows their next values, so a restore is visible in
-its own cycle. The counters of ``kv_perf_counters`` add each event one
+its own cycle. The free and in-flight counts are also shown without the
+restore (the ``_early`` fields), and TS builds its early limits from
+those, so the checkpoint read never reaches TS's limit registers through
+its arithmetic. The counters of ``kv_perf_counters`` add each event one
 cycle after it. Commit counts already arrive a cycle late through the
 commit register, so the counters take them without a register of their
 own.
@@ -160,13 +164,40 @@ in the cycle after its restore cycle, whose pool limits must also get back
 what the restore cycle freed. For it we flop the early pool limit less the
 pool's base, so that cycle only adds the registered free count of the
 queue, free list or checkpoint store and takes off the flopped deduction
-before the fit. The deduction that the next cycle takes off a pool limit is the
-thread's own grant plus what the other threads took beyond their reserves.
-Only the two threads of the group take anything, so the deductions of the
-first thread, the second thread and every other thread, and the grant
-total, are summed for each of the seven takes of the first thread beside
-the fit. The first thread's take then only selects them, and no adder
+before the fit. The clamp of the early pool limit at twelve becomes a cap
+on that sum, applied in the same cycle.
+
+The deduction that the next cycle takes off a pool limit is the thread's
+own grant plus what the other threads took beyond their reserves. Only the
+two threads of the group take anything, so each thread's deduction is a
+share from the first position plus a share from the second. Both shares are
+selected by the first thread's take beside the fit and flopped apart, and
+the next cycle adds them in the sum that forms the limit, so no adder
 follows the fit.
+
+A killed thread's counts may be restored in its kill cycle, so TS keeps
+them out of that cycle's arithmetic:
+
+- Its register reserve is left out of the other threads' early pool
+  limits. TS computes the reserve from the restored in-flight count, sums
+  it for every other thread and flops it, and the next cycle takes it off
+  their pool limits. Early pool limits saturate at 30 instead of 12, so
+  that up to three such reserves can still be taken off exactly.
+- Its own reorder buffer, id and register limits for the cycle after the
+  restore come from the restored counts, saturated and flopped in the
+  restore cycle.
+
+The limits are therefore the same as if the early limits had read the
+restored counts.
+
+The fit keeps each prefix count of a thread's offers also as a level, a
+vector with bit j set when the count is at least j. A level is compared
+with a limit through a few gates, and the sum of two prefixes (the second
+thread's fit) is compared by an OR over the pairs of levels. Fits only
+shrink as a prefix grows, so each take is the edge of its fit vector, and
+the first take is kept one-hot for the selects that follow. The lookup keys
+are aligned from the fit vectors, so no adder or compare chain sits between
+the fit and the key registers.
 
 The stall cause of a thread is found for every take it could end at,
 beside the fit. TS flops these candidates with the takes and picks the
@@ -204,6 +235,9 @@ in RN1 from flops, beside the CAM lookup:
   hold every earlier grant, so they are the group's bases in RN1.
 - TS also flops each position's prefix counts of loads, stores and
   destinations over its offers, which do not depend on the take.
+- The grants that dispatch counts (``kv_credit_if.grant_*``) come from the
+  same flopped takes and prefix counts, so no allocation register is
+  written from the offers in the TS cycle.
 - A slot's reorder buffer id is its thread's base advanced by its index in
   the thread's group. A load or store id is the base advanced by the
   loads or stores before it. Both wrap at the end of the thread's queue
