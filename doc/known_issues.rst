@@ -246,6 +246,9 @@ Design weaknesses
 Test gaps
 ---------
 
+- On commit da6c296 only six tests of the top-level list ran
+  (``doc/verification.rst``), together with the whole unit list.
+
 - The rename-rate target is measured on a stream with one branch in ten
   micro-ops (best possible 5.83). At one in five the best possible is
   5.41, and that stream has not been measured.

@@ -543,6 +543,14 @@ corrected, and those three tests, ``tb_apb``, ``tb_mode_switch``,
 then passed under that pair on the present RTL. The other seven pairs were
 not run on the present RTL.
 
+After thread select took the restore out of its early limits and sent its
+grants registered (commit da6c296), the unit list ran whole under
+``make test MODE=smt4 POLICY=icount SEED=11`` and all 66 tests passed.
+Of the top-level list, ``tb_corner_recoveries``,
+``tb_queue_full_recovery``, ``tb_random_all``, ``tb_random_ctrl``,
+``tb_qsort_mispredict`` and ``tb_fpmix`` ran under the same settings and
+passed. The other 44 top-level tests were not run on that commit.
+
 The sweep below ran before the testbench checked the commit reports, trap
 timing and registered outputs of the present interface specification, and
 before the tests of the second timing pass review were added. It ran each
