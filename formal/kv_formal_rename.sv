@@ -272,21 +272,10 @@ module kv_formal_rename
   // the thread's queue, pre-picked tags not promised to the group in RN1,
   // and a free checkpoint for each branch.
   //
-  // The pre-pick queues are full from reset, but the group of the first cycle
-  // after reset is held to micro-ops without registers. Register traffic then
-  // starts in the same cycle as before the queues were loaded at reset, which
-  // keeps the bounded depths within their run time.
-  logic after_reset_q;
-
-  always_ff @(posedge clk) begin
-    after_reset_q <= !rst_n;
-  end
-
+  // The pre-pick queues are loaded during reset, so the group of the first
+  // cycle after reset may already take registers, as in the engine.
   always_comb begin
     if (rst_n) begin
-      if (after_reset_q) begin
-        assume (group_int_count == '0 && group_fp_count == '0);
-      end
       assume (group_count <= TAKE_W'(GROUP_SLOTS));
       assume (group_split <= group_count);
       if (part_count[0] != '0 && part_count[1] != '0) begin

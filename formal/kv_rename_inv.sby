@@ -16,10 +16,10 @@ prove: depth 1
 split: mode prove
 split: depth 1
 bmc: mode bmc
-full: depth 6
-names_narrow: depth 8
-classes_narrow: depth 7
-classes_narrow_deep: depth 8
+full: depth 5
+names_narrow: depth 7
+classes_narrow: depth 6
+classes_narrow_deep: depth 7
 reach: mode cover
 reach: depth 9
 reach_narrow: mode cover
