@@ -34,8 +34,6 @@ The section on id relabelling below explains why this loses no trace.
 The free inputs pick, every cycle, a thread select group, the commits and
 the recoveries. Assumptions keep them to what the engine can do:
 
-- The group of the first cycle after reset takes no registers (see
-  Results).
 - A group holds up to six slots of at most two different threads, packed
   from slot 0, with ids taken in order from the thread's next id and no
   more slots than the thread's queue has room for.
@@ -53,6 +51,11 @@ the recoveries. Assumptions keep them to what the engine can do:
   uncommitted micro-op of the thread.
 - A correct resolution frees a live checkpoint whose branch has left DS, at
   most two a cycle and never the same one twice.
+
+The first group after reset is bound by the same limits and nothing more.
+The pre-pick queues are loaded during reset and thread select's early
+limits hold their reset values, so the engine can take registers in the
+first cycle after reset, and the harness lets that group take them too.
 
 Source operands are left invalid, and the program counter, immediate and
 queue fields are tied to zero, because none of them reaches the map, the
@@ -251,40 +254,35 @@ with every assertion above) apart from CI. Its base case passes and its
 step is undecided (see Induction runs), so that target fails.
 
 A bounded task of depth d checks cycles 0 to d-1, where cycle 0 is the
-reset cycle. The first group leaves thread select in cycle 1 and reaches DS
-in cycle 4. The pre-pick queues already hold tags in cycle 1, because they
-are loaded during reset, but the harness keeps the group of cycle 1 to
-micro-ops without registers. Without that assumption register traffic
-starts a cycle earlier and every depth holds one more cycle of it. A trial
-of the reset loading on a copy of the RTL ran ``names`` and ``classes``
-past their hour (see the known issues), and on the present RTL ``names``
-without the assumption reached cycle 5 after 2 minutes and had no answer
-there after a further 18 minutes, at a load average of about 60, when we
-stopped it. The task with the assumption passes in 4 minutes 28 seconds.
-With it, the first
-registers are taken by a group in cycle 2, as before the queues were loaded
-at reset, so no depth changed. A take in the first cycle after reset is
-checked in simulation instead, by ``tb_reset_ports`` and by the free list's
-unit test, which takes six tags in that cycle.
+reset cycle. The first group leaves thread select in cycle 1, takes its
+tags in RN1 in cycle 2 and reaches DS in cycle 4. The pre-pick queues are
+loaded during reset, so that group can carry registers and register
+traffic starts in cycle 1. The harness used to hold the group of cycle 1
+to micro-ops without registers, which delayed register traffic to cycle 2.
 
-That group is past DS in cycle 6. The covers show that a commit, a restore
-and a full flush that each release such a register can first be seen in
-cycle 6, and that with the free start positions each of them can already
-straddle the wrap of its thread's queue in that cycle, for either thread
-and with two-slot groups as well as six. A restore or a full flush frees
-its registers at the end of its own cycle. A commit's releases reach the
-free lists and the committed vector from the commit register a cycle
-later, in cycle 7, and ``c_flush_meets_commit`` shows that a full flush of
-the same thread can meet them there. A task of depth 8 therefore checks
-the state that a restore or a full flush leaves after a wrap, the cycle in
-which the first commit release arrives, and the recovery that meets it.
-For the second invariant and the release assertions that is
-``names_narrow`` in CI, which passes. For the first invariant it is
-``classes_narrow_deep``, which runs apart from CI as ``make formal-deep``
-because of its run time, and which has not passed. The CI task
-``classes_narrow`` stops at depth 7, in the cycle of the event, with the
-committed micro-op in the commit register. The state after a commit
-release (cycle 8) is checked by no task.
+With traffic from cycle 1, a commit or a full flush that releases a
+register is first seen in cycle 5, a cycle earlier than with the hold. A
+restore that releases one is still first seen in cycle 6. A thread's part
+of a group ends at its branch, so the micro-ops younger than the first
+branch come from the next group. A restore or a full flush frees its
+registers at the end of its own cycle. A commit's releases reach the free
+lists and the committed vector from the commit register a cycle later, in
+cycle 6, and ``c_flush_meets_commit`` shows that a full flush of the same
+thread can meet them there. With the free start positions each of these
+events can straddle the wrap of its thread's queue, for either thread and
+with two-slot groups as well as six (see the covers below).
+
+A task of depth 7 therefore checks the state that a full flush leaves after
+a wrap, the cycle in which the first commit release arrives together with
+the full flush that meets it, and the cycle of a restore on wrapped ids.
+It does not check the state that the restore leaves (cycle 7). For the
+second invariant and the release assertions that is ``names_narrow`` in
+CI, which passes. For the first invariant it is ``classes_narrow_deep``,
+which runs apart from CI as ``make formal-deep`` because of its run time,
+and which passes. The CI task ``classes_narrow`` stops at depth 6, in the
+cycle of the first commit and full flush. The state after a commit release
+(cycle 7) is checked by no task. Every bounded task is one cycle shorter
+than with the hold (see First cycle after reset).
 
 .. list-table::
    :header-rows: 1
@@ -300,64 +298,62 @@ release (cycle 8) is checked by no task.
      - ``make formal``
      - up to 6 slots
      - ``a_name_*``, ``a_release_*``
-     - 6
+     - 5
      - pass
-     - 4 min 28 s
+     - 7 min 34 s
    * - ``classes``
      - ``make formal``
      - up to 6 slots
      - first invariant and harness checks
-     - 6
+     - 5
      - pass
-     - 3 min 43 s
+     - 5 min 48 s
    * - ``names_narrow``
      - ``make formal``
      - up to 2 slots
      - ``a_name_*``, ``a_release_*``
-     - 8
+     - 7
      - pass
-     - 8 min 17 s
+     - 8 min 42 s
    * - ``classes_narrow``
      - ``make formal``
      - up to 2 slots
      - first invariant and harness checks
-     - 7
+     - 6
      - pass
-     - 4 min 57 s
+     - 6 min 3 s
    * - ``classes_narrow_deep``
      - ``make formal-deep``
      - up to 2 slots
      - first invariant and harness checks
-     - 8
-     - stopped in cycle 7 without an answer
-     - 29 min 24 s, then stopped
+     - 7
+     - pass
+     - 28 min 59 s
    * - ``reach``
      - ``make formal``
      - up to 6 slots
      - every cover
      - 9
-     - all covers reached by cycle 8
-     - 14 min 19 s
+     - all covers reached by cycle 7
+     - 17 min 18 s
    * - ``reach_narrow``
      - ``make formal``
      - up to 2 slots
      - ``c_wrap_commit``, ``c_wrap_restore``, ``c_wrap_flush``
      - 7
-     - all covers reached in cycle 6
-     - 8 min 9 s
+     - all covers reached by cycle 6
+     - 9 min 19 s
 
-The wall times are from one run of ``make formal BUILD=build`` with two
-tasks at a time, which took 23 minutes in all, at a load average of 65 to
-94 on eight cores from other jobs, with two top-level simulations of ours
-among them. An earlier run, before the commit register, took 19 minutes 10
-seconds at a load average of 46 to 61, and each task spent about two
-minutes of its time in elaboration. The ``names`` tasks hold the two
-release assertions beside the second invariant. ``make formal-deep
-BUILD=build`` was started as the earlier run ended, and has not been run
-with the commit register. Its task reached cycle 7 after 4 minutes and had
-no answer there after a further 25 minutes, as the load average fell from
-about 45 to 6, when we stopped it to keep to our time box. It found no
-counterexample.
+The wall times are from one run of ``make formal
+FORMAL_TASKS="names_narrow classes_narrow names classes reach
+reach_narrow"`` with two tasks at a time, on the harness of commit
+3de78a1. It took 31 min 4 s in all, at a load average of 86 to 116 on
+eight cores from other jobs, which is past the half hour that CI aims at. Each task spent 2.5 to 4 minutes of its time in elaboration. The last
+run with the hold took 23 minutes at a load average of 65 to 94. The
+``names`` tasks hold the two release assertions beside the second
+invariant. ``make formal-deep`` ran on the same commit after those tasks,
+beside the ``names_narrow`` trial of First cycle after reset, at a load
+average of 66 to 95, and passed. Its cycle 6 took 23 min 34 s.
 
 The covers and the first cycle in which each was reached:
 
@@ -386,23 +382,23 @@ The covers and the first cycle in which each was reached:
      - not in task
    * - ``c_commit_dst``
      - a micro-op with a destination commits
-     - 6
+     - 5
      - not in task
    * - ``c_flush_meets_commit``
      - thread 0 is fully flushed while its commit in the commit register
        releases a register
-     - 7
+     - 6
      - not in task
    * - ``c_tag_reuse``
      - the integer free list has handed out more tags than were free at
        reset, so released tags came back
-     - 8
+     - 7
      - not in task
    * - ``g_wrap[t].c_wrap_commit``
      - thread t commits a range of ids that straddles its wrap, with a
        destination among them
-     - 6 (both threads)
-     - 6 (both threads)
+     - 5 (both threads)
+     - 5 (both threads)
    * - ``g_wrap[t].c_wrap_restore``
      - thread t restores a checkpoint whose killed range straddles its wrap
        and holds a micro-op past DS with a destination
@@ -411,26 +407,26 @@ The covers and the first cycle in which each was reached:
    * - ``g_wrap[t].c_wrap_flush``
      - thread t is fully flushed while its micro-ops past DS straddle its
        wrap, one of them with a destination
-     - 6 (both threads)
-     - 6 (both threads)
+     - 5 (both threads)
+     - 5 (both threads)
    * - ``g_wrap[t].c_wrap_sequence``
      - thread t makes such a commit, later restores, and later still is
        fully flushed with micro-ops past DS
-     - 8 (both threads)
+     - 7 (both threads)
      - not in task
 
-The sequence cover is reached in cycle 8, so the state it leaves
-would need a bounded depth of 10, which no task runs (see Not
-proved).
+The sequence cover is reached in cycle 7, so the state it leaves would
+need a bounded depth of 9, which no task runs (see Not proved).
 
-Engines were chosen by trial runs on the shared machine, at load averages
-of 50 to 76. For ``classes_narrow`` at depth 7, smtbmc with Bitwuzla passed
-in 8 minutes, with 4.3 minutes spent in cycle 6. Yices had not finished cycle 6 after 5.5 minutes, and
-ABC's ``bmc3`` had not finished it after 14 minutes, although it cleared
-cycles 0 to 5 in 6 seconds. At full width ``bmc3`` took 5 minutes for cycle
-5 of ``classes`` and had not finished cycle 6 after 4.7 minutes. With
-Bitwuzla, cycle 7 of ``names_narrow`` took 3.8 minutes, and cycle 8 had not
-finished after 5.8 minutes, so that task stays at depth 8.
+Engines were chosen by trial runs with the hold on the shared machine, at
+load averages of 50 to 76, so their cycles are one later than those of the
+harness now. For ``classes_narrow`` at depth 7, smtbmc with Bitwuzla passed
+in 8 minutes, with 4.3 minutes spent in cycle 6. Yices had not finished
+cycle 6 after 5.5 minutes, and ABC's ``bmc3`` had not finished it after 14
+minutes, although it cleared cycles 0 to 5 in 6 seconds. At full width
+``bmc3`` took 5 minutes for cycle 5 of ``classes`` and had not finished
+cycle 6 after 4.7 minutes. With Bitwuzla, cycle 7 of ``names_narrow`` took
+3.8 minutes, and cycle 8 had not finished after 5.8 minutes.
 
 The commands, from the repository root:
 
@@ -446,6 +442,83 @@ recipe, and ``make formal-induction`` runs ``prove`` alone because it takes
 two. All three fail unless every task ends in ``DONE (PASS``.
 A failed assertion, an unreached cover, a task that did not start, or an
 hour without an answer all fail them.
+
+First cycle after reset
+-----------------------
+
+We shortened every bounded task by one cycle when the hold was removed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - depth with the hold
+     - depth now
+     - last cycle checked
+   * - ``names``, ``classes``
+     - 6
+     - 5
+     - cycle 4, before the first release
+   * - ``names_narrow``
+     - 8
+     - 7
+     - cycle 6, the state after a full flush, the arrival of a commit's
+       releases with a full flush that meets them, and the cycle of a
+       restore
+   * - ``classes_narrow``
+     - 7
+     - 6
+     - cycle 5, the cycle of the first commit and full flush
+   * - ``classes_narrow_deep``
+     - 8
+     - 7
+     - cycle 6, as for ``names_narrow``
+
+Without the hold, cycle 5 is the first in which the map holds the writes
+of two groups with registers, and cycle 4 costs about what cycle 5 cost
+with the hold. We tried
+``names`` at depth 6 without the hold, with sby on copies of the harness
+of commit c078323, at load averages of 35 to 90 on eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - trial
+     - result
+   * - smtbmc with Bitwuzla, as in CI
+     - cycle 4 in 1 min 26 s, no answer in cycle 5 after 6 min 49 s
+   * - the same with both start positions fixed at zero
+     - cycle 4 in 1 min 33 s
+   * - the same with a full flush only while its thread has a micro-op
+       past DS
+     - cycle 4 in 1 min 37 s, no answer in cycle 5 after 5 min 37 s
+   * - the same with ``a_map_exact``, ``a_committed_once``, ``a_held``,
+       ``a_rn2``, ``a_renaming``, ``a_rn1``, ``a_stages``, ``a_inflight``
+       and ``a_queue`` checked in the task, so that the solver holds them
+       for the earlier cycles
+     - no answer in cycle 4 after 4 min 21 s
+   * - smtbmc with Yices
+     - no answer in cycle 4 after 6 min 14 s
+   * - ABC's ``bmc3``, with the flush restriction
+     - cycles 0 to 3 in under a second, no answer in cycle 4 after
+       3 min 39 s
+
+With the hold, ``names`` at depth 6 (``make formal FORMAL_TASKS=names`` on
+commit c078323) passed in 6 min 12 s at a load average of 65 to 80. Its
+cycle 4 took 6 s and its cycle 5 3 min 9 s. With the start positions
+fixed, which served only to find the cause, cycle 4 was as slow, so the
+free start positions do not cause the slowdown. The flush restriction
+matches the flush controller, which raises a full flush only from an event
+at the head of the reorder buffer, but it did not help, so the harness
+does not carry it. ``names_narrow`` at its old depth of 8 without the hold,
+also with sby on a copy of the harness, cleared cycle 6 in 3 min 24 s and
+had no answer in cycle 7 after 26 min 56 s at a load average of 76 to 95,
+when we stopped it.
+
+A trace is now checked one cycle less far than with the hold. Traces whose
+first group takes no registers, the only ones the hold allowed, lose their
+last checked cycle. With two-slot groups the state after a restore that
+releases a register (cycle 7) is no longer checked.
 
 Induction runs
 --------------
@@ -594,19 +667,20 @@ Not proved
 
 - Either register invariant beyond the bounded depths above, until the
   induction step passes. With six-slot groups both invariants are checked
-  through cycle 5, which ends before the first commit, restore or full
-  flush that releases a register. With two-slot groups the second
-  invariant is checked through cycle 7, so the state after a single
-  restore or full flush on wrapped ids is checked for each thread, and a
-  commit's release is checked in the cycle it arrives from the commit
-  register but not after it. The first invariant is checked only through
-  cycle 6, the cycle of that event, because ``make formal-deep`` has not
-  passed. A thread that makes such a commit across its wrap, then
-  restores, then is fully flushed reaches the flush in cycle 8, and the
-  state after it (cycle 9) is not checked by any task. Six-slot groups at
-  depth 7 or more were not run.
-- A register take in the first cycle after reset, which the harness
-  excludes (see Results).
+  through cycle 4, which ends before the first commit, restore or full
+  flush that releases a register. With two-slot groups both invariants
+  are checked through cycle 6, the first only by ``make formal-deep``
+  outside CI, where the CI task stops at cycle 5. The state after a single
+  full flush on wrapped ids is checked for each thread, and a commit's
+  release is checked in the cycle it arrives from the commit register but
+  not after it. A restore on wrapped ids is checked in its own cycle, but
+  the state it leaves is not. A thread that makes such a commit across its
+  wrap, then restores, then is fully flushed reaches the flush in cycle 7,
+  and the state after it (cycle 8) is not checked by any task. With
+  six-slot groups, depth 6 had no answer in the trials of First cycle
+  after reset.
+- The last cycle that the harness with the hold checked for traces whose
+  first group takes no registers, which every task now stops short of.
 - Histories longer than the bounded depths. The free start positions place
   the ids of the first groups anywhere in the queue, but do not stand in
   for a long run (see Id relabelling).

@@ -84,17 +84,18 @@ Formal
   passes, but the step has given no answer (50 minutes for k-induction, 31
   for ABC's ``pdr``). ``make formal-induction`` fails for this reason.
 - The completed proofs are bounded. Six-slot groups are checked through
-  cycle 5 (depth 6), which ends before the first commit, restore or full
-  flush that releases a register (cycle 6). Two-slot groups are checked
-  through cycle 7 (depth 8) for the second invariant, which covers the
-  state after one such restore or full flush on wrapped ids of either
-  thread. A commit's releases arrive from the commit register in cycle 7,
-  so that task checks their cycle and a full flush meeting them, but not
-  the state they leave. The first invariant is checked through cycle 6
-  (depth 7) only. ``make formal-deep`` takes it to depth 8 but has not
-  passed (no answer in cycle 7 after 25 minutes). A commit, a restore and
-  a full flush of one thread in turn after its wrap ends in cycle 8, and
-  the state after it needs depth 10, which no task runs.
+  cycle 4 (depth 5), which ends before the first commit, restore or full
+  flush that releases a register (cycle 5). Two-slot groups are checked
+  through cycle 6 (depth 7) for the second invariant, which covers the
+  state after one full flush on wrapped ids of either thread and the
+  cycle of a restore on wrapped ids, but not the state the restore leaves.
+  A commit's releases arrive from the commit register in cycle 6, so that
+  task checks their cycle and a full flush meeting them, but not the state
+  they leave. The first invariant is checked through cycle 5 (depth 6)
+  in CI. ``make formal-deep`` takes it to cycle 6 (depth 7) and passed,
+  but in 29 minutes, so it stays outside CI. A commit, a restore and a full flush of one thread in
+  turn after its wrap ends in cycle 7, and the state after it needs depth
+  9, which no task runs.
 - Wraps are reached within the bounded depths only because the harness
   starts each thread's queue positions at a free value. This relies on the
   units ordering ids only within one thread and through ``rob_younger``
@@ -103,19 +104,23 @@ Formal
 - The harness reads internal registers of the free lists, the map and the
   checkpoint store (``doc/formal.rst``). A unit rewrite that renames them
   must update the harness.
-- The proof harness holds the first group after reset to micro-ops
-  without destination registers, although the free lists now load their
-  pre-pick queues in reset and the engine can take such micro-ops in that
-  cycle. Without that assumption the ``names`` task had no answer in cycle
-  5 after 18 minutes (``doc/formal.rst``). Simulation covers the first
-  cycle after reset (``tb_reset_ports``, ``free_list``).
+- The harness lets the first group after reset take registers, as the
+  engine can, so register traffic starts a cycle earlier than it used to.
+  Every bounded task is one cycle shorter than before for this reason
+  (``doc/formal.rst``, First cycle after reset). At the old depth,
+  ``names`` had no answer in cycle 5 after 6 min 49 s with Bitwuzla, and
+  with Yices, ABC's ``bmc3`` or extra invariants in the task it had none
+  even in cycle 4. ``names_narrow`` at depth 8 had no answer in cycle 7
+  after 27 minutes. A
+  trace whose first group takes no registers, the only kind the old
+  harness allowed, is checked one cycle less far than before.
 - Strengthening invariants other than ``a_committed_once``, ``a_inflight``
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
-- ``make formal`` took 19 minutes 10 seconds with two tasks at a time on
-  the shared machine (``doc/formal.rst``), most of the half hour that CI
-  aims at. The full CI run of commit 84ff60b took 3,039 s on a loaded
-  machine, past the half hour.
+- ``make formal`` on commit 3de78a1 took 31 min 4 s with two tasks at a
+  time on the shared machine, at a load average of 86 to 116 (``doc/formal.rst``), past the
+  half hour that CI aims at. The full CI run of commit 84ff60b took 3,039 s
+  on a loaded machine, past the half hour.
 
 Coverage
 --------
