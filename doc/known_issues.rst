@@ -170,6 +170,21 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
+  renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
+  the fit, so paths from the offers run through thread select into the
+  checkpoint store and the counters. Registering them would move the
+  checkpoint store's free offers and the counter reads by a cycle.
+- Other outputs of thread select and dispatch still carry inputs or adders
+  of their cycle. The RN1 slots and checkpoint states add the flopped
+  bases and prefix counts in thread select before they leave for rename
+  and the checkpoint store. Dispatch shows its credits as next values,
+  which pass the kill, the commit counts, the grants and the checkpoint
+  read, and its queue writes pass the wakeups of the cycle.
+- A recovering thread's pool limit caps its regained room with the full
+  free count less the pool base of the restore cycle. That compare is as
+  wide as the free count and sits before the fit in the cycle after the
+  restore.
 - A woken queue source ORs the wakeup's shadow mask into the mask it
   keeps. This equals replacing the mask only because a ready source is
   never woken again before a cancel empties it. The core checker asserts
