@@ -138,7 +138,7 @@ $(BUILD)/sw/%.hex: $(BUILD)/sw/%.elf
 # FORMAL_JOBS tasks run at a time, each one solver process. The induction
 # task takes two (base case and step), so it runs alone, apart from CI,
 # because its step has not closed (make formal-induction).
-FORMAL_TASKS := classes names classes_narrow names_narrow reach reach_narrow
+FORMAL_TASKS := classes names classes_narrow names_narrow names_narrow_quiet reach reach_narrow
 FORMAL_JOBS  := 2
 FORMAL_DIR   := $(abspath $(BUILD))/formal
 

@@ -273,7 +273,24 @@ module kv_formal_rename
   // and a free checkpoint for each branch.
   //
   // The pre-pick queues are loaded during reset, so the group of the first
-  // cycle after reset may already take registers, as in the engine.
+  // cycle after reset may already take registers, as in the engine. The
+  // quiet-start tasks hold that group to micro-ops without registers, which
+  // moves register traffic a cycle later and lets their bounded depth reach
+  // the state after a releasing restore.
+`ifdef KV_FORMAL_QUIET_FIRST
+  logic after_reset_q;
+
+  always_ff @(posedge clk) begin
+    after_reset_q <= !rst_n;
+  end
+
+  always_comb begin
+    if (rst_n && after_reset_q) begin
+      assume (group_int_count == '0 && group_fp_count == '0);
+    end
+  end
+`endif
+
   always_comb begin
     if (rst_n) begin
       assume (group_count <= TAKE_W'(GROUP_SLOTS));

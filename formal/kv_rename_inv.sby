@@ -7,6 +7,7 @@ classes: bmc full plain
 names_narrow: bmc names narrow
 classes_narrow: bmc classes narrow
 classes_narrow_deep: bmc classes narrow
+names_narrow_quiet: bmc names quiet
 reach: plain
 reach_narrow: narrow
 
@@ -20,6 +21,7 @@ full: depth 5
 names_narrow: depth 7
 classes_narrow: depth 6
 classes_narrow_deep: depth 7
+names_narrow_quiet: depth 8
 reach: mode cover
 reach: depth 9
 reach_narrow: mode cover
@@ -36,6 +38,7 @@ reach_narrow: smtbmc bitwuzla
 [script]
 split: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_SPLIT --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 plain: read_slang -D KV_CFG_FORMAL --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
+quiet: read_slang -D KV_CFG_FORMAL -D KV_FORMAL_QUIET_FIRST -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 narrow: read_slang -D KV_CFG_FORMAL -G GROUP_SLOTS=2 --top kv_formal_rename kv_pkg.sv kv_cfg_if.sv kv_flush_if.sv kv_ts_if.sv kv_ds_if.sv kv_fl_if.sv kv_ckpt_if.sv kv_map_if.sv kv_commit_if.sv kv_commit_stage.sv kv_ram_mp.sv kv_map_cam.sv kv_rename.sv kv_checkpoint_store.sv kv_free_list.sv kv_formal_rename.sv
 prep -top kv_formal_rename
 names: chformal -assert -remove t:$check kv_formal_rename/*a_name_* kv_formal_rename/*a_release_* %u %d
