@@ -555,14 +555,20 @@ The payload (PC, destination, new and old tags, class, load id) sits in
 eight banks selected by the low three bits of the entry index, each a
 ``kv_ram_mp`` over an eighth of the depth. Every partition is a multiple
 of eight entries and starts on a multiple of eight, so the eight entries
-from a head fall in eight different banks. Each bank has a write port per
-rename slot, enabled only for the slot whose entry it holds, and two read
+from a head fall in eight different banks. A thread's slots of a group
+hold consecutive ids, so each bank takes at most one write from each of
+the group's two threads. Each bank therefore has two write ports, one for
+the first thread of the group and one for the second, and the slot for
+each port is picked once for the bank ahead of the array. A slot belongs
+to the second thread when its thread differs from that of slot 0. The checker
+asserts that no port takes two slots in a cycle. Each bank has two read
 ports, one for each thread picked for commit. The row each bank reads for
 a thread is a register (``row_q``) loaded beside ``win_q``, so a read
 address is a flop selected by the pick, and the window order is restored
 by rotating the eight bank outputs by the head's bank. Store ids are held
-in eight banks of their own with one read port per thread, read at every
-thread's window, so a store release does not wait for the pick.
+in eight banks of their own, written in the same way, with one read port
+per thread, read at every thread's window, so a store release does not
+wait for the pick.
 
 The payload has no read port for a thread that does not commit, so the
 head PC of each thread is a register. A commit loads it from the window

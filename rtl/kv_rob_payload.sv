@@ -42,21 +42,47 @@ module kv_rob_payload
     end
   end
 
+  // WRITE PORT SELECT
+  // Slots of one thread hold consecutive ids, and a group has at most two
+  // threads, so a bank takes at most one write from each thread. Port 0 of a
+  // bank takes the first thread's slot and port 1 the second thread's, with
+  // the slot picked here once for the bank instead of at every row.
+  logic [WIDTH-1:0] second_thread;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      second_thread[i] = ds_slot[i].tid != ds_slot[0].tid;
+    end
+  end
+
   // BANKS
-  // Every slot has a write port in every bank and writes only the bank of its
-  // entry. The payload has a read port per committing thread, and the store
-  // ids one per thread, so a store release never waits for the thread pick.
+  // The payload has a read port per committing thread, and the store ids one
+  // per thread, so a store release never waits for the thread pick.
   payload_t [BANKS-1:0][COMMIT_ROLES-1:0] payload_rdata;
   sq_id_t   [BANKS-1:0][ NUM_THREADS-1:0] sq_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [       WIDTH-1:0] we;
-    row_t [COMMIT_ROLES-1:0] payload_raddr;
-    row_t [ NUM_THREADS-1:0] sq_raddr;
+    logic     [GROUP_THREADS-1:0][WIDTH-1:0] select;  // slot of each write port
+    logic     [GROUP_THREADS-1:0]            we;
+    row_t     [GROUP_THREADS-1:0]            waddr;
+    payload_t [GROUP_THREADS-1:0]            payload_wdata;
+    sq_id_t   [GROUP_THREADS-1:0]            sq_wdata;
+    row_t     [ COMMIT_ROLES-1:0]            payload_raddr;
+    row_t     [  NUM_THREADS-1:0]            sq_raddr;
 
     always_comb begin
-      for (int i = 0; i < WIDTH; i++) begin
-        we[i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b);
+      for (int p = 0; p < GROUP_THREADS; p++) begin
+        waddr[p] = '0;
+        payload_wdata[p] = '0;
+        sq_wdata[p] = '0;
+        for (int i = 0; i < WIDTH; i++) begin
+          select[p][i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b)
+                         && second_thread[i] == (p == SECOND_THREAD);
+          waddr[p] = waddr[p] | ({ROW_W{select[p][i]}} & ds_row[i]);
+          payload_wdata[p] = payload_wdata[p] | ({$bits(payload_t) {select[p][i]}} & ds_payload[i]);
+          sq_wdata[p] = sq_wdata[p] | ({SQ_ID_W{select[p][i]}} & ds_sq[i]);
+        end
+        we[p] = |select[p];
       end
       payload_raddr[FIRST_ROLE]  = row[first][b];
       payload_raddr[SECOND_ROLE] = row[second][b];
@@ -68,13 +94,13 @@ module kv_rob_payload
     kv_ram_mp #(
         .DEPTH(BANK_DEPTH),
         .DATA_W($bits(payload_t)),
-        .WRITE_PORTS(WIDTH),
+        .WRITE_PORTS(GROUP_THREADS),
         .READ_PORTS(COMMIT_ROLES)
     ) u_payload (
         .clk(clk),
         .we(we),
-        .waddr(ds_row),
-        .wdata(ds_payload),
+        .waddr(waddr),
+        .wdata(payload_wdata),
         .raddr(payload_raddr),
         .rdata(payload_rdata[b])
     );
@@ -82,13 +108,13 @@ module kv_rob_payload
     kv_ram_mp #(
         .DEPTH(BANK_DEPTH),
         .DATA_W(SQ_ID_W),
-        .WRITE_PORTS(WIDTH),
+        .WRITE_PORTS(GROUP_THREADS),
         .READ_PORTS(NUM_THREADS)
     ) u_store_id (
         .clk(clk),
         .we(we),
-        .waddr(ds_row),
-        .wdata(ds_sq),
+        .waddr(waddr),
+        .wdata(sq_wdata),
         .raddr(sq_raddr),
         .rdata(sq_rdata[b])
     );

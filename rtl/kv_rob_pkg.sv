@@ -13,6 +13,8 @@ package kv_rob_pkg;
   localparam int unsigned COMMIT_ROLES = 2;  // threads committing in one cycle
   localparam int unsigned FIRST_ROLE = 0;
   localparam int unsigned SECOND_ROLE = 1;
+  localparam int unsigned GROUP_THREADS = 2;  // threads of a rename group
+  localparam int unsigned SECOND_THREAD = 1;
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [BANK_W-1:0] bank_t;

@@ -116,6 +116,26 @@ module kv_rob_chk
     else $error("dispatch slot %0d overflows its thread's queue", i);
   end
 
+  // PAYLOAD WRITE PORTS
+  // Each bank has one write port for the first thread of the group and one
+  // for the second, so neither may take two slots of one cycle.
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_write
+    for (genvar p = 0; p < GROUP_THREADS; p++) begin : g_port
+      logic [WIDTH-1:0] writers;
+
+      always_comb begin
+        for (int i = 0; i < WIDTH; i++) begin
+          writers[i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b)
+                       && (ds_slot[i].tid != ds_slot[0].tid) == (p == SECOND_THREAD);
+        end
+      end
+
+      a_bank_write_once :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writers))
+      else $error("bank %0d takes two writes on port %0d", b, p);
+    end
+  end
+
   // COMMIT
   logic    [NUM_THREADS-1:0] last_valid_q;
   rob_id_t [NUM_THREADS-1:0] last_q;
