@@ -183,10 +183,13 @@ Design weaknesses
   select drives no wakeup (loads wake from the replay controller). Its
   wakeup-select loop missed by 95.6 ps in the last full-size synthesis,
   16.5 ps more than before the integer and FP queues took the compare out.
-- The commit register (``kv_commit_stage``) does not pass the new head
-  field ``head_rob`` to its output interface. No unit reads head events
-  from that interface, because the flush controller takes them from the
-  reorder buffer directly.
+- The commit register (``kv_commit_stage``) passes every head event field
+  (``head_rob`` included) to its output interface unregistered, beside
+  release fields that are a cycle later. No unit reads head events from
+  that interface, because the flush controller takes them from the reorder
+  buffer directly. In the unit layouts they are wires from inputs of the
+  commit register to its outputs, the kind of path that is timed against
+  the port delays of both neighbours (see Timing and layout).
 - The memory queue stores the PC and front-end tag in its payload, which it
   never reads. Synthesis removes them.
 - The reorder buffer's commit window registers are not reloaded at a

@@ -491,8 +491,10 @@ the engine one cycle after the commit.
 
 The releases pass through one register at the reorder buffer's boundary
 (``kv_commit_stage``), which drives a second ``kv_commit_if``
-(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. Its
-consumers are listed below.
+(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. The
+head events pass through it unregistered, every field of them, so both
+interfaces carry the same head events. No unit reads them from the
+registered side. Its consumers are listed below.
 
 .. list-table::
    :header-rows: 1

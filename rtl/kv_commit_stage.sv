@@ -40,9 +40,9 @@ module kv_commit_stage
   end
 
   // OUTPUTS
-  // Head events pass straight through. The flush controller reads them from
-  // the commit interface itself, and they are carried here only to complete
-  // the interface.
+  // Head events pass straight through, every field of them, so the release
+  // side holds the same events as the commit side. No unit reads them here,
+  // because the flush controller takes them from the commit interface itself.
   assign release_out.cm           = cm_q;
   assign release_out.old_tag      = old_tag_q;
   assign release_out.count        = count_q;
@@ -56,5 +56,6 @@ module kv_commit_stage
   assign release_out.head_cause   = commit.head_cause;
   assign release_out.head_tval    = commit.head_tval;
   assign release_out.head_pc      = commit.head_pc;
+  assign release_out.head_rob     = commit.head_rob;
 
 endmodule
