@@ -202,9 +202,10 @@ Design weaknesses
   resolution being younger than every surviving one of its thread, which
   the flush checker asserts in simulation only.
 - The reorder buffer's check for an exception pending at a head reads a
-  per-entry bit by the head's index and wrap bit, without the thread id.
-  This relies on the active threads' partitions being disjoint and on
-  completions reaching live entries only, which the reorder buffer's
+  per-entry bit by the head's index and wrap bit, without the thread id,
+  and the wrap bits of one cycle's exceptions that name one index are
+  ORed. This relies on the active threads' partitions being disjoint and
+  on completions reaching live entries only, which the reorder buffer's
   checker asserts for every completion.
 - The reorder buffer's payload banks assume that a thread's queue holds a
   multiple of eight entries and starts on a multiple of eight, so

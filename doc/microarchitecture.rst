@@ -563,30 +563,41 @@ the group's two threads. Each bank therefore has two write ports, one for
 the first thread of the group and one for the second, and the slot for
 each port is picked once for the bank ahead of the array. A slot belongs
 to the second thread when its thread differs from that of slot 0. The checker
-asserts that no port takes two slots in a cycle. Each bank has two read
-ports, one for each thread picked for commit. The row each bank reads for
-a thread is a register (``row_q``) loaded beside ``win_q``, so a read
-address is a flop selected by the pick, and the window order is restored
-by rotating the eight bank outputs by the head's bank. Store ids are held
-in eight banks of their own, written in the same way, with one read port
-per thread, read at every thread's window, so a store release does not
-wait for the pick.
+asserts that no port takes two slots in a cycle.
 
-The payload has no read port for a thread that does not commit, so the
-head PC of each thread is a register. A commit loads it from the window
-read, which covers the head and the seven entries after it, so it reaches
-the new head after a take of six. When the new head is the tail, the
-register takes the PC of the thread's first dispatch slot of the cycle,
-and otherwise it holds. The checker asserts that every window entry is
-read by its own bank at the row of that entry.
+Each bank has one read port per thread. The row each bank reads for a
+thread is a register (``row_q``) loaded beside ``win_q``, so every read
+address is a flop and the reads run beside the commit pick. The window
+order is restored by rotating the eight bank outputs by the head's bank.
+Store ids are held in eight banks of their own, written and read in the
+same way, so a store release does not wait for the payload.
+
+The head PC of each thread is a register, because the new head is known
+only after the take. A commit loads it from the thread's window read,
+which covers the head and the seven entries after it, so it reaches the
+new head after a take of six. When the new head is the tail, the register
+takes the PC of the thread's first dispatch slot of the cycle, and
+otherwise it holds. The new head is the tail when the window entry after
+the take is not valid, or, after a take of six, when the head plus six is
+the tail, which is compared from flops. The checker asserts that every
+window entry is read by its own bank at the row of that entry.
 
 The entries a thread may commit form a prefix of its window. The take is
 kept as a prefix mask for each number of stores still allowed, and the
 second thread's mask is cut by the first thread's mask reversed, which is
-the limit of six slots. The pointer and window registers are selected
-with the one-hot form of the mask, so no adder sits between the flag
-reads and the head registers. The commit slots are assembled from the
-same masks, and the binary takes feed only the counts.
+the limit of six slots. The pick of the two threads is one-hot, and the
+second thread's mask is worked out for every thread that could be first,
+beside the pick, so the pick only selects it. The pointer, window and head
+PC registers and the commit counts are selected with the one-hot form of
+the mask, so no adder sits between the flag reads and those registers.
+The commit slots are assembled from the same masks and from the two picked
+threads' window reads, each an AND-OR over the threads.
+
+The store releases are taken from the window, not from the commit slots.
+For every thread, the first and second store of its window are marked from
+the class flags ahead of the pick. The first release is the first store
+of the first thread's take, or else of the second thread's, and the second
+release is the next one in the same order.
 
 A micro-op that arrives with an exception enters the record with its
 ``tval`` set as the interface specification (Traps and interrupts)

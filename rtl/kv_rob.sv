@@ -303,53 +303,62 @@ module kv_rob
   end
 
   // THREAD PICK
-  // The rotation moves past the first thread of each commit cycle.
+  // The rotation moves past the first thread of each commit cycle. The pick
+  // is one-hot, so every select behind it is an AND-OR.
   tid_t                   rr_q;
+  tid_t [NUM_THREADS-1:0] rank;  // place in the rotation
   logic [NUM_THREADS-1:0] eligible;
+  logic [NUM_THREADS-1:0] is_first;
+  logic [NUM_THREADS-1:0] is_second;
   logic                   first_valid;
   tid_t                   first;
-  logic                   second_valid;
-  tid_t                   second;
 
   always_comb begin
-    first_valid = 1'b0;
-    first = '0;
-    second_valid = 1'b0;
-    second = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       eligible[t] = win_ready[t][0] && !restore[t] && !head_irq[t];
     end
-    for (int offset = 0; offset < NUM_THREADS; offset++) begin
-      tid_t t;
-      t = rr_q + tid_t'(offset);
-      if (eligible[t] && first_valid && !second_valid) begin
-        second_valid = 1'b1;
-        second = t;
-      end
-      if (eligible[t] && !first_valid) begin
-        first_valid = 1'b1;
-        first = t;
-      end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rank[t] = tid_t'(t) - rr_q;
     end
+    first = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic none_ahead;
+      logic one_ahead;
+      none_ahead = 1'b1;
+      one_ahead  = 1'b0;
+      for (int j = 0; j < NUM_THREADS; j++) begin
+        if (rank[j] < rank[t] && eligible[j]) begin
+          one_ahead  = none_ahead;
+          none_ahead = 1'b0;
+        end
+      end
+      is_first[t] = eligible[t] && none_ahead;
+      is_second[t] = eligible[t] && one_ahead;
+      first = first | ({TID_W{is_first[t]}} & tid_t'(t));
+    end
+    first_valid = |is_first;
   end
 
   // COMMIT TAKE
   // A commit stops after the second store of the cycle, counted over both
   // threads. The entries a thread may commit form a prefix of its window,
   // kept as a thermometer for each number of stores still allowed. The
-  // second thread's limit of six slots is a bit-reversed mask of the first
-  // thread's prefix, so no take passes through an adder before the pointer
-  // muxes.
+  // second thread's limit is worked out for every thread that could be
+  // first, beside the pick, and its six slots are a bit-reversed mask of the
+  // first thread's prefix, so no take passes through an adder before the
+  // pointer muxes.
   typedef logic [WIDTH-1:0] prefix_t;
 
   prefix_t      [NUM_THREADS-1:0][STORES_PER_CYCLE:0] ready_prefix;
   store_count_t [NUM_THREADS-1:0]                     ready_stores;
+  prefix_t      [NUM_THREADS-1:0][   NUM_THREADS-1:0] second_limit;  // by first thread
   prefix_t      [NUM_THREADS-1:0]                     as_second;  // prefix if picked second
   prefix_t      [NUM_THREADS-1:0]                     take_prefix;
   logic         [NUM_THREADS-1:0][           WIDTH:0] take_hot;
   take_t        [NUM_THREADS-1:0]                     take;
   prefix_t                                            first_prefix;
   prefix_t                                            second_prefix;
+  logic         [        WIDTH:0]                     first_hot;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -366,31 +375,41 @@ module kv_rob
       end
     end
 
-    for (int t = 0; t < NUM_THREADS; t++) begin
+    for (int f = 0; f < NUM_THREADS; f++) begin
       prefix_t room;  // slots left after the first thread
       for (int k = 0; k < WIDTH; k++) begin
-        room[k] = !ready_prefix[first][STORES_PER_CYCLE][WIDTH-1-k];
+        room[k] = !ready_prefix[f][STORES_PER_CYCLE][WIDTH-1-k];
       end
-      unique case (ready_stores[first])
-        2'd0: as_second[t] = ready_prefix[t][2] & room;
-        2'd1: as_second[t] = ready_prefix[t][1] & room;
-        default: as_second[t] = '0;
-      endcase
-      take_prefix[t] = '0;
-      if (first_valid && first == tid_t'(t)) take_prefix[t] = ready_prefix[t][STORES_PER_CYCLE];
-      if (second_valid && second == tid_t'(t)) take_prefix[t] = as_second[t];
-
-      take[t] = '0;
-      for (int k = 0; k < WIDTH; k++) begin
-        take[t] = take[t] + take_t'(take_prefix[t][k]);
-      end
-      for (int n = 0; n <= WIDTH; n++) begin
-        take_hot[t][n] = (n == 0 || take_prefix[t][n-1]) && (n == WIDTH || !take_prefix[t][n]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        unique case (ready_stores[f])
+          2'd0: second_limit[f][t] = ready_prefix[t][2] & room;
+          2'd1: second_limit[f][t] = ready_prefix[t][1] & room;
+          default: second_limit[f][t] = '0;
+        endcase
       end
     end
 
-    first_prefix  = first_valid ? take_prefix[first] : '0;
-    second_prefix = second_valid ? take_prefix[second] : '0;
+    first_prefix = '0;
+    second_prefix = '0;
+    first_hot = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      as_second[t] = '0;
+      for (int f = 0; f < NUM_THREADS; f++) begin
+        as_second[t] = as_second[t] | ({WIDTH{is_first[f]}} & second_limit[f][t]);
+      end
+      take_prefix[t] = ({WIDTH{is_first[t]}} & ready_prefix[t][STORES_PER_CYCLE])
+                       | ({WIDTH{is_second[t]}} & as_second[t]);
+
+      take[t] = '0;
+      for (int n = 0; n <= WIDTH; n++) begin
+        take_hot[t][n] = (n == 0 || take_prefix[t][n-1]) && (n == WIDTH || !take_prefix[t][n]);
+        take[t] = take[t] | ({TAKE_W{take_hot[t][n]}} & take_t'(n));
+      end
+
+      first_prefix  = first_prefix | ({WIDTH{is_first[t]}} & take_prefix[t]);
+      second_prefix = second_prefix | ({WIDTH{is_second[t]}} & take_prefix[t]);
+      first_hot     = first_hot | ({(WIDTH + 1) {is_first[t]}} & take_hot[t]);
+    end
   end
 
   // Class counts of every prefix of each window, selected by the takes
@@ -422,18 +441,16 @@ module kv_rob
       commit.load_count[t] = '0;
       commit.store_count[t] = '0;
       for (int n = 1; n <= WIDTH; n++) begin
-        if (take_hot[t][n]) begin
-          commit.int_count[t] = int_prefix[t][n];
-          commit.fp_count[t] = fp_prefix[t][n];
-          commit.load_count[t] = load_prefix[t][n];
-          commit.store_count[t] = store_prefix[t][n];
-        end
+        commit.int_count[t] = commit.int_count[t] | ({TAKE_W{take_hot[t][n]}} & int_prefix[t][n]);
+        commit.fp_count[t] = commit.fp_count[t] | ({TAKE_W{take_hot[t][n]}} & fp_prefix[t][n]);
+        commit.load_count[t] = commit.load_count[t] | ({TAKE_W{take_hot[t][n]}} & load_prefix[t][n]);
+        commit.store_count[t] = commit.store_count[t] | ({2{take_hot[t][n]}} & store_prefix[t][n]);
       end
     end
   end
 
   // PAYLOAD
-  payload_t [COMMIT_ROLES-1:0][BANKS-1:0] view;
+  payload_t [NUM_THREADS-1:0][BANKS-1:0] view;
 
   kv_rob_payload u_payload (
       .clk(clk),
@@ -441,8 +458,6 @@ module kv_rob
       .ds_write(ds_write),
       .row(row_q),
       .head_bank(head_bank),
-      .first(first),
-      .second(second),
       .view(view),
       .sq_view(win_sq)
   );
@@ -453,10 +468,10 @@ module kv_rob
   kv_rob_report u_report (
       .clk(clk),
       .rst_n(rst_n),
-      .first(first),
+      .is_first(is_first),
+      .is_second(is_second),
       .first_prefix(first_prefix),
-      .first_hot(take_hot[first]),
-      .second(second),
+      .first_hot(first_hot),
       .second_prefix(second_prefix),
       .win_id(win_id),
       .win_store(win_store),
@@ -471,14 +486,17 @@ module kv_rob
   assign commit.cm = cm;
 
   // HEAD PC
-  // The PC of each head is kept in a register, because the payload has no
-  // read port for a thread that does not commit. A commit loads the new
-  // head's PC from the window read, which covers head + 6. An entry that
-  // becomes the head as dispatch writes it takes the PC from dispatch.
+  // The PC of each head is kept in a register, because the new head is known
+  // only after the take. A commit loads the new head's PC from the thread's
+  // window read, which covers head + 7. An entry that becomes the head as
+  // dispatch writes it takes the PC from dispatch. The new head is the tail
+  // when the window entry after the take is not valid, or after a take of six
+  // when head + 6 is the tail.
   logic [NUM_THREADS-1:0][XLEN-1:0] head_pc_q;
   logic [NUM_THREADS-1:0][XLEN-1:0] head_pc_d;
   logic [NUM_THREADS-1:0]           ds_first_valid;
   logic [NUM_THREADS-1:0][XLEN-1:0] ds_first_pc;
+  logic [NUM_THREADS-1:0]           tail_after_window;
 
   always_comb begin
     ds_first_valid = '0;
@@ -494,15 +512,15 @@ module kv_rob
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [XLEN-1:0] taken_pc;
-      logic            at_tail;  // the new head is the tail
+      logic            at_tail;
+      tail_after_window[t] = ahead[t][WIDTH] == tail_id[t];
       taken_pc = '0;
-      at_tail  = 1'b0;
-      for (int n = 0; n <= WIDTH; n++) begin
-        if (take_hot[t][n]) begin
-          taken_pc = (first_valid && first == tid_t'(t)) ? view[FIRST_ROLE][n].pc
-                                                         : view[SECOND_ROLE][n].pc;
-          at_tail = ahead[t][n] == tail_id[t];
-        end
+      at_tail = take_hot[t][WIDTH] && tail_after_window[t];
+      for (int n = 0; n < WIDTH; n++) begin
+        at_tail = at_tail || (take_hot[t][n] && !win_valid[t][n]);
+      end
+      for (int n = 1; n <= WIDTH; n++) begin
+        taken_pc = taken_pc | ({XLEN{take_hot[t][n]}} & view[t][n].pc);
       end
       head_pc_d[t] = head_pc_q[t];
       if (at_tail) begin

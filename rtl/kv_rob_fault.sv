@@ -88,16 +88,21 @@ module kv_rob_fault
   // the check for a pending exception at a head is a read like the flags.
   // Events of the active threads land in disjoint partitions, and only a
   // live entry completes, so the index and wrap bit name the entry alone.
+  // Events of one cycle that name one index therefore carry one wrap bit,
+  // and each entry ORs the wrap bits of the events that name it, so no
+  // event waits for another behind the late writeback inputs.
   logic [ROB_ENTRIES-1:0] pending_d;
   logic [ROB_ENTRIES-1:0] pending_wrap_d;
 
   always_comb begin
-    pending_d = '0;
-    pending_wrap_d = '0;
-    for (int s = 0; s < COMPLETIONS; s++) begin
-      if (event_d[s].valid) begin
-        pending_d[event_d[s].rob[ROB_IDX_W-1:0]] = 1'b1;
-        pending_wrap_d[event_d[s].rob[ROB_IDX_W-1:0]] = event_d[s].rob[ROB_IDX_W];
+    for (int e = 0; e < ROB_ENTRIES; e++) begin
+      pending_d[e] = 1'b0;
+      pending_wrap_d[e] = 1'b0;
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        logic hit;
+        hit = event_d[s].valid && event_d[s].rob[ROB_IDX_W-1:0] == ROB_IDX_W'(e);
+        pending_d[e] = pending_d[e] || hit;
+        pending_wrap_d[e] = pending_wrap_d[e] || (hit && event_d[s].rob[ROB_IDX_W]);
       end
     end
   end

@@ -3,15 +3,13 @@ module kv_rob_payload
   import kv_pkg::*;
   import kv_rob_pkg::*;
 (
-    input  logic                                   clk,
-    input  rn_slot_t [       WIDTH-1:0]            ds_slot,
-    input  logic     [       WIDTH-1:0]            ds_write,
-    input  row_t     [ NUM_THREADS-1:0][BANKS-1:0] row,        // window row of each bank
-    input  bank_t    [ NUM_THREADS-1:0]            head_bank,
-    input  tid_t                                   first,
-    input  tid_t                                   second,
-    output payload_t [COMMIT_ROLES-1:0][BANKS-1:0] view,       // head + k of each role
-    output sq_id_t   [ NUM_THREADS-1:0][WIDTH-1:0] sq_view     // head + k of each thread
+    input  logic                                  clk,
+    input  rn_slot_t [      WIDTH-1:0]            ds_slot,
+    input  logic     [      WIDTH-1:0]            ds_write,
+    input  row_t     [NUM_THREADS-1:0][BANKS-1:0] row,        // window row of each bank
+    input  bank_t    [NUM_THREADS-1:0]            head_bank,
+    output payload_t [NUM_THREADS-1:0][BANKS-1:0] view,       // head + k of each thread
+    output sq_id_t   [NUM_THREADS-1:0][WIDTH-1:0] sq_view
 );
 
   // The smallest partition must hold a whole row of banks.
@@ -56,10 +54,11 @@ module kv_rob_payload
   end
 
   // BANKS
-  // The payload has a read port per committing thread, and the store ids one
-  // per thread, so a store release never waits for the thread pick.
-  payload_t [BANKS-1:0][COMMIT_ROLES-1:0] payload_rdata;
-  sq_id_t   [BANKS-1:0][ NUM_THREADS-1:0] sq_rdata;
+  // Each bank has a read port per thread, addressed by the window row
+  // register alone, so the reads run beside the commit pick and only the
+  // slot assembly waits for it.
+  payload_t [BANKS-1:0][NUM_THREADS-1:0] payload_rdata;
+  sq_id_t   [BANKS-1:0][NUM_THREADS-1:0] sq_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic     [GROUP_THREADS-1:0][WIDTH-1:0] select;  // slot of each write port
@@ -67,8 +66,7 @@ module kv_rob_payload
     row_t     [GROUP_THREADS-1:0]            waddr;
     payload_t [GROUP_THREADS-1:0]            payload_wdata;
     sq_id_t   [GROUP_THREADS-1:0]            sq_wdata;
-    row_t     [ COMMIT_ROLES-1:0]            payload_raddr;
-    row_t     [  NUM_THREADS-1:0]            sq_raddr;
+    row_t     [  NUM_THREADS-1:0]            raddr;
 
     always_comb begin
       for (int p = 0; p < GROUP_THREADS; p++) begin
@@ -84,10 +82,8 @@ module kv_rob_payload
         end
         we[p] = |select[p];
       end
-      payload_raddr[FIRST_ROLE]  = row[first][b];
-      payload_raddr[SECOND_ROLE] = row[second][b];
       for (int t = 0; t < NUM_THREADS; t++) begin
-        sq_raddr[t] = row[t][b];
+        raddr[t] = row[t][b];
       end
     end
 
@@ -95,13 +91,13 @@ module kv_rob_payload
         .DEPTH(BANK_DEPTH),
         .DATA_W($bits(payload_t)),
         .WRITE_PORTS(GROUP_THREADS),
-        .READ_PORTS(COMMIT_ROLES)
+        .READ_PORTS(NUM_THREADS)
     ) u_payload (
         .clk(clk),
         .we(we),
         .waddr(waddr),
         .wdata(payload_wdata),
-        .raddr(payload_raddr),
+        .raddr(raddr),
         .rdata(payload_rdata[b])
     );
 
@@ -115,31 +111,22 @@ module kv_rob_payload
         .we(we),
         .waddr(waddr),
         .wdata(sq_wdata),
-        .raddr(sq_raddr),
+        .raddr(raddr),
         .rdata(sq_rdata[b])
     );
   end
 
   // WINDOW ORDER
   // Entry k of a window sits in the bank k places after the head's bank.
-  bank_t [COMMIT_ROLES-1:0] role_bank;
-
-  assign role_bank[FIRST_ROLE]  = head_bank[first];
-  assign role_bank[SECOND_ROLE] = head_bank[second];
-
   always_comb begin
-    for (int r = 0; r < COMMIT_ROLES; r++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       for (int k = 0; k < BANKS; k++) begin
         bank_t b;
-        b = role_bank[r] + bank_t'(k);
-        view[r][k] = payload_rdata[b][r];
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int k = 0; k < WIDTH; k++) begin
-        bank_t b;
         b = head_bank[t] + bank_t'(k);
-        sq_view[t][k] = sq_rdata[b][t];
+        view[t][k] = payload_rdata[b][t];
+        if (k < WIDTH) begin
+          sq_view[t][k] = sq_rdata[b][t];
+        end
       end
     end
   end

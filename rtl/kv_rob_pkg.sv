@@ -10,9 +10,6 @@ package kv_rob_pkg;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = ROB_IDX_W - BANK_W;
   localparam int unsigned BANK_DEPTH = ROB_ENTRIES / BANKS;
-  localparam int unsigned COMMIT_ROLES = 2;  // threads committing in one cycle
-  localparam int unsigned FIRST_ROLE = 0;
-  localparam int unsigned SECOND_ROLE = 1;
   localparam int unsigned GROUP_THREADS = 2;  // threads of a rename group
   localparam int unsigned SECOND_THREAD = 1;
 

@@ -5,20 +5,80 @@ module kv_rob_report
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
-    input  tid_t                                           first,
+    input  logic        [      NUM_THREADS-1:0]            is_first,       // pick, one-hot
+    input  logic        [      NUM_THREADS-1:0]            is_second,
     input  logic        [            WIDTH-1:0]            first_prefix,   // entries taken
     input  logic        [              WIDTH:0]            first_hot,      // take, one-hot
-    input  tid_t                                           second,
     input  logic        [            WIDTH-1:0]            second_prefix,
     input  rob_id_t     [      NUM_THREADS-1:0][WIDTH-1:0] win_id,
     input  logic        [      NUM_THREADS-1:0][WIDTH-1:0] win_store,
     input  sq_id_t      [      NUM_THREADS-1:0][WIDTH-1:0] win_sq,
-    input  payload_t    [     COMMIT_ROLES-1:0][BANKS-1:0] view,
+    input  payload_t    [      NUM_THREADS-1:0][BANKS-1:0] view,
     output commit_t     [            WIDTH-1:0]            cm,             // commit cycle
     output ptag_t       [            WIDTH-1:0]            old_tag,
     output commit_t     [            WIDTH-1:0]            cm_report,      // one cycle later
     output st_release_t [NUM_STORE_RELEASE-1:0]            st_release
 );
+
+  // The release order below is written out for two releases a cycle.
+  if (NUM_STORE_RELEASE != 2) begin : g_release_check
+    $error("the store release order assumes two releases a cycle");
+  end
+
+  // WINDOWS OF THE TWO PICKED THREADS
+  // A window entry is the n-th store of its window when n stores come before
+  // it. These are worked out for every thread ahead of the pick.
+  logic     [      NUM_THREADS-1:0][NUM_STORE_RELEASE-1:0][WIDTH-1:0] nth_store;
+  tid_t                                                               first;
+  tid_t                                                               second;
+  rob_id_t  [            WIDTH-1:0]                                   first_id;
+  rob_id_t  [            WIDTH-1:0]                                   second_id;
+  sq_id_t   [            WIDTH-1:0]                                   first_sq;
+  sq_id_t   [            WIDTH-1:0]                                   second_sq;
+  payload_t [            WIDTH-1:0]                                   first_payload;
+  payload_t [            WIDTH-1:0]                                   second_payload;
+  logic     [NUM_STORE_RELEASE-1:0][            WIDTH-1:0]            first_nth;
+  logic     [NUM_STORE_RELEASE-1:0][            WIDTH-1:0]            second_nth;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int unsigned stores;
+      stores = 0;
+      for (int k = 0; k < WIDTH; k++) begin
+        for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
+          nth_store[t][j][k] = win_store[t][k] && stores == j;
+        end
+        if (win_store[t][k]) stores++;
+      end
+    end
+
+    first = '0;
+    second = '0;
+    first_id = '0;
+    second_id = '0;
+    first_sq = '0;
+    second_sq = '0;
+    first_payload = '0;
+    second_payload = '0;
+    first_nth = '0;
+    second_nth = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      first  = first | ({TID_W{is_first[t]}} & tid_t'(t));
+      second = second | ({TID_W{is_second[t]}} & tid_t'(t));
+      for (int k = 0; k < WIDTH; k++) begin
+        first_id[k] = first_id[k] | ({$bits(rob_id_t) {is_first[t]}} & win_id[t][k]);
+        second_id[k] = second_id[k] | ({$bits(rob_id_t) {is_second[t]}} & win_id[t][k]);
+        first_sq[k] = first_sq[k] | ({SQ_ID_W{is_first[t]}} & win_sq[t][k]);
+        second_sq[k] = second_sq[k] | ({SQ_ID_W{is_second[t]}} & win_sq[t][k]);
+        first_payload[k] = first_payload[k] | ({$bits(payload_t) {is_first[t]}} & view[t][k]);
+        second_payload[k] = second_payload[k] | ({$bits(payload_t) {is_second[t]}} & view[t][k]);
+      end
+      for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
+        first_nth[j]  = first_nth[j] | ({WIDTH{is_first[t]}} & nth_store[t][j]);
+        second_nth[j] = second_nth[j] | ({WIDTH{is_second[t]}} & nth_store[t][j]);
+      end
+    end
+  end
 
   // SLOTS
   // Slot i holds entry i of the first thread inside the first thread's
@@ -28,43 +88,37 @@ module kv_rob_report
   logic     [WIDTH-1:0] slot_valid;
   tid_t     [WIDTH-1:0] slot_tid;
   rob_id_t  [WIDTH-1:0] slot_id;
-  logic     [WIDTH-1:0] slot_store;
-  sq_id_t   [WIDTH-1:0] slot_sq;
   payload_t [WIDTH-1:0] slot_payload;
+  sq_id_t   [WIDTH-1:0] slot_sq;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       logic     later_valid;
       rob_id_t  later_id;
-      logic     later_store;
       sq_id_t   later_sq;
       payload_t later_payload;
       later_valid = 1'b0;
       later_id = '0;
-      later_store = 1'b0;
       later_sq = '0;
       later_payload = '0;
       for (int n = 0; n <= i; n++) begin
         if (first_hot[n]) begin
           later_valid = later_valid | second_prefix[i-n];
-          later_id = later_id | win_id[second][i-n];
-          later_store = later_store | win_store[second][i-n];
-          later_sq = later_sq | win_sq[second][i-n];
-          later_payload = later_payload | view[SECOND_ROLE][i-n];
+          later_id = later_id | second_id[i-n];
+          later_sq = later_sq | second_sq[i-n];
+          later_payload = later_payload | second_payload[i-n];
         end
       end
       if (first_prefix[i]) begin
         slot_valid[i] = 1'b1;
         slot_tid[i] = first;
-        slot_id[i] = win_id[first][i];
-        slot_store[i] = win_store[first][i];
-        slot_sq[i] = win_sq[first][i];
-        slot_payload[i] = view[FIRST_ROLE][i];
+        slot_id[i] = first_id[i];
+        slot_sq[i] = first_sq[i];
+        slot_payload[i] = first_payload[i];
       end else begin
         slot_valid[i] = later_valid;
         slot_tid[i] = second;
         slot_id[i] = later_id;
-        slot_store[i] = later_store;
         slot_sq[i] = later_sq;
         slot_payload[i] = later_payload;
       end
@@ -96,35 +150,44 @@ module kv_rob_report
   end
 
   // STORE RELEASES
-  // Release slots and fields come from the class flags and the window, so no
-  // release waits for the payload read.
+  // The first release is the first store of the first thread's take, or
+  // else of the second thread's. The second release follows the same order.
+  // Stores and their fields come from the class flags and the window, so
+  // only the take masks select here.
+  st_release_t [NUM_STORE_RELEASE-1:0] first_store;
+  st_release_t [NUM_STORE_RELEASE-1:0] second_store;
   st_release_t [NUM_STORE_RELEASE-1:0] release_now;
-  logic [NUM_STORE_RELEASE-1:0][WIDTH-1:0] release_hot;  // slot of each release
-
-  always_comb begin
-    int unsigned releases;
-    release_hot = '0;
-    releases = 0;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (slot_valid[i] && slot_store[i]) begin
-        if (releases < NUM_STORE_RELEASE) begin
-          release_hot[releases][i] = 1'b1;
-        end
-        releases++;
-      end
-    end
-  end
 
   always_comb begin
     for (int j = 0; j < NUM_STORE_RELEASE; j++) begin
-      release_now[j] = '0;
-      release_now[j].valid = release_hot[j] != '0;
-      for (int i = 0; i < WIDTH; i++) begin
-        if (release_hot[j][i]) begin
-          release_now[j].tid   = release_now[j].tid | slot_tid[i];
-          release_now[j].rob   = release_now[j].rob | slot_id[i];
-          release_now[j].sq_id = release_now[j].sq_id | slot_sq[i];
-        end
+      first_store[j] = '0;
+      second_store[j] = '0;
+      first_store[j].tid = first;
+      second_store[j].tid = second;
+      for (int k = 0; k < WIDTH; k++) begin
+        first_store[j].valid = first_store[j].valid | (first_nth[j][k] & first_prefix[k]);
+        first_store[j].rob = first_store[j].rob |
+            ({$bits(rob_id_t) {first_nth[j][k]}} & first_id[k]);
+        first_store[j].sq_id = first_store[j].sq_id | ({SQ_ID_W{first_nth[j][k]}} & first_sq[k]);
+        second_store[j].valid = second_store[j].valid | (second_nth[j][k] & second_prefix[k]);
+        second_store[j].rob = second_store[j].rob |
+            ({$bits(rob_id_t) {second_nth[j][k]}} & second_id[k]);
+        second_store[j].sq_id = second_store[j].sq_id | ({SQ_ID_W{second_nth[j][k]}} & second_sq[k]);
+      end
+    end
+
+    release_now = '0;
+    if (first_store[0].valid) begin
+      release_now[0] = first_store[0];
+      if (first_store[1].valid) begin
+        release_now[1] = first_store[1];
+      end else if (second_store[0].valid) begin
+        release_now[1] = second_store[0];
+      end
+    end else if (second_store[0].valid) begin
+      release_now[0] = second_store[0];
+      if (second_store[1].valid) begin
+        release_now[1] = second_store[1];
       end
     end
   end
