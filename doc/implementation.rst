@@ -594,6 +594,60 @@ figure moved by up to 226 ps between runs of nearly equal logic. The
 misses that remain in the whole engine are paths between units, which the
 unit runs cut at registered ports.
 
+The reorder buffer was then synthesized in the engine with every other
+unit as a black box, from a copy of ``rtl`` in ``build/impl/units/rtl``
+(``make $PWD/build/impl/units/check/kv_rob/synth/kv_engine.v
+UNITS_SYNTH=apart IMPL_THREADS=2``, with ``RTL_PNR_LIST=rtl/kv_engine.f``
+for the product sizes). The full-size runs also keep the commit register
+flat, by leaving ``kv_commit_stage`` out of ``UNIT_MODULES``, so the
+commit paths into it are timed whole. The slacks below are those of the
+run's summary, by ideal clocks and wires by fanout before any repair. The
+aim is 80 ps to spare on every path into the reorder buffer and the
+commit register.
+
+.. list-table:: Reorder buffer unit synthesis
+   :header-rows: 1
+
+   * - commit
+     - sizes
+     - ``kv_rob`` cells
+     - worst path into ``u_rob``
+     - slack (ps), levels
+     - commit register (ps), levels
+     - layout estimate (ps)
+   * - 511b3fe
+     - reduced
+     - 138,351
+     - ``win_q[58]`` to ``u_report.st_release[1]``
+     - -564.3, 45
+     - (black box)
+     - +7
+   * - 511b3fe
+     - product
+     - 286,273
+     - ``win_q[109]`` to ``u_report.st_release[11]``
+     - -407.3, 55
+     - +258.8, 45
+     - -118
+   * - 3ce3881
+     - product
+     - 246,134
+     - ``win_q[69]`` to ``u_report.st_release[33]``
+     - -98.2, 41
+     - +327.4, 38
+     - +226
+
+Commit 7ff7986 gives each payload and store id bank one write port per
+thread of the group instead of one per slot. Commit 3ce3881 reads the
+payload at every thread's window row and keeps the pick one-hot. At full
+size it removes 40,139 cells of the reorder buffer although the banks now
+have four read ports, and the worst path into the reorder buffer is 309.1
+ps shorter. It still misses the aim by 178.2 ps, in the select of the
+store release fields by the late release valids (fanout 34 and 37 near
+the end of the path). The layout estimate of that run meets the clock
+with 226 ps to spare, with its latest path from a writeback input into
+``done_q``.
+
 Layout
 ~~~~~~
 

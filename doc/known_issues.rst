@@ -52,6 +52,13 @@ Timing and layout
   (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
   (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
   and writeback to operand (+713.8 ps) meet the clock.
+- The reorder buffer's commit paths were restructured after the full-size
+  run above. In its unit synthesis at full size (commit 3ce3881,
+  ``doc/implementation.rst``, Synthesis) the store release registers still
+  miss by up to 98.2 ps (41 levels) before repair, against an aim of 80 ps
+  to spare, because the late release valids select every field bit. The
+  commit register has 327.4 ps to spare in the same run. The reduced build
+  was not synthesized on that commit.
 - The reduced build (``make pnr-synth``) was not synthesized on the RTL of
   the second timing pass. Its last figure, -217.8 ps, is for commit
   6d048af.
