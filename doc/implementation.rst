@@ -622,6 +622,13 @@ commit register.
      - -564.3, 45
      - (black box)
      - +7
+   * - 7ff7986
+     - reduced
+     - 113,017
+     - ``win_q[74]`` to ``head_pc_q[84]``
+     - -376.1, 44
+     - (black box)
+     - -13
    * - 511b3fe
      - product
      - 286,273
@@ -638,7 +645,8 @@ commit register.
      - +226
 
 Commit 7ff7986 gives each payload and store id bank one write port per
-thread of the group instead of one per slot. Commit 3ce3881 reads the
+thread of the group instead of one per slot, which removes 25,334 cells
+(18 %) of the reduced reorder buffer. Commit 3ce3881 reads the
 payload at every thread's window row and keeps the pick one-hot. At full
 size it removes 40,139 cells of the reorder buffer although the banks now
 have four read ports, and the worst path into the reorder buffer is 309.1
