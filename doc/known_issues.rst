@@ -170,6 +170,17 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- The commit register (``kv_commit_stage``) passes every head event field
+  (``head_rob`` included) to its output interface unregistered, beside
+  release fields that are a cycle later. No unit reads head events from
+  that interface, because the flush controller takes them from the reorder
+  buffer directly. In the unit layouts they are wires from inputs of the
+  commit register to its outputs, timed against the port delays of both
+  neighbours.
+- Each reorder buffer payload bank has one read port per thread, addressed
+  by the thread's window row alone, so that the read does not wait for the
+  commit pick. The plan asks for one read port per committing thread (two),
+  so the product build has four read ports per bank where two would do.
 - Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
   renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
   the fit, so paths from the offers run through thread select into the
@@ -211,9 +222,10 @@ Design weaknesses
   resolution being younger than every surviving one of its thread, which
   the flush checker asserts in simulation only.
 - The reorder buffer's check for an exception pending at a head reads a
-  per-entry bit by the head's index and wrap bit, without the thread id.
-  This relies on the active threads' partitions being disjoint and on
-  completions reaching live entries only, which the reorder buffer's
+  per-entry bit by the head's index and wrap bit, without the thread id,
+  and the wrap bits of one cycle's exceptions that name one index are
+  ORed. This relies on the active threads' partitions being disjoint and
+  on completions reaching live entries only, which the reorder buffer's
   checker asserts for every completion.
 - The reorder buffer's payload banks assume that a thread's queue holds a
   multiple of eight entries and starts on a multiple of eight, so
