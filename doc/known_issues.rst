@@ -208,10 +208,6 @@ Design weaknesses
 - The memory queue takes its kill after the pick, as the other queues do,
   so a killed load or store can take its port's pick in the kill cycle and
   the next ready micro-op on that port waits a cycle.
-- The commit register (``kv_commit_stage``) does not pass the new head
-  field ``head_rob`` to its output interface. No unit reads head events
-  from that interface, because the flush controller takes them from the
-  reorder buffer directly.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's
