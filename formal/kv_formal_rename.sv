@@ -1116,6 +1116,9 @@ module kv_formal_rename
   logic ckpt_slots_ok;
   logic ckpt_model_ok;
   logic ckpt_store_ok;
+  logic store_used;  // table entry, or the reservation RN1 holds for it
+  tid_t store_tid;
+  rob_id_t store_rob;
   logic snap_pending_ok;
   logic snap_ok;
 
@@ -1183,9 +1186,19 @@ module kv_formal_rename
           ckpt_model_ok = 1'b0;
         end
       end
-      if ((u_checkpoint_store.used_q[c] != ckpt_live_q[c]) ||
-          (ckpt_live_q[c] && ((u_checkpoint_store.ckpt_tid_q[c] != ckpt_tid_q[c]) ||
-          (u_checkpoint_store.ckpt_rob_q[c] != rob_of(ckpt_tid_q[c], ckpt_seq_q[c]))))) begin
+      store_used = u_checkpoint_store.used_q[c];
+      store_tid  = u_checkpoint_store.ckpt_tid_q[c];
+      store_rob  = u_checkpoint_store.ckpt_rob_q[c];
+      for (int k = 0; k < 2; k++) begin
+        if (u_checkpoint_store.rn1_valid_q[k] && (u_checkpoint_store.rn1_id_q[k] == ckpt_id_t'(c))) begin
+          store_used = 1'b1;
+          store_tid  = u_checkpoint_store.rn1_tid_q[k];
+          store_rob  = u_checkpoint_store.rn1_rob_q[k];
+        end
+      end
+      if ((store_used != ckpt_live_q[c]) ||
+          (ckpt_live_q[c] && ((store_tid != ckpt_tid_q[c]) ||
+          (store_rob != rob_of(ckpt_tid_q[c], ckpt_seq_q[c]))))) begin
         ckpt_store_ok = 1'b0;
       end
     end

@@ -17,19 +17,56 @@ module kv_checkpoint_store
   typedef logic [CKPT_COUNT_W-1:0] ccount_t;
 
   // CHECKPOINT TABLE
-  logic     [     CHECKPOINTS-1:0] used_q;
-  tid_t     [     CHECKPOINTS-1:0] ckpt_tid_q;
-  rob_id_t  [     CHECKPOINTS-1:0] ckpt_rob_q;
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_q;
+  logic     [CHECKPOINTS-1:0] used_q;
+  tid_t     [CHECKPOINTS-1:0] ckpt_tid_q;
+  rob_id_t  [CHECKPOINTS-1:0] ckpt_rob_q;
+
+  // RN1 ALLOCATION
+  logic     [            1:0] rn1_valid_q;
+  ckpt_id_t [            1:0] rn1_id_q;
+  tid_t     [            1:0] rn1_tid_q;
+  rob_id_t  [            1:0] rn1_rob_q;  // first index of the group
 
   // RESTORE REQUESTS
-  logic     [     NUM_THREADS-1:0] ckpt_restore;
-  logic     [     NUM_THREADS-1:0] full_restore;
+  logic     [NUM_THREADS-1:0] ckpt_restore;
+  logic     [NUM_THREADS-1:0] full_restore;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       ckpt_restore[t] = flush.kill[t].valid && flush.restore_ckpt[t];
       full_restore[t] = flush.kill[t].valid && !flush.restore_ckpt[t];
+    end
+  end
+
+  // RN1 TAKE
+  // Thread select's reservation is flopped, and the table entry is written
+  // and marked used at the end of RN1, so no table register waits for the
+  // take. Any kill of the thread in RN1 drops the reservation, because its
+  // group is younger than every branch that can resolve by then.
+  logic [            1:0] rn1_drop;
+  logic [CHECKPOINTS-1:0] rn1_keep;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rn1_valid_q <= '0;
+    end else begin
+      rn1_valid_q <= ckpt.alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rn1_id_q  <= ckpt.alloc_id;
+    rn1_tid_q <= ckpt.alloc_tid;
+    rn1_rob_q <= ckpt.alloc_rob;
+  end
+
+  always_comb begin
+    rn1_keep = '0;
+    for (int k = 0; k < 2; k++) begin
+      rn1_drop[k] = rn1_valid_q[k] && flush.kill[rn1_tid_q[k]].valid;
+      if (rn1_valid_q[k] && !rn1_drop[k]) begin
+        rn1_keep[rn1_id_q[k]] = 1'b1;
+      end
     end
   end
 
@@ -56,59 +93,55 @@ module kv_checkpoint_store
   end
 
   // ALLOCATION
-  // Thread select only takes the offered ids, so the allocation of the cycle
-  // is known as which of the two offers were taken.
-  logic [CHECKPOINTS-1:0] alloc_set;
-  logic [            1:0] offer_taken;
-
-  always_comb begin
-    alloc_set   = '0;
-    offer_taken = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (ckpt.alloc_valid[k]) begin
-        alloc_set[ckpt.alloc_id[k]] = 1'b1;
-      end
-      for (int j = 0; j < 2; j++) begin
-        if (ckpt.alloc_valid[k] && (ckpt.alloc_id[k] == free_id_q[j])) begin
-          offer_taken[j] = 1'b1;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used_q <= '0;
     end else begin
-      used_q <= (used_q & ~released) | alloc_set;
+      used_q <= (used_q & ~released) | rn1_keep;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (ckpt.alloc_valid[k]) begin
-        ckpt_tid_q[ckpt.alloc_id[k]] <= ckpt.alloc_tid[k];
-        ckpt_rob_q[ckpt.alloc_id[k]] <= ckpt.alloc_rob[k];
+      if (rn1_valid_q[k]) begin
+        ckpt_tid_q[rn1_id_q[k]] <= rn1_tid_q[k];
+        ckpt_rob_q[rn1_id_q[k]] <= rn1_rob_q[k];
       end
     end
   end
 
   // OFFERED IDS
   // The lowest and the highest free entry are offered, so the two ids differ
-  // whenever two entries are free. The search runs on the table after this
-  // cycle's releases for each way the offers can be taken, and the take only
-  // picks the result.
+  // whenever two entries are free. The next offers are searched on the table
+  // after this cycle's releases for each way the present offers can be taken,
+  // and flopped. Thread select only takes offered ids, so in the next cycle
+  // the flopped take picks the result, and the offers never wait for the take.
   logic     [     CHECKPOINTS-1:0]      open;
   ckpt_id_t [                 3:0][1:0] offer_option;
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      free_id_next;
+  ckpt_id_t [                 3:0][1:0] offer_option_q;
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      offered_q;
+  logic     [                 1:0]      offer_taken;
+  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      free_id;
 
   always_comb begin
-    open = ~(used_q & ~released);
+    offer_taken = '0;
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < 2; j++) begin
+        if (rn1_valid_q[k] && (rn1_id_q[k] == offered_q[j])) begin
+          offer_taken[j] = 1'b1;
+        end
+      end
+    end
+    free_id = offer_option_q[offer_taken];
+  end
+
+  always_comb begin
+    open = ~((used_q & ~released) | rn1_keep);
     for (int option = 0; option < 4; option++) begin
       logic [CHECKPOINTS-1:0] left;
       left = open;
-      if (option[0]) left[free_id_q[0]] = 1'b0;
-      if (option[1]) left[free_id_q[1]] = 1'b0;
+      if (option[0]) left[free_id[0]] = 1'b0;
+      if (option[1]) left[free_id[1]] = 1'b0;
       offer_option[option] = '0;
       for (int c = CHECKPOINTS - 1; c >= 0; c--) begin
         if (left[c]) begin
@@ -121,7 +154,21 @@ module kv_checkpoint_store
         end
       end
     end
-    free_id_next = offer_option[offer_taken];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int option = 0; option < 4; option++) begin
+        offer_option_q[option][0] <= '0;
+        offer_option_q[option][1] <= ckpt_id_t'(CHECKPOINTS - 1);
+      end
+    end else begin
+      offer_option_q <= offer_option;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offered_q <= free_id;
   end
 
   // COUNTS
@@ -130,8 +177,6 @@ module kv_checkpoint_store
   // of the cycle, which thread select keeps at zero.
   ccount_t                   released_count;
   ccount_t [NUM_THREADS-1:0] released_thread;
-  ccount_t                   alloc_count;
-  ccount_t [NUM_THREADS-1:0] alloc_thread;
 
   always_comb begin
     released_count  = '0;
@@ -143,48 +188,77 @@ module kv_checkpoint_store
             ccount_t'(released[c] && (ckpt_tid_q[c] == tid_t'(t)));
       end
     end
-    alloc_count  = '0;
-    alloc_thread = '0;
     for (int k = 0; k < 2; k++) begin
-      alloc_count = alloc_count + ccount_t'(ckpt.alloc_valid[k]);
+      released_count = released_count + ccount_t'(rn1_drop[k]);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        alloc_thread[t] = alloc_thread[t] +
-            ccount_t'(ckpt.alloc_valid[k] && (ckpt.alloc_tid[k] == tid_t'(t)));
+        released_thread[t] = released_thread[t] +
+            ccount_t'(rn1_drop[k] && (rn1_tid_q[k] == tid_t'(t)));
       end
     end
   end
 
-  ccount_t                   free_count_q;
-  ccount_t [NUM_THREADS-1:0] used_count_q;
+  ccount_t                        free_count_q;
+  ccount_t [NUM_THREADS-1:0]      used_count_q;
 
-  // The releases are settled first, from registers, and the allocations of
-  // thread select, which arrive late, are added last.
-  ccount_t                   free_base;
-  ccount_t [NUM_THREADS-1:0] used_base;
+  // The releases are settled first, from registers, and every sum that the
+  // take can pick is ready before it. Thread select's valids arrive last and
+  // only drive an AND-OR select. Its thread ids arrive early.
+  ccount_t [            2:0]      free_option;  // by the number of reservations
+  ccount_t [NUM_THREADS-1:0][3:0] used_option;  // by the two valids
+  logic    [            2:0]      free_pick;
+  logic    [            3:0]      used_pick;
+  ccount_t                        free_count_next;
+  ccount_t [NUM_THREADS-1:0]      used_count_next;
 
   always_comb begin
-    free_base = free_count_q + released_count;
+    for (int count = 0; count < 3; count++) begin
+      free_option[count] = free_count_q + released_count - ccount_t'(count);
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      used_base[t] = full_restore[t] ? '0 : used_count_q[t] - released_thread[t];
+      ccount_t    base;
+      logic [1:0] own;
+      base = full_restore[t] ? '0 : used_count_q[t] - released_thread[t];
+      for (int k = 0; k < 2; k++) begin
+        own[k] = ckpt.alloc_tid[k] == tid_t'(t);
+      end
+      used_option[t][0] = base;
+      used_option[t][1] = base + ccount_t'(own[0]);
+      used_option[t][2] = base + ccount_t'(own[1]);
+      used_option[t][3] = base + ccount_t'(own[0]) + ccount_t'(own[1]);
+    end
+  end
+
+  always_comb begin
+    for (int valid = 0; valid < 4; valid++) begin
+      used_pick[valid] = ckpt.alloc_valid == 2'(valid);
+    end
+    free_pick[0] = used_pick[0];
+    free_pick[1] = used_pick[1] || used_pick[2];
+    free_pick[2] = used_pick[3];
+    free_count_next = '0;
+    for (int count = 0; count < 3; count++) begin
+      free_count_next = free_count_next | ({CKPT_COUNT_W{free_pick[count]}} & free_option[count]);
+    end
+    used_count_next = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int valid = 0; valid < 4; valid++) begin
+        used_count_next[t] = used_count_next[t] |
+            ({CKPT_COUNT_W{used_pick[valid]}} & used_option[t][valid]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_id_q[0] <= '0;
-      free_id_q[1] <= ckpt_id_t'(CHECKPOINTS - 1);
       free_count_q <= ccount_t'(CHECKPOINTS);
       used_count_q <= '0;
     end else begin
-      free_id_q    <= free_id_next;
-      free_count_q <= free_base - alloc_count;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        used_count_q[t] <= used_base[t] + alloc_thread[t];
-      end
+      free_count_q <= free_count_next;
+      used_count_q <= used_count_next;
     end
   end
 
-  assign ckpt.free_id    = free_id_q;
+  assign ckpt.free_id    = free_id;
   assign ckpt.free_count = free_count_q;
   assign ckpt.used       = used_count_q;
 

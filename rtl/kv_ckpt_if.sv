@@ -2,7 +2,7 @@
 interface kv_ckpt_if;
   import kv_pkg::*;
 
-  // Store to thread select, registered
+  // Store to thread select, from flops
   ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id;
   logic [CKPT_COUNT_W-1:0] free_count;
   logic [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;

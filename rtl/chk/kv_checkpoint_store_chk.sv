@@ -6,6 +6,9 @@ module kv_checkpoint_store_chk
     input logic                                              rst_n,
     input logic     [     CHECKPOINTS-1:0]                   used_q,
     input tid_t     [     CHECKPOINTS-1:0]                   ckpt_tid_q,
+    input logic     [                 1:0]                   rn1_valid_q,
+    input ckpt_id_t [                 1:0]                   rn1_id_q,
+    input tid_t     [                 1:0]                   rn1_tid_q,
     input logic     [                 1:0]                   alloc_valid,
     input ckpt_id_t [                 1:0]                   alloc_id,
     input ckpt_id_t [NUM_BRANCH_PORTS-1:0]                   free_id,
@@ -37,6 +40,12 @@ module kv_checkpoint_store_chk
         thread_total[ckpt_tid_q[c]]++;
       end
     end
+    for (int k = 0; k < 2; k++) begin
+      if (rn1_valid_q[k]) begin
+        used_total++;
+        thread_total[rn1_tid_q[k]]++;
+      end
+    end
     if (int'(free_count) != CHECKPOINTS - used_total) begin
       counts_match = 1'b0;
     end
@@ -65,8 +74,15 @@ module kv_checkpoint_store_chk
   // PROPERTIES
   for (genvar k = 0; k < 2; k++) begin : g_port
     a_alloc_free :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !used_q[alloc_id[k]])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[k] |-> !used_q[alloc_id[k]] &&
+        !(rn1_valid_q[0] && (rn1_id_q[0] == alloc_id[k])) &&
+        !(rn1_valid_q[1] && (rn1_id_q[1] == alloc_id[k])))
     else $error("checkpoint %0d allocated while in use", alloc_id[k]);
+
+    a_rn1_free :
+    assert property (@(posedge clk) disable iff (!rst_n) rn1_valid_q[k] |-> !used_q[rn1_id_q[k]])
+    else $error("checkpoint %0d taken in RN1 while in use", rn1_id_q[k]);
 
     // The next offers are prepared for takes of the offered ids only.
     a_alloc_offered :
@@ -111,6 +127,9 @@ bind kv_checkpoint_store kv_checkpoint_store_chk u_checkpoint_store_chk (
     .rst_n(rst_n),
     .used_q(used_q),
     .ckpt_tid_q(ckpt_tid_q),
+    .rn1_valid_q(rn1_valid_q),
+    .rn1_id_q(rn1_id_q),
+    .rn1_tid_q(rn1_tid_q),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
     .free_id(ckpt.free_id),
