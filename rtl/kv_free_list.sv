@@ -50,10 +50,13 @@ module kv_free_list
   logic         [     NUM_REGS-1:0] take_live;
   logic         [     NUM_REGS-1:0] take_return;
 
+  // RN1 holds the youngest group of its thread, so any kill of the thread in
+  // the take cycle reaches every tag it takes. The kill valid alone decides,
+  // to keep the allocating id off the path into the state registers.
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       take_valid[i]  = TAKE_W'(i) < fl.pop_count;
-      take_killed[i] = is_killed(flush.kill[fl.pop_tid[i]], fl.pop_rob[i]);
+      take_killed[i] = flush.kill[fl.pop_tid[i]].valid;
     end
   end
 
