@@ -1126,9 +1126,12 @@ left at full size:
 
 - The flush controller's checkpoint registers into thread select's
   recovery pool base (``regain_base_q``) miss by up to 296.7 ps, 44 levels.
-- The checkpoint store's group index is written in the TS cycle from the
-  take and misses by 206.6 ps from ``fe_count``. Dispatch's store id
-  reservation misses by 53.2 ps on the same kind of path.
+- The checkpoint store's group index was written in the TS cycle from the
+  take and missed by 206.6 ps from ``fe_count``. Since commit 3de5fa3 the
+  store writes its table and picks its offered ids from the flopped take in
+  RN1, but its free and per-thread counts still take the grant in the TS
+  cycle (``doc/known_issues.rst``). Dispatch's store id reservation misses
+  by 53.2 ps on the same kind of path.
 - The queues' shadow mask registers miss by 128.8 to 188.0 ps, and the
   wakeup-select loops by 22.7 to 95.6 ps.
 - The reorder buffer's slot assembly into the commit report registers

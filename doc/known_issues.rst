@@ -46,12 +46,22 @@ Timing and layout
   of -296.7 ps at 2,778 ps, against -499.5 ps for commit 84ff60b. The worst
   paths run from the flush controller's checkpoint registers into thread
   select's recovery pool base (-296.7 ps), from ``fe_count`` into the
-  checkpoint store's group index, still written in the TS cycle
+  checkpoint store's group index, then written in the TS cycle
   (-206.6 ps), into the queues' shadow mask registers (-128.8 to
   -188.0 ps), and into the reorder buffer's commit report registers
   (-71.5 ps). The wakeup-select loops miss by 75.9 ps (integer), 22.7 ps
   (FP) and 95.6 ps (memory). The CAM lookups (+1,352.8 ps and +1,378.7 ps)
   and writeback to operand (+713.8 ps) meet the clock.
+- Since commit 3de5fa3 the checkpoint store writes its table and picks its
+  offered ids from the flopped take in RN1, and full-size synthesis has not
+  been run on it. Its free and per-thread counts are reservations, so they
+  still take thread select's grant in the TS cycle, with every sum ready
+  before the valids and only a select after them. In unit syntheses run
+  outside the make targets, with thread select kept flat beside the store,
+  these count registers missed the clock, and so did the flops that hold the
+  reservation for RN1, because the take reaches the store near the end of
+  the cycle. They can meet the clock only if the take arrives earlier or
+  thread select debits its own grant.
 - The reduced build (``make pnr-synth``) was not synthesized on the RTL of
   the second timing pass. Its last figure, -217.8 ps, is for commit
   6d048af.

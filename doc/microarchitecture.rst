@@ -210,13 +210,19 @@ in RN1 from flops, beside the CAM lookup:
   with the wrap bit flipped.
 - Checkpoint ids are never formed from a base, because checkpoints are
   freed out of order. TS reserves only the ids that the checkpoint store
-  offers in ``kv_ckpt_if.free_id``, and the store takes them off its
-  offers in the same cycle, so an id is never granted twice.
+  offers in ``kv_ckpt_if.free_id``. The store searches the next offers for
+  each way the present ones can be taken and flops them, and in the next
+  cycle the flopped reservation picks one, so an id is never granted twice.
 
 The reservation on ``kv_ckpt_if`` names the group's first reorder buffer
 index (``alloc_rob``). A partial kill always names a branch, and a branch
 ends its group, so this index releases the checkpoint exactly as the
-branch's own index would. In the next cycle RN1 sends the thread's
+branch's own index would. The store flops the reservation and writes the
+thread and index into its table at the end of RN1, when the entry also
+becomes used. A kill of the thread in that cycle drops the reservation,
+because the group in RN1 is younger than any branch that can resolve by
+then. The free and per-thread checkpoint counts are reservations and take
+the grant in the TS cycle. In the next cycle RN1 sends the thread's
 allocation state after the group (``alloc_state``, with ``alloc_state_valid``
 and ``alloc_state_id``), and the store writes it one cycle later. Its branch
 cannot resolve before that write.
@@ -260,7 +266,10 @@ old tag of every committed micro-op with a destination, in the same cycle.
 In the restore cycle the free list frees every in-flight register of the
 killed thread that is younger than ``kill.rob`` (or every one, for a full
 flush). Tags taken by squashed groups still in the rename pipeline are
-in-flight with younger ids, so the same compare frees them.
+in-flight with younger ids, so the same compare frees them. A tag taken in
+the restore cycle by a thread with a kill goes straight back to the free
+vector. The kill valid alone decides this, without the reorder buffer id,
+because the group in RN1 is the youngest of its thread.
 
 A recovery in the cycle that a commit leaves the commit register acts on
 the state after that commit. The recovery compare skips every new tag of
