@@ -181,6 +181,7 @@ model. They are checked in the same runs as the properties above.
      - live checkpoints lie in flight, one per branch
    * - ``a_ckpt_store``
      - the store's used bits, threads and ids match the live checkpoints,
+       with the reservation that the store holds for RN1 counted as used,
        ``free_count`` counts the idle ones and ``free_id`` names idle,
        distinct entries
    * - ``a_snap_pending``
@@ -197,7 +198,8 @@ that renames or re-encodes one of them must update the harness.
 - ``kv_map_cam``: ``entry_name``
 - ``kv_rename``: ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``, ``rn2_out``
 - ``kv_checkpoint_store``: ``used_q``, ``ckpt_tid_q``, ``ckpt_rob_q``,
-  ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
+  the RN1 reservation (``rn1_valid_q``, ``rn1_id_q``, ``rn1_tid_q``,
+  ``rn1_rob_q``), ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
   ``fp_committed_q`` and the snapshot array ``u_snap_ram.mem``.
 
 The free count, the free checkpoint ids and the pre-pick queue are read at
@@ -358,6 +360,14 @@ with the commit register. Its task reached cycle 7 after 4 minutes and had
 no answer there after a further 25 minutes, as the load average fell from
 about 45 to 6, when we stopped it to keep to our time box. It found no
 counterexample.
+
+After the checkpoint store moved its table write to RN1, ``make formal
+FORMAL_TASKS="classes names" FORMAL_JOBS=2`` passed both tasks on commit
+3de5fa3, in 29 minutes (``classes``) and 41 minutes (``names``) at a load
+average of 60 to 116. The other tasks of ``make formal`` were not run on
+that commit, and neither task was run after the free lists stopped
+comparing the reorder buffer id of a tag taken in a kill cycle (commit
+89467dd).
 
 The covers and the first cycle in which each was reached:
 

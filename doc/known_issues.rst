@@ -129,6 +129,11 @@ Formal
   cycle. Without that assumption the ``names`` task had no answer in cycle
   5 after 18 minutes (``doc/formal.rst``). Simulation covers the first
   cycle after reset (``tb_reset_ports``, ``free_list``).
+- Only the ``classes`` and ``names`` tasks ran on the checkpoint store
+  with its table written in RN1 (commit 3de5fa3, ``doc/formal.rst``), and
+  no task ran after the free lists began to return a tag taken in a kill
+  cycle on the kill valid alone (commit 89467dd), for lack of time on the
+  shared machine.
 - Strengthening invariants other than ``a_committed_once``, ``a_inflight``
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
