@@ -184,7 +184,8 @@ so the CYCLES_HI latch moves with the sample. The decode reads the state
 that the access cycle will have:
 
 - In reset, every register reads its reset value and the counters read
-  zero.
+  zero. The writable registers are held as one structure, and in reset
+  the read mux takes its reset constant in their place.
 - A drain is busy in the access cycle exactly when it is waiting in the
   setup cycle, because only an accepted MODE write starts one and a
   switching drain ends. The STATUS mode and active fields take the

@@ -27,52 +27,35 @@ module kv_ctrl_apb
   } drain_state_e;
 
   // REGISTERS
-  mode_e                              mode_written;  // MODE as last written
-  mode_e                              mode_in_force;
-  part_t                              part;
-  tmask_t                             active;
-  policy_e                            policy;
-  logic         [      CAP_REG_W-1:0] cap_int_reg;
-  logic         [      CAP_REG_W-1:0] cap_fp_reg;
-  logic         [       CAP_IQ_W-1:0] cap_iq_a;
-  logic         [       CAP_IQ_W-1:0] cap_iq_b;
-  logic         [       CAP_IQ_W-1:0] cap_iq_mem;
-  logic         [       CAP_IQ_W-1:0] cap_iq_fp;
-  logic         [     CAP_CKPT_W-1:0] cap_ckpt;
-  logic                               counter_clear;
-  drain_state_e                       drain_state;
-  logic         [  DRAIN_COUNT_W-1:0] drain_count;
+  ctrl_regs_t                       regs;
+  mode_e                            mode_in_force;
+  part_t                            part;
+  tmask_t                           active;
+  logic                             counter_clear;
+  drain_state_e                     drain_state;
+  logic         [DRAIN_COUNT_W-1:0] drain_count;
 
   // ACCESS DECODE
-  logic                               access;
-  logic                               decode;
-  logic                               reg_hit;
-  logic                               reg_writable;
-  logic         [     APB_DATA_W-1:0] reg_rdata;
-  logic         [     APB_DATA_W-1:0] counter_rdata;
-  logic                               write_illegal;
-  logic                               error;
-  logic         [     APB_DATA_W-1:0] read_data_next;
-  logic                               error_next;
-  logic                               write_accept_next;
-  logic         [     APB_DATA_W-1:0] read_data_q;
-  logic                               error_q;
-  logic                               write_accept_q;
-  logic                               write_ok;
+  logic                             access;
+  logic                             decode;
+  logic                             reg_hit;
+  logic                             reg_writable;
+  logic         [   APB_DATA_W-1:0] reg_rdata;
+  logic         [   APB_DATA_W-1:0] counter_rdata;
+  logic                             write_illegal;
+  logic                             error;
+  logic         [   APB_DATA_W-1:0] read_data_next;
+  logic                             error_next;
+  logic                             write_accept_next;
+  logic         [   APB_DATA_W-1:0] read_data_q;
+  logic                             error_q;
+  logic                             write_accept_q;
+  logic                             write_ok;
 
-  // Access cycle state, as seen from the cycle before it
-  mode_e                              mode_seen;
-  policy_e                            policy_seen;
-  logic                               busy_seen;
-  mode_e                              mode_in_force_seen;
-  logic         [STATUS_ACTIVE_W-1:0] active_seen;
-  logic         [      CAP_REG_W-1:0] cap_int_reg_seen;
-  logic         [      CAP_REG_W-1:0] cap_fp_reg_seen;
-  logic         [       CAP_IQ_W-1:0] cap_iq_a_seen;
-  logic         [       CAP_IQ_W-1:0] cap_iq_b_seen;
-  logic         [       CAP_IQ_W-1:0] cap_iq_mem_seen;
-  logic         [       CAP_IQ_W-1:0] cap_iq_fp_seen;
-  logic         [     CAP_CKPT_W-1:0] cap_ckpt_seen;
+  // ACCESS CYCLE STATE
+  ctrl_regs_t                       regs_at_access;
+  logic                             busy_at_access;
+  mode_e                            mode_in_force_at_access;
 
   // No transfer completes while the block is in reset.
   assign pready = rst_n;
@@ -87,38 +70,14 @@ module kv_ctrl_apb
   // address is shown to them only while a read is decoded.
   assign perf.rd_addr = (decode && !pwrite) ? paddr : '0;
 
-  // No write takes effect in a cycle that decodes, so the state of the access
-  // cycle is known here. A reset cycle shows the reset values, and a drain
-  // in progress stays busy unless it is switching now.
-  always_comb begin
-    if (!rst_n) begin
-      mode_seen          = MODE_SMT1;
-      policy_seen        = POLICY_RR;
-      busy_seen          = 1'b0;
-      mode_in_force_seen = MODE_SMT1;
-      cap_int_reg_seen   = CAP_INT_REG_RESET;
-      cap_fp_reg_seen    = CAP_FP_REG_RESET;
-      cap_iq_a_seen      = CAP_IQ_INT_RESET;
-      cap_iq_b_seen      = CAP_IQ_INT_RESET;
-      cap_iq_mem_seen    = CAP_IQ_MEM_RESET;
-      cap_iq_fp_seen     = CAP_IQ_FP_RESET;
-      cap_ckpt_seen      = CAP_CKPT_RESET;
-    end else begin
-      mode_seen          = mode_written;
-      policy_seen        = policy;
-      busy_seen          = drain_state == DRAIN_WAIT;
-      mode_in_force_seen = (drain_state == DRAIN_SWITCH) ? mode_written : mode_in_force;
-      cap_int_reg_seen   = cap_int_reg;
-      cap_fp_reg_seen    = cap_fp_reg;
-      cap_iq_a_seen      = cap_iq_a;
-      cap_iq_b_seen      = cap_iq_b;
-      cap_iq_mem_seen    = cap_iq_mem;
-      cap_iq_fp_seen     = cap_iq_fp;
-      cap_ckpt_seen      = cap_ckpt;
-    end
-  end
-
-  assign active_seen = STATUS_ACTIVE_W'(mode_active(mode_in_force_seen));
+  // No write takes effect in a cycle that decodes, so the registers already
+  // hold the values of the access cycle. A reset cycle reads the reset values,
+  // which the registers take only at its end, and a drain that switches now
+  // is over by the access cycle. The reset mode in force is the reset MODE.
+  assign regs_at_access = rst_n ? regs : CTRL_REGS_RESET;
+  assign busy_at_access = rst_n && drain_state == DRAIN_WAIT;
+  assign mode_in_force_at_access = (rst_n && drain_state != DRAIN_SWITCH) ? mode_in_force
+                                                                          : regs_at_access.mode;
 
   // Write data above the widest field is ignored.
   // verilator lint_off UNUSEDSIGNAL
@@ -135,46 +94,47 @@ module kv_ctrl_apb
       ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
       ADDR_MODE: begin
         reg_writable = 1'b1;
-        reg_rdata[MODE_W-1:0] = mode_seen;
+        reg_rdata[MODE_W-1:0] = regs_at_access.mode;
       end
       ADDR_POLICY: begin
         reg_writable = 1'b1;
-        reg_rdata[POLICY_W-1:0] = policy_seen;
+        reg_rdata[POLICY_W-1:0] = regs_at_access.policy;
       end
       ADDR_STATUS: begin
-        reg_rdata[STATUS_BUSY] = busy_seen;
-        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_seen;
-        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] = active_seen;
+        reg_rdata[STATUS_BUSY] = busy_at_access;
+        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_at_access;
+        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] =
+            STATUS_ACTIVE_W'(mode_active(mode_in_force_at_access));
         reg_rdata[STATUS_IDLE] = cfg.idle;
       end
       ADDR_COUNTER_CTRL: reg_writable = 1'b1;
       ADDR_CAP_INT_REG: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = cap_int_reg_seen;
+        reg_rdata[CAP_REG_W-1:0] = regs_at_access.cap_int_reg;
       end
       ADDR_CAP_FP_REG: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = cap_fp_reg_seen;
+        reg_rdata[CAP_REG_W-1:0] = regs_at_access.cap_fp_reg;
       end
       ADDR_CAP_IQ_A: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_a_seen;
+        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_a;
       end
       ADDR_CAP_IQ_B: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_b_seen;
+        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_b;
       end
       ADDR_CAP_IQ_MEM: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_mem_seen;
+        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_mem;
       end
       ADDR_CAP_IQ_FP: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = cap_iq_fp_seen;
+        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_fp;
       end
       ADDR_CAP_CKPT: begin
         reg_writable = 1'b1;
-        reg_rdata[CAP_CKPT_W-1:0] = cap_ckpt_seen;
+        reg_rdata[CAP_CKPT_W-1:0] = regs_at_access.cap_ckpt;
       end
       default: reg_hit = 1'b0;
     endcase
@@ -189,8 +149,8 @@ module kv_ctrl_apb
     write_illegal = 1'b0;
     if (paddr == ADDR_MODE) begin
       unique case (pwdata[MODE_W-1:0])
-        MODE_SMT1, MODE_SMT2: write_illegal = busy_seen;
-        MODE_SMT4: write_illegal = (NUM_THREADS < 4) || busy_seen;
+        MODE_SMT1, MODE_SMT2: write_illegal = busy_at_access;
+        MODE_SMT4: write_illegal = (NUM_THREADS < 4) || busy_at_access;
         default: write_illegal = 1'b1;
       endcase
     end else if (paddr == ADDR_POLICY) begin
@@ -225,29 +185,21 @@ module kv_ctrl_apb
   // WRITES
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_written <= MODE_SMT1;
-      policy <= POLICY_RR;
-      cap_int_reg <= CAP_INT_REG_RESET;
-      cap_fp_reg <= CAP_FP_REG_RESET;
-      cap_iq_a <= CAP_IQ_INT_RESET;
-      cap_iq_b <= CAP_IQ_INT_RESET;
-      cap_iq_mem <= CAP_IQ_MEM_RESET;
-      cap_iq_fp <= CAP_IQ_FP_RESET;
-      cap_ckpt <= CAP_CKPT_RESET;
+      regs <= CTRL_REGS_RESET;
       counter_clear <= 1'b0;
     end else begin
       counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
       if (write_ok) begin
         unique case (paddr)
-          ADDR_MODE: mode_written <= mode_e'(pwdata[MODE_W-1:0]);
-          ADDR_POLICY: policy <= policy_e'(pwdata[POLICY_W-1:0]);
-          ADDR_CAP_INT_REG: cap_int_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_FP_REG: cap_fp_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_IQ_A: cap_iq_a <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_B: cap_iq_b <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_MEM: cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_FP: cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_CKPT: cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
+          ADDR_MODE: regs.mode <= mode_e'(pwdata[MODE_W-1:0]);
+          ADDR_POLICY: regs.policy <= policy_e'(pwdata[POLICY_W-1:0]);
+          ADDR_CAP_INT_REG: regs.cap_int_reg <= pwdata[CAP_REG_W-1:0];
+          ADDR_CAP_FP_REG: regs.cap_fp_reg <= pwdata[CAP_REG_W-1:0];
+          ADDR_CAP_IQ_A: regs.cap_iq_a <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_B: regs.cap_iq_b <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_MEM: regs.cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_FP: regs.cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_CKPT: regs.cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
           default: ;
         endcase
       end
@@ -281,9 +233,9 @@ module kv_ctrl_apb
         end
         DRAIN_SWITCH: begin
           drain_state <= DRAIN_IDLE;
-          mode_in_force <= mode_written;
-          part <= mode_partition(mode_written);
-          active <= mode_active(mode_written);
+          mode_in_force <= regs.mode;
+          part <= mode_partition(regs.mode);
+          active <= mode_active(regs.mode);
         end
         default: drain_state <= DRAIN_IDLE;
       endcase
@@ -310,14 +262,14 @@ module kv_ctrl_apb
   assign cfg.mode = mode_in_force;
   assign cfg.part = part;
   assign cfg.active = active;
-  assign cfg.policy = policy;
-  assign cfg.cap_int_reg = cap_reg_out(cap_int_reg);
-  assign cfg.cap_fp_reg = cap_reg_out(cap_fp_reg);
-  assign cfg.cap_iq[IQ_A] = cap_iq_a;
-  assign cfg.cap_iq[IQ_B] = cap_iq_b;
-  assign cfg.cap_iq[IQ_MEM] = cap_iq_mem;
-  assign cfg.cap_iq[IQ_FP] = cap_iq_fp;
-  assign cfg.cap_ckpt = cap_ckpt_out(cap_ckpt);
+  assign cfg.policy = regs.policy;
+  assign cfg.cap_int_reg = cap_reg_out(regs.cap_int_reg);
+  assign cfg.cap_fp_reg = cap_reg_out(regs.cap_fp_reg);
+  assign cfg.cap_iq[IQ_A] = regs.cap_iq_a;
+  assign cfg.cap_iq[IQ_B] = regs.cap_iq_b;
+  assign cfg.cap_iq[IQ_MEM] = regs.cap_iq_mem;
+  assign cfg.cap_iq[IQ_FP] = regs.cap_iq_fp;
+  assign cfg.cap_ckpt = cap_ckpt_out(regs.cap_ckpt);
   assign cfg.drain = drain_state != DRAIN_IDLE;
   assign cfg.repartition = drain_state == DRAIN_SWITCH;
   assign perf.clear = counter_clear;

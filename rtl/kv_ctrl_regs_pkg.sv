@@ -62,4 +62,29 @@ package kv_ctrl_regs_pkg;
   localparam logic [CAP_IQ_W-1:0] CAP_IQ_FP_RESET = CAP_IQ_W'(FP_IQ_ENTRIES);
   localparam logic [CAP_CKPT_W-1:0] CAP_CKPT_RESET = CAP_CKPT_W'(CHECKPOINTS);
 
+  // WRITABLE REGISTERS
+  typedef struct packed {
+    mode_e                 mode;         // MODE as last written
+    policy_e               policy;
+    logic [CAP_REG_W-1:0]  cap_int_reg;
+    logic [CAP_REG_W-1:0]  cap_fp_reg;
+    logic [CAP_IQ_W-1:0]   cap_iq_a;
+    logic [CAP_IQ_W-1:0]   cap_iq_b;
+    logic [CAP_IQ_W-1:0]   cap_iq_mem;
+    logic [CAP_IQ_W-1:0]   cap_iq_fp;
+    logic [CAP_CKPT_W-1:0] cap_ckpt;
+  } ctrl_regs_t;
+
+  localparam ctrl_regs_t CTRL_REGS_RESET = '{
+      mode: MODE_SMT1,
+      policy: POLICY_RR,
+      cap_int_reg: CAP_INT_REG_RESET,
+      cap_fp_reg: CAP_FP_REG_RESET,
+      cap_iq_a: CAP_IQ_INT_RESET,
+      cap_iq_b: CAP_IQ_INT_RESET,
+      cap_iq_mem: CAP_IQ_MEM_RESET,
+      cap_iq_fp: CAP_IQ_FP_RESET,
+      cap_ckpt: CAP_CKPT_RESET
+  };
+
 endpackage
