@@ -509,7 +509,11 @@ log with QEMU's.
 The unit tests are in ``dv/tests/unit.list``. The testbenches of register
 read and the flush controller decide kills with
 ``dv/unit/common/tb_kill_pkg.sv`` and the scheduler testbenches with
-``tb_sched_pkg``, so none of them follows ``kv_pkg``. ``ctrl_apb_wrap``
+``tb_sched_pkg``, so none of them follows ``kv_pkg``. The thread select,
+checkpoint store and free list testbenches take their clock, watchdog,
+interface instances and unit instances from
+``dv/unit/common/tb_rename_path_units.svh``, and each picks its units with
+a define before the include. ``ctrl_apb_wrap``
 loads every counter of the register block a few events short of 2^32 with
 ``force`` and ``release`` after reset, runs random events through the wrap
 of each, and then reads every counter with its setup cycle in the cycle at

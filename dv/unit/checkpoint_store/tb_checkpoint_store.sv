@@ -10,44 +10,9 @@ module tb_checkpoint_store;
   localparam int KILL_CKPT = 1;
   localparam int KILL_FULL = 2;
 
-  // CLOCK AND WATCHDOG
-  logic clk;
-  logic rst_n;
-  int   cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
-      end
-    end
-  end
-
-  // DUT
-  kv_cfg_if u_cfg_if ();
-  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
-  kv_flush_if u_flush_if ();
-  kv_ckpt_if u_ckpt_if ();
-  kv_map_if u_map_if ();
-  kv_commit_if u_commit_if ();
-
-  kv_checkpoint_store u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .ckpt(u_ckpt_if.store),
-      .map(u_map_if.store),
-      .commit(u_commit_if.unit)
-  );
+  `define TB_CHECKPOINT_STORE
+  `include "tb_rename_path_units.svh"
+  `undef TB_CHECKPOINT_STORE
 
   // MODEL STATE
   // Map vectors as the map holds them at the start of the cycle
@@ -304,7 +269,7 @@ module tb_checkpoint_store;
 
     check_registered();
     while (drop_id.size() > 0) begin
-      if (u_dut.u_snap_ram.mem[drop_id[0]] !== drop_data[0]) begin
+      if (u_checkpoint_store.u_snap_ram.mem[drop_id[0]] !== drop_data[0]) begin
         fail($sformatf("snapshot %0d written by a copy of a killed thread", drop_id[0]));
       end
       void'(drop_id.pop_front());
@@ -519,7 +484,7 @@ module tb_checkpoint_store;
         end else begin
           n_dropped_snaps++;
           drop_id.push_back(c);
-          drop_data.push_back(u_dut.u_snap_ram.mem[c]);
+          drop_data.push_back(u_checkpoint_store.u_snap_ram.mem[c]);
         end
         pend_id.delete(i);
         pend_tid.delete(i);
@@ -742,8 +707,10 @@ module tb_checkpoint_store;
         !fp_committed_m[RESET_MAPPED + 1] || fp_committed_m[3]) begin
       fail("flush with commit: model committed vector not updated");
     end
-    if (!u_dut.int_committed_q[RESET_MAPPED] || u_dut.int_committed_q[3] ||
-        !u_dut.fp_committed_q[RESET_MAPPED + 1] || u_dut.fp_committed_q[3]) begin
+    if (!u_checkpoint_store.int_committed_q[RESET_MAPPED] ||
+        u_checkpoint_store.int_committed_q[3] ||
+        !u_checkpoint_store.fp_committed_q[RESET_MAPPED + 1] ||
+        u_checkpoint_store.fp_committed_q[3]) begin
       fail("flush with commit: committed vector lost the commit of the flush cycle");
     end else begin
       n_flush_commits++;

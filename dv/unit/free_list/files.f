@@ -1,1 +1,2 @@
++incdir+../common
 tb_free_list.sv

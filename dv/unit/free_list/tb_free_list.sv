@@ -28,54 +28,9 @@ module tb_free_list;
     areg_t areg;
   } pop_req_t;
 
-  // CLOCK, RESET AND WATCHDOG
-  logic clk;
-  logic rst_n;
-  int   cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
-      end
-    end
-  end
-
-  // DUTS
-  kv_flush_if u_flush_if ();
-  kv_commit_if u_commit_if ();
-  kv_fl_if u_int_fl_if ();
-  kv_fl_if u_fp_fl_if ();
-
-  kv_free_list #(
-      .RCLASS(RC_INT),
-      .NUM_REGS(INT_PREGS)
-  ) u_int_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(u_flush_if.unit),
-      .fl(u_int_fl_if.fl),
-      .commit(u_commit_if.unit)
-  );
-
-  kv_free_list #(
-      .RCLASS(RC_FP),
-      .NUM_REGS(FP_PREGS)
-  ) u_fp_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(u_flush_if.unit),
-      .fl(u_fp_fl_if.fl),
-      .commit(u_commit_if.unit)
-  );
+  `define TB_FREE_LISTS
+  `include "tb_rename_path_units.svh"
+  `undef TB_FREE_LISTS
 
   // INTERFACE ACCESS BY CLASS
   logic    [NUM_CLASSES-1:0][TAKE_W-1:0]               pop_count_d;
@@ -103,10 +58,10 @@ module tb_free_list;
     free_count_s[1]    = int'(u_fp_fl_if.free_count);
     dut_avail          = '0;
     dut_inflight       = '0;
-    dut_avail[0][INT_PREGS-1:0]    = u_int_dut.avail_q;
-    dut_avail[1][FP_PREGS-1:0]     = u_fp_dut.avail_q;
-    dut_inflight[0][INT_PREGS-1:0] = u_int_dut.inflight_q;
-    dut_inflight[1][FP_PREGS-1:0]  = u_fp_dut.inflight_q;
+    dut_avail[0][INT_PREGS-1:0]    = u_int_free_list.avail_q;
+    dut_avail[1][FP_PREGS-1:0]     = u_fp_free_list.avail_q;
+    dut_inflight[0][INT_PREGS-1:0] = u_int_free_list.inflight_q;
+    dut_inflight[1][FP_PREGS-1:0]  = u_fp_free_list.inflight_q;
   end
 
   // MODEL STATE

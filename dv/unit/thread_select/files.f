@@ -1,1 +1,2 @@
++incdir+../common
 tb_thread_select.sv

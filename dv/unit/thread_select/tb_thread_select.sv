@@ -51,66 +51,11 @@ module tb_thread_select;
     bit     last;
   } slot_src_t;
 
-  // CLOCK, RESET AND WATCHDOG
-  logic clk;
-  logic rst_n;
-  int   cycle;
-  int   errors;
+  `define TB_THREAD_SELECT
+  `include "tb_rename_path_units.svh"
+  `undef TB_THREAD_SELECT
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-  end
-
-  // DUT
-  kv_cfg_if u_cfg_if ();
-  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
-  kv_flush_if u_flush_if ();
-  kv_wb_if u_wb_if ();
-  kv_fl_if u_int_fl_if ();
-  kv_fl_if u_fp_fl_if ();
-  kv_ckpt_if u_ckpt_if ();
-  kv_credit_if u_credit_if ();
-  kv_iq_if u_iq_a_if ();
-  kv_iq_if u_iq_b_if ();
-  kv_iq_if u_iq_mem_if ();
-  kv_iq_if u_iq_fp_if ();
-  kv_ts_if u_ts_if ();
-  kv_perf_if u_perf_if ();
-
-  uop_t [NT-1:0][WIDTH-1:0]  fe_uop;
-  logic [NT-1:0][TAKE_W-1:0] fe_count;
-  logic [NT-1:0][TAKE_W-1:0] fe_take;
-
-  kv_thread_select u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fe_uop(fe_uop),
-      .fe_count(fe_count),
-      .fe_take(fe_take),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .wbus(u_wb_if.unit),
-      .int_fl(u_int_fl_if.ts),
-      .fp_fl(u_fp_fl_if.ts),
-      .ckpt(u_ckpt_if.ts),
-      .credit(u_credit_if.ts),
-      .iq_a(u_iq_a_if.ts),
-      .iq_b(u_iq_b_if.ts),
-      .iq_mem(u_iq_mem_if.ts),
-      .iq_fp(u_iq_fp_if.ts),
-      .ts_out(u_ts_if.ts),
-      .perf(u_perf_if.ts)
-  );
+  int errors;
 
   // MODEL STATE
   snap_t     prev;
@@ -1122,7 +1067,8 @@ module tb_thread_select;
     #2;
     if (fe_take[victim] == 0) begin
       $error("cycle %0d: recovering thread %0d took nothing in R+2 (own %p pool %p stall %0d)",
-             cycle, victim, u_dut.lim_own[victim], u_dut.lim_pool[victim], u_perf_if.stall[victim]);
+             cycle, victim, u_thread_select.lim_own[victim], u_thread_select.lim_pool[victim],
+             u_perf_if.stall[victim]);
       errors++;
     end
     if (two && fe_take[other] == 0) begin
@@ -1373,13 +1319,13 @@ module tb_thread_select;
           res_violation($sformatf("thread %0d resource %0d granted", t, r), g[t][r], own[t][r]);
         end
         if (u_cfg_if.active[t] && !killed[t]) begin
-          if (int'(u_dut.lim_own[t][r]) > max0(own[t][r])) begin
+          if (int'(u_thread_select.lim_own[t][r]) > max0(own[t][r])) begin
             res_violation($sformatf("thread %0d own limit of resource %0d", t, r),
-                          int'(u_dut.lim_own[t][r]), own[t][r]);
+                          int'(u_thread_select.lim_own[t][r]), own[t][r]);
           end
-          if (is_shared(r) && int'(u_dut.lim_pool[t][r]) > max0(room[r])) begin
+          if (is_shared(r) && int'(u_thread_select.lim_pool[t][r]) > max0(room[r])) begin
             res_violation($sformatf("thread %0d pool limit of resource %0d", t, r),
-                          int'(u_dut.lim_pool[t][r]), room[r]);
+                          int'(u_thread_select.lim_pool[t][r]), room[r]);
           end
         end
       end

@@ -5,78 +5,13 @@ module tb_thread_select_ckpt;
   localparam int NT = NUM_THREADS;
   localparam int WATCHDOG_CYCLES = 20000;
 
-  // CLOCK, RESET AND WATCHDOG
-  logic clk;
-  logic rst_n;
-  int   cycle;
-  int   errors;
+  `define TB_THREAD_SELECT
+  `define TB_CHECKPOINT_STORE
+  `include "tb_rename_path_units.svh"
+  `undef TB_THREAD_SELECT
+  `undef TB_CHECKPOINT_STORE
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-  end
-
-  // DUT
-  kv_cfg_if u_cfg_if ();
-  assign u_cfg_if.part = mode_partition(u_cfg_if.mode);
-  kv_flush_if u_flush_if ();
-  kv_wb_if u_wb_if ();
-  kv_fl_if u_int_fl_if ();
-  kv_fl_if u_fp_fl_if ();
-  kv_ckpt_if u_ckpt_if ();
-  kv_credit_if u_credit_if ();
-  kv_iq_if u_iq_a_if ();
-  kv_iq_if u_iq_b_if ();
-  kv_iq_if u_iq_mem_if ();
-  kv_iq_if u_iq_fp_if ();
-  kv_ts_if u_ts_if ();
-  kv_perf_if u_perf_if ();
-  kv_map_if u_map_if ();
-  kv_commit_if u_commit_if ();
-
-  uop_t [NT-1:0][WIDTH-1:0]  fe_uop;
-  logic [NT-1:0][TAKE_W-1:0] fe_count;
-  logic [NT-1:0][TAKE_W-1:0] fe_take;
-
-  kv_thread_select u_thread_select (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fe_uop(fe_uop),
-      .fe_count(fe_count),
-      .fe_take(fe_take),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .wbus(u_wb_if.unit),
-      .int_fl(u_int_fl_if.ts),
-      .fp_fl(u_fp_fl_if.ts),
-      .ckpt(u_ckpt_if.ts),
-      .credit(u_credit_if.ts),
-      .iq_a(u_iq_a_if.ts),
-      .iq_b(u_iq_b_if.ts),
-      .iq_mem(u_iq_mem_if.ts),
-      .iq_fp(u_iq_fp_if.ts),
-      .ts_out(u_ts_if.ts),
-      .perf(u_perf_if.ts)
-  );
-
-  kv_checkpoint_store u_store (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .ckpt(u_ckpt_if.store),
-      .map(u_map_if.store),
-      .commit(u_commit_if.unit)
-  );
+  int errors;
 
   // RN2 STAND-IN
   // A group in RN1 commands its snapshot in the next cycle, as rename does.
@@ -244,8 +179,8 @@ module tb_thread_select_ckpt;
                      u_ckpt_if.used[0]));
     end
     for (int c = 0; c < CHECKPOINTS; c++) begin
-      snap_before[c]  = u_store.u_snap_ram.mem[c];
-      state_before[c] = u_store.u_state_ram.mem[c];
+      snap_before[c]  = u_checkpoint_store.u_snap_ram.mem[c];
+      state_before[c] = u_checkpoint_store.u_state_ram.mem[c];
     end
 
     // Correct resolution of a middle branch
@@ -283,14 +218,14 @@ module tb_thread_select_ckpt;
     repeat (4) step();
     for (int c = 0; c < CHECKPOINTS; c++) begin
       if (c == order[FREED]) continue;
-      if (u_store.u_snap_ram.mem[c] !== snap_before[c]) begin
+      if (u_checkpoint_store.u_snap_ram.mem[c] !== snap_before[c]) begin
         fail($sformatf("live snapshot %0d overwritten", c));
       end
-      if (u_store.u_state_ram.mem[c] !== state_before[c]) begin
+      if (u_checkpoint_store.u_state_ram.mem[c] !== state_before[c]) begin
         fail($sformatf("allocation state of live checkpoint %0d overwritten", c));
       end
     end
-    if (u_store.u_snap_ram.mem[order[FREED]] === snap_before[order[FREED]]) begin
+    if (u_checkpoint_store.u_snap_ram.mem[order[FREED]] === snap_before[order[FREED]]) begin
       fail($sformatf("snapshot %0d not written for the new branch group", order[FREED]));
     end
     $display("checkpoint case: %0d checkpoints held, %0d freed at cycle %0d and granted again",
@@ -389,7 +324,7 @@ module tb_thread_select_ckpt;
                      u_ckpt_if.alloc_state[0], u_ckpt_if.alloc_state_id[0], expected, ckpt_id));
     end
     repeat (2) step();
-    if (u_store.u_state_ram.mem[ckpt_id] !== expected) begin
+    if (u_checkpoint_store.u_state_ram.mem[ckpt_id] !== expected) begin
       fail($sformatf("stored state of checkpoint %0d differs from the RN1 state", ckpt_id));
     end
   endtask
