@@ -85,21 +85,15 @@ module kv_ctrl_apb
   // verilator lint_on UNUSEDSIGNAL
   assign pwdata_ignored = pwdata[APB_DATA_W-1:CAP_REG_W];
 
+  // READ MUX
   always_comb begin
-    reg_hit = 1'b1;
-    reg_writable = 1'b0;
+    reg_hit   = 1'b1;
     reg_rdata = '0;
     unique case (paddr)
       ADDR_ID: reg_rdata = ID_VALUE;
       ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
-      ADDR_MODE: begin
-        reg_writable = 1'b1;
-        reg_rdata[MODE_W-1:0] = regs_at_access.mode;
-      end
-      ADDR_POLICY: begin
-        reg_writable = 1'b1;
-        reg_rdata[POLICY_W-1:0] = regs_at_access.policy;
-      end
+      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
+      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
       ADDR_STATUS: begin
         reg_rdata[STATUS_BUSY] = busy_at_access;
         reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_at_access;
@@ -107,38 +101,30 @@ module kv_ctrl_apb
             STATUS_ACTIVE_W'(mode_active(mode_in_force_at_access));
         reg_rdata[STATUS_IDLE] = cfg.idle;
       end
-      ADDR_COUNTER_CTRL: reg_writable = 1'b1;
-      ADDR_CAP_INT_REG: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = regs_at_access.cap_int_reg;
-      end
-      ADDR_CAP_FP_REG: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_REG_W-1:0] = regs_at_access.cap_fp_reg;
-      end
-      ADDR_CAP_IQ_A: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_a;
-      end
-      ADDR_CAP_IQ_B: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_b;
-      end
-      ADDR_CAP_IQ_MEM: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_mem;
-      end
-      ADDR_CAP_IQ_FP: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_IQ_W-1:0] = regs_at_access.cap_iq_fp;
-      end
-      ADDR_CAP_CKPT: begin
-        reg_writable = 1'b1;
-        reg_rdata[CAP_CKPT_W-1:0] = regs_at_access.cap_ckpt;
-      end
+      ADDR_COUNTER_CTRL: reg_rdata = '0;
+      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
+      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
+      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
+      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
+      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
+      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
+      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
       default: reg_hit = 1'b0;
     endcase
   end
+
+  assign reg_writable = paddr inside {
+    ADDR_MODE,
+    ADDR_POLICY,
+    ADDR_COUNTER_CTRL,
+    ADDR_CAP_INT_REG,
+    ADDR_CAP_FP_REG,
+    ADDR_CAP_IQ_A,
+    ADDR_CAP_IQ_B,
+    ADDR_CAP_IQ_MEM,
+    ADDR_CAP_IQ_FP,
+    ADDR_CAP_CKPT
+  };
 
   // The counters read zero in reset and while a clear is applied, because
   // they hold those values in the access cycle.
