@@ -567,14 +567,19 @@ module tb_ctrl_apb;
     pwdata = $urandom;
   endtask
 
-  task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
-                          output data_t rdata, output logic err);
+  // The setup phase ends at the falling edge, where the access phase begins.
+  task automatic apb_setup(input logic write, input addr_t addr);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
-    pwdata = write ? wdata : $urandom;
     @(negedge clk);
+  endtask
+
+  task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
+                          output data_t rdata, output logic err);
+    pwdata = write ? wdata : $urandom;
+    apb_setup(write, addr);
     penable = 1'b1;
     @(posedge clk);
     while (!pready) begin
@@ -682,10 +687,7 @@ module tb_ctrl_apb;
     rst_n = 1'b0;
     apb_idle_bus();
     wait_cycles(2);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 12'h000;
-    @(negedge clk);
+    apb_setup(1'b0, 12'h000);
     rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
@@ -869,11 +871,8 @@ module tb_ctrl_apb;
     apb_write(12'h00C, 32'(POLICY_ICOUNT), 1'b0);
 
     // Reset during the access phase, master gives up in reset
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h00C;
     pwdata = 32'(POLICY_ICOUNT_GATE);
-    @(negedge clk);
+    apb_setup(1'b1, 12'h00C);
     penable = 1'b1;
     rst_n   = 1'b0;
     wait_cycles(2);
@@ -884,11 +883,8 @@ module tb_ctrl_apb;
     check(data == 32'(POLICY_RR), "write completed in reset");
 
     // Master holds the access phase through reset, so it completes after it
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h020;
     pwdata = 32'h55;
-    @(negedge clk);
+    apb_setup(1'b1, 12'h020);
     penable = 1'b1;
     rst_n   = 1'b0;
     wait_cycles(3);
@@ -907,22 +903,13 @@ module tb_ctrl_apb;
     data_t data;
     $assertoff;
     apb_write(12'h00C, 32'(POLICY_RR), 1'b0);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h00C;
     pwdata = 32'(POLICY_ICOUNT);
-    @(negedge clk);
+    apb_setup(1'b1, 12'h00C);
     apb_idle_bus();
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h014;
     pwdata = 32'h1;
-    @(negedge clk);
+    apb_setup(1'b1, 12'h014);
     apb_idle_bus();
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 12'h100;
-    @(negedge clk);
+    apb_setup(1'b0, 12'h100);
     apb_idle_bus();
     wait_cycles(2);
     $asserton;
@@ -940,9 +927,7 @@ module tb_ctrl_apb;
     rst_n = 1'b0;
     apb_idle_bus();
     wait_cycles(1);
-    psel  = 1'b1;
-    paddr = 12'h010;
-    @(negedge clk);
+    apb_setup(1'b0, 12'h010);
     rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
