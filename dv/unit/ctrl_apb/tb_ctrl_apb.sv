@@ -681,19 +681,27 @@ module tb_ctrl_apb;
     rst_n = 1'b1;
   endtask
 
-  task automatic seq_first_access();
-    data_t data;
-    // Setup phase in the last reset cycle, access phase in the first cycle after.
+  // Setup phase in the last reset cycle, access phase in the first cycle after.
+  task automatic read_across_reset(input int unsigned count, input addr_t addr,
+                                   output data_t rdata, output logic completed);
     rst_n = 1'b0;
     apb_idle_bus();
-    wait_cycles(2);
-    apb_setup(1'b0, 12'h000);
+    wait_cycles(count);
+    apb_setup(1'b0, addr);
     rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
-    check(pready && !pslverr && prdata == 32'h4B56_0100, "ID read in first cycle after reset");
+    rdata = prdata;
+    completed = pready && !pslverr;
     @(negedge clk);
     apb_idle_bus();
+  endtask
+
+  task automatic seq_first_access();
+    data_t data;
+    logic  completed;
+    read_across_reset(2, 12'h000, data, completed);
+    check(completed && data == 32'h4B56_0100, "ID read in first cycle after reset");
     apb_read(12'h004, data, 1'b0);
   endtask
 
@@ -920,20 +928,13 @@ module tb_ctrl_apb;
 
   task automatic seq_reset_in_drain();
     data_t data;
+    logic  completed;
     idle_level = 1'b0;
     apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
     wait_cycles(12);
     check(cfg_if.drain, "no drain repartitions_before reset");
-    rst_n = 1'b0;
-    apb_idle_bus();
-    wait_cycles(1);
-    apb_setup(1'b0, 12'h010);
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    @(posedge clk);
-    check(pready && !pslverr && prdata[2:0] == 3'b000, "STATUS after reset in drain");
-    @(negedge clk);
-    apb_idle_bus();
+    read_across_reset(1, 12'h010, data, completed);
+    check(completed && data[2:0] == 3'b000, "STATUS after reset in drain");
     idle_level = 1'b1;
     apb_read(12'h008, data, 1'b0);
     check(data == 32'(MODE_SMT1), "MODE after reset in drain");
