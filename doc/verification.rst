@@ -521,6 +521,15 @@ the end of which its register wraps, so that the read returns the wrapped
 sum of the register and the events it still holds. The cycle count is taken through
 the wrap of its low half, and CYCLES_HI must show the carry.
 
+``ctrl_apb`` ends with reads set up in a reset of one cycle. In that
+cycle the registers still hold written values, two threads are in force
+and a drain is waiting, and each read must return the reset values. We
+checked that this sequence fails when the reset override of the MODE and
+cap registers, of STATUS.busy or of the STATUS mode in force is removed
+from ``kv_ctrl_apb``, each on its own. The earlier sequences pass without
+any of them, because their reads across reset are set up in the last of
+several reset cycles.
+
 Mode and policy sweep
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -940,6 +940,45 @@ module tb_ctrl_apb;
     check(data == 32'(MODE_SMT1), "MODE after reset in drain");
   endtask
 
+  // A reset of one cycle with a read set up in it. The registers still hold
+  // written values in that cycle, two threads are in force and a drain is
+  // waiting, but the read must return the reset values.
+  task automatic seq_read_in_one_reset_cycle();
+    data_t data;
+    logic  completed;
+    addr_t targets[$];
+    targets = '{
+        12'h008,
+        12'h00C,
+        12'h010,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h038,
+        12'h100,
+        12'h108
+    };
+    events_on = 1'b1;
+    foreach (targets[i]) begin
+      foreach (writable[w]) begin
+        if (writable[w] inside {12'h008, 12'h014}) continue;
+        apb_write(writable[w], (writable[w] == 12'h00C) ? 32'(POLICY_ICOUNT) : 32'h5, 1'b0);
+      end
+      apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
+      wait_drain_done();
+      idle_level = 1'b0;
+      apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
+      wait_cycles(2);
+      read_across_reset(0, targets[i], data, completed);
+      check(completed, $sformatf("read %h across a one-cycle reset did not complete", targets[i]));
+      idle_level = 1'b1;
+    end
+    events_on = 1'b0;
+  endtask
+
   task automatic seq_random();
     data_t data;
     logic  err;
@@ -1245,6 +1284,7 @@ module tb_ctrl_apb;
     seq_abandoned_setup();
     seq_reset_in_drain();
     seq_random();
+    seq_read_in_one_reset_cycle();
     check(m_repartitions > 4, "too few mode changes");
     wait_cycles(4);
     if (errors != 0) begin
