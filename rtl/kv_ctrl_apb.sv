@@ -231,31 +231,25 @@ module kv_ctrl_apb
   // CONFIGURATION OUT
   // A cap wider than its consumer saturates rather than wrapping to a small
   // limit.
-  function automatic logic [PCOUNT_W-1:0] cap_reg_out(input logic [CAP_REG_W-1:0] value);
-    if (CAP_REG_W > PCOUNT_W && (value >> PCOUNT_W) != '0) begin
-      return '1;
+  function automatic logic [CAP_REG_W-1:0] cap_out(input logic [CAP_REG_W-1:0] value,
+                                                   input int unsigned width);
+    if ((value >> width) != '0) begin
+      return (CAP_REG_W'(1) << width) - CAP_REG_W'(1);
     end
-    return PCOUNT_W'(value);
-  endfunction
-
-  function automatic logic [CKPT_COUNT_W-1:0] cap_ckpt_out(input logic [CAP_CKPT_W-1:0] value);
-    if (CAP_CKPT_W > CKPT_COUNT_W && (value >> CKPT_COUNT_W) != '0) begin
-      return '1;
-    end
-    return CKPT_COUNT_W'(value);
+    return value;
   endfunction
 
   assign cfg.mode = mode_in_force;
   assign cfg.part = part;
   assign cfg.active = active;
   assign cfg.policy = regs.policy;
-  assign cfg.cap_int_reg = cap_reg_out(regs.cap_int_reg);
-  assign cfg.cap_fp_reg = cap_reg_out(regs.cap_fp_reg);
+  assign cfg.cap_int_reg = PCOUNT_W'(cap_out(regs.cap_int_reg, PCOUNT_W));
+  assign cfg.cap_fp_reg = PCOUNT_W'(cap_out(regs.cap_fp_reg, PCOUNT_W));
   assign cfg.cap_iq[IQ_A] = regs.cap_iq_a;
   assign cfg.cap_iq[IQ_B] = regs.cap_iq_b;
   assign cfg.cap_iq[IQ_MEM] = regs.cap_iq_mem;
   assign cfg.cap_iq[IQ_FP] = regs.cap_iq_fp;
-  assign cfg.cap_ckpt = cap_ckpt_out(regs.cap_ckpt);
+  assign cfg.cap_ckpt = CKPT_COUNT_W'(cap_out(CAP_REG_W'(regs.cap_ckpt), CKPT_COUNT_W));
   assign cfg.drain = drain_state != DRAIN_IDLE;
   assign cfg.repartition = drain_state == DRAIN_SWITCH;
   assign perf.clear = counter_clear;
