@@ -264,6 +264,11 @@ Test gaps
   0xFFFFFFFE and lets the low half wrap by counting. Whether the second
   carry comes only from the force is not known, because the testbench does
   not read the counter logic.
+- A read decoded in a reset of one cycle, while the registers still hold
+  written values and a drain is waiting, is checked only by the last
+  sequence of the ``ctrl_apb`` unit test. The top-level testbench holds
+  every reset for three cycles, so its reads across reset are decoded
+  after the registers have taken their reset values.
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.
