@@ -471,7 +471,11 @@ unit testbench in ``dv/unit``. Rows ending in ``_pnr_cfg`` build the unit
 with ``KV_CFG_PNR`` and rows ending in ``_formal_cfg`` with
 ``KV_CFG_FORMAL``. The testbenches of register read and the flush
 controller decide kills with ``tb_kill_pkg`` and the scheduler testbenches
-with ``tb_sched_pkg``, so none of them follows ``kv_pkg``.
+with ``tb_sched_pkg``, so none of them follows ``kv_pkg``. The thread
+select, checkpoint store and free list testbenches take their clock,
+watchdog, interface instances and unit instances from
+``dv/unit/common/tb_rename_path_units.svh``, and each picks its units with
+a define before the include.
 
 ``ctrl_apb_wrap`` loads every counter of the register block a few events
 short of 2^32 with ``force`` and ``release`` after reset, and runs random
@@ -480,6 +484,15 @@ cycle in the cycle at the end of which its register wraps, so that the read
 returns the wrapped sum of the register and the events it still holds. The
 cycle count is taken through the wrap of its low half, and CYCLES_HI must
 show the carry.
+
+``ctrl_apb`` ends with reads set up in a reset of one cycle. In that cycle
+the registers still hold written values, two threads are in force and a
+drain is waiting, and each read must return the reset values. This
+sequence fails when the reset override of the MODE and cap registers, of
+STATUS.busy or of the STATUS mode in force is removed from
+``kv_ctrl_apb``, each on its own. The earlier sequences pass without any
+of them, because their reads across reset are set up in the last of
+several reset cycles.
 
 Running the tests
 ~~~~~~~~~~~~~~~~~

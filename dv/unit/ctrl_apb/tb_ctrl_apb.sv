@@ -567,14 +567,19 @@ module tb_ctrl_apb;
     pwdata = $urandom;
   endtask
 
-  task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
-                          output data_t rdata, output logic err);
+  // The setup phase ends at the falling edge, where the access phase begins.
+  task automatic apb_setup(input logic write, input addr_t addr);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
-    pwdata = write ? wdata : $urandom;
     @(negedge clk);
+  endtask
+
+  task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
+                          output data_t rdata, output logic err);
+    pwdata = write ? wdata : $urandom;
+    apb_setup(write, addr);
     penable = 1'b1;
     @(posedge clk);
     while (!pready) begin
@@ -676,22 +681,27 @@ module tb_ctrl_apb;
     rst_n = 1'b1;
   endtask
 
-  task automatic seq_first_access();
-    data_t data;
-    // Setup phase in the last reset cycle, access phase in the first cycle after.
+  // Setup phase in the last reset cycle, access phase in the first cycle after.
+  task automatic read_across_reset(input int unsigned count, input addr_t addr,
+                                   output data_t rdata, output logic completed);
     rst_n = 1'b0;
     apb_idle_bus();
-    wait_cycles(2);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 12'h000;
-    @(negedge clk);
+    wait_cycles(count);
+    apb_setup(1'b0, addr);
     rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
-    check(pready && !pslverr && prdata == 32'h4B56_0100, "ID read in first cycle after reset");
+    rdata = prdata;
+    completed = pready && !pslverr;
     @(negedge clk);
     apb_idle_bus();
+  endtask
+
+  task automatic seq_first_access();
+    data_t data;
+    logic  completed;
+    read_across_reset(2, 12'h000, data, completed);
+    check(completed && data == 32'h4B56_0100, "ID read in first cycle after reset");
     apb_read(12'h004, data, 1'b0);
   endtask
 
@@ -869,11 +879,8 @@ module tb_ctrl_apb;
     apb_write(12'h00C, 32'(POLICY_ICOUNT), 1'b0);
 
     // Reset during the access phase, master gives up in reset
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h00C;
     pwdata = 32'(POLICY_ICOUNT_GATE);
-    @(negedge clk);
+    apb_setup(1'b1, 12'h00C);
     penable = 1'b1;
     rst_n   = 1'b0;
     wait_cycles(2);
@@ -884,11 +891,8 @@ module tb_ctrl_apb;
     check(data == 32'(POLICY_RR), "write completed in reset");
 
     // Master holds the access phase through reset, so it completes after it
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h020;
     pwdata = 32'h55;
-    @(negedge clk);
+    apb_setup(1'b1, 12'h020);
     penable = 1'b1;
     rst_n   = 1'b0;
     wait_cycles(3);
@@ -907,22 +911,13 @@ module tb_ctrl_apb;
     data_t data;
     $assertoff;
     apb_write(12'h00C, 32'(POLICY_RR), 1'b0);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h00C;
     pwdata = 32'(POLICY_ICOUNT);
-    @(negedge clk);
+    apb_setup(1'b1, 12'h00C);
     apb_idle_bus();
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 12'h014;
     pwdata = 32'h1;
-    @(negedge clk);
+    apb_setup(1'b1, 12'h014);
     apb_idle_bus();
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 12'h100;
-    @(negedge clk);
+    apb_setup(1'b0, 12'h100);
     apb_idle_bus();
     wait_cycles(2);
     $asserton;
@@ -933,25 +928,55 @@ module tb_ctrl_apb;
 
   task automatic seq_reset_in_drain();
     data_t data;
+    logic  completed;
     idle_level = 1'b0;
     apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
     wait_cycles(12);
     check(cfg_if.drain, "no drain repartitions_before reset");
-    rst_n = 1'b0;
-    apb_idle_bus();
-    wait_cycles(1);
-    psel  = 1'b1;
-    paddr = 12'h010;
-    @(negedge clk);
-    rst_n   = 1'b1;
-    penable = 1'b1;
-    @(posedge clk);
-    check(pready && !pslverr && prdata[2:0] == 3'b000, "STATUS after reset in drain");
-    @(negedge clk);
-    apb_idle_bus();
+    read_across_reset(1, 12'h010, data, completed);
+    check(completed && data[2:0] == 3'b000, "STATUS after reset in drain");
     idle_level = 1'b1;
     apb_read(12'h008, data, 1'b0);
     check(data == 32'(MODE_SMT1), "MODE after reset in drain");
+  endtask
+
+  // A reset of one cycle with a read set up in it. The registers still hold
+  // written values in that cycle, two threads are in force and a drain is
+  // waiting, but the read must return the reset values.
+  task automatic seq_read_in_one_reset_cycle();
+    data_t data;
+    logic  completed;
+    addr_t targets[$];
+    targets = '{
+        12'h008,
+        12'h00C,
+        12'h010,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h038,
+        12'h100,
+        12'h108
+    };
+    events_on = 1'b1;
+    foreach (targets[i]) begin
+      foreach (writable[w]) begin
+        if (writable[w] inside {12'h008, 12'h014}) continue;
+        apb_write(writable[w], (writable[w] == 12'h00C) ? 32'(POLICY_ICOUNT) : 32'h5, 1'b0);
+      end
+      apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
+      wait_drain_done();
+      idle_level = 1'b0;
+      apb_write(12'h008, 32'(MODE_SMT2), 1'b0);
+      wait_cycles(2);
+      read_across_reset(0, targets[i], data, completed);
+      check(completed, $sformatf("read %h across a one-cycle reset did not complete", targets[i]));
+      idle_level = 1'b1;
+    end
+    events_on = 1'b0;
   endtask
 
   task automatic seq_random();
@@ -1259,6 +1284,7 @@ module tb_ctrl_apb;
     seq_abandoned_setup();
     seq_reset_in_drain();
     seq_random();
+    seq_read_in_one_reset_cycle();
     check(m_repartitions > 4, "too few mode changes");
     wait_cycles(4);
     if (errors != 0) begin
