@@ -77,6 +77,7 @@ package rob_model_pkg;
     int cov_head_exc;
     int cov_head_refetch;
     int cov_head_irq;
+    int cov_irq_pending;  // interrupt held by an exception in the event flops
     int cov_mispredict_done_behind;
 
     function new();
@@ -95,6 +96,7 @@ package rob_model_pkg;
       cov_head_exc = 0;
       cov_head_refetch = 0;
       cov_head_irq = 0;
+      cov_irq_pending = 0;
       cov_mispredict_done_behind = 0;
     endfunction
 
@@ -246,6 +248,8 @@ package rob_model_pkg;
           out.head_exc[t] = h.done && h.fault && !h.viol;
           out.head_irq[t] = in.irq[t] && in.active[t] && !out.head_exc[t] && !out.head_refetch[t]
                             && !h.pending;
+          if (in.irq[t] && in.active[t] && !out.head_exc[t] && !out.head_refetch[t] && h.pending)
+            cov_irq_pending++;
           if (out.head_exc[t]) begin
             out.head_cause[t] = h.cause;
             out.head_tval[t]  = h.tval;

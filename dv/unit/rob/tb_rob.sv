@@ -901,6 +901,20 @@ module tb_rob;
     expect_seen("six commits in one cycle", model.cov_six);
   endtask
 
+  // Interrupts raised often while exceptions are reported, so that an
+  // interrupt meets a head whose exception is still in the event flops.
+  task automatic test_irq_pending();
+    quiet();
+    change_mode(wide_mode());
+    busy();
+    exc_rate = 30;
+    irq_rate = 300;
+    run(4000);
+    settle();
+    expect_seen("interrupt held by a reported exception", model.cov_irq_pending);
+    expect_seen("head interrupt", model.cov_head_irq);
+  endtask
+
   // MAIN
   initial begin
     model = new();
@@ -924,6 +938,7 @@ module tb_rob;
       "rob_dr3": test_dr3();
       "rob_modes": test_modes();
       "rob_random": test_random();
+      "rob_irq_pending": test_irq_pending();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
