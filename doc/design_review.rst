@@ -318,3 +318,62 @@ sign-off.
      - ``make synth`` and ``make pnr-synth`` (flat synthesis of both
        builds with the wire estimate), and the wire allowance of the cycle
        budget
+
+Review of the second timing pass RTL
+------------------------------------
+
+The RTL and the documents of the second timing pass were read once more
+against the rules above. These findings do not change the plan. They were
+fixed in the RTL and the unit constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - The shared queue core derives the same-cycle wakeup from each
+       entry's class, so synthesis keeps a path from the FP queue's pick
+       through its tag mux into the ready bits of the integer and memory
+       queues, although no FP-queue micro-op has a one-cycle result. All
+       three watched wakeup-select paths started at the FP queue's divider
+       busy flop.
+     - timing
+     - The same-cycle wakeup from the pick is a core parameter, set for the
+       two integer queues only. The FP and memory queues wake from flops.
+       The core checker asserts that no entry of a queue without it holds
+       a one-cycle result (``a_no_one_cycle_offset``).
+     - ``make synth`` watched paths ``select_int``, ``select_int_cross``
+       and ``fp_wake``; the assertion in ``tb_fpmix``, ``tb_random_fp``
+       and the FP queue unit tests
+   * - RR-2
+     - A thread's slots of a group hold consecutive reorder buffer ids and
+       there are more banks than slots, yet every payload bank had six
+       write ports and every row a six-way write select. The reorder
+       buffer was the unit whose layout stopped in clock tree synthesis.
+     - area, timing
+     - Each payload and store id bank has one write port per thread of the
+       group, with the slot picked once per bank ahead of the array. The
+       reorder buffer checker asserts that no bank port takes two slots in
+       a cycle (``a_bank_write_once``).
+     - ``rob_random`` and every top-level test; the unit table of
+       ``make pnr``
+   * - RR-3
+     - The commit register passed some head events and dropped
+       ``head_rob``, so its output interface showed a partial head.
+     - latent
+     - Every head event field passes through the commit register.
+     - ``make lint``, every top-level test
+   * - RR-4
+     - The unit constraints applied the 100 ps setup uncertainty to hold
+       inside each unit, and hold repair roughly doubled most units (the
+       checkpoint store from 30,709 to 69,304 cells).
+     - area
+     - Checks inside a unit have a hold uncertainty of 30 ps, with its
+       reason in ``syn/kv_unit.sdc``. Setup keeps 100 ps, and the minimum
+       port delays between units keep their hold share.
+     - ``make pnr`` (unit table)

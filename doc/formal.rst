@@ -278,8 +278,11 @@ A task of depth 7 therefore checks the state that a full flush leaves after
 a wrap, the cycle in which the first commit release arrives together with
 the full flush that meets it, and the cycle of a restore on wrapped ids.
 It does not check the state that the restore leaves (cycle 7). For the
-second invariant and the release assertions that is ``names_narrow`` in
-CI, which passes. For the first invariant it is ``classes_narrow_deep``,
+second invariant and the release assertions that is
+``names_narrow_quiet`` in CI, which keeps the group of cycle 1 free of
+registers (``KV_FORMAL_QUIET_FIRST``) so that its depth of 8 reaches the
+state after a releasing restore, as ``names_narrow`` did before the first
+cycle took registers. It passes. For the first invariant it is ``classes_narrow_deep``,
 which runs apart from CI as ``make formal-deep`` because of its run time,
 and which passes. The CI task ``classes_narrow`` stops at depth 6, in the
 cycle of the first commit and full flush. The state after a commit release
@@ -324,6 +327,13 @@ than with the hold (see First cycle after reset).
      - 6
      - pass
      - 6 min 3 s
+   * - ``names_narrow_quiet``
+     - ``make formal``
+     - up to 2 slots, none with registers in cycle 1
+     - ``a_name_*``, ``a_release_*``
+     - 8
+     - pass
+     - 10 min 8 s
    * - ``classes_narrow_deep``
      - ``make formal-deep``
      - up to 2 slots
@@ -356,6 +366,11 @@ run with the hold took 23 minutes at a load average of 65 to 94. The
 invariant. ``make formal-deep`` ran on the same commit after those tasks,
 beside the ``names_narrow`` trial of First cycle after reset, at a load
 average of 66 to 95, and passed. Its cycle 6 took 23 min 34 s.
+
+``names_narrow_quiet`` ran alone with ``make formal
+FORMAL_TASKS=names_narrow_quiet FORMAL_JOBS=1`` on commit 650417a,
+before the checkpoint store's table write moved to RN1, and
+passed in 10 min 8 s.
 
 After the checkpoint store moved its table write to RN1, ``make formal
 FORMAL_TASKS="classes names" FORMAL_JOBS=2`` passed both tasks on commit

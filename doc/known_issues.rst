@@ -22,9 +22,10 @@ Checks not in CI
    * - induction proof of the register invariants
        (``make formal-induction``)
      - Outside CI because its step has not closed (see Formal).
-   * - depth-8 bounded proof of the first register invariant with
+   * - depth-7 bounded proof of the first register invariant with
        two-slot groups (``make formal-deep``)
-     - Outside CI for its run time. It has not passed (see Formal).
+     - Outside CI for its run time (29 minutes in its one run). It passed
+       (see Formal).
    * - Murphi models (``make model``)
      - Outside CI by design.
 

@@ -94,7 +94,7 @@ The CI runs `make ci`, which is
 | `make test MODE=smt4 POLICY=icount SEED=11` | unit and top-level regression on the simulator, closing with `N passed, N failed` |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | bounded proofs of the register invariants at two threads, eight architectural and 24 physical registers |
-| `make formal-deep` | a deeper bounded proof of the first invariant with two-slot groups, which has not passed yet (outside CI) |
+| `make formal-deep` | a deeper bounded proof of the first invariant with two-slot groups (outside CI) |
 | `make formal-induction` | the induction proof of the same invariants, which has not closed yet (outside CI) |
 | `make mutants` | the thirty one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make spike PROG=sw/qsort.elf THREADS=4` | runs a program per thread through the engine and compares each thread's commit log with the reference simulator |
