@@ -113,7 +113,7 @@ UNIT           ?= u_flush_ctrl
 ROUTED_DIR     := $(UNITS_DIR)/routed
 ROUTED_NETLIST := $(ROUTED_DIR)/$(IMPL_TOP).v
 
-.PHONY: pnr pnr-synth-units pnr-layout-units pnr-layout-unit pnr-equivalence-routed pnr-report
+.PHONY: pnr pnr-synth-units pnr-layout-units pnr-layout-unit pnr-budget pnr-equivalence-routed pnr-report
 .PHONY: pnr-equivalence-units pnr-equivalence-units-check
 .PRECIOUS: $(UNITS_DIR)/check/%/synth/$(IMPL_TOP).v
 
@@ -137,7 +137,10 @@ endef
 # any miss, missing figure or unproved unit. A failed step does not stop the
 # others, so that the table shows every unit.
 pnr:
-	$(UNITS_SYNTH_STEPS)
+	@if [ -s $(UNITS_NETLIST) ] && diff -rq rtl $(UNITS_DIR)/rtl > /dev/null \
+	  && [ $(UNITS_NETLIST) -nt $(IMPL_SDC) ] && [ $(UNITS_NETLIST) -nt $(CURDIR)/tools/synth.tcl ]; then \
+	  echo "pnr: the synthesis in $(UNITS_DIR) is of the present rtl/, constraints and script, and is kept"; \
+	else $(MAKE) --no-print-directory pnr-synth-units; fi
 	-$(MAKE) --no-print-directory pnr-layout-units
 	-$(MAKE) --no-print-directory pnr-equivalence-routed
 	$(MAKE) --no-print-directory pnr-report
@@ -155,6 +158,23 @@ pnr-layout-units:
 	[ $$first -eq 0 ] && [ $$second -eq 0 ]
 
 pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
+
+# Arrival and required times at every unit port of the synthesis, timed
+# with the engine's constraints, and grouped by driving port and loading
+# unit. The budget table of syn/kv_unit.sdc is taken from budget.txt.
+BUDGET_DIR      := $(UNITS_DIR)/budget
+BUDGET_CROSSING ?= 300
+
+pnr-budget:
+	test -s $(UNITS_NETLIST)
+	rm -rf $(BUDGET_DIR) && mkdir -p $(BUDGET_DIR)
+	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit all --output $(BUDGET_DIR)/ports > /dev/null
+	BUDGET_LIBS="$(ASAP7_SLOW_LIBS)" BUDGET_NETLIST=$(UNITS_NETLIST) BUDGET_SDC=$(IMPL_SDC) BUDGET_CROSSING=$(BUDGET_CROSSING) \
+	  BUDGET_OUTPUT=$(BUDGET_DIR)/pins.txt $(ROUTER_EXE) -no_init -threads $(IMPL_THREADS) -exit $(CURDIR)/syn/budget.tcl \
+	  > $(BUDGET_DIR)/sta.log 2>&1 || { tail -20 $(BUDGET_DIR)/sta.log; exit 1; }
+	test -s $(BUDGET_DIR)/pins.txt
+	$(UNIT_NETLIST) budget --pins $(BUDGET_DIR)/pins.txt --ports $(BUDGET_DIR)/ports --crossing $(BUDGET_CROSSING) \
+	  --sdc $(CURDIR)/syn/kv_unit.sdc > $(BUDGET_DIR)/budget.txt || { grep -A3 '^budget:' $(BUDGET_DIR)/budget.txt; exit 1; }
 
 # The flow runs under a memory cap, and its figures are copied out only if
 # it came to its end. Whether they pass is for the report. The flow gets no

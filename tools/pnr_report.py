@@ -2,6 +2,7 @@
 """Table of the unit layouts and their proofs, failing on any miss or missing figure."""
 
 import argparse
+import math
 import pathlib
 import sys
 
@@ -70,11 +71,16 @@ def main():
         for kind in ("setup", "hold"):
             for corner in ("WC", "BC"):
                 slack = figures.get(f"{kind}_wns_ps {corner}")
+                if slack is None:
+                    continue
                 try:
-                    if float(slack) < 0:
-                        misses.append(f"{instance}: {kind} slack {slack} ps at {corner}")
-                except (TypeError, ValueError):
-                    pass
+                    number = float(slack)
+                except ValueError:
+                    number = math.nan
+                if not math.isfinite(number):
+                    misses.append(f"{instance}: {kind} slack at {corner} is {slack}, not a figure")
+                elif number < 0:
+                    misses.append(f"{instance}: {kind} slack {slack} ps at {corner}")
         if value("drc_markers") != "0":
             misses.append(f"{instance}: {value('drc_markers')} DRC markers")
         if value("nets") != value("routed_nets") or value("nets") == "-":

@@ -2,6 +2,7 @@
 """Units of the engine top, and the netlist slices and result table of the unit proofs."""
 
 import argparse
+import fnmatch
 import json
 import pathlib
 import re
@@ -196,7 +197,7 @@ def command_ports(args):
                 direction = headers[module].get(plain(pin), ("input", None))[0]
                 for bit in expression_bits(expression, declared):
                     table = drivers if direction == "output" else loads
-                    table.setdefault(bit, []).append(("unit", instance))
+                    table.setdefault(bit, []).append(("unit", (instance, plain(pin))))
         else:
             cells[instance] = pins
             outputs = [bit for pin, expression in pins if plain(pin) in CELL_OUTPUTS
@@ -208,11 +209,7 @@ def command_ports(args):
             for bit in inputs:
                 loads.setdefault(bit, []).append(("cells", outputs))
 
-    if args.unit not in units:
-        fail(f"{args.unit} is not kept as a module in {args.netlist}")
-    module, pins = units[args.unit]
-
-    def ends(bit, table, seen):
+    def ends(bit, table, unit, seen):
         if bit in seen:
             return set()
         seen.add(bit)
@@ -221,27 +218,243 @@ def command_ports(args):
             if kind == "engine":
                 found.add(f"engine:{item}")
             elif kind == "unit":
-                if item != args.unit:
-                    found.add(f"unit:{item}")
+                if item[0] != unit:
+                    found.add(f"unit:{item[0]}:{item[1]}")
             elif kind == "net":
-                found |= ends(item, table, seen)
+                found |= ends(item, table, unit, seen)
             else:
                 for other in item:
-                    found |= ends(other, table, seen)
+                    found |= ends(other, table, unit, seen)
         return found
 
-    connected = {plain(pin): expression for pin, expression in pins}
-    rows = []
-    for port, (direction, _) in headers[module].items():
-        if direction not in ("input", "output"):
-            continue
-        peers = set()
-        for bit in expression_bits(connected.get(port, ""), declared):
-            peers |= ends(bit, drivers if direction == "input" else loads, set())
-        rows.append(" ".join([f"{{{port}}}", direction] + sorted(peers)))
-    with open(args.output, "w") as output:
-        output.write("\n".join(rows) + "\n")
+    def table_of(unit):
+        module, pins = units[unit]
+        connected = {plain(pin): expression for pin, expression in pins}
+        rows = []
+        for port, (direction, _) in headers[module].items():
+            if direction not in ("input", "output"):
+                continue
+            peers = set()
+            for bit in expression_bits(connected.get(port, ""), declared):
+                peers |= ends(bit, drivers if direction == "input" else loads, unit, set())
+            rows.append(" ".join([f"{{{port}}}", direction] + sorted(peers)))
+        return module, "\n".join(rows) + "\n"
+
+    # With --unit all the output is a folder with one table per unit instance.
+    if args.unit == "all":
+        folder = pathlib.Path(args.output)
+        folder.mkdir(parents=True, exist_ok=True)
+        for unit in sorted(units):
+            module, text = table_of(unit)
+            (folder / f"{unit}.txt").write_text(text)
+            print(f"{unit} {module}")
+        return
+    if args.unit not in units:
+        fail(f"{args.unit} is not kept as a module in {args.netlist}")
+    module, text = table_of(args.unit)
+    pathlib.Path(args.output).write_text(text)
     print(module)
+
+
+def command_budget(args):
+    """Settle time of every path between units, by driving port and loading unit."""
+    arrival = {}
+    required = {}
+    for line in pathlib.Path(args.pins).read_text().splitlines():
+        words = line.split()
+        if len(words) != 7 or words[0] != "pin":
+            continue
+        instance, name, direction, latest, needed = words[1:6]
+        port = (instance, re.sub(r"\[\d+\]$", "", name))
+        if latest != "-":
+            arrival[port] = max(arrival.get(port, float("-inf")), float(latest))
+        if needed != "-":
+            required[port] = min(required.get(port, float("inf")), float(needed))
+
+    pairs = {}
+    for table in sorted(pathlib.Path(args.ports).glob("u_*.txt")):
+        load = table.stem
+        for line in table.read_text().splitlines():
+            words = line.split()
+            if len(words) < 2 or words[1] != "input":
+                continue
+            port = words[0].strip("{}")
+            for peer in words[2:]:
+                kind, _, rest = peer.partition(":")
+                if kind != "unit":
+                    continue
+                driver, _, driver_port = rest.partition(":")
+                key = (driver, driver_port, load)
+                entry = pairs.setdefault(key, [float("-inf"), float("inf"), []])
+                entry[0] = max(entry[0], arrival.get((driver, driver_port), float("-inf")))
+                entry[1] = min(entry[1], required.get((load, port), float("inf")))
+                entry[2].append(port)
+
+    print("PAIRS")
+    print("driver driver_port load arrival_ps required_ps slack_ps load_ports")
+    for (driver, driver_port, load), (latest, needed, ports) in sorted(pairs.items()):
+        shown = [f"{value:.1f}" if abs(value) != float("inf") else "-" for value in (latest, needed, needed - latest)]
+        print(" ".join([driver, driver_port, load] + shown + [",".join(sorted(ports))]))
+
+    # Proposed shares. The times hold the wire allowance and a floor for
+    # every unit boundary behind them (make pnr-budget). Each worst path
+    # through a unit output is a chain of units, and the cycle left on it
+    # after its fixed input delay and its wire allowances is split among its
+    # units in proportion to their synthesized delay plus the floor. Chains
+    # are placed tightest first, each keeping the boundaries that a tighter
+    # one placed. Then each boundary in turn moves to where the units on
+    # either side of it, over every chain that crosses it, keep the largest
+    # common fraction of their weight. A driving unit never gains more than
+    # the margin over its own settle time, so that a path from an early
+    # input through a unit to a late output keeps its time.
+    paths = read_paths(args.pins)
+    floor = args.crossing - args.wire
+    chains = []
+    for _, _, slack, visits in paths:
+        start, units, end = chain_of(visits)
+        if slack is None or len(units) < 2:
+            continue
+        leaves = [start] + [leave for _, leave, _ in units]
+        weights = [leaves[1] - start + floor] + [after - before - args.wire
+                                                  for before, after in zip(leaves[1:], leaves[2:])]
+        weights = [max(weight, floor) for weight in weights]
+        boundaries = [(owner, port) for owner, _, port in units[:-1]]
+        required = end + slack
+        available = required - start - (len(units) - 1) * args.wire
+        chains.append((available / sum(weights), start, required, boundaries, weights))
+
+    def latest(boundary):
+        settle = arrival.get(boundary)
+        return float("inf") if settle is None else settle + args.margin
+
+    shares = {}
+    for _, start, required, boundaries, weights in sorted(chains, key=lambda chain: chain[0]):
+        points = [(0, start)]
+        for index, boundary in enumerate(boundaries):
+            if boundary in shares:
+                points.append((index + 1, shares[boundary] + args.wire))
+        points.append((len(weights), required + args.wire))
+        for (first, begin), (last, finish) in zip(points, points[1:]):
+            span = finish - begin - (last - first) * args.wire
+            total = sum(weights[first:last])
+            elapsed = 0.0
+            for index in range(first, last - 1):
+                elapsed += weights[index]
+                share = begin + span * elapsed / total + (index - first) * args.wire
+                shares[boundaries[index]] = max(min(share, latest(boundaries[index])), 0.0)
+
+    crossing_chains = {}
+    for number, (_, _, _, boundaries, _) in enumerate(chains):
+        for index, boundary in enumerate(boundaries):
+            crossing_chains.setdefault(boundary, []).append((number, index))
+    for _ in range(args.passes):
+        for boundary, places in sorted(crossing_chains.items()):
+            bounds = []
+            for number, index in places:
+                _, start, required, boundaries, weights = chains[number]
+                before = start if index == 0 else shares[boundaries[index - 1]] + args.wire
+                after = required if index == len(boundaries) - 1 else shares[boundaries[index + 1]]
+                bounds.append((before, after - args.wire, weights[index], weights[index + 1]))
+
+            def worst(share):
+                return min(min((share - before) / weight_before, (after - share) / weight_after)
+                           for before, after, weight_before, weight_after in bounds)
+            low = max(min(before for before, _, _, _ in bounds), 0.0)
+            high = max(min(max(after for _, after, _, _ in bounds), latest(boundary)), low)
+            for _ in range(40):
+                middle = (low + high) / 2
+                if worst(middle + 0.5) > worst(middle - 0.5):
+                    low = middle
+                else:
+                    high = middle
+            shares[boundary] = (low + high) / 2
+
+    print("SHARES")
+    print("driver driver_port arrival_ps share_ps")
+    for (driver, driver_port), share in sorted(shares.items()):
+        settle = arrival.get((driver, driver_port))
+        print(f"{driver} {driver_port} {'-' if settle is None else f'{settle:.1f}'} {share:.0f}")
+
+    if args.sdc is None:
+        return 0
+    period, table = read_budget(args.sdc)
+    status = 0
+    print("CHAINS")
+    print("driver driver_port slack_ps fits worst_unit_budget_ps chain")
+    for driver, driver_port, slack, visits in paths:
+        start, units, end = chain_of(visits)
+        if len(units) < 2 or slack is None:
+            continue
+        shares = []
+        for (owner, _, port), (load, _, _) in zip(units, units[1:]):
+            entry = budget_lookup(table, owner, port, load)
+            if entry is None:
+                print(f"{driver} {driver_port} - no-entry {owner}:{port}:{load}")
+                status = 1
+                break
+            shares.append(entry)
+        else:
+            budgets = [shares[0][0] - start]
+            for (share_in, wire_in), (share_out, _) in zip(shares, shares[1:]):
+                budgets.append(share_out - share_in - wire_in)
+            budgets.append(end + slack - shares[-1][0] - shares[-1][1])
+            fits = all(budget >= 0 for budget in budgets[1:-1])
+            status |= not fits
+            # Each unit's budget against its synthesized delay, less the
+            # crossing that the timing added in front of it.
+            delays = [units[0][1] - start] + [after[1] - before[1] - args.crossing
+                                              for before, after in zip(units, units[1:])]
+            chain = " ".join(f"{owner}:{budget:.0f}/{delay:.0f}"
+                             for (owner, _, _), budget, delay in zip(units, budgets, delays))
+            print(f"{driver} {driver_port} {slack:.1f} {'yes' if fits else 'no'} {min(budgets):.0f} {chain}")
+    if status:
+        print("budget: a chain between units gets more port delay than the period, or has no entry")
+    return status
+
+
+def read_paths(path):
+    """Worst path through each unit output: driver, port, slack and the visits along it."""
+    paths = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        words = line.split()
+        if not words or words[0] != "path":
+            continue
+        visits = []
+        for visit in words[4:]:
+            owner, leave, net = visit.split(":", 2)
+            port = re.sub(r"\[\d+\]$", "", net.split("/", 1)[1]) if "/" in net else net
+            visits.append((owner, float(leave), port))
+        paths.append((words[1], words[2], None if words[3] == "-" else float(words[3]), visits))
+    return paths
+
+
+def chain_of(visits):
+    """Fixed input delay at the start, the unit visits, and the arrival at the end."""
+    start = visits[0][1] if visits[0][0] == "engine" else 0.0
+    units = [visit for visit in visits if visit[0] != "engine"]
+    return start, units, visits[-1][1]
+
+
+def read_budget(sdc):
+    text = pathlib.Path(sdc).read_text()
+    period = float(re.search(r"^set clock_period (\d+)", text, re.M).group(1))
+    block = re.search(r"^set budget \{(.*?)^\}", text, re.M | re.S)
+    if block is None:
+        fail(f"{sdc}: no budget table")
+    table = []
+    for line in block.group(1).splitlines():
+        words = line.strip().strip("{}").split()
+        if len(words) == 5:
+            table.append((words[0], words[1], words[2], float(words[3]), float(words[4])))
+    return period, table
+
+
+def budget_lookup(table, driver, port, load):
+    for driver_pattern, port_pattern, load_pattern, share, wire in table:
+        if (fnmatch.fnmatchcase(driver, driver_pattern) and fnmatch.fnmatchcase(port, port_pattern)
+                and fnmatch.fnmatchcase(load, load_pattern)):
+            return share, wire
+    return None
 
 
 def command_extract(args):
@@ -485,6 +698,15 @@ def main():
     extract.add_argument("--unit", required=True)
     extract.add_argument("--output", required=True)
 
+    budget = sub.add_parser("budget")
+    budget.add_argument("--pins", required=True)
+    budget.add_argument("--ports", required=True)
+    budget.add_argument("--crossing", type=float, default=0.0, help="delay that the timing put at each unit input (ps)")
+    budget.add_argument("--passes", type=int, default=20, help="passes that balance the boundaries")
+    budget.add_argument("--wire", type=float, default=150.0, help="wire allowance between units (ps)")
+    budget.add_argument("--margin", type=float, default=150.0, help="largest margin of a driving unit (ps)")
+    budget.add_argument("--sdc", help="unit constraints whose budget table is checked against every chain")
+
     sizes = sub.add_parser("sizes")
     sizes.add_argument("netlist")
     sizes.add_argument("--top", required=True)
@@ -513,6 +735,8 @@ def main():
         command_ports(args)
     elif args.command == "extract":
         command_extract(args)
+    elif args.command == "budget":
+        sys.exit(command_budget(args))
     elif args.command == "sizes":
         command_sizes(args)
     elif args.command == "routed":
