@@ -148,10 +148,11 @@ pnr:
 pnr-synth-units:
 	$(UNITS_SYNTH_STEPS)
 
+# The largest units start first, so that the last of them does not run alone.
 pnr-layout-units:
 	test -s $(UNITS_NETLIST)
 	$(UNIT_NETLIST) sizes $(UNITS_NETLIST) --top $(IMPL_TOP) > $(UNITS_DIR)/sizes.txt
-	@small=$$(awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}' $(UNITS_DIR)/sizes.txt); \
+	@small=$$(sort -rn -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
 	large=$$(sort -n -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
 	$(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; \
 	$(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; \
