@@ -53,6 +53,13 @@ export GPL_ROUTABILITY_DRIVEN = 0
 export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
+# Setup repair works on the worst 5% of the failing endpoints only. With all
+# of them, the repair after the clock tree took 1,398 s of the 1,473 s clock
+# tree stage of rename, mostly on ports whose chains between units already
+# miss in synthesis, and the units would not all finish in the time given
+# to the layouts. The worst path of every unit is still repaired.
+export TNS_END_PERCENT = 5
+
 # Incremental repair after global routing is skipped, because the router can
 # stop with DRT-9419 after it on a clock that is missed by far.
 export SKIP_INCREMENTAL_REPAIR = 1
