@@ -46,11 +46,13 @@ export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
 # REPAIR
-# Hold is repaired with 10 ps to spare, for the change from estimated to
+# Hold is repaired with 20 ps to spare, for the change from estimated to
 # routed wires, and again after the clock tree with a higher buffer limit,
 # because every port of a unit needs its own hold delay and the small units
-# have more port bits than cells.
-export HOLD_SLACK_MARGIN = 10
+# have more port bits than cells. With 10 ps, rename and dispatch still
+# missed hold at BC after routing by up to 7.8 ps, on outputs launched
+# straight from a register.
+export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
 # Setup repair works on the worst 5% of the failing endpoints only. With all
