@@ -27,7 +27,7 @@ export PLACE_DENSITY     = 0.60
 ifneq ($(filter $(UNIT),u_ctrl_apb),)
 export DIE_AREA  = 0 0 40 40
 export CORE_AREA = 2 2 38 38
-else ifneq ($(filter $(UNIT),u_flush_ctrl),)
+else ifneq ($(filter $(UNIT),u_flush_ctrl u_commit_stage),)
 export DIE_AREA  = 0 0 70 70
 export CORE_AREA = 2 2 68 68
 else ifneq ($(filter $(UNIT),u_dispatch),)
