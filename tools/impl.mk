@@ -161,8 +161,10 @@ pnr-layout-units:
 pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
 
 # Arrival and required times at every unit port of the synthesis, timed
-# with the engine's constraints, and grouped by driving port and loading
-# unit. The budget table of syn/kv_unit.sdc is taken from budget.txt.
+# with the engine's constraints and BUDGET_CROSSING on every net into a
+# unit. budget.txt holds them by driving port and loading unit, the shares
+# that they suggest, and the check of the table in syn/kv_unit.sdc against
+# every chain of units, which fails the target if a chain does not fit.
 BUDGET_DIR      := $(UNITS_DIR)/budget
 BUDGET_CROSSING ?= 300
 

@@ -309,6 +309,8 @@ def command_budget(args):
     # input through a unit to a late output keeps its time.
     paths = read_paths(args.pins)
     floor = args.crossing - args.wire
+    if floor < 0:
+        fail(f"the crossing ({args.crossing:.0f} ps) holds the wire allowance ({args.wire:.0f} ps), so it is no smaller")
     chains = []
     for _, _, slack, visits in paths:
         start, units, end = chain_of(visits)
