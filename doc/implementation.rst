@@ -43,8 +43,9 @@ Flow
 The steps of ``make pnr`` can be run one at a time as ``make
 pnr-synth-units``, ``make pnr-layout-units``, ``make
 pnr-equivalence-routed`` and ``make pnr-report``. ``make pnr-layout-unit
-UNIT=u_rob`` lays out a single unit instance. None of these targets is in
-CI.
+UNIT=u_rob`` lays out a single unit instance, and ``make pnr-budget``
+derives and checks the budget between units (Constraints). None of these
+targets is in CI.
 
 A target passes only on a complete result:
 
@@ -58,6 +59,8 @@ A target passes only on a complete result:
   fails the target. A failed unit does not stop the others.
 - ``make pnr`` synthesizes from a copy of ``rtl/`` taken at its start, and
   the references of the equivalence checks are written from the same copy.
+  It keeps an earlier synthesis only if that copy equals ``rtl/`` and the
+  netlist is newer than the engine's constraints and the synthesis script.
 
 We no longer lay out the reduced build as one block, and no longer check
 its routed netlist flat. The block layout ran for hours in most of the
@@ -107,15 +110,28 @@ own layout.
   of their core's edge can hold.
 - Core utilization is 50% and placement density 0.60. Dispatch (10,906
   port bits) is placed at 30% and thread select (6,215) at 40% so that
-  their edges hold their pins. The control registers and the flush
-  controller get fixed dies of 40 um and 70 um.
-- Global placement is neither timing- nor routability-driven, to keep the
-  two large units (register read, reorder buffer) within their share of
-  time and memory.
-- Hold is repaired with a margin of 10 ps. After the clock tree a second
-  hold repair may add up to as many buffers as the unit has cells, in up to
+  their edges hold their pins. The control registers get a fixed die of
+  40 um, and the flush controller and the commit register (1,970 pins)
+  one of 70 um.
+- Global placement is neither timing- nor routability-driven, to keep
+  register read and the reorder buffer within their share of time and
+  memory.
+- Hold is repaired with a margin of 20 ps. With 10 ps, rename and dispatch
+  still missed hold at BC after routing by up to 7.8 ps, on outputs
+  launched straight from a register. After the clock tree a second hold
+  repair may add up to as many buffers as the unit has cells, in up to
   three passes (``syn/repair_hold.tcl``). Every port bit needs its own hold
   delay, and the small units have more port bits than cells.
+- That second hold repair may take setup slack. On an output launched from
+  a register with an early share, the setup window at WC and the hold
+  window at BC overlap, and without it the repair left hold failing there
+  (integer queue B's ``port_occ``, -28.4 ps at BC). A hold miss cannot be
+  recovered by a slower clock, so setup carries the miss instead.
+- Setup repair works on the worst 5% of the failing endpoints
+  (``TNS_END_PERCENT``). With all of them, the repair after the clock tree
+  took 1,398 s of the 1,473 s clock tree stage of rename, mostly on ports
+  whose chains already miss in synthesis. The worst path of every unit is
+  still repaired.
 - Incremental repair after global routing is skipped, because the router
   can stop with an error after it on a clock that is missed by far.
 - ``syn/signoff.tcl`` writes the figures of each unit after the final
@@ -124,10 +140,11 @@ own layout.
   with two pins or more and how many of them have a wire, and the router's
   DRC markers.
 
-At most two units are laid out at a time (``LAYOUT_JOBS``), and a unit of
-more than 150,000 cells is laid out alone (``LAYOUT_LARGE``). Each layout
-runs under a cap of 8 GB on the sum of its processes (``LAYOUT_CAP_MB``,
-``syn/run_capped.py``) and is stopped past it.
+At most two units are laid out at a time (``LAYOUT_JOBS``), the largest
+first, and a unit of more than 150,000 cells is laid out alone after them
+(``LAYOUT_LARGE``). Each layout runs under a cap of 8 GB on the sum of its
+processes (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past
+it.
 
 Constraints
 -----------
@@ -168,46 +185,49 @@ only the bypass multiplexer and the register file write behind them.
 Units
 ~~~~~
 
-``syn/kv_unit.sdc`` constrains every unit with the same clock and
-uncertainty. Each port gets a maximum and a minimum delay from a table of
-the unit's ports, which ``tools/unit_netlist.py ports`` writes from the
-engine module of the synthesized netlist. The table names, for each port,
-the engine ports and the other units at its other end, followed through
-the engine's own gates.
+``syn/kv_unit.sdc`` constrains every unit with the same clock and 100 ps of
+setup uncertainty. Hold checks within a unit use 30 ps, because clock
+jitter does not enter a check between launch and capture on the same edge,
+and after clock tree synthesis the skew is in the propagated clock. Each
+port gets a maximum and a minimum delay from a table of the unit's ports,
+which ``tools/unit_netlist.py ports`` writes from the engine module of the
+synthesized netlist. The table names, for each port, the engine ports and
+the ports of other units at its other end, followed through the engine's
+own gates.
 
 - A port that meets an engine port takes that port's delays from the table
   above.
-- A port between units takes its delays from one budget table. An entry
-  gives the time after the clock at which the driving unit's output has
-  settled (its share) and a wire allowance. The driving unit's output
-  delay is the period less the share, and the loading unit's input delay is
-  the share plus the wire allowance. Both sides of a path therefore split
-  the cycle the same way, with the wire allowance between them.
-- For hold, an output between units must not change before 100 ps after
-  its clock, and the loading unit's input delay assumes exactly that. The
-  check at the output adds the clock uncertainty to its delay, so the
-  output's minimum delay is 0 ps and the uncertainty is counted once on
-  each side.
+- A port between units takes its delays from the budget table. An entry
+  names a driving unit and one of its output ports, and gives the time
+  after the clock at which that output has settled (its share) and a wire
+  allowance of 150 ps. The driving unit's output delay is the period less
+  the share, and the loading unit's input delay is the share plus the wire
+  allowance. Both sides of a path therefore split the cycle the same way,
+  with the wire allowance between them.
 - A port with several other ends takes the largest maximum and the
-  smallest minimum of them. A port with none (a constant input or an open
-  output) takes the budget of a path between units.
+  smallest minimum of them. A port with no other end (a constant input or
+  an open output), and a driving port that no chain of the synthesis
+  reaches, take the last entry, a share of 1,200 ps.
+- For hold, an output between units must not change before 100 ps after
+  its clock, and the loading unit's input delay assumes exactly that. Hold
+  at the ports is still judged with the full 100 ps of uncertainty,
+  because the unit at the other end has its own clock tree, so every
+  minimum port delay is lowered by the 70 ps that the clock's hold
+  uncertainty leaves out.
 - Every output drives 2 fF.
 
-.. list-table:: Budget between units (``syn/kv_unit.sdc``)
+.. list-table:: Minimum port delays (``syn/kv_unit.sdc``)
    :header-rows: 1
 
-   * - driving unit
-     - loading unit
-     - share (ps)
-     - wire allowance (ps)
-     - output delay max / min (ps)
-     - input delay max / min (ps)
-   * - any
-     - any
-     - 1,200
-     - 150
-     - 1,578 / 0
-     - 1,350 / 100
+   * - port
+     - input delay min (ps)
+     - output delay min (ps)
+   * - engine port
+     - -20
+     - -120
+   * - port between units
+     - 30
+     - -70
 
 Every port delay counts from the clock's arrival at one register of the
 unit (``-reference_pin``), not from the clock's edge at the clock port.
@@ -217,11 +237,49 @@ judged against the unit's own tree at WC and BC. The first register of the
 unit is taken, and the spread of the tree within a unit is left to hold
 repair.
 
-The budget table has a single entry, so a path that runs straight through
-a unit from an input to an output gets 1,350 ps of input delay and
-1,578 ps of output delay, more than the period before any logic. Such a
-chain needs its own budget entries, with shares taken from the flat
-synthesis, or a register in the RTL.
+Budget table
+~~~~~~~~~~~~
+
+A path can run from a register of one unit through one or more units
+without a register and end in another unit. The shares along such a chain
+must rise by at least the wire allowance and the logic of each unit
+between, or the unit in the middle gets more port delay than the cycle.
+The table is therefore derived from the synthesis that keeps the units:
+
+- ``make pnr-budget`` times the synthesized engine with
+  ``syn/kv_engine.sdc`` and 300 ps on every net into a unit. That is the
+  wire allowance and a floor of 150 ps for the ports, buffers and wires
+  that a unit adds in its layout. The arrival at a unit output then holds
+  one allowance and one floor for every boundary on its latest path, so a
+  path from an early input through a unit to a late output is covered
+  even where it is not the worst path.
+- For the worst path through each unit output, the time left in the cycle
+  after the engine's input delay and the wire allowances is split among
+  the units on the path in proportion to their synthesized delay plus the
+  floor. Chains are placed tightest first, and each boundary is then moved
+  to where the units on both sides of it keep the largest common fraction
+  of their part over every chain that crosses it. No driving unit gains
+  more than 150 ps over its own settle time.
+- The shares are rounded to 10 ps and written into the SDC. ``make
+  pnr-budget`` checks the table against every chain and fails if a unit in
+  the middle of one is left less than nothing.
+
+On the synthesis of commit 511b3fe (779,887 cells), 125 driving ports have
+an entry, with shares from 230 to 2,370 ps, and all 127 chains of two
+units or more fit the period. There are no timing exceptions.
+
+The kept synthesis already misses on some chains, because nothing is
+optimized across a kept unit. The worst runs from the memory queue's
+cancel flops through an integer queue's wakeup and dispatch's queue write
+back into the memory queue. It has -371.5 ps of slack with nothing on
+the nets into the units (the timing step of ``make pnr-budget
+BUDGET_CROSSING=0``), and -1,271.5 ps with the 300 ps at each of its three
+boundaries. No split meets such a chain, and the table shares
+the shortfall among its units in proportion to their weight. A share
+covers a whole port, so on a bus whose bits settle at different times
+every bit gets the latest share. The queue write entries are such buses
+(about 100 of their 1,330 bits settle late), which leaves the paths from
+their early bits inside the loading queue short of time.
 
 What the unit layouts leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -340,19 +398,21 @@ the machine with simulations and proofs, so the run times are long.
      - ``make pnr-synth``
      - 6d048af
    * - size, reduced build with the units kept
-     - 860,356 cells, 75,604 registers
+     - 779,887 cells, 77,127 registers
      - ``make pnr-synth-units``
-     - 29eda61
+     - 511b3fe
    * - units laid out
-     - 13 of 15 routed with every net and no DRC marker, 4 of them
-       meeting setup and hold at both corners, worst setup -2,010.0 ps
-       (WC) and worst hold -0.6 ps (BC), in the `unit layout table`_
-     - ``make pnr`` steps
-     - 29eda61
+     - 14 of 16 routed with every net and no DRC marker, 1 of them meeting
+       setup and hold at both corners, worst setup -480.1 ps (WC) and
+       worst hold -45.9 ps (BC), in the `unit layout table`_
+     - ``make pnr``
+     - 15a90e8 (RTL of 511b3fe)
    * - routed units proved equal to the RTL
-     - all 13 routed instances (11 modules) and the glue
-     - ``make pnr`` steps
-     - 29eda61
+     - only the commit register, laid out after the run; every other check
+       ends with exit 3 on a net of the synthesized engine with two drivers
+       (Unit proofs)
+     - ``make pnr``, then ``make pnr-equivalence-routed``
+     - 15a90e8 and 77562ff (RTL of 511b3fe)
    * - synthesized units proved equal to the RTL
      - 14 of 14 checks and 13 of 13 per-run glue checks
      - ``make pnr-equivalence-units UNITS_SYNTH=apart``
@@ -450,83 +510,114 @@ The paths to ``st_release`` leave 700 ps of output delay behind them. The
 wakeup-select loops sit within 21 ps of the clock, and their slack moves
 by more than that between runs of nearly equal logic.
 
-``make pnr-synth-units`` (``UNITS_SYNTH=whole``) ran on commit 29eda61 with
-four threads in 668 s, at a peak of 1.7 GB, and kept all fifteen unit
-instances. Its worst setup slack is -729.4 ps, from the memory queue's
-cancel flops into dispatch and the other queues, because no logic moves
-across the kept units. The flat synthesis stays the measure of the paths
-between units.
+``make pnr-synth-units`` (``UNITS_SYNTH=whole``) ran on commit 511b3fe
+with four threads in 588 s and kept all sixteen unit instances (779,887
+cells, 77,127 registers, 104,334.2 um2). Its worst setup slack is
+-913.0 ps, from the memory queue's cancel flops into dispatch's FP shadow
+registers, because no logic moves across the kept units. On commit
+29eda61 it gave -729.4 ps on the same kind of path. The flat synthesis
+stays the measure of the paths between units.
 
 Layout
 ~~~~~~
 
-``make pnr`` has not run end to end. Its steps were run one at a time on
-the RTL of commit 29eda61, before the second timing pass: ``make
-pnr-synth-units``, ``make pnr-layout-units`` with two layouts at a time,
-the check of each routed module as soon as its instances were routed (the
-rules of ``make pnr-equivalence-routed``), and ``make pnr-report``. The
-reorder buffer (210,428 cells in synthesis) was stopped in clock tree
-synthesis after 1,020 s at a peak of 3,062 MB, to end the runs in time,
-and register read (262,223 cells) was not started.
+``make pnr`` ran end to end on commit 15a90e8, with the RTL of commit
+511b3fe and two layouts at a time with four threads each. It kept the
+synthesis of ``make pnr-synth-units`` made on the same RTL (779,887 cells,
+77,127 registers, 588 s), laid out the units, ran the equivalence checks
+and wrote the table, and it failed with 56 misses. Fourteen of the sixteen
+units were routed with every net and no DRC marker. The commit register
+stopped in pin placement, because its 1,970 pins did not fit the edge of
+its core (since fixed in ``syn/config.mk``, not laid out again). Register
+read (262,939 cells), which runs alone after the others, was stopped at
+its start so that the layouts ended before the machine was needed. The
+machine was shared with simulations and other syntheses at a load average
+near 90 on eight cores for the first hour.
+
+Three settings were changed while the run went on, each for the units
+that started after it (Unit layout): rename and the reorder buffer were
+laid out with setup repair on every failing endpoint and a hold margin of
+10 ps, dispatch with a 10 ps margin, and the FP queue and integer queue B
+without the setup trade of the second hold repair. Every other unit had
+the settings of commit 5af8589.
 
 .. _unit layout table:
 
-.. csv-table:: Unit layouts of the reduced build (``make pnr`` steps, commit 29eda61)
-   :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "setup at registers, WC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
+.. csv-table:: Unit layouts of the reduced build (``make pnr``, commit 15a90e8, RTL of 511b3fe)
+   :header: "unit", "cells in synthesis", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "setup at registers, WC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
 
-   "``u_checkpoint_store``", "69,304", "7,735.3", "86.5", "-970.2 / -639.6", "+27.5 / +8.5", "+165.7", "0", "70,175 of 70,175", "proved", "571", "928"
-   "``u_ctrl_apb``", "1,184", "111.3", "8.7", "+125.3 / +387.9", "+49.0 / +6.7", "+656.0", "0", "1,245 of 1,245", "proved", "105", "335"
-   "``u_dispatch``", "86,603", "9,326.0", "37.0", "-1,544.3 / -883.2", "+31.0 / -0.6", "-508.1", "0", "88,469 of 88,469", "proved", "1,396", "2,313"
-   "``u_flush_ctrl``", "6,762", "685.2", "15.8", "+27.4 / +517.7", "+26.2 / +6.7", "+27.4", "0", "7,330 of 7,330", "proved", "117", "409"
-   "``u_fp_free_list``", "26,274", "2,935.4", "64.7", "+113.8 / +739.4", "+62.3 / +10.1", "+113.8", "0", "26,583 of 26,583", "proved", "227", "531"
-   "``u_fp_sched``", "65,109", "7,666.4", "75.0", "-1,162.7 / -711.6", "+40.9 / +1.0", "-84.3", "0", "66,719 of 66,719", "proved", "790", "1,045"
-   "``u_int_free_list``", "30,080", "3,512.9", "65.9", "+107.6 / +733.9", "+67.7 / +9.3", "+107.6", "0", "30,420 of 30,420", "proved", "352", "579"
-   "``u_int_sched_a``", "65,299", "7,684.0", "75.2", "-1,186.7 / -724.0", "+35.1 / +2.1", "-79.3", "0", "66,919 of 66,919", "proved", "678", "1,043"
-   "``u_int_sched_b``", "64,579", "7,645.5", "74.8", "-1,187.3 / -732.3", "+41.2 / +8.6", "-78.1", "0", "66,184 of 66,184", "proved", "579", "1,038"
-   "``u_mem_sched``", "53,852", "6,349.3", "72.3", "-1,450.0 / -864.8", "+41.8 / +2.7", "-247.9", "0", "54,909 of 54,909", "proved", "628", "973"
-   "``u_perf_counters``", "13,120", "1,446.2", "85.4", "-851.2 / -539.3", "+34.9 / +8.7", "-420.2", "0", "13,214 of 13,214", "proved", "189", "421"
-   "``u_regread``", "not started", "-", "-", "-", "-", "-", "-", "-", "not run", "-", "-"
-   "``u_rename``", "107,070", "12,008.7", "66.8", "-959.2 / -599.4", "+27.3 / +5.4", "+132.6", "0", "108,928 of 108,928", "proved", "1,554", "1,875"
-   "``u_rob``", "stopped in clock tree synthesis after 1,020 s, 3,062 MB", "-", "-", "-", "-", "-", "-", "-", "not run", "-", "-"
-   "``u_thread_select``", "45,547", "5,050.9", "57.4", "-2,010.0 / -1,118.5", "+5.8 / +3.6", "-924.4", "0", "48,900 of 48,900", "proved", "355", "755"
+   "``u_checkpoint_store``", "30,523", "37,653", "5,101.9", "58.3", "-151.2 / +8.5", "+42.3 / +4.4", "-151.2", "0", "38,554 of 38,554", "exit 3", "308", "776"
+   "``u_commit_stage``", "1,696", "stopped in pin placement", "-", "-", "-", "-", "-", "-", "-", "not run", "-", "-"
+   "``u_commit_stage``, laid out again", "1,696", "9,929", "955.8", "22.1", "-1,127.1 / -988.3", "+51.3 / +17.9", "-163.1", "0", "10,899 of 10,899", "proved", "133", "271"
+   "``u_ctrl_apb``", "586", "1,529", "152.1", "11.9", "-170.0 / -5.6", "+47.2 / +13.3", "-164.8", "0", "1,590 of 1,590", "exit 3", "116", "397"
+   "``u_dispatch``", "65,771", "85,139", "9,218.0", "36.4", "-225.3 / +77.9", "+49.0 / -7.8", "-28.8", "0", "87,086 of 87,086", "exit 3", "1,127", "1,581"
+   "``u_flush_ctrl``", "1,594", "7,149", "735.6", "17.0", "-140.3 / +12.8", "+46.4 / +8.4", "-140.3", "0", "7,733 of 7,733", "exit 3", "96", "428"
+   "``u_fp_free_list``", "18,928", "20,856", "2,496.1", "55.0", "-156.5 / -0.3", "+50.5 / +16.3", "-156.5", "0", "21,206 of 21,206", "exit 3", "264", "508"
+   "``u_fp_sched``", "37,404", "45,824", "5,977.5", "57.9", "-107.3 / +26.3", "+34.5 / -3.5", "-107.3", "0", "47,454 of 47,454", "exit 3", "765", "1,030"
+   "``u_int_free_list``", "23,037", "25,423", "3,046.2", "54.7", "-175.2 / -10.9", "+56.7 / +16.2", "-175.2", "0", "25,807 of 25,807", "exit 3", "283", "551"
+   "``u_int_sched_a``", "37,231", "45,138", "5,893.0", "57.4", "-155.3 / -2.4", "+37.6 / +15.4", "-155.3", "0", "46,767 of 46,767", "exit 3", "378", "918"
+   "``u_int_sched_b``", "37,273", "45,336", "5,915.2", "57.6", "-96.0 / +32.9", "+41.1 / -28.4", "-96.0", "0", "46,967 of 46,967", "exit 3", "617", "990"
+   "``u_mem_sched``", "32,482", "39,988", "5,106.7", "58.3", "-480.1 / -74.3", "+52.8 / +16.3", "-480.1", "0", "41,033 of 41,033", "exit 3", "313", "868"
+   "``u_perf_counters``", "6,211", "6,851", "908.8", "53.8", "+25.8 / +136.2", "+49.3 / +16.9", "+74.4", "0", "6,945 of 6,945", "exit 3", "112", "273"
+   "``u_regread``", "262,939", "stopped at its start", "-", "-", "-", "-", "-", "-", "-", "not run", "-", "-"
+   "``u_rename``", "71,765", "95,377", "11,111.0", "61.8", "-144.5 / +27.1", "+17.5 / -1.8", "-144.5", "0", "97,238 of 97,238", "exit 3", "2,519", "1,674"
+   "``u_rob``", "127,704", "162,874", "20,861.3", "58.4", "-30.0 / +25.1", "-21.7 / -45.9", "+18.7", "0", "164,584 of 164,584", "exit 3", "3,926", "2,816"
+   "``u_thread_select``", "24,713", "44,438", "4,825.4", "61.1", "-234.1 / +57.4", "+44.5 / +7.8", "-117.4", "0", "47,792 of 47,792", "exit 3", "262", "700"
 
 Cells and area are those of the routed unit without fill and tap cells.
 The setup and hold columns give the worst slack of the unit at each
 corner. The column of setup at the registers leaves out the paths from an
 input to an output of the unit. The equivalence column is the check of the
-routed module in its place in the engine, and ``kv_free_list`` and
-``kv_int_sched`` are proved once for both of their instances. The glue
-(44 cells) was proved as well. The checks took 7 to 498 s each (dispatch
-the longest) and at most 1.2 GB.
+routed module in its place in the engine (Unit proofs). The commit
+register was laid out again after the run, on commit 77562ff with its
+70 um die (``make pnr-layout-unit UNIT=u_commit_stage``), and every routed
+module was then checked again with ``make pnr-equivalence-routed``.
 
-- Every finished unit meets hold at both corners except dispatch, whose
-  ``credit`` outputs miss hold at BC by up to 0.6 ps.
-- The setup misses at both corners are on paths from an input to an output
-  of the unit, which the single budget entry cannot meet (Constraints). The
-  worst of them are listed below.
-- At the registers, setup at WC is missed by thread select, dispatch, the
-  counters, the memory queue and the integer and FP queues. Where such a
-  path starts at an input from another unit, it also depends on the
-  budget. Every finished unit meets setup at its registers at BC.
-- Hold buffers are most of each unit's growth, because the 100 ps clock
-  uncertainty also applies to hold and many paths between registers inside
-  a unit are shorter than that at BC. Hold repair found 6,135 failing
-  endpoints in the checkpoint store, which grew from 30,709 cells in
-  synthesis to 69,304. The queues grew from about 36,700 to about 65,000.
-
-.. csv-table:: Worst paths through a unit (``make pnr`` steps, commit 29eda61)
-   :header: "unit", "from", "to"
-
-   "checkpoint store", "``flush.kill``", "the map restore values"
-   "dispatch", "the memory queue's ``port_occ``", "the queue write entries"
-   "integer and FP queues", "the cancel mask", "the selected micro-op"
-   "memory queue", "``flush.kill``", "the selected micro-op"
-   "counters", "the APB read address", "the read data"
-   "thread select", "the queue free counts", "the checkpoint allocation state"
-   "rename", "thread select's slots", "the free lists' pop counts"
+- Only the counters meet setup and hold at both corners. Every unit that
+  finished is routed with no DRC marker.
+- The reorder buffer misses setup at WC (-30.0 ps) and hold at both
+  corners (-21.7 and -45.9 ps) on ``commit.head_rob``. Its worst setup
+  path runs from the partition inputs (``cfg.part``) straight to that
+  output.
+- With 30 ps of hold uncertainty the units grow far less in hold repair
+  than before. The checkpoint store grew from 30,523 cells in synthesis to
+  37,653 (it was 69,304 on commit 29eda61), the queues from about 37,300 to
+  about 45,300 (about 65,000 before), dispatch to 85,139 (86,603) and rename
+  to 95,377 (107,070).
+- Most setup misses at WC are on outputs with an early share: the queues'
+  ``port_occ``, the free counts of the free lists and the checkpoint store,
+  the flush controller's freed checkpoint ids and rename's
+  ``ds_out.slot``, by up to 175.2 ps. An output launched from a register
+  must not change for 100 ps at BC and must settle by its share at WC, and
+  with a share near 250 ps its hold buffers leave no room at WC. Where the
+  hold repair could not take setup slack (rename, reorder buffer,
+  dispatch, FP queue, integer queue B), hold at BC stayed failing instead,
+  by 1.8 to 45.9 ps.
+- The commit register misses by -1,127.1 ps on the head events that it
+  passes straight through. Their outputs have no other end in the engine,
+  so they take the last budget entry (1,200 ps), while their inputs from
+  the reorder buffer settle late.
+- The memory queue misses by -480.1 ps at its registers, from the late
+  share of the queue write entries to its occupancy counts (Budget table).
+- Thread select (-234.1 ps) and dispatch (-225.3 ps) miss on paths through
+  the unit that lie on chains that already miss in synthesis.
 
 Unit proofs
 ~~~~~~~~~~~
+
+In ``make pnr`` on commit 15a90e8 every check of a routed module, and the
+glue check, ended with exit 3 within 2 to 5 s, before any proof. The
+engine module of the synthesis drives net ``_14266_`` from all sixteen
+bits of the commit register's ``release_out.head_rob`` output and from a
+tie cell, and the checker refuses a net with two drivers. The commit
+register never assigns ``release_out.head_rob``, and synthesis ties off the
+interface signal that the other units read. The same rejection ended a
+copy of every check with the tie cell taken out of the netlist, because
+the sixteen output bits still share the net. In the second run of ``make
+pnr-equivalence-routed``, with the commit register routed, its own check
+was proved in 8 s (its outputs are not driven inside it there), and every
+other check again ended with exit 3. No other routed unit is proved on
+this RTL.
 
 ``make pnr-equivalence-units UNITS_SYNTH=apart`` ran on the RTL of commit
 c3e5c03 with two checks at a time. Every check ended with a proof, in
@@ -567,10 +658,10 @@ Both kinds of check were also run on copies with a fault planted by hand
 Not run
 -------
 
-- ``make pnr`` end to end, on any commit.
-- The layouts of the reorder buffer and register read.
-- ``make pnr-synth``, ``make gls``, ``make pnr-equivalence-units`` and the
-  unit layouts on the RTL of the second timing pass (97b26ff and later).
+- The layout of register read, which was stopped at its start.
+- A proof of any routed unit on the RTL of the second timing pass.
+- ``make pnr-synth``, ``make gls`` and ``make pnr-equivalence-units`` on
+  the RTL of the second timing pass (97b26ff and later).
 - ``make synth`` on the present RTL (b42df80), which adds the registered
   APB response.
 - The checks of whole mode on the netlist of ``make pnr-synth-units`` of

@@ -54,21 +54,42 @@ Timing and layout
   events up to two cycles before its access phase (``doc/interface.rst``,
   Register map). That timing ran in the APB and counter tests but was not
   in the synthesis run above.
-- ``make pnr`` has not run end to end. Its steps ran on commit 29eda61,
-  before the second timing pass (``doc/implementation.rst``, Results,
-  Layout). 13 of the 15 units were routed with every net and no DRC
-  marker, and each routed unit and the engine's own logic were proved
-  equal to the RTL. Only the register block, the flush controller and the
-  two free lists meet setup. The others miss on paths straight through the
-  unit, because the single entry of the budget table gives such a path
-  more port delay than the cycle (up to -2,010.0 ps in thread select), and
-  several also miss at their registers (up to -924.4 ps). Dispatch misses
-  hold at BC by 0.6 ps. The reorder buffer was stopped in clock tree
-  synthesis and register read was not started.
-- Hold repair roughly doubles most units, because the 100 ps clock
-  uncertainty also applies to hold (the checkpoint store grows from 30,709
-  to 69,304 cells). A separate hold uncertainty would need a written
-  reason, and none has been set.
+- ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
+  Results, Layout). Fourteen of the sixteen units were routed with every
+  net and no DRC marker, but only the counters meet setup and hold at both
+  corners. Register read was stopped at its start for lack of time, and the
+  commit register stopped in pin placement (its die is fixed since, and it
+  was not laid out again within that run).
+- Of the routed units only the commit register is proved. Every other
+  check of ``make pnr`` ends with exit 3, because the synthesized engine
+  drives one net from all sixteen bits of the commit register's
+  ``release_out.head_rob`` output and from a tie cell. ``kv_commit_stage`` never assigns ``release_out.head_rob``
+  (synthesis warns that ``u_release_if.head_rob`` is read but has no
+  driver). The RTL must drive it, for example with the head event of the
+  commit interface as for the other head fields.
+- Shares near 250 ps on outputs launched from a register leave no room for
+  the 100 ps hold share at BC together with setup at WC. The queues'
+  ``port_occ``, the free counts of the free lists and the checkpoint store,
+  the flush controller's freed checkpoint ids and rename's ``ds_out.slot``
+  miss setup at WC by up to 175.2 ps, or hold at BC where the repair could
+  not take setup slack. The budget derivation caps a driving unit's margin
+  at 150 ps over its settle time, and a floor for such outputs is still to
+  be set.
+- A budget share covers a whole port. The queue write entries carry about
+  100 late bits among 1,330, so every bit gets the late share, and the
+  memory queue misses by 480.1 ps from the early bits into its occupancy
+  counts. Splitting such ports by bit in the port table would remove this.
+- The kept synthesis misses on chains between units (worst -371.5 ps from
+  the memory queue's cancel flops through an integer queue's wakeup and
+  dispatch's queue write into the memory queue). The budget shares that
+  shortfall among the units of each chain, so dispatch, thread select,
+  rename and the queues cannot meet setup whatever the split.
+- An output with no other end in the engine takes the last budget entry.
+  The commit register passes head events straight through to such outputs
+  and misses setup by 1,127.1 ps on them, although nothing reads them.
+- Three layout settings were changed during the run, so rename, the
+  reorder buffer, dispatch, the FP queue and integer queue B were laid out
+  with older hold or setup repair settings than the other units.
 - The wires between units and hold between units are in no routed run,
   because the units are laid out apart with no common clock tree. Only the
   flat synthesis of both builds, with its wire estimate, and the wire

@@ -135,7 +135,8 @@ test runs in `doc/verification.rst` (Results), coverage in
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
 by 297 ps, the reduced build has not been synthesized on the present RTL,
-the unit layouts of the reduced build miss setup on paths that run through
-a unit, the two largest units have no layout yet, the wires and hold
-between units are in no routed run, and the register invariants are proved
-only to a bounded depth.
+most unit layouts of the reduced build miss setup or hold at their ports,
+register read has no layout yet, the routed units other than the commit
+register are not proved because the commit register leaves an interface
+output undriven, the wires and hold between units are in no routed run,
+and the register invariants are proved only to a bounded depth.
