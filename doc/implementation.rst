@@ -274,12 +274,13 @@ cancel flops through an integer queue's wakeup and dispatch's queue write
 back into the memory queue. It has -371.5 ps of slack with nothing on
 the nets into the units (the timing step of ``make pnr-budget
 BUDGET_CROSSING=0``), and -1,271.5 ps with the 300 ps at each of its three
-boundaries. No split meets such a chain, and the table shares
-the shortfall among its units in proportion to their weight. A share
-covers a whole port, so on a bus whose bits settle at different times
-every bit gets the latest share. The queue write entries are such buses
-(about 100 of their 1,330 bits settle late), which leaves the paths from
-their early bits inside the loading queue short of time.
+boundaries. No split meets such a chain, and the table shares the
+shortfall among its units in proportion to their weight. A share covers a
+whole port, so on a bus whose bits settle at different times every bit
+gets the latest share. The queue write entries are such buses: in the same
+timing, 104 of the 1,338 bits of the memory queue's entry settle after
+1,500 ps and 1,230 before 1,000 ps. That leaves the paths from the early
+bits inside the loading queue short of time.
 
 What the unit layouts leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,7 +529,7 @@ synthesis of ``make pnr-synth-units`` made on the same RTL (779,887 cells,
 and wrote the table, and it failed with 56 misses. Fourteen of the sixteen
 units were routed with every net and no DRC marker. The commit register
 stopped in pin placement, because its 1,970 pins did not fit the edge of
-its core (since fixed in ``syn/config.mk``, not laid out again). Register
+its core. It was laid out again after the run on a fixed die. Register
 read (262,939 cells), which runs alone after the others, was stopped at
 its start so that the layouts ended before the machine was needed. The
 machine was shared with simulations and other syntheses at a load average

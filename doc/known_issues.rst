@@ -58,8 +58,8 @@ Timing and layout
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
   corners. Register read was stopped at its start for lack of time, and the
-  commit register stopped in pin placement (its die is fixed since, and it
-  was not laid out again within that run).
+  commit register stopped in pin placement. It was laid out after the run
+  on a fixed die, and it misses setup by 1,127.1 ps (below).
 - Of the routed units only the commit register is proved. Every other
   check of ``make pnr`` ends with exit 3, because the synthesized engine
   drives one net from all sixteen bits of the commit register's
@@ -75,10 +75,10 @@ Timing and layout
   not take setup slack. The budget derivation caps a driving unit's margin
   at 150 ps over its settle time, and a floor for such outputs is still to
   be set.
-- A budget share covers a whole port. The queue write entries carry about
-  100 late bits among 1,330, so every bit gets the late share, and the
-  memory queue misses by 480.1 ps from the early bits into its occupancy
-  counts. Splitting such ports by bit in the port table would remove this.
+- A budget share covers a whole port. The memory queue's write entry has
+  104 late bits among 1,338, so every bit gets the late share, and the
+  queue misses by 480.1 ps from the early bits into its occupancy counts.
+  Splitting such ports by bit in the port table would remove this.
 - The kept synthesis misses on chains between units (worst -371.5 ps from
   the memory queue's cancel flops through an integer queue's wakeup and
   dispatch's queue write into the memory queue). The budget shares that
