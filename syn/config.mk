@@ -27,7 +27,7 @@ export PLACE_DENSITY     = 0.60
 ifneq ($(filter $(UNIT),u_ctrl_apb),)
 export DIE_AREA  = 0 0 40 40
 export CORE_AREA = 2 2 38 38
-else ifneq ($(filter $(UNIT),u_flush_ctrl),)
+else ifneq ($(filter $(UNIT),u_flush_ctrl u_commit_stage),)
 export DIE_AREA  = 0 0 70 70
 export CORE_AREA = 2 2 68 68
 else ifneq ($(filter $(UNIT),u_dispatch),)
@@ -46,12 +46,21 @@ export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
 # REPAIR
-# Hold is repaired with 10 ps to spare, for the change from estimated to
+# Hold is repaired with 20 ps to spare, for the change from estimated to
 # routed wires, and again after the clock tree with a higher buffer limit,
 # because every port of a unit needs its own hold delay and the small units
-# have more port bits than cells.
-export HOLD_SLACK_MARGIN = 10
+# have more port bits than cells. With 10 ps, rename and dispatch still
+# missed hold at BC after routing by up to 7.8 ps, on outputs launched
+# straight from a register.
+export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
+
+# Setup repair works on the worst 5% of the failing endpoints only. With all
+# of them, the repair after the clock tree took 1,398 s of the 1,473 s clock
+# tree stage of rename, mostly on ports whose chains between units already
+# miss in synthesis, and the units would not all finish in the time given
+# to the layouts. The worst path of every unit is still repaired.
+export TNS_END_PERCENT = 5
 
 # Incremental repair after global routing is skipped, because the router can
 # stop with DRT-9419 after it on a clock that is missed by far.
