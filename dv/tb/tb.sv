@@ -193,6 +193,7 @@ module tb;
     logic random_image_mode;
     random_image generator;
     stream_image stream;
+    load_chain_image chains;
     logic [63:0] entry;
     rv_model reference;
     int bytes;
@@ -255,6 +256,9 @@ module tb;
         entry = scenario_entry;
       end else if (directed_name != "") begin
         entry = build_directed(images[t], directed_name);
+      end else if ($test$plusargs("LOAD_CHAINS")) begin
+        chains = new(images[t], plusarg_int("LENGTH", 500), plusarg_int("SLOW_BRANCH_PCT", 50));
+        entry = chains.build();
       end else if ($test$plusargs("STREAM")) begin
         stream = new(images[t], plusarg_int("LENGTH", 2000), plusarg_int("BRANCH_PCT", 10));
         entry = stream.build();

@@ -1266,6 +1266,153 @@ package tb_isa_pkg;
     endfunction
   endclass
 
+  // WRONG-PATH LOAD CHAINS
+  // Blocks of pointer loads, loads through them and their dependents, each ended by a forward
+  // branch whose skipped words hold more of the same, so that either direction of a mispredict
+  // runs into loads. The first 2 KiB of the data area hold pointers into its first kilobyte, so a
+  // load through a pointer register at an offset below 1 KiB reads another pointer. Stores go to
+  // the upper 4 KiB, away from every load, to avoid order violations.
+  class load_chain_image;
+    tb_memory image;
+    int unsigned blocks;
+    int unsigned slow_branch_pct;  // branches on a loaded value rather than a prologue constant
+    logic [4:0] pointers[$];  // loaded pointers, newest last
+    logic [4:0] values[$];  // load results and their dependents, newest last
+
+    localparam logic [4:0] BASE_REG = 5'd31;
+    localparam logic [4:0] STORE_REG = 5'd30;  // upper half of the data area
+    localparam int unsigned POINTER_REGS = 8;  // x10 to x17
+    localparam int unsigned VALUE_REGS = 12;  // x18 to x29
+
+    function new(input tb_memory mem, input int unsigned count, input int unsigned slow_pct);
+      image = mem;
+      blocks = count;
+      slow_branch_pct = slow_pct;
+    endfunction
+
+    function logic [11:0] pointer_offset();
+      return 12'($urandom_range(127) * 8);
+    endfunction
+
+    function logic [4:0] constant_reg();
+      return 5'($urandom_range(9, 1));
+    endfunction
+
+    function logic [4:0] recent(ref logic [4:0] regs[$]);
+      int unsigned back;
+      back = $urandom_range((regs.size() < 3) ? regs.size() - 1 : 2);
+      return regs[regs.size()-1-back];
+    endfunction
+
+    function logic [4:0] next_pointer();
+      logic [4:0] rd;
+      rd = 5'(10 + $urandom_range(POINTER_REGS - 1));
+      pointers.push_back(rd);
+      if (pointers.size() > 4) void'(pointers.pop_front());
+      return rd;
+    endfunction
+
+    function logic [4:0] next_value();
+      logic [4:0] rd;
+      rd = 5'(18 + $urandom_range(VALUE_REGS - 1));
+      values.push_back(rd);
+      if (values.size() > 4) void'(values.pop_front());
+      return rd;
+    endfunction
+
+    function void put(ref logic [63:0] pc, input logic [31:0] insn);
+      image.write32(pc, insn);
+      pc += 4;
+    endfunction
+
+    // One step of a chain: a pointer load, a load through a pointer, or a dependent of a value
+    function void chain_step(ref logic [63:0] pc);
+      logic [4:0] base;
+      logic [4:0] source;
+      case ($urandom_range(9))
+        0, 1: begin
+          base = ($urandom_range(2) == 0) ? BASE_REG : recent(pointers);
+          put(pc, enc_i(pointer_offset(), base, 3'b011, next_pointer(), 7'b0000011));
+        end
+        2, 3, 4: begin
+          base = recent(pointers);
+          if ($urandom_range(4) == 0) begin
+            put(pc, enc_i(pointer_offset(), base, 3'b011, 5'(10 + $urandom_range(21)), 7'b0000111));
+          end else begin
+            put(pc, enc_i(pointer_offset(), base, 3'($urandom_range(6)), next_value(), 7'b0000011));
+          end
+        end
+        5, 6: begin
+          source = recent(values);
+          put(pc, enc_r(($urandom_range(1) != 0) ? 7'b0100000 : 7'b0, constant_reg(), source, 3'b000,
+                        next_value(), 7'b0110011));
+        end
+        7: begin
+          source = recent(values);
+          put(pc, enc_i(12'($urandom()), source, 3'b100, next_value(), 7'b0010011));
+        end
+        8: begin
+          source = recent(values);
+          put(pc, enc_r(7'b0000001, recent(values), source, 3'b000, next_value(), 7'b0110011));
+        end
+        default: begin
+          put(pc, enc_s(12'($urandom_range(255) * 8), recent(values), STORE_REG, 3'b011, 7'b0100011));
+        end
+      endcase
+    endfunction
+
+    function logic [63:0] build();
+      logic [63:0] pc;
+      logic [31:0] word;
+      logic [2:0] f3;
+      logic [4:0] left;
+      int unsigned skip;
+      pc = MEM_BASE;
+
+      // Prologue: constants, FP registers, then pointers and values loaded from the area
+      put(pc, {RANDOM_DATA[31:12], BASE_REG, 7'b0110111});
+      for (int r = 1; r < 31; r++) begin
+        word = $urandom();
+        put(pc, {word[31:12], 5'(r), 7'b0110111});
+        put(pc, enc_i(word[11:0], 5'(r), 3'b000, 5'(r), 7'b0011011));
+      end
+      put(pc, {RANDOM_DATA[31:12] + 20'd1, STORE_REG, 7'b0110111});
+      for (int r = 0; r < 32; r++) begin
+        put(pc, enc_r(7'b1101001, 5'd2, 5'($urandom_range(1, 29)), 3'b111, 5'(r), 7'b1010011));
+      end
+      for (int r = 0; r < POINTER_REGS; r++) begin
+        put(pc, enc_i(pointer_offset(), BASE_REG, 3'b011, 5'(10 + r), 7'b0000011));
+        pointers.push_back(5'(10 + r));
+      end
+      for (int r = 0; r < VALUE_REGS; r++) begin
+        put(pc, enc_i(pointer_offset(), 5'(10 + r % POINTER_REGS), 3'b011, 5'(18 + r), 7'b0000011));
+        values.push_back(5'(18 + r));
+      end
+      for (int i = 0; i < 256; i++) begin
+        image.write64(RANDOM_DATA + 64'(8 * i), RANDOM_DATA + 64'(8 * $urandom_range(127)));
+      end
+      for (int i = 256; i < 1024; i++) begin
+        image.write64(RANDOM_DATA + 64'(8 * i), {$urandom(), $urandom()});
+      end
+
+      // Blocks
+      for (int unsigned n = 0; n < blocks; n++) begin
+        repeat ($urandom_range(5, 2)) chain_step(pc);
+        left = ($urandom_range(99) < slow_branch_pct) ? recent(values) : constant_reg();
+        f3 = 3'($urandom_range(7));
+        if (f3 == 3'b010 || f3 == 3'b011) f3 = 3'b001;
+        skip = $urandom_range(6, 2);
+        put(pc, enc_b(13'(4 * (skip + 1)), constant_reg(), left, f3));
+        repeat (skip) chain_step(pc);
+      end
+
+      // Exit
+      put(pc, enc_i(12'd93, 5'd0, 3'b000, 5'd17, 7'b0010011));
+      put(pc, 32'h0000_0073);
+      return MEM_BASE;
+    endfunction
+  endclass
+
   // DIRECTED IMAGES
   // Short programs around one event, each ending in an exit call.
   function automatic logic [63:0] build_directed(input tb_memory image, input string name);
