@@ -244,6 +244,7 @@ module tb;
     sb.fe_tval = $test$plusargs("FE_TVAL");
     tracker = new();
     tracker.set_mode(mode);
+    tracker.check_ids = (switch_at == 0);
     kills_seen = new();
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
@@ -716,6 +717,7 @@ module tb;
           fe[t].observe(view, taken);
           tracker.take(t, taken);
         end
+        foreach (tracker.stale[p]) lsu.stale_port[p] = tracker.stale[p];
         lsu.observe(view, kill_list);
         exec.observe(view, kill_list);
         late.drop(kill_list);
@@ -1226,8 +1228,15 @@ module tb;
              sb.late_checks, sb.exact_traps, sb.delayed_traps, sb.flush_after_report, sb.irq_with_report, sb.irq_after_report);
     $display("events: %0d mispredict kills with a killed load issued in the cycle before, %0d killed destination tags given to a new micro-op within %0d cycles, %0d killed micro-ops issued",
              kills_seen.kills_with_loads, kills_seen.tag_reuses, REUSE_WINDOW, lsu.killed_issues);
+    $display("events: %0d kills, %0d with a killed load issued in the cycle before, %0d with one due for select in the kill cycle (%0d loads), %0d with one due a cycle before it, %0d with one due two cycles before it",
+             tracker.kills, tracker.kills_load_issued, tracker.kills_load_due[0], tracker.loads_due_in_kill,
+             tracker.kills_load_due[1], tracker.kills_load_due[2]);
+    $display("events: %0d killed destination tags given to a new micro-op within %0d cycles, %0d issues of no micro-op in flight, %0d commits of a value written by another micro-op",
+             kills_seen.tag_reuses_soon, REUSE_SOON, tracker.stale_issues, sb.stale_values);
     require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");
+    require_count("REQUIRE_KILL_SELECT", tracker.kills_load_due[0], "kills with a killed load due for select in the kill cycle");
     require_count("REQUIRE_TAG_REUSE", kills_seen.tag_reuses, "killed destination tags given to a new micro-op");
+    require_count("REQUIRE_TAG_REUSE_SOON", kills_seen.tag_reuses_soon, "killed destination tags given to a new micro-op soon after the kill");
     require_count("REQUIRE_FLUSH_REPORT", sb.flush_after_report, "exception flushes in the cycle after a commit report");
     require_count("REQUIRE_IRQ_REPORT", sb.irq_with_report + sb.irq_after_report,
                   "interrupts with a commit report in their kill cycle or the cycle before");

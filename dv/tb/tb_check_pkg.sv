@@ -13,6 +13,10 @@ package tb_check_pkg;
     logic active[NUM_THREADS];
     logic done[NUM_THREADS];
     logic [63:0] written[2][TAGS];
+    logic writer_known[2][TAGS];  // last writeback of each tag, by thread and id
+    tid_t writer_tid[2][TAGS];
+    rob_id_t writer_rob[2][TAGS];
+    longint stale_values;  // commits whose tag was last written by another micro-op
     longint commits[NUM_THREADS];
     longint interrupts[NUM_THREADS];
     logic irq_ok[NUM_THREADS];
@@ -60,6 +64,8 @@ package tb_check_pkg;
       flush_after_report = 0;
       irq_with_report = 0;
       irq_after_report = 0;
+      stale_values = 0;
+      foreach (writer_known[c, i]) writer_known[c][i] = 1'b0;
     endfunction
 
     function void add_thread(input int t, input rv_model model);
@@ -150,6 +156,14 @@ package tb_check_pkg;
         end else if (value !== s.value) begin
           fail($sformatf("thread %0d: commit at %h %s%0d = %h, reference %h", t, cm.pc,
                          s.rd_class ? "f" : "x", s.rd, value, s.value));
+        end else if (!writer_known[s.rd_class][cm.dst_tag] || writer_tid[s.rd_class][cm.dst_tag] != cm.tid ||
+                     writer_rob[s.rd_class][cm.dst_tag] != cm.rob) begin
+          // The value can match by chance, so its writer is checked as well
+          stale_values++;
+          fail($sformatf("thread %0d: commit at %h (id %h) reads tag %0d last written by %s", t, cm.pc, cm.rob,
+                         cm.dst_tag, writer_known[s.rd_class][cm.dst_tag] ?
+                         $sformatf("thread %0d id %h", writer_tid[s.rd_class][cm.dst_tag],
+                                   writer_rob[s.rd_class][cm.dst_tag]) : "no writeback"));
         end
       end
       write_log(t, step_line(s));
@@ -357,6 +371,9 @@ package tb_check_pkg;
         if (!wb.valid || !wb.dst_valid || wb.exc_valid) continue;
         if (tb_kill_pkg::bench_killed(view.kill[wb.tid], wb.rob)) continue;
         written[wb.dst_class][wb.dst_tag] = wb.data;
+        writer_known[wb.dst_class][wb.dst_tag] = 1'b1;
+        writer_tid[wb.dst_class][wb.dst_tag] = wb.tid;
+        writer_rob[wb.dst_class][wb.dst_tag] = wb.rob;
       end
     endfunction
 
@@ -377,12 +394,19 @@ package tb_check_pkg;
   // Mirrors the reorder buffer ids of taken micro-ops, so that a repeated issue can be traced to a
   // missing or conflicting load. Ids are assumed to count up through the thread's own slice of the
   // buffer, and a commit that disagrees is counted as a mismatch.
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
   typedef struct {
     longint  seq;
     rob_id_t rob;
     longint  producer[3];
     logic    hit_replay;  // load with a miss or bank conflict
     int      issues;
+    longint  issued_at;  // last issue
+    longint  wake_at;  // first cycle a dependent can issue, by the interface's timing
+    logic    dst_seen;
+    ptag_t   dst_tag;
+    rclass_e dst_class;
   } tracked_t;
 
   class replay_tracker;
@@ -395,11 +419,27 @@ package tb_check_pkg;
     longint grandchild_near_cancel;  // cancels with a dependent's dependent in flight
     uop_t uop_of[NUM_THREADS][65536];
 
+    // Issues checked against the mirror, and the killed loads that each kill meets
+    logic check_ids;  // off where a mode switch may renumber the ids
+    logic stale[NUM_ISSUE_PORTS];  // this cycle's issue is of no micro-op in flight
+    longint stale_issues;
+    longint kills;
+    longint kills_load_issued;  // a killed load issued in the cycle before the kill
+    longint kills_load_due[3];  // a killed load due for select in the kill cycle, one or two before
+    longint loads_due_in_kill;
+
     function new();
       replays = 0;
       unexplained = 0;
       mismatches = 0;
       grandchild_near_cancel = 0;
+      check_ids = 1'b0;
+      stale_issues = 0;
+      kills = 0;
+      kills_load_issued = 0;
+      foreach (kills_load_due[i]) kills_load_due[i] = 0;
+      loads_due_in_kill = 0;
+      foreach (stale[p]) stale[p] = 1'b0;
       queue_size = ROB_ENTRIES;
       reset();
     endfunction
@@ -476,6 +516,90 @@ package tb_check_pkg;
       return 1'b0;
     endfunction
 
+    // Cycle from which a dependent of this micro-op can issue after its issue in cycle D. A load
+    // wakes its dependents as if it hits, and the late buses set the time of the others.
+    function longint wake_after(input uclass_e uclass, input longint issue);
+      case (uclass)
+        UC_MUL: return issue + 3;
+        UC_I2F, UC_FP, UC_LOAD: return issue + 4;
+        UC_DIV, UC_FDIV: return NEVER;
+        default: return issue + 1;
+      endcase
+    endfunction
+
+    // Select cycle of a load that the issues of its producers in flight give, or NEVER when one
+    // of them has not woken it yet or none is in flight
+    function longint select_due(input int t, input int index);
+      longint latest;
+      int p;
+      latest = -1;
+      for (int k = 0; k < 3; k++) begin
+        if (entries[t][index].producer[k] < 0) continue;
+        p = find_seq(t, entries[t][index].producer[k]);
+        if (p < 0) continue;
+        if (entries[t][p].wake_at == NEVER) return NEVER;
+        if (entries[t][p].wake_at > latest) latest = entries[t][p].wake_at;
+      end
+      if (latest < 0 || entries[t][index].issued_at >= latest) return NEVER;
+      return latest - 2;
+    endfunction
+
+    // Killed loads around the kill: issued the cycle before, or due for select in the kill cycle
+    // or in one of the two before it, and so inside the engine's issue pipeline when it comes
+    function void count_killed_loads(input int t, input kill_t kill, input longint cycle);
+      logic issued_before;
+      logic due[3];
+      longint when;
+      issued_before = 1'b0;
+      foreach (due[i]) due[i] = 1'b0;
+      for (int i = 0; i < entries[t].size(); i++) begin
+        if (!tb_kill_pkg::bench_killed(kill, entries[t][i].rob)) continue;
+        if (uop_of[t][entries[t][i].seq[15:0]].uclass != UC_LOAD) continue;
+        if (entries[t][i].issued_at == cycle - 1) issued_before = 1'b1;
+        when = select_due(t, i);
+        if (when == NEVER || when > cycle || when < cycle - 2) continue;
+        due[cycle-when] = 1'b1;
+        if (when == cycle) loads_due_in_kill++;
+      end
+      kills++;
+      if (issued_before) kills_load_issued++;
+      for (int i = 0; i < 3; i++) if (due[i]) kills_load_due[i]++;
+    endfunction
+
+    // An issue must name a micro-op in flight, with the class, function and immediate it was
+    // taken with and the destination tag of its earlier issues
+    function void check_issue(input port_view_t view, input int p, input int t, input int index);
+      issue_t slot;
+      uop_t uop;
+      slot = view.iss[p];
+      if (index < 0) begin
+        stale[p] = 1'b1;
+        stale_issues++;
+        if (stale_issues <= 8) begin
+          report_error($sformatf("cycle %0d: port %0d issues id %h of thread %0d, which is not in flight (killed or never taken)",
+                                 view.cycle, p, slot.rob, t));
+        end else begin
+          error_count++;
+        end
+        return;
+      end
+      uop = uop_of[t][entries[t][index].seq[15:0]];
+      if (slot.uclass != uop.uclass || slot.func != uop.func || slot.imm != uop.imm) begin
+        stale[p] = 1'b1;
+        stale_issues++;
+        report_error($sformatf("cycle %0d: port %0d issues id %h of thread %0d as class %0d function %h immediate %h, taken as class %0d function %h immediate %h",
+                               view.cycle, p, slot.rob, t, slot.uclass, slot.func, slot.imm, uop.uclass, uop.func,
+                               uop.imm));
+      end
+      if (entries[t][index].dst_seen && slot.dst_valid &&
+          (slot.dst_tag != entries[t][index].dst_tag || slot.dst_class != entries[t][index].dst_class)) begin
+        stale[p] = 1'b1;
+        stale_issues++;
+        report_error($sformatf("cycle %0d: port %0d issues id %h of thread %0d with destination tag %0d, issued before with tag %0d",
+                               view.cycle, p, slot.rob, t, slot.dst_tag, entries[t][index].dst_tag));
+      end
+    endfunction
+
     function void observe(input port_view_t view);
       int index;
       int t;
@@ -497,13 +621,28 @@ package tb_check_pkg;
         void'(entries[t].pop_front());
       end
 
+      // Kills of this cycle against the killed loads' select times, before this cycle's issues
+      // and status move them
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (view.kill[t].valid) count_killed_loads(t, view.kill[t], view.cycle);
+      end
+
       // Issues
       for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        stale[p] = 1'b0;
         if (!view.iss[p].valid) continue;
         t = view.iss[p].tid;
         index = find_rob(t, view.iss[p].rob);
+        if (check_ids && mismatches == 0) check_issue(view, p, t, index);
         if (index < 0) continue;
         entries[t][index].issues++;
+        entries[t][index].issued_at = view.cycle;
+        entries[t][index].wake_at = wake_after(view.iss[p].uclass, view.cycle);
+        if (view.iss[p].dst_valid && !entries[t][index].dst_seen) begin
+          entries[t][index].dst_seen = 1'b1;
+          entries[t][index].dst_tag = view.iss[p].dst_tag;
+          entries[t][index].dst_class = rclass_e'(view.iss[p].dst_class);
+        end
         if (entries[t][index].issues > 1) begin
           replays++;
           if (!in_chain(t, index, 0)) unexplained++;
@@ -517,8 +656,17 @@ package tb_check_pkg;
         index = find_rob(t, view.ld_status[l].rob);
         if (index >= 0) begin
           entries[t][index].hit_replay = 1'b1;
+          entries[t][index].wake_at = NEVER;
           if (has_grandchild(t, index)) grandchild_near_cancel++;
         end
+      end
+
+      // Late results wake their dependents four cycles later
+      for (int b = WB_LATE_INT; b <= WB_LATE_FP; b++) begin
+        if (!view.wb[b].valid) continue;
+        t = view.wb[b].tid;
+        index = find_rob(t, view.wb[b].rob);
+        if (index >= 0) entries[t][index].wake_at = view.cycle + 4;
       end
 
       // Kill
@@ -552,6 +700,11 @@ package tb_check_pkg;
         e.rob = next_rob[t];
         e.hit_replay = 1'b0;
         e.issues = 0;
+        e.issued_at = -1;
+        e.wake_at = (uop.uclass == UC_NONE || uop.exc_valid) ? 0 : NEVER;
+        e.dst_seen = 1'b0;
+        e.dst_tag = '0;
+        e.dst_class = RC_INT;
         for (int k = 0; k < 3; k++) begin
           e.producer[k] = -1;
           if (!src[k].valid || (src[k].rclass == RC_INT && src[k].areg == 0)) continue;

@@ -359,16 +359,19 @@ package tb_perf_pkg;
   // Counts kills that meet wrong-path loads on their way to the issue ports, and destination
   // tags of killed micro-ops that a new micro-op is given soon after the kill.
   localparam int unsigned REUSE_WINDOW = 300;
+  localparam int unsigned REUSE_SOON = 32;
 
   class kill_monitor;
     issue_t [NUM_ISSUE_PORTS-1:0] history[3];  // issues of the last three cycles, newest first
     longint reuse_until[2][1<<PTAG_W];
     longint kills_with_loads;
     longint tag_reuses;
+    longint tag_reuses_soon;  // within REUSE_SOON cycles of the kill
 
     function new();
       kills_with_loads = 0;
       tag_reuses = 0;
+      tag_reuses_soon = 0;
       for (int c = 0; c < 2; c++) foreach (reuse_until[c][i]) reuse_until[c][i] = -1;
       foreach (history[h]) history[h] = '0;
     endfunction
@@ -388,6 +391,7 @@ package tb_perf_pkg;
         if (reuse_until[slot.dst_class][slot.dst_tag] >= view.cycle &&
             !wrong_path(slot, view.kill[slot.tid])) begin
           tag_reuses++;
+          if (view.cycle + REUSE_WINDOW - reuse_until[slot.dst_class][slot.dst_tag] <= REUSE_SOON) tag_reuses_soon++;
           reuse_until[slot.dst_class][slot.dst_tag] = -1;
         end
       end

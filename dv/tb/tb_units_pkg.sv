@@ -275,6 +275,7 @@ package tb_units_pkg;
     longint last_release[NUM_THREADS];
     longint killed_issues;
     longint unreleased_flushes;
+    logic stale_port[NUM_ISSUE_PORTS];  // set by the id mirror when an issue names no micro-op in flight
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -292,6 +293,7 @@ package tb_units_pkg;
       released_near_refetch = 0;
       killed_issues = 0;
       unreleased_flushes = 0;
+      foreach (stale_port[p]) stale_port[p] = 1'b0;
       misses = 0;
       bank_conflicts = 0;
       forwards = 0;
@@ -446,6 +448,8 @@ package tb_units_pkg;
           report_error($sformatf("cycle %0d: port %0d issues killed micro-op %h of thread %0d", view.cycle, p,
                                  view.iss[p].rob, view.iss[p].tid));
           killed_issues++;
+        end else if (view.iss[p].valid && stale_port[p]) begin
+          killed_issues++;
         end
       end
 
@@ -507,7 +511,7 @@ package tb_units_pkg;
       // Loads
       for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
         iss = view.iss[PORT_LD0+l];
-        if (!iss.valid || iss.uclass != UC_LOAD || killed_recently(iss.tid, iss.rob)) continue;
+        if (!iss.valid || iss.uclass != UC_LOAD || killed_recently(iss.tid, iss.rob) || stale_port[PORT_LD0+l]) continue;
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b0);
@@ -558,7 +562,7 @@ package tb_units_pkg;
 
       // Stores
       iss = view.iss[PORT_ST];
-      if (iss.valid && iss.uclass == UC_STORE && !killed_recently(iss.tid, iss.rob)) begin
+      if (iss.valid && iss.uclass == UC_STORE && !killed_recently(iss.tid, iss.rob) && !stale_port[PORT_ST]) begin
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b1);
