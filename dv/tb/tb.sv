@@ -245,6 +245,7 @@ module tb;
     tracker = new();
     tracker.set_mode(mode);
     tracker.check_ids = (switch_at == 0);
+    tracker.measure_select = $test$plusargs("MEASURE_SELECT");
     kills_seen = new();
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
@@ -1233,6 +1234,10 @@ module tb;
              tracker.kills_load_due[1], tracker.kills_load_due[2]);
     $display("events: %0d killed destination tags given to a new micro-op within %0d cycles, %0d issues of no micro-op in flight, %0d commits of a value written by another micro-op",
              kills_seen.tag_reuses_soon, REUSE_SOON, tracker.stale_issues, sb.stale_values);
+    if (tracker.measure_select) begin
+      $display("events: %0d loads due for select by the issue timing of their producers, %0d issued two cycles later, %0d killed first",
+               tracker.due_loads, tracker.due_issued, tracker.due_killed);
+    end
     require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");
     require_count("REQUIRE_KILL_SELECT", tracker.kills_load_due[0], "kills with a killed load due for select in the kill cycle");
     require_count("REQUIRE_TAG_REUSE", kills_seen.tag_reuses, "killed destination tags given to a new micro-op");

@@ -421,12 +421,22 @@ package tb_check_pkg;
 
     // Issues checked against the mirror, and the killed loads that each kill meets
     logic check_ids;  // off where a mode switch may renumber the ids
+    logic resync[NUM_THREADS];  // ids not checked until the thread's next commit aligns the mirror
+    logic taken_any;
     logic stale[NUM_ISSUE_PORTS];  // this cycle's issue is of no micro-op in flight
     longint stale_issues;
     longint kills;
     longint kills_load_issued;  // a killed load issued in the cycle before the kill
     longint kills_load_due[3];  // a killed load due for select in the kill cycle, one or two before
     longint loads_due_in_kill;
+
+    // With +MEASURE_SELECT, loads that the timing rule puts at select in a cycle, against their issue
+    logic measure_select;
+    longint due_seq[NUM_THREADS][$];
+    longint due_cycle[NUM_THREADS][$];
+    longint due_loads;
+    longint due_issued;  // issued two cycles after the cycle the rule gives
+    longint due_killed;
 
     function new();
       replays = 0;
@@ -439,6 +449,10 @@ package tb_check_pkg;
       kills_load_issued = 0;
       foreach (kills_load_due[i]) kills_load_due[i] = 0;
       loads_due_in_kill = 0;
+      measure_select = 1'b0;
+      due_loads = 0;
+      due_issued = 0;
+      due_killed = 0;
       foreach (stale[p]) stale[p] = 1'b0;
       queue_size = ROB_ENTRIES;
       reset();
@@ -448,14 +462,19 @@ package tb_check_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         entries[t].delete();
         next_rob[t] = '0;
+        resync[t] = 1'b0;
       end
+      taken_any = 1'b0;
     endfunction
 
+    // The specification does not say where a thread's ids start after a mode change, so a change
+    // in mid-traffic leaves the mirror to the next commit of each thread
     function void set_mode(input mode_e mode);
       queue_size = ROB_ENTRIES >> mode_shift(mode);
       for (int t = 0; t < NUM_THREADS; t++) begin
         next_rob[t] = '0;
         next_rob[t][ROB_IDX_W-1:0] = ROB_IDX_W'(t * queue_size);
+        if (taken_any) resync[t] = 1'b1;
       end
     endfunction
 
@@ -600,6 +619,27 @@ package tb_check_pkg;
       end
     endfunction
 
+    // Each load due for select in this cycle is looked for on the load ports two cycles later,
+    // once the issues of that cycle are in
+    function void measure_due(input port_view_t view);
+      int index;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        while (due_cycle[t].size() > 0 && due_cycle[t][0] <= view.cycle - 3) begin
+          index = find_seq(t, due_seq[t][0]);
+          if (index < 0) due_killed++;
+          else if (entries[t][index].issued_at == due_cycle[t][0] + 2) due_issued++;
+          void'(due_seq[t].pop_front());
+          void'(due_cycle[t].pop_front());
+        end
+        for (int i = 0; i < entries[t].size(); i++) begin
+          if (uop_of[t][entries[t][i].seq[15:0]].uclass != UC_LOAD || select_due(t, i) != view.cycle) continue;
+          due_loads++;
+          due_seq[t].push_back(entries[t][i].seq);
+          due_cycle[t].push_back(view.cycle);
+        end
+      end
+    endfunction
+
     function void observe(input port_view_t view);
       int index;
       int t;
@@ -619,6 +659,7 @@ package tb_check_pkg;
           next_rob[t] = increment(t, entries[t][$].rob);
         end
         void'(entries[t].pop_front());
+        resync[t] = 1'b0;
       end
 
       // Kills of this cycle against the killed loads' select times, before this cycle's issues
@@ -626,6 +667,7 @@ package tb_check_pkg;
       for (t = 0; t < NUM_THREADS; t++) begin
         if (view.kill[t].valid) count_killed_loads(t, view.kill[t], view.cycle);
       end
+      if (measure_select) measure_due(view);
 
       // Issues
       for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
@@ -633,7 +675,7 @@ package tb_check_pkg;
         if (!view.iss[p].valid) continue;
         t = view.iss[p].tid;
         index = find_rob(t, view.iss[p].rob);
-        if (check_ids && mismatches == 0) check_issue(view, p, t, index);
+        if (check_ids && !resync[t]) check_issue(view, p, t, index);
         if (index < 0) continue;
         entries[t][index].issues++;
         entries[t][index].issued_at = view.cycle;
@@ -718,6 +760,7 @@ package tb_check_pkg;
         end
         uop_of[t][e.seq[15:0]] = uop;
         entries[t].push_back(e);
+        taken_any = 1'b1;
         next_rob[t] = increment(t, next_rob[t]);
       end
     endfunction

@@ -275,7 +275,7 @@ package tb_units_pkg;
     longint last_release[NUM_THREADS];
     longint killed_issues;
     longint unreleased_flushes;
-    logic stale_port[NUM_ISSUE_PORTS];  // set by the id mirror when an issue names no micro-op in flight
+    logic stale_port[NUM_ISSUE_PORTS];  // set by the id mirror, which reports the error itself
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -511,7 +511,7 @@ package tb_units_pkg;
       // Loads
       for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
         iss = view.iss[PORT_LD0+l];
-        if (!iss.valid || iss.uclass != UC_LOAD || killed_recently(iss.tid, iss.rob) || stale_port[PORT_LD0+l]) continue;
+        if (!iss.valid || iss.uclass != UC_LOAD || killed_recently(iss.tid, iss.rob)) continue;
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b0);
@@ -562,7 +562,7 @@ package tb_units_pkg;
 
       // Stores
       iss = view.iss[PORT_ST];
-      if (iss.valid && iss.uclass == UC_STORE && !killed_recently(iss.tid, iss.rob) && !stale_port[PORT_ST]) begin
+      if (iss.valid && iss.uclass == UC_STORE && !killed_recently(iss.tid, iss.rob)) begin
         op = op_e'(iss.func[7:0]);
         addr = iss.opnd_a + sext32(iss.imm);
         fault = access_fault(addr, op, 1'b1);
