@@ -1325,16 +1325,17 @@ package tb_isa_pkg;
       pc += 4;
     endfunction
 
-    // One step of a chain: a pointer load, a load through a pointer, or a dependent of a value
-    function void chain_step(ref logic [63:0] pc);
+    // One step of a chain: a pointer load, a load through a pointer, or a dependent of a value.
+    // Loads are kept to about a third, so that the load ids do not run out before the registers.
+    function void chain_step(ref logic [63:0] pc, input logic load_only);
       logic [4:0] base;
       logic [4:0] source;
-      case ($urandom_range(9))
-        0, 1: begin
+      case (load_only ? $urandom_range(2) : $urandom_range(11))
+        0: begin
           base = ($urandom_range(2) == 0) ? BASE_REG : recent(pointers);
           put(pc, enc_i(pointer_offset(), base, 3'b011, next_pointer(), 7'b0000011));
         end
-        2, 3, 4: begin
+        1, 2: begin
           base = recent(pointers);
           if ($urandom_range(4) == 0) begin
             put(pc, enc_i(pointer_offset(), base, 3'b011, 5'(10 + $urandom_range(21)), 7'b0000111));
@@ -1342,16 +1343,16 @@ package tb_isa_pkg;
             put(pc, enc_i(pointer_offset(), base, 3'($urandom_range(6)), next_value(), 7'b0000011));
           end
         end
-        5, 6: begin
+        3, 4, 5, 6: begin
           source = recent(values);
           put(pc, enc_r(($urandom_range(1) != 0) ? 7'b0100000 : 7'b0, constant_reg(), source, 3'b000,
                         next_value(), 7'b0110011));
         end
-        7: begin
+        7, 8, 9: begin
           source = recent(values);
           put(pc, enc_i(12'($urandom()), source, 3'b100, next_value(), 7'b0010011));
         end
-        8: begin
+        10: begin
           source = recent(values);
           put(pc, enc_r(7'b0000001, recent(values), source, 3'b000, next_value(), 7'b0110011));
         end
@@ -1396,14 +1397,17 @@ package tb_isa_pkg;
       end
 
       // Blocks
+      // Both directions of each branch start with a load
       for (int unsigned n = 0; n < blocks; n++) begin
-        repeat ($urandom_range(5, 2)) chain_step(pc);
+        chain_step(pc, 1'b1);
+        repeat ($urandom_range(6, 2)) chain_step(pc, 1'b0);
         left = ($urandom_range(99) < slow_branch_pct) ? recent(values) : constant_reg();
         f3 = 3'($urandom_range(7));
         if (f3 == 3'b010 || f3 == 3'b011) f3 = 3'b001;
         skip = $urandom_range(6, 2);
         put(pc, enc_b(13'(4 * (skip + 1)), constant_reg(), left, f3));
-        repeat (skip) chain_step(pc);
+        chain_step(pc, 1'b1);
+        repeat (skip - 1) chain_step(pc, 1'b0);
       end
 
       // Exit
