@@ -356,6 +356,7 @@ module tb;
     int unsigned polls;
     apb_write(REG_MODE, 32'(mode));
     apb_write(REG_POLICY, 32'(policy));
+    if (plusarg_int("CAP_INT_REG", 0) != 0) apb_write(REG_CAP_INT, plusarg_int("CAP_INT_REG", 0));
     polls = 0;
     do begin
       apb_read(REG_STATUS, status);
