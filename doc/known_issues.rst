@@ -221,6 +221,29 @@ Test gaps
   stage in the kill cycle is not seen at the ports either.
   ``tb_kill_issue_stage`` counts kills that meet a load issued in the cycle
   before, and the LSU model fails any killed load that reaches a port.
+- A load selected in its kill cycle never reaches a port, so
+  ``tb_kill_load_reuse`` counts the killed loads that the issue timing of
+  their producers puts at select in the kill cycle. The rule holds only
+  when the load port is free, and a load with no producer in flight is not
+  counted. In a run of that row with ``+MEASURE_SELECT`` added
+  (``make test MODE=smt4 POLICY=icount SEED=11``, testbench of 1e8094c,
+  RTL of 511b3fe), 616 of the 1,335 loads that the rule put at select in a
+  cycle, and that were not killed first, issued two cycles later. The count
+  is therefore an upper bound on the loads really selected in the kill
+  cycle.
+- The id mirror that checks every issue and the select rule above assume
+  that a thread's reorder buffer ids count up through its own queue. After
+  a mode change in mid-traffic the specification does not say where they
+  start, so a thread's issues go unchecked until its next commit, and
+  ``tb_mode_switch`` runs without the id checks.
+- The recovery checks (``+CHECK_RECOVERY``) expect every thread of a
+  double recovery to take micro-ops two cycles after the resolutions. The
+  specification does not say whether a thread that is out of load ids is
+  excused. Trial runs of the load-chain image without the register cap
+  (seed 11, RTL of 511b3fe), whose threads ran out of load ids, showed
+  recovered threads that took nothing in that cycle while the other thread
+  of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
+  on.
 - On the present RTL both lists ran whole at seed 11 under one thread with
   round robin, and under four threads with ICOUNT on the RTL before the
   registered APB response. The other seven mode and policy pairs and the
