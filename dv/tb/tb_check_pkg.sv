@@ -650,11 +650,14 @@ package tb_check_pkg;
         t = view.cm[i].tid;
         if (entries[t].size() == 0) continue;
         if (entries[t][0].rob != view.cm[i].rob) begin
-          // Renumber from the committed id, so that one mode switch costs one mismatch
+          // Renumber from the committed id, so that one mode switch costs one mismatch. The issues
+          // seen before were matched by the old numbers, so their tags are forgotten.
           mismatches++;
           entries[t][0].rob = view.cm[i].rob;
+          entries[t][0].dst_seen = 1'b0;
           for (int k = 1; k < entries[t].size(); k++) begin
             entries[t][k].rob = increment(t, entries[t][k-1].rob);
+            entries[t][k].dst_seen = 1'b0;
           end
           next_rob[t] = increment(t, entries[t][$].rob);
         end
