@@ -84,17 +84,18 @@ Formal
   passes, but the step has given no answer (50 minutes for k-induction, 31
   for ABC's ``pdr``). ``make formal-induction`` fails for this reason.
 - The completed proofs are bounded. Six-slot groups are checked through
-  cycle 5 (depth 6), which ends before the first commit, restore or full
-  flush that releases a register (cycle 6). Two-slot groups are checked
-  through cycle 7 (depth 8) for the second invariant, which covers the
-  state after one such restore or full flush on wrapped ids of either
-  thread. A commit's releases arrive from the commit register in cycle 7,
-  so that task checks their cycle and a full flush meeting them, but not
-  the state they leave. The first invariant is checked through cycle 6
-  (depth 7) only. ``make formal-deep`` takes it to depth 8 but has not
-  passed (no answer in cycle 7 after 25 minutes). A commit, a restore and
-  a full flush of one thread in turn after its wrap ends in cycle 8, and
-  the state after it needs depth 10, which no task runs.
+  cycle 4 (depth 5), which ends before the first commit, restore or full
+  flush that releases a register (cycle 5). Two-slot groups are checked
+  through cycle 6 (depth 7) for the second invariant, which covers the
+  state after one full flush on wrapped ids of either thread and the
+  cycle of a restore on wrapped ids, but not the state the restore leaves.
+  A commit's releases arrive from the commit register in cycle 6, so that
+  task checks their cycle and a full flush meeting them, but not the state
+  they leave. The first invariant is checked through cycle 5 (depth 6)
+  in CI. ``make formal-deep`` takes it to cycle 6 (depth 7) and passed,
+  but in 29 minutes, so it stays outside CI. A commit, a restore and a full flush of one thread in
+  turn after its wrap ends in cycle 7, and the state after it needs depth
+  9, which no task runs.
 - Wraps are reached within the bounded depths only because the harness
   starts each thread's queue positions at a free value. This relies on the
   units ordering ids only within one thread and through ``rob_younger``
@@ -103,19 +104,23 @@ Formal
 - The harness reads internal registers of the free lists, the map and the
   checkpoint store (``doc/formal.rst``). A unit rewrite that renames them
   must update the harness.
-- The proof harness holds the first group after reset to micro-ops
-  without destination registers, although the free lists now load their
-  pre-pick queues in reset and the engine can take such micro-ops in that
-  cycle. Without that assumption the ``names`` task had no answer in cycle
-  5 after 18 minutes (``doc/formal.rst``). Simulation covers the first
-  cycle after reset (``tb_reset_ports``, ``free_list``).
+- The harness lets the first group after reset take registers, as the
+  engine can, so register traffic starts a cycle earlier than it used to.
+  Every bounded task is one cycle shorter than before for this reason
+  (``doc/formal.rst``, First cycle after reset). At the old depth,
+  ``names`` had no answer in cycle 5 after 6 min 49 s with Bitwuzla, and
+  with Yices, ABC's ``bmc3`` or extra invariants in the task it had none
+  even in cycle 4. ``names_narrow`` at depth 8 had no answer in cycle 7
+  after 27 minutes. A
+  trace whose first group takes no registers, the only kind the old
+  harness allowed, is checked one cycle less far than before.
 - Strengthening invariants other than ``a_committed_once``, ``a_inflight``
   and ``a_queue`` have no concurrent counterpart in simulation. Flush
   isolation is checked in simulation only.
-- ``make formal`` took 19 minutes 10 seconds with two tasks at a time on
-  the shared machine (``doc/formal.rst``), most of the half hour that CI
-  aims at. The full CI run of commit 84ff60b took 3,039 s on a loaded
-  machine, past the half hour.
+- ``make formal`` on commit 3de78a1 took 31 min 4 s with two tasks at a
+  time on the shared machine, at a load average of 86 to 116 (``doc/formal.rst``), past the
+  half hour that CI aims at. The full CI run of commit 84ff60b took 3,039 s
+  on a loaded machine, past the half hour.
 
 Coverage
 --------
@@ -154,9 +159,9 @@ Design weaknesses
   previous cycle differ by a whole group or more. The queue counts that
   steering sees are a cycle old, so a burst from two threads can still
   fill one queue first.
-- An entry killed in its own select cycle can still broadcast its tag in
-  that cycle, because the kill compare is kept out of the wakeup-select
-  loop. Every consumer of the tag is younger in the same thread and leaves
+- An integer queue entry killed in its own select cycle can still
+  broadcast its tag in that cycle, because the kill compare is kept out of
+  the wakeup-select loop. Every consumer of the tag is younger in the same thread and leaves
   with the same kill, and the tag reaches a new owner's queue several
   cycles later. Issue, entry release, counts, delay lines and the divider
   use the select less the kill, so nothing else of the killed micro-op
@@ -165,17 +170,37 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
+  renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
+  the fit, so paths from the offers run through thread select into the
+  checkpoint store and the counters. Registering them would move the
+  checkpoint store's free offers and the counter reads by a cycle.
+- Other outputs of thread select and dispatch still carry inputs or adders
+  of their cycle. The RN1 slots and checkpoint states add the flopped
+  bases and prefix counts in thread select before they leave for rename
+  and the checkpoint store. Dispatch shows its credits as next values,
+  which pass the kill, the commit counts, the grants and the checkpoint
+  read, and its queue writes pass the wakeups of the cycle.
+- A recovering thread's pool limit caps its regained room with the full
+  free count less the pool base of the restore cycle. That compare is as
+  wide as the free count and sits before the fit in the cycle after the
+  restore.
+- A woken queue source ORs the wakeup's shadow mask into the mask it
+  keeps. This equals replacing the mask only because a ready source is
+  never woken again before a cancel empties it. The core checker asserts
+  it in simulation (``a_mask_replaced``), and no proof covers it.
+- The age matrix orders two entries written in one cycle by index. This
+  relies on allocation handing free entries to the dispatch slots in index
+  order, which the core checker asserts (``a_taken_alloc``).
 - The queues no longer drop incoming wakeups that carry a cancelled slot.
   Every producer drops them, and a checker asserts this on every channel.
-- The memory queue keeps its kill compare ahead of its pick, because its
-  select drives no wakeup (loads wake from the replay controller). Its
-  wakeup-select loop misses by 95.6 ps in ``make synth`` of commit 97b26ff.
+- The memory queue takes its kill after the pick, as the other queues do,
+  so a killed load or store can take its port's pick in the kill cycle and
+  the next ready micro-op on that port waits a cycle.
 - The commit register (``kv_commit_stage``) does not pass the new head
   field ``head_rob`` to its output interface. No unit reads head events
   from that interface, because the flush controller takes them from the
   reorder buffer directly.
-- The memory queue stores the PC and front-end tag in its payload, which it
-  never reads. Synthesis removes them.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's

@@ -125,8 +125,9 @@ Resources and counters
 Per thread and resource, dispatch keeps monotonic allocation and release
 counters. In-flight counts are their difference.
 
-- Reorder buffer, load ids and store ids: the tail moves by TS's grant in
-  the TS cycle, so ``kv_credit_if`` shows it in the next cycle. Commit
+- Reorder buffer, load ids and store ids: TS sends its grant registered
+  in the cycle after TS, and the tail moves by it in that cycle, so
+  ``kv_credit_if`` shows it in the cycle after TS. Commit
   frees reorder buffer entries and load ids. A store id is freed when the
   LSU reports the store drained.
 - Registers: allocation moves by the grant, and commit of a micro-op with
@@ -148,7 +149,10 @@ reorder buffer and the load and store ids) are registers of the APB block
 (``kv_cfg_if.part``), written only while the engine is drained. Tails,
 heads, in-flight counts and credits are registers fed by flopped events,
 and ``kv_credit_if`` shows their next values, so a restore is visible in
-its own cycle. The counters of ``kv_perf_counters`` add each event one
+its own cycle. The free and in-flight counts are also shown without the
+restore (the ``_early`` fields), and TS builds its early limits from
+those, so the checkpoint read never reaches TS's limit registers through
+its arithmetic. The counters of ``kv_perf_counters`` add each event one
 cycle after it. Commit counts already arrive a cycle late through the
 commit register, so the counters take them without a register of their
 own.
@@ -160,13 +164,40 @@ in the cycle after its restore cycle, whose pool limits must also get back
 what the restore cycle freed. For it we flop the early pool limit less the
 pool's base, so that cycle only adds the registered free count of the
 queue, free list or checkpoint store and takes off the flopped deduction
-before the fit. The deduction that the next cycle takes off a pool limit is the
-thread's own grant plus what the other threads took beyond their reserves.
-Only the two threads of the group take anything, so the deductions of the
-first thread, the second thread and every other thread, and the grant
-total, are summed for each of the seven takes of the first thread beside
-the fit. The first thread's take then only selects them, and no adder
+before the fit. The clamp of the early pool limit at twelve becomes a cap
+on that sum, applied in the same cycle.
+
+The deduction that the next cycle takes off a pool limit is the thread's
+own grant plus what the other threads took beyond their reserves. Only the
+two threads of the group take anything, so each thread's deduction is a
+share from the first position plus a share from the second. Both shares are
+selected by the first thread's take beside the fit and flopped apart, and
+the next cycle adds them in the sum that forms the limit, so no adder
 follows the fit.
+
+A killed thread's counts may be restored in its kill cycle, so TS keeps
+them out of that cycle's arithmetic:
+
+- Its register reserve is left out of the other threads' early pool
+  limits. TS computes the reserve from the restored in-flight count, sums
+  it for every other thread and flops it, and the next cycle takes it off
+  their pool limits. Early pool limits saturate at 30 instead of 12, so
+  that up to three such reserves can still be taken off exactly.
+- Its own reorder buffer, id and register limits for the cycle after the
+  restore come from the restored counts, saturated and flopped in the
+  restore cycle.
+
+The limits are therefore the same as if the early limits had read the
+restored counts.
+
+The fit keeps each prefix count of a thread's offers also as a level, a
+vector with bit j set when the count is at least j. A level is compared
+with a limit through a few gates, and the sum of two prefixes (the second
+thread's fit) is compared by an OR over the pairs of levels. Fits only
+shrink as a prefix grows, so each take is the edge of its fit vector, and
+the first take is kept one-hot for the selects that follow. The lookup keys
+are aligned from the fit vectors, so no adder or compare chain sits between
+the fit and the key registers.
 
 The stall cause of a thread is found for every take it could end at,
 beside the fit. TS flops these candidates with the takes and picks the
@@ -204,6 +235,9 @@ in RN1 from flops, beside the CAM lookup:
   hold every earlier grant, so they are the group's bases in RN1.
 - TS also flops each position's prefix counts of loads, stores and
   destinations over its offers, which do not depend on the take.
+- The grants that dispatch counts (``kv_credit_if.grant_*``) come from the
+  same flopped takes and prefix counts, so no allocation register is
+  written from the offers in the TS cycle.
 - A slot's reorder buffer id is its thread's base advanced by its index in
   the thread's group. A load or store id is the base advanced by the
   loads or stores before it. Both wrap at the end of the thread's queue
@@ -390,11 +424,30 @@ has neither returned on its late bus nor been killed.
 The three schedulers share one queue core (``kv_sched_core``), with its
 allocation prefix in ``kv_sched_alloc``, its counts in ``kv_sched_count``
 and the per-port select, reservation and delay line in ``kv_sched_port``.
+
+Only the two integer queues are built with the same-cycle wakeup from the
+pick (``SAME_CYCLE_WAKE``). The FP and memory queues hold no one-cycle
+result, so they wake dependents from their delay lines and the replay
+controller alone, and their picks reach no ready bit. The core checker
+asserts that such a queue never holds a one-cycle result offset. The
+memory queue is also built without the PC and front-end tag array of the
+payload (``KEEP_PC``), which it never reads.
+
+Allocation gives the free entries to the valid dispatch slots in index
+order, so the age matrix (``kv_age_matrix``) takes only the set of entries
+written in the cycle and orders two of them by index. That set comes
+straight from the prefix count, without the mapping of slots to entries.
+
 The wakeup-select loop of a queue holds only the ready bits, the request
 gating from flops, the age-matrix pick, the tag and mask multiplexer, the
 broadcast and the tag compare. The mask of a pick is the OR of its
 sources' flopped masks and is muxed beside the tag. Close and cancel come
 from the replay controller's flops and are applied beside the compare.
+A woken source ORs the mask of each matching wakeup into the mask it keeps,
+so the mask register follows the per-channel compare and never waits for
+the ready decision. This equals replacing the mask because a ready source
+is woken again only after a cancel has emptied it. The core checker
+asserts that no kept bit is missing from the mask of such a wakeup.
 
 The kill compare of each entry is kept out of that loop:
 
@@ -409,9 +462,12 @@ The kill compare of each entry is kept out of that loop:
   result slot reservation, the delay line and the divider. A killed pick
   therefore never reaches register read, leaves its entry once through the
   kill, and leaves no pending wakeup or busy divider behind.
-- The memory queue keeps the kill ahead of its pick, because its select
-  drives no wakeup. Its loads wake their dependents from the replay
-  controller's flops.
+- The memory queue follows the same rule. A killed load or store can take
+  its port's pick in the kill cycle, which costs that port one select. The
+  read budget, the store turn, the replay controller and the held entry
+  state all take the grant, so a killed pick opens no shadow slot and sends
+  no speculative wakeup. Loads already in the replay controller are
+  dropped from its flops by the kill of the cycle.
 
 The unit test ``int_sched_kill_reuse`` selects a producer in its kill cycle
 and gives its tag to a new owner in the next cycle, in another thread or in

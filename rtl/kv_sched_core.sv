@@ -3,12 +3,14 @@ module kv_sched_core
   import kv_pkg::*;
 #(
     parameter int unsigned ENTRIES = 32,
-    parameter int unsigned PORT_LO = PORT_ALU0,             // sel.uop[0] and wake_out[0]
-    parameter int unsigned PORT_HI = PORT_MUL,              // sel.uop[1] and wake_out[1]
-    parameter int unsigned LATE_WB = WB_LATE_INT,           // bus on which the divider returns
-    parameter bit          MEMORY  = 1'b0,                  // load and store ports, held entries
-    parameter int unsigned PORTS   = MEMORY ? 3 : 2,
-    parameter int unsigned SRCS    = MEMORY ? 2 : NUM_SRCS
+    parameter int unsigned PORT_LO = PORT_ALU0,  // sel.uop[0] and wake_out[0]
+    parameter int unsigned PORT_HI = PORT_MUL,  // sel.uop[1] and wake_out[1]
+    parameter int unsigned LATE_WB = WB_LATE_INT,  // bus on which the divider returns
+    parameter bit MEMORY = 1'b0,  // load and store ports, held entries
+    parameter bit SAME_CYCLE_WAKE = 1'b0,  // one-cycle results wake from the pick
+    parameter bit KEEP_PC = 1'b1,  // payload holds the PC and front-end tag
+    parameter int unsigned PORTS = MEMORY ? 3 : 2,
+    parameter int unsigned SRCS = MEMORY ? 2 : NUM_SRCS
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,15 +45,18 @@ module kv_sched_core
   } src_t;
 
   typedef struct packed {
-    logic [FUNC_W-1:0]   func;
-    logic [IMM_W-1:0]    imm;
+    logic [FUNC_W-1:0] func;
+    logic [IMM_W-1:0]  imm;
+    logic              ckpt_valid;
+    ckpt_id_t          ckpt;
+    lq_id_t            lq_id;
+    sq_id_t            sq_id;
+  } payload_t;
+
+  typedef struct packed {
     logic [XLEN-1:0]     pc;
     logic [FE_TAG_W-1:0] fe_tag;
-    logic                ckpt_valid;
-    ckpt_id_t            ckpt;
-    lq_id_t              lq_id;
-    sq_id_t              sq_id;
-  } payload_t;
+  } pc_payload_t;
 
   function automatic offset_t result_offset(input uclass_e uclass);
     offset_t onehot;
@@ -128,20 +133,20 @@ module kv_sched_core
   // AGE
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
   logic [  WIDTH-1:0][ENTRIES-1:0] alloc;
+  logic [ENTRIES-1:0]              taken;
 
   kv_age_matrix #(
-      .ENTRIES(ENTRIES),
-      .WRITES (WIDTH)
+      .ENTRIES(ENTRIES)
   ) u_age (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .alloc(alloc),
-      .older(older)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .written(taken),
+      .older  (older)
   );
 
   // PORTS
-  // The memory ports reserve no result slots and take their kill before the
-  // pick, so the port sees no offsets and no kill from them.
+  // The memory ports reserve no result slots, so the port sees no offsets
+  // from them. Every queue takes its kill after the pick.
   logic    [  PORTS-1:0][ENTRIES-1:0] candidate;
   logic    [  PORTS-1:0][ENTRIES-1:0] pick;
   logic    [  PORTS-1:0][ENTRIES-1:0] grant;
@@ -157,9 +162,6 @@ module kv_sched_core
     end
     for (int p = 0; p < PORTS; p++) begin
       candidate[p] = base_request & bound_q[p];
-      if (MEMORY) begin
-        candidate[p] = candidate[p] & ~killed;
-      end
     end
   end
 
@@ -176,7 +178,7 @@ module kv_sched_core
         .older       (older),
         .candidate   (candidate[p]),
         .offset      (MEMORY ? '0 : offset_q),
-        .killed      (MEMORY ? '0 : killed),
+        .killed      (killed),
         .issue_offset(MEMORY ? '0 : pick_offset[p]),
         .issue_wake  (pick_wake[p]),
         .issue_rob   (pick_rob[p]),
@@ -187,12 +189,13 @@ module kv_sched_core
   end
 
   // SELECTED MICRO-OPS
-  logic     [PORTS-1:0][IDX_W-1:0] pick_index;
-  payload_t [PORTS-1:0]            payload;
-  shadow_t  [PORTS-1:0]            pick_shadow;
-  sel_uop_t [PORTS-1:0]            pick_uop;
-  logic     [PORTS-1:0]            now_valid;
-  wakeup_t  [PORTS-1:0]            now_wake;
+  logic        [PORTS-1:0][IDX_W-1:0] pick_index;
+  payload_t    [PORTS-1:0]            payload;
+  pc_payload_t [PORTS-1:0]            pc_payload;
+  shadow_t     [PORTS-1:0]            pick_shadow;
+  sel_uop_t    [PORTS-1:0]            pick_uop;
+  logic        [PORTS-1:0]            now_valid;
+  wakeup_t     [PORTS-1:0]            now_wake;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -226,7 +229,7 @@ module kv_sched_core
             pick_uop[p].src3_tag |= src_q[i][SRCS-1].tag;
           end
         end
-        if (pick[p][i] && immediate_wake[i]) begin
+        if (SAME_CYCLE_WAKE && pick[p][i] && immediate_wake[i]) begin
           now_valid[p] = 1'b1;
         end
       end
@@ -246,8 +249,8 @@ module kv_sched_core
       uop[p].rob = pick_rob[p];
       uop[p].func = payload[p].func;
       uop[p].imm = payload[p].imm;
-      uop[p].pc = MEMORY ? '0 : payload[p].pc;
-      uop[p].fe_tag = MEMORY ? '0 : payload[p].fe_tag;
+      uop[p].pc = pc_payload[p].pc;
+      uop[p].fe_tag = pc_payload[p].fe_tag;
       uop[p].shadow = MEMORY ? (pick_shadow[p] & ~close_mask) : pick_shadow[p];
       uop[p].dst_valid = pick_wake[p].valid;
       uop[p].dst_class = pick_wake[p].rclass;
@@ -282,6 +285,9 @@ module kv_sched_core
   // younger in the same thread and leaves with the same kill, and the tag
   // cannot have a new owner in a queue before the following cycle. Issue,
   // counts, delay lines and the divider take the grant.
+  // Only the integer queues hold one-cycle results. The other queues are
+  // built without the same-cycle wakeup, so their picks reach no ready bit
+  // and they wake dependents from the delay lines alone.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       now_wake[p] = now_valid[p] ? pick_wake[p] : '0;
@@ -290,19 +296,22 @@ module kv_sched_core
   end
 
   // PAYLOAD
-  payload_t [WIDTH-1:0]            wr_payload;
-  logic     [WIDTH-1:0][IDX_W-1:0] wr_index;
+  payload_t    [WIDTH-1:0]            wr_payload;
+  // verilator lint_off UNUSEDSIGNAL
+  pc_payload_t [WIDTH-1:0]            wr_pc_payload;  // open without KEEP_PC
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [WIDTH-1:0][IDX_W-1:0] wr_index;
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
       wr_payload[s].func = iq.wr_entry[s].func;
       wr_payload[s].imm = iq.wr_entry[s].imm;
-      wr_payload[s].pc = iq.wr_entry[s].pc;
-      wr_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
       wr_payload[s].ckpt_valid = iq.wr_entry[s].ckpt_valid;
       wr_payload[s].ckpt = iq.wr_entry[s].ckpt;
       wr_payload[s].lq_id = iq.wr_entry[s].lq_id;
       wr_payload[s].sq_id = iq.wr_entry[s].sq_id;
+      wr_pc_payload[s].pc = iq.wr_entry[s].pc;
+      wr_pc_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
       wr_index[s] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         if (alloc[s][i]) begin
@@ -326,13 +335,34 @@ module kv_sched_core
       .rdata(payload)
   );
 
+  // The memory queue never reads the PC or front-end tag, so it is built
+  // without their array.
+  if (KEEP_PC) begin : g_pc
+    kv_ram_mp #(
+        .DEPTH      (ENTRIES),
+        .DATA_W     ($bits(pc_payload_t)),
+        .WRITE_PORTS(WIDTH),
+        .READ_PORTS (PORTS)
+    ) u_pc_payload (
+        .clk  (clk),
+        .we   (iq.wr_valid),
+        .waddr(wr_index),
+        .wdata(wr_pc_payload),
+        .raddr(pick_index),
+        .rdata(pc_payload)
+    );
+  end else begin : g_no_pc
+    assign pc_payload = '0;
+  end
+
   // ALLOCATION
   kv_sched_alloc #(
       .ENTRIES(ENTRIES)
   ) u_alloc (
       .free    (~valid_q),
       .wr_valid(iq.wr_valid),
-      .alloc   (alloc)
+      .alloc   (alloc),
+      .taken   (taken)
   );
 
   // Written entry, one-hot over the slots
@@ -407,12 +437,19 @@ module kv_sched_core
   shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
   logic    [NUM_WAKE-1:0]           wake_live;
   shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [ ENTRIES-1:0][SRCS-1:0] mask_left;  // kept bits a wakeup lacks, for the checkers
+  // verilator lint_on UNUSEDSIGNAL
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
   // state, so the cancel stays out of the path behind every grant. The close
   // is taken off each bus mask and the kept masks are settled from flops
   // beside the compare, so only an AND-OR over the hits follows it.
+  // A woken source ORs the wakeup's mask into its kept mask instead of
+  // replacing it, which keeps the OR of the hits (the ready decision) out of
+  // the mask path. A source is woken again only after a cancel has cleared
+  // it, and the core checker asserts that no kept bit is ever left over.
   always_comb begin
     for (int c = 0; c < NUM_WAKE; c++) begin
       wake_live[c] = wake.wake[c].valid;
@@ -436,7 +473,8 @@ module kv_sched_core
         cancelled = |(mask_q[i][s] & cancel_mask);
         kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
         ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
-        mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
+        mask_next[i][s] = hit_mask | kept_mask;
+        mask_left[i][s] = valid_q[i] && hit && |(kept_mask & ~hit_mask);
       end
     end
   end
