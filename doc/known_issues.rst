@@ -170,6 +170,17 @@ Design weaknesses
   dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- The commit register (``kv_commit_stage``) passes every head event field
+  (``head_rob`` included) to its output interface unregistered, beside
+  release fields that are a cycle later. No unit reads head events from
+  that interface, because the flush controller takes them from the reorder
+  buffer directly. In the unit layouts they are wires from inputs of the
+  commit register to its outputs, timed against the port delays of both
+  neighbours.
+- Each reorder buffer payload bank has one read port per thread, addressed
+  by the thread's window row alone, so that the read does not wait for the
+  commit pick. The plan asks for one read port per committing thread (two),
+  so the product build has four read ports per bank where two would do.
 - Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
   renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
   the fit, so paths from the offers run through thread select into the
@@ -197,10 +208,6 @@ Design weaknesses
 - The memory queue takes its kill after the pick, as the other queues do,
   so a killed load or store can take its port's pick in the kill cycle and
   the next ready micro-op on that port waits a cycle.
-- The commit register (``kv_commit_stage``) does not pass the new head
-  field ``head_rob`` to its output interface. No unit reads head events
-  from that interface, because the flush controller takes them from the
-  reorder buffer directly.
 - The reorder buffer's commit window registers are not reloaded at a
   repartition, and the window is held invalid in the cycle after it. This
   relies on every thread being empty in that cycle. The reorder buffer's
@@ -211,9 +218,10 @@ Design weaknesses
   resolution being younger than every surviving one of its thread, which
   the flush checker asserts in simulation only.
 - The reorder buffer's check for an exception pending at a head reads a
-  per-entry bit by the head's index and wrap bit, without the thread id.
-  This relies on the active threads' partitions being disjoint and on
-  completions reaching live entries only, which the reorder buffer's
+  per-entry bit by the head's index and wrap bit, without the thread id,
+  and the wrap bits of one cycle's exceptions that name one index are
+  ORed. This relies on the active threads' partitions being disjoint and
+  on completions reaching live entries only, which the reorder buffer's
   checker asserts for every completion.
 - The reorder buffer's payload banks assume that a thread's queue holds a
   multiple of eight entries and starts on a multiple of eight, so
@@ -290,6 +298,11 @@ Test gaps
   0xFFFFFFFE and lets the low half wrap by counting. Whether the second
   carry comes only from the force is not known, because the testbench does
   not read the counter logic.
+- A read decoded in a reset of one cycle, while the registers still hold
+  written values and a drain is waiting, is checked only by the last
+  sequence of the ``ctrl_apb`` unit test. The top-level testbench holds
+  every reset for three cycles, so its reads across reset are decoded
+  after the registers have taken their reset values.
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.

@@ -215,7 +215,8 @@ so the CYCLES_HI latch moves with the sample. The decode reads the state
 that the access cycle will have:
 
 - In reset, every register reads its reset value and the counters read
-  zero.
+  zero. The writable registers are held as one structure, and in reset
+  the read mux takes its reset constant in their place.
 - A drain is busy in the access cycle exactly when it is waiting in the
   setup cycle, because only an accepted MODE write starts one and a
   switching drain ends. The STATUS mode and active fields take the
@@ -244,13 +245,19 @@ in RN1 from flops, beside the CAM lookup:
   with the wrap bit flipped.
 - Checkpoint ids are never formed from a base, because checkpoints are
   freed out of order. TS reserves only the ids that the checkpoint store
-  offers in ``kv_ckpt_if.free_id``, and the store takes them off its
-  offers in the same cycle, so an id is never granted twice.
+  offers in ``kv_ckpt_if.free_id``. The store searches the next offers for
+  each way the present ones can be taken and flops them, and in the next
+  cycle the flopped reservation picks one, so an id is never granted twice.
 
 The reservation on ``kv_ckpt_if`` names the group's first reorder buffer
 index (``alloc_rob``). A partial kill always names a branch, and a branch
 ends its group, so this index releases the checkpoint exactly as the
-branch's own index would. In the next cycle RN1 sends the thread's
+branch's own index would. The store flops the reservation and writes the
+thread and index into its table at the end of RN1, when the entry also
+becomes used. A kill of the thread in that cycle drops the reservation,
+because the group in RN1 is younger than any branch that can resolve by
+then. The free and per-thread checkpoint counts are reservations and take
+the grant in the TS cycle. In the next cycle RN1 sends the thread's
 allocation state after the group (``alloc_state``, with ``alloc_state_valid``
 and ``alloc_state_id``), and the store writes it one cycle later. Its branch
 cannot resolve before that write.
@@ -294,7 +301,10 @@ old tag of every committed micro-op with a destination, in the same cycle.
 In the restore cycle the free list frees every in-flight register of the
 killed thread that is younger than ``kill.rob`` (or every one, for a full
 flush). Tags taken by squashed groups still in the rename pipeline are
-in-flight with younger ids, so the same compare frees them.
+in-flight with younger ids, so the same compare frees them. A tag taken in
+the restore cycle by a thread with a kill goes straight back to the free
+vector. The kill valid alone decides this, without the reorder buffer id,
+because the group in RN1 is the youngest of its thread.
 
 A recovery in the cycle that a commit leaves the commit register acts on
 the state after that commit. The recovery compare skips every new tag of
@@ -547,8 +557,10 @@ the engine one cycle after the commit.
 
 The releases pass through one register at the reorder buffer's boundary
 (``kv_commit_stage``), which drives a second ``kv_commit_if``
-(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. Its
-consumers are listed below.
+(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. The
+head events pass through it unregistered, every field of them, so both
+interfaces carry the same head events. No unit reads them from the
+registered side. Its consumers are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -611,30 +623,47 @@ The payload (PC, destination, new and old tags, class, load id) sits in
 eight banks selected by the low three bits of the entry index, each a
 ``kv_ram_mp`` over an eighth of the depth. Every partition is a multiple
 of eight entries and starts on a multiple of eight, so the eight entries
-from a head fall in eight different banks. Each bank has a write port per
-rename slot, enabled only for the slot whose entry it holds, and two read
-ports, one for each thread picked for commit. The row each bank reads for
-a thread is a register (``row_q``) loaded beside ``win_q``, so a read
-address is a flop selected by the pick, and the window order is restored
-by rotating the eight bank outputs by the head's bank. Store ids are held
-in eight banks of their own with one read port per thread, read at every
-thread's window, so a store release does not wait for the pick.
+from a head fall in eight different banks. A thread's slots of a group
+hold consecutive ids, so each bank takes at most one write from each of
+the group's two threads. Each bank therefore has two write ports, one for
+the first thread of the group and one for the second, and the slot for
+each port is picked once for the bank ahead of the array. A slot belongs
+to the second thread when its thread differs from that of slot 0. The checker
+asserts that no port takes two slots in a cycle.
 
-The payload has no read port for a thread that does not commit, so the
-head PC of each thread is a register. A commit loads it from the window
-read, which covers the head and the seven entries after it, so it reaches
-the new head after a take of six. When the new head is the tail, the
-register takes the PC of the thread's first dispatch slot of the cycle,
-and otherwise it holds. The checker asserts that every window entry is
-read by its own bank at the row of that entry.
+Each bank has one read port per thread. The row each bank reads for a
+thread is a register (``row_q``) loaded beside ``win_q``, so every read
+address is a flop and the reads run beside the commit pick. The window
+order is restored by rotating the eight bank outputs by the head's bank.
+Store ids are held in eight banks of their own, written and read in the
+same way, so a store release does not wait for the payload.
+
+The head PC of each thread is a register, because the new head is known
+only after the take. A commit loads it from the thread's window read,
+which covers the head and the seven entries after it, so it reaches the
+new head after a take of six. When the new head is the tail, the register
+takes the PC of the thread's first dispatch slot of the cycle, and
+otherwise it holds. The new head is the tail when the window entry after
+the take is not valid, or, after a take of six, when the head plus six is
+the tail, which is compared from flops. The checker asserts that every
+window entry is read by its own bank at the row of that entry.
 
 The entries a thread may commit form a prefix of its window. The take is
 kept as a prefix mask for each number of stores still allowed, and the
 second thread's mask is cut by the first thread's mask reversed, which is
-the limit of six slots. The pointer and window registers are selected
-with the one-hot form of the mask, so no adder sits between the flag
-reads and the head registers. The commit slots are assembled from the
-same masks, and the binary takes feed only the counts.
+the limit of six slots. The pick of the two threads is one-hot, and the
+second thread's mask is worked out for every thread that could be first,
+beside the pick, so the pick only selects it. The pointer, window and head
+PC registers and the commit counts are selected with the one-hot form of
+the mask, so no adder sits between the flag reads and those registers.
+The commit slots are assembled from the same masks and from the two picked
+threads' window reads, each an AND-OR over the threads.
+
+The store releases are taken from the window, not from the commit slots.
+For every thread, the first and second store of its window are marked from
+the class flags ahead of the pick. The first release is the first store
+of the first thread's take, or else of the second thread's, and the second
+release is the next one in the same order.
 
 A micro-op that arrives with an exception enters the record with its
 ``tval`` set as the interface specification (Traps and interrupts)

@@ -3,15 +3,13 @@ module kv_rob_payload
   import kv_pkg::*;
   import kv_rob_pkg::*;
 (
-    input  logic                                   clk,
-    input  rn_slot_t [       WIDTH-1:0]            ds_slot,
-    input  logic     [       WIDTH-1:0]            ds_write,
-    input  row_t     [ NUM_THREADS-1:0][BANKS-1:0] row,        // window row of each bank
-    input  bank_t    [ NUM_THREADS-1:0]            head_bank,
-    input  tid_t                                   first,
-    input  tid_t                                   second,
-    output payload_t [COMMIT_ROLES-1:0][BANKS-1:0] view,       // head + k of each role
-    output sq_id_t   [ NUM_THREADS-1:0][WIDTH-1:0] sq_view     // head + k of each thread
+    input  logic                                  clk,
+    input  rn_slot_t [      WIDTH-1:0]            ds_slot,
+    input  logic     [      WIDTH-1:0]            ds_write,
+    input  row_t     [NUM_THREADS-1:0][BANKS-1:0] row,        // window row of each bank
+    input  bank_t    [NUM_THREADS-1:0]            head_bank,
+    output payload_t [NUM_THREADS-1:0][BANKS-1:0] view,       // head + k of each thread
+    output sq_id_t   [NUM_THREADS-1:0][WIDTH-1:0] sq_view
 );
 
   // The smallest partition must hold a whole row of banks.
@@ -42,78 +40,93 @@ module kv_rob_payload
     end
   end
 
+  // WRITE PORT SELECT
+  // Slots of one thread hold consecutive ids, and a group has at most two
+  // threads, so a bank takes at most one write from each thread. Port 0 of a
+  // bank takes the first thread's slot and port 1 the second thread's, with
+  // the slot picked here once for the bank instead of at every row.
+  logic [WIDTH-1:0] second_thread;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      second_thread[i] = ds_slot[i].tid != ds_slot[0].tid;
+    end
+  end
+
   // BANKS
-  // Every slot has a write port in every bank and writes only the bank of its
-  // entry. The payload has a read port per committing thread, and the store
-  // ids one per thread, so a store release never waits for the thread pick.
-  payload_t [BANKS-1:0][COMMIT_ROLES-1:0] payload_rdata;
-  sq_id_t   [BANKS-1:0][ NUM_THREADS-1:0] sq_rdata;
+  // Each bank has a read port per thread, addressed by the window row
+  // register alone, so the reads run beside the commit pick and only the
+  // slot assembly waits for it.
+  payload_t [BANKS-1:0][NUM_THREADS-1:0] payload_rdata;
+  sq_id_t   [BANKS-1:0][NUM_THREADS-1:0] sq_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [       WIDTH-1:0] we;
-    row_t [COMMIT_ROLES-1:0] payload_raddr;
-    row_t [ NUM_THREADS-1:0] sq_raddr;
+    logic     [GROUP_THREADS-1:0][WIDTH-1:0] select;  // slot of each write port
+    logic     [GROUP_THREADS-1:0]            we;
+    row_t     [GROUP_THREADS-1:0]            waddr;
+    payload_t [GROUP_THREADS-1:0]            payload_wdata;
+    sq_id_t   [GROUP_THREADS-1:0]            sq_wdata;
+    row_t     [  NUM_THREADS-1:0]            raddr;
 
     always_comb begin
-      for (int i = 0; i < WIDTH; i++) begin
-        we[i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b);
+      for (int p = 0; p < GROUP_THREADS; p++) begin
+        waddr[p] = '0;
+        payload_wdata[p] = '0;
+        sq_wdata[p] = '0;
+        for (int i = 0; i < WIDTH; i++) begin
+          select[p][i] = ds_write[i] && ds_slot[i].rob[BANK_W-1:0] == bank_t'(b)
+                         && second_thread[i] == (p == SECOND_THREAD);
+          waddr[p] = waddr[p] | ({ROW_W{select[p][i]}} & ds_row[i]);
+          payload_wdata[p] = payload_wdata[p] | ({$bits(payload_t) {select[p][i]}} & ds_payload[i]);
+          sq_wdata[p] = sq_wdata[p] | ({SQ_ID_W{select[p][i]}} & ds_sq[i]);
+        end
+        we[p] = |select[p];
       end
-      payload_raddr[FIRST_ROLE]  = row[first][b];
-      payload_raddr[SECOND_ROLE] = row[second][b];
       for (int t = 0; t < NUM_THREADS; t++) begin
-        sq_raddr[t] = row[t][b];
+        raddr[t] = row[t][b];
       end
     end
 
     kv_ram_mp #(
         .DEPTH(BANK_DEPTH),
         .DATA_W($bits(payload_t)),
-        .WRITE_PORTS(WIDTH),
-        .READ_PORTS(COMMIT_ROLES)
+        .WRITE_PORTS(GROUP_THREADS),
+        .READ_PORTS(NUM_THREADS)
     ) u_payload (
         .clk(clk),
         .we(we),
-        .waddr(ds_row),
-        .wdata(ds_payload),
-        .raddr(payload_raddr),
+        .waddr(waddr),
+        .wdata(payload_wdata),
+        .raddr(raddr),
         .rdata(payload_rdata[b])
     );
 
     kv_ram_mp #(
         .DEPTH(BANK_DEPTH),
         .DATA_W(SQ_ID_W),
-        .WRITE_PORTS(WIDTH),
+        .WRITE_PORTS(GROUP_THREADS),
         .READ_PORTS(NUM_THREADS)
     ) u_store_id (
         .clk(clk),
         .we(we),
-        .waddr(ds_row),
-        .wdata(ds_sq),
-        .raddr(sq_raddr),
+        .waddr(waddr),
+        .wdata(sq_wdata),
+        .raddr(raddr),
         .rdata(sq_rdata[b])
     );
   end
 
   // WINDOW ORDER
   // Entry k of a window sits in the bank k places after the head's bank.
-  bank_t [COMMIT_ROLES-1:0] role_bank;
-
-  assign role_bank[FIRST_ROLE]  = head_bank[first];
-  assign role_bank[SECOND_ROLE] = head_bank[second];
-
   always_comb begin
-    for (int r = 0; r < COMMIT_ROLES; r++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       for (int k = 0; k < BANKS; k++) begin
         bank_t b;
-        b = role_bank[r] + bank_t'(k);
-        view[r][k] = payload_rdata[b][r];
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int k = 0; k < WIDTH; k++) begin
-        bank_t b;
         b = head_bank[t] + bank_t'(k);
-        sq_view[t][k] = sq_rdata[b][t];
+        view[t][k] = payload_rdata[b][t];
+        if (k < WIDTH) begin
+          sq_view[t][k] = sq_rdata[b][t];
+        end
       end
     end
   end
