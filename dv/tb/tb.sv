@@ -193,6 +193,7 @@ module tb;
     logic random_image_mode;
     random_image generator;
     stream_image stream;
+    load_chain_image chains;
     logic [63:0] entry;
     rv_model reference;
     int bytes;
@@ -243,6 +244,8 @@ module tb;
     sb.fe_tval = $test$plusargs("FE_TVAL");
     tracker = new();
     tracker.set_mode(mode);
+    tracker.check_ids = (switch_at == 0);
+    tracker.measure_select = $test$plusargs("MEASURE_SELECT");
     kills_seen = new();
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
@@ -255,6 +258,9 @@ module tb;
         entry = scenario_entry;
       end else if (directed_name != "") begin
         entry = build_directed(images[t], directed_name);
+      end else if ($test$plusargs("LOAD_CHAINS")) begin
+        chains = new(images[t], plusarg_int("LENGTH", 500), plusarg_int("SLOW_BRANCH_PCT", 50));
+        entry = chains.build();
       end else if ($test$plusargs("STREAM")) begin
         stream = new(images[t], plusarg_int("LENGTH", 2000), plusarg_int("BRANCH_PCT", 10));
         entry = stream.build();
@@ -350,6 +356,7 @@ module tb;
     int unsigned polls;
     apb_write(REG_MODE, 32'(mode));
     apb_write(REG_POLICY, 32'(policy));
+    if (plusarg_int("CAP_INT_REG", 0) != 0) apb_write(REG_CAP_INT, plusarg_int("CAP_INT_REG", 0));
     polls = 0;
     do begin
       apb_read(REG_STATUS, status);
@@ -712,6 +719,7 @@ module tb;
           fe[t].observe(view, taken);
           tracker.take(t, taken);
         end
+        foreach (tracker.stale[p]) lsu.stale_port[p] = tracker.stale[p];
         lsu.observe(view, kill_list);
         exec.observe(view, kill_list);
         late.drop(kill_list);
@@ -1222,8 +1230,19 @@ module tb;
              sb.late_checks, sb.exact_traps, sb.delayed_traps, sb.flush_after_report, sb.irq_with_report, sb.irq_after_report);
     $display("events: %0d mispredict kills with a killed load issued in the cycle before, %0d killed destination tags given to a new micro-op within %0d cycles, %0d killed micro-ops issued",
              kills_seen.kills_with_loads, kills_seen.tag_reuses, REUSE_WINDOW, lsu.killed_issues);
+    $display("events: %0d kills, %0d with a killed load issued in the cycle before, %0d with one due for select in the kill cycle (%0d loads), %0d with one due a cycle before it, %0d with one due two cycles before it",
+             tracker.kills, tracker.kills_load_issued, tracker.kills_load_due[0], tracker.loads_due_in_kill,
+             tracker.kills_load_due[1], tracker.kills_load_due[2]);
+    $display("events: %0d killed destination tags given to a new micro-op within %0d cycles, %0d issues of no micro-op in flight, %0d commits of a value written by another micro-op",
+             kills_seen.tag_reuses_soon, REUSE_SOON, tracker.stale_issues, sb.stale_values);
+    if (tracker.measure_select) begin
+      $display("events: %0d loads due for select by the issue timing of their producers, %0d issued two cycles later, %0d killed first",
+               tracker.due_loads, tracker.due_issued, tracker.due_killed);
+    end
     require_count("REQUIRE_KILL_LOADS", kills_seen.kills_with_loads, "mispredict kills with a killed load issued in the cycle before");
+    require_count("REQUIRE_KILL_SELECT", tracker.kills_load_due[0], "kills with a killed load due for select in the kill cycle");
     require_count("REQUIRE_TAG_REUSE", kills_seen.tag_reuses, "killed destination tags given to a new micro-op");
+    require_count("REQUIRE_TAG_REUSE_SOON", kills_seen.tag_reuses_soon, "killed destination tags given to a new micro-op soon after the kill");
     require_count("REQUIRE_FLUSH_REPORT", sb.flush_after_report, "exception flushes in the cycle after a commit report");
     require_count("REQUIRE_IRQ_REPORT", sb.irq_with_report + sb.irq_after_report,
                   "interrupts with a commit report in their kill cycle or the cycle before");

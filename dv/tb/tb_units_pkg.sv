@@ -275,6 +275,7 @@ package tb_units_pkg;
     longint last_release[NUM_THREADS];
     longint killed_issues;
     longint unreleased_flushes;
+    logic stale_port[NUM_ISSUE_PORTS];  // set by the id mirror, which reports the error itself
 
     function new(input late_arbiter arbiter, input int unsigned miss, input int unsigned bank,
                  input int unsigned drain_stall);
@@ -292,6 +293,7 @@ package tb_units_pkg;
       released_near_refetch = 0;
       killed_issues = 0;
       unreleased_flushes = 0;
+      foreach (stale_port[p]) stale_port[p] = 1'b0;
       misses = 0;
       bank_conflicts = 0;
       forwards = 0;
@@ -445,6 +447,8 @@ package tb_units_pkg;
         if (view.iss[p].valid && killed_recently(view.iss[p].tid, view.iss[p].rob)) begin
           report_error($sformatf("cycle %0d: port %0d issues killed micro-op %h of thread %0d", view.cycle, p,
                                  view.iss[p].rob, view.iss[p].tid));
+          killed_issues++;
+        end else if (view.iss[p].valid && stale_port[p]) begin
           killed_issues++;
         end
       end
