@@ -218,10 +218,13 @@ Design weaknesses
   free count less the pool base of the restore cycle. That compare is as
   wide as the free count and sits before the fit in the cycle after the
   restore.
-- A woken queue source ORs the wakeup's shadow mask into the mask it
-  keeps. This equals replacing the mask only because a ready source is
-  never woken again before a cancel empties it. The core checker asserts
-  it in simulation (``a_mask_replaced``), and no proof covers it.
+- A woken queue source replaces its kept shadow mask, so its mask
+  register waits for the OR of the tag hits. Keeping the mask off that OR
+  by ORing the new mask into the kept one was tried. The checker that
+  guarded it (every kept bit also in the wakeup's mask) failed in
+  ``tb_ckpt_full_restore`` under four threads with ICOUNT, a source being
+  woken twice, so the change was taken back. The full-size and reduced
+  syntheses of commit e3dcc4c still hold it (``doc/implementation.rst``).
 - The age matrix orders two entries written in one cycle by index. This
   relies on allocation handing free entries to the dispatch slots in index
   order, which the core checker asserts (``a_taken_alloc``).

@@ -453,11 +453,11 @@ gating from flops, the age-matrix pick, the tag and mask multiplexer, the
 broadcast and the tag compare. The mask of a pick is the OR of its
 sources' flopped masks and is muxed beside the tag. Close and cancel come
 from the replay controller's flops and are applied beside the compare.
-A woken source ORs the mask of each matching wakeup into the mask it keeps,
-so the mask register follows the per-channel compare and never waits for
-the ready decision. This equals replacing the mask because a ready source
-is woken again only after a cancel has emptied it. The core checker
-asserts that no kept bit is missing from the mask of such a wakeup.
+A woken source replaces the mask it keeps with the OR of the masks of the
+matching wakeups, so the mask register waits for the OR of the hits. A
+source can be woken twice without a cancel between, so ORing the new mask
+into the kept one would leave slot bits that a later cancel of the reused
+slot would hit.
 
 The kill compare of each entry is kept out of that loop:
 

@@ -252,6 +252,17 @@ so the scoreboard also checks the reports around kills and traps:
   trap there, and the testbench counts those. The faulting micro-op is
   found by ``kill[t].rob`` of the flush.
 
+Two more checks follow every micro-op by its thread and reorder buffer
+id. A mirror of the micro-ops taken from the front end fails any issue,
+on any port, whose id is not in flight or whose class, function,
+immediate or destination tag differ from the micro-op taken with that id.
+It pauses after a mode change in mid-traffic until the thread's next
+commit, because the specification does not say where a thread's ids start
+after a mode change. The scoreboard also fails a commit whose destination
+tag was last written by another micro-op, even when the value matches.
+``+MEASURE_SELECT`` prints how many killed loads counted as due for select
+in the kill cycle issued later than that.
+
 At the end of a test the LSU memory of each thread, after every released
 store has drained, must equal the reference model's memory. The testbench
 also checks the port rules that it can see: each class on its own ports,
@@ -425,6 +436,16 @@ register state.
        mispredicted, and at least 50 destination tags of micro-ops killed
        within three cycles of their issue handed to a new micro-op within
        300 cycles. Commit values show any stale wakeup or writeback.
+   * - ``tb_kill_load_reuse``
+     - four threads run images of load chains behind branches
+       (``+LOAD_CHAINS``), with loads on both sides of every branch, half
+       of the branches mispredicted, 15% misses of 100 cycles, 10% bank
+       conflicts and 24 integer registers per thread
+       (``+CAP_INT_REG``), so that killed loads meet their select cycle and
+       their tags are given out again soon. It requires at least 40 kills
+       meeting a load issued the cycle before, 20 meeting a load due for
+       select in the kill cycle, and 150 killed tags reused within 300
+       cycles, 80 of them within 32
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -435,6 +456,8 @@ takes is in the table below.
 
    "``+REQUIRE_KILL_LOADS``", "a mispredict kill of a thread whose load, younger than the branch, issued in the cycle before the kill"
    "``+REQUIRE_TAG_REUSE``", "a destination tag of a micro-op issued in the three cycles before its kill, seen on a later issue of a live micro-op within 300 cycles"
+   "``+REQUIRE_KILL_SELECT``", "a mispredict kill of a thread whose load, younger than the branch, was due for select in the kill cycle by the issue timing of its producers (an upper bound, because the port may be busy)"
+   "``+REQUIRE_TAG_REUSE_SOON``", "as ``+REQUIRE_TAG_REUSE``, within 32 cycles"
    "``+REQUIRE_FLUSH_REPORT``", "an exception trap in the cycle after ``cm`` reported a micro-op of its thread"
    "``+REQUIRE_IRQ_REPORT``", "an interrupt whose kill cycle, or the cycle before it, reports micro-ops of its thread"
    "``+REQUIRE_REFETCH_RELEASE``", "a refetch whose thread released a store in its kill cycle or in one of the two cycles before it"

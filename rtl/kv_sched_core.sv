@@ -437,19 +437,15 @@ module kv_sched_core
   shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
   logic    [NUM_WAKE-1:0]           wake_live;
   shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [ ENTRIES-1:0][SRCS-1:0] mask_left;  // kept bits a wakeup lacks, for the checkers
-  // verilator lint_on UNUSEDSIGNAL
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
   // state, so the cancel stays out of the path behind every grant. The close
   // is taken off each bus mask and the kept masks are settled from flops
   // beside the compare, so only an AND-OR over the hits follows it.
-  // A woken source ORs the wakeup's mask into its kept mask instead of
-  // replacing it, which keeps the OR of the hits (the ready decision) out of
-  // the mask path. A source is woken again only after a cancel has cleared
-  // it, and the core checker asserts that no kept bit is ever left over.
+  // A woken source replaces its kept mask with the wakeup's. A source can
+  // be woken twice, and an OR would keep slot bits that a later cancel of
+  // the reused slot would hit.
   always_comb begin
     for (int c = 0; c < NUM_WAKE; c++) begin
       wake_live[c] = wake.wake[c].valid;
@@ -473,8 +469,7 @@ module kv_sched_core
         cancelled = |(mask_q[i][s] & cancel_mask);
         kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
         ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
-        mask_next[i][s] = hit_mask | kept_mask;
-        mask_left[i][s] = valid_q[i] && hit && |(kept_mask & ~hit_mask);
+        mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
       end
     end
   end

@@ -28,7 +28,6 @@ module kv_sched_core_chk
     input logic     [      PORTS-1:0][   ENTRIES-1:0] bound_q,
     input logic     [    ENTRIES-1:0]                 late_q,
     input logic     [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
-    input logic     [    ENTRIES-1:0][      SRCS-1:0] mask_left,
     input logic     [      WIDTH-1:0][   ENTRIES-1:0] alloc,
     input logic     [    ENTRIES-1:0]                 taken,
     input logic                                       divider_busy_q,
@@ -86,12 +85,6 @@ module kv_sched_core_chk
 
   a_taken_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) taken == alloc_any);
-
-  // SOURCE MASKS
-  // A wakeup's mask is ORed into the source's kept mask, which equals
-  // replacing it only while every kept bit is also in the wakeup's mask.
-  a_mask_replaced :
-  assert property (@(posedge clk) disable iff (!rst_n) mask_left == '0);
 
   // WAKEUP FROM FLOPS ONLY
   // A queue built without the same-cycle wakeup would select a one-cycle
@@ -221,7 +214,6 @@ bind kv_sched_core kv_sched_core_chk #(
     .bound_q       (bound_q),
     .late_q        (late_q),
     .offset_q      (offset_q),
-    .mask_left     (mask_left),
     .alloc         (alloc),
     .taken         (taken),
     .divider_busy_q(divider_busy_q),
