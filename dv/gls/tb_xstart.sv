@@ -80,14 +80,15 @@ module tb_xstart;
     end
     rst_n = 1'b1;
 
-    // APB read of the ID register in the first cycle after reset
+    // APB read of the ID register in the first cycle after reset. The
+    // response is registered and held for the access phase only, so each
+    // check samples just before the edge that ends that phase.
     psel = 1'b1;
     paddr = REG_ID;
     @(negedge clk);
     check_cycle("setup", 0);
     penable = 1'b1;
-    @(posedge clk);
-    #0.1;
+    #1.2;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_VALUE) begin
       errors++;
       $error("ID read after reset: pready %b pslverr %b prdata %h", pready, pslverr, prdata);
@@ -103,8 +104,7 @@ module tb_xstart;
     pwdata = 32'(POLICY_ICOUNT);
     @(negedge clk);
     penable = 1'b1;
-    @(posedge clk);
-    #0.1;
+    #1.2;
     if (pready !== 1'b1 || pslverr !== 1'b0) begin
       errors++;
       $error("policy write after reset: pready %b pslverr %b", pready, pslverr);
@@ -114,8 +114,7 @@ module tb_xstart;
     penable = 1'b0;
     @(negedge clk);
     penable = 1'b1;
-    @(posedge clk);
-    #0.1;
+    #1.2;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata[1:0] !== 2'(POLICY_ICOUNT)) begin
       errors++;
       $error("policy read: pready %b pslverr %b prdata %h", pready, pslverr, prdata);
