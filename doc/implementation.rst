@@ -372,8 +372,10 @@ Results
 -------
 
 Every figure below comes from the run of the named make target on the
-named commit. The present RTL is that of commit b42df80. The runs shared
-the machine with simulations and proofs, so the run times are long.
+named commit. The RTL of this release is that of commit 2175791, which
+differs from commit e3dcc4c only in the shadow mask update of the queues
+(``doc/known_issues.rst``, Design weaknesses). The runs shared the machine
+with simulations and proofs, so the run times are long.
 
 .. list-table::
    :header-rows: 1
@@ -383,21 +385,29 @@ the machine with simulations and proofs, so the run times are long.
      - target
      - commit
    * - worst setup slack, product build
-     - -296.7 ps (total -166,763 ps)
+     - -225.6 ps (total -18,480.0 ps)
      - ``make synth``
-     - 97b26ff
+     - e3dcc4c
    * - size, product build
-     - 1,640,562 cells, 153,673 registers, 218,630.7 um2
+     - 1,588,219 cells, 153,917 registers, 212,433.7 um2
      - ``make synth``
-     - 97b26ff
+     - e3dcc4c
    * - worst setup slack of the layout estimate, product build
-     - +66 ps
+     - +21 ps
      - ``make synth``
-     - 97b26ff
+     - e3dcc4c
    * - worst setup slack, reduced build
-     - -217.8 ps (total -20,954.8 ps)
+     - -144.7 ps (total -5,642.7 ps)
      - ``make pnr-synth``
-     - 6d048af
+     - e3dcc4c
+   * - size, reduced build
+     - 748,064 cells, 75,206 registers, 99,484.6 um2
+     - ``make pnr-synth``
+     - e3dcc4c
+   * - worst setup slack of the layout estimate, reduced build
+     - +22 ps
+     - ``make pnr-synth``
+     - e3dcc4c
    * - size, reduced build with the units kept
      - 779,887 cells, 77,127 registers
      - ``make pnr-synth-units``
@@ -420,96 +430,113 @@ the machine with simulations and proofs, so the run times are long.
      - c3e5c03
    * - gate-level simulation of the reduced netlist
      - ``tb_xstart`` and ``tb_qsort`` passed, ``tb_qsort`` with 20,949
-       micro-ops committed in 7,083 cycles
-     - ``make gls``
-     - 6d048af
+       micro-ops committed in 6,768 cycles
+     - ``make gls`` (``tb_xstart`` of commit 31d5f9b)
+     - netlist of e3dcc4c
 
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on commit 97b26ff with four threads in 1,794 s. That
-commit holds the second timing pass (``doc/microarchitecture.rst``) except
-the registered APB response, which changes only the register block.
-Synthesis also estimates the layout (wires, clock tree, buffers at the
-ports), and the latest path of that estimate runs from the reorder
-buffer's commit window (``u_rob.win_q``) into the head PC registers.
+``make synth`` ran on commit e3dcc4c with four threads in 3,408 s at a
+peak of 5.6 GB. Its RTL holds the second attempt at the clock: thread
+select's early limits no longer read the counts of a checkpoint restore
+and its grants leave registered, the checkpoint store writes its table in
+RN1 from the flopped take, the FP and memory queues wake from flops only,
+the memory queue takes its kill after the pick, and the reorder buffer
+reads its banks by window row with two write ports per bank. The same RTL
+gave the same figures in an earlier run of the merged branches. The layout
+estimate of synthesis meets the clock with 21 ps to spare, with its latest
+path from ``rst_n`` to ``fe_take``.
 
-All ten worst paths start at ``u_flush_ctrl.ckpt_q[15]`` and end in thread
-select's recovery pool base (``u_thread_select.u_limits.regain_base_q``,
-bits 98, 99, 103, 109 and 383 to 388), at -271.5 to -296.7 ps and 43 to
-46 levels.
+All ten worst paths start at thread select's flopped take
+(``u_thread_select.pos_take_q[2]``) and end in its early pool limits
+(``u_thread_select.u_limits.early_pool_q``), at -192.4 to -225.6 ps and
+48 or 49 levels. The path runs through the pending grants that the take
+selects and then about twenty full adders in series.
 
-.. csv-table:: Watched paths (``make synth``, commit 97b26ff)
+.. csv-table:: Watched paths (``make synth``, commit e3dcc4c)
    :header: "path", "start point", "end point", "slack (ps)", "levels"
 
-   "wakeup-select, integer queues", "``u_fp_sched.u_core.divider_busy_q``", "``u_int_sched_a.u_core.ready_q[85]``", "-75.9", "37"
-   "wakeup-select, FP queue", "``u_fp_sched.u_core.divider_busy_q``", "``u_fp_sched.u_core.ready_q[27]``", "-22.7", "39"
-   "wakeup-select, memory queue", "``u_fp_sched.u_core.divider_busy_q``", "``u_mem_sched.u_core.ready_q[55]``", "-95.6", "36"
-   "CAM lookup, integer map", "``u_rename.u_int_cam.entry_name[1263]``", "``u_rename.rn2_int_tag[51]``", "+1,352.8", "17"
-   "CAM lookup, FP map", "``u_rename.u_fp_cam.entry_name[920]``", "``u_rename.rn2_fp_tag[40]``", "+1,378.7", "17"
-   "writeback to operand", "``wb[848]``", "``u_regread.iss_q[2281]``", "+713.8", "6"
+   "wakeup-select, integer queues", "``u_int_sched_a.u_core.divider_busy_q``", "``u_int_sched_a.u_core.ready_q[72]``", "+116.1", "36"
+   "wakeup-select, queue A into queue B", "``u_int_sched_a.u_core.divider_busy_q``", "``u_int_sched_b.u_core.ready_q[72]``", "+116.1", "36"
+   "wakeup-select, FP queue", "``u_fp_sched.u_core.valid_q[0]``", "``u_fp_sched.u_core.ready_q[48]``", "+82.6", "20"
+   "wakeup-select, memory queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.ready_q[44]``", "+91.7", "38"
+   "FP queue wakeup into the other queues", "``u_fp_sched.u_core.g_port[0].u_port.line_data_q[9]``", "``u_int_sched_a.u_core.ready_q[72]``", "+704.8", "21"
+   "shadow masks, integer queues", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_b.u_core.mask_q[346]``", "-45.6", "43"
+   "shadow masks, FP queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_fp_sched.u_core.mask_q[311]``", "+19.6", "45"
+   "shadow masks, memory queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.mask_q[88]``", "-77.5", "43"
+   "CAM lookup, integer map", "``u_rename.u_int_cam.entry_name[1112]``", "``u_rename.rn2_int_tag[145]``", "+1,424.3", "15"
+   "CAM lookup, FP map", "``u_rename.u_fp_cam.entry_name[1272]``", "``u_rename.rn2_fp_tag[129]``", "+1,322.7", "20"
+   "writeback to operand", "``wb[866]``", "``u_regread.iss_q[2299]``", "+712.8", "5"
 
-.. csv-table:: Worst path into each unit (``make synth``, commit 97b26ff)
+No watched path into the ready bits of the integer or memory queues starts
+in the FP queue's pick. The FP queue reaches them only from its wakeup
+delay line, with 704.8 ps to spare.
+
+.. csv-table:: Worst path into each unit (``make synth``, commit e3dcc4c)
    :header: "unit", "start point", "end point", "slack (ps)", "levels"
 
-   "``u_checkpoint_store``", "``fe_count[2]``", "``u_checkpoint_store.ckpt_rob_q[12]``", "-206.6", "47"
-   "``u_commit_stage``", "``u_rob.row_q[36]``", "``u_commit_stage.cm_q[563]``", "-13.5", "45"
-   "``u_ctrl_apb``", "``rst_n``", "``u_ctrl_apb.cap_int_reg[5]``", "+1,029.1", "21"
-   "``u_dispatch``", "``fe_count[0]``", "``u_dispatch.u_alloc.grant_sq_q[9]``", "-53.2", "41"
-   "``u_flush_ctrl``", "``wb[218]``", "``u_flush_ctrl.kill_q[23]``", "+194.6", "11"
-   "``u_fp_free_list``", "``u_thread_select.source_q[11]``", "``u_fp_free_list.inflight_q[68]``", "-25.1", "36"
-   "``u_fp_sched``", "``u_fp_sched.u_core.divider_busy_q``", "``u_fp_sched.u_core.mask_q[505]``", "-143.6", "40"
-   "``u_int_free_list``", "``u_thread_select.source_q[11]``", "``u_int_free_list.avail_q[246]``", "-6.8", "37"
-   "``u_int_sched_a``", "``u_fp_sched.u_core.divider_busy_q``", "``u_int_sched_a.u_core.mask_q[108]``", "-146.2", "41"
-   "``u_int_sched_b``", "``u_fp_sched.u_core.divider_busy_q``", "``u_int_sched_b.u_core.mask_q[558]``", "-128.8", "39"
-   "``u_mem_sched``", "``u_fp_sched.u_core.divider_busy_q``", "``u_mem_sched.u_core.mask_q[25]``", "-188.0", "42"
-   "``u_perf_counters``", "``fe_count[0]``", "``u_perf_counters.renamed_q[1]``", "+272.3", "39"
-   "``u_regread``", "``wb[2067]``", "``u_regread.late_valid_q[0]``", "+319.9", "12"
-   "``u_rename``", "``u_rename.rn2_slot[1013]``", "``u_rename.u_int_cam.entry_valid[248]``", "+804.0", "27"
-   "``u_rob``", "``u_rob.row_q[36]``", "``u_rob.u_report.cm_report[572]``", "-71.5", "47"
-   "``u_thread_select``", "``u_flush_ctrl.ckpt_q[15]``", "``u_thread_select.u_limits.regain_base_q[109]``", "-296.7", "44"
+   "``u_checkpoint_store``", "``rst_n``", "``u_checkpoint_store.used_count_q[0]``", "-112.4", "41"
+   "``u_commit_stage``", "``u_rob.row_q[156]``", "``u_commit_stage.old_tag_q[52]``", "+376.2", "35"
+   "``u_ctrl_apb``", "``u_thread_select.pos_take_q[2]``", "``u_ctrl_apb.read_data_q[31]``", "+75.6", "50"
+   "``u_dispatch``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_dispatch.fp_shadow_q[765]``", "+289.2", "37"
+   "``u_flush_ctrl``", "``wb[226]``", "``u_flush_ctrl.ckpt_q[6]``", "+249.3", "12"
+   "``u_fp_free_list``", "``u_thread_select.source_q[11]``", "``u_fp_free_list.return_count_q[1]``", "+46.1", "32"
+   "``u_fp_sched``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_fp_sched.u_core.mask_q[311]``", "+19.6", "45"
+   "``u_int_free_list``", "``u_thread_select.source_q[11]``", "``u_int_free_list.rob_q[1959]``", "-38.5", "29"
+   "``u_int_sched_a``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_a.u_core.mask_q[508]``", "-26.9", "44"
+   "``u_int_sched_b``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_b.u_core.mask_q[346]``", "-45.6", "43"
+   "``u_mem_sched``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.mask_q[88]``", "-77.5", "43"
+   "``u_perf_counters``", "``u_thread_select.pos_take_q[2]``", "``u_perf_counters.stall_cycles[447]``", "+238.5", "45"
+   "``u_regread``", "``wb[2298]``", "``u_regread.late_valid_q[1]``", "+297.8", "11"
+   "``u_rename``", "``u_flush_ctrl.kill_q[10]``", "``u_rename.u_int_cam.entry_valid[135]``", "+560.2", "30"
+   "``u_rob``", "``wb[1522]``", "``u_rob.u_fault.pending_wrap[189]``", "+85.5", "11"
+   "``u_thread_select``", "``u_thread_select.pos_take_q[2]``", "``u_thread_select.u_limits.early_pool_q[189]``", "-225.6", "49"
 
 The paths left for the RTL at full size are:
 
-- the flush controller's checkpoint registers into thread select's
-  recovery pool base (up to -296.7 ps, 44 levels)
-- ``fe_count`` into the checkpoint store's group index, which is still
-  written in the TS cycle with its enable from the take (-206.6 ps), and
-  into dispatch's store id reservation (-53.2 ps)
-- the queues' shadow mask registers (-128.8 to -188.0 ps) and the
-  wakeup-select loops (-22.7 to -95.6 ps)
-- the reorder buffer's slot assembly into the commit report registers
-  (-71.5 ps), and the commit register and the free lists (-6.8 to
-  -25.1 ps)
+- thread select's flopped take through the pending grants into its early
+  pool limits (up to -225.6 ps, 49 levels)
+- ``rst_n`` and the take of the TS cycle into the checkpoint store's
+  reserved counts (-112.4 ps), which still take the grant in its own
+  cycle
+- the replay controller's cancel flops into the queues' shadow masks
+  (-26.9 to -77.5 ps)
+- thread select's ``source_q`` into the integer free list (-38.5 ps)
+
+Commit e3dcc4c kept each woken source's shadow mask as the OR of the old
+and the new one, which kept the mask register off the OR of the tag hits.
+That update was taken back in commit 2175791, so the shadow mask paths of
+the released RTL are those of a mask replaced after the hits, as before
+commit e3dcc4c, and they were not timed at full size.
 
 Reduced build synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-synth`` was last run on commit 6d048af, before the second timing
-pass, in 1,232 s. It gave 857,612 cells, 74,119 registers and
-111,936.1 um2.
+``make pnr-synth`` ran on commit e3dcc4c with four threads in 2,647 s at a
+peak of 2.6 GB. Its worst paths run from ``fe_count`` to ``fe_take``, 23 to
+29 levels, at -111.2 to -144.7 ps. ``fe_take`` answers the offer of its own
+cycle, and the constraints leave it 1,778 ps between the input delay of
+``fe_count`` and the output delay of ``fe_take``. The layout estimate of
+synthesis meets the clock with 22 ps to spare.
 
-.. csv-table:: Paths of the reduced build (``make pnr-synth``, commit 6d048af)
+.. csv-table:: Paths of the reduced build (``make pnr-synth``, commit e3dcc4c)
    :header: "path", "slack (ps)"
 
-   "``u_rob.win_q`` to the ``st_release`` outputs, 38 to 40 levels (worst)", "-188 to -217.8"
-   "into the checkpoint store, from a queue free count", "-100.2"
-   "into the FP free list, from thread select's ``source_q``", "-99.1"
-   "into the four queues, from the memory queue's cancel flops through the kill compare", "-32.2 to -52.3"
-   "into thread select's ``deduct_q``, from a queue free count", "-33.6"
-   "into the reorder buffer's own registers", "+68.6"
-   "into dispatch", "+86.9"
-   "into the counters", "+289.4"
-   "into the flush controller", "+361.2"
-   "wakeup-select, integer queues", "-2.7"
-   "wakeup-select, FP queue", "-20.9"
-   "wakeup-select, memory queue", "+63.9"
-   "CAM lookup, integer and FP map", "+1,522.2 and +1,585.1"
-   "writeback to operand", "+711.0"
-
-The paths to ``st_release`` leave 700 ps of output delay behind them. The
-wakeup-select loops sit within 21 ps of the clock, and their slack moves
-by more than that between runs of nearly equal logic.
+   "``fe_count`` to ``fe_take`` (worst)", "-144.7"
+   "into thread select, ``fe_count`` to ``u_limits.deduct_second_q``", "-109.5"
+   "into the FP free list, from thread select's ``source_q``", "-105.0"
+   "into the checkpoint store, ``fe_count`` to ``used_count_q``", "-16.1"
+   "into the integer queues, from the memory queue's cancel flops", "+67.3 and +68.2"
+   "into the memory queue", "+109.7"
+   "into the reorder buffer", "+106.4"
+   "into dispatch", "+235.9"
+   "wakeup-select, integer queues, within a queue and from A into B", "+248.9 and +375.5"
+   "wakeup-select, FP queue", "+101.8"
+   "wakeup-select, memory queue", "+168.6"
+   "shadow masks, integer, FP and memory queues", "+68.2, +82.2 and +117.8"
+   "CAM lookup, integer and FP map", "+1,443.2 and +1,589.3"
+   "writeback to operand", "+707.8"
 
 ``make pnr-synth-units`` (``UNITS_SYNTH=whole``) ran on commit 511b3fe
 with four threads in 588 s and kept all sixteen unit instances (779,887
@@ -660,11 +687,12 @@ Not run
 -------
 
 - The layout of register read, which was stopped at its start.
-- A proof of any routed unit on the RTL of the second timing pass.
-- ``make pnr-synth``, ``make gls`` and ``make pnr-equivalence-units`` on
-  the RTL of the second timing pass (97b26ff and later).
-- ``make synth`` on the present RTL (b42df80), which adds the registered
-  APB response.
+- Any layout or proof of a routed unit on the RTL of the second timing
+  pass (commit e3dcc4c or later). The layout and proofs above are of the
+  RTL of commit 511b3fe.
+- ``make synth`` and ``make pnr-synth`` on the released RTL (commit
+  2175791), whose shadow mask update differs from commit e3dcc4c.
+- ``make pnr-equivalence-units`` on the RTL of the second timing pass.
 - The checks of whole mode on the netlist of ``make pnr-synth-units`` of
   commit 29eda61.
 - Any routed run of the wires and hold between units.

@@ -41,20 +41,24 @@ mode and policy pairs (see Test gaps).
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed at full size. ``make synth`` of commit
-  97b26ff gives a worst setup slack of -296.7 ps, from the flush
-  controller's checkpoint registers into thread select's recovery pool
-  base. The checkpoint store's group index, the queues' shadow masks, the
-  wakeup-select loops and the reorder buffer's commit report also miss.
-  The paths left and their slack are in ``doc/implementation.rst``
-  (Results, Synthesis).
-- The reduced build (``make pnr-synth``) was not synthesized on the RTL of
-  the second timing pass. Its last figure, -217.8 ps, is for commit
-  6d048af.
-- APB reads are decoded in the setup phase, so a counter read returns the
-  events up to two cycles before its access phase (``doc/interface.rst``,
-  Register map). That timing ran in the APB and counter tests but was not
-  in the synthesis run above.
+- The 360 MHz clock is missed at full size after the second attempt.
+  ``make synth`` of commit e3dcc4c gives a worst setup slack of -225.6 ps
+  (-296.7 ps on commit 97b26ff), from thread select's flopped take through
+  the pending grants into its early pool limits (49 levels). The
+  checkpoint store's reserved counts (-112.4 ps), the queues' shadow masks
+  (-26.9 to -77.5 ps) and the integer free list (-38.5 ps) also miss. The
+  wakeup-select loops (+82.6 to +116.1 ps), the CAM lookups and writeback
+  to operand meet the clock (``doc/implementation.rst``, Results).
+- The reduced build misses too. ``make pnr-synth`` of commit e3dcc4c gives
+  -144.7 ps (-217.8 ps on commit 6d048af), from ``fe_count`` to
+  ``fe_take``, with thread select's deductions (-109.5 ps) and the FP free
+  list (-105.0 ps) next.
+- The released RTL (commit 2175791) took back the shadow mask update of
+  commit e3dcc4c, and neither synthesis ran on it, so its shadow mask
+  paths are not timed at full size or at reduced size.
+- Thread select's take still feeds its grant history, its deductions and
+  the checkpoint store's counts in the TS cycle. Building them from the
+  flopped take is the next step for the worst paths.
 - ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
@@ -62,12 +66,11 @@ Timing and layout
   commit register stopped in pin placement. It was laid out after the run
   on a fixed die, and it misses setup by 1,127.1 ps (below).
 - Of the routed units only the commit register is proved. Every other
-  check of ``make pnr`` ends with exit 3, because the synthesized engine
-  drives one net from all sixteen bits of the commit register's
-  ``release_out.head_rob`` output and from a tie cell. ``kv_commit_stage`` never assigns ``release_out.head_rob``
-  (synthesis warns that ``u_release_if.head_rob`` is read but has no
-  driver). The RTL must drive it, for example with the head event of the
-  commit interface as for the other head fields.
+  check of ``make pnr`` on commit 15a90e8 ends with exit 3, because that
+  RTL left the commit register's ``release_out.head_rob`` undriven and
+  the synthesized engine drove one net from its sixteen bits and a tie
+  cell. The commit register drives it since commit cdd1f4d, but no layout
+  or proof has run on that RTL.
 - Shares near 250 ps on outputs launched from a register leave no room for
   the 100 ps hold share at BC together with setup at WC. The queues'
   ``port_occ``, the free counts of the free lists and the checkpoint store,
@@ -97,6 +100,8 @@ Timing and layout
   allowance of the budget table cover them (design review row TR-8).
 - ``make pnr-equivalence-units`` (the synthesized units of one synthesis)
   was not run on the present RTL.
+- The layouts and proofs are of the RTL of commit 511b3fe, before the
+  second attempt at the clock. No unit of the released RTL is laid out.
 
 Formal
 ------

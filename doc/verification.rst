@@ -709,103 +709,46 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-The present RTL is that of commit b42df80 (the registered APB response).
-The runs on it were recorded with commit 2da180e. They predate commit
-784f8a7, which raised the interrupt rate of ``tb_flush_after_commit`` from
-4 to 8 per thousand cycles.
+The runs below are of this release's merges. Commit e3dcc4c holds every
+RTL change of the second attempt at the clock. Commit 2175791 then took
+back one of them (the OR of a woken source's shadow mask), after the run
+of both lists below failed on it. All runs use seed 11 unless a seed is
+named.
 
-.. csv-table:: Runs of both lists at seed 11
-   :header: "run", "RTL", "tests", "passed", "failed"
+.. csv-table:: Runs of the test lists
+   :header: "run", "commit", "tests", "passed", "failed"
 
-   "``make test MODE=smt1 POLICY=rr SEED=11``", "b42df80", "116", "116", "0"
-   "``make test MODE=smt4 POLICY=icount SEED=11``", "97b26ff", "116", "113", "3"
-   "``make test MODE=smt4 POLICY=icount SEED=11`` on the three failed tests and nine others", "b42df80", "12", "12", "0"
+   "``make test MODE=smt4 POLICY=icount SEED=11``, both lists", "e3dcc4c", "116", "114", "2"
+   "``tb_intmix_miss`` alone, ``MODE=smt1 POLICY=rr`` and ``MODE=smt4 POLICY=icount``", "e3dcc4c", "2", "2", "0"
+   "``ONLY=tb_ckpt_full_restore``, ``ONLY=sched`` and ``ONLY=tb_random`` under ``MODE=smt4 POLICY=icount``", "2175791", "36", "36", "0"
+   "``ONLY=rob_irq_pending``", "76a22e9", "1", "1", "0"
+   "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "netlist of e3dcc4c, testbench of 31d5f9b", "2", "2", "0"
 
-The three failures of the run on 97b26ff came from the testbenches and
-the specification. ``ctrl_apb_wrap`` and ``ctrl_apb_wrap_pnr_cfg`` still
-timed a commit like an event held for a cycle, and
-``tb_corner_recoveries_random`` expected a trap in the cycle in which a
-restore of the same thread holds it back. After both were corrected, the
-rerun on b42df80 passed those three tests, ``ctrl_apb``,
-``ctrl_apb_pnr_cfg``, ``tb_apb``, ``tb_mode_switch``, ``tb_reset_ports``,
-``tb_reset_traffic``, ``tb_smt4_icount_random``, ``tb_ecall`` and
-``tb_kill_tag_reuse``.
+In the run of both lists, ``tb_intmix_miss`` was stopped by the runner's
+wall-clock limit of 1,800 s while the machine ran two syntheses and the
+layouts beside it, and passed alone in 470 s and 563 s.
+``tb_ckpt_full_restore`` failed on the core checker assertion that guarded
+the OR of the shadow masks, so that change was taken back.
 
-The last sweep over modes, policies and seeds was recorded with commit
-ba18291. It ran before the testbench checked the commit reports, trap
-timing and registered outputs of the present specification, and before
-the tests of the second timing pass were added, when the lists held 59
-unit tests. Each test ran alone, two at a time, with::
+``tb_kill_load_reuse`` and the id and writer checks of the testbench were
+added in this release. Their runs, and the mode and policy sweep, were
+made on the merges of the verification branch:
 
-   make test MODE=<mode> POLICY=<policy> SEED=<seed> JOBS=1 \
-     BUILD=build/sweep/s<seed>_<mode>_<policy> TEST_LISTS=<list>
+.. csv-table:: Sweep runs (``make test`` for one test at a time)
+   :header: "commit", "settings", "tests", "passed", "failed"
 
-where the list holds the test's own line. Tests that fix the mode ran
-under ``MODE=smt4`` and unit tests under ``MODE=smt1 POLICY=rr``, so each
-ran once for every setting it follows.
+   "511b3fe", "seven pairs, less smt1 with rr and smt4 with icount, and smt1 with rr for two tests", "the 8 directed fault, ECALL and tval tests, ``tb_random_all``, ``tb_random_ctrl`` and ``tb_random_mem`` in the seven pairs, ``tb_random_int`` in two of them, ``tb_fpmix`` and ``tb_qsort`` under smt1 with rr", "81", "81", "0"
+   "67ff3e6", "every pair for the directed tests, icount for the others", "the 8 directed tests in all nine pairs, ``tb_kill_load_reuse`` under each policy, six kill, cancel, recovery and issue timing tests, the six ``tb_smt*_random`` tests and ``tb_random_mem`` in four pairs", "91", "91", "0"
+   "e3dcc4c", "own mode, each policy where the test follows it", "``tb_kill_load_reuse`` under each policy, eight kill, recovery, issue timing and reset tests, the six ``tb_smt*_random`` tests, ``tb_apb``, ``tb_fault_load`` in all nine pairs, ``tb_misaligned_load`` in three", "29", "29", "0"
 
-.. list-table:: Mode, policy and seed sweep (``make test``, commit ba18291)
-   :header-rows: 1
+``tb_kill_load_reuse`` on commit e3dcc4c counted 91 to 128 kills that met
+a load issued the cycle before, 46 to 78 kills that met a load due for
+select in the kill cycle, and 203 to 265 killed tags reused within 32
+cycles, with no stale issue and no stale commit, under the three
+policies.
 
-   * - seed
-     - settings
-     - tests
-     - passed
-     - failed
-   * - 11
-     - ``smt1``, ``rr``
-     - the unit tests, ``tb_qsort``, ``tb_qsort_mispredict``,
-       ``tb_fpmix`` and ``tb_random_all``, in a run of both lists stopped
-       after them
-     - 63
-     - 0
-   * - 11
-     - ``smt1``, ``icount``
-     - ten tests that follow both settings (``tb_random_*``, the three
-       memory fault tests, ``tb_ecall``)
-     - 10
-     - 0
-   * - 11
-     - five other pairs (``smt1`` and ``smt4`` with ``icount_gate``,
-       ``smt2`` with ``rr`` and ``icount``, ``smt4`` with ``rr``)
-     - the same tests less ``tb_random_ports``, in each pair
-     - 45
-     - 0
-   * - 2 and 3
-     - all nine pairs
-     - the three memory fault tests and ``tb_ecall``, in each pair
-     - 72
-     - 0
-   * - 2
-     - own mode, each policy
-     - ten tests that fix the mode (``tb_recovery_short``,
-       ``tb_corner_recoveries``, ``tb_corner_recoveries_random``,
-       ``tb_corner_cancel``, ``tb_corner_released_kill``, ``tb_irq_head``,
-       ``tb_flush_commit``, ``tb_issue_timing``,
-       ``tb_queue_full_recovery``, ``tb_reset_ports``)
-     - 27
-     - 3
-   * - 3
-     - own mode, each policy
-     - seven of them under ``rr`` and ``icount``, six under
-       ``icount_gate``
-     - 20
-     - 0
-   * - 2 and 3
-     - none
-     - the unit tests
-     - 118
-     - 0
-
-The three failures were ``tb_reset_ports``, then a listed known issue
-(nothing taken of thread 0's offer in the first cycle after reset, at
-cycles 705 and 1405). It passed in both runs on the present RTL.
-
-The reference model was compared with QEMU by hand, with ``+REF_ONLY`` and
-``scripts/commitlog.py``, and matched on ``qsort``, ``fpmix`` and
-``intmix`` and on 18 random images (three mixes, seeds 1 to 6). That
-comparison was recorded with commit e3ad6a0. ``make spike-all`` runs the
-same comparison for the programs through the engine in CI.
+The unit list ran whole at ``MODE=smt4 POLICY=icount`` on each design
+branch before its merge, 66 of 66 passed each time.
 
 The target measurements are in ``doc/results.rst``, coverage in
 ``doc/coverage.rst`` and the proofs in ``doc/formal.rst``.
@@ -813,19 +756,12 @@ The target measurements are in ``doc/results.rst``, coverage in
 Not run
 -------
 
-- The whole lists in the seven other pairs of mode and policy, and at
-  seeds other than 11, on the present RTL.
-- The whole lists after commit 784f8a7. No such run is recorded.
-- In the sweep of commit ba18291, the long program and random tests
-  (``tb_qsort``, ``tb_qsort_mispredict``, ``tb_fpmix``, ``tb_intmix_miss``,
-  ``tb_random_backpressure``, ``tb_burst_alu``, ``tb_random_init``,
-  ``tb_reset_traffic``, ``tb_rob_fill``, and ``tb_random_ports`` in five
-  pairs) in the six pairs at seed 11 other than ``smt1`` with ``rr``, whose
-  own run stopped before the other 36 top-level tests.
-- In that sweep, at seeds 2 and 3, 15 of the 19 tests that then followed
-  both settings and the 11 that then fixed both, and at seed 3
-  ``tb_corner_released_kill``, ``tb_flush_commit`` and ``tb_reset_ports``
-  under every policy and ``tb_corner_cancel`` under ``icount_gate``.
+- The whole lists under the seven mode and policy pairs other than smt1
+  with rr (CI) and smt4 with icount. The sweep runs above cover part of
+  each pair only.
+- The whole lists at seeds other than 11 and 1 (CI).
+- ``make test MODE=smt4 POLICY=icount`` of both lists on the released RTL
+  (commit 2175791). Only the tests named above ran on it.
 
 Limits of the testbench
 -----------------------

@@ -132,11 +132,13 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
+This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 297 ps, the reduced build has not been synthesized on the present RTL,
-most unit layouts of the reduced build miss setup or hold at their ports,
-register read has no layout yet, the routed units other than the commit
-register are not proved because the commit register leaves an interface
-output undriven, the wires and hold between units are in no routed run,
-and the register invariants are proved only to a bounded depth.
+by 226 ps and the reduced build (`make pnr-synth`) by 145 ps, neither
+synthesis ran on the final shadow mask update of the queues, most unit
+layouts of the reduced build miss setup or hold at their ports, register
+read has no layout, the layouts and their proofs are of the RTL before the
+second attempt at the clock, the wires and hold between units are in no
+routed run, and the register invariants are proved only to a bounded
+depth.
