@@ -2,10 +2,10 @@ Results
 =======
 
 These are the figures measured at the top level with seed 1, in the
-product configuration, by ``make perf MODE=smt4 POLICY=icount`` on the RTL
-of the second timing pass (registered outputs, ids in RN1, steering from
-flopped state, the commit register and the kill compare out of the
-wakeup-select loop). A test's own mode and policy in
+product configuration, by ``make perf MODE=smt4 POLICY=icount`` on commit
+2df9728, whose RTL is that of commit 2175791 (the second attempt at the
+clock). The same runs on commit e3dcc4c, before the shadow mask update was
+taken back, gave the same figures. A test's own mode and policy in
 ``dv/tests/perf.list`` come before the command's, so only the rename-rate
 run takes ICOUNT from the command. Every run reads the counter registers at
 its end and checks them against the counts at the ports, so the figures
@@ -29,26 +29,25 @@ Targets
      - ``make perf``, ``perf_rename_rate``
    * - first correct-path micro-op renamed within 3 cycles of the
        resolution
-     - taken in R+2 after all 591 recoveries in SMT4 and 320 in SMT2
+     - taken in R+2 after all 627 recoveries in SMT4 and 319 in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - every other thread loses at most one rename cycle to a recovery
-     - at most one cycle lost, in 4 of 1,526 checks in SMT4, and none in
-       230 checks in SMT2
+     - no cycle lost in 1,607 checks in SMT4 and 223 checks in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - at least 3.0 committed micro-ops per cycle in SMT4 on ``intmix``
        and ``qsort`` with 10% load misses, replays only in a missing
        load's chain
-     - 3.597 per cycle over the 15,419 cycles in which all four threads
+     - 3.606 per cycle over the 15,401 cycles in which all four threads
        ran; no micro-op issued twice outside a missing load's chain, and
-       the select check inside the engine saw 1,774 reselects, all in a
-       cancelled chain, over 2,974 miss statuses
+       the select check inside the engine saw 1,779 reselects, all in a
+       cancelled chain, over 3,111 miss statuses
      - met
      - ``make perf``, ``perf_commit_miss``
    * - no active thread 2,000 cycles without a commit under ICOUNT with
        miss gating
-     - longest gap 128 cycles (thread 2), with 20% load misses, 5% bank
+     - longest gap 151 cycles (thread 0), with 20% load misses, 5% bank
        conflicts and 5% mispredicts
      - met
      - ``make perf``, ``perf_gate_progress``
@@ -95,10 +94,8 @@ Over the whole run of 22,160 cycles the engine renamed 5.80 and committed
 ISSUE_USED read 128,427, equal to the issues seen at the ports.
 
 The commit rate on ``intmix`` and ``qsort`` with 10% misses was 3.70
-before the first timing restructuring, 3.55 after it, and is 3.60 on the
-present RTL. The longest gap under miss gating went from 160 to 101 cycles
-and is now 128. All three runs take the same programs and seed, and the
-schedules differ with the thread order, the queue steering and the commit
-register. In SMT4 four recoveries out of 1,526 cost another thread one
-rename cycle, which the target allows. Before the second timing pass none
-did.
+before the first timing restructuring, 3.55 after it, 3.60 after the
+first attempt of the second timing pass, and is 3.61 now. The longest gap
+under miss gating is 151 cycles, against 128 before. All these runs take
+the same programs and seed, and the schedules differ with the thread
+order, the queue steering, the commit register and the registered grants.

@@ -115,16 +115,16 @@ the commit-log comparison.
 
 ## Measured results
 
-Measured in the product configuration with seed 1 (`doc/results.rst` has
-the details and the counters behind each figure).
+Measured in the product configuration with seed 1 on commit 2df9728
+(`doc/results.rst` has the details and the counters behind each figure).
 
 | target | required | measured | run |
 |---|---|---|---|
 | micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.83 (one branch in ten micro-ops) | `make perf`, `perf_rename_rate` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 911 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | at most 1 (in 4 of 1,756 checks) | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.60 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 128 cycles | `make perf`, `perf_gate_progress` |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 946 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | none in 1,830 checks | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.61 | `make perf`, `perf_commit_miss` |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 151 cycles | `make perf`, `perf_gate_progress` |
 
 Timing, area and layout figures are in `doc/implementation.rst` (Results),
 test runs in `doc/verification.rst` (Results), coverage in
