@@ -546,6 +546,32 @@ registers, because no logic moves across the kept units. On commit
 29eda61 it gave -729.4 ps on the same kind of path. The flat synthesis
 stays the measure of the paths between units.
 
+Unit synthesis
+~~~~~~~~~~~~~~
+
+A unit can be synthesized in the engine with every other unit as a black
+box (``make $PWD/build/impl/units/check/<module>/synth/kv_engine.v
+UNITS_SYNTH=apart``, from a copy of ``rtl`` in ``build/impl/units/rtl``,
+with ``RTL_PNR_LIST=rtl/kv_engine.f`` for the product sizes). Paths that
+start or end at a black box pin get a guessed share of the cycle, so these
+runs judge the paths inside a unit. The reorder buffer was measured this
+way before and after its two write ports per bank (commit 7ff7986) and its
+commit paths off the pick (commit 3ce3881). The full-size runs keep the
+commit register flat beside it.
+
+.. csv-table:: Reorder buffer unit synthesis
+   :header: "commit", "sizes", "``kv_rob`` cells", "worst path into ``u_rob``", "slack (ps), levels"
+
+   "511b3fe", "reduced", "138,351", "``win_q[58]`` to ``u_report.st_release[1]``", "-564.3, 45"
+   "7ff7986", "reduced", "113,017", "``win_q[74]`` to ``head_pc_q[84]``", "-376.1, 44"
+   "511b3fe", "product", "286,273", "``win_q[109]`` to ``u_report.st_release[11]``", "-407.3, 55"
+   "3ce3881", "product", "246,134", "``win_q[69]`` to ``u_report.st_release[33]``", "-98.2, 41"
+
+Two write ports per bank remove 25,334 cells (18%) of the reduced reorder
+buffer. In the flat synthesis of commit e3dcc4c the reorder buffer meets
+the clock with 85.5 ps to spare. The unit layout table below is of the
+reorder buffer before both changes.
+
 Layout
 ~~~~~~
 
