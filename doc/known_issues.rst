@@ -168,10 +168,11 @@ Coverage
 Mutants
 -------
 
-- M24 is waived as equivalent (``dv/mutants/waivers.tsv``). It sits in
-  ``kv_thread_select``, whose interface ports the equivalence run does not
-  take, so its equivalence is argued and not proved. The other waived row,
-  M07, left the table with its line.
+- M24 and M51 are waived as equivalent (``dv/mutants/waivers.tsv``), the
+  most the rules allow. M24 sits in ``kv_thread_select``, whose interface
+  ports the equivalence run does not take. M51 changes the compare of a
+  minimum in ``kv_thread_select_limits``, and its equivalence run did not
+  finish in 48 minutes. Both are argued and not proved.
 
 Design weaknesses
 -----------------
