@@ -372,10 +372,11 @@ Results
 -------
 
 Every figure below comes from the run of the named make target on the
-named commit. The RTL of this release is that of commit 2175791, which
-differs from commit e3dcc4c only in the shadow mask update of the queues
-(``doc/known_issues.rst``, Design weaknesses). The runs shared the machine
-with simulations and proofs, so the run times are long.
+named commit. The RTL of this release is that of commit 2175791 (the same
+RTL as commit 68e8d29), which differs from commit e3dcc4c only in the
+shadow mask update of the queues (``doc/known_issues.rst``, Design
+weaknesses). The runs shared the machine with simulations and proofs, so
+the run times are long.
 
 .. list-table::
    :header-rows: 1
@@ -385,17 +386,17 @@ with simulations and proofs, so the run times are long.
      - target
      - commit
    * - worst setup slack, product build
-     - -225.6 ps (total -18,480.0 ps)
+     - -199.9 ps (total -20,383.6 ps)
      - ``make synth``
-     - e3dcc4c
+     - 68e8d29
    * - size, product build
-     - 1,588,219 cells, 153,917 registers, 212,433.7 um2
+     - 1,592,597 cells, 153,918 registers, 212,852.0 um2
      - ``make synth``
-     - e3dcc4c
+     - 68e8d29
    * - worst setup slack of the layout estimate, product build
-     - +21 ps
+     - +47 ps
      - ``make synth``
-     - e3dcc4c
+     - 68e8d29
    * - worst setup slack, reduced build
      - -144.7 ps (total -5,642.7 ps)
      - ``make pnr-synth``
@@ -437,84 +438,83 @@ with simulations and proofs, so the run times are long.
 Synthesis
 ~~~~~~~~~
 
-``make synth`` ran on commit e3dcc4c with four threads in 3,408 s at a
-peak of 5.6 GB. Its RTL holds the second attempt at the clock: thread
+``make synth`` ran on commit 68e8d29 with four threads in 1,711 s at a
+peak of 5.8 GB. Its RTL holds the second attempt at the clock: thread
 select's early limits no longer read the counts of a checkpoint restore
 and its grants leave registered, the checkpoint store writes its table in
 RN1 from the flopped take, the FP and memory queues wake from flops only,
 the memory queue takes its kill after the pick, and the reorder buffer
-reads its banks by window row with two write ports per bank. The same RTL
-gave the same figures in an earlier run of the merged branches. The layout
-estimate of synthesis meets the clock with 21 ps to spare, with its latest
-path from ``rst_n`` to ``fe_take``.
+reads its banks by window row with two write ports per bank. The layout
+estimate of synthesis meets the clock with 47 ps to spare, with its
+latest path from the integer free list's free count to ``fe_take``.
+Commit e3dcc4c, whose queues ORed the shadow masks, gave -225.6 ps in two
+runs (1,588,219 cells).
 
-All ten worst paths start at thread select's flopped take
-(``u_thread_select.pos_take_q[2]``) and end in its early pool limits
-(``u_thread_select.u_limits.early_pool_q``), at -192.4 to -225.6 ps and
-48 or 49 levels. The path runs through the pending grants that the take
-selects and then about twenty full adders in series.
+The ten worst paths start at thread select's flopped take
+(``u_thread_select.pos_take_q[0]``) and end in its early pool limits
+(``u_thread_select.u_limits.early_pool_q``), at -169.3 to -199.9 ps and
+42 to 45 levels, or start at its flopped deduction
+(``u_limits.deduct_first_q[52]``) and end at ``fe_take`` (-170.7 and
+-186.1 ps, 39 and 40 levels). The first run through the pending grants
+that the take selects and then a chain of full adders.
 
-.. csv-table:: Watched paths (``make synth``, commit e3dcc4c)
+.. csv-table:: Watched paths (``make synth``, commit 68e8d29)
    :header: "path", "start point", "end point", "slack (ps)", "levels"
 
-   "wakeup-select, integer queues", "``u_int_sched_a.u_core.divider_busy_q``", "``u_int_sched_a.u_core.ready_q[72]``", "+116.1", "36"
-   "wakeup-select, queue A into queue B", "``u_int_sched_a.u_core.divider_busy_q``", "``u_int_sched_b.u_core.ready_q[72]``", "+116.1", "36"
-   "wakeup-select, FP queue", "``u_fp_sched.u_core.valid_q[0]``", "``u_fp_sched.u_core.ready_q[48]``", "+82.6", "20"
-   "wakeup-select, memory queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.ready_q[44]``", "+91.7", "38"
-   "FP queue wakeup into the other queues", "``u_fp_sched.u_core.g_port[0].u_port.line_data_q[9]``", "``u_int_sched_a.u_core.ready_q[72]``", "+704.8", "21"
-   "shadow masks, integer queues", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_b.u_core.mask_q[346]``", "-45.6", "43"
-   "shadow masks, FP queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_fp_sched.u_core.mask_q[311]``", "+19.6", "45"
-   "shadow masks, memory queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.mask_q[88]``", "-77.5", "43"
-   "CAM lookup, integer map", "``u_rename.u_int_cam.entry_name[1112]``", "``u_rename.rn2_int_tag[145]``", "+1,424.3", "15"
-   "CAM lookup, FP map", "``u_rename.u_fp_cam.entry_name[1272]``", "``u_rename.rn2_fp_tag[129]``", "+1,322.7", "20"
-   "writeback to operand", "``wb[866]``", "``u_regread.iss_q[2299]``", "+712.8", "5"
+   "wakeup-select, integer queues", "``u_int_sched_a.u_core.g_port[1].u_port.reserved_q[2]``", "``u_int_sched_b.u_core.ready_q[32]``", "+299.8", "36"
+   "wakeup-select, queue A into queue B", "``u_int_sched_a.u_core.g_port[1].u_port.reserved_q[2]``", "``u_int_sched_b.u_core.ready_q[32]``", "+299.8", "36"
+   "wakeup-select, FP queue", "``u_mem_sched.u_replay.cancel_q[4]``", "``u_fp_sched.u_core.ready_q[47]``", "+298.1", "34"
+   "wakeup-select, memory queue", "``u_int_sched_a.u_core.g_port[1].u_port.reserved_q[2]``", "``u_mem_sched.u_core.ready_q[39]``", "+308.8", "36"
+   "FP queue wakeup into the other queues", "``u_fp_sched.u_core.g_port[0].u_port.line_data_q[9]``", "``u_int_sched_a.u_core.ready_q[89]``", "+756.3", "26"
+   "shadow masks, integer queues", "``u_int_sched_a.u_core.g_port[1].u_port.reserved_q[2]``", "``u_int_sched_a.u_core.mask_q[275]``", "+188.2", "40"
+   "shadow masks, FP queue", "``u_int_sched_a.u_core.g_port[1].u_port.reserved_q[2]``", "``u_fp_sched.u_core.mask_q[131]``", "+226.3", "38"
+   "shadow masks, memory queue", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.mask_q[45]``", "+180.1", "38"
+   "CAM lookup, integer map", "``u_rename.u_int_cam.entry_name[137]``", "``u_rename.rn2_int_tag[108]``", "+1,418.8", "16"
+   "CAM lookup, FP map", "``u_rename.u_fp_cam.entry_name[1042]``", "``u_rename.rn2_fp_tag[103]``", "+1,331.9", "15"
+   "writeback to operand", "``wb[863]``", "``u_regread.iss_q[2296]``", "+713.2", "5"
 
 No watched path into the ready bits of the integer or memory queues starts
 in the FP queue's pick. The FP queue reaches them only from its wakeup
-delay line, with 704.8 ps to spare.
+delay line, with 756.3 ps to spare. The integer row is the worst of the
+loops within a queue and across the two queues.
 
-.. csv-table:: Worst path into each unit (``make synth``, commit e3dcc4c)
+.. csv-table:: Worst path into each unit (``make synth``, commit 68e8d29)
    :header: "unit", "start point", "end point", "slack (ps)", "levels"
 
-   "``u_checkpoint_store``", "``rst_n``", "``u_checkpoint_store.used_count_q[0]``", "-112.4", "41"
-   "``u_commit_stage``", "``u_rob.row_q[156]``", "``u_commit_stage.old_tag_q[52]``", "+376.2", "35"
-   "``u_ctrl_apb``", "``u_thread_select.pos_take_q[2]``", "``u_ctrl_apb.read_data_q[31]``", "+75.6", "50"
-   "``u_dispatch``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_dispatch.fp_shadow_q[765]``", "+289.2", "37"
-   "``u_flush_ctrl``", "``wb[226]``", "``u_flush_ctrl.ckpt_q[6]``", "+249.3", "12"
-   "``u_fp_free_list``", "``u_thread_select.source_q[11]``", "``u_fp_free_list.return_count_q[1]``", "+46.1", "32"
-   "``u_fp_sched``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_fp_sched.u_core.mask_q[311]``", "+19.6", "45"
-   "``u_int_free_list``", "``u_thread_select.source_q[11]``", "``u_int_free_list.rob_q[1959]``", "-38.5", "29"
-   "``u_int_sched_a``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_a.u_core.mask_q[508]``", "-26.9", "44"
-   "``u_int_sched_b``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_int_sched_b.u_core.mask_q[346]``", "-45.6", "43"
-   "``u_mem_sched``", "``u_mem_sched.u_replay.cancel_q[2]``", "``u_mem_sched.u_core.mask_q[88]``", "-77.5", "43"
-   "``u_perf_counters``", "``u_thread_select.pos_take_q[2]``", "``u_perf_counters.stall_cycles[447]``", "+238.5", "45"
-   "``u_regread``", "``wb[2298]``", "``u_regread.late_valid_q[1]``", "+297.8", "11"
-   "``u_rename``", "``u_flush_ctrl.kill_q[10]``", "``u_rename.u_int_cam.entry_valid[135]``", "+560.2", "30"
-   "``u_rob``", "``wb[1522]``", "``u_rob.u_fault.pending_wrap[189]``", "+85.5", "11"
-   "``u_thread_select``", "``u_thread_select.pos_take_q[2]``", "``u_thread_select.u_limits.early_pool_q[189]``", "-225.6", "49"
+   "``u_checkpoint_store``", "``u_thread_select.u_limits.deduct_first_q[52]``", "``u_checkpoint_store.used_count_q[7]``", "-107.4", "46"
+   "``u_commit_stage``", "``u_rob.win_q[55]``", "``u_commit_stage.cm_q[570]``", "+60.4", "43"
+   "``u_ctrl_apb``", "``u_thread_select.pos_take_q[0]``", "``u_ctrl_apb.read_data_q[31]``", "+18.9", "48"
+   "``u_dispatch``", "``u_rob.win_q[55]``", "``u_dispatch.u_alloc.commit_int_q[9]``", "+214.5", "36"
+   "``u_flush_ctrl``", "``wb[678]``", "``u_flush_ctrl.redirect_q[73]``", "+195.2", "15"
+   "``u_fp_free_list``", "``u_thread_select.source_q[11]``", "``u_fp_free_list.owner_q[499]``", "-103.7", "34"
+   "``u_fp_sched``", "``u_int_sched_a.u_core.u_count.port_occ_q[0]``", "``u_fp_sched.u_core.u_count.port_occ_q[11]``", "+61.0", "52"
+   "``u_int_free_list``", "``u_thread_select.source_q[23]``", "``u_int_free_list.owner_q[196]``", "+170.9", "26"
+   "``u_int_sched_a``", "``u_fp_sched.u_core.u_count.port_occ_q[0]``", "``u_int_sched_a.u_core.u_count.port_occ_q[11]``", "+20.0", "45"
+   "``u_int_sched_b``", "``u_fp_sched.u_core.u_count.port_occ_q[0]``", "``u_int_sched_b.u_core.u_count.port_occ_q[5]``", "+1.7", "47"
+   "``u_mem_sched``", "``u_fp_sched.u_core.u_count.port_occ_q[0]``", "``u_mem_sched.u_core.u_count.port_occ_q[11]``", "+59.3", "49"
+   "``u_perf_counters``", "``u_thread_select.pos_take_q[0]``", "``u_perf_counters.stall_cycles[767]``", "+193.0", "45"
+   "``u_regread``", "``wb[2298]``", "``u_regread.late_valid_q[1]``", "+405.7", "13"
+   "``u_rename``", "``u_rename.rn2_slot[40]``", "``u_rename.u_int_cam.entry_valid[262]``", "+719.3", "21"
+   "``u_rob``", "``u_rob.win_q[55]``", "``u_rob.u_report.st_release[29]``", "-17.2", "45"
+   "``u_thread_select``", "``u_thread_select.pos_take_q[0]``", "``u_thread_select.u_limits.early_pool_q[50]``", "-199.9", "45"
 
 The paths left for the RTL at full size are:
 
 - thread select's flopped take through the pending grants into its early
-  pool limits (up to -225.6 ps, 49 levels)
-- ``rst_n`` and the take of the TS cycle into the checkpoint store's
-  reserved counts (-112.4 ps), which still take the grant in its own
-  cycle
-- the replay controller's cancel flops into the queues' shadow masks
-  (-26.9 to -77.5 ps)
-- thread select's ``source_q`` into the integer free list (-38.5 ps)
-
-Commit e3dcc4c kept each woken source's shadow mask as the OR of the old
-and the new one, which kept the mask register off the OR of the tag hits.
-That update was taken back in commit 2175791, so the shadow mask paths of
-the released RTL are those of a mask replaced after the hits, as before
-commit e3dcc4c, and they were not timed at full size.
+  pool limits (up to -199.9 ps, 45 levels), and its flopped deduction to
+  ``fe_take`` (-186.1 ps)
+- thread select's deduction into the checkpoint store's reserved counts
+  (-107.4 ps), which still take the grant of the TS cycle
+- thread select's ``source_q`` into the FP free list (-103.7 ps)
+- the reorder buffer's commit window into its store release registers
+  (-17.2 ps)
 
 Reduced build synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr-synth`` ran on commit e3dcc4c with four threads in 2,647 s at a
-peak of 2.6 GB. Its worst paths run from ``fe_count`` to ``fe_take``, 23 to
+peak of 2.6 GB. Its queues still ORed the shadow masks, which commit
+2175791 took back, and the reduced build was not synthesized after that. Its worst paths run from ``fe_count`` to ``fe_take``, 23 to
 29 levels, at -111.2 to -144.7 ps. ``fe_take`` answers the offer of its own
 cycle, and the constraints leave it 1,778 ps between the input delay of
 ``fe_count`` and the output delay of ``fe_take``. The layout estimate of
@@ -716,7 +716,7 @@ Not run
 - Any layout or proof of a routed unit on the RTL of the second timing
   pass (commit e3dcc4c or later). The layout and proofs above are of the
   RTL of commit 511b3fe.
-- ``make synth`` and ``make pnr-synth`` on the released RTL (commit
+- ``make pnr-synth`` and ``make gls`` on the released RTL (commit
   2175791), whose shadow mask update differs from commit e3dcc4c.
 - ``make pnr-equivalence-units`` on the RTL of the second timing pass.
 - The checks of whole mode on the netlist of ``make pnr-synth-units`` of

@@ -42,20 +42,20 @@ Timing and layout
 -----------------
 
 - The 360 MHz clock is missed at full size after the second attempt.
-  ``make synth`` of commit e3dcc4c gives a worst setup slack of -225.6 ps
-  (-296.7 ps on commit 97b26ff), from thread select's flopped take through
-  the pending grants into its early pool limits (49 levels). The
-  checkpoint store's reserved counts (-112.4 ps), the queues' shadow masks
-  (-26.9 to -77.5 ps) and the integer free list (-38.5 ps) also miss. The
-  wakeup-select loops (+82.6 to +116.1 ps), the CAM lookups and writeback
-  to operand meet the clock (``doc/implementation.rst``, Results).
+  ``make synth`` of commit 68e8d29 (the released RTL) gives a worst setup
+  slack of -199.9 ps (-296.7 ps on commit 97b26ff), from thread select's
+  flopped take through the pending grants into its early pool limits (45
+  levels), and -186.1 ps from its flopped deduction to ``fe_take``. The
+  checkpoint store's reserved counts (-107.4 ps), the FP free list
+  (-103.7 ps) and the reorder buffer's store releases (-17.2 ps) also
+  miss. The wakeup-select loops (+298.1 to +308.8 ps), the shadow masks,
+  the CAM lookups and writeback to operand meet the clock
+  (``doc/implementation.rst``, Results).
 - The reduced build misses too. ``make pnr-synth`` of commit e3dcc4c gives
   -144.7 ps (-217.8 ps on commit 6d048af), from ``fe_count`` to
   ``fe_take``, with thread select's deductions (-109.5 ps) and the FP free
-  list (-105.0 ps) next.
-- The released RTL (commit 2175791) took back the shadow mask update of
-  commit e3dcc4c, and neither synthesis ran on it, so its shadow mask
-  paths are not timed at full size or at reduced size.
+  list (-105.0 ps) next. That commit still ORed the queues' shadow masks,
+  and the reduced build was not synthesized on the released RTL.
 - Thread select's take still feeds its grant history, its deductions and
   the checkpoint store's counts in the TS cycle. Building them from the
   flopped take is the next step for the worst paths.
@@ -225,12 +225,11 @@ Design weaknesses
   wide as the free count and sits before the fit in the cycle after the
   restore.
 - A woken queue source replaces its kept shadow mask, so its mask
-  register waits for the OR of the tag hits. Keeping the mask off that OR
-  by ORing the new mask into the kept one was tried. The checker that
-  guarded it (every kept bit also in the wakeup's mask) failed in
-  ``tb_ckpt_full_restore`` under four threads with ICOUNT, a source being
-  woken twice, so the change was taken back. The full-size and reduced
-  syntheses of commit e3dcc4c still hold it (``doc/implementation.rst``).
+  register waits for the OR of the tag hits. ORing the new mask into the
+  kept one instead was tried. The checker that guarded it (every kept bit
+  also in the wakeup's mask) failed in ``tb_ckpt_full_restore`` under four
+  threads with ICOUNT, a source being woken twice, so the change was taken
+  back.
 - The age matrix orders two entries written in one cycle by index. This
   relies on allocation handing free entries to the dispatch slots in index
   order, which the core checker asserts (``a_taken_alloc``).

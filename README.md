@@ -135,8 +135,8 @@ test runs in `doc/verification.rst` (Results), coverage in
 This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 226 ps and the reduced build (`make pnr-synth`) by 145 ps, neither
-synthesis ran on the final shadow mask update of the queues, most unit
+by 200 ps and the reduced build (`make pnr-synth`, not run on the final
+shadow mask update of the queues) by 145 ps, most unit
 layouts of the reduced build miss setup or hold at their ports, register
 read has no layout, the layouts and their proofs are of the RTL before the
 second attempt at the clock, the wires and hold between units are in no
