@@ -127,11 +127,12 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage`` on commit 066ccb5 outside CI, with seed 1 and
-``+MODE=smt1 +POLICY=rr`` where a list entry sets neither, and reported
-again with ``--report-only`` after the unhit list was updated. Every
-top-level test passed under Verilator. The per-file table below is from
-the earlier CI run of commit 84ff60b and was not regenerated.
+Measured by ``make coverage`` on commit 547ef77 (the RTL of commit
+2175791) outside CI, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list
+entry sets neither, and reported again with ``--report-only`` after the
+stale exclusion of the reorder buffer's store release bound (its line is
+gone) and the two FP register stall bins that are now hit had left the
+lists. Every top-level test passed under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -140,16 +141,16 @@ the earlier CI run of commit 84ff60b and was not regenerated.
      - lines
      - branches
      - cover bins
-   * - top level, 50 of 50 tests
-     - 3008/3027, 99.4%
-     - 635/651, 97.5%
-     - 121/137 hit, 16 listed as unhit
+   * - top level, 51 of 51 tests
+     - 3,125/3,140, 99.5%
+     - 635/650, 97.7%
+     - 123/137 hit, 14 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-Per file, with the four exclusions applied (files without statements are
+Per file, with the three exclusions applied (files without statements are
 left out):
 
 .. list-table::
@@ -159,32 +160,35 @@ left out):
      - lines
      - branches
    * - ``rtl/kv_age_matrix.sv``
-     - 17/17, 100.0%
-     - 6/6, 100.0%
+     - 12/12, 100.0%
+     - 4/4, 100.0%
    * - ``rtl/kv_age_pick.sv``
      - 3/3, 100.0%
      - 0/0, 100.0%
    * - ``rtl/kv_checkpoint_store.sv``
-     - 174/174, 100.0%
-     - 40/40, 100.0%
+     - 211/211, 100.0%
+     - 44/44, 100.0%
+   * - ``rtl/kv_commit_stage.sv``
+     - 17/17, 100.0%
+     - 2/2, 100.0%
    * - ``rtl/kv_ctrl_apb.sv``
-     - 109/113, 96.5%
-     - 52/54, 96.3%
+     - 90/92, 97.8%
+     - 59/60, 98.3%
    * - ``rtl/kv_dispatch.sv``
      - 152/158, 96.2%
      - 50/54, 92.6%
    * - ``rtl/kv_dispatch_alloc.sv``
-     - 203/203, 100.0%
-     - 16/16, 100.0%
+     - 224/224, 100.0%
+     - 12/12, 100.0%
    * - ``rtl/kv_engine.sv``
      - 18/18, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_flush_ctrl.sv``
-     - 82/82, 100.0%
+     - 83/83, 100.0%
      - 12/12, 100.0%
    * - ``rtl/kv_free_list.sv``
-     - 122/122, 100.0%
-     - 23/24, 95.8%
+     - 123/123, 100.0%
+     - 24/26, 92.3%
    * - ``rtl/kv_map_cam.sv``
      - 41/41, 100.0%
      - 10/10, 100.0%
@@ -192,7 +196,7 @@ left out):
      - 33/33, 100.0%
      - 10/10, 100.0%
    * - ``rtl/kv_perf_counters.sv``
-     - 120/120, 100.0%
+     - 119/119, 100.0%
      - 38/38, 100.0%
    * - ``rtl/kv_prf.sv``
      - 5/5, 100.0%
@@ -210,30 +214,35 @@ left out):
      - 72/72, 100.0%
      - 20/20, 100.0%
    * - ``rtl/kv_rob.sv``
-     - 418/418, 100.0%
-     - 98/98, 100.0%
+     - 308/308, 100.0%
+     - 55/55, 100.0%
+   * - ``rtl/kv_rob_fault.sv``
+     - 94/94, 100.0%
+     - 22/22, 100.0%
+   * - ``rtl/kv_rob_payload.sv``
+     - 41/41, 100.0%
+     - 2/2, 100.0%
+   * - ``rtl/kv_rob_report.sv``
+     - 108/108, 100.0%
+     - 16/16, 100.0%
+   * - ``rtl/kv_sched_alloc.sv``
+     - 35/35, 100.0%
+     - 4/4, 100.0%
    * - ``rtl/kv_sched_core.sv``
-     - 334/334, 100.0%
-     - 65/65, 100.0%
+     - 252/252, 100.0%
+     - 55/55, 100.0%
+   * - ``rtl/kv_sched_count.sv``
+     - 49/49, 100.0%
+     - 2/2, 100.0%
    * - ``rtl/kv_sched_port.sv``
      - 67/67, 100.0%
      - 14/14, 100.0%
    * - ``rtl/kv_thread_select.sv``
-     - 278/285, 97.5%
-     - 81/89, 91.0%
+     - 356/363, 98.1%
+     - 66/74, 89.2%
    * - ``rtl/kv_thread_select_limits.sv``
-     - 226/228, 99.1%
-     - 36/36, 100.0%
-
-The count of every bin is in ``build/cov/cover_report.txt`` and the reason
-for every unhit bin in ``dv/coverage/unhit_bins.list``. The directed
-``tb_corner_recoveries`` now builds its corners under Verilator, so two
-mispredicts with an exception in a third thread, three threads redirected
-in one cycle, an exception over its own thread's mispredict and the
-checkpoint stall are hit. The unhit bins left are interrupts together with
-other recoveries, the FP register stall, a full memory queue, FP registers
-held through a long miss, one thread under ICOUNT with gating, switches to
-and from two threads in mid-traffic, and the checkpoint stall of thread 2.
+     - 248/248, 100.0%
+     - 50/50, 100.0%
 
 Time
 ~~~~

@@ -536,8 +536,8 @@ passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
-mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 50
-top-level tests, 23 follow both settings, 15 fix the mode and follow the
+mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 51
+top-level tests, 23 follow both settings, 16 fix the mode and follow the
 policy, and 12 fix both. Tests named in ``dv/tests/known_issues.list`` run
 and are reported without failing the target.
 
