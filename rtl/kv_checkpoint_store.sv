@@ -258,9 +258,21 @@ module kv_checkpoint_store
     end
   end
 
-  assign ckpt.free_id    = free_id;
+  always_comb begin
+    ckpt.free_id = '0;
+    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+      ckpt.free_id[i] = free_id[i];
+    end
+  end
+
+  // OFFERS AND REGAIN
+  localparam int unsigned OFFER_COUNT_W = $clog2(CKPT_OFFERS + 1);
+
+  assign ckpt.offer_count = (free_count_q > ccount_t'(NUM_BRANCH_PORTS))
+      ? OFFER_COUNT_W'(NUM_BRANCH_PORTS) : OFFER_COUNT_W'(free_count_q);
+  assign ckpt.regain = '0;
   assign ckpt.free_count = free_count_q;
-  assign ckpt.used       = used_count_q;
+  assign ckpt.used = used_count_q;
 
   // ALLOCATION STATE
   // RN1 sends the state of a reservation a cycle after thread select, and it

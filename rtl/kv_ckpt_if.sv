@@ -3,9 +3,11 @@ interface kv_ckpt_if;
   import kv_pkg::*;
 
   // Store to thread select, from flops
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id;
+  ckpt_id_t [CKPT_OFFERS-1:0] free_id;
   logic [CKPT_COUNT_W-1:0] free_count;
   logic [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;
+  logic [$clog2(CKPT_OFFERS+1)-1:0] offer_count;  // valid entries of free_id
+  logic [NUM_THREADS-1:0] regain;  // a recovery freed a checkpoint, seen at R+2
 
   // Thread select reserves in TS
   logic [1:0] alloc_valid;
@@ -31,6 +33,8 @@ interface kv_ckpt_if;
       output free_id,
       output free_count,
       output used,
+      output offer_count,
+      output regain,
       input alloc_valid,
       input alloc_id,
       input alloc_tid,
@@ -49,6 +53,8 @@ interface kv_ckpt_if;
       input free_id,
       input free_count,
       input used,
+      input offer_count,
+      input regain,
       output alloc_valid,
       output alloc_id,
       output alloc_tid,

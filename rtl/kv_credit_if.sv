@@ -24,6 +24,13 @@ interface kv_credit_if;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight_early;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight_early;
 
+  // Room that a recovery freed, seen at R+2, at most WIDTH
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_rob;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_lq;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_sq;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_int;
+  logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_fp;
+
   // Grants of thread select, registered, in the cycle after TS
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob;
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq;
@@ -47,6 +54,11 @@ interface kv_credit_if;
       output sq_free_early,
       output int_inflight_early,
       output fp_inflight_early,
+      output regain_rob,
+      output regain_lq,
+      output regain_sq,
+      output regain_int,
+      output regain_fp,
       input grant_rob,
       input grant_lq,
       input grant_sq,
@@ -70,6 +82,11 @@ interface kv_credit_if;
       input sq_free_early,
       input int_inflight_early,
       input fp_inflight_early,
+      input regain_rob,
+      input regain_lq,
+      input regain_sq,
+      input regain_int,
+      input regain_fp,
       output grant_rob,
       output grant_lq,
       output grant_sq,

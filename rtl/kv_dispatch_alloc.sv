@@ -367,4 +367,11 @@ module kv_dispatch_alloc
     end
   end
 
+  // RECOVERY REGAIN
+  assign credit.regain_rob = '0;
+  assign credit.regain_lq  = '0;
+  assign credit.regain_sq  = '0;
+  assign credit.regain_int = '0;
+  assign credit.regain_fp  = '0;
+
 endmodule

@@ -315,4 +315,7 @@ module kv_free_list
   assign fl.prepick_count = queue_count_q;
   assign fl.prepick_tag   = queue_q;
 
+  // RECOVERY REGAIN
+  assign fl.regain = '0;
+
 endmodule

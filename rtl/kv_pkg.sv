@@ -55,6 +55,7 @@ package kv_pkg;
   localparam int unsigned FREE_BANKS = 8;
   localparam int unsigned REG_RESERVE = 6;  // per active thread, each class
   localparam int unsigned CKPT_RESERVE = 1;
+  localparam int unsigned CKPT_OFFERS = 2 * NUM_BRANCH_PORTS;  // ids offered to thread select
   localparam int unsigned IQ_RESERVE = 2;
   localparam int unsigned NUM_IQS = 4;
   localparam int unsigned XLEN = 64;

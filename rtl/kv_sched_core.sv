@@ -661,4 +661,7 @@ module kv_sched_core
       .port_occ  (iq.port_occ)
   );
 
+  // RECOVERY REGAIN
+  assign iq.regain = '0;
+
 endmodule
