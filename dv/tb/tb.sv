@@ -286,7 +286,7 @@ module tb;
       fe[t].resume = $test$plusargs("RESUME");
       lsu.image[t] = images[t];
     end
-    lsu.hold_fills = $test$plusargs("HOLD_FILLS");
+    if ($test$plusargs("HOLD_FILLS")) lsu.hold_fills = NUM_THREADS'(plusarg_int("HOLD_THREADS", (1 << NUM_THREADS) - 1));
     force_corners = $test$plusargs("FORCE_CORNERS");
     if ($test$plusargs("INPUT_SKEW")) input_skew = 0.9;
     inject_faults = $test$plusargs("INJECT_FAULTS");
@@ -728,6 +728,10 @@ module tb;
           for (int t = 0; t < NUM_THREADS; t++) begin
             force_valid[t] = scenario.force_valid[t];
             force_pc[t] = scenario.force_pc[t];
+            if (fe[t] != null) begin
+              fe[t].hold_valid = scenario.hold_valid[t];
+              fe[t].hold_pc = scenario.hold_pc[t];
+            end
           end
         end
         count_corners();

@@ -53,6 +53,8 @@ package tb_fe_pkg;
     logic irq_ok;
     logic resume;
     logic [63:0] vector;  // trap handler, folded into a return to the trapped or next pc
+    logic hold_valid;  // offer nothing from hold_pc on
+    logic [63:0] hold_pc;
 
     logic running;
     fe_entry_t buffer[$];
@@ -84,6 +86,8 @@ package tb_fe_pkg;
       irq_ok = 1'b0;
       resume = 1'b0;
       vector = '0;
+      hold_valid = 1'b0;
+      hold_pc = '0;
       recoveries = 0;
       recovery_sum = 0;
       recovery_max = 0;
@@ -133,7 +137,7 @@ package tb_fe_pkg;
             diverge_seq = entry.seq;
             next = s.pc + 64'd4;
             wrong_pc = next;
-          end else if (s.uop.needs_ckpt && $urandom_range(99) < mispredict_pct) begin
+          end else if (s.uop.needs_ckpt && (mispredict_at[tid].exists(s.pc) || $urandom_range(99) < mispredict_pct)) begin
             wrong = (s.next_pc == s.pc + 64'd4) ? s.pc + sext32(s.uop.imm) : s.pc + 64'd4;
             if (wrong == s.next_pc) wrong = s.pc + 64'd8;
             next = wrong;
@@ -324,6 +328,14 @@ package tb_fe_pkg;
       fill();
       count = (buffer.size() < WIDTH) ? buffer.size() : WIDTH;
       if (throttle_pct != 0 && $urandom_range(99) < throttle_pct) count = $urandom_range(count);
+      if (hold_valid) begin
+        for (int i = 0; i < int'(count); i++) begin
+          if (buffer[i].uop.pc == hold_pc) begin
+            count = i;
+            break;
+          end
+        end
+      end
       for (int i = 0; i < WIDTH; i++) begin
         slots[i] = (i < count) ? buffer[i].uop : '0;
       end

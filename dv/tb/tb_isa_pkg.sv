@@ -1491,6 +1491,7 @@ package tb_isa_pkg;
   // episodes reads the data area through x31 at an offset that names its episode, so that the
   // scenario driver can find it among the LSU's held fills by address.
   localparam int unsigned SCENARIO_ROUNDS = 12;
+  localparam int unsigned DOUBLE_ROUNDS = 36;  // about half pair up, as steering puts both branches on one port
   localparam int unsigned FLUSH_EPISODES = 24;
   localparam int unsigned ROB_FILL_EPISODES = 6;
   localparam int unsigned ROB_FILL_LENGTH = 300;  // micro-ops behind each held load
@@ -1509,6 +1510,11 @@ package tb_isa_pkg;
   localparam int unsigned CKPT_MIDDLE = 5;  // the branch that resolves first
   localparam int unsigned CKPT_STRIDE = 512;  // data bytes of an episode
   localparam int unsigned REFETCH_EPISODES = 24;
+  localparam int unsigned STREAM_ALU_LENGTH = 6000;  // ALU stream of the threads beside a recovery
+  localparam int unsigned REGS_HELD_WRONG = 124;  // wrong-path destinations, with the load and branch a full queue of 128
+  localparam int unsigned CKPT_HELD_WRONG = 40;  // wrong-path branches, more than a thread may hold
+  localparam int unsigned WAKE_EPISODES = 40;
+  localparam logic [63:0] WRONG_PATH_AREA = MEM_BASE + 64'h1_0000;
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
@@ -1519,6 +1525,9 @@ package tb_isa_pkg;
   logic [63:0] timing_fdiv_first;
   logic [63:0] flush_addi_pc[NUM_THREADS][$];  // first of the two addi of each flush episode
   logic [63:0] ckpt_first_branch[CKPT_EPISODES];  // oldest branch of each checkpoint episode
+  bit mispredict_at[NUM_THREADS][logic [63:0]];  // branches the front end always mispredicts
+  logic [63:0] wake_producer_pc[WAKE_EPISODES];
+  logic [63:0] wake_consumer_pc[WAKE_EPISODES];
 
   function automatic logic [31:0] insn_addi(input logic [4:0] rd, input logic [4:0] rs1,
                                              input logic [11:0] imm);
@@ -1549,13 +1558,40 @@ package tb_isa_pkg;
     return enc_r(7'b1110001, 5'd0, rs1, 3'b000, rd, 7'b1010011);
   endfunction
 
+  typedef enum {WRONG_DESTINATIONS, WRONG_BRANCHES, WRONG_FENCES} wrong_kind_e;
+
   class scenario_image;
     tb_memory image;
     logic [63:0] pc;
+    int unsigned tid;
 
-    function new(input tb_memory mem);
+    function new(input tb_memory mem, input int unsigned thread = 0);
       image = mem;
       pc = MEM_BASE;
+      tid = thread;
+    endfunction
+
+    // Conditional branch that the front end mispredicts whenever it is on the correct path
+    function void put_mispredicted(input logic [31:0] insn);
+      mispredict_at[tid][pc] = 1'b1;
+      put(insn);
+    endfunction
+
+    // Independent ALU micro-ops with integer destinations, x1 to x28 in turn
+    function void alu_stream(input int unsigned count);
+      for (int unsigned i = 0; i < count; i++) put(insn_addi(5'(1 + i % 28), 5'(1 + i % 28), 12'd1));
+    endfunction
+
+    // Integer destinations spread over the ALU, load and FP ports, so that two such threads
+    // together can take six a cycle and still leave every port below its rate. Its loads must hit.
+    function void int_stream(input int unsigned count);
+      for (int unsigned i = 0; i < count; i++) begin
+        case (i % 4)
+          1: put(insn_ld(5'(1 + i % 28), 5'd31, 12'(8 * (i % 64))));
+          3: put(insn_fmv_x_d(5'(1 + i % 28), 5'(i % 32)));
+          default: put(insn_addi(5'(1 + i % 28), 5'(1 + i % 28), 12'd1));
+        endcase
+      end
     endfunction
 
     function void put(input logic [31:0] insn);
@@ -1638,14 +1674,137 @@ package tb_isa_pkg;
       put(insn_muldiv(3'b000, 5'd11, 5'd12, 5'd12));
       put(insn_addi(5'd13, 5'd11, 12'd1));
     endfunction
+
+    // Branch on held load k, mispredicted into the shared wrong-path block. The correct path
+    // starts behind the jump to that block.
+    function void branch_to_wrong_block(input int unsigned k);
+      data(8 * k, 64'd1);
+      put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      put_mispredicted(enc_b(13'd8, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +8
+      put(enc_j(21'(WRONG_PATH_AREA - pc), 5'd0));
+    endfunction
+
+    // Wrong-path block, of destinations or branches behind a held load that is never released,
+    // or of fences that take no register, so that only the kill ends it
+    function void wrong_block(input wrong_kind_e kind);
+      logic [63:0] resume_pc;
+      resume_pc = pc;
+      pc = WRONG_PATH_AREA;
+      data(2048, 64'd1);
+      case (kind)
+        WRONG_DESTINATIONS: begin
+          put(insn_ld(5'd9, 5'd31, 12'd2048));
+          for (int unsigned i = 0; i < REGS_HELD_WRONG; i++) put(insn_addi(5'(6 + i % 24), 5'd0, 12'(i)));
+        end
+        WRONG_BRANCHES: begin
+          put(insn_ld(5'd9, 5'd31, 12'd2048));
+          for (int unsigned i = 0; i < CKPT_HELD_WRONG; i++) put(enc_b(13'd4, 5'd0, 5'd9, 3'b001));  // bne x9, x0, +4
+        end
+        default: repeat (ROB_ENTRIES) put(32'h0ff0_000f);
+      endcase
+      repeat (16) put(32'h0ff0_000f);
+      pc = resume_pc;
+    endfunction
+
+    // Held load, then a consumer of it, optionally through an ALU producer
+    function void wake_episode(input int unsigned k, input logic producer);
+      data(8 * k, 64'(100 + k));
+      put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      wake_producer_pc[k] = pc;
+      if (producer) put(insn_addi(5'd6, 5'd5, 12'd1));
+      wake_consumer_pc[k] = pc;
+      put(insn_addi(5'd7, producer ? 5'd6 : 5'd5, 12'd3));
+      put(enc_r(7'b0, 5'd7, 5'd8, 3'b000, 5'd8, 7'b0110011));  // add x8, x8, x7
+    endfunction
   endclass
+
+  function automatic int unsigned scenario_rounds(input string name);
+    return (name == "double_take") ? DOUBLE_ROUNDS : SCENARIO_ROUNDS;
+  endfunction
 
   // Returns the entry point, or zero when the scenario leaves the thread to another image
   function automatic logic [63:0] build_scenario(input tb_memory image, input string name,
                                                  input int unsigned tid);
     scenario_image s;
-    s = new(image);
+    s = new(image, tid);
     case (name)
+      "queue_share": begin
+        s.prologue();
+        if (tid != 0) begin
+          s.alu_stream(STREAM_ALU_LENGTH);
+        end else begin
+          for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+            s.data(8 * k, 64'd1);
+            s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+            s.put_mispredicted(enc_b(13'(4 * (QUEUE_FILL_WRONG + 3)), 5'd0, 5'd5, 3'b001));
+            s.put(insn_ld(5'd9, 5'd31, 12'(1024 + 8 * k)));
+            for (int i = 0; i < QUEUE_FILL_WRONG; i++) s.put(insn_muldiv(3'b000, 5'd10, 5'd9, 5'd9));
+            s.put(enc_j(21'(QUEUE_FILL_SINK - s.pc), 5'd0));
+            s.put(insn_muldiv(3'b000, 5'd11, 5'd12, 5'd12));  // correct path
+            s.put(insn_addi(5'd13, 5'd11, 12'd1));
+          end
+          for (int i = 0; i < 256; i++) image.write32(QUEUE_FILL_SINK + 64'(4 * i), 32'h0ff0_000f);
+        end
+      end
+      "regs_held": begin
+        // Thread 1 holds most of the rest of the pool behind its own held loads, which the
+        // scenario releases shortly before thread 0's branch resolves
+        s.prologue();
+        for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+          if (tid == 0) begin
+            s.branch_to_wrong_block(k);
+            for (int r = 20; r < 26; r++) s.put(insn_addi(5'(r), 5'd0, 12'(k)));
+          end else begin
+            s.data(8 * k, 64'(k));
+            s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+            for (int unsigned i = 0; i < REGS_HELD_WRONG; i++) s.put(insn_addi(5'(6 + i % 24), 5'd0, 12'(i)));
+          end
+        end
+        if (tid == 0) s.wrong_block(WRONG_DESTINATIONS);
+      end
+      "ckpt_held": begin
+        s.prologue();
+        if (tid != 0) begin
+          s.alu_stream(STREAM_ALU_LENGTH);
+        end else begin
+          for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+            s.branch_to_wrong_block(k);
+            s.put(enc_b(13'd4, 5'd0, 5'd0, 3'b000));  // beq x0, x0, +4, the first correct-path micro-op
+            s.put(insn_addi(5'd20, 5'd20, 12'd1));
+          end
+          s.wrong_block(WRONG_BRANCHES);
+        end
+      end
+      "double_take": begin
+        s.prologue();
+        case (tid)
+          // The wrong paths of threads 0 and 1 take no register, so that threads 2 and 3 meet
+          // the recoveries with the whole integer pool to draw from
+          0, 1: begin
+            for (int unsigned k = 0; k < DOUBLE_ROUNDS; k++) begin
+              s.data(8 * k, 64'd1);
+              if (tid == 0) begin
+                s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+              end else begin
+                // An extra ALU micro-op in odd rounds moves thread 1's branch to the other queue
+                if (k % 2 == 1) s.put(insn_addi(5'd20, 5'd20, 12'd1));
+                s.put(insn_fld(5'd5, 5'd31, 12'(8 * k)));
+                s.put(insn_fmv_x_d(5'd5, 5'd5));
+              end
+              s.put_mispredicted(enc_b(13'd8, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +8
+              s.put(enc_j(21'(WRONG_PATH_AREA - s.pc), 5'd0));
+              for (int r = 20; r < 26; r++) s.put(insn_addi(5'(r), 5'(r), 12'd1));
+            end
+            s.wrong_block(WRONG_FENCES);
+          end
+          default: s.int_stream(STREAM_ALU_LENGTH);
+        endcase
+      end
+      "write_wake", "spec_cancel", "late_wake": begin
+        s.prologue();
+        for (int unsigned k = 0; k < WAKE_EPISODES; k++) s.wake_episode(k, name == "write_wake");
+        repeat (16) s.put(32'h0ff0_000f);
+      end
       "corner_recoveries": begin
         s.prologue();
         for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin

@@ -442,6 +442,7 @@ package tb_perf_pkg;
     int unsigned offset0;  // data offset of the round-0 load
     int unsigned stride;
     logic        trap;  // the event is a trap record, else the branch's kill
+    logic        fill;  // the event is the load's own fill, for an actor that only frees resources
     int          distance;  // from the load to its branch in program order
     int          offset;  // event cycle relative to the round's target
     logic        flexible;  // offset may move to keep a late bus free
@@ -501,6 +502,39 @@ package tb_perf_pkg;
     logic force_valid[NUM_THREADS];
     logic [63:0] force_pc[NUM_THREADS];
 
+    // Offer gates, read by the front end
+    logic hold_valid[NUM_THREADS];
+    logic [63:0] hold_pc[NUM_THREADS];
+
+    // Correct path taken two cycles after each resolution, and the case each round is built for
+    port_view_t last_view;
+    longint take_check_at[$];
+    int take_check_tid[$];
+    longint take_checks;
+    longint take_late;
+    longint case_rounds;
+    int mul_taken;
+    int mul_issued;
+    int unsigned ckpt_taken;
+
+    // Consumers written around a wakeup
+    int unsigned wake_index;
+    int wake_state;
+    longint wake_gate;
+    longint wake_fill_due;
+    longint wake_fill;
+    longint wake_load_take;
+    longint wake_load_issue;
+    rob_id_t wake_load_rob;
+    longint wake_take;
+    longint wake_producer_issue;
+    longint wake_issues[$];
+    longint wake_since;
+    longint wake_offsets[int];
+    int wake_exact;
+    int wake_bounded;
+    int wake_wrong;
+
     // Every checkpoint held
     int unsigned ckpt_episode;
     int ckpt_state;
@@ -536,7 +570,21 @@ package tb_perf_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         force_valid[t] = 1'b0;
         force_pc[t] = '0;
+        hold_valid[t] = 1'b0;
+        hold_pc[t] = '0;
       end
+      last_view = '{default: 0};
+      take_checks = 0;
+      take_late = 0;
+      case_rounds = 0;
+      mul_taken = 0;
+      mul_issued = 0;
+      ckpt_taken = 0;
+      wake_index = 0;
+      wake_exact = 0;
+      wake_bounded = 0;
+      wake_wrong = 0;
+      start_wake_episode();
       flush_exact = 0;
       flush_other = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -562,8 +610,128 @@ package tb_perf_pkg;
           add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
           settle_cycles = 40;
         end
+        "queue_share": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          settle_cycles = 60;
+        end
+        "regs_held": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, 0, -6, 1'b1, 0);
+          actors[1].fill = 1'b1;
+          settle_cycles = 150;
+        end
+        "ckpt_held": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          settle_cycles = 80;
+        end
+        "double_take": begin
+          add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
+          settle_cycles = 40;
+        end
         default: ;
       endcase
+    endfunction
+
+    function logic recovery_scenario();
+      return name inside {"corner_recoveries", "queue_full_recovery", "queue_share", "regs_held", "ckpt_held",
+                          "double_take"};
+    endfunction
+
+    function logic wake_scenario();
+      return name inside {"write_wake", "spec_cancel", "late_wake"};
+    endfunction
+
+    function int unsigned int_destinations(input port_view_t view, input int t);
+      int unsigned count;
+      count = 0;
+      for (int s = 0; s < int'(view.take[t]); s++) begin
+        if (view.uops[t][s].dst.valid && view.uops[t][s].dst.rclass == RC_INT && view.uops[t][s].dst.areg != 0) count++;
+      end
+      return count;
+    endfunction
+
+    // Thread t offered in the cycle of the view, got nothing, and its first slot was of the class
+    function logic refused(input port_view_t view, input int t, input logic branch, input uclass_e uclass);
+      if (view.count[t] == 0 || view.take[t] != 0) return 1'b0;
+      return branch ? view.uops[t][0].needs_ckpt : view.uops[t][0].uclass == uclass;
+    endfunction
+
+    // Some thread was cut short at an integer destination while fewer than six were taken
+    function logic integer_short(input port_view_t view);
+      int unsigned sum;
+      logic cut;
+      sum = 0;
+      cut = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        sum += view.take[t];
+        if (view.count[t] > view.take[t] && view.uops[t][view.take[t]].dst.valid &&
+            view.uops[t][view.take[t]].dst.rclass == RC_INT) cut = 1'b1;
+      end
+      return cut && sum < WIDTH;
+    endfunction
+
+    // What the round's case needs, judged at the kill of cycle R+1
+    function void judge_kill(input port_view_t view, input int i);
+      int t;
+      int unsigned share;
+      logic seen;
+      t = actors[i].tid;
+      take_check_at.push_back(view.cycle + 1);
+      take_check_tid.push_back(t);
+      seen = 1'b0;
+      case (name)
+        "queue_share": begin
+          share = INT_IQ_ENTRIES - IQ_RESERVE * (thread_count - 1);
+          seen = (mul_taken - mul_issued >= int'(INT_IQ_ENTRIES / 2)) && refused(last_view, t, 1'b0, UC_MUL);
+          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d multiplies waiting (share %0d), %s",
+                   round, t, view.cycle, mul_taken - mul_issued, share,
+                   refused(last_view, t, 1'b0, UC_MUL) ? "a multiply refused in R" : "no multiply refused in R");
+          mul_taken = 0;
+          mul_issued = 0;
+        end
+        "regs_held": begin
+          seen = inflight_before[t] >= 7 * tracker.queue_size / 8 && int_destinations(view, 1) > 0;
+          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d micro-ops in flight in R, %s, thread 1 %0d in flight and %0d integer destinations taken in R+1",
+                   round, t, view.cycle, inflight_before[t],
+                   integer_short(last_view) ? "integer destinations refused in R" : "none refused in R",
+                   inflight_before[1], int_destinations(view, 1));
+        end
+        "ckpt_held": begin
+          share = CHECKPOINTS - CKPT_RESERVE * (thread_count - 1);
+          seen = (ckpt_taken >= share) && refused(last_view, t, 1'b1, UC_BR);
+          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d branches unresolved (share %0d), %s",
+                   round, t, view.cycle, ckpt_taken, share,
+                   refused(last_view, t, 1'b1, UC_BR) ? "a branch refused in R" : "no branch refused in R");
+          ckpt_taken = 0;
+        end
+        default: ;
+      endcase
+      if (seen) case_rounds++;
+    endfunction
+
+    // Counts behind the cases, and the take checks due in this cycle
+    function void watch_recovery(input port_view_t view);
+      for (int i = take_check_at.size() - 1; i >= 0; i--) begin
+        if (take_check_at[i] != view.cycle) continue;
+        take_checks++;
+        if (view.take[take_check_tid[i]] == 0) begin
+          take_late++;
+          report_error($sformatf("thread %0d: nothing taken in cycle %0d, R+2 of its mispredict resolved in cycle %0d; offers %0d %0d %0d %0d, takes %0d %0d %0d %0d",
+                                 take_check_tid[i], view.cycle, view.cycle - 2, view.count[0], view.count[1],
+                                 view.count[2], view.count[3], view.take[0], view.take[1], view.take[2], view.take[3]));
+        end
+        take_check_at.delete(i);
+        take_check_tid.delete(i);
+      end
+      for (int s = 0; s < int'(view.take[0]); s++) begin
+        if (view.uops[0][s].uclass == UC_MUL) mul_taken++;
+        if (view.uops[0][s].needs_ckpt) begin
+          if (mispredict_at[0].exists(view.uops[0][s].pc)) ckpt_taken = 0;
+          ckpt_taken++;
+        end
+      end
+      if (view.iss[PORT_MUL].valid && view.iss[PORT_MUL].tid == 0 && view.iss[PORT_MUL].uclass == UC_MUL) mul_issued++;
     endfunction
 
     function void add_actor(input int tid, input int unsigned offset0, input int unsigned stride,
@@ -600,13 +768,18 @@ package tb_perf_pkg;
         end
       end
       case (name)
-        "corner_recoveries", "queue_full_recovery": step_rounds(view);
+        "corner_recoveries", "queue_full_recovery", "queue_share", "regs_held", "ckpt_held", "double_take": begin
+          watch_recovery(view);
+          step_rounds(view);
+        end
+        "write_wake", "spec_cancel", "late_wake": step_wake(view);
         "rob_fill": step_rob_fill(view);
         "issue_timing": record_timing(view);
         "flush_commit": watch_flush(view);
         "ckpt_full": step_ckpt_full(view);
         default: ;
       endcase
+      last_view = view;
     endfunction
 
     // EVERY CHECKPOINT HELD
@@ -697,6 +870,9 @@ package tb_perf_pkg;
       logic clash;
       int index;
       latest = 0;
+      // Thread 1's fill lands 4, 12 or 14 cycles ahead of thread 0's kill, so that the pool is
+      // still empty in R and thread 1 takes what little its first commits free in R+1
+      if (name == "regs_held") actors[1].offset = (round % 3 == 0) ? -4 : (round % 3 == 1) ? -12 : -14;
       foreach (actors[i]) begin
         index = lsu.find_held(actors[i].tid, actor_addr(i));
         actors[i].cls = (index >= 0) ? lsu.held[index].cls : 0;
@@ -725,7 +901,7 @@ package tb_perf_pkg;
       foreach (actors[i]) begin
         if (actors[i].event_at >= 0) begin
           line = {line, $sformatf(" thread %0d %s at %0d (released %0d, %0d cycles);", actors[i].tid,
-                                  actors[i].trap ? "trap" : "kill", actors[i].event_at, actors[i].release_at,
+                                  actors[i].trap ? "trap" : actors[i].fill ? "fill" : "kill", actors[i].event_at, actors[i].release_at,
                                   actors[i].event_at - actors[i].release_at)};
           // A branch that lost its port to another actor's comes a cycle late, so keep the
           // shortest delay seen
@@ -734,7 +910,7 @@ package tb_perf_pkg;
           end
           actors[i].measured = 1'b1;
           if (actors[i].flexible) flexible_delay = actors[i].delay;
-          if (!actors[i].trap) line = {line.substr(0, line.len() - 2), $sformatf(", port %0d;", actors[i].port)};
+          if (!actors[i].trap && !actors[i].fill) line = {line.substr(0, line.len() - 2), $sformatf(", port %0d;", actors[i].port)};
         end else begin
           line = {line, $sformatf(" thread %0d no %s;", actors[i].tid, actors[i].trap ? "trap" : "kill")};
         end
@@ -773,7 +949,7 @@ package tb_perf_pkg;
         end
       end
 
-      if (round >= SCENARIO_ROUNDS) return;
+      if (round >= scenario_rounds(name)) return;
       case (state)
         ROUND_WAIT: begin
           all = 1'b1;
@@ -795,14 +971,28 @@ package tb_perf_pkg;
                   view.iss[p].rob == branch_rob(i)) actors[i].port = p;
             end
             if (actors[i].released && actors[i].event_at < 0) begin
-              if (actors[i].trap) begin
+              if (actors[i].fill) begin
+                for (int b = WB_LATE_INT; b <= WB_LATE_FP; b++) begin
+                  if (view.wb[b].valid && view.wb[b].tid == tid_t'(actors[i].tid) && view.wb[b].rob == actors[i].load_rob) begin
+                    actors[i].event_at = view.cycle;
+                  end
+                end
+              end else if (actors[i].trap) begin
                 if (view.trap[actors[i].tid].valid && !view.trap[actors[i].tid].is_irq) actors[i].event_at = view.cycle;
               end else if (view.kill[actors[i].tid].valid && !view.kill[actors[i].tid].all &&
                            view.kill[actors[i].tid].rob == branch_rob(i)) begin
                 actors[i].event_at = view.cycle;
+                if (recovery_scenario() && name != "corner_recoveries" && name != "queue_full_recovery") judge_kill(view, i);
               end
             end
             if (actors[i].event_at < 0) all = 1'b0;
+          end
+          if (name == "double_take" && all && actors[0].event_at == view.cycle && actors[1].event_at == view.cycle) begin
+            paired_rounds++;
+            $display("scenario: round %0d, threads 0 and 1 killed in cycle %0d, threads 2 and 3 took %0d and %0d integer destinations in it (offers %0d %0d, takes in R %0d %0d %0d %0d)",
+                     round, view.cycle, int_destinations(view, 2), int_destinations(view, 3), view.count[2], view.count[3],
+                     last_view.take[0], last_view.take[1], last_view.take[2], last_view.take[3]);
+            if (int_destinations(view, 2) + int_destinations(view, 3) == WIDTH) case_rounds++;
           end
           if (name == "queue_full_recovery" && all) begin
             paired_rounds += (actors[0].event_at == actors[1].event_at);
@@ -1070,6 +1260,17 @@ package tb_perf_pkg;
             if (full_episodes[t] == 0) report_error($sformatf("thread %0d never filled its reorder buffer queue", t));
           end
         end
+        "queue_share", "regs_held", "ckpt_held", "double_take": begin
+          $display("scenario: %0d of %0d rounds run, %0d with the case built for, %0d takes checked two cycles after a resolution, %0d missed",
+                   round, scenario_rounds(name), case_rounds, take_checks, take_late);
+          if (round < scenario_rounds(name)) report_error($sformatf("scenario stopped in round %0d", round));
+          if (name == "double_take" && paired_rounds == 0) report_error("no round recovered both threads in one cycle");
+          if (case_rounds < required_cases()) begin
+            report_error($sformatf("%s: the case occurred in %0d rounds, at least %0d required", name, case_rounds,
+                                   required_cases()));
+          end
+        end
+        "write_wake", "spec_cancel", "late_wake": finish_wake();
         "issue_timing": check_timing();
         "ckpt_full": begin
           $display("scenario: %0d of %0d episodes, %0d groups renamed on a freed checkpoint, %0d restores of the oldest branch",
@@ -1082,6 +1283,207 @@ package tb_perf_pkg;
         end
         default: ;
       endcase
+    endfunction
+
+    function int unsigned required_cases();
+      int unsigned needed;
+      if (!$value$plusargs("REQUIRE_CASES=%d", needed)) needed = 0;
+      return needed;
+    endfunction
+
+    // CONSUMERS WRITTEN AROUND A WAKEUP
+    // Each episode holds a load's fill and gates the consumer in the front end. The fill and the
+    // opening of the gate are placed so that the consumer's DS cycle, three cycles after its
+    // take, sweeps across the wakeup cycle under test. The offset actually reached is measured
+    // from the ports: an ALU producer wakes in its own select cycle, two cycles before its
+    // issue, and a load is selected two cycles before its issue.
+    function void start_wake_episode();
+      wake_state = 0;
+      wake_gate = -1;
+      wake_fill_due = -1;
+      wake_fill = -1;
+      wake_load_take = -1;
+      wake_load_issue = -1;
+      wake_load_rob = '0;
+      wake_take = -1;
+      wake_producer_issue = -1;
+      wake_issues.delete();
+      wake_since = -1;
+      if (!wake_scenario() || wake_index >= WAKE_EPISODES) begin
+        hold_valid[0] = 1'b0;
+        return;
+      end
+      hold_valid[0] = 1'b1;
+      hold_pc[0] = wake_consumer_pc[wake_index];
+    endfunction
+
+    function void step_wake(input port_view_t view);
+      int index;
+      logic [63:0] load_pc;
+      if (wake_index >= WAKE_EPISODES) return;
+      load_pc = wake_producer_pc[wake_index] - 64'd4;
+
+      // Ports
+      for (int s = 0; s < int'(view.take[0]); s++) begin
+        if (view.uops[0][s].pc == load_pc && wake_load_take < 0) wake_load_take = view.cycle;
+        if (view.uops[0][s].pc == wake_consumer_pc[wake_index]) wake_take = view.cycle;
+      end
+      for (int p = PORT_LD0; p < PORT_LD0 + NUM_LOAD_PORTS; p++) begin
+        if (view.iss[p].valid && view.iss[p].tid == 0 && view.iss[p].uclass == UC_LOAD &&
+            view.iss[p].imm == 32'(8 * wake_index) && wake_load_issue < 0) begin
+          wake_load_issue = view.cycle;
+          wake_load_rob = view.iss[p].rob;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (!view.iss[p].valid || view.iss[p].tid != 0) continue;
+        if (name == "write_wake" && view.iss[p].pc == wake_producer_pc[wake_index]) wake_producer_issue = view.cycle;
+        if (view.iss[p].pc == wake_consumer_pc[wake_index]) wake_issues.push_back(view.cycle);
+      end
+      if (wake_load_issue >= 0 && view.wb[WB_LATE_INT].valid && view.wb[WB_LATE_INT].tid == 0 &&
+          view.wb[WB_LATE_INT].rob == wake_load_rob) begin
+        wake_fill = view.cycle;
+      end
+
+      case (wake_state)
+        0: begin
+          index = lsu.find_held(0, RANDOM_DATA + 64'(8 * wake_index));
+          if (name == "spec_cancel") begin
+            // DS of the consumer at S+3 of the load needs a take in S, so the gate opens one to
+            // five cycles after the load's take
+            if (wake_load_take >= 0) begin
+              wake_gate = wake_load_take + 1 + longint'(wake_index % 5);
+              if (wake_gate < view.cycle) wake_gate = view.cycle;
+              wake_state = 1;
+            end
+          end else if (index >= 0) begin
+            wake_fill_due = view.cycle + 6;
+            if (name == "write_wake") wake_gate = wake_fill_due - 2 + longint'(wake_index % 5) - 1;
+            else wake_gate = wake_fill_due - 4 + longint'(wake_index % 5);
+            lsu.release_fill(index, wake_fill_due);
+            wake_state = 1;
+          end
+        end
+        1: begin
+          if (view.cycle >= wake_gate) begin
+            // The next episode's load waits for this consumer's commit
+            if (wake_index + 1 < WAKE_EPISODES) begin
+              hold_pc[0] = wake_producer_pc[wake_index + 1] - 64'd4;
+            end else begin
+              hold_valid[0] = 1'b0;
+            end
+            wake_since = view.cycle;
+            wake_state = 2;
+          end
+        end
+        default: begin
+          if (name == "spec_cancel" && wake_fill_due < 0 && wake_take >= 0) begin
+            index = lsu.find_held(0, RANDOM_DATA + 64'(8 * wake_index));
+            if (index >= 0) begin
+              wake_fill_due = view.cycle + 8;
+              lsu.release_fill(index, wake_fill_due);
+            end
+          end
+          for (int i = 0; i < WIDTH; i++) begin
+            if (view.cm[i].valid && view.cm[i].tid == 0 && view.cm[i].pc == wake_consumer_pc[wake_index]) begin
+              judge_wake();
+              wake_index++;
+              start_wake_episode();
+              return;
+            end
+          end
+          if (view.cycle - wake_since == 400) begin
+            report_error($sformatf("episode %0d: consumer at %h not committed 400 cycles after its gate opened in cycle %0d (taken in %0d, %0d issues, last in %0d, load issued in %0d, fill in %0d)",
+                                   wake_index, wake_consumer_pc[wake_index], wake_since, wake_take,
+                                   wake_issues.size(), (wake_issues.size() > 0) ? wake_issues[$] : -1,
+                                   wake_load_issue, wake_fill));
+          end
+        end
+      endcase
+    endfunction
+
+    // The consumer's last issue against the producer's result: exactly in D + gap when it was
+    // taken at least six cycles before that, otherwise between D + gap and six cycles after its take
+    function void judge_issue(input string what, input longint producer, input int gap);
+      longint earliest;
+      longint issue;
+      issue = (wake_issues.size() > 0) ? wake_issues[$] : -1;
+      earliest = producer + gap;
+      if (producer < 0 || issue < 0 || wake_take < 0) begin
+        wake_wrong++;
+        report_error($sformatf("episode %0d: %s not seen (producer %0d, consumer taken %0d, issued %0d)", wake_index,
+                               what, producer, wake_take, issue));
+        return;
+      end
+      if (wake_take + 6 <= earliest) begin
+        wake_exact++;
+        if (issue == earliest) return;
+      end else begin
+        wake_bounded++;
+        if (issue >= earliest && issue <= wake_take + 6) return;
+      end
+      wake_wrong++;
+      if (wake_wrong <= 8) begin
+        report_error($sformatf("episode %0d: consumer at %h issued in cycle %0d, %0d after its producer's %s in cycle %0d (expected %0d), taken in cycle %0d",
+                               wake_index, wake_consumer_pc[wake_index], issue, issue - producer, what, producer, gap,
+                               wake_take));
+      end
+    endfunction
+
+    function void judge_wake();
+      int offset;
+      case (name)
+        "write_wake": begin
+          offset = int'(wake_take + 3 - (wake_producer_issue - 2));
+          if (wake_producer_issue != wake_fill + 4) begin
+            wake_wrong++;
+            report_error($sformatf("episode %0d: producer issued in cycle %0d, fill in cycle %0d (expected X+4)",
+                                   wake_index, wake_producer_issue, wake_fill));
+          end
+          judge_issue("issue", wake_producer_issue, 1);
+        end
+        "spec_cancel": begin
+          offset = int'(wake_take - (wake_load_issue - 2));
+          foreach (wake_issues[i]) begin
+            if (wake_issues[i] > wake_load_issue + 4 && wake_issues[i] < wake_fill + 4) begin
+              wake_wrong++;
+              report_error($sformatf("episode %0d: consumer issued in cycle %0d, after its load's hit slot %0d and before the fill's X+4 %0d",
+                                     wake_index, wake_issues[i], wake_load_issue + 4, wake_fill + 4));
+            end
+          end
+          judge_issue("fill", wake_fill, 4);
+        end
+        default: begin
+          offset = int'(wake_take + 3 - wake_fill);
+          judge_issue("fill", wake_fill, 4);
+        end
+      endcase
+      if (wake_offsets.exists(offset)) wake_offsets[offset]++;
+      else wake_offsets[offset] = 1;
+    endfunction
+
+    function void finish_wake();
+      string line;
+      int wanted[$];
+      line = $sformatf("scenario: %0d of %0d episodes; consumers by offset of DS from the wakeup:", wake_index,
+                       WAKE_EPISODES);
+      foreach (wake_offsets[offset]) line = {line, $sformatf(" %0d:%0d", offset, wake_offsets[offset])};
+      $display("%s", line);
+      $display("scenario: %0d issues checked against the producer's timing, %0d against the take, %0d wrong",
+               wake_exact, wake_bounded, wake_wrong);
+      if (wake_index < WAKE_EPISODES) report_error($sformatf("scenario stopped in episode %0d", wake_index));
+      case (name)
+        "write_wake": wanted = '{0, 1, 2};
+        "spec_cancel": wanted = '{0};
+        default: wanted = '{1, 2, 3};
+      endcase
+      foreach (wanted[i]) begin
+        if (!wake_offsets.exists(wanted[i]) || wake_offsets[wanted[i]] < required_cases()) begin
+          report_error($sformatf("%s: %0d consumers at offset %0d, at least %0d required", name,
+                                 wake_offsets.exists(wanted[i]) ? wake_offsets[wanted[i]] : 0, wanted[i],
+                                 required_cases()));
+        end
+      end
     endfunction
   endclass
 

@@ -266,7 +266,7 @@ package tb_units_pkg;
     longint violations;
     longint released_kill_all;  // released stores waiting to drain when their thread is flushed
     longint released_kill_younger;  // the same under a branch kill whose id they compare younger to
-    logic hold_fills;  // every load that does not fault misses, and its fill waits for release()
+    logic [NUM_THREADS-1:0] hold_fills;  // every load of these threads that does not fault misses, and its fill waits for release()
     held_t held[$];
     recent_kill_t recent_kills[NUM_THREADS][$];
     longint released_in_kill;  // stores released in their thread's kill cycle
@@ -285,7 +285,7 @@ package tb_units_pkg;
       drain_stall_pct = drain_stall;
       miss_latency = MISS_CYCLES;
       miss_threads = '1;
-      hold_fills = 1'b0;
+      hold_fills = '0;
       released_kill_all = 0;
       released_kill_younger = 0;
       released_in_kill = 0;
@@ -542,7 +542,7 @@ package tb_units_pkg;
             if (loads[iss.tid][j].rob == iss.rob) loads[iss.tid].delete(j);
           end
           loads[iss.tid].push_back('{rob: iss.rob, addr: addr, mask: byte_mask(op, addr)});
-          if (hold_fills || (miss_threads[iss.tid] && $urandom_range(99) < miss_pct)) begin
+          if (hold_fills[iss.tid] || (miss_threads[iss.tid] && $urandom_range(99) < miss_pct)) begin
             status.status = LD_MISS;
             misses++;
             misses_out[iss.tid]++;
@@ -550,7 +550,7 @@ package tb_units_pkg;
             r.due = view.cycle + miss_latency - 1;
             r.bus = -1;
             r.wb = wb;
-            if (hold_fills) held.push_back('{fill: r, cls: (iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, addr: addr});
+            if (hold_fills[iss.tid]) held.push_back('{fill: r, cls: (iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, addr: addr});
             else late.push((iss.dst_valid && iss.dst_class == RC_FP) ? 1 : 0, r);
           end else begin
             status.status = LD_HIT;
