@@ -633,9 +633,9 @@ package tb_perf_pkg;
       endcase
     endfunction
 
-    function logic recovery_scenario();
-      return name inside {"corner_recoveries", "queue_full_recovery", "queue_share", "regs_held", "ckpt_held",
-                          "double_take"};
+    // Recovery scenarios whose rounds are judged at each kill
+    function logic judged_scenario();
+      return name inside {"queue_share", "regs_held", "ckpt_held", "double_take"};
     endfunction
 
     function logic wake_scenario();
@@ -982,7 +982,7 @@ package tb_perf_pkg;
               end else if (view.kill[actors[i].tid].valid && !view.kill[actors[i].tid].all &&
                            view.kill[actors[i].tid].rob == branch_rob(i)) begin
                 actors[i].event_at = view.cycle;
-                if (recovery_scenario() && name != "corner_recoveries" && name != "queue_full_recovery") judge_kill(view, i);
+                if (judged_scenario()) judge_kill(view, i);
               end
             end
             if (actors[i].event_at < 0) all = 1'b0;
