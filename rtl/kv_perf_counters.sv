@@ -20,44 +20,44 @@ module kv_perf_counters
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // EVENTS OF THE CYCLE
-  // Each event is reduced to its increment before the register, so the
-  // counters and the read port add a register to a register.
-  logic [ISSUE_COUNT_W-1:0]                    issue_count;
-  logic [  NUM_THREADS-1:0][ISSUE_COUNT_W-1:0] thread_issue_count;
-
-  always_comb begin
-    issue_count = '0;
-    thread_issue_count = '0;
-    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      issue_count = issue_count + ISSUE_COUNT_W'(perf.issued[p]);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (cfg.active[t] && perf.issued[p] && (perf.issued_tid[p] == tid_t'(t))) begin
-          thread_issue_count[t] = thread_issue_count[t] + 1'b1;
-        end
-      end
-    end
-  end
-
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
-  // events of its own cycle as well as the held ones. Thread select flops
-  // the stall causes itself, and the commit counts arrive through the commit
-  // register, so each is shown in the cycle after its own. They are counted
-  // without another register, and what is shown in the cycle after a clear
-  // belongs to the clear's cycle and is dropped.
-  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
-  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
-  logic                                           vertical_inc_q;
+  // events of its own cycle as well as the held ones. Register read flops the
+  // issues, thread select the stall causes, and the commit counts arrive
+  // through the commit register, so each is shown in the cycle after its own.
+  // They are counted without another register, and what is shown in the
+  // cycle after a clear belongs to the clear's cycle and is dropped.
   logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_q;
-  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_q;
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
   logic                                           clear_q;
+  logic                                           issue_shown_q;  // an issue cycle is shown
+  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc;
+  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc;
+  logic                                           vertical_inc;
+  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_event;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
   logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_event;
 
   always_comb begin
+    issue_used_inc = '0;
+    issued_event   = '0;
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      issue_used_inc = issue_used_inc + ISSUE_COUNT_W'(perf.issued[p]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (cfg.active[t] && perf.issued[p] && (perf.issued_tid[p] == tid_t'(t))) begin
+          issued_event[t] = issued_event[t] + 1'b1;
+        end
+      end
+    end
+    if (clear_q) begin
+      issue_used_inc = '0;
+      issued_event   = '0;
+    end
+    horizontal_inc = (issue_used_inc != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_used_inc
+                                            : '0;
+    vertical_inc = issue_shown_q && !clear_q && (issue_used_inc == '0);
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       committed_event[t] = (!clear_q && cfg.active[t]) ? commit.count[t] : '0;
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
@@ -68,18 +68,10 @@ module kv_perf_counters
 
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
-      issue_used_inc_q <= '0;
-      horizontal_inc_q <= '0;
-      vertical_inc_q   <= 1'b0;
-      renamed_q        <= '0;
-      issued_q         <= '0;
-      replay_miss_q    <= '0;
-      replay_bank_q    <= '0;
+      renamed_q     <= '0;
+      replay_miss_q <= '0;
+      replay_bank_q <= '0;
     end else begin
-      issue_used_inc_q <= issue_count;
-      horizontal_inc_q <= (issue_count != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_count : '0;
-      vertical_inc_q   <= issue_count == '0;
-      issued_q         <= thread_issue_count;
       for (int t = 0; t < NUM_THREADS; t++) begin
         renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
@@ -88,9 +80,16 @@ module kv_perf_counters
     end
   end
 
+  // The issue flops show their reset value in the first cycle after reset,
+  // which is no cycle of the engine and counts as no vertical waste.
   always_ff @(posedge clk) begin
-    if (!rst_n) clear_q <= 1'b0;
-    else clear_q <= perf.clear;
+    if (!rst_n) begin
+      clear_q       <= 1'b0;
+      issue_shown_q <= 1'b0;
+    end else begin
+      clear_q       <= perf.clear;
+      issue_shown_q <= 1'b1;
+    end
   end
 
   // COUNTERS
@@ -128,12 +127,12 @@ module kv_perf_counters
   count_t [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
 
   always_comb begin
-    issue_used_next       = issue_used + COUNT_W'(issue_used_inc_q);
-    horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc_q);
-    vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc_q);
+    issue_used_next       = issue_used + COUNT_W'(issue_used_inc);
+    horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc);
+    vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc);
     for (int t = 0; t < NUM_THREADS; t++) begin
       renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
-      issued_next[t]      = issued[t] + COUNT_W'(issued_q[t]);
+      issued_next[t]      = issued[t] + COUNT_W'(issued_event[t]);
       committed_next[t]   = committed[t] + COUNT_W'(committed_event[t]);
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);

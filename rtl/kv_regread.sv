@@ -388,21 +388,42 @@ module kv_regread
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       iss[p] = iss_q[p];
       iss[p].valid = iss_q[p].valid && !is_killed(flush.kill[iss_q[p].tid], iss_q[p].rob);
-      perf.issued[p] = iss[p].valid;
-      perf.issued_tid[p] = iss_q[p].tid;
     end
   end
+
+  // ISSUE EVENTS
+  // The counters add these without a register of their own, so the kill
+  // compare of the issue cycle stays on this side of the boundary.
+  logic [NUM_ISSUE_PORTS-1:0] issued_q;
+  tid_t [NUM_ISSUE_PORTS-1:0] issued_tid_q;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      if (!rst_n) begin
+        issued_q[p] <= 1'b0;
+      end else begin
+        issued_q[p] <= iss[p].valid;
+      end
+      issued_tid_q[p] <= iss_q[p].tid;
+    end
+  end
+
+  assign perf.issued = issued_q;
+  assign perf.issued_tid = issued_tid_q;
 
   // LATE WAKEUP
   // A late result wakes its dependents a cycle after its bus. The earliest of
   // them reaches register read two cycles after that, when the file holds it.
+  // The wakeup leaves the flops unmasked. The kill of the bus cycle is taken
+  // before them, and one of the following cycle can only reach consumers that
+  // are younger in the same thread and leave with that kill, while the tag
+  // gets no new owner in a queue for several cycles after it is freed.
   localparam int unsigned LATE_BUS[2] = '{WB_LATE_INT, WB_LATE_FP};
 
   logic    [1:0] late_valid_q;
   rclass_e [1:0] late_class_q;
   ptag_t   [1:0] late_tag_q;
   tid_t    [1:0] late_tid_q;
-  rob_id_t [1:0] late_rob_q;
 
   always_ff @(posedge clk) begin
     for (int c = LATE_INT; c <= LATE_FP; c++) begin
@@ -416,13 +437,12 @@ module kv_regread
       late_class_q[c] <= wbus.wb[LATE_BUS[c]].dst_class;
       late_tag_q[c]   <= wbus.wb[LATE_BUS[c]].dst_tag;
       late_tid_q[c]   <= wbus.wb[LATE_BUS[c]].tid;
-      late_rob_q[c]   <= wbus.wb[LATE_BUS[c]].rob;
     end
   end
 
   always_comb begin
     for (int c = LATE_INT; c <= LATE_FP; c++) begin
-      wake_late[c].valid = late_valid_q[c] && !is_killed(flush.kill[late_tid_q[c]], late_rob_q[c]);
+      wake_late[c].valid = late_valid_q[c];
       wake_late[c].rclass = late_class_q[c];
       wake_late[c].tag = late_tag_q[c];
       wake_late[c].shadow = '0;

@@ -66,6 +66,9 @@ module tb_regread;
   int       directed_bus                         [$];
   int       directed_cases;
   issue_t   issued_seen                          [NUM_ISSUE_PORTS];
+  bit       perf_valid_next                      [NUM_ISSUE_PORTS];  // shown a cycle later
+  tid_t     perf_tid_next                        [NUM_ISSUE_PORTS];
+  int       late_kill_shown;  // late wakeups that the kill of their cycle reaches
 
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -321,13 +324,18 @@ module tb_regread;
         fail($sformatf("port %0d issued %p, expected %p", p, iss[p], e));
       end
       issued_seen[p] = iss[p];
-      if (perf_if.issued[p] !== e.valid) fail($sformatf("perf issued[%0d]", p));
-      if (e.valid && perf_if.issued_tid[p] !== e.tid) fail($sformatf("perf issued_tid[%0d]", p));
+      if (perf_if.issued[p] !== perf_valid_next[p]) fail($sformatf("perf issued[%0d]", p));
+      if (perf_valid_next[p] && perf_if.issued_tid[p] !== perf_tid_next[p]) begin
+        fail($sformatf("perf issued_tid[%0d]", p));
+      end
+      perf_valid_next[p] = e.valid;
+      perf_tid_next[p]   = e.tid;
     end
+    // a late wakeup is not taken back by the kill of the cycle it is shown in
     for (int c = 0; c < 2; c++) begin
       wakeup_t e;
       e = late_next[c];
-      if (e.valid && bench_killed(kill[e.tid], late_rob[c])) e.valid = 1'b0;
+      if (e.valid && bench_killed(kill[e.tid], late_rob[c])) late_kill_shown++;
       if (e.valid !== wake_late[c].valid || (e.valid && e !== wake_late[c])) begin
         fail($sformatf("late wakeup %0d is %p, expected %p", c, wake_late[c], e));
       end
@@ -485,6 +493,8 @@ module tb_regread;
     foreach (rr[p]) rr[p] = '0;
     foreach (issue_next[p]) issue_next[p] = '0;
     foreach (late_next[c]) late_next[c] = '0;
+    foreach (perf_valid_next[p]) perf_valid_next[p] = 0;
+    late_kill_shown = 0;
 
     // reset with noise on the inputs
     repeat (4) begin
@@ -518,6 +528,7 @@ module tb_regread;
     if (bypass_hits == 0) fail("no operand taken from a bus");
     if (kill_drops == 0) fail("no micro-op dropped by a kill");
     if (cancel_drops == 0) fail("no micro-op dropped by a cancel");
+    if (late_kill_shown == 0) fail("no late wakeup shown in the cycle of its kill");
     if (directed_cases == 0) fail("no directed bypass case ran");
     $display("directed bypass cases: %0d, bus hits: %0d", directed_cases, bypass_hits);
     if (errors == 0) begin
