@@ -50,7 +50,7 @@ module kv_perf_counters
         end
       end
     end
-    if (clear_q) begin
+    if (clear_q || !issue_shown_q) begin
       issue_used_inc = '0;
       issued_event   = '0;
     end
@@ -80,8 +80,8 @@ module kv_perf_counters
     end
   end
 
-  // The issue flops show their reset value in the first cycle after reset,
-  // which is no cycle of the engine and counts as no vertical waste.
+  // The issue flops show their reset value in the first cycle after reset.
+  // That is no cycle of the engine, so it counts as no vertical waste.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_q       <= 1'b0;

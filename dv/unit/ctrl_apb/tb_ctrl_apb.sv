@@ -114,6 +114,7 @@ module tb_ctrl_apb;
   int unsigned        m_drain_cycles;
   logic               m_clear_armed;
   logic               m_stall_drop;  // cycle after a clear
+  logic               m_first_cycle;  // first cycle after reset
   logic        [63:0] m_cycles;
   logic        [31:0] m_cycles_hi;
   logic        [31:0] m_issue_used;
@@ -158,6 +159,7 @@ module tb_ctrl_apb;
   logic [63:0]                                        preset_cycles;
   logic [COUNTER_KINDS-1:0]                           m_preset_which = '0;
   logic                                               m_preset_pending = 1'b0;
+  logic                                               m_preset_shown = 1'b0;
 
   // Counter reads are sampled in the setup cycle, with STATUS.idle, and the
   // rest of the register map is judged in the access cycle
@@ -209,16 +211,20 @@ module tb_ctrl_apb;
     m_drain_cycles = 0;
     m_clear_armed = 1'b0;
     m_stall_drop = 1'b0;
+    m_first_cycle = 1'b1;
     model_clear_counters();
   endtask
 
-  task automatic model_apply_preset();
+  // A forced register keeps its preset over the rising edge before the
+  // release, so the kinds counted in the cycle they are shown lose what that
+  // cycle shows, and their presets are applied again in the next cycle.
+  task automatic model_apply_preset(input logic shown_only);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (m_preset_which[P_RENAMED]) m_renamed[t] = preset_renamed[t];
+      if (m_preset_which[P_RENAMED] && !shown_only) m_renamed[t] = preset_renamed[t];
       if (m_preset_which[P_ISSUED]) m_issued[t] = preset_issued[t];
       if (m_preset_which[P_COMMITTED]) m_committed[t] = preset_committed[t];
-      if (m_preset_which[P_REPLAY_MISS]) m_replay_miss[t] = preset_replay_miss[t];
-      if (m_preset_which[P_REPLAY_BANK]) m_replay_bank[t] = preset_replay_bank[t];
+      if (m_preset_which[P_REPLAY_MISS] && !shown_only) m_replay_miss[t] = preset_replay_miss[t];
+      if (m_preset_which[P_REPLAY_BANK] && !shown_only) m_replay_bank[t] = preset_replay_bank[t];
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
         if (m_preset_which[P_STALL]) m_stall[t][c] = preset_stall[t][c];
       end
@@ -227,6 +233,7 @@ module tb_ctrl_apb;
     if (m_preset_which[P_HORIZONTAL]) m_horizontal = preset_horizontal;
     if (m_preset_which[P_VERTICAL]) m_vertical = preset_vertical;
     m_preset_pending = 1'b0;
+    m_preset_shown   = !shown_only;
   endtask
 
   function automatic int counter_kind(input addr_t addr);
@@ -390,33 +397,39 @@ module tb_ctrl_apb;
   endtask
 
   task automatic model_count(input tmask_t active);
-    logic [3:0] used;
-    used = 4'($countones(perf_if.issued));
-    m_issue_used += 32'(used);
-    if (used != 0) begin
-      m_horizontal += 32'(NUM_ISSUE_PORTS - used);
-    end else begin
-      m_vertical += 1;
-    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (active[t]) begin
         m_renamed[t] += 32'(perf_if.renamed[t]);
         m_replay_miss[t] += 32'(perf_if.replay_miss[t]);
         m_replay_bank[t] += 32'(perf_if.replay_bank[t]);
-        for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-          if (perf_if.issued[p] && perf_if.issued_tid[p] == tid_t'(t)) begin
-            m_issued[t] += 1;
-          end
-        end
       end
     end
   endtask
 
   // Thread select shows each stall cause a cycle after its own, already
-  // masked by the active threads, and the commit counts come from the commit
-  // register a cycle late as well. Both count in the cycle they are shown,
-  // and a read of that cycle sees them.
+  // masked by the active threads, register read shows the issues of the
+  // cycle before from its flops, and the commit counts come from the commit
+  // register a cycle late as well. All count in the cycle they are shown,
+  // and a read of that cycle sees them. The issue flops show no issue cycle
+  // in the first cycle after reset.
   task automatic model_shown(input tmask_t active);
+    logic [3:0] used;
+    if (!m_first_cycle) begin
+      used = 4'($countones(perf_if.issued));
+      m_issue_used += 32'(used);
+      if (used != 0) begin
+        m_horizontal += 32'(NUM_ISSUE_PORTS - used);
+      end else begin
+        m_vertical += 1;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+          if (active[t] && perf_if.issued[p] && perf_if.issued_tid[p] == tid_t'(t)) begin
+            m_issued[t] += 1;
+          end
+        end
+      end
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (perf_if.stall[t] != STALL_NONE) begin
         m_stall[t][perf_if.stall[t]] += 1;
@@ -480,13 +493,15 @@ module tb_ctrl_apb;
       check(pready === 1'b1, "pready low out of reset");
       check_outputs();
 
-      if (m_preset_pending) model_apply_preset();
+      if (m_preset_shown) model_apply_preset(1'b1);
+      if (m_preset_pending) model_apply_preset(1'b0);
 
       // Counters move first on the values that this cycle shows.
       clear_now = m_clear_armed;
       m_clear_armed = 1'b0;
       if (!m_stall_drop) model_shown(active);
-      m_stall_drop = 1'b0;
+      m_stall_drop  = 1'b0;
+      m_first_cycle = 1'b0;
 
       // Transfer completing in this cycle, judged on the state before it
       write_done = 1'b0;
@@ -1105,10 +1120,14 @@ module tb_ctrl_apb;
     endcase
   endtask
 
+  // Kinds whose events count in the cycle they are shown
+  function automatic logic shown_kind(input int kind);
+    return kind inside {P_ISSUED, P_COMMITTED, P_STALL, P_ISSUE_USED, P_HORIZONTAL};
+  endfunction
+
   // Places the event that wraps a counter two cycles before the access phase
-  // of its read (a stall or a commit in the setup cycle, since those count in
-  // the cycle they are shown), so that the read samples the wrapped sum while
-  // the register still holds the old value.
+  // of its read (a shown event in the setup cycle), so that the read samples
+  // the wrapped sum while the register still holds the old value.
   task automatic wrap_in_read(input addr_t addr, input int t, input int c);
     data_t data;
     int kind;
@@ -1144,7 +1163,7 @@ module tb_ctrl_apb;
     @(negedge clk);
     release_presets();
     if (kind == P_CYCLES) @(negedge clk);
-    if (!(kind inside {P_STALL, P_COMMITTED})) drive_one_event(kind, t, c);
+    if (!shown_kind(kind)) drive_one_event(kind, t, c);
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1152,7 +1171,7 @@ module tb_ctrl_apb;
 
     @(negedge clk);
     zero_events();
-    if (kind inside {P_STALL, P_COMMITTED}) drive_one_event(kind, t, c);
+    if (shown_kind(kind)) drive_one_event(kind, t, c);
     psel = 1'b1;
 
     @(negedge clk);
