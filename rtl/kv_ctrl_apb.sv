@@ -33,7 +33,13 @@ module kv_ctrl_apb
   tmask_t                           active;
   logic                             counter_clear;
   drain_state_e                     drain_state;
+  drain_state_e                     drain_state_next;
   logic         [DRAIN_COUNT_W-1:0] drain_count;
+  logic                             drain_q;
+  logic                             repartition_q;
+  logic         [     PCOUNT_W-1:0] cap_int_reg_q;  // saturated for the consumers
+  logic         [     PCOUNT_W-1:0] cap_fp_reg_q;
+  logic         [ CKPT_COUNT_W-1:0] cap_ckpt_q;
 
   // ACCESS DECODE
   logic                             access;
@@ -169,68 +175,9 @@ module kv_ctrl_apb
   assign write_ok = access && pwrite && write_accept_q;
 
   // WRITES
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      regs <= CTRL_REGS_RESET;
-      counter_clear <= 1'b0;
-    end else begin
-      counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
-      if (write_ok) begin
-        unique case (paddr)
-          ADDR_MODE: regs.mode <= mode_e'(pwdata[MODE_W-1:0]);
-          ADDR_POLICY: regs.policy <= policy_e'(pwdata[POLICY_W-1:0]);
-          ADDR_CAP_INT_REG: regs.cap_int_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_FP_REG: regs.cap_fp_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_IQ_A: regs.cap_iq_a <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_B: regs.cap_iq_b <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_MEM: regs.cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_FP: regs.cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_CKPT: regs.cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // MODE DRAIN
-  // The reorder buffer shows a group four cycles after thread select took
-  // it, so idle is only trusted from the fifth drain cycle on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drain_state <= DRAIN_IDLE;
-      drain_count <= '0;
-      mode_in_force <= MODE_SMT1;
-      part <= mode_partition(MODE_SMT1);
-      active <= mode_active(MODE_SMT1);
-    end else begin
-      unique case (drain_state)
-        DRAIN_IDLE: begin
-          drain_count <= '0;
-          if (write_ok && paddr == ADDR_MODE) begin
-            drain_state <= DRAIN_WAIT;
-          end
-        end
-        DRAIN_WAIT: begin
-          if (drain_count != DRAIN_COUNT_W'(DRAIN_CYCLES)) begin
-            drain_count <= drain_count + 1'b1;
-          end else if (cfg.idle) begin
-            drain_state <= DRAIN_SWITCH;
-          end
-        end
-        DRAIN_SWITCH: begin
-          drain_state <= DRAIN_IDLE;
-          mode_in_force <= regs.mode;
-          part <= mode_partition(regs.mode);
-          active <= mode_active(regs.mode);
-        end
-        default: drain_state <= DRAIN_IDLE;
-      endcase
-    end
-  end
-
-  // CONFIGURATION OUT
   // A cap wider than its consumer saturates rather than wrapping to a small
-  // limit.
+  // limit. The saturated copy is written beside the register, so the
+  // consumers take it straight from a flop.
   function automatic logic [CAP_REG_W-1:0] cap_out(input logic [CAP_REG_W-1:0] value,
                                                    input int unsigned width);
     if ((value >> width) != '0) begin
@@ -239,19 +186,103 @@ module kv_ctrl_apb
     return value;
   endfunction
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs <= CTRL_REGS_RESET;
+      counter_clear <= 1'b0;
+      cap_int_reg_q <= PCOUNT_W'(cap_out(CAP_INT_REG_RESET, PCOUNT_W));
+      cap_fp_reg_q <= PCOUNT_W'(cap_out(CAP_FP_REG_RESET, PCOUNT_W));
+      cap_ckpt_q <= CKPT_COUNT_W'(cap_out(CAP_REG_W'(CAP_CKPT_RESET), CKPT_COUNT_W));
+    end else begin
+      counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
+      if (write_ok) begin
+        unique case (paddr)
+          ADDR_MODE: regs.mode <= mode_e'(pwdata[MODE_W-1:0]);
+          ADDR_POLICY: regs.policy <= policy_e'(pwdata[POLICY_W-1:0]);
+          ADDR_CAP_INT_REG: begin
+            regs.cap_int_reg <= pwdata[CAP_REG_W-1:0];
+            cap_int_reg_q <= PCOUNT_W'(cap_out(pwdata[CAP_REG_W-1:0], PCOUNT_W));
+          end
+          ADDR_CAP_FP_REG: begin
+            regs.cap_fp_reg <= pwdata[CAP_REG_W-1:0];
+            cap_fp_reg_q <= PCOUNT_W'(cap_out(pwdata[CAP_REG_W-1:0], PCOUNT_W));
+          end
+          ADDR_CAP_IQ_A: regs.cap_iq_a <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_B: regs.cap_iq_b <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_MEM: regs.cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_FP: regs.cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_CKPT: begin
+            regs.cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
+            cap_ckpt_q <= CKPT_COUNT_W'(cap_out(CAP_REG_W'(pwdata[CAP_CKPT_W-1:0]), CKPT_COUNT_W));
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // MODE DRAIN
+  // The reorder buffer shows a group four cycles after thread select took
+  // it, so idle is only trusted from the fifth drain cycle on. The drain and
+  // repartition outputs are flopped from the next state.
+  always_comb begin
+    drain_state_next = drain_state;
+    unique case (drain_state)
+      DRAIN_IDLE: begin
+        if (write_ok && paddr == ADDR_MODE) begin
+          drain_state_next = DRAIN_WAIT;
+        end
+      end
+      DRAIN_WAIT: begin
+        if (drain_count == DRAIN_COUNT_W'(DRAIN_CYCLES) && cfg.idle) begin
+          drain_state_next = DRAIN_SWITCH;
+        end
+      end
+      DRAIN_SWITCH: drain_state_next = DRAIN_IDLE;
+      default: drain_state_next = DRAIN_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state <= DRAIN_IDLE;
+      drain_count <= '0;
+      drain_q <= 1'b0;
+      repartition_q <= 1'b0;
+      mode_in_force <= MODE_SMT1;
+      part <= mode_partition(MODE_SMT1);
+      active <= mode_active(MODE_SMT1);
+    end else begin
+      drain_state <= drain_state_next;
+      drain_q <= drain_state_next != DRAIN_IDLE;
+      repartition_q <= drain_state_next == DRAIN_SWITCH;
+      if (drain_state != DRAIN_WAIT) begin
+        drain_count <= '0;
+      end else if (drain_count != DRAIN_COUNT_W'(DRAIN_CYCLES)) begin
+        drain_count <= drain_count + 1'b1;
+      end
+      if (drain_state == DRAIN_SWITCH) begin
+        mode_in_force <= regs.mode;
+        part <= mode_partition(regs.mode);
+        active <= mode_active(regs.mode);
+      end
+    end
+  end
+
+  // CONFIGURATION OUT
   assign cfg.mode = mode_in_force;
   assign cfg.part = part;
   assign cfg.active = active;
   assign cfg.policy = regs.policy;
-  assign cfg.cap_int_reg = PCOUNT_W'(cap_out(regs.cap_int_reg, PCOUNT_W));
-  assign cfg.cap_fp_reg = PCOUNT_W'(cap_out(regs.cap_fp_reg, PCOUNT_W));
+  assign cfg.cap_int_reg = cap_int_reg_q;
+  assign cfg.cap_fp_reg = cap_fp_reg_q;
   assign cfg.cap_iq[IQ_A] = regs.cap_iq_a;
   assign cfg.cap_iq[IQ_B] = regs.cap_iq_b;
   assign cfg.cap_iq[IQ_MEM] = regs.cap_iq_mem;
   assign cfg.cap_iq[IQ_FP] = regs.cap_iq_fp;
-  assign cfg.cap_ckpt = CKPT_COUNT_W'(cap_out(CAP_REG_W'(regs.cap_ckpt), CKPT_COUNT_W));
-  assign cfg.drain = drain_state != DRAIN_IDLE;
-  assign cfg.repartition = drain_state == DRAIN_SWITCH;
+  assign cfg.cap_ckpt = cap_ckpt_q;
+  assign cfg.drain = drain_q;
+  assign cfg.repartition = repartition_q;
   assign perf.clear = counter_clear;
 
 endmodule

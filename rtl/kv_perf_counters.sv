@@ -54,8 +54,7 @@ module kv_perf_counters
       issue_used_inc = '0;
       issued_event   = '0;
     end
-    horizontal_inc = (issue_used_inc != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_used_inc
-                                            : '0;
+    horizontal_inc = (issue_used_inc != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_used_inc : '0;
     vertical_inc = issue_shown_q && !clear_q && (issue_used_inc == '0);
 
     for (int t = 0; t < NUM_THREADS; t++) begin
