@@ -41,6 +41,8 @@ interface kv_cfg_if;
       input repartition
   );
 
+  modport counters(input mode, input active, input drain, input repartition, input idle);
+
   modport idle_src(output idle);
 
 endinterface

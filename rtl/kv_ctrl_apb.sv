@@ -1,4 +1,4 @@
-// APB register block: mode, policy, caps, status and counter reads.
+// APB register block: mode, policy, caps, drain, errors and writes.
 module kv_ctrl_apb
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
@@ -10,7 +10,6 @@ module kv_ctrl_apb
     input logic pwrite,
     input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] pwdata,
-    output logic [APB_DATA_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
     kv_cfg_if.ctrl cfg,
@@ -44,24 +43,18 @@ module kv_ctrl_apb
   // ACCESS DECODE
   logic                             access;
   logic                             decode;
-  logic                             reg_hit;
   logic                             reg_writable;
-  logic         [   APB_DATA_W-1:0] reg_rdata;
-  logic         [   APB_DATA_W-1:0] counter_rdata;
   logic                             write_illegal;
   logic                             error;
-  logic         [   APB_DATA_W-1:0] read_data_next;
   logic                             error_next;
   logic                             write_accept_next;
-  logic         [   APB_DATA_W-1:0] read_data_q;
   logic                             error_q;
   logic                             write_accept_q;
   logic                             write_ok;
 
-  // ACCESS CYCLE STATE
-  ctrl_regs_t                       regs_at_access;
+  // A drain is busy in the access cycle exactly when it is waiting in the
+  // decode cycle, since only an accepted MODE write starts one.
   logic                             busy_at_access;
-  mode_e                            mode_in_force_at_access;
 
   // No transfer completes while the block is in reset.
   assign pready = rst_n;
@@ -72,52 +65,13 @@ module kv_ctrl_apb
   // completes in the first cycle after it.
   assign decode = psel && (!penable || !rst_n);
 
-  // The counters latch CYCLES_HI when they see the CYCLES_LO address, so the
-  // address is shown to them only while a read is decoded.
-  assign perf.rd_addr = (decode && !pwrite) ? paddr : '0;
-
-  // No write takes effect in a cycle that decodes, so the registers already
-  // hold the values of the access cycle. A reset cycle reads the reset values,
-  // which the registers take only at its end, and a drain that switches now
-  // is over by the access cycle. The reset mode in force is the reset MODE.
-  assign regs_at_access = rst_n ? regs : CTRL_REGS_RESET;
   assign busy_at_access = rst_n && drain_state == DRAIN_WAIT;
-  assign mode_in_force_at_access = (rst_n && drain_state != DRAIN_SWITCH) ? mode_in_force
-                                                                          : regs_at_access.mode;
 
   // Write data above the widest field is ignored.
   // verilator lint_off UNUSEDSIGNAL
   logic [APB_DATA_W-1:CAP_REG_W] pwdata_ignored;
   // verilator lint_on UNUSEDSIGNAL
   assign pwdata_ignored = pwdata[APB_DATA_W-1:CAP_REG_W];
-
-  // READ MUX
-  always_comb begin
-    reg_hit   = 1'b1;
-    reg_rdata = '0;
-    unique case (paddr)
-      ADDR_ID: reg_rdata = ID_VALUE;
-      ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
-      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
-      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
-      ADDR_STATUS: begin
-        reg_rdata[STATUS_BUSY] = busy_at_access;
-        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_at_access;
-        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] =
-            STATUS_ACTIVE_W'(mode_active(mode_in_force_at_access));
-        reg_rdata[STATUS_IDLE] = cfg.idle;
-      end
-      ADDR_COUNTER_CTRL: reg_rdata = '0;
-      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
-      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
-      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
-      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
-      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
-      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
-      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
-      default: reg_hit = 1'b0;
-    endcase
-  end
 
   assign reg_writable = paddr inside {
     ADDR_MODE,
@@ -131,10 +85,6 @@ module kv_ctrl_apb
     ADDR_CAP_IQ_FP,
     ADDR_CAP_CKPT
   };
-
-  // The counters read zero in reset and while a clear is applied, because
-  // they hold those values in the access cycle.
-  assign counter_rdata = (rst_n && !counter_clear) ? perf.rd_data : '0;
 
   // ERRORS
   always_comb begin
@@ -150,27 +100,23 @@ module kv_ctrl_apb
     end
   end
 
-  assign error = pwrite ? (!reg_writable || write_illegal) : !(reg_hit || perf.rd_hit);
+  // The counters answer the reads and decode the same map.
+  assign error = pwrite ? (!reg_writable || write_illegal) : !(ctrl_reg_hit(
+      paddr
+  ) || counter_hit(
+      paddr
+  ));
 
   // RESPONSE REGISTERS
-  always_comb begin
-    read_data_next = '0;
-    if (decode && !pwrite && !error) begin
-      read_data_next = reg_hit ? reg_rdata : counter_rdata;
-    end
-  end
-
   assign error_next = decode && error;
   assign write_accept_next = decode && pwrite && !error;
 
   // Loaded in reset as well, for an access phase in the first cycle after it.
   always_ff @(posedge clk) begin
-    read_data_q    <= read_data_next;
     error_q        <= error_next;
     write_accept_q <= write_accept_next;
   end
 
-  assign prdata   = rst_n ? read_data_q : '0;
   assign pslverr  = rst_n && error_q;
   assign write_ok = access && pwrite && write_accept_q;
 
@@ -283,6 +229,7 @@ module kv_ctrl_apb
   assign cfg.cap_ckpt = cap_ckpt_q;
   assign cfg.drain = drain_q;
   assign cfg.repartition = repartition_q;
+  assign perf.regs = regs;
   assign perf.clear = counter_clear;
 
 endmodule

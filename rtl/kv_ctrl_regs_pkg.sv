@@ -87,4 +87,57 @@ package kv_ctrl_regs_pkg;
       cap_ckpt: CAP_CKPT_RESET
   };
 
+  // ADDRESS DECODE
+  // The register block decides the errors and the counters answer the
+  // reads, so both take the map from here.
+  function automatic logic ctrl_reg_hit(input apb_addr_t addr);
+    return addr inside {
+      ADDR_ID,
+      ADDR_CONFIG,
+      ADDR_MODE,
+      ADDR_POLICY,
+      ADDR_STATUS,
+      ADDR_COUNTER_CTRL,
+      ADDR_CAP_INT_REG,
+      ADDR_CAP_FP_REG,
+      ADDR_CAP_IQ_A,
+      ADDR_CAP_IQ_B,
+      ADDR_CAP_IQ_MEM,
+      ADDR_CAP_IQ_FP,
+      ADDR_CAP_CKPT
+    };
+  endfunction
+
+  function automatic logic counter_hit(input apb_addr_t addr);
+    localparam int unsigned BLOCK_W = APB_ADDR_W - THREAD_STRIDE_W;
+    localparam int unsigned STALL_INDEX_W = THREAD_STRIDE_W - 2;
+    localparam logic [BLOCK_W-1:0] FIRST_BLOCK = ADDR_THREAD_BASE[APB_ADDR_W-1:THREAD_STRIDE_W];
+    logic [BLOCK_W-1:0] block;
+    logic [THREAD_STRIDE_W-1:0] offset;
+    logic [STALL_INDEX_W-1:0] stall_index;
+    block = addr[APB_ADDR_W-1:THREAD_STRIDE_W];
+    offset = addr[THREAD_STRIDE_W-1:0];
+    stall_index = offset[THREAD_STRIDE_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
+    if (block >= FIRST_BLOCK && (block - FIRST_BLOCK) < BLOCK_W'(NUM_THREADS)) begin
+      if (offset inside {
+            THREAD_STRIDE_W'(OFFSET_RENAMED),
+            THREAD_STRIDE_W'(OFFSET_ISSUED),
+            THREAD_STRIDE_W'(OFFSET_COMMITTED),
+            THREAD_STRIDE_W'(OFFSET_REPLAY_MISS),
+            THREAD_STRIDE_W'(OFFSET_REPLAY_BANK)
+          }) begin
+        return 1'b1;
+      end
+      return offset[1:0] == 2'b00 && offset >= THREAD_STRIDE_W'(OFFSET_STALL) &&
+          stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES);
+    end
+    return addr inside {
+      ADDR_CYCLES_LO,
+      ADDR_CYCLES_HI,
+      ADDR_ISSUE_USED,
+      ADDR_HORIZONTAL_WASTE,
+      ADDR_VERTICAL_WASTE
+    };
+  endfunction
+
 endpackage

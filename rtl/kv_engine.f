@@ -1,4 +1,5 @@
 kv_pkg.sv
+kv_ctrl_regs_pkg.sv
 kv_ram_mp.sv
 kv_cfg_if.sv
 kv_flush_if.sv

@@ -303,7 +303,6 @@ module kv_engine
       .pwrite(pwrite),
       .paddr(paddr),
       .pwdata(pwdata),
-      .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
       .cfg(u_cfg_if.ctrl),
@@ -313,7 +312,12 @@ module kv_engine
   kv_perf_counters u_perf_counters (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .prdata(prdata),
+      .cfg(u_cfg_if.counters),
       .commit(u_release_if.unit),
       .perf(u_perf_if.counters)
   );

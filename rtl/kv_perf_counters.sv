@@ -1,11 +1,16 @@
-// Performance counters, incremented from the events of the previous cycle.
+// Performance counters, and the read port of the APB register map.
 module kv_perf_counters
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    kv_cfg_if.unit cfg,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    output logic [APB_DATA_W-1:0] prdata,
+    kv_cfg_if.counters cfg,
     kv_commit_if.unit commit,
     kv_perf_if.counters perf
 );
@@ -91,6 +96,15 @@ module kv_perf_counters
     end
   end
 
+  // READ DECODE
+  // A read is decoded in every cycle before its access phase: the setup
+  // phase, and any reset cycle, since an access phase held through reset
+  // completes in the first cycle after it. CYCLES_HI is latched in the same
+  // cycles, with the sample of CYCLES_LO.
+  logic read_decode;
+
+  assign read_decode = psel && (!penable || !rst_n) && !pwrite;
+
   // COUNTERS
   logic   [   CYCLES_W-1:0]                       cycles;
   count_t                                         cycles_hi_latched;
@@ -160,7 +174,7 @@ module kv_perf_counters
       cycles[COUNT_W-1:0] <= cycles[COUNT_W-1:0] + 1'b1;
       cycles[CYCLES_W-1:COUNT_W] <= cycles_hi_next;
       cycles_carry_q <= &cycles[COUNT_W-1:0];
-      if (perf.rd_addr == ADDR_CYCLES_LO) begin
+      if (read_decode && paddr == ADDR_CYCLES_LO) begin
         cycles_hi_latched <= cycles_hi_next;
       end
       issue_used       <= issue_used_next;
@@ -175,7 +189,7 @@ module kv_perf_counters
     end
   end
 
-  // READ PORT
+  // COUNTER READ
   // Thread and cause are matched by comparison, so no index can pass the
   // end of an array of eleven causes.
   logic   [      BLOCK_W-1:0] block;
@@ -183,16 +197,16 @@ module kv_perf_counters
   logic   [STALL_INDEX_W-1:0] stall_index;
   logic   [      BLOCK_W-1:0] thread_block;
   logic                       thread_hit;
-  logic                       stall_hit;
   count_t                     thread_renamed;
   count_t                     thread_issued;
   count_t                     thread_committed;
   count_t                     thread_replay_miss;
   count_t                     thread_replay_bank;
   count_t                     thread_stall;
+  count_t                     counter_rdata;
 
-  assign block = perf.rd_addr[APB_ADDR_W-1:THREAD_STRIDE_W];
-  assign offset = perf.rd_addr[OFFSET_W-1:0];
+  assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
+  assign offset = paddr[OFFSET_W-1:0];
   assign thread_block = block - FIRST_BLOCK;
   assign thread_hit = (block >= FIRST_BLOCK) && (thread_block < BLOCK_W'(NUM_THREADS));
   assign stall_index = offset[OFFSET_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
@@ -204,7 +218,6 @@ module kv_perf_counters
     thread_replay_miss = '0;
     thread_replay_bank = '0;
     thread_stall       = '0;
-    stall_hit          = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_block == BLOCK_W'(t)) begin
         thread_renamed     = renamed_next[t];
@@ -219,41 +232,94 @@ module kv_perf_counters
         end
       end
     end
-    for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-      if (stall_index == STALL_INDEX_W'(c)) begin
-        stall_hit = 1'b1;
+  end
+
+  always_comb begin
+    counter_rdata = '0;
+    if (thread_hit) begin
+      unique case (offset)
+        OFFSET_W'(OFFSET_RENAMED): counter_rdata = thread_renamed;
+        OFFSET_W'(OFFSET_ISSUED): counter_rdata = thread_issued;
+        OFFSET_W'(OFFSET_COMMITTED): counter_rdata = thread_committed;
+        OFFSET_W'(OFFSET_REPLAY_MISS): counter_rdata = thread_replay_miss;
+        OFFSET_W'(OFFSET_REPLAY_BANK): counter_rdata = thread_replay_bank;
+        default: counter_rdata = thread_stall;
+      endcase
+    end else begin
+      unique case (paddr)
+        ADDR_CYCLES_LO: counter_rdata = cycles[COUNT_W-1:0];
+        ADDR_CYCLES_HI: counter_rdata = cycles_hi_latched;
+        ADDR_ISSUE_USED: counter_rdata = issue_used_next;
+        ADDR_HORIZONTAL_WASTE: counter_rdata = horizontal_waste_next;
+        ADDR_VERTICAL_WASTE: counter_rdata = vertical_waste_next;
+        default: counter_rdata = '0;
+      endcase
+    end
+  end
+
+  // REGISTER READ
+  // The register block writes nothing in a cycle that decodes, so its
+  // registers already hold the values of the access cycle. A reset cycle
+  // reads the reset values, which the registers take only at its end, and a
+  // drain that switches now is over by the access cycle, so STATUS shows the
+  // written mode then. STATUS.idle is sampled in the decode cycle.
+  ctrl_regs_t                  regs_at_access;
+  logic                        busy_at_access;
+  mode_e                       mode_at_access;
+  logic       [APB_DATA_W-1:0] reg_rdata;
+
+  assign regs_at_access = rst_n ? perf.regs : CTRL_REGS_RESET;
+  assign busy_at_access = rst_n && cfg.drain && !cfg.repartition;
+  assign mode_at_access = (rst_n && !cfg.repartition) ? cfg.mode : regs_at_access.mode;
+
+  always_comb begin
+    reg_rdata = '0;
+    unique case (paddr)
+      ADDR_ID: reg_rdata = ID_VALUE;
+      ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
+      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
+      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
+      ADDR_STATUS: begin
+        reg_rdata[STATUS_BUSY] = busy_at_access;
+        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_at_access;
+        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] =
+            STATUS_ACTIVE_W'(mode_active(mode_at_access));
+        reg_rdata[STATUS_IDLE] = cfg.idle;
+      end
+      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
+      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
+      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
+      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
+      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
+      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
+      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
+      default: reg_rdata = '0;
+    endcase
+  end
+
+  // READ DATA REGISTER
+  // The counters read zero in reset and while a clear is applied, because
+  // they hold those values in the access cycle. An address off the map reads
+  // zero, which is what the register block's error needs.
+  logic [APB_DATA_W-1:0] read_data_next;
+  logic [APB_DATA_W-1:0] read_data_q;
+
+  always_comb begin
+    read_data_next = '0;
+    if (read_decode) begin
+      if (ctrl_reg_hit(paddr)) begin
+        read_data_next = reg_rdata;
+      end else if (counter_hit(paddr) && rst_n && !perf.clear) begin
+        read_data_next = counter_rdata;
       end
     end
   end
 
-  always_comb begin
-    perf.rd_hit  = 1'b1;
-    perf.rd_data = '0;
-    if (thread_hit) begin
-      unique case (offset)
-        OFFSET_W'(OFFSET_RENAMED): perf.rd_data = thread_renamed;
-        OFFSET_W'(OFFSET_ISSUED): perf.rd_data = thread_issued;
-        OFFSET_W'(OFFSET_COMMITTED): perf.rd_data = thread_committed;
-        OFFSET_W'(OFFSET_REPLAY_MISS): perf.rd_data = thread_replay_miss;
-        OFFSET_W'(OFFSET_REPLAY_BANK): perf.rd_data = thread_replay_bank;
-        default: begin
-          if (offset[1:0] == 2'b00 && offset >= OFFSET_W'(OFFSET_STALL) && stall_hit) begin
-            perf.rd_data = thread_stall;
-          end else begin
-            perf.rd_hit = 1'b0;
-          end
-        end
-      endcase
-    end else begin
-      unique case (perf.rd_addr)
-        ADDR_CYCLES_LO: perf.rd_data = cycles[COUNT_W-1:0];
-        ADDR_CYCLES_HI: perf.rd_data = cycles_hi_latched;
-        ADDR_ISSUE_USED: perf.rd_data = issue_used_next;
-        ADDR_HORIZONTAL_WASTE: perf.rd_data = horizontal_waste_next;
-        ADDR_VERTICAL_WASTE: perf.rd_data = vertical_waste_next;
-        default: perf.rd_hit = 1'b0;
-      endcase
-    end
+  // Loaded in reset as well, for an access phase in the first cycle after it.
+  always_ff @(posedge clk) begin
+    read_data_q <= read_data_next;
   end
+
+  assign prdata = rst_n ? read_data_q : '0;
 
 endmodule

@@ -2,21 +2,19 @@
 module kv_ctrl_apb_chk
   import kv_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic psel,
-    input logic penable,
-    input logic pwrite,
-    input logic [APB_DATA_W-1:0] prdata,
-    input logic pready,
-    input logic pslverr,
-    input logic [APB_DATA_W-1:0] read_data_next,
-    input logic error_next,
-    input mode_e mode,
+    input logic   clk,
+    input logic   rst_n,
+    input logic   psel,
+    input logic   penable,
+    input logic   pwrite,
+    input logic   pready,
+    input logic   pslverr,
+    input logic   error_next,
+    input mode_e  mode,
     input tmask_t active,
-    input logic drain,
-    input logic repartition,
-    input logic idle
+    input logic   drain,
+    input logic   repartition,
+    input logic   idle
 );
 
   // APB
@@ -32,19 +30,9 @@ module kv_ctrl_apb_chk
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
 
-  a_data_in_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    prdata != '0 |-> psel && penable && !pwrite && !pslverr);
-
-  // Both leave a register decoded in the cycle before.
-  a_prdata_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) prdata == $past(read_data_next));
-
+  // The error leaves a register decoded in the cycle before.
   a_pslverr_registered :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr == $past(error_next));
-
-  a_no_data_with_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
 
   // MODE DRAIN
   a_repartition_in_drain :
@@ -87,10 +75,8 @@ bind kv_ctrl_apb kv_ctrl_apb_chk u_kv_ctrl_apb_chk (
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
-    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
-    .read_data_next(read_data_next),
     .error_next(error_next),
     .mode(cfg.mode),
     .active(cfg.active),

@@ -1,12 +1,17 @@
 // Assertions bound to kv_perf_counters.
 module kv_perf_counters_chk
   import kv_pkg::*;
+  import kv_ctrl_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic [APB_ADDR_W-1:0] rd_addr,
-    input logic rd_hit,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic [APB_DATA_W-1:0] read_data_next,
     input logic [63:0] cycles,
     input logic [31:0] issue_used,
     input logic [31:0] horizontal_waste,
@@ -18,11 +23,27 @@ module kv_perf_counters_chk
 
   localparam logic [APB_ADDR_W-1:0] THREAD_END = APB_ADDR_W'(12'h200 + 12'h80 * NUM_THREADS);
 
+  // READ PORT
   a_hit_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_addr[1:0] == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) counter_hit(paddr) |-> paddr[1:0] == 2'b00);
 
   a_hit_mapped_thread :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_addr < THREAD_END);
+  assert property (@(posedge clk) disable iff (!rst_n) counter_hit(paddr) |-> paddr < THREAD_END);
+
+  a_data_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) prdata != '0 |-> psel && penable && !pwrite);
+
+  // The data leaves a register decoded in the cycle before, and an address
+  // off the map, which the register block refuses, reads zero.
+  a_prdata_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) prdata == $past(read_data_next));
+
+  a_no_data_off_map :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_reg_hit(
+      paddr
+  ) && !counter_hit(
+      paddr
+  ) |-> read_data_next == '0);
 
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,8 +73,12 @@ bind kv_perf_counters kv_perf_counters_chk u_kv_perf_counters_chk (
     .clk(clk),
     .rst_n(rst_n),
     .clear(perf.clear),
-    .rd_addr(perf.rd_addr),
-    .rd_hit(perf.rd_hit),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .prdata(prdata),
+    .read_data_next(read_data_next),
     .cycles({cycles_hi_next, cycles[31:0]}),
     .issue_used(issue_used),
     .horizontal_waste(horizontal_waste),

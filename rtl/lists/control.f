@@ -1,4 +1,3 @@
-../kv_ctrl_regs_pkg.sv
 ../kv_flush_ctrl.sv
 ../kv_ctrl_apb.sv
 ../kv_perf_counters.sv

@@ -45,7 +45,6 @@ module tb_ctrl_apb;
       .pwrite(pwrite),
       .paddr(paddr),
       .pwdata(pwdata),
-      .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
       .cfg(cfg_if.ctrl),
@@ -55,7 +54,12 @@ module tb_ctrl_apb;
   kv_perf_counters u_perf_counters (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg_if.unit),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .prdata(prdata),
+      .cfg(cfg_if.counters),
       .commit(commit_if.unit),
       .perf(perf_if.counters)
   );
