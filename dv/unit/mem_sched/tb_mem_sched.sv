@@ -135,7 +135,6 @@ module tb_mem_sched;
     wb_if.order_viol = '0;
     wb_if.st_drained = '0;
     wb_if.miss_pending = '0;
-    perf_if.rd_addr = '0;
     perf_if.clear = 1'b0;
   end
 
