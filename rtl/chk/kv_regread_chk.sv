@@ -13,7 +13,8 @@ module kv_regread_chk
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel,
     input wakeup_t  [       NUM_WAKE-1:0]                           wake,
-    input logic     [    WB_LATE_INT-1:0]                           due_valid
+    input logic     [    WB_LATE_INT-1:0]                           due_valid,
+    input logic     [NUM_ISSUE_PORTS-1:0]                           issued
 );
 
   // SOURCES PER PORT
@@ -183,6 +184,20 @@ module kv_regread_chk
     end
   end
 
+  // ISSUE EVENTS
+  // The counters see each port's issue, after its kill mask, one cycle late.
+  logic [NUM_ISSUE_PORTS-1:0] iss_valid;
+
+  always_comb begin
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      iss_valid[p] = iss[p].valid;
+    end
+  end
+
+  a_issue_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> issued == $past(iss_valid))
+  else $error("issue events %b, issue ports a cycle before %b", issued, $past(iss_valid));
+
   // LATE WAKEUP
   for (genvar c = 0; c < 2; c++) begin : g_late
     a_late_mask :
@@ -205,6 +220,7 @@ bind kv_regread kv_regread_chk u_kv_regread_chk (
     .due_sel(due_sel),
     .held_sel(held_sel),
     .wake(wake.wake),
+    .issued(perf.issued),
     .due_valid({
       wake_due_q[7].valid,
       wake_due_q[6].valid,
