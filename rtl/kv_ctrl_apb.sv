@@ -1,4 +1,4 @@
-// APB register block: mode, policy, caps, status and counter reads.
+// APB register block: mode, policy, caps, drain, errors and writes.
 module kv_ctrl_apb
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
@@ -10,7 +10,6 @@ module kv_ctrl_apb
     input logic pwrite,
     input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] pwdata,
-    output logic [APB_DATA_W-1:0] prdata,
     output logic pready,
     output logic pslverr,
     kv_cfg_if.ctrl cfg,
@@ -33,29 +32,29 @@ module kv_ctrl_apb
   tmask_t                           active;
   logic                             counter_clear;
   drain_state_e                     drain_state;
+  drain_state_e                     drain_state_next;
   logic         [DRAIN_COUNT_W-1:0] drain_count;
+  logic                             drain_q;
+  logic                             repartition_q;
+  logic         [     PCOUNT_W-1:0] cap_int_reg_q;  // saturated for the consumers
+  logic         [     PCOUNT_W-1:0] cap_fp_reg_q;
+  logic         [ CKPT_COUNT_W-1:0] cap_ckpt_q;
 
   // ACCESS DECODE
   logic                             access;
   logic                             decode;
-  logic                             reg_hit;
   logic                             reg_writable;
-  logic         [   APB_DATA_W-1:0] reg_rdata;
-  logic         [   APB_DATA_W-1:0] counter_rdata;
   logic                             write_illegal;
   logic                             error;
-  logic         [   APB_DATA_W-1:0] read_data_next;
   logic                             error_next;
   logic                             write_accept_next;
-  logic         [   APB_DATA_W-1:0] read_data_q;
   logic                             error_q;
   logic                             write_accept_q;
   logic                             write_ok;
 
-  // ACCESS CYCLE STATE
-  ctrl_regs_t                       regs_at_access;
+  // A drain is busy in the access cycle exactly when it is waiting in the
+  // decode cycle, since only an accepted MODE write starts one.
   logic                             busy_at_access;
-  mode_e                            mode_in_force_at_access;
 
   // No transfer completes while the block is in reset.
   assign pready = rst_n;
@@ -66,52 +65,13 @@ module kv_ctrl_apb
   // completes in the first cycle after it.
   assign decode = psel && (!penable || !rst_n);
 
-  // The counters latch CYCLES_HI when they see the CYCLES_LO address, so the
-  // address is shown to them only while a read is decoded.
-  assign perf.rd_addr = (decode && !pwrite) ? paddr : '0;
-
-  // No write takes effect in a cycle that decodes, so the registers already
-  // hold the values of the access cycle. A reset cycle reads the reset values,
-  // which the registers take only at its end, and a drain that switches now
-  // is over by the access cycle. The reset mode in force is the reset MODE.
-  assign regs_at_access = rst_n ? regs : CTRL_REGS_RESET;
   assign busy_at_access = rst_n && drain_state == DRAIN_WAIT;
-  assign mode_in_force_at_access = (rst_n && drain_state != DRAIN_SWITCH) ? mode_in_force
-                                                                          : regs_at_access.mode;
 
   // Write data above the widest field is ignored.
   // verilator lint_off UNUSEDSIGNAL
   logic [APB_DATA_W-1:CAP_REG_W] pwdata_ignored;
   // verilator lint_on UNUSEDSIGNAL
   assign pwdata_ignored = pwdata[APB_DATA_W-1:CAP_REG_W];
-
-  // READ MUX
-  always_comb begin
-    reg_hit   = 1'b1;
-    reg_rdata = '0;
-    unique case (paddr)
-      ADDR_ID: reg_rdata = ID_VALUE;
-      ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
-      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
-      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
-      ADDR_STATUS: begin
-        reg_rdata[STATUS_BUSY] = busy_at_access;
-        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_in_force_at_access;
-        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] =
-            STATUS_ACTIVE_W'(mode_active(mode_in_force_at_access));
-        reg_rdata[STATUS_IDLE] = cfg.idle;
-      end
-      ADDR_COUNTER_CTRL: reg_rdata = '0;
-      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
-      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
-      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
-      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
-      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
-      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
-      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
-      default: reg_hit = 1'b0;
-    endcase
-  end
 
   assign reg_writable = paddr inside {
     ADDR_MODE,
@@ -125,10 +85,6 @@ module kv_ctrl_apb
     ADDR_CAP_IQ_FP,
     ADDR_CAP_CKPT
   };
-
-  // The counters read zero in reset and while a clear is applied, because
-  // they hold those values in the access cycle.
-  assign counter_rdata = (rst_n && !counter_clear) ? perf.rd_data : '0;
 
   // ERRORS
   always_comb begin
@@ -144,93 +100,30 @@ module kv_ctrl_apb
     end
   end
 
-  assign error = pwrite ? (!reg_writable || write_illegal) : !(reg_hit || perf.rd_hit);
+  // The counters answer the reads and decode the same map.
+  assign error = pwrite ? (!reg_writable || write_illegal) : !(ctrl_reg_hit(
+      paddr
+  ) || counter_hit(
+      paddr
+  ));
 
   // RESPONSE REGISTERS
-  always_comb begin
-    read_data_next = '0;
-    if (decode && !pwrite && !error) begin
-      read_data_next = reg_hit ? reg_rdata : counter_rdata;
-    end
-  end
-
   assign error_next = decode && error;
   assign write_accept_next = decode && pwrite && !error;
 
   // Loaded in reset as well, for an access phase in the first cycle after it.
   always_ff @(posedge clk) begin
-    read_data_q    <= read_data_next;
     error_q        <= error_next;
     write_accept_q <= write_accept_next;
   end
 
-  assign prdata   = rst_n ? read_data_q : '0;
   assign pslverr  = rst_n && error_q;
   assign write_ok = access && pwrite && write_accept_q;
 
   // WRITES
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      regs <= CTRL_REGS_RESET;
-      counter_clear <= 1'b0;
-    end else begin
-      counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
-      if (write_ok) begin
-        unique case (paddr)
-          ADDR_MODE: regs.mode <= mode_e'(pwdata[MODE_W-1:0]);
-          ADDR_POLICY: regs.policy <= policy_e'(pwdata[POLICY_W-1:0]);
-          ADDR_CAP_INT_REG: regs.cap_int_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_FP_REG: regs.cap_fp_reg <= pwdata[CAP_REG_W-1:0];
-          ADDR_CAP_IQ_A: regs.cap_iq_a <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_B: regs.cap_iq_b <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_MEM: regs.cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_IQ_FP: regs.cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
-          ADDR_CAP_CKPT: regs.cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // MODE DRAIN
-  // The reorder buffer shows a group four cycles after thread select took
-  // it, so idle is only trusted from the fifth drain cycle on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drain_state <= DRAIN_IDLE;
-      drain_count <= '0;
-      mode_in_force <= MODE_SMT1;
-      part <= mode_partition(MODE_SMT1);
-      active <= mode_active(MODE_SMT1);
-    end else begin
-      unique case (drain_state)
-        DRAIN_IDLE: begin
-          drain_count <= '0;
-          if (write_ok && paddr == ADDR_MODE) begin
-            drain_state <= DRAIN_WAIT;
-          end
-        end
-        DRAIN_WAIT: begin
-          if (drain_count != DRAIN_COUNT_W'(DRAIN_CYCLES)) begin
-            drain_count <= drain_count + 1'b1;
-          end else if (cfg.idle) begin
-            drain_state <= DRAIN_SWITCH;
-          end
-        end
-        DRAIN_SWITCH: begin
-          drain_state <= DRAIN_IDLE;
-          mode_in_force <= regs.mode;
-          part <= mode_partition(regs.mode);
-          active <= mode_active(regs.mode);
-        end
-        default: drain_state <= DRAIN_IDLE;
-      endcase
-    end
-  end
-
-  // CONFIGURATION OUT
   // A cap wider than its consumer saturates rather than wrapping to a small
-  // limit.
+  // limit. The saturated copy is written beside the register, so the
+  // consumers take it straight from a flop.
   function automatic logic [CAP_REG_W-1:0] cap_out(input logic [CAP_REG_W-1:0] value,
                                                    input int unsigned width);
     if ((value >> width) != '0) begin
@@ -239,19 +132,104 @@ module kv_ctrl_apb
     return value;
   endfunction
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs <= CTRL_REGS_RESET;
+      counter_clear <= 1'b0;
+      cap_int_reg_q <= PCOUNT_W'(cap_out(CAP_INT_REG_RESET, PCOUNT_W));
+      cap_fp_reg_q <= PCOUNT_W'(cap_out(CAP_FP_REG_RESET, PCOUNT_W));
+      cap_ckpt_q <= CKPT_COUNT_W'(cap_out(CAP_REG_W'(CAP_CKPT_RESET), CKPT_COUNT_W));
+    end else begin
+      counter_clear <= write_ok && (paddr == ADDR_COUNTER_CTRL) && pwdata[0];
+      if (write_ok) begin
+        unique case (paddr)
+          ADDR_MODE: regs.mode <= mode_e'(pwdata[MODE_W-1:0]);
+          ADDR_POLICY: regs.policy <= policy_e'(pwdata[POLICY_W-1:0]);
+          ADDR_CAP_INT_REG: begin
+            regs.cap_int_reg <= pwdata[CAP_REG_W-1:0];
+            cap_int_reg_q <= PCOUNT_W'(cap_out(pwdata[CAP_REG_W-1:0], PCOUNT_W));
+          end
+          ADDR_CAP_FP_REG: begin
+            regs.cap_fp_reg <= pwdata[CAP_REG_W-1:0];
+            cap_fp_reg_q <= PCOUNT_W'(cap_out(pwdata[CAP_REG_W-1:0], PCOUNT_W));
+          end
+          ADDR_CAP_IQ_A: regs.cap_iq_a <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_B: regs.cap_iq_b <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_MEM: regs.cap_iq_mem <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_IQ_FP: regs.cap_iq_fp <= pwdata[CAP_IQ_W-1:0];
+          ADDR_CAP_CKPT: begin
+            regs.cap_ckpt <= pwdata[CAP_CKPT_W-1:0];
+            cap_ckpt_q <= CKPT_COUNT_W'(cap_out(CAP_REG_W'(pwdata[CAP_CKPT_W-1:0]), CKPT_COUNT_W));
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // MODE DRAIN
+  // The reorder buffer shows a group four cycles after thread select took
+  // it, so idle is only trusted from the fifth drain cycle on. The drain and
+  // repartition outputs are flopped from the next state.
+  always_comb begin
+    drain_state_next = drain_state;
+    unique case (drain_state)
+      DRAIN_IDLE: begin
+        if (write_ok && paddr == ADDR_MODE) begin
+          drain_state_next = DRAIN_WAIT;
+        end
+      end
+      DRAIN_WAIT: begin
+        if (drain_count == DRAIN_COUNT_W'(DRAIN_CYCLES) && cfg.idle) begin
+          drain_state_next = DRAIN_SWITCH;
+        end
+      end
+      DRAIN_SWITCH: drain_state_next = DRAIN_IDLE;
+      default: drain_state_next = DRAIN_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state <= DRAIN_IDLE;
+      drain_count <= '0;
+      drain_q <= 1'b0;
+      repartition_q <= 1'b0;
+      mode_in_force <= MODE_SMT1;
+      part <= mode_partition(MODE_SMT1);
+      active <= mode_active(MODE_SMT1);
+    end else begin
+      drain_state <= drain_state_next;
+      drain_q <= drain_state_next != DRAIN_IDLE;
+      repartition_q <= drain_state_next == DRAIN_SWITCH;
+      if (drain_state != DRAIN_WAIT) begin
+        drain_count <= '0;
+      end else if (drain_count != DRAIN_COUNT_W'(DRAIN_CYCLES)) begin
+        drain_count <= drain_count + 1'b1;
+      end
+      if (drain_state == DRAIN_SWITCH) begin
+        mode_in_force <= regs.mode;
+        part <= mode_partition(regs.mode);
+        active <= mode_active(regs.mode);
+      end
+    end
+  end
+
+  // CONFIGURATION OUT
   assign cfg.mode = mode_in_force;
   assign cfg.part = part;
   assign cfg.active = active;
   assign cfg.policy = regs.policy;
-  assign cfg.cap_int_reg = PCOUNT_W'(cap_out(regs.cap_int_reg, PCOUNT_W));
-  assign cfg.cap_fp_reg = PCOUNT_W'(cap_out(regs.cap_fp_reg, PCOUNT_W));
+  assign cfg.cap_int_reg = cap_int_reg_q;
+  assign cfg.cap_fp_reg = cap_fp_reg_q;
   assign cfg.cap_iq[IQ_A] = regs.cap_iq_a;
   assign cfg.cap_iq[IQ_B] = regs.cap_iq_b;
   assign cfg.cap_iq[IQ_MEM] = regs.cap_iq_mem;
   assign cfg.cap_iq[IQ_FP] = regs.cap_iq_fp;
-  assign cfg.cap_ckpt = CKPT_COUNT_W'(cap_out(CAP_REG_W'(regs.cap_ckpt), CKPT_COUNT_W));
-  assign cfg.drain = drain_state != DRAIN_IDLE;
-  assign cfg.repartition = drain_state == DRAIN_SWITCH;
+  assign cfg.cap_ckpt = cap_ckpt_q;
+  assign cfg.drain = drain_q;
+  assign cfg.repartition = repartition_q;
+  assign perf.regs = regs;
   assign perf.clear = counter_clear;
 
 endmodule

@@ -1,11 +1,16 @@
-// Performance counters, incremented from the events of the previous cycle.
+// Performance counters, and the read port of the APB register map.
 module kv_perf_counters
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    kv_cfg_if.unit cfg,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    output logic [APB_DATA_W-1:0] prdata,
+    kv_cfg_if.counters cfg,
     kv_commit_if.unit commit,
     kv_perf_if.counters perf
 );
@@ -20,44 +25,43 @@ module kv_perf_counters
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // EVENTS OF THE CYCLE
-  // Each event is reduced to its increment before the register, so the
-  // counters and the read port add a register to a register.
-  logic [ISSUE_COUNT_W-1:0]                    issue_count;
-  logic [  NUM_THREADS-1:0][ISSUE_COUNT_W-1:0] thread_issue_count;
-
-  always_comb begin
-    issue_count = '0;
-    thread_issue_count = '0;
-    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      issue_count = issue_count + ISSUE_COUNT_W'(perf.issued[p]);
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (cfg.active[t] && perf.issued[p] && (perf.issued_tid[p] == tid_t'(t))) begin
-          thread_issue_count[t] = thread_issue_count[t] + 1'b1;
-        end
-      end
-    end
-  end
-
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
-  // events of its own cycle as well as the held ones. Thread select flops
-  // the stall causes itself, and the commit counts arrive through the commit
-  // register, so each is shown in the cycle after its own. They are counted
-  // without another register, and what is shown in the cycle after a clear
-  // belongs to the clear's cycle and is dropped.
-  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc_q;
-  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc_q;
-  logic                                           vertical_inc_q;
+  // events of its own cycle as well as the held ones. Register read flops the
+  // issues, thread select the stall causes, and the commit counts arrive
+  // through the commit register, so each is shown in the cycle after its own.
+  // They are counted without another register, and what is shown in the
+  // cycle after a clear belongs to the clear's cycle and is dropped.
   logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_q;
-  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_q;
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
   logic                                           clear_q;
+  logic                                           issue_shown_q;  // an issue cycle is shown
+  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc;
+  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc;
+  logic                                           vertical_inc;
+  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_event;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
   logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_event;
 
   always_comb begin
+    issue_used_inc = '0;
+    issued_event   = '0;
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+      issue_used_inc = issue_used_inc + ISSUE_COUNT_W'(perf.issued[p]);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (cfg.active[t] && perf.issued[p] && (perf.issued_tid[p] == tid_t'(t))) begin
+          issued_event[t] = issued_event[t] + 1'b1;
+        end
+      end
+    end
+    if (clear_q || !issue_shown_q) begin
+      issue_used_inc = '0;
+      issued_event   = '0;
+    end
+    horizontal_inc = (issue_used_inc != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_used_inc : '0;
+    vertical_inc = issue_shown_q && !clear_q && (issue_used_inc == '0);
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       committed_event[t] = (!clear_q && cfg.active[t]) ? commit.count[t] : '0;
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
@@ -68,18 +72,10 @@ module kv_perf_counters
 
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
-      issue_used_inc_q <= '0;
-      horizontal_inc_q <= '0;
-      vertical_inc_q   <= 1'b0;
-      renamed_q        <= '0;
-      issued_q         <= '0;
-      replay_miss_q    <= '0;
-      replay_bank_q    <= '0;
+      renamed_q     <= '0;
+      replay_miss_q <= '0;
+      replay_bank_q <= '0;
     end else begin
-      issue_used_inc_q <= issue_count;
-      horizontal_inc_q <= (issue_count != '0) ? ISSUE_COUNT_W'(NUM_ISSUE_PORTS) - issue_count : '0;
-      vertical_inc_q   <= issue_count == '0;
-      issued_q         <= thread_issue_count;
       for (int t = 0; t < NUM_THREADS; t++) begin
         renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
@@ -88,10 +84,26 @@ module kv_perf_counters
     end
   end
 
+  // The issue flops show their reset value in the first cycle after reset.
+  // That is no cycle of the engine, so it counts as no vertical waste.
   always_ff @(posedge clk) begin
-    if (!rst_n) clear_q <= 1'b0;
-    else clear_q <= perf.clear;
+    if (!rst_n) begin
+      clear_q       <= 1'b0;
+      issue_shown_q <= 1'b0;
+    end else begin
+      clear_q       <= perf.clear;
+      issue_shown_q <= 1'b1;
+    end
   end
+
+  // READ DECODE
+  // A read is decoded in every cycle before its access phase: the setup
+  // phase, and any reset cycle, since an access phase held through reset
+  // completes in the first cycle after it. CYCLES_HI is latched in the same
+  // cycles, with the sample of CYCLES_LO.
+  logic read_decode;
+
+  assign read_decode = psel && (!penable || !rst_n) && !pwrite;
 
   // COUNTERS
   logic   [   CYCLES_W-1:0]                       cycles;
@@ -128,12 +140,12 @@ module kv_perf_counters
   count_t [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_cycles_next;
 
   always_comb begin
-    issue_used_next       = issue_used + COUNT_W'(issue_used_inc_q);
-    horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc_q);
-    vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc_q);
+    issue_used_next       = issue_used + COUNT_W'(issue_used_inc);
+    horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc);
+    vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc);
     for (int t = 0; t < NUM_THREADS; t++) begin
       renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
-      issued_next[t]      = issued[t] + COUNT_W'(issued_q[t]);
+      issued_next[t]      = issued[t] + COUNT_W'(issued_event[t]);
       committed_next[t]   = committed[t] + COUNT_W'(committed_event[t]);
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
@@ -162,7 +174,7 @@ module kv_perf_counters
       cycles[COUNT_W-1:0] <= cycles[COUNT_W-1:0] + 1'b1;
       cycles[CYCLES_W-1:COUNT_W] <= cycles_hi_next;
       cycles_carry_q <= &cycles[COUNT_W-1:0];
-      if (perf.rd_addr == ADDR_CYCLES_LO) begin
+      if (read_decode && paddr == ADDR_CYCLES_LO) begin
         cycles_hi_latched <= cycles_hi_next;
       end
       issue_used       <= issue_used_next;
@@ -177,7 +189,7 @@ module kv_perf_counters
     end
   end
 
-  // READ PORT
+  // COUNTER READ
   // Thread and cause are matched by comparison, so no index can pass the
   // end of an array of eleven causes.
   logic   [      BLOCK_W-1:0] block;
@@ -185,16 +197,16 @@ module kv_perf_counters
   logic   [STALL_INDEX_W-1:0] stall_index;
   logic   [      BLOCK_W-1:0] thread_block;
   logic                       thread_hit;
-  logic                       stall_hit;
   count_t                     thread_renamed;
   count_t                     thread_issued;
   count_t                     thread_committed;
   count_t                     thread_replay_miss;
   count_t                     thread_replay_bank;
   count_t                     thread_stall;
+  count_t                     counter_rdata;
 
-  assign block = perf.rd_addr[APB_ADDR_W-1:THREAD_STRIDE_W];
-  assign offset = perf.rd_addr[OFFSET_W-1:0];
+  assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
+  assign offset = paddr[OFFSET_W-1:0];
   assign thread_block = block - FIRST_BLOCK;
   assign thread_hit = (block >= FIRST_BLOCK) && (thread_block < BLOCK_W'(NUM_THREADS));
   assign stall_index = offset[OFFSET_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
@@ -206,7 +218,6 @@ module kv_perf_counters
     thread_replay_miss = '0;
     thread_replay_bank = '0;
     thread_stall       = '0;
-    stall_hit          = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_block == BLOCK_W'(t)) begin
         thread_renamed     = renamed_next[t];
@@ -221,41 +232,94 @@ module kv_perf_counters
         end
       end
     end
-    for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-      if (stall_index == STALL_INDEX_W'(c)) begin
-        stall_hit = 1'b1;
+  end
+
+  always_comb begin
+    counter_rdata = '0;
+    if (thread_hit) begin
+      unique case (offset)
+        OFFSET_W'(OFFSET_RENAMED): counter_rdata = thread_renamed;
+        OFFSET_W'(OFFSET_ISSUED): counter_rdata = thread_issued;
+        OFFSET_W'(OFFSET_COMMITTED): counter_rdata = thread_committed;
+        OFFSET_W'(OFFSET_REPLAY_MISS): counter_rdata = thread_replay_miss;
+        OFFSET_W'(OFFSET_REPLAY_BANK): counter_rdata = thread_replay_bank;
+        default: counter_rdata = thread_stall;
+      endcase
+    end else begin
+      unique case (paddr)
+        ADDR_CYCLES_LO: counter_rdata = cycles[COUNT_W-1:0];
+        ADDR_CYCLES_HI: counter_rdata = cycles_hi_latched;
+        ADDR_ISSUE_USED: counter_rdata = issue_used_next;
+        ADDR_HORIZONTAL_WASTE: counter_rdata = horizontal_waste_next;
+        ADDR_VERTICAL_WASTE: counter_rdata = vertical_waste_next;
+        default: counter_rdata = '0;
+      endcase
+    end
+  end
+
+  // REGISTER READ
+  // The register block writes nothing in a cycle that decodes, so its
+  // registers already hold the values of the access cycle. A reset cycle
+  // reads the reset values, which the registers take only at its end, and a
+  // drain that switches now is over by the access cycle, so STATUS shows the
+  // written mode then. STATUS.idle is sampled in the decode cycle.
+  ctrl_regs_t                  regs_at_access;
+  logic                        busy_at_access;
+  mode_e                       mode_at_access;
+  logic       [APB_DATA_W-1:0] reg_rdata;
+
+  assign regs_at_access = rst_n ? perf.regs : CTRL_REGS_RESET;
+  assign busy_at_access = rst_n && cfg.drain && !cfg.repartition;
+  assign mode_at_access = (rst_n && !cfg.repartition) ? cfg.mode : regs_at_access.mode;
+
+  always_comb begin
+    reg_rdata = '0;
+    unique case (paddr)
+      ADDR_ID: reg_rdata = ID_VALUE;
+      ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
+      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
+      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
+      ADDR_STATUS: begin
+        reg_rdata[STATUS_BUSY] = busy_at_access;
+        reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_at_access;
+        reg_rdata[STATUS_ACTIVE_LSB+:STATUS_ACTIVE_W] =
+            STATUS_ACTIVE_W'(mode_active(mode_at_access));
+        reg_rdata[STATUS_IDLE] = cfg.idle;
+      end
+      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
+      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
+      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
+      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
+      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
+      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
+      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
+      default: reg_rdata = '0;
+    endcase
+  end
+
+  // READ DATA REGISTER
+  // The counters read zero in reset and while a clear is applied, because
+  // they hold those values in the access cycle. An address off the map reads
+  // zero, which is what the register block's error needs.
+  logic [APB_DATA_W-1:0] read_data_next;
+  logic [APB_DATA_W-1:0] read_data_q;
+
+  always_comb begin
+    read_data_next = '0;
+    if (read_decode) begin
+      if (ctrl_reg_hit(paddr)) begin
+        read_data_next = reg_rdata;
+      end else if (counter_hit(paddr) && rst_n && !perf.clear) begin
+        read_data_next = counter_rdata;
       end
     end
   end
 
-  always_comb begin
-    perf.rd_hit  = 1'b1;
-    perf.rd_data = '0;
-    if (thread_hit) begin
-      unique case (offset)
-        OFFSET_W'(OFFSET_RENAMED): perf.rd_data = thread_renamed;
-        OFFSET_W'(OFFSET_ISSUED): perf.rd_data = thread_issued;
-        OFFSET_W'(OFFSET_COMMITTED): perf.rd_data = thread_committed;
-        OFFSET_W'(OFFSET_REPLAY_MISS): perf.rd_data = thread_replay_miss;
-        OFFSET_W'(OFFSET_REPLAY_BANK): perf.rd_data = thread_replay_bank;
-        default: begin
-          if (offset[1:0] == 2'b00 && offset >= OFFSET_W'(OFFSET_STALL) && stall_hit) begin
-            perf.rd_data = thread_stall;
-          end else begin
-            perf.rd_hit = 1'b0;
-          end
-        end
-      endcase
-    end else begin
-      unique case (perf.rd_addr)
-        ADDR_CYCLES_LO: perf.rd_data = cycles[COUNT_W-1:0];
-        ADDR_CYCLES_HI: perf.rd_data = cycles_hi_latched;
-        ADDR_ISSUE_USED: perf.rd_data = issue_used_next;
-        ADDR_HORIZONTAL_WASTE: perf.rd_data = horizontal_waste_next;
-        ADDR_VERTICAL_WASTE: perf.rd_data = vertical_waste_next;
-        default: perf.rd_hit = 1'b0;
-      endcase
-    end
+  // Loaded in reset as well, for an access phase in the first cycle after it.
+  always_ff @(posedge clk) begin
+    read_data_q <= read_data_next;
   end
+
+  assign prdata = rst_n ? read_data_q : '0;
 
 endmodule
