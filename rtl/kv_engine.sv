@@ -153,91 +153,39 @@ module kv_engine
       .rst_n(rst_n),
       .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
-      .ds_in(u_ds_if.ds),
       .credit(u_credit_if.ds),
       .ckpt(u_ckpt_if.ds),
       .commit(u_commit_if.unit),
-      .wbus(u_wb_if.unit),
-      .wake(u_wake_if.sink),
-      .iq_a(u_iq_a_if.ds),
-      .iq_b(u_iq_b_if.ds),
-      .iq_mem(u_iq_mem_if.ds),
-      .iq_fp(u_iq_fp_if.ds)
+      .wbus(u_wb_if.unit)
   );
 
   // SCHEDULERS
-  wakeup_t [1:0] wake_int_a;
-  wakeup_t [1:0] wake_int_b;
-  wakeup_t [1:0] wake_mem;
-  wakeup_t [1:0] wake_fp;
-  wakeup_t [1:0] wake_late;
-  shadow_t       close_mask;
-  shadow_t       cancel_mask;
-
-  assign u_wake_if.wake_int_a = wake_int_a;
-  assign u_wake_if.wake_int_b = wake_int_b;
-  assign u_wake_if.wake_mem = wake_mem;
-  assign u_wake_if.wake_fp = wake_fp;
-  assign u_wake_if.wake_late = wake_late;
-  assign u_wake_if.close_mask = close_mask;
-  assign u_wake_if.cancel_mask = cancel_mask;
-
-  kv_int_sched #(
-      .QUEUE(IQ_A)
-  ) u_int_sched_a (
+  kv_sched_cluster u_sched_cluster (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
-      .iq(u_iq_a_if.iq),
-      .wake(u_wake_if.sink),
+      .ds_in(u_ds_if.ds),
       .wbus(u_wb_if.unit),
-      .wake_out(wake_int_a),
-      .sel(u_sel_a_if.sched)
-  );
-
-  kv_int_sched #(
-      .QUEUE(IQ_B)
-  ) u_int_sched_b (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .iq(u_iq_b_if.iq),
-      .wake(u_wake_if.sink),
-      .wbus(u_wb_if.unit),
-      .wake_out(wake_int_b),
-      .sel(u_sel_b_if.sched)
-  );
-
-  kv_mem_sched u_mem_sched (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .iq(u_iq_mem_if.iq),
-      .wake(u_wake_if.sink),
-      .wbus(u_wb_if.unit),
-      .wake_out(wake_mem),
-      .close_mask(close_mask),
-      .cancel_mask(cancel_mask),
-      .sel(u_sel_mem_if.sched),
+      .iq_a(u_iq_a_if),
+      .iq_b(u_iq_b_if),
+      .iq_mem(u_iq_mem_if),
+      .iq_fp(u_iq_fp_if),
+      .wake(u_wake_if),
+      .sel_a(u_sel_a_if.sched),
+      .sel_b(u_sel_b_if.sched),
+      .sel_mem(u_sel_mem_if.sched),
+      .sel_fp(u_sel_fp_if.sched),
       .perf(u_perf_if.replay)
   );
 
-  kv_fp_sched u_fp_sched (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .iq(u_iq_fp_if.iq),
-      .wake(u_wake_if.sink),
-      .wbus(u_wb_if.unit),
-      .wake_out(wake_fp),
-      .sel(u_sel_fp_if.sched)
-  );
-
   // REGISTER READ
+  // The late wakeups are formed in the scheduler cluster from the bus, so
+  // the register read copy is left unread.
+  // verilator lint_off UNUSEDSIGNAL
+  wakeup_t [1:0] regread_wake_late;
+  // verilator lint_on UNUSEDSIGNAL
+
   kv_regread u_regread (
       .clk(clk),
       .rst_n(rst_n),
@@ -248,7 +196,7 @@ module kv_engine
       .sel_fp(u_sel_fp_if.rr),
       .wbus(u_wb_if.unit),
       .wake(u_wake_if.sink),
-      .wake_late(wake_late),
+      .wake_late(regread_wake_late),
       .iss(unit_iss),
       .perf(u_perf_if.rr)
   );

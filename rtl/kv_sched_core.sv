@@ -654,14 +654,13 @@ module kv_sched_core
       .tid_q     (tid_q),
       .bound_q   (bound_q[1:0]),
       .leave     (leave),
+      .killed    (killed),
       .grant     (grant),
       .mask_clear(mask_clear),
       .occ       (iq.occ),
       .free_count(iq.free_count),
-      .port_occ  (iq.port_occ)
+      .port_occ  (iq.port_occ),
+      .regain    (iq.regain)
   );
-
-  // RECOVERY REGAIN
-  assign iq.regain = '0;
 
 endmodule

@@ -16,11 +16,13 @@ module kv_sched_count
     input tid_t [ENTRIES-1:0] tid_q,
     input logic [1:0][ENTRIES-1:0] bound_q,
     input logic [ENTRIES-1:0] leave,  // killed or released
+    input logic [ENTRIES-1:0] killed,  // reached by this cycle's kill
     input logic [PORTS-1:0][ENTRIES-1:0] grant,  // pick less the kill
     input logic [ENTRIES-1:0] mask_clear,
     output logic [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
     output logic [IQ_COUNT_W-1:0] free_count,
-    output logic [1:0][IQ_COUNT_W-1:0] port_occ
+    output logic [1:0][IQ_COUNT_W-1:0] port_occ,
+    output logic [NUM_THREADS-1:0][TAKE_W-1:0] regain
 );
 
   // Counts are registers moved by the events of the cycle. Writes come from
@@ -127,6 +129,31 @@ module kv_sched_count
       port_occ_q <= port_occ_next;
     end
   end
+
+  // RECOVERY REGAIN
+  // Entries a kill clears leave the counts a cycle later, so for the cycle
+  // after the kill the thread's cleared entries are shown apart, clamped to
+  // what thread select can take in a cycle.
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_q;
+  logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_next;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count_t cleared;
+      cleared = count_ones(valid_q & killed & entry_of_thread[t]);
+      regain_next[t] = (cleared > count_t'(WIDTH)) ? TAKE_W'(WIDTH) : TAKE_W'(cleared);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regain_q <= '0;
+    end else begin
+      regain_q <= regain_next;
+    end
+  end
+
+  assign regain = regain_q;
 
   assign occ = occ_q;
   assign free_count = free_count_q;

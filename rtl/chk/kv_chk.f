@@ -4,6 +4,7 @@ kv_map_cam_chk.sv
 kv_checkpoint_store_chk.sv
 kv_free_list_chk.sv
 kv_dispatch_chk.sv
+kv_sched_write_chk.sv
 kv_sched_core_chk.sv
 kv_mem_sched_chk.sv
 kv_replay_ctrl_chk.sv

@@ -2,25 +2,22 @@
 module kv_dispatch_chk
   import kv_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input mode_e                                        mode,
-    input kill_t     [NUM_THREADS-1:0]                  kill,
-    input logic      [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
-    input logic      [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free,
-    input logic      [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free,
-    input logic      [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight,
-    input logic      [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_count,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_int,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_fp,
-    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_loads,
-    input logic      [    NUM_IQS-1:0][      WIDTH-1:0] write,
-    input iq_entry_t [      WIDTH-1:0]                  entry,
-    input logic      [    NUM_IQS-1:0][ IQ_COUNT_W-1:0] free_count
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input mode_e                                    mode,
+    input kill_t [NUM_THREADS-1:0]                  kill,
+    input logic  [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free,
+    input logic  [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free,
+    input logic  [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free,
+    input logic  [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight,
+    input logic  [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] commit_count,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] commit_int,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] commit_fp,
+    input logic  [NUM_THREADS-1:0][     TAKE_W-1:0] commit_loads
 );
 
   function automatic int unsigned queue_size(input int unsigned ids, input mode_e mode_now);
@@ -77,51 +74,6 @@ module kv_dispatch_chk
     else $error("dispatch: thread %0d register counts out of range", t);
   end
 
-  // QUEUE WRITES
-  for (genvar q = 0; q < NUM_IQS; q++) begin : g_queue
-    a_queue_room :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
-        write[q]
-    ) <= int'(free_count[q]))
-    else $error("dispatch: queue %0d written beyond its free entries", q);
-  end
-
-  // Every written entry sits in a queue with a port that takes it
-  for (genvar s = 0; s < WIDTH; s++) begin : g_slot
-    a_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_A][s] |-> entry[s].port inside {4'(PORT_ALU0), 4'(PORT_MUL)}
-        && (entry[s].uclass != UC_DIV) && !(entry[s].uclass inside {UC_MUL, UC_I2F}
-                                             && entry[s].port != 4'(PORT_MUL)))
-    else $error("dispatch: slot %0d bad binding in queue A", s);
-
-    a_port_b :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_B][s] |-> entry[s].port inside {4'(PORT_ALU2), 4'(PORT_DIV)}
-        && !(entry[s].uclass inside {UC_MUL, UC_I2F})
-        && !(entry[s].uclass == UC_DIV && entry[s].port != 4'(PORT_DIV)))
-    else $error("dispatch: slot %0d bad binding in queue B", s);
-
-    a_port_mem :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_MEM][s] |-> (entry[s].uclass == UC_LOAD
-                            && entry[s].port inside {4'(PORT_LD0), 4'(PORT_LD1)})
-        || (entry[s].uclass == UC_STORE && entry[s].port == 4'(PORT_ST)))
-    else $error("dispatch: slot %0d bad binding in the memory queue", s);
-
-    a_port_fp :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_FP][s] |-> entry[s].uclass inside {UC_FP, UC_FDIV}
-        && entry[s].port inside {4'(PORT_FP0), 4'(PORT_FP1)})
-    else $error("dispatch: slot %0d bad binding in the FP queue", s);
-
-    a_one_queue :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
-        {write[IQ_FP][s], write[IQ_MEM][s], write[IQ_B][s], write[IQ_A][s]}
-    ) <= 1)
-    else $error("dispatch: slot %0d written to two queues", s);
-  end
-
 endmodule
 
 bind kv_dispatch kv_dispatch_chk u_dispatch_chk (
@@ -140,8 +92,5 @@ bind kv_dispatch kv_dispatch_chk u_dispatch_chk (
     .commit_count(commit.count),
     .commit_int(commit.int_count),
     .commit_fp(commit.fp_count),
-    .commit_loads(commit.load_count),
-    .write(write),
-    .entry(entry),
-    .free_count({iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count})
+    .commit_loads(commit.load_count)
 );

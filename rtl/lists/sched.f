@@ -6,3 +6,5 @@
 ../kv_sched_core.sv
 ../kv_int_sched.sv
 ../kv_fp_sched.sv
+../kv_sched_write.sv
+../kv_sched_cluster.sv

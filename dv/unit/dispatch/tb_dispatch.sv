@@ -1,4 +1,4 @@
-// Unit testbench of dispatch: allocation counters, ready bits and port binding against a model.
+// Unit testbench of dispatch and the queue write port: allocation counters, ready bits and port binding against a model.
 module tb_dispatch;
   import kv_pkg::*;
 
@@ -68,11 +68,17 @@ module tb_dispatch;
       .rst_n(rst_n),
       .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
-      .ds_in(u_ds_if.ds),
       .credit(u_credit_if.ds),
       .ckpt(u_ckpt_if.ds),
       .commit(u_commit_if.unit),
-      .wbus(u_wb_if.unit),
+      .wbus(u_wb_if.unit)
+  );
+
+  kv_sched_write u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(u_flush_if.unit),
+      .ds_in(u_ds_if.ds),
       .wake(u_wake_if.sink),
       .iq_a(u_iq_a_if.ds),
       .iq_b(u_iq_b_if.ds),
@@ -126,6 +132,9 @@ module tb_dispatch;
   bit      fp_ready[FP_PREGS];
   shadow_t fp_shadow[FP_PREGS];
 
+  // The table takes each wakeup a cycle after its bus, from this copy
+  wakeup_t held_wake[NUM_WAKE];
+
   // Event counters, to show the random stimulus reached each case
   int seen_wake_capture;
   int seen_close_capture;
@@ -176,6 +185,21 @@ module tb_dispatch;
     end
     if (hit) begin
       seen_wake_capture++;
+      if ((shadow & u_wake_if.close_mask) != 0) seen_close_capture++;
+      return {1'b1, shadow & ~u_wake_if.close_mask};
+    end
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      if (held_wake[w].valid && held_wake[w].rclass == src.rclass && held_wake[w].tag == tag) begin
+        hit = 1;
+        shadow |= held_wake[w].shadow;
+      end
+    end
+    if (hit) begin
+      seen_wake_capture++;
+      if ((shadow & u_wake_if.cancel_mask) != 0) begin
+        seen_cancel_source++;
+        return '0;
+      end
       if ((shadow & u_wake_if.close_mask) != 0) seen_close_capture++;
       return {1'b1, shadow & ~u_wake_if.close_mask};
     end
@@ -322,31 +346,41 @@ module tb_dispatch;
     for (int p = 0; p < INT_PREGS; p++) if (!int_ready[p]) int_shadow[p] = '0;
     for (int p = 0; p < FP_PREGS; p++) if (!fp_ready[p]) fp_shadow[p] = '0;
 
-    // Wakeups that no cancel dropped; several on one tag merge their masks
+    // Wakeups held from the last cycle; several on one tag merge their masks,
+    // and one that this cycle's cancel reaches leaves the register not ready
     begin
       bit      int_hit[INT_PREGS];
       bit      fp_hit[FP_PREGS];
+      shadow_t merged;
       for (int p = 0; p < INT_PREGS; p++) int_hit[p] = 0;
       for (int p = 0; p < FP_PREGS; p++) fp_hit[p] = 0;
       for (int w = 0; w < NUM_WAKE; w++) begin
         wakeup_t wk;
-        wk = u_wake_if.wake[w];
+        wk = held_wake[w];
         if (!wk.valid) continue;
-        if ((wk.shadow & u_wake_if.cancel_mask) != 0) begin
-          seen_cancel_drop++;
-          continue;
-        end
         if (wk.rclass == RC_INT) begin
           if (!int_hit[int'(wk.tag)]) int_shadow[int'(wk.tag)] = '0;
           int_hit[int'(wk.tag)] = 1;
-          int_ready[int'(wk.tag)] = 1;
-          int_shadow[int'(wk.tag)] |= wk.shadow & ~u_wake_if.close_mask;
+          int_shadow[int'(wk.tag)] |= wk.shadow;
         end else begin
           if (!fp_hit[int'(wk.tag)]) fp_shadow[int'(wk.tag)] = '0;
           fp_hit[int'(wk.tag)] = 1;
-          fp_ready[int'(wk.tag)] = 1;
-          fp_shadow[int'(wk.tag)] |= wk.shadow & ~u_wake_if.close_mask;
+          fp_shadow[int'(wk.tag)] |= wk.shadow;
         end
+      end
+      for (int p = 0; p < INT_PREGS; p++) begin
+        if (!int_hit[p]) continue;
+        merged = int_shadow[p];
+        int_ready[p] = (merged & u_wake_if.cancel_mask) == 0;
+        if (!int_ready[p]) seen_cancel_drop++;
+        int_shadow[p] = int_ready[p] ? merged & ~u_wake_if.close_mask : '0;
+      end
+      for (int p = 0; p < FP_PREGS; p++) begin
+        if (!fp_hit[p]) continue;
+        merged = fp_shadow[p];
+        fp_ready[p] = (merged & u_wake_if.cancel_mask) == 0;
+        if (!fp_ready[p]) seen_cancel_drop++;
+        fp_shadow[p] = fp_ready[p] ? merged & ~u_wake_if.close_mask : '0;
       end
     end
 
@@ -363,6 +397,13 @@ module tb_dispatch;
           fp_shadow[int'(slot.pdst)] = '0;
         end
       end
+    end
+
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      held_wake[w] = u_wake_if.wake[w];
+      held_wake[w].valid = u_wake_if.wake[w].valid
+                           && (u_wake_if.wake[w].shadow & u_wake_if.cancel_mask) == 0;
+      held_wake[w].shadow = u_wake_if.wake[w].shadow & ~u_wake_if.close_mask;
     end
   endtask
 
@@ -780,9 +821,26 @@ module tb_dispatch;
     u_wake_if.close_mask = (rand_range(0, 3) == 0) ? shadow_t'(1 << rand_range(0, 5)) : '0;
     u_wake_if.cancel_mask = (rand_range(0, 3) == 0) ? shadow_t'(1 << rand_range(0, 5)) : '0;
     u_wake_if.cancel_mask &= ~u_wake_if.close_mask;
+    drop_cancelled_wakeups();
     for (int q = 0; q < NQ; q++) begin
       for (int k = 0; k < 2; k++) set_port_occ(q, k, rand_range(0, 7));
       set_free(q, rand_range(writes[q], 12));
+    end
+  endtask
+
+  // Producers never broadcast a bit of the cycle's cancel
+  task automatic drop_cancelled_wakeups();
+    for (int k = 0; k < 2; k++) begin
+      if ((u_wake_if.wake_int_a[k].shadow & u_wake_if.cancel_mask) != 0)
+        u_wake_if.wake_int_a[k].valid = 1'b0;
+      if ((u_wake_if.wake_int_b[k].shadow & u_wake_if.cancel_mask) != 0)
+        u_wake_if.wake_int_b[k].valid = 1'b0;
+      if ((u_wake_if.wake_mem[k].shadow & u_wake_if.cancel_mask) != 0)
+        u_wake_if.wake_mem[k].valid = 1'b0;
+      if ((u_wake_if.wake_fp[k].shadow & u_wake_if.cancel_mask) != 0)
+        u_wake_if.wake_fp[k].valid = 1'b0;
+      if ((u_wake_if.wake_late[k].shadow & u_wake_if.cancel_mask) != 0)
+        u_wake_if.wake_late[k].valid = 1'b0;
     end
   endtask
 
@@ -815,6 +873,7 @@ module tb_dispatch;
       fp_ready[p] = 1;
       fp_shadow[p] = '0;
     end
+    for (int w = 0; w < NUM_WAKE; w++) held_wake[w] = '0;
   endtask
 
   task automatic quiet_inputs();

@@ -1,0 +1,65 @@
+// Assertions bound to the queue write port.
+module kv_sched_write_chk
+  import kv_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic      [NUM_IQS-1:0][     WIDTH-1:0] write,
+    input iq_entry_t [  WIDTH-1:0]                 entry,
+    input logic      [NUM_IQS-1:0][IQ_COUNT_W-1:0] free_count
+);
+
+  // QUEUE WRITES
+  for (genvar q = 0; q < NUM_IQS; q++) begin : g_queue
+    a_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        write[q]
+    ) <= int'(free_count[q]))
+    else $error("queue write: queue %0d written beyond its free entries", q);
+  end
+
+  // Every written entry sits in a queue with a port that takes it
+  for (genvar s = 0; s < WIDTH; s++) begin : g_slot
+    a_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write[IQ_A][s] |-> entry[s].port inside {4'(PORT_ALU0), 4'(PORT_MUL)}
+        && (entry[s].uclass != UC_DIV) && !(entry[s].uclass inside {UC_MUL, UC_I2F}
+                                             && entry[s].port != 4'(PORT_MUL)))
+    else $error("queue write: slot %0d bad binding in queue A", s);
+
+    a_port_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write[IQ_B][s] |-> entry[s].port inside {4'(PORT_ALU2), 4'(PORT_DIV)}
+        && !(entry[s].uclass inside {UC_MUL, UC_I2F})
+        && !(entry[s].uclass == UC_DIV && entry[s].port != 4'(PORT_DIV)))
+    else $error("queue write: slot %0d bad binding in queue B", s);
+
+    a_port_mem :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write[IQ_MEM][s] |-> (entry[s].uclass == UC_LOAD
+                            && entry[s].port inside {4'(PORT_LD0), 4'(PORT_LD1)})
+        || (entry[s].uclass == UC_STORE && entry[s].port == 4'(PORT_ST)))
+    else $error("queue write: slot %0d bad binding in the memory queue", s);
+
+    a_port_fp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write[IQ_FP][s] |-> entry[s].uclass inside {UC_FP, UC_FDIV}
+        && entry[s].port inside {4'(PORT_FP0), 4'(PORT_FP1)})
+    else $error("queue write: slot %0d bad binding in the FP queue", s);
+
+    a_one_queue :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        {write[IQ_FP][s], write[IQ_MEM][s], write[IQ_B][s], write[IQ_A][s]}
+    ) <= 1)
+    else $error("queue write: slot %0d written to two queues", s);
+  end
+
+endmodule
+
+bind kv_sched_write kv_sched_write_chk u_sched_write_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write(write),
+    .entry(entry),
+    .free_count({iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count})
+);

@@ -1,0 +1,150 @@
+// Scheduler cluster: the four issue queues, their write port and the wakeup buses.
+module kv_sched_cluster
+  import kv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    kv_cfg_if.unit cfg,
+    kv_flush_if.unit flush,
+    kv_ds_if.ds ds_in,
+    kv_wb_if.unit wbus,
+    // The queue interfaces are taken whole, because the write port and the
+    // queue of each sit on its two sides inside the cluster.
+    kv_iq_if iq_a,
+    kv_iq_if iq_b,
+    kv_iq_if iq_mem,
+    kv_iq_if iq_fp,
+    kv_wake_if wake,
+    kv_sel_if.sched sel_a,
+    kv_sel_if.sched sel_b,
+    kv_sel_if.sched sel_mem,
+    kv_sel_if.sched sel_fp,
+    kv_perf_if.replay perf
+);
+
+  // QUEUE WRITE PORT
+  kv_sched_write u_write (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
+      .ds_in (ds_in),
+      .wake  (wake),
+      .iq_a  (iq_a),
+      .iq_b  (iq_b),
+      .iq_mem(iq_mem),
+      .iq_fp (iq_fp)
+  );
+
+  // QUEUES
+  wakeup_t [1:0] wake_int_a;
+  wakeup_t [1:0] wake_int_b;
+  wakeup_t [1:0] wake_mem;
+  wakeup_t [1:0] wake_fp;
+  wakeup_t [1:0] wake_late;
+  shadow_t       close_mask;
+  shadow_t       cancel_mask;
+
+  kv_int_sched #(
+      .QUEUE(IQ_A)
+  ) u_int_sched_a (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .flush   (flush),
+      .iq      (iq_a),
+      .wake    (wake),
+      .wbus    (wbus),
+      .wake_out(wake_int_a),
+      .sel     (sel_a)
+  );
+
+  kv_int_sched #(
+      .QUEUE(IQ_B)
+  ) u_int_sched_b (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .flush   (flush),
+      .iq      (iq_b),
+      .wake    (wake),
+      .wbus    (wbus),
+      .wake_out(wake_int_b),
+      .sel     (sel_b)
+  );
+
+  kv_mem_sched u_mem_sched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .flush      (flush),
+      .iq         (iq_mem),
+      .wake       (wake),
+      .wbus       (wbus),
+      .wake_out   (wake_mem),
+      .close_mask (close_mask),
+      .cancel_mask(cancel_mask),
+      .sel        (sel_mem),
+      .perf       (perf)
+  );
+
+  kv_fp_sched u_fp_sched (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .flush   (flush),
+      .iq      (iq_fp),
+      .wake    (wake),
+      .wbus    (wbus),
+      .wake_out(wake_fp),
+      .sel     (sel_fp)
+  );
+
+  // LATE WAKEUPS
+  // A late result wakes its dependents a cycle after its bus, from flops of
+  // the bus taken here, so the kill filter and the tag compare sit in one
+  // unit. The earliest dependent reaches register read two cycles after
+  // that, when the file holds the result.
+  localparam int unsigned LATE_BUS[2] = '{WB_LATE_INT, WB_LATE_FP};
+
+  logic    [1:0] late_valid_q;
+  rclass_e [1:0] late_class_q;
+  ptag_t   [1:0] late_tag_q;
+  tid_t    [1:0] late_tid_q;
+  rob_id_t [1:0] late_rob_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n) begin
+        late_valid_q[c] <= 1'b0;
+      end else begin
+        late_valid_q[c] <= wbus.wb[LATE_BUS[c]].valid && wbus.wb[LATE_BUS[c]].dst_valid
+                           && !is_killed(flush.kill[wbus.wb[LATE_BUS[c]].tid],
+                                         wbus.wb[LATE_BUS[c]].rob);
+      end
+      late_class_q[c] <= wbus.wb[LATE_BUS[c]].dst_class;
+      late_tag_q[c]   <= wbus.wb[LATE_BUS[c]].dst_tag;
+      late_tid_q[c]   <= wbus.wb[LATE_BUS[c]].tid;
+      late_rob_q[c]   <= wbus.wb[LATE_BUS[c]].rob;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      wake_late[c].valid = late_valid_q[c] && !is_killed(flush.kill[late_tid_q[c]], late_rob_q[c]);
+      wake_late[c].rclass = late_class_q[c];
+      wake_late[c].tag = late_tag_q[c];
+      wake_late[c].shadow = '0;
+      wake_late[c].tid = late_tid_q[c];
+    end
+  end
+
+  // WAKEUP BUSES
+  assign wake.wake_int_a  = wake_int_a;
+  assign wake.wake_int_b  = wake_int_b;
+  assign wake.wake_mem    = wake_mem;
+  assign wake.wake_fp     = wake_fp;
+  assign wake.wake_late   = wake_late;
+  assign wake.close_mask  = close_mask;
+  assign wake.cancel_mask = cancel_mask;
+
+endmodule

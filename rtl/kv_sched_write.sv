@@ -1,0 +1,360 @@
+// Queue write port: ready table, source readiness and port binding of the DS group.
+module kv_sched_write
+  import kv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    kv_flush_if.unit flush,
+    kv_ds_if.ds ds_in,
+    kv_wake_if.sink wake,
+    kv_iq_if.ds iq_a,
+    kv_iq_if.ds iq_b,
+    kv_iq_if.ds iq_mem,
+    kv_iq_if.ds iq_fp
+);
+
+  localparam int unsigned INT_IDX_W = $clog2(INT_PREGS);
+  localparam int unsigned FP_IDX_W = $clog2(FP_PREGS);
+  localparam int unsigned BALANCE_W = $clog2(WIDTH + 1) + 2;
+
+  typedef logic [3:0] port_t;
+  typedef logic signed [IQ_COUNT_W:0] bind_count_t;
+  typedef logic signed [BALANCE_W-1:0] balance_t;
+
+  // SLOTS OF THIS CYCLE
+  logic [WIDTH-1:0] live;  // valid and its thread not killed
+  logic [WIDTH-1:0] enters;  // takes a queue entry
+  logic [WIDTH-1:0] writes_dst;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      live[s] = ds_in.slot[s].valid && !flush.kill[ds_in.slot[s].tid].valid;
+      enters[s] = live[s] && !ds_in.slot[s].uop.exc_valid
+                  && (ds_in.slot[s].uop.uclass inside {UC_ALU, UC_BR, UC_MUL, UC_DIV, UC_I2F,
+                                                       UC_LOAD, UC_STORE, UC_FP, UC_FDIV});
+      writes_dst[s] = enters[s] && ds_in.slot[s].uop.dst.valid;
+    end
+  end
+
+  // WAKEUPS OF THE LAST CYCLE
+  // Held with that cycle's close and cancel applied. A held wakeup that this
+  // cycle's cancel reaches still replaces the table's state, as a source
+  // woken in the queue would be, and leaves the register not ready.
+  logic    [NUM_WAKE-1:0] prev_valid_q;
+  wakeup_t [NUM_WAKE-1:0] prev_data_q;
+  shadow_t [NUM_WAKE-1:0] prev_shadow;
+  shadow_t [NUM_WAKE-1:0] now_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WAKE; w++) begin
+        prev_valid_q[w] <= wake.wake[w].valid && ((wake.wake[w].shadow & wake.cancel_mask) == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      prev_data_q[w] <= wake.wake[w];
+      prev_data_q[w].shadow <= wake.wake[w].shadow & ~wake.close_mask;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      prev_shadow[w] = prev_data_q[w].shadow;
+      now_mask[w] = wake.wake[w].shadow & ~wake.close_mask;
+    end
+  end
+
+  function automatic logic [NUM_WAKE-1:0] wake_match(input rclass_e rclass, input ptag_t tag,
+                                                     input wakeup_t [NUM_WAKE-1:0] bus,
+                                                     input logic [NUM_WAKE-1:0] valid);
+    logic [NUM_WAKE-1:0] match;
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      match[w] = valid[w] && (bus[w].rclass == rclass) && (bus[w].tag == tag);
+    end
+    return match;
+  endfunction
+
+  function automatic shadow_t wake_shadow(input logic [NUM_WAKE-1:0] match,
+                                          input shadow_t [NUM_WAKE-1:0] mask);
+    shadow_t shadow;
+    shadow = '0;
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      if (match[w]) shadow |= mask[w];
+    end
+    return shadow;
+  endfunction
+
+  // READY TABLE
+  // The table takes the held wakeups, so it lags the buses by one cycle and
+  // the write port compares against both buses of that gap.
+  logic    [INT_PREGS-1:0] int_ready_q;
+  shadow_t [INT_PREGS-1:0] int_shadow_q;
+  logic    [ FP_PREGS-1:0] fp_ready_q;
+  shadow_t [ FP_PREGS-1:0] fp_shadow_q;
+  logic    [INT_PREGS-1:0] int_ready_d;
+  shadow_t [INT_PREGS-1:0] int_shadow_d;
+  logic    [ FP_PREGS-1:0] fp_ready_d;
+  shadow_t [ FP_PREGS-1:0] fp_shadow_d;
+
+  always_comb begin
+    for (int p = 0; p < INT_PREGS; p++) begin
+      logic    [NUM_WAKE-1:0] match;
+      shadow_t                shadow;
+      int_ready_d[p] = int_ready_q[p] && ((int_shadow_q[p] & wake.cancel_mask) == '0);
+      int_shadow_d[p] = int_ready_d[p] ? (int_shadow_q[p] & ~wake.close_mask) : '0;
+      match = wake_match(RC_INT, ptag_t'(p), prev_data_q, prev_valid_q);
+      if (match != '0) begin
+        shadow = wake_shadow(match, prev_shadow);
+        int_ready_d[p] = (shadow & wake.cancel_mask) == '0;
+        int_shadow_d[p] = int_ready_d[p] ? (shadow & ~wake.close_mask) : '0;
+      end
+    end
+    for (int p = 0; p < FP_PREGS; p++) begin
+      logic    [NUM_WAKE-1:0] match;
+      shadow_t                shadow;
+      fp_ready_d[p] = fp_ready_q[p] && ((fp_shadow_q[p] & wake.cancel_mask) == '0);
+      fp_shadow_d[p] = fp_ready_d[p] ? (fp_shadow_q[p] & ~wake.close_mask) : '0;
+      match = wake_match(RC_FP, ptag_t'(p), prev_data_q, prev_valid_q);
+      if (match != '0) begin
+        shadow = wake_shadow(match, prev_shadow);
+        fp_ready_d[p] = (shadow & wake.cancel_mask) == '0;
+        fp_shadow_d[p] = fp_ready_d[p] ? (shadow & ~wake.close_mask) : '0;
+      end
+    end
+
+    // New destinations wait for their producer
+    for (int s = 0; s < WIDTH; s++) begin
+      if (writes_dst[s]) begin
+        if (ds_in.slot[s].uop.dst.rclass == RC_INT) begin
+          int_ready_d[INT_IDX_W'(ds_in.slot[s].pdst)]  = 1'b0;
+          int_shadow_d[INT_IDX_W'(ds_in.slot[s].pdst)] = '0;
+        end else begin
+          fp_ready_d[FP_IDX_W'(ds_in.slot[s].pdst)]  = 1'b0;
+          fp_shadow_d[FP_IDX_W'(ds_in.slot[s].pdst)] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_ready_q  <= '1;
+      int_shadow_q <= '0;
+      fp_ready_q   <= '1;
+      fp_shadow_q  <= '0;
+    end else begin
+      int_ready_q  <= int_ready_d;
+      int_shadow_q <= int_shadow_d;
+      fp_ready_q   <= fp_ready_d;
+      fp_shadow_q  <= fp_shadow_d;
+    end
+  end
+
+  // SOURCE READINESS
+  // The tables are read through views padded to a power of two, so a tag past
+  // the last register reads not ready in the netlist as in simulation.
+  localparam int unsigned INT_VIEW = 2 ** INT_IDX_W;
+  localparam int unsigned FP_VIEW = 2 ** FP_IDX_W;
+
+  typedef logic [INT_VIEW-1:0] int_ready_view_t;
+  typedef shadow_t [INT_VIEW-1:0] int_shadow_view_t;
+  typedef logic [FP_VIEW-1:0] fp_ready_view_t;
+  typedef shadow_t [FP_VIEW-1:0] fp_shadow_view_t;
+
+  int_ready_view_t  int_ready_view;
+  int_shadow_view_t int_shadow_view;
+  fp_ready_view_t   fp_ready_view;
+  fp_shadow_view_t  fp_shadow_view;
+
+  assign int_ready_view  = int_ready_view_t'(int_ready_q);
+  assign int_shadow_view = int_shadow_view_t'(int_shadow_q);
+  assign fp_ready_view   = fp_ready_view_t'(fp_ready_q);
+  assign fp_shadow_view  = fp_shadow_view_t'(fp_shadow_q);
+
+  logic [NUM_WAKE-1:0] wake_valid;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAKE; w++) begin
+      wake_valid[w] = wake.wake[w].valid;
+    end
+  end
+
+  // {ready, shadow} of one source of slot, seen at DS
+  // The buses of this cycle are taken as the queue entries take them, with
+  // no cancel check, because no producer broadcasts a bit of the cycle's
+  // cancel. The queue applies this cycle's cancel and close to the result.
+  // verilator lint_off UNUSEDSIGNAL
+  // The architectural name of the source is not needed once it is renamed.
+  function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
+                                                         input int unsigned slot);
+    // verilator lint_on UNUSEDSIGNAL
+    logic    [NUM_WAKE-1:0] now_match;
+    logic    [NUM_WAKE-1:0] prev_match;
+    logic                   table_ready;
+    shadow_t                table_shadow;
+    logic                   ready;
+    shadow_t                shadow;
+    if (!src.valid) return {1'b1, shadow_t'(0)};
+    for (int older = 0; older < WIDTH; older++) begin
+      if ((older < slot) && writes_dst[older] && (ds_in.slot[older].uop.dst.rclass == src.rclass)
+          && (ds_in.slot[older].pdst == tag)) begin
+        return '0;
+      end
+    end
+    if (src.rclass == RC_INT) begin
+      table_ready  = int_ready_view[INT_IDX_W'(tag)];
+      table_shadow = int_shadow_view[INT_IDX_W'(tag)];
+    end else begin
+      table_ready  = fp_ready_view[FP_IDX_W'(tag)];
+      table_shadow = fp_shadow_view[FP_IDX_W'(tag)];
+    end
+    now_match  = wake_match(src.rclass, tag, wake.wake, wake_valid);
+    prev_match = wake_match(src.rclass, tag, prev_data_q, prev_valid_q);
+    if (now_match != '0) begin
+      ready  = 1'b1;
+      shadow = wake_shadow(now_match, now_mask);
+    end else if (prev_match != '0) begin
+      shadow = wake_shadow(prev_match, prev_shadow);
+      ready  = (shadow & wake.cancel_mask) == '0;
+      shadow = ready ? (shadow & ~wake.close_mask) : '0;
+    end else begin
+      ready  = table_ready && ((table_shadow & wake.cancel_mask) == '0);
+      shadow = ready ? (table_shadow & ~wake.close_mask) : '0;
+    end
+    return {ready, shadow};
+  endfunction
+
+  // PORT BINDING
+  // An ALU, load or FP micro-op goes to the port of its pair with fewer bound
+  // entries, counting the bindings made by earlier slots of this cycle. A
+  // three-source FP micro-op is bound to port 7 and an FP divide to port 8,
+  // which keeps the third-operand and divider limits out of select.
+  // Only the sign of the difference between the pair's counts decides, and
+  // six slots can move it by six at most, so the chain across the slots
+  // carries the difference clamped to +-7 in a few bits.
+  localparam int unsigned BALANCE_LIMIT = WIDTH + 1;
+
+  function automatic balance_t balance_start(input logic [IQ_COUNT_W-1:0] first_occ,
+                                             input logic [IQ_COUNT_W-1:0] second_occ);
+    bind_count_t diff;
+    diff = bind_count_t'({1'b0, second_occ}) - bind_count_t'({1'b0, first_occ});
+    if (diff > bind_count_t'(BALANCE_LIMIT)) return balance_t'(BALANCE_LIMIT);
+    if (diff < -bind_count_t'(BALANCE_LIMIT)) return -balance_t'(BALANCE_LIMIT);
+    return balance_t'(diff);
+  endfunction
+
+  // Each queue keeps its own chain with a constant index, so no slot waits
+  // on a mux of the other queues' chains.
+  logic [WIDTH-1:0] pair_second;
+
+  always_comb begin
+    balance_t [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
+    balance[IQ_A]   = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
+    balance[IQ_B]   = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
+    balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
+    balance[IQ_FP]  = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
+    for (int s = 0; s < WIDTH; s++) begin
+      logic [NUM_IQS-1:0] choice;
+      logic               counted;
+      counted = enters[s] && !((ds_in.slot[s].iq == 2'(IQ_MEM))
+                               && (ds_in.slot[s].uop.uclass == UC_STORE));
+      for (int q = 0; q < NUM_IQS; q++) begin
+        // Pair member with fewer bound entries, ties to the first
+        choice[q] = balance[q] < 0;
+        unique case (ds_in.slot[s].uop.uclass)
+          UC_BR: choice[q] = 1'b0;
+          UC_FP: choice[q] = choice[q] && !ds_in.slot[s].uop.src3.valid;
+          UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: choice[q] = 1'b1;
+          default: ;
+        endcase
+        if (counted && (ds_in.slot[s].iq == 2'(q))) begin
+          balance[q] = choice[q] ? balance[q] + balance_t'(1) : balance[q] - balance_t'(1);
+        end
+      end
+      pair_second[s] = choice[ds_in.slot[s].iq];
+    end
+  end
+
+  // QUEUE WRITES
+  iq_entry_t [  WIDTH-1:0]            entry;
+  logic      [NUM_IQS-1:0][WIDTH-1:0] write;
+
+  always_comb begin
+    write = '0;
+
+    for (int s = 0; s < WIDTH; s++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // The slot's valid and old mapping are not needed to build its entry.
+      rn_slot_t                  slot;
+      // verilator lint_on UNUSEDSIGNAL
+      logic     [SHADOW_SLOTS:0] state1;
+      logic     [SHADOW_SLOTS:0] state2;
+      logic     [SHADOW_SLOTS:0] state3;
+      port_t                     port;
+      slot = ds_in.slot[s];
+
+      unique case (slot.iq)
+        2'(IQ_A): port = pair_second[s] ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
+        2'(IQ_B): port = pair_second[s] ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
+        2'(IQ_MEM): begin
+          if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
+          else port = pair_second[s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
+        end
+        default:  port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
+      endcase
+      if (enters[s]) begin
+        write[slot.iq][s] = 1'b1;
+      end
+
+      state1 = source_state(slot.uop.src1, slot.psrc1, s);
+      state2 = source_state(slot.uop.src2, slot.psrc2, s);
+      state3 = source_state(slot.uop.src3, slot.psrc3, s);
+
+      entry[s].tid = slot.tid;
+      entry[s].rob = slot.rob;
+      entry[s].uclass = slot.uop.uclass;
+      entry[s].func = slot.uop.func;
+      entry[s].imm = slot.uop.imm;
+      entry[s].pc = slot.uop.pc;
+      entry[s].fe_tag = slot.uop.fe_tag;
+      entry[s].port = port;
+      entry[s].src1_valid = slot.uop.src1.valid;
+      entry[s].src1_class = slot.uop.src1.rclass;
+      entry[s].src1_tag = slot.psrc1;
+      entry[s].src1_ready = state1[SHADOW_SLOTS];
+      entry[s].src1_shadow = state1[SHADOW_SLOTS-1:0];
+      entry[s].src2_valid = slot.uop.src2.valid;
+      entry[s].src2_class = slot.uop.src2.rclass;
+      entry[s].src2_tag = slot.psrc2;
+      entry[s].src2_ready = state2[SHADOW_SLOTS];
+      entry[s].src2_shadow = state2[SHADOW_SLOTS-1:0];
+      entry[s].src3_valid = slot.uop.src3.valid;
+      entry[s].src3_class = slot.uop.src3.rclass;
+      entry[s].src3_tag = slot.psrc3;
+      entry[s].src3_ready = state3[SHADOW_SLOTS];
+      entry[s].src3_shadow = state3[SHADOW_SLOTS-1:0];
+      entry[s].dst_valid = slot.uop.dst.valid;
+      entry[s].dst_class = slot.uop.dst.rclass;
+      entry[s].dst_tag = slot.pdst;
+      entry[s].ckpt_valid = slot.ckpt_valid;
+      entry[s].ckpt = slot.ckpt;
+      entry[s].lq_id = slot.lq_id;
+      entry[s].sq_id = slot.sq_id;
+    end
+  end
+
+  assign iq_a.wr_valid   = write[IQ_A];
+  assign iq_b.wr_valid   = write[IQ_B];
+  assign iq_mem.wr_valid = write[IQ_MEM];
+  assign iq_fp.wr_valid  = write[IQ_FP];
+  assign iq_a.wr_entry   = entry;
+  assign iq_b.wr_entry   = entry;
+  assign iq_mem.wr_entry = entry;
+  assign iq_fp.wr_entry  = entry;
+
+endmodule
