@@ -1,0 +1,1 @@
+tb_sched_cluster.sv
