@@ -32,7 +32,8 @@ module kv_sched_core_chk
     input logic     [    ENTRIES-1:0]                 taken,
     input logic                                       divider_busy_q,
     input wakeup_t  [      PORTS-1:0]                 now_wake,
-    input wakeup_t  [      PORTS-1:0]                 line_wake
+    input wakeup_t  [      PORTS-1:0]                 line_wake,
+    input logic     [NUM_THREADS-1:0][    TAKE_W-1:0] regain
 );
 
   // OCCUPANCY MODEL
@@ -185,6 +186,28 @@ module kv_sched_core_chk
     end
   end
 
+  // RECOVERY REGAIN
+  // The cycle after a kill shows the thread's entries that it cleared, at
+  // most WIDTH, and every other cycle shows none.
+  int cleared[NUM_THREADS];
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cleared[t] = 0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (killed[i] && tid_q[i] == tid_t'(t)) cleared[t]++;
+      end
+      if (cleared[t] > WIDTH) cleared[t] = WIDTH;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_regain
+    a_regain :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(regain[t]) == $past(cleared[t]))
+    else
+      $error("queue: thread %0d regain %0d, %0d entries cleared", t, regain[t], $past(cleared[t]));
+  end
+
 endmodule
 
 bind kv_sched_core kv_sched_core_chk #(
@@ -218,5 +241,6 @@ bind kv_sched_core kv_sched_core_chk #(
     .taken         (taken),
     .divider_busy_q(divider_busy_q),
     .now_wake      (now_wake),
-    .line_wake     (line_wake)
+    .line_wake     (line_wake),
+    .regain        (iq.regain)
 );
