@@ -65,7 +65,7 @@ module kv_sched_write
   always_comb begin
     for (int w = 0; w < NUM_WAKE; w++) begin
       prev_shadow[w] = prev_data_q[w].shadow;
-      now_mask[w] = wake.wake[w].shadow & ~wake.close_mask;
+      now_mask[w] = wake.wake[w].shadow & ~wake.close_mask & ~wake.cancel_mask;
     end
   end
 
@@ -187,7 +187,9 @@ module kv_sched_write
   // {ready, shadow} of one source of slot, seen at DS
   // The buses of this cycle are taken as the queue entries take them, with
   // no cancel check, because no producer broadcasts a bit of the cycle's
-  // cancel. The queue applies this cycle's cancel and close to the result.
+  // cancel. Every mask that leaves is stripped of the cancel, which it can
+  // no longer hold, so that the queue's own cancel check on the written
+  // source folds away in synthesis and leaves the wakeup loop.
   // verilator lint_off UNUSEDSIGNAL
   // The architectural name of the source is not needed once it is renamed.
   function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
@@ -221,10 +223,10 @@ module kv_sched_write
     end else if (prev_match != '0) begin
       shadow = wake_shadow(prev_match, prev_shadow);
       ready  = (shadow & wake.cancel_mask) == '0;
-      shadow = ready ? (shadow & ~wake.close_mask) : '0;
+      shadow = ready ? (shadow & ~wake.close_mask & ~wake.cancel_mask) : '0;
     end else begin
       ready  = table_ready && ((table_shadow & wake.cancel_mask) == '0);
-      shadow = ready ? (table_shadow & ~wake.close_mask) : '0;
+      shadow = ready ? (table_shadow & ~wake.close_mask & ~wake.cancel_mask) : '0;
     end
     return {ready, shadow};
   endfunction
