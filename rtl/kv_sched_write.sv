@@ -108,9 +108,9 @@ module kv_sched_write
       int_ready_d[p] = int_ready_q[p] && ((int_shadow_q[p] & wake.cancel_mask) == '0);
       int_shadow_d[p] = int_ready_d[p] ? (int_shadow_q[p] & ~wake.close_mask) : '0;
       match = wake_match(RC_INT, ptag_t'(p), prev_data_q, prev_valid_q);
+      shadow = wake_shadow(match, prev_shadow);
       if (match != '0) begin
-        shadow = wake_shadow(match, prev_shadow);
-        int_ready_d[p] = (shadow & wake.cancel_mask) == '0;
+        int_ready_d[p]  = (shadow & wake.cancel_mask) == '0;
         int_shadow_d[p] = int_ready_d[p] ? (shadow & ~wake.close_mask) : '0;
       end
     end
@@ -120,9 +120,9 @@ module kv_sched_write
       fp_ready_d[p] = fp_ready_q[p] && ((fp_shadow_q[p] & wake.cancel_mask) == '0);
       fp_shadow_d[p] = fp_ready_d[p] ? (fp_shadow_q[p] & ~wake.close_mask) : '0;
       match = wake_match(RC_FP, ptag_t'(p), prev_data_q, prev_valid_q);
+      shadow = wake_shadow(match, prev_shadow);
       if (match != '0) begin
-        shadow = wake_shadow(match, prev_shadow);
-        fp_ready_d[p] = (shadow & wake.cancel_mask) == '0;
+        fp_ready_d[p]  = (shadow & wake.cancel_mask) == '0;
         fp_shadow_d[p] = fp_ready_d[p] ? (shadow & ~wake.close_mask) : '0;
       end
     end
