@@ -19,6 +19,7 @@ module kv_free_list
   localparam int unsigned SPAN = PREPICK_DEPTH + WIDTH;  // queue and picks before the take
   localparam int unsigned SPAN_W = $clog2(SPAN + FREE_BANKS + 1);
   localparam int unsigned RANK_W = $clog2(FREE_BANKS + 1);
+  localparam int unsigned RETURN_W = $clog2(2 * WIDTH + 1);  // taken and held tags
   localparam int unsigned GROUP_REGS = 32;  // recovery popcount group
   localparam int unsigned GROUPS = (NUM_REGS + GROUP_REGS - 1) / GROUP_REGS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
@@ -42,12 +43,20 @@ module kv_free_list
   pcount_t                          free_count_q;
   group_count_t [       GROUPS-1:0] recover_count_q;  // recovery releases, last cycle
   logic         [        WIDTH-1:0] commit_slot_q;  // commit releases, last cycle
-  logic         [       TAKE_W-1:0] return_count_q;  // tags of killed takes, last cycle
+  logic         [     RETURN_W-1:0] return_count_q;  // tags of killed takes, last cycle
+  logic         [  NUM_THREADS-1:0] kill_seen_q;  // kill valids of the take cycle
+
+  // OWNER REGISTER
+  // The tags taken in RN1 wait here for a cycle before their owner write, so
+  // no path from rename reaches the owner and id registers.
+  logic         [       TAKE_W-1:0] held_count_q;
+  ptag_t        [        WIDTH-1:0] held_tag_q;
+  tid_t         [        WIDTH-1:0] held_tid_q;
+  rob_id_t      [        WIDTH-1:0] held_rob_q;
 
   // TAKE FROM THE QUEUE HEAD
   logic         [        WIDTH-1:0] take_valid;
   logic         [        WIDTH-1:0] take_killed;
-  logic         [     NUM_REGS-1:0] take_live;
   logic         [     NUM_REGS-1:0] take_return;
 
   // RN1 holds the youngest group of its thread, so any kill of the thread in
@@ -65,12 +74,41 @@ module kv_free_list
   // registers that were in flight at the start of the cycle.
   always_comb begin
     for (int p = 0; p < NUM_REGS; p++) begin
-      take_live[p]   = 1'b0;
       take_return[p] = 1'b0;
       for (int i = 0; i < WIDTH; i++) begin
-        if (take_valid[i] && (queue_q[i] == ptag_t'(p))) begin
-          take_live[p]   = !take_killed[i];
-          take_return[p] = take_killed[i];
+        if (take_valid[i] && take_killed[i] && (queue_q[i] == ptag_t'(p))) begin
+          take_return[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // HELD TAGS
+  // A held tag whose thread was killed in the take cycle went back already.
+  // A kill of its thread now frees it here, because it is not yet in flight
+  // and its group in RN2 is younger than any branch that can resolve.
+  logic [   WIDTH-1:0] held_valid;
+  logic [   WIDTH-1:0] held_live;
+  logic [   WIDTH-1:0] held_killed;
+  logic [NUM_REGS-1:0] held_set;
+  logic [NUM_REGS-1:0] held_free;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      held_valid[i]  = TAKE_W'(i) < held_count_q;
+      held_live[i]   = held_valid[i] && !kill_seen_q[held_tid_q[i]];
+      held_killed[i] = held_live[i] && flush.kill[held_tid_q[i]].valid;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_REGS; p++) begin
+      held_set[p]  = 1'b0;
+      held_free[p] = 1'b0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (held_live[i] && (held_tag_q[i] == ptag_t'(p))) begin
+          held_set[p]  = !held_killed[i];
+          held_free[p] = held_killed[i];
         end
       end
     end
@@ -244,11 +282,11 @@ module kv_free_list
   // the same cycle.
   logic         [NUM_REGS-1:0] released;
   group_count_t [  GROUPS-1:0] recover_count;
-  logic         [  TAKE_W-1:0] return_count;
+  logic         [RETURN_W-1:0] return_count;
   logic         [  TAKE_W-1:0] commit_count;
   pcount_t                     release_total;
 
-  assign released = commit_free | recover | take_return;
+  assign released = commit_free | recover | take_return | held_free;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -262,7 +300,8 @@ module kv_free_list
     return_count = '0;
     commit_count = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      return_count = return_count + TAKE_W'(take_valid[i] && take_killed[i]);
+      return_count = return_count + RETURN_W'(take_valid[i] && take_killed[i]) +
+          RETURN_W'(held_killed[i]);
       commit_count = commit_count + TAKE_W'(commit_slot_q[i]);
     end
     release_total = pcount_t'(return_count_q) + pcount_t'(commit_count);
@@ -286,25 +325,37 @@ module kv_free_list
       recover_count_q <= '0;
       commit_slot_q   <= '0;
       return_count_q  <= '0;
+      kill_seen_q     <= '0;
+      held_count_q    <= '0;
     end else begin
       avail_q         <= (avail_q & ~picked) | released;
-      inflight_q      <= (inflight_q & ~commit_done & ~recover) | take_live;
+      inflight_q      <= (inflight_q & ~commit_done & ~recover) | held_set;
       queue_q         <= queue_next;
       queue_count_q   <= queue_count_next;
       free_count_q    <= free_count_q + release_total - pcount_t'(fl.pop_count);
       recover_count_q <= recover_count;
       commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        kill_seen_q[t] <= flush.kill[t].valid;
+      end
+      held_count_q <= fl.pop_count;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    held_tag_q <= queue_q[WIDTH-1:0];
+    held_tid_q <= fl.pop_tid;
+    held_rob_q <= fl.pop_rob;
   end
 
   // Owner and allocating id are only read while the in-flight bit is set.
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_REGS; p++) begin
       for (int i = 0; i < WIDTH; i++) begin
-        if (take_valid[i] && (queue_q[i] == ptag_t'(p))) begin
-          owner_q[p] <= fl.pop_tid[i];
-          rob_q[p]   <= fl.pop_rob[i];
+        if (held_valid[i] && (held_tag_q[i] == ptag_t'(p))) begin
+          owner_q[p] <= held_tid_q[i];
+          rob_q[p]   <= held_rob_q[i];
         end
       end
     end
@@ -316,6 +367,91 @@ module kv_free_list
   assign fl.prepick_tag   = queue_q;
 
   // RECOVERY REGAIN
-  assign fl.regain = '0;
+  // Each bank that receives a tag freed by this cycle's recovery is not empty
+  // at the next refill, and that refill takes one tag from each such bank up
+  // to its room, which is at least what the queue lacks after this cycle.
+  // The regain therefore counts freed banks in bank order up to that room,
+  // prepared for each take count and selected by the take like the queue. A
+  // bank freed for two threads counts for the lower one only, which keeps
+  // the sum of the regains within what the refill adds. Tags of the group
+  // taken in the restore cycle are left out, because their thread comes from
+  // rename late in the cycle.
+  logic [NUM_THREADS-1:0][   NUM_REGS-1:0]             freed_by;
+  logic [NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
+  logic [ FREE_BANKS-1:0]                              freed_any;
+  logic [ FREE_BANKS-1:0][     RANK_W-1:0]             freed_rank;
+  logic [        WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
+  logic [NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
+  logic [NUM_THREADS-1:0][     TAKE_W-1:0]             regain_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < NUM_REGS; p++) begin
+        freed_by[t][p] = recover[p] && (owner_q[p] == tid_t'(t));
+        for (int i = 0; i < WIDTH; i++) begin
+          if (held_killed[i] && (held_tid_q[i] == tid_t'(t)) && (held_tag_q[i] == ptag_t'(p))) begin
+            freed_by[t][p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [FREE_BANKS-1:0] taken;
+    taken = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int b = 0; b < FREE_BANKS; b++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int r = 0; r < BANK_REGS; r++) begin
+          if (r * FREE_BANKS + b < NUM_REGS) begin
+            hit = hit || freed_by[t][r*FREE_BANKS+b];
+          end
+        end
+        freed_bank[t][b] = hit && !taken[b];
+      end
+      taken = taken | freed_bank[t];
+    end
+    freed_any = taken;
+    for (int b = 0; b < FREE_BANKS; b++) begin
+      freed_rank[b] = RANK_W'($countones(freed_any & FREE_BANKS'((1 << b) - 1)));
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k <= WIDTH; k++) begin
+      qcount_t                  room;
+      logic    [FREE_BANKS-1:0] counted;
+      room = qcount_t'(PREPICK_DEPTH) - count_option[k];
+      for (int b = 0; b < FREE_BANKS; b++) begin
+        counted[b] = freed_any[b] && (qcount_t'(freed_rank[b]) < room);
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic [RANK_W-1:0] banks;
+        banks = RANK_W'($countones(freed_bank[t] & counted));
+        regain_option[k][t] = (banks > RANK_W'(WIDTH)) ? TAKE_W'(WIDTH) : TAKE_W'(banks);
+      end
+    end
+  end
+
+  always_comb begin
+    regain = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (fl.pop_count == TAKE_W'(k)) begin
+        regain = regain_option[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regain_q <= '0;
+    end else begin
+      regain_q <= regain;
+    end
+  end
+
+  assign fl.regain = regain_q;
 
 endmodule

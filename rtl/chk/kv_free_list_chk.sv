@@ -12,6 +12,8 @@ module kv_free_list_chk
     input ptag_t [          PREPICK_DEPTH-1:0] prepick_tag,
     input logic  [               NUM_REGS-1:0] avail_q,
     input logic  [               NUM_REGS-1:0] inflight_q,
+    input logic  [                  WIDTH-1:0] held_live,
+    input ptag_t [                  WIDTH-1:0] held_tag,
     input logic  [               NUM_REGS-1:0] commit_free,
     input logic  [               NUM_REGS-1:0] commit_done,
     input logic  [               NUM_REGS-1:0] recover,
@@ -48,6 +50,18 @@ module kv_free_list_chk
   logic [NUM_REGS-1:0] free_vec;
   assign free_vec = avail_q | queued;
 
+  // Tags waiting for their owner write are neither free nor in flight.
+  logic held_apart;
+
+  always_comb begin
+    held_apart = 1'b1;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (held_live[i] && (free_vec[held_tag[i]] || inflight_q[held_tag[i]])) begin
+        held_apart = 1'b0;
+      end
+    end
+  end
+
   // RELEASES OF ONE CYCLE
   logic old_tag_dup;
 
@@ -73,6 +87,10 @@ module kv_free_list_chk
   a_free_not_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) (free_vec & inflight_q) == '0)
   else $error("free list %0d: a tag is both free and in flight", RCLASS);
+
+  a_held_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) held_apart)
+  else $error("free list %0d: a tag awaiting its owner write is free or in flight", RCLASS);
 
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,6 +147,8 @@ bind kv_free_list kv_free_list_chk #(
     .prepick_tag(fl.prepick_tag),
     .avail_q(avail_q),
     .inflight_q(inflight_q),
+    .held_live(held_live),
+    .held_tag(held_tag_q),
     .commit_free(commit_free),
     .commit_done(commit_done),
     .recover(recover),

@@ -10,8 +10,10 @@ module tb_free_list;
   localparam int ST_FREE = 0;
   localparam int ST_INFLIGHT = 1;
   localparam int ST_MAPPED = 2;
+  localparam int ST_HELD = 3;  // taken last cycle, owner write pending
 
   typedef struct packed {
+    int      taken_cycle;
     rob_id_t rob;
     logic    has_dst;
     logic    cls;
@@ -75,14 +77,34 @@ module tb_free_list;
   rob_id_t  tail_rob[NUM_THREADS];
   int       errors;
   int       pops_total[NUM_CLASSES];
+  int       part_base[NUM_THREADS];  // reorder buffer region of each thread
+  int       part_size[NUM_THREADS];
+
+  // REGAIN MODEL
+  int       killed_now[NUM_THREADS];  // thread was killed in the cycle being driven
+  int       killed_last[NUM_THREADS];  // thread was killed in the last cycle
+  int       freed_now[NUM_THREADS][NUM_CLASSES];  // tags the kill frees in this cycle
+  int       freed_last[NUM_THREADS][NUM_CLASSES];
+  int       regain_s[NUM_CLASSES][NUM_THREADS];
+  int       refill_floor[NUM_CLASSES];  // pre-picked tags promised to the next RN1
+  int       regain_cycles[NUM_CLASSES];
+  int       regain_total[NUM_CLASSES];
+  int       regain_cases;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      regain_s[0][t] = int'(u_int_fl_if.regain[t]);
+      regain_s[1][t] = int'(u_fp_fl_if.regain[t]);
+    end
+  end
 
   function automatic rob_id_t rob_base(int t);
-    return rob_id_t'(t * PART);
+    return rob_id_t'(part_base[t]);
   endfunction
 
   function automatic rob_id_t rob_next(int t, rob_id_t rob);
     rob_id_t next;
-    if (int'(rob[ROB_IDX_W-1:0]) == t * PART + PART - 1) begin
+    if (int'(rob[ROB_IDX_W-1:0]) == part_base[t] + part_size[t] - 1) begin
       next = rob_base(t);
       next[ROB_IDX_W] = !rob[ROB_IDX_W];
     end else begin
@@ -113,7 +135,16 @@ module tb_free_list;
         end
       end
     end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      refill_floor[c] = 0;
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_now[t]  = 0;
+      killed_last[t] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        freed_now[t][c]  = 0;
+        freed_last[t][c] = 0;
+      end
       uops[t].delete();
       tail_rob[t] = rob_base(t);
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -228,6 +259,21 @@ module tb_free_list;
         fail($sformatf("class %0d: free_count %0d, model %0d with %0d just released", c,
                        free_count_s[c], model_free[c], released_last[c]));
       end
+      if (prepick_count_s[c] < refill_floor[c]) begin
+        fail($sformatf("class %0d: %0d tags pre-picked, %0d promised by the last regain", c,
+                       prepick_count_s[c], refill_floor[c]));
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (regain_s[c][t] > WIDTH || (killed_last[t] == 0 && regain_s[c][t] != 0) ||
+            regain_s[c][t] > freed_last[t][c]) begin
+          fail($sformatf("class %0d: regain %0d of thread %0d, killed %0d, %0d tags freed", c,
+                         regain_s[c][t], t, killed_last[t], freed_last[t][c]));
+        end
+        if (regain_s[c][t] != 0) begin
+          regain_cycles[c]++;
+          regain_total[c] += regain_s[c][t];
+        end
+      end
       for (int p = 0; p < num_regs[c]; p++) begin
         logic dut_free;
         dut_free = dut_avail[c][p] || queued[p];
@@ -257,7 +303,22 @@ module tb_free_list;
       released_last[c] = 0;
       pop_slot[c] = 0;
     end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_now[t] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        freed_now[t][c] = 0;
+      end
+    end
     drive_idle();
+
+    // Tags taken last cycle are written into the owner table now.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < num_regs[c]; p++) begin
+        if (tag_state[c][p] == ST_HELD) begin
+          tag_state[c][p] = ST_INFLIGHT;
+        end
+      end
+    end
 
     // Commit
     for (int i = 0; i < cm_tid.size() && i < WIDTH; i++) begin
@@ -295,6 +356,7 @@ module tb_free_list;
           if (u.has_dst) begin
             set_state(u.cls, u.new_tag, ST_INFLIGHT, ST_FREE);
             spec_map[t][u.cls][u.areg] = u.old_tag;
+            freed_now[t][u.cls]++;
           end
         end
       end else if (kill_kind[t] == 2) begin
@@ -306,6 +368,7 @@ module tb_free_list;
           u = uops[t].pop_back();
           if (u.has_dst) begin
             set_state(u.cls, u.new_tag, ST_INFLIGHT, ST_FREE);
+            freed_now[t][u.cls]++;
           end
         end
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -316,6 +379,9 @@ module tb_free_list;
       end
     end
     u_flush_if.kill = kill;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_now[t] = kill[t].valid;
+    end
 
     // Take
     for (int i = 0; i < pops.size(); i++) begin
@@ -325,6 +391,7 @@ module tb_free_list;
       t = int'(pops[i].tid);
       c = int'(pops[i].cls);
       u = '0;
+      u.taken_cycle = cycle;
       u.rob = tail_rob[t];
       tail_rob[t] = rob_next(t, tail_rob[t]);
       u.has_dst = pops[i].has_dst;
@@ -349,14 +416,26 @@ module tb_free_list;
         end
         u.old_tag = ptag_t'(spec_map[t][c][u.areg]);
         spec_map[t][c][u.areg] = int'(u.new_tag);
-        set_state(c, u.new_tag, ST_FREE, ST_INFLIGHT);
+        set_state(c, u.new_tag, ST_FREE, ST_HELD);
       end
       if (kill_kind[t] == 0) begin
         uops[t].push_back(u);
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      int regained;
       pop_count_d[c] = TAKE_W'(pop_slot[c]);
+      regained = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        regained += regain_s[c][t];
+      end
+      refill_floor[c] = prepick_count_s[c] - pop_slot[c] + regained;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_last[t] = killed_now[t];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        freed_last[t][c] = freed_now[t][c];
+      end
     end
 
     // Kills restart the thread behind the surviving micro-ops.
@@ -696,6 +775,92 @@ module tb_free_list;
     drain_check("flush with commit");
   endtask
 
+  // RECOVERY OF A THREAD HOLDING NEARLY EVERY REGISTER
+  // Thread 0 takes nearly every free integer register, and thread 1 takes the
+  // last pre-picked tags in the cycle of thread 0's mispredict, which frees
+  // most of thread 0's tags. Those tags lie in every bank and the queue is
+  // empty, so the refill after the recovery adds one of them from each bank
+  // and the regain is that bank count, clamped to the width. Thread 0 then
+  // takes its regain in the next cycle.
+  task automatic phase_regain();
+    int want[NUM_CLASSES];
+    int free_int;
+    int hold;
+    int freed;
+    int remaining;
+    int expected;
+    logic [FREE_BANKS-1:0] banks;
+
+    part_base[0] = 0;
+    part_size[0] = ROB_ENTRIES - PART;
+    part_base[1] = ROB_ENTRIES - PART;
+    part_size[1] = PART;
+    reset_dut();
+    free_int = INT_PREGS - RESET_MAPPED;
+    remaining = (free_int / 4 < WIDTH) ? free_int / 4 : WIDTH;
+    hold = (part_size[0] < free_int - remaining) ? part_size[0] : free_int - remaining;
+    freed = (hold * 4 / 5 < 150) ? hold * 4 / 5 : 150;
+
+    while (uops[0].size() + pops.size() < hold) begin
+      want = '{0, 0};
+      for (int s = 0; s < WIDTH && uops[0].size() + pops.size() < hold; s++) begin
+        if (!add_pop(0, 0, random_areg(0), want)) begin
+          break;
+        end
+      end
+      run_cycle();
+    end
+    for (int n = 0; n < 4; n++) begin
+      run_cycle();
+    end
+    if (prepick_count_s[0] != remaining || model_free[0] != remaining) begin
+      fail($sformatf("regain: %0d pre-picked and %0d free before the recovery, expected %0d",
+                     prepick_count_s[0], model_free[0], remaining));
+    end
+
+    // R+1: the mispredict, and thread 1 takes the last pre-picked tags
+    banks = '0;
+    for (int i = hold - freed; i < hold; i++) begin
+      banks[int'(uops[0][i].new_tag)%FREE_BANKS] = 1'b1;
+    end
+    kill_kind[0]  = 1;
+    kill_index[0] = hold - freed;
+    want = '{0, 0};
+    for (int s = 0; s < remaining; s++) begin
+      void'(add_pop(1, 0, random_areg(0), want));
+    end
+    run_cycle();
+
+    // R+2: the regain shows, and nothing is left in the queue to take
+    expected = $countones(banks);
+    if (expected > PREPICK_DEPTH) expected = PREPICK_DEPTH;
+    if (expected > WIDTH) expected = WIDTH;
+    if (regain_s[0][0] != expected || prepick_count_s[0] != 0) begin
+      fail($sformatf("regain: %0d for %0d tags freed in %0d banks with %0d pre-picked, expected %0d",
+                     regain_s[0][0], freed, $countones(banks), prepick_count_s[0], expected));
+    end
+    $display("regain: %0d tags freed in %0d banks, regain %0d at R+2", freed, $countones(banks),
+             regain_s[0][0]);
+    run_cycle();
+
+    // R+3: thread 0 takes what thread select granted against the regain
+    want = '{0, 0};
+    for (int s = 0; s < expected; s++) begin
+      if (!add_pop(0, 0, random_areg(0), want)) begin
+        fail($sformatf("regain: only %0d tags pre-picked at R+3 for a regain of %0d",
+                       prepick_count_s[0], expected));
+        break;
+      end
+    end
+    run_cycle();
+    regain_cases++;
+    drain_check("regain");
+    part_base[0] = 0;
+    part_size[0] = PART;
+    part_base[1] = PART;
+    part_size[1] = PART;
+  endtask
+
   // RANDOM TRAFFIC
   task automatic phase_random();
     int cycles;
@@ -724,12 +889,21 @@ module tb_free_list;
         commit_pct = 90;
       end
 
-      // Kills
+      // Kills. A mispredicted branch was taken at least two cycles ago,
+      // because the group after it in RN1 or RN2 is always killed.
       for (int t = 0; t < NUM_THREADS; t++) begin
         if ($urandom_range(99, 0) < 3) begin
-          if (uops[t].size() > 0 && $urandom_range(3, 0) != 0) begin
+          int settled;
+          settled = 0;
+          foreach (uops[t][i]) begin
+            if (uops[t][i].taken_cycle > cycle - 2) begin
+              break;
+            end
+            settled++;
+          end
+          if (settled > 0 && $urandom_range(3, 0) != 0) begin
             kill_kind[t] = 1;
-            kill_index[t] = $urandom_range(uops[t].size(), 1);
+            kill_index[t] = $urandom_range(settled, 1);
             kills++;
           end else begin
             kill_kind[t] = 2;
@@ -741,8 +915,18 @@ module tb_free_list;
       // Commits, in program order per thread
       if ($urandom_range(99, 0) < commit_pct) begin
         int left[NUM_THREADS];
+        // A micro-op commits at least two cycles after its take, as in the
+        // pipeline, so its owner write has been made.
         for (int t = 0; t < NUM_THREADS; t++) begin
-          left[t] = (kill_kind[t] != 0) ? 0 : uops[t].size();
+          left[t] = 0;
+          if (kill_kind[t] == 0) begin
+            foreach (uops[t][i]) begin
+              if (uops[t][i].taken_cycle > cycle - 2) begin
+                break;
+              end
+              left[t]++;
+            end
+          end
         end
         for (int s = 0; s < WIDTH; s++) begin
           int t;
@@ -796,6 +980,13 @@ module tb_free_list;
   initial begin
     errors = 0;
     pops_total = '{0, 0};
+    regain_cycles = '{0, 0};
+    regain_total = '{0, 0};
+    regain_cases = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      part_base[t] = t * PART;
+      part_size[t] = PART;
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       kill_kind[t] = 0;
       kill_index[t] = 0;
@@ -806,9 +997,15 @@ module tb_free_list;
     phase_two_banks();
     flush_commit_cases = 0;
     phase_flush_with_commit();
+    phase_regain();
     phase_random();
     run_cycle();
     $display("tags taken: %0d integer, %0d FP, %0d cycles", pops_total[0], pops_total[1], cycle);
+    $display("regain: %0d integer and %0d FP nonzero regains, %0d and %0d tags", regain_cycles[0],
+             regain_cycles[1], regain_total[0], regain_total[1]);
+    if (regain_cases == 0 || regain_cycles[0] == 0) begin
+      fail("no regain was seen");
+    end
     if (flush_commit_cases == 0) begin
       fail("the flush with commit case did not run");
     end
