@@ -16,20 +16,19 @@ module kv_checkpoint_store
 
   typedef logic [CKPT_COUNT_W-1:0] ccount_t;
 
-  // CHECKPOINT TABLE
-  logic     [CHECKPOINTS-1:0] used_q;
-  tid_t     [CHECKPOINTS-1:0] ckpt_tid_q;
-  rob_id_t  [CHECKPOINTS-1:0] ckpt_rob_q;
+  localparam int unsigned OFFER_COUNT_W = $clog2(CKPT_OFFERS + 1);
+  localparam int unsigned RESET_OFFERS = (CHECKPOINTS < CKPT_OFFERS) ? CHECKPOINTS : CKPT_OFFERS;
 
-  // RN1 ALLOCATION
-  logic     [            1:0] rn1_valid_q;
-  ckpt_id_t [            1:0] rn1_id_q;
-  tid_t     [            1:0] rn1_tid_q;
-  rob_id_t  [            1:0] rn1_rob_q;  // first index of the group
+  typedef logic [OFFER_COUNT_W-1:0] ocount_t;
+
+  // CHECKPOINT TABLE
+  logic    [CHECKPOINTS-1:0] used_q;
+  tid_t    [CHECKPOINTS-1:0] ckpt_tid_q;
+  rob_id_t [CHECKPOINTS-1:0] ckpt_rob_q;
 
   // RESTORE REQUESTS
-  logic     [NUM_THREADS-1:0] ckpt_restore;
-  logic     [NUM_THREADS-1:0] full_restore;
+  logic    [NUM_THREADS-1:0] ckpt_restore;
+  logic    [NUM_THREADS-1:0] full_restore;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -39,33 +38,19 @@ module kv_checkpoint_store
   end
 
   // RN1 TAKE
-  // Thread select's reservation is flopped, and the table entry is written
-  // and marked used at the end of RN1, so no table register waits for the
-  // take. Any kill of the thread in RN1 drops the reservation, because its
-  // group is younger than every branch that can resolve by then.
-  logic [            1:0] rn1_drop;
-  logic [CHECKPOINTS-1:0] rn1_keep;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rn1_valid_q <= '0;
-    end else begin
-      rn1_valid_q <= ckpt.alloc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rn1_id_q  <= ckpt.alloc_id;
-    rn1_tid_q <= ckpt.alloc_tid;
-    rn1_rob_q <= ckpt.alloc_rob;
-  end
+  // Thread select's reservation arrives from its flops in RN1, and the table
+  // entry is written and marked used at the end of that cycle. Any kill of
+  // the thread in RN1 drops the reservation, because its group is younger
+  // than every branch that can resolve by then.
+  logic [            1:0] alloc_keep;
+  logic [CHECKPOINTS-1:0] alloc_set;
 
   always_comb begin
-    rn1_keep = '0;
+    alloc_set = '0;
     for (int k = 0; k < 2; k++) begin
-      rn1_drop[k] = rn1_valid_q[k] && flush.kill[rn1_tid_q[k]].valid;
-      if (rn1_valid_q[k] && !rn1_drop[k]) begin
-        rn1_keep[rn1_id_q[k]] = 1'b1;
+      alloc_keep[k] = ckpt.alloc_valid[k] && !flush.kill[ckpt.alloc_tid[k]].valid;
+      if (alloc_keep[k]) begin
+        alloc_set[ckpt.alloc_id[k]] = 1'b1;
       end
     end
   end
@@ -97,86 +82,116 @@ module kv_checkpoint_store
     if (!rst_n) begin
       used_q <= '0;
     end else begin
-      used_q <= (used_q & ~released) | rn1_keep;
+      used_q <= (used_q & ~released) | alloc_set;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (rn1_valid_q[k]) begin
-        ckpt_tid_q[rn1_id_q[k]] <= rn1_tid_q[k];
-        ckpt_rob_q[rn1_id_q[k]] <= rn1_rob_q[k];
+      if (ckpt.alloc_valid[k]) begin
+        ckpt_tid_q[ckpt.alloc_id[k]] <= ckpt.alloc_tid[k];
+        ckpt_rob_q[ckpt.alloc_id[k]] <= ckpt.alloc_rob[k];
       end
     end
   end
 
   // OFFERED IDS
-  // The lowest and the highest free entry are offered, so the two ids differ
-  // whenever two entries are free. The next offers are searched on the table
-  // after this cycle's releases for each way the present offers can be taken,
-  // and flopped. Thread select only takes offered ids, so in the next cycle
-  // the flopped take picks the result, and the offers never wait for the take.
-  logic     [     CHECKPOINTS-1:0]      open;
-  ckpt_id_t [                 3:0][1:0] offer_option;
-  ckpt_id_t [                 3:0][1:0] offer_option_q;
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      offered_q;
-  logic     [                 1:0]      offer_taken;
-  ckpt_id_t [NUM_BRANCH_PORTS-1:0]      free_id;
+  // The offers form a short queue, oldest first. An id leaves it only when
+  // its reservation arrives from thread select's flops, a cycle after the
+  // grant, so thread select skips the ids it granted in the previous cycle.
+  // The id of a reservation dropped by a kill stays where it is. Ids freed in
+  // this cycle refill the queue at once, lowest first, to have them on offer
+  // in the cycle after a recovery.
+  ckpt_id_t [CKPT_OFFERS-1:0] offer_q;
+  ocount_t                    offer_count_q;
+  logic     [CKPT_OFFERS-1:0] offer_kept;
+  ocount_t                    kept_count;
+  logic     [CHECKPOINTS-1:0] offered;
+  logic     [CHECKPOINTS-1:0] spare;
+  ckpt_id_t [CKPT_OFFERS-1:0] spare_id;
+  ocount_t                    spare_count;
+  ckpt_id_t [CKPT_OFFERS-1:0] offer_next;
+  ocount_t                    offer_count_next;
 
   always_comb begin
-    offer_taken = '0;
-    for (int k = 0; k < 2; k++) begin
-      for (int j = 0; j < 2; j++) begin
-        if (rn1_valid_q[k] && (rn1_id_q[k] == offered_q[j])) begin
-          offer_taken[j] = 1'b1;
+    offered = '0;
+    kept_count = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      offer_kept[j] = ocount_t'(j) < offer_count_q;
+      if (offer_kept[j]) begin
+        offered[offer_q[j]] = 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (alloc_keep[k] && (ckpt.alloc_id[k] == offer_q[j])) begin
+          offer_kept[j] = 1'b0;
+        end
+      end
+      kept_count = kept_count + ocount_t'(offer_kept[j]);
+    end
+  end
+
+  // The rank of a spare id is the number of spare ids below it.
+  always_comb begin
+    spare = (~used_q | released) & ~offered;
+    spare_id = '0;
+    spare_count = '0;
+    for (int c = 0; c < CHECKPOINTS; c++) begin
+      logic [CKPT_COUNT_W-1:0] rank;
+      rank = CKPT_COUNT_W'($countones(spare & CHECKPOINTS'((64'd1 << c) - 1)));
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if (spare[c] && (rank == CKPT_COUNT_W'(j))) begin
+          spare_id[j] = ckpt_id_t'(c);
+          spare_count = ocount_t'(j + 1);
         end
       end
     end
-    free_id = offer_option_q[offer_taken];
   end
 
   always_comb begin
-    open = ~((used_q & ~released) | rn1_keep);
-    for (int option = 0; option < 4; option++) begin
-      logic [CHECKPOINTS-1:0] left;
-      left = open;
-      if (option[0]) left[free_id[0]] = 1'b0;
-      if (option[1]) left[free_id[1]] = 1'b0;
-      offer_option[option] = '0;
-      for (int c = CHECKPOINTS - 1; c >= 0; c--) begin
-        if (left[c]) begin
-          offer_option[option][0] = ckpt_id_t'(c);
-        end
+    ocount_t position;
+    offer_next = '0;
+    position   = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (offer_kept[j]) begin
+        offer_next[position] = offer_q[j];
+        position = position + 1'b1;
       end
-      for (int c = 0; c < CHECKPOINTS; c++) begin
-        if (left[c]) begin
-          offer_option[option][1] = ckpt_id_t'(c);
-        end
+    end
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (ocount_t'(j) >= kept_count) begin
+        offer_next[j] = spare_id[ocount_t'(j)-kept_count];
       end
+    end
+    if (spare_count > ocount_t'(CKPT_OFFERS) - kept_count) begin
+      offer_count_next = ocount_t'(CKPT_OFFERS);
+    end else begin
+      offer_count_next = kept_count + spare_count;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int option = 0; option < 4; option++) begin
-        offer_option_q[option][0] <= '0;
-        offer_option_q[option][1] <= ckpt_id_t'(CHECKPOINTS - 1);
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        offer_q[j] <= (j < RESET_OFFERS) ? ckpt_id_t'(j) : '0;
       end
+      offer_count_q <= ocount_t'(RESET_OFFERS);
     end else begin
-      offer_option_q <= offer_option;
+      offer_q       <= offer_next;
+      offer_count_q <= offer_count_next;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    offered_q <= free_id;
   end
 
   // COUNTS
   // Free and per-thread counts move by the popcounts of the cycle's releases
-  // and allocations. A full flush sets the thread's count to its allocations
-  // of the cycle, which thread select keeps at zero.
+  // and of the reservations that arrive from thread select's flops, so a
+  // grant of TS cycle c shows in them from c+2. A full flush sets the
+  // thread's count to zero, as its reservations of the cycle are dropped.
   ccount_t                   released_count;
   ccount_t [NUM_THREADS-1:0] released_thread;
+  ccount_t                   free_count_q;
+  ccount_t [NUM_THREADS-1:0] used_count_q;
+  ccount_t                   free_count_next;
+  ccount_t [NUM_THREADS-1:0] used_count_next;
 
   always_comb begin
     released_count  = '0;
@@ -188,62 +203,18 @@ module kv_checkpoint_store
             ccount_t'(released[c] && (ckpt_tid_q[c] == tid_t'(t)));
       end
     end
+  end
+
+  always_comb begin
+    free_count_next = free_count_q + released_count;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      used_count_next[t] = full_restore[t] ? '0 : used_count_q[t] - released_thread[t];
+    end
     for (int k = 0; k < 2; k++) begin
-      released_count = released_count + ccount_t'(rn1_drop[k]);
+      free_count_next = free_count_next - ccount_t'(alloc_keep[k]);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        released_thread[t] = released_thread[t] +
-            ccount_t'(rn1_drop[k] && (rn1_tid_q[k] == tid_t'(t)));
-      end
-    end
-  end
-
-  ccount_t                        free_count_q;
-  ccount_t [NUM_THREADS-1:0]      used_count_q;
-
-  // The releases are settled first, from registers, and every sum that the
-  // take can pick is ready before it. Thread select's valids arrive last and
-  // only drive an AND-OR select. Its thread ids arrive early.
-  ccount_t [            2:0]      free_option;  // by the number of reservations
-  ccount_t [NUM_THREADS-1:0][3:0] used_option;  // by the two valids
-  logic    [            2:0]      free_pick;
-  logic    [            3:0]      used_pick;
-  ccount_t                        free_count_next;
-  ccount_t [NUM_THREADS-1:0]      used_count_next;
-
-  always_comb begin
-    for (int count = 0; count < 3; count++) begin
-      free_option[count] = free_count_q + released_count - ccount_t'(count);
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      ccount_t    base;
-      logic [1:0] own;
-      base = full_restore[t] ? '0 : used_count_q[t] - released_thread[t];
-      for (int k = 0; k < 2; k++) begin
-        own[k] = ckpt.alloc_tid[k] == tid_t'(t);
-      end
-      used_option[t][0] = base;
-      used_option[t][1] = base + ccount_t'(own[0]);
-      used_option[t][2] = base + ccount_t'(own[1]);
-      used_option[t][3] = base + ccount_t'(own[0]) + ccount_t'(own[1]);
-    end
-  end
-
-  always_comb begin
-    for (int valid = 0; valid < 4; valid++) begin
-      used_pick[valid] = ckpt.alloc_valid == 2'(valid);
-    end
-    free_pick[0] = used_pick[0];
-    free_pick[1] = used_pick[1] || used_pick[2];
-    free_pick[2] = used_pick[3];
-    free_count_next = '0;
-    for (int count = 0; count < 3; count++) begin
-      free_count_next = free_count_next | ({CKPT_COUNT_W{free_pick[count]}} & free_option[count]);
-    end
-    used_count_next = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int valid = 0; valid < 4; valid++) begin
-        used_count_next[t] = used_count_next[t] |
-            ({CKPT_COUNT_W{used_pick[valid]}} & used_option[t][valid]);
+        used_count_next[t] = used_count_next[t] +
+            ccount_t'(alloc_keep[k] && (ckpt.alloc_tid[k] == tid_t'(t)));
       end
     end
   end
@@ -258,25 +229,45 @@ module kv_checkpoint_store
     end
   end
 
+  // RECOVERY REGAIN
+  // Thread select may grant in the next cycle the ids on offer then, less
+  // those it grants in this cycle, which are at most two of the kept ones.
+  // A recovering thread that freed a checkpoint gets a regain while such an
+  // id is left for it, lower threads first.
+  logic    [NUM_THREADS-1:0] regain;
+  logic    [NUM_THREADS-1:0] regain_q;
+  ocount_t                   grant_bound;
+  ocount_t                   spare_left;
+
   always_comb begin
-    ckpt.free_id = '0;
-    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
-      ckpt.free_id[i] = free_id[i];
+    grant_bound = (kept_count > ocount_t'(2)) ? ocount_t'(2) : kept_count;
+    spare_left  = offer_count_next - grant_bound;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      regain[t] = flush.kill[t].valid && (released_thread[t] != '0) && (spare_left != '0);
+      if (regain[t]) begin
+        spare_left = spare_left - 1'b1;
+      end
     end
   end
 
-  // OFFERS AND REGAIN
-  localparam int unsigned OFFER_COUNT_W = $clog2(CKPT_OFFERS + 1);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regain_q <= '0;
+    end else begin
+      regain_q <= regain;
+    end
+  end
 
-  assign ckpt.offer_count = (free_count_q > ccount_t'(NUM_BRANCH_PORTS))
-      ? OFFER_COUNT_W'(NUM_BRANCH_PORTS) : OFFER_COUNT_W'(free_count_q);
-  assign ckpt.regain = '0;
-  assign ckpt.free_count = free_count_q;
-  assign ckpt.used = used_count_q;
+  // OUTPUTS TO THREAD SELECT
+  assign ckpt.free_id     = offer_q;
+  assign ckpt.offer_count = offer_count_q;
+  assign ckpt.regain      = regain_q;
+  assign ckpt.free_count  = free_count_q;
+  assign ckpt.used        = used_count_q;
 
   // ALLOCATION STATE
-  // RN1 sends the state of a reservation a cycle after thread select, and it
-  // is written one cycle later, from registers. Its branch cannot resolve
+  // RN1 sends the state of a reservation with the reservation, and it is
+  // written one cycle later, from registers. Its branch cannot resolve
   // that early, so no restore reads it before the write.
   logic     [            1:0]              state_we_q;
   ckpt_id_t [            1:0]              state_waddr_q;

@@ -2,20 +2,21 @@
 interface kv_ckpt_if;
   import kv_pkg::*;
 
-  // Store to thread select, from flops
-  ckpt_id_t [CKPT_OFFERS-1:0] free_id;
+  // Store to thread select, from flops. A grant of TS cycle c shows in
+  // free_count and used from c+2, and its id leaves free_id at c+2.
+  ckpt_id_t [CKPT_OFFERS-1:0] free_id;  // oldest first
   logic [CKPT_COUNT_W-1:0] free_count;
   logic [NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used;
   logic [$clog2(CKPT_OFFERS+1)-1:0] offer_count;  // valid entries of free_id
-  logic [NUM_THREADS-1:0] regain;  // a recovery freed a checkpoint, seen at R+2
+  logic [NUM_THREADS-1:0] regain;  // set at R+2 with an id left on offer for the thread
 
-  // Thread select reserves in TS
+  // Thread select's reservations, from its flops in RN1
   logic [1:0] alloc_valid;
   ckpt_id_t [1:0] alloc_id;
   tid_t [1:0] alloc_tid;
   rob_id_t [1:0] alloc_rob;  // first index of the group
 
-  // RN1 records the allocation state of the groups reserved a cycle earlier
+  // RN1 records the allocation state of the groups it holds
   logic [1:0] alloc_state_valid;
   ckpt_id_t [1:0] alloc_state_id;
   alloc_state_t [1:0] alloc_state;  // thread's allocation state after the group

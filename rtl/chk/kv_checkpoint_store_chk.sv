@@ -2,25 +2,23 @@
 module kv_checkpoint_store_chk
   import kv_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic     [     CHECKPOINTS-1:0]                   used_q,
-    input tid_t     [     CHECKPOINTS-1:0]                   ckpt_tid_q,
-    input logic     [                 1:0]                   rn1_valid_q,
-    input ckpt_id_t [                 1:0]                   rn1_id_q,
-    input tid_t     [                 1:0]                   rn1_tid_q,
-    input logic     [                 1:0]                   alloc_valid,
-    input ckpt_id_t [                 1:0]                   alloc_id,
-    input ckpt_id_t [NUM_BRANCH_PORTS-1:0]                   free_id,
-    input logic     [                 1:0]                   snap_valid,
-    input ckpt_id_t [                 1:0]                   snap_id,
-    input tid_t     [                 1:0]                   snap_tid,
-    input logic     [     NUM_THREADS-1:0]                   ckpt_restore,
-    input ckpt_id_t [     NUM_THREADS-1:0]                   restore_id,
-    input logic     [    CKPT_COUNT_W-1:0]                   free_count,
-    input logic     [     NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_count,
-    input logic     [     NUM_THREADS-1:0][   INT_PREGS-1:0] int_thread_mask,
-    input logic     [     NUM_THREADS-1:0][    FP_PREGS-1:0] fp_thread_mask
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic     [          CHECKPOINTS-1:0]                   used_q,
+    input tid_t     [          CHECKPOINTS-1:0]                   ckpt_tid_q,
+    input logic     [                      1:0]                   alloc_valid,
+    input ckpt_id_t [                      1:0]                   alloc_id,
+    input ckpt_id_t [          CKPT_OFFERS-1:0]                   free_id,
+    input logic     [$clog2(CKPT_OFFERS+1)-1:0]                   offer_count,
+    input logic     [                      1:0]                   snap_valid,
+    input ckpt_id_t [                      1:0]                   snap_id,
+    input tid_t     [                      1:0]                   snap_tid,
+    input logic     [          NUM_THREADS-1:0]                   ckpt_restore,
+    input ckpt_id_t [          NUM_THREADS-1:0]                   restore_id,
+    input logic     [         CKPT_COUNT_W-1:0]                   free_count,
+    input logic     [          NUM_THREADS-1:0][CKPT_COUNT_W-1:0] used_count,
+    input logic     [          NUM_THREADS-1:0][   INT_PREGS-1:0] int_thread_mask,
+    input logic     [          NUM_THREADS-1:0][    FP_PREGS-1:0] fp_thread_mask
 );
 
   // REFERENCE COUNTS
@@ -38,12 +36,6 @@ module kv_checkpoint_store_chk
       if (used_q[c]) begin
         used_total++;
         thread_total[ckpt_tid_q[c]]++;
-      end
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (rn1_valid_q[k]) begin
-        used_total++;
-        thread_total[rn1_tid_q[k]]++;
       end
     end
     if (int'(free_count) != CHECKPOINTS - used_total) begin
@@ -71,23 +63,46 @@ module kv_checkpoint_store_chk
     end
   end
 
+  // OFFERS
+  logic [1:0] alloc_offered;
+  logic       offers_ok;
+
+  always_comb begin
+    alloc_offered = '0;
+    offers_ok = int'(offer_count) <= CKPT_OFFERS;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (j < int'(offer_count)) begin
+        if (used_q[free_id[j]]) begin
+          offers_ok = 1'b0;
+        end
+        for (int i = j + 1; i < CKPT_OFFERS; i++) begin
+          if ((i < int'(offer_count)) && (free_id[i] == free_id[j])) begin
+            offers_ok = 1'b0;
+          end
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (alloc_id[k] == free_id[j]) begin
+            alloc_offered[k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // PROPERTIES
+  a_offers :
+  assert property (@(posedge clk) disable iff (!rst_n) offers_ok)
+  else $error("checkpoint offers hold an id twice or one in use");
+
   for (genvar k = 0; k < 2; k++) begin : g_port
     a_alloc_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[k] |-> !used_q[alloc_id[k]] &&
-        !(rn1_valid_q[0] && (rn1_id_q[0] == alloc_id[k])) &&
-        !(rn1_valid_q[1] && (rn1_id_q[1] == alloc_id[k])))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !used_q[alloc_id[k]])
     else $error("checkpoint %0d allocated while in use", alloc_id[k]);
 
-    a_rn1_free :
-    assert property (@(posedge clk) disable iff (!rst_n) rn1_valid_q[k] |-> !used_q[rn1_id_q[k]])
-    else $error("checkpoint %0d taken in RN1 while in use", rn1_id_q[k]);
-
-    // The next offers are prepared for takes of the offered ids only.
+    // A reservation arrives a cycle after its grant, while its id is still
+    // on offer.
     a_alloc_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[k] |-> (alloc_id[k] == free_id[0]) || (alloc_id[k] == free_id[1]))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> alloc_offered[k])
     else $error("checkpoint %0d allocated without being offered", alloc_id[k]);
 
     a_snap_used :
@@ -127,12 +142,10 @@ bind kv_checkpoint_store kv_checkpoint_store_chk u_checkpoint_store_chk (
     .rst_n(rst_n),
     .used_q(used_q),
     .ckpt_tid_q(ckpt_tid_q),
-    .rn1_valid_q(rn1_valid_q),
-    .rn1_id_q(rn1_id_q),
-    .rn1_tid_q(rn1_tid_q),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
     .free_id(ckpt.free_id),
+    .offer_count(ckpt.offer_count),
     .snap_valid(ckpt.snap_valid),
     .snap_id(ckpt.snap_id),
     .snap_tid(ckpt.snap_tid),

@@ -5,6 +5,7 @@ module tb_checkpoint_store;
   localparam int RESET_MAPPED = NUM_THREADS * ARCH_REGS;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SNAP_DELAY = 2;  // TS to the RN2 snapshot command
+  localparam int OFFER_W = $clog2(CKPT_OFFERS + 1);
 
   localparam int KILL_NONE = 0;
   localparam int KILL_CKPT = 1;
@@ -28,9 +29,24 @@ module tb_checkpoint_store;
   int                       ck_tid[CHECKPOINTS];
   int                       ck_seq[CHECKPOINTS];  // program position of the branch
   alloc_state_t             ck_state[CHECKPOINTS];
-  logic     [1:0]           rn1_valid;  // allocation state RN1 sends in the next cycle
-  ckpt_id_t [1:0]           rn1_id;
-  alloc_state_t [1:0]       rn1_state;
+
+  // Grants of thread select, sent to the store from its flops a cycle later
+  int                       grant_id[$];
+  int                       grant_tid[$];
+  int                       grant_seq[$];
+  alloc_state_t             grant_state[$];
+  int                       rn1_id[$];  // grants arriving in this cycle
+  int                       rn1_tid[$];
+  int                       rn1_seq[$];
+  alloc_state_t             rn1_state[$];
+
+  // Offers and regain
+  int                       offers_last[$];  // offers seen in the last cycle, in order
+  int                       arrived_last[$];  // ids whose reservation arrived in the last cycle
+  int                       granted_last;  // grants of the last cycle
+  bit                       killed_last[NUM_THREADS];
+  int                       freed_last[NUM_THREADS];  // checkpoints a kill of the last cycle freed
+  int                       freed_now[NUM_THREADS];
   bit                       ck_snapped[CHECKPOINTS];
   int                       ck_snap_cycle[CHECKPOINTS];
   logic     [INT_PREGS-1:0] ck_int[CHECKPOINTS];
@@ -71,6 +87,9 @@ module tb_checkpoint_store;
   int                       n_dropped_snaps;
   int                       n_dr5_freed;
   int                       n_flush_commits;
+  int                       n_dropped_allocs;
+  int                       n_regains;
+  int                       n_full_regains;
 
   function automatic void fail(input string msg);
     errors++;
@@ -179,7 +198,17 @@ module tb_checkpoint_store;
   endtask
 
   task automatic model_reset();
-    rn1_valid = '0;
+    grant_id.delete();
+    grant_tid.delete();
+    grant_seq.delete();
+    grant_state.delete();
+    offers_last.delete();
+    arrived_last.delete();
+    granted_last = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_last[t] = 1'b0;
+      freed_last[t]  = 0;
+    end
     for (int p = 0; p < INT_PREGS; p++) begin
       int_valid_m[p] = p < RESET_MAPPED;
       int_owner_m[p] = (p < RESET_MAPPED) ? tid_t'(p / ARCH_REGS) : tid_t'($urandom);
@@ -226,12 +255,29 @@ module tb_checkpoint_store;
   endtask
 
   // REGISTERED OUTPUTS
+  // Offers stay in order until their reservation arrives, and every free id
+  // is offered up to CKPT_OFFERS. A regain needs a checkpoint freed by the
+  // thread's kill of the last cycle and an offer left after the ids granted
+  // in the last cycle.
+  function automatic bit arriving(int c);
+    foreach (grant_id[k]) begin
+      if (grant_id[k] == c) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_registered();
     int free_n;
+    int count;
+    int kept[$];
+    int regains;
     free_n = free_total();
     if ($isunknown(u_ckpt_if.free_count) || $isunknown(u_ckpt_if.used) ||
-        $isunknown(u_ckpt_if.free_id)) begin
-      fail("unknown value on free_count, used or free_id");
+        $isunknown(u_ckpt_if.free_id) || $isunknown(u_ckpt_if.offer_count) ||
+        $isunknown(u_ckpt_if.regain)) begin
+      fail("unknown value on free_count, used, free_id, offer_count or regain");
       return;
     end
     if (int'(u_ckpt_if.free_count) != free_n) begin
@@ -242,12 +288,54 @@ module tb_checkpoint_store;
         fail($sformatf("used[%0d] %0d, model %0d", t, u_ckpt_if.used[t], held(t)));
       end
     end
-    if (free_n >= 1 && ck_used[u_ckpt_if.free_id[0]]) begin
-      fail($sformatf("free_id[0] %0d is in use", u_ckpt_if.free_id[0]));
+
+    count = int'(u_ckpt_if.offer_count);
+    if (count != ((free_n < CKPT_OFFERS) ? free_n : CKPT_OFFERS)) begin
+      fail($sformatf("offer_count %0d with %0d free", count, free_n));
     end
-    if (free_n >= 2 && (ck_used[u_ckpt_if.free_id[1]] ||
-                        u_ckpt_if.free_id[1] == u_ckpt_if.free_id[0])) begin
-      fail($sformatf("free_id[1] %0d is in use or equals free_id[0]", u_ckpt_if.free_id[1]));
+    for (int j = 0; j < count && j < CKPT_OFFERS; j++) begin
+      if (ck_used[u_ckpt_if.free_id[j]]) begin
+        fail($sformatf("free_id[%0d] %0d is in use", j, u_ckpt_if.free_id[j]));
+      end
+      for (int i = 0; i < j; i++) begin
+        if (u_ckpt_if.free_id[i] == u_ckpt_if.free_id[j]) begin
+          fail($sformatf("free_id[%0d] and free_id[%0d] are both %0d", i, j, u_ckpt_if.free_id[j]));
+        end
+      end
+    end
+    foreach (offers_last[j]) begin
+      bit gone;
+      gone = 1'b0;
+      foreach (arrived_last[k]) begin
+        gone |= arrived_last[k] == offers_last[j];
+      end
+      if (!gone) begin
+        kept.push_back(offers_last[j]);
+      end
+    end
+    foreach (kept[j]) begin
+      if (j >= count || int'(u_ckpt_if.free_id[j]) != kept[j]) begin
+        fail($sformatf("offer %0d of the last cycle is not at position %0d", kept[j], j));
+      end
+    end
+    offers_last.delete();
+    for (int j = 0; j < count && j < CKPT_OFFERS; j++) begin
+      offers_last.push_back(int'(u_ckpt_if.free_id[j]));
+    end
+
+    regains = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (u_ckpt_if.regain[t]) begin
+        regains++;
+        n_regains++;
+        if (!killed_last[t] || freed_last[t] == 0) begin
+          fail($sformatf("regain[%0d] without a checkpoint freed by its recovery", t));
+        end
+      end
+    end
+    if (regains > count - granted_last) begin
+      fail($sformatf("%0d regains with %0d offers and %0d granted in the last cycle", regains,
+                     count, granted_last));
     end
   endtask
 
@@ -262,7 +350,6 @@ module tb_checkpoint_store;
     logic [FP_PREGS-1:0]      fp_written;
     int                       restores;
     int                       fulls;
-    int                       alloc_ids[$];
     ptag_t                    new_tags[$];
     ptag_t                    old_tags[$];
     rclass_e                  classes[$];
@@ -285,6 +372,9 @@ module tb_checkpoint_store;
     killed = '0;
     restores = 0;
     fulls = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      freed_now[t] = 0;
+    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (req_kill[t] == KILL_CKPT) begin
         int c;
@@ -311,24 +401,47 @@ module tb_checkpoint_store;
       u_flush_if.ckpt_free_id[i] = ckpt_id_t'(req_free[i]);
     end
 
-    // Allocation state of the previous cycle's reservations, from RN1
-    u_ckpt_if.alloc_state_valid = rn1_valid;
-    u_ckpt_if.alloc_state_id = rn1_id;
-    u_ckpt_if.alloc_state = rn1_state;
-    rn1_valid = '0;
-
-    // Reservations in TS, on the offered free ids
-    for (int k = 0; k < req_alloc.size() && k < 2; k++) begin
-      int t;
-      t = req_alloc[k];
-      alloc_ids.push_back(int'(u_ckpt_if.free_id[k]));
+    // Reservations granted in the last cycle, from thread select's flops
+    rn1_id = grant_id;
+    rn1_tid = grant_tid;
+    rn1_seq = grant_seq;
+    rn1_state = grant_state;
+    foreach (rn1_id[k]) begin
       u_ckpt_if.alloc_valid[k] = 1'b1;
-      u_ckpt_if.alloc_id[k] = u_ckpt_if.free_id[k];
-      u_ckpt_if.alloc_tid[k] = tid_t'(t);
-      u_ckpt_if.alloc_rob[k] = seq_rob(t, next_seq[t]);
-      rn1_valid[k] = 1'b1;
-      rn1_id[k] = u_ckpt_if.free_id[k];
-      rn1_state[k] = {$urandom, $urandom};
+      u_ckpt_if.alloc_id[k] = ckpt_id_t'(rn1_id[k]);
+      u_ckpt_if.alloc_tid[k] = tid_t'(rn1_tid[k]);
+      u_ckpt_if.alloc_rob[k] = seq_rob(rn1_tid[k], rn1_seq[k]);
+      u_ckpt_if.alloc_state_valid[k] = 1'b1;
+      u_ckpt_if.alloc_state_id[k] = ckpt_id_t'(rn1_id[k]);
+      u_ckpt_if.alloc_state[k] = rn1_state[k];
+    end
+
+    // Grants in TS on offered ids, skipping those granted in the last cycle
+    grant_id.delete();
+    grant_tid.delete();
+    grant_seq.delete();
+    grant_state.delete();
+    for (int j = 0; j < int'(u_ckpt_if.offer_count) && grant_id.size() < req_alloc.size(); j++)
+    begin
+      int c;
+      bit skip;
+      c = int'(u_ckpt_if.free_id[j]);
+      skip = 1'b0;
+      foreach (rn1_id[k]) begin
+        skip |= rn1_id[k] == c;
+      end
+      if (!skip) begin
+        int t;
+        t = req_alloc[grant_id.size()];
+        grant_id.push_back(c);
+        grant_tid.push_back(t);
+        grant_seq.push_back(next_seq[t]);
+        grant_state.push_back({$urandom, $urandom});
+        next_seq[t] += $urandom_range(3, 1);
+      end
+    end
+    if (grant_id.size() != req_alloc.size()) begin
+      fail("testbench: fewer offered ids than grants");
     end
 
     // Snapshot commands from RN2
@@ -501,6 +614,7 @@ module tb_checkpoint_store;
           if (ck_used[c] && ck_tid[c] == t && ck_seq[c] >= seq) begin
             n_younger_freed += (ck_seq[c] > seq) ? 1 : 0;
             ck_used[c] = 1'b0;
+            freed_now[t]++;
           end
         end
         next_seq[t] = seq + 1;
@@ -509,6 +623,7 @@ module tb_checkpoint_store;
         for (int c = 0; c < CHECKPOINTS; c++) begin
           if (ck_used[c] && ck_tid[c] == t) begin
             ck_used[c] = 1'b0;
+            freed_now[t]++;
           end
         end
         n_full_flushes++;
@@ -534,25 +649,35 @@ module tb_checkpoint_store;
       n_mixed_cycles++;
     end
 
-    // Reservations
-    for (int k = 0; k < alloc_ids.size(); k++) begin
+    // Reservations arriving in RN1, dropped when their thread is killed
+    arrived_last.delete();
+    foreach (rn1_id[k]) begin
       int c;
       int t;
-      c = alloc_ids[k];
-      t = req_alloc[k];
+      c = rn1_id[k];
+      t = rn1_tid[k];
       if (ck_used[c]) begin
         fail($sformatf("testbench: free_id %0d names a used checkpoint", c));
       end
+      if (killed[t]) begin
+        n_dropped_allocs++;
+        continue;
+      end
+      arrived_last.push_back(c);
       ck_used[c] = 1'b1;
       ck_tid[c] = t;
-      ck_seq[c] = next_seq[t];
+      ck_seq[c] = rn1_seq[k];
       ck_state[c] = rn1_state[k];
       ck_snapped[c] = 1'b0;
-      next_seq[t] += $urandom_range(3, 1);
       pend_id.push_back(c);
       pend_tid.push_back(t);
-      pend_cycle.push_back(now);
+      pend_cycle.push_back(now - 1);
       n_allocs++;
+    end
+    granted_last = grant_id.size();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      killed_last[t] = killed[t];
+      freed_last[t]  = freed_now[t];
     end
 
     // Map: RN2 writes of live threads win over the restore.
@@ -611,7 +736,12 @@ module tb_checkpoint_store;
   // Reserves for thread t when an id is offered and the branch fits the
   // thread's reorder buffer window.
   function automatic bit want_alloc(int t);
-    if (busy(t) || req_alloc.size() >= 2 || req_alloc.size() >= int'(u_ckpt_if.free_count)) begin
+    int open;
+    open = 0;
+    for (int j = 0; j < int'(u_ckpt_if.offer_count); j++) begin
+      open += arriving(int'(u_ckpt_if.free_id[j])) ? 0 : 1;
+    end
+    if (busy(t) || req_alloc.size() >= 2 || req_alloc.size() >= open) begin
       return 1'b0;
     end
     for (int k = 0; k < req_alloc.size(); k++) begin
@@ -753,6 +883,57 @@ module tb_checkpoint_store;
     idle_cycles(4);
   endtask
 
+  // DIRECTED: RESTORE WITH EVERY CHECKPOINT HELD
+  // Nothing is on offer until thread 0's mispredict frees its checkpoint and
+  // the younger ones. In the next cycle the regain is set and a freed id is
+  // offered, and thread 0 is granted one.
+  task automatic phase_restore_all_held();
+    int victim;
+    int freed;
+    int t;
+    reset_dut();
+    t = 0;
+    for (int n = 0; n < 4 * CHECKPOINTS && (free_total() > 0 || grant_id.size() > 0); n++) begin
+      for (int k = 0; k < NUM_THREADS && req_alloc.size() < 2; k++) begin
+        void'(want_alloc(t));
+        t = (t + 1) % NUM_THREADS;
+      end
+      run_cycle();
+    end
+    idle_cycles(SNAP_DELAY + 2);
+    if (free_total() != 0 || int'(u_ckpt_if.offer_count) != 0) begin
+      fail($sformatf("all held: %0d free and %0d offered after the fill", free_total(),
+                     u_ckpt_if.offer_count));
+    end
+    victim = pick_resolvable(0);
+    if (victim < 0) begin
+      fail("all held: thread 0 holds no resolvable checkpoint");
+      return;
+    end
+    req_kill[0] = KILL_CKPT;
+    req_kill_id[0] = victim;
+    run_cycle();
+    freed = freed_last[0];
+
+    // R+2
+    if (!u_ckpt_if.regain[0] || u_ckpt_if.regain[NUM_THREADS-1:1] != '0 ||
+        int'(u_ckpt_if.offer_count) != ((freed < CKPT_OFFERS) ? freed : CKPT_OFFERS)) begin
+      fail($sformatf("all held: regain %b and %0d offered at R+2 after %0d freed",
+                     u_ckpt_if.regain, u_ckpt_if.offer_count, freed));
+    end else begin
+      n_full_regains++;
+    end
+    if (!want_alloc(0)) begin
+      fail("all held: no grant for thread 0 at R+2");
+    end
+    run_cycle();
+    idle_cycles(2);
+    if (held(0) == 0) begin
+      fail("all held: the grant of R+2 did not reach the table");
+    end
+    idle_cycles(4);
+  endtask
+
   // RANDOM TRAFFIC
   task automatic phase_random();
     int cycles;
@@ -818,11 +999,15 @@ module tb_checkpoint_store;
     n_dropped_snaps = 0;
     n_dr5_freed = 0;
     n_flush_commits = 0;
+    n_dropped_allocs = 0;
+    n_regains = 0;
+    n_full_regains = 0;
     rst_n = 1'b0;
     drive_idle();
     phase_flush_frees_all();
     phase_flush_with_commit();
     phase_dual_restore();
+    phase_restore_all_held();
     phase_random();
     run_cycle();
     $display("reservations %0d, resolutions %0d, checkpoint restores %0d (%0d younger freed)",
@@ -830,8 +1015,9 @@ module tb_checkpoint_store;
     $display("full flushes %0d, cycles with two restores %0d, with a restore and a flush %0d",
              n_full_flushes, n_dual_restores, n_mixed_cycles);
     $display("snapshot copies dropped %0d, cycles %0d", n_dropped_snaps, cycle);
+    $display("reservations dropped in RN1 %0d, regains %0d", n_dropped_allocs, n_regains);
     if (n_dual_restores == 0 || n_younger_freed == 0 || n_dr5_freed == 0 ||
-        n_flush_commits == 0 ||
+        n_flush_commits == 0 || n_full_regains == 0 || n_regains == 0 ||
         (NUM_THREADS > 2 && n_mixed_cycles == 0)) begin
       fail("a required case did not occur");
     end
