@@ -19,7 +19,6 @@ module kv_free_list
   localparam int unsigned SPAN = PREPICK_DEPTH + WIDTH;  // queue and picks before the take
   localparam int unsigned SPAN_W = $clog2(SPAN + FREE_BANKS + 1);
   localparam int unsigned RANK_W = $clog2(FREE_BANKS + 1);
-  localparam int unsigned RETURN_W = $clog2(2 * WIDTH + 1);  // taken and held tags
   localparam int unsigned GROUP_REGS = 32;  // recovery popcount group
   localparam int unsigned GROUPS = (NUM_REGS + GROUP_REGS - 1) / GROUP_REGS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_REGS + 1);
@@ -43,8 +42,7 @@ module kv_free_list
   pcount_t                          free_count_q;
   group_count_t [       GROUPS-1:0] recover_count_q;  // recovery releases, last cycle
   logic         [        WIDTH-1:0] commit_slot_q;  // commit releases, last cycle
-  logic         [     RETURN_W-1:0] return_count_q;  // tags of killed takes, last cycle
-  logic         [  NUM_THREADS-1:0] kill_seen_q;  // kill valids of the take cycle
+  logic         [       TAKE_W-1:0] return_count_q;  // held tags killed, last cycle
 
   // OWNER REGISTER
   // The tags taken in RN1 wait here for a cycle before their owner write, so
@@ -54,50 +52,20 @@ module kv_free_list
   tid_t         [        WIDTH-1:0] held_tid_q;
   rob_id_t      [        WIDTH-1:0] held_rob_q;
 
-  // TAKE FROM THE QUEUE HEAD
-  logic         [        WIDTH-1:0] take_valid;
-  logic         [        WIDTH-1:0] take_killed;
-  logic         [     NUM_REGS-1:0] take_return;
-
-  // RN1 holds the youngest group of its thread, so any kill of the thread in
-  // the take cycle reaches every tag it takes. The kill valid alone decides,
-  // to keep the allocating id off the path into the state registers.
-  always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      take_valid[i]  = TAKE_W'(i) < fl.pop_count;
-      take_killed[i] = flush.kill[fl.pop_tid[i]].valid;
-    end
-  end
-
-  // A tag taken in the restore cycle for a killed micro-op goes straight back
-  // to the free vector, because the recovery compare below only sees
-  // registers that were in flight at the start of the cycle.
-  always_comb begin
-    for (int p = 0; p < NUM_REGS; p++) begin
-      take_return[p] = 1'b0;
-      for (int i = 0; i < WIDTH; i++) begin
-        if (take_valid[i] && take_killed[i] && (queue_q[i] == ptag_t'(p))) begin
-          take_return[p] = 1'b1;
-        end
-      end
-    end
-  end
-
   // HELD TAGS
-  // A held tag whose thread was killed in the take cycle went back already.
-  // A kill of its thread now frees it here, because it is not yet in flight
-  // and its group in RN2 is younger than any branch that can resolve.
-  logic [   WIDTH-1:0] held_valid;
-  logic [   WIDTH-1:0] held_live;
-  logic [   WIDTH-1:0] held_killed;
-  logic [NUM_REGS-1:0] held_set;
-  logic [NUM_REGS-1:0] held_free;
+  // Rename takes no tag for a thread killed in the take cycle. A kill of the
+  // thread in the next cycle frees the held tags here, because they are not
+  // yet in flight and their group in RN2 is younger than any branch that can
+  // resolve.
+  logic         [        WIDTH-1:0] held_valid;
+  logic         [        WIDTH-1:0] held_killed;
+  logic         [     NUM_REGS-1:0] held_set;
+  logic         [     NUM_REGS-1:0] held_free;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       held_valid[i]  = TAKE_W'(i) < held_count_q;
-      held_live[i]   = held_valid[i] && !kill_seen_q[held_tid_q[i]];
-      held_killed[i] = held_live[i] && flush.kill[held_tid_q[i]].valid;
+      held_killed[i] = held_valid[i] && flush.kill[held_tid_q[i]].valid;
     end
   end
 
@@ -106,7 +74,7 @@ module kv_free_list
       held_set[p]  = 1'b0;
       held_free[p] = 1'b0;
       for (int i = 0; i < WIDTH; i++) begin
-        if (held_live[i] && (held_tag_q[i] == ptag_t'(p))) begin
+        if (held_valid[i] && (held_tag_q[i] == ptag_t'(p))) begin
           held_set[p]  = !held_killed[i];
           held_free[p] = held_killed[i];
         end
@@ -282,11 +250,11 @@ module kv_free_list
   // the same cycle.
   logic         [NUM_REGS-1:0] released;
   group_count_t [  GROUPS-1:0] recover_count;
-  logic         [RETURN_W-1:0] return_count;
+  logic         [  TAKE_W-1:0] return_count;
   logic         [  TAKE_W-1:0] commit_count;
   pcount_t                     release_total;
 
-  assign released = commit_free | recover | take_return | held_free;
+  assign released = commit_free | recover | held_free;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -300,8 +268,7 @@ module kv_free_list
     return_count = '0;
     commit_count = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      return_count = return_count + RETURN_W'(take_valid[i] && take_killed[i]) +
-          RETURN_W'(held_killed[i]);
+      return_count = return_count + TAKE_W'(held_killed[i]);
       commit_count = commit_count + TAKE_W'(commit_slot_q[i]);
     end
     release_total = pcount_t'(return_count_q) + pcount_t'(commit_count);
@@ -325,7 +292,6 @@ module kv_free_list
       recover_count_q <= '0;
       commit_slot_q   <= '0;
       return_count_q  <= '0;
-      kill_seen_q     <= '0;
       held_count_q    <= '0;
     end else begin
       avail_q         <= (avail_q & ~picked) | released;
@@ -336,10 +302,7 @@ module kv_free_list
       recover_count_q <= recover_count;
       commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        kill_seen_q[t] <= flush.kill[t].valid;
-      end
-      held_count_q <= fl.pop_count;
+      held_count_q    <= fl.pop_count;
     end
   end
 

@@ -8,11 +8,13 @@ module kv_free_list_chk
     input logic                                clk,
     input logic                                rst_n,
     input logic  [                 TAKE_W-1:0] pop_count,
+    input tid_t  [                  WIDTH-1:0] pop_tid,
+    input kill_t [            NUM_THREADS-1:0] kill,
     input logic  [$clog2(PREPICK_DEPTH+1)-1:0] prepick_count,
     input ptag_t [          PREPICK_DEPTH-1:0] prepick_tag,
     input logic  [               NUM_REGS-1:0] avail_q,
     input logic  [               NUM_REGS-1:0] inflight_q,
-    input logic  [                  WIDTH-1:0] held_live,
+    input logic  [                  WIDTH-1:0] held_valid,
     input ptag_t [                  WIDTH-1:0] held_tag,
     input logic  [               NUM_REGS-1:0] commit_free,
     input logic  [               NUM_REGS-1:0] commit_done,
@@ -56,7 +58,7 @@ module kv_free_list_chk
   always_comb begin
     held_apart = 1'b1;
     for (int i = 0; i < WIDTH; i++) begin
-      if (held_live[i] && (free_vec[held_tag[i]] || inflight_q[held_tag[i]])) begin
+      if (held_valid[i] && (free_vec[held_tag[i]] || inflight_q[held_tag[i]])) begin
         held_apart = 1'b0;
       end
     end
@@ -113,6 +115,15 @@ module kv_free_list_chk
   else
     $error("free list %0d: pop_count %0d over prepick_count %0d", RCLASS, pop_count, prepick_count);
 
+  // Rename takes no tag for a thread killed in the take cycle, so the free
+  // list has no return path for one.
+  for (genvar i = 0; i < WIDTH; i++) begin : g_pop
+    a_pop_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(pop_count) > i) |-> !kill[pop_tid[i]].valid)
+    else $error("free list %0d: tag %0d taken for a thread killed in the take cycle", RCLASS, i);
+  end
+
   a_prepick_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
       !queue_dup && queue_range && (avail_q & queued) == '0 &&
@@ -143,11 +154,13 @@ bind kv_free_list kv_free_list_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .pop_count(fl.pop_count),
+    .pop_tid(fl.pop_tid),
+    .kill(flush.kill),
     .prepick_count(fl.prepick_count),
     .prepick_tag(fl.prepick_tag),
     .avail_q(avail_q),
     .inflight_q(inflight_q),
-    .held_live(held_live),
+    .held_valid(held_valid),
     .held_tag(held_tag_q),
     .commit_free(commit_free),
     .commit_done(commit_done),

@@ -239,8 +239,11 @@ module kv_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n) (committed[r] & free[r]) == '0)
     else $error("registers: class %0d register in the committed vector and free", r);
 
+    // A tag taken in RN1 waits a cycle in the free list before its in-flight
+    // bit is set, so the tags in RN2 are not in flight yet.
     a_inflight :
-    assert property (@(posedge clk) disable iff (!rst_n) inflight[r] == (held_new[r] | renaming_q[r]))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        inflight[r] == held_new[r] && (inflight[r] & renaming_q[r]) == '0)
     else $error("registers: class %0d in-flight bits differ from uncommitted destinations", r);
 
     a_queue :

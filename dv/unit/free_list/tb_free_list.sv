@@ -407,12 +407,7 @@ module tb_free_list;
         pop_slot[c]++;
         pops_total[c]++;
         if (kill_kind[t] != 0) begin
-          // A tag taken by a squashed group is free again at once.
-          if (tag_state[c][u.new_tag] != ST_FREE) begin
-            fail($sformatf("class %0d: taken tag %0d is not free", c, u.new_tag));
-          end
-          released_last[c]++;
-          continue;
+          fail("testbench: take for a thread killed in the take cycle");
         end
         u.old_tag = ptag_t'(spec_map[t][c][u.areg]);
         spec_map[t][c][u.areg] = int'(u.new_tag);
@@ -866,12 +861,10 @@ module tb_free_list;
     int cycles;
     int kills;
     int flushes;
-    int killed_takes;
     cycles = 3000;
     void'($value$plusargs("CYCLES=%d", cycles));
     kills = 0;
     flushes = 0;
-    killed_takes = 0;
     reset_dut();
     for (int n = 0; n < cycles; n++) begin
       int want[NUM_CLASSES];
@@ -949,7 +942,8 @@ module tb_free_list;
           int kind;
           pop_req_t r;
           t = (s < group / 2) ? first : second;
-          if (kill_kind[t] != 0 && $urandom_range(4, 0) != 0) begin
+          // Rename takes nothing for a thread killed in the take cycle.
+          if (kill_kind[t] != 0) begin
             continue;
           end
           if (outstanding(t) >= PART - WIDTH) begin
@@ -963,16 +957,13 @@ module tb_free_list;
             r.areg = '0;
             pops.push_back(r);
           end else begin
-            if (add_pop(t, kind % 2, random_areg(kind % 2), want) && kill_kind[t] != 0) begin
-              killed_takes++;
-            end
+            void'(add_pop(t, kind % 2, random_areg(kind % 2), want));
           end
         end
       end
       run_cycle();
     end
-    $display("random: %0d cycles, %0d mispredicts, %0d full flushes, %0d takes by killed groups",
-             cycles, kills, flushes, killed_takes);
+    $display("random: %0d cycles, %0d mispredicts, %0d full flushes", cycles, kills, flushes);
     drain_check("random");
   endtask
 
