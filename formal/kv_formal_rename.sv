@@ -230,6 +230,40 @@ module kv_formal_rename
   logic [TAKE_W-1:0] granted_int_q;  // grants now in RN1, not yet taken
   logic [TAKE_W-1:0] granted_fp_q;
 
+  // Checkpoint ids are granted from the store's offers, skipping the ids
+  // granted in the last cycle, whose reservations reach the store only now.
+  logic     [          1:0] alloc_valid_q;
+  ckpt_id_t [          1:0] alloc_id_q;
+  tid_t     [          1:0] alloc_tid_q;
+  rob_id_t  [          1:0] alloc_rob_q;
+  logic     [CKPT_OFFERS-1:0] offer_open;
+  logic     [          1:0] open_found;
+  ckpt_id_t [          1:0] open_id;
+  ckpt_id_t [          1:0] part_ckpt_id;
+
+  always_comb begin
+    open_found = '0;
+    open_id = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      offer_open[j] = ($clog2(CKPT_OFFERS + 1))'(j) < u_ckpt_if.offer_count;
+      for (int k = 0; k < 2; k++) begin
+        if (alloc_valid_q[k] && (alloc_id_q[k] == u_ckpt_if.free_id[j])) begin
+          offer_open[j] = 1'b0;
+        end
+      end
+    end
+    for (int j = CKPT_OFFERS - 1; j >= 0; j--) begin
+      if (offer_open[j]) begin
+        open_found[1] = open_found[0];
+        open_id[1] = open_id[0];
+        open_found[0] = 1'b1;
+        open_id[0] = u_ckpt_if.free_id[j];
+      end
+    end
+    part_ckpt_id[0] = open_id[0];
+    part_ckpt_id[1] = part_ckpt[0] ? open_id[1] : open_id[0];
+  end
+
   always_comb begin
     part_tid[0]   = group_first;
     part_tid[1]   = group_second;
@@ -257,7 +291,7 @@ module kv_formal_rename
         group[i].uop.uclass = UC_BR;
         group[i].uop.needs_ckpt = 1'b1;
         group[i].ckpt_valid = 1'b1;
-        group[i].ckpt = u_ckpt_if.free_id[group_part[i]];
+        group[i].ckpt = part_ckpt_id[group_part[i]];
       end
       group_int[i] = group[i].valid && !group_no_regs[i] && group_dst[i].valid &&
           (group_dst[i].rclass == RC_INT) && (group_dst[i].areg != '0);
@@ -308,38 +342,41 @@ module kv_formal_rename
       assume (int'(group_fp_count) + int'(granted_fp_q) <= int'(u_fp_fl_if.prepick_count));
       if (part_ckpt[0]) begin
         assume (group_no_regs[part_count[0]-1'b1] == 1'b0);
-        assume (int'(u_ckpt_if.free_count) >= (part_ckpt[1] ? 2 : 1));
+        assume (open_found[part_ckpt[1] ? 1 : 0]);
       end
       if (part_ckpt[1]) begin
         assume (group_no_regs[group_count-1'b1] == 1'b0);
-        assume (u_ckpt_if.free_count != '0);
+        assume (open_found[0]);
       end
     end
   end
 
-  // RN1 sends the allocation state of a reservation one cycle later
-  logic     [1:0] state_valid_q;
-  ckpt_id_t [1:0] state_id_q;
-
+  // Reservations and their allocation state reach the store from flops of
+  // the grant, in RN1.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_valid_q <= '0;
-      state_id_q <= '0;
+      alloc_valid_q <= '0;
+      alloc_id_q <= '0;
+      alloc_tid_q <= '0;
+      alloc_rob_q <= '0;
     end else begin
-      state_valid_q <= u_ckpt_if.alloc_valid;
-      state_id_q <= u_ckpt_if.alloc_id;
+      for (int k = 0; k < 2; k++) begin
+        alloc_valid_q[k] <= part_ckpt[k];
+        alloc_id_q[k] <= part_ckpt_id[k];
+        alloc_tid_q[k] <= part_tid[k];
+        alloc_rob_q[k] <= rob_of(part_tid[k], tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1);
+      end
     end
   end
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      u_ckpt_if.alloc_valid[k] = part_ckpt[k] && rst_n;
-      u_ckpt_if.alloc_id[k] = u_ckpt_if.free_id[k];
-      u_ckpt_if.alloc_tid[k] = part_tid[k];
-      u_ckpt_if.alloc_rob[k] =
-          rob_of(part_tid[k], tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1);
-      u_ckpt_if.alloc_state_valid[k] = state_valid_q[k];
-      u_ckpt_if.alloc_state_id[k] = state_id_q[k];
+      u_ckpt_if.alloc_valid[k] = alloc_valid_q[k];
+      u_ckpt_if.alloc_id[k] = alloc_id_q[k];
+      u_ckpt_if.alloc_tid[k] = alloc_tid_q[k];
+      u_ckpt_if.alloc_rob[k] = alloc_rob_q[k];
+      u_ckpt_if.alloc_state_valid[k] = alloc_valid_q[k];
+      u_ckpt_if.alloc_state_id[k] = alloc_id_q[k];
       u_ckpt_if.alloc_state[k] = group_state[k];
     end
   end
@@ -529,10 +566,10 @@ module kv_formal_rename
         end
       end
       for (int k = 0; k < 2; k++) begin
-        if (u_ckpt_if.alloc_valid[k]) begin
-          ckpt_live_q[u_ckpt_if.alloc_id[k]] <= 1'b1;
-          ckpt_tid_q[u_ckpt_if.alloc_id[k]]  <= part_tid[k];
-          ckpt_seq_q[u_ckpt_if.alloc_id[k]]  <= tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1;
+        if (part_ckpt[k]) begin
+          ckpt_live_q[part_ckpt_id[k]] <= 1'b1;
+          ckpt_tid_q[part_ckpt_id[k]]  <= part_tid[k];
+          ckpt_seq_q[part_ckpt_id[k]]  <= tail_q[part_tid[k]] + seq_t'(part_count[k]) - 1'b1;
         end
       end
     end
@@ -1196,10 +1233,10 @@ module kv_formal_rename
       store_tid  = u_checkpoint_store.ckpt_tid_q[c];
       store_rob  = u_checkpoint_store.ckpt_rob_q[c];
       for (int k = 0; k < 2; k++) begin
-        if (u_checkpoint_store.rn1_valid_q[k] && (u_checkpoint_store.rn1_id_q[k] == ckpt_id_t'(c))) begin
+        if (alloc_valid_q[k] && (alloc_id_q[k] == ckpt_id_t'(c))) begin
           store_used = 1'b1;
-          store_tid  = u_checkpoint_store.rn1_tid_q[k];
-          store_rob  = u_checkpoint_store.rn1_rob_q[k];
+          store_tid  = alloc_tid_q[k];
+          store_rob  = alloc_rob_q[k];
         end
       end
       if ((store_used != ckpt_live_q[c]) ||
@@ -1208,10 +1245,44 @@ module kv_formal_rename
         ckpt_store_ok = 1'b0;
       end
     end
-    if ((u_ckpt_if.free_count != ckpt_idle) ||
-        ((ckpt_idle != '0) && (ckpt_live_q[u_ckpt_if.free_id[0]] ||
-        ckpt_live_q[u_ckpt_if.free_id[1]])) ||
-        ((ckpt_idle > CKPT_COUNT_W'(1)) && (u_ckpt_if.free_id[0] == u_ckpt_if.free_id[1]))) begin
+    // The store counts a reservation when it arrives, a cycle after the grant
+    // that the model counts. Every id it does not hold is offered, up to
+    // CKPT_OFFERS, and the arriving ones are among the offers.
+    if (int'(u_ckpt_if.free_count) != int'(ckpt_idle) + int'(alloc_valid_q[0]) +
+        int'(alloc_valid_q[1])) begin
+      ckpt_store_ok = 1'b0;
+    end
+    if (int'(u_ckpt_if.offer_count) != ((int'(u_ckpt_if.free_count) < CKPT_OFFERS) ?
+        int'(u_ckpt_if.free_count) : CKPT_OFFERS)) begin
+      ckpt_store_ok = 1'b0;
+    end
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (($clog2(CKPT_OFFERS + 1))'(j) < u_ckpt_if.offer_count) begin
+        if (u_checkpoint_store.used_q[u_ckpt_if.free_id[j]]) begin
+          ckpt_store_ok = 1'b0;
+        end
+        for (int i = j + 1; i < CKPT_OFFERS; i++) begin
+          if ((($clog2(CKPT_OFFERS + 1))'(i) < u_ckpt_if.offer_count) &&
+              (u_ckpt_if.free_id[i] == u_ckpt_if.free_id[j])) begin
+            ckpt_store_ok = 1'b0;
+          end
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      logic offered;
+      offered = 1'b0;
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if ((($clog2(CKPT_OFFERS + 1))'(j) < u_ckpt_if.offer_count) &&
+            (u_ckpt_if.free_id[j] == alloc_id_q[k])) begin
+          offered = 1'b1;
+        end
+      end
+      if (alloc_valid_q[k] && (!offered || u_checkpoint_store.used_q[alloc_id_q[k]])) begin
+        ckpt_store_ok = 1'b0;
+      end
+    end
+    if ((alloc_valid_q == 2'b11) && (alloc_id_q[0] == alloc_id_q[1])) begin
       ckpt_store_ok = 1'b0;
     end
   end
@@ -1297,6 +1368,45 @@ module kv_formal_rename
     end
   end
 
+  // Free lists: the owner register holds exactly the tags of the RN2 slots,
+  // in slot order, with their thread and id.
+  logic [1:0] owner_reg_ok;
+
+  always_comb begin
+    logic [1:0][TAKE_W-1:0] rank;
+    rank = '0;
+    owner_reg_ok = '1;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (rn2_writes[i]) begin
+        if (rn2_class[i] == RC_INT) begin
+          if ((rank[RC_INT] >= u_int_free_list.held_count_q) ||
+              (u_int_free_list.held_tag_q[rank[RC_INT]] != u_rename.rn2_new_tag[i]) ||
+              (u_int_free_list.held_tid_q[rank[RC_INT]] != u_rename.rn2_slot[i].tid) ||
+              (u_int_free_list.held_rob_q[rank[RC_INT]] !=
+               rob_of(u_rename.rn2_slot[i].tid, rn2_seq[i]))) begin
+            owner_reg_ok[RC_INT] = 1'b0;
+          end
+          rank[RC_INT] = rank[RC_INT] + 1'b1;
+        end else begin
+          if ((rank[RC_FP] >= u_fp_free_list.held_count_q) ||
+              (u_fp_free_list.held_tag_q[rank[RC_FP]] != u_rename.rn2_new_tag[i]) ||
+              (u_fp_free_list.held_tid_q[rank[RC_FP]] != u_rename.rn2_slot[i].tid) ||
+              (u_fp_free_list.held_rob_q[rank[RC_FP]] !=
+               rob_of(u_rename.rn2_slot[i].tid, rn2_seq[i]))) begin
+            owner_reg_ok[RC_FP] = 1'b0;
+          end
+          rank[RC_FP] = rank[RC_FP] + 1'b1;
+        end
+      end
+    end
+    if (rank[RC_INT] != u_int_free_list.held_count_q) begin
+      owner_reg_ok[RC_INT] = 1'b0;
+    end
+    if (rank[RC_FP] != u_fp_free_list.held_count_q) begin
+      owner_reg_ok[RC_FP] = 1'b0;
+    end
+  end
+
   // Free lists: pre-picked tags are distinct registers outside the free vector.
   logic [1:0] queue_ok;
 
@@ -1358,7 +1468,8 @@ module kv_formal_rename
       if (rst_n) begin
         a_map_exact : assert (map_valid[r] == expected_valid[r]);
         a_committed_once : assert (!committed_missing[r] && !committed_twice[r]);
-        a_inflight : assert (fl_inflight[r] == (held_new_set[r] | rn2_new_set[r]));
+        a_inflight : assert (fl_inflight[r] == held_new_set[r]);
+        a_owner_reg : assert (owner_reg_ok[r]);
         a_queue : assert (queue_ok[r]);
       end
     end
@@ -1379,7 +1490,7 @@ module kv_formal_rename
           ((mapped[r] & awaiting[r]) == '0) && ((free[r] | mapped[r] | awaiting[r]) == '1) &&
           !awaiting_twice[r] && !name_missing[r] && !name_twice[r] &&
           (map_valid[r] == expected_valid[r]) && !committed_missing[r] && !committed_twice[r] &&
-          (fl_inflight[r] == (held_new_set[r] | rn2_new_set[r])) && queue_ok[r];
+          (fl_inflight[r] == held_new_set[r]) && owner_reg_ok[r] && queue_ok[r];
     end
     all_ok = !rst_n || ((class_ok == '1) && ds_order &&
         (u_int_fl_if.pop_count <= u_int_fl_if.prepick_count) &&
