@@ -230,22 +230,22 @@ module kv_checkpoint_store
   end
 
   // RECOVERY REGAIN
-  // Thread select may grant in the next cycle the ids on offer then, less
-  // those it grants in this cycle, which are at most two of the kept ones.
-  // A recovering thread that freed a checkpoint gets a regain while such an
-  // id is left for it, lower threads first.
-  logic    [NUM_THREADS-1:0] regain;
-  logic    [NUM_THREADS-1:0] regain_q;
-  ocount_t                   grant_bound;
-  ocount_t                   spare_left;
+  // Ids freed in this cycle refill the offers at once, and thread select's
+  // grants of this cycle take at most two of the offers kept now. With one
+  // thread freeing a checkpoint at least one offer is then left for it in
+  // the next cycle, and with two or more at least two are left, which is
+  // all that the two threads of a group can take. The regain therefore
+  // needs no count of the offers.
+  logic [NUM_THREADS-1:0] regain;
+  logic [NUM_THREADS-1:0] regain_q;
 
   always_comb begin
-    grant_bound = (kept_count > ocount_t'(2)) ? ocount_t'(2) : kept_count;
-    spare_left  = offer_count_next - grant_bound;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      regain[t] = flush.kill[t].valid && (released_thread[t] != '0) && (spare_left != '0);
-      if (regain[t]) begin
-        spare_left = spare_left - 1'b1;
+      regain[t] = 1'b0;
+      for (int c = 0; c < CHECKPOINTS; c++) begin
+        if (released[c] && (ckpt_tid_q[c] == tid_t'(t))) begin
+          regain[t] = flush.kill[t].valid;
+        end
       end
     end
   end

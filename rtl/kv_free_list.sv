@@ -333,19 +333,18 @@ module kv_free_list
   // Each bank that receives a tag freed by this cycle's recovery is not empty
   // at the next refill, and that refill takes one tag from each such bank up
   // to its room, which is at least what the queue lacks after this cycle.
-  // The regain therefore counts freed banks in bank order up to that room,
-  // prepared for each take count and selected by the take like the queue. A
+  // The regain therefore counts freed banks in bank order up to that room. A
   // bank freed for two threads counts for the lower one only, which keeps
-  // the sum of the regains within what the refill adds. Tags of the group
-  // taken in the restore cycle are left out, because their thread comes from
-  // rename late in the cycle.
+  // the sum of the regains within what the refill adds. The regain is
+  // flopped for every take count and the held take picks it in the next
+  // cycle, so rename's pop count never reaches this logic.
   logic [NUM_THREADS-1:0][   NUM_REGS-1:0]             freed_by;
   logic [NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
   logic [ FREE_BANKS-1:0]                              freed_any;
   logic [ FREE_BANKS-1:0][     RANK_W-1:0]             freed_rank;
   logic [        WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
+  logic [        WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option_q;
   logic [NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
-  logic [NUM_THREADS-1:0][     TAKE_W-1:0]             regain_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -398,23 +397,23 @@ module kv_free_list
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regain_option_q <= '0;
+    end else begin
+      regain_option_q <= regain_option;
+    end
+  end
+
   always_comb begin
     regain = '0;
     for (int k = 0; k <= WIDTH; k++) begin
-      if (fl.pop_count == TAKE_W'(k)) begin
-        regain = regain_option[k];
+      if (held_count_q == TAKE_W'(k)) begin
+        regain = regain_option_q[k];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      regain_q <= '0;
-    end else begin
-      regain_q <= regain;
-    end
-  end
-
-  assign fl.regain = regain_q;
+  assign fl.regain = regain;
 
 endmodule

@@ -256,9 +256,10 @@ module tb_checkpoint_store;
 
   // REGISTERED OUTPUTS
   // Offers stay in order until their reservation arrives, and every free id
-  // is offered up to CKPT_OFFERS. A regain needs a checkpoint freed by the
-  // thread's kill of the last cycle and an offer left after the ids granted
-  // in the last cycle.
+  // is offered up to CKPT_OFFERS. A regain is set for a thread whose kill of
+  // the last cycle freed a checkpoint, and each regain of the two threads
+  // that thread select can serve has an offer left after the ids granted in
+  // the last cycle.
   function automatic bit arriving(int c);
     foreach (grant_id[k]) begin
       if (grant_id[k] == c) begin
@@ -325,13 +326,18 @@ module tb_checkpoint_store;
 
     regains = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      if (u_ckpt_if.regain[t] != (killed_last[t] && freed_last[t] > 0)) begin
+        fail($sformatf("regain[%0d] %b, killed %b with %0d checkpoints freed", t,
+                       u_ckpt_if.regain[t], killed_last[t], freed_last[t]));
+      end
       if (u_ckpt_if.regain[t]) begin
         regains++;
         n_regains++;
-        if (!killed_last[t] || freed_last[t] == 0) begin
-          fail($sformatf("regain[%0d] without a checkpoint freed by its recovery", t));
-        end
       end
+    end
+    // Thread select serves two threads a cycle, one checkpoint each.
+    if (regains > 2) begin
+      regains = 2;
     end
     if (regains > count - granted_last) begin
       fail($sformatf("%0d regains with %0d offers and %0d granted in the last cycle", regains,
