@@ -1246,13 +1246,13 @@ module kv_formal_rename
       end
     end
     // The store counts a reservation when it arrives, a cycle after the grant
-    // that the model counts. Every id it does not hold is offered, up to
-    // CKPT_OFFERS, and the arriving ones are among the offers.
+    // that the model counts. It offers only ids that it does not hold, and
+    // the arriving ones are among the offers.
     if (int'(u_ckpt_if.free_count) != int'(ckpt_idle) + int'(alloc_valid_q[0]) +
         int'(alloc_valid_q[1])) begin
       ckpt_store_ok = 1'b0;
     end
-    if (int'(u_ckpt_if.offer_count) != ((int'(u_ckpt_if.free_count) < CKPT_OFFERS) ?
+    if (int'(u_ckpt_if.offer_count) > ((int'(u_ckpt_if.free_count) < CKPT_OFFERS) ?
         int'(u_ckpt_if.free_count) : CKPT_OFFERS)) begin
       ckpt_store_ok = 1'b0;
     end

@@ -19,7 +19,10 @@ module kv_checkpoint_store
   localparam int unsigned OFFER_COUNT_W = $clog2(CKPT_OFFERS + 1);
   localparam int unsigned RESET_OFFERS = (CHECKPOINTS < CKPT_OFFERS) ? CHECKPOINTS : CKPT_OFFERS;
 
+  localparam int unsigned CKPT_OFFERS_W = $clog2(CKPT_OFFERS);
+
   typedef logic [OFFER_COUNT_W-1:0] ocount_t;
+  typedef logic [OFFER_COUNT_W+1:0] osum_t;  // sums of offer counts
 
   // CHECKPOINT TABLE
   logic    [CHECKPOINTS-1:0] used_q;
@@ -99,14 +102,23 @@ module kv_checkpoint_store
   // The offers form a short queue, oldest first. An id leaves it only when
   // its reservation arrives from thread select's flops, a cycle after the
   // grant, so thread select skips the ids it granted in the previous cycle.
-  // The id of a reservation dropped by a kill stays where it is. Ids freed in
-  // this cycle refill the queue at once, lowest first, to have them on offer
-  // in the cycle after a recovery.
+  // The id of a reservation dropped by a kill stays where it is. The queue
+  // refills behind the kept offers, first with the ids that the flush
+  // controller names this cycle (a restored checkpoint, a correct
+  // resolution), then with the lowest free ids of the table. Ids that a kill
+  // frees by the compare are offered from the next cycle, which keeps the
+  // kill compare out of the refill.
+  localparam int unsigned DIRECT = NUM_THREADS + NUM_BRANCH_PORTS;
+
   ckpt_id_t [CKPT_OFFERS-1:0] offer_q;
   ocount_t                    offer_count_q;
   logic     [CKPT_OFFERS-1:0] offer_kept;
   ocount_t                    kept_count;
   logic     [CHECKPOINTS-1:0] offered;
+  logic     [     DIRECT-1:0] direct_valid;
+  ckpt_id_t [     DIRECT-1:0] direct_id;
+  ckpt_id_t [CKPT_OFFERS-1:0] direct_pick;
+  ocount_t                    direct_count;
   logic     [CHECKPOINTS-1:0] spare;
   ckpt_id_t [CKPT_OFFERS-1:0] spare_id;
   ocount_t                    spare_count;
@@ -130,9 +142,34 @@ module kv_checkpoint_store
     end
   end
 
+  // Named ids, each held until now, so none is offered or spare
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      direct_valid[t] = ckpt_restore[t];
+      direct_id[t]    = flush.ckpt[t];
+    end
+    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+      direct_valid[NUM_THREADS+i] = flush.ckpt_free[i] && used_q[flush.ckpt_free_id[i]];
+      direct_id[NUM_THREADS+i]    = flush.ckpt_free_id[i];
+      for (int d = 0; d < NUM_THREADS + i; d++) begin
+        if (direct_valid[d] && (direct_id[d] == flush.ckpt_free_id[i])) begin
+          direct_valid[NUM_THREADS+i] = 1'b0;
+        end
+      end
+    end
+    direct_pick  = '0;
+    direct_count = '0;
+    for (int d = 0; d < DIRECT; d++) begin
+      if (direct_valid[d] && (direct_count < ocount_t'(CKPT_OFFERS))) begin
+        direct_pick[direct_count[CKPT_OFFERS_W-1:0]] = direct_id[d];
+        direct_count = direct_count + 1'b1;
+      end
+    end
+  end
+
   // The rank of a spare id is the number of spare ids below it.
   always_comb begin
-    spare = (~used_q | released) & ~offered;
+    spare = ~used_q & ~offered;
     spare_id = '0;
     spare_count = '0;
     for (int c = 0; c < CHECKPOINTS; c++) begin
@@ -149,24 +186,26 @@ module kv_checkpoint_store
 
   always_comb begin
     ocount_t position;
+    osum_t   spare_base;
+    osum_t   filled;
     offer_next = '0;
     position   = '0;
     for (int j = 0; j < CKPT_OFFERS; j++) begin
       if (offer_kept[j]) begin
-        offer_next[position] = offer_q[j];
+        offer_next[position[CKPT_OFFERS_W-1:0]] = offer_q[j];
         position = position + 1'b1;
       end
     end
+    spare_base = osum_t'(kept_count) + osum_t'(direct_count);
     for (int j = 0; j < CKPT_OFFERS; j++) begin
-      if (ocount_t'(j) >= kept_count) begin
-        offer_next[j] = spare_id[ocount_t'(j)-kept_count];
+      if (osum_t'(j) >= spare_base) begin
+        offer_next[j] = spare_id[CKPT_OFFERS_W'(osum_t'(j)-spare_base)];
+      end else if (ocount_t'(j) >= kept_count) begin
+        offer_next[j] = direct_pick[CKPT_OFFERS_W'(ocount_t'(j)-kept_count)];
       end
     end
-    if (spare_count > ocount_t'(CKPT_OFFERS) - kept_count) begin
-      offer_count_next = ocount_t'(CKPT_OFFERS);
-    end else begin
-      offer_count_next = kept_count + spare_count;
-    end
+    filled = spare_base + osum_t'(spare_count);
+    offer_count_next = (filled > osum_t'(CKPT_OFFERS)) ? ocount_t'(CKPT_OFFERS) : ocount_t'(filled);
   end
 
   always_ff @(posedge clk) begin
@@ -230,23 +269,34 @@ module kv_checkpoint_store
   end
 
   // RECOVERY REGAIN
-  // Ids freed in this cycle refill the offers at once, and thread select's
-  // grants of this cycle take at most two of the offers kept now. With one
-  // thread freeing a checkpoint at least one offer is then left for it in
-  // the next cycle, and with two or more at least two are left, which is
-  // all that the two threads of a group can take. The regain therefore
-  // needs no count of the offers.
-  logic [NUM_THREADS-1:0] regain;
-  logic [NUM_THREADS-1:0] regain_q;
+  // Thread select's grants of this cycle take at most two of the offers kept
+  // now. A restored checkpoint refills the offers at once, so with one
+  // restore at least one offer is left for it in the next cycle, and with
+  // two at least two, which is all that the two threads of a group can take.
+  // The checkpoints of a full flush come to the offers a cycle later, so a
+  // flushed thread gets a regain only while the offers kept and the free ids
+  // of the table leave two after those grants.
+  logic  [NUM_THREADS-1:0] regain;
+  logic  [NUM_THREADS-1:0] regain_q;
+  logic  [NUM_THREADS-1:0] flush_frees;
+  osum_t                   table_offers;
+  logic                    table_spare;
 
   always_comb begin
+    table_offers = osum_t'(kept_count) + osum_t'(spare_count);
+    if (table_offers > osum_t'(CKPT_OFFERS)) begin
+      table_offers = osum_t'(CKPT_OFFERS);
+    end
+    table_spare = table_offers >=
+        ((kept_count > ocount_t'(2)) ? osum_t'(2) : osum_t'(kept_count)) + osum_t'(2);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      regain[t] = 1'b0;
+      flush_frees[t] = 1'b0;
       for (int c = 0; c < CHECKPOINTS; c++) begin
-        if (released[c] && (ckpt_tid_q[c] == tid_t'(t))) begin
-          regain[t] = flush.kill[t].valid;
+        if (used_q[c] && (ckpt_tid_q[c] == tid_t'(t))) begin
+          flush_frees[t] = 1'b1;
         end
       end
+      regain[t] = ckpt_restore[t] || (full_restore[t] && flush_frees[t] && table_spare);
     end
   end
 

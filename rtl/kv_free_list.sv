@@ -277,6 +277,21 @@ module kv_free_list
     end
   end
 
+  // The take arrives late from rename and only selects among the counts
+  // prepared for each take.
+  pcount_t [WIDTH:0] free_option;
+  pcount_t           free_count_next;
+
+  always_comb begin
+    free_count_next = free_count_q;
+    for (int k = 0; k <= WIDTH; k++) begin
+      free_option[k] = free_count_q + release_total - pcount_t'(k);
+      if (fl.pop_count == TAKE_W'(k)) begin
+        free_count_next = free_option[k];
+      end
+    end
+  end
+
   // STATE UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +313,7 @@ module kv_free_list
       inflight_q      <= (inflight_q & ~commit_done & ~recover) | held_set;
       queue_q         <= queue_next;
       queue_count_q   <= queue_count_next;
-      free_count_q    <= free_count_q + release_total - pcount_t'(fl.pop_count);
+      free_count_q    <= free_count_next;
       recover_count_q <= recover_count;
       commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;

@@ -47,6 +47,8 @@ module tb_checkpoint_store;
   bit                       killed_last[NUM_THREADS];
   int                       freed_last[NUM_THREADS];  // checkpoints a kill of the last cycle freed
   int                       freed_now[NUM_THREADS];
+  bit                       restored_last[NUM_THREADS];  // the kill was a checkpoint restore
+  int                       late_last;  // freed by a kill compare, offered a cycle later
   bit                       ck_snapped[CHECKPOINTS];
   int                       ck_snap_cycle[CHECKPOINTS];
   logic     [INT_PREGS-1:0] ck_int[CHECKPOINTS];
@@ -205,8 +207,10 @@ module tb_checkpoint_store;
     offers_last.delete();
     arrived_last.delete();
     granted_last = 0;
+    late_last = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       killed_last[t] = 1'b0;
+      restored_last[t] = 1'b0;
       freed_last[t]  = 0;
     end
     for (int p = 0; p < INT_PREGS; p++) begin
@@ -256,10 +260,11 @@ module tb_checkpoint_store;
 
   // REGISTERED OUTPUTS
   // Offers stay in order until their reservation arrives, and every free id
-  // is offered up to CKPT_OFFERS. A regain is set for a thread whose kill of
-  // the last cycle freed a checkpoint, and each regain of the two threads
-  // that thread select can serve has an offer left after the ids granted in
-  // the last cycle.
+  // is offered up to CKPT_OFFERS, except that ids freed by a kill other than
+  // the restored one come a cycle later. A restore of the last cycle sets the
+  // thread's regain, a regain needs a checkpoint freed by the thread's kill,
+  // and each regain of the two threads that thread select can serve has an
+  // offer left after the ids granted in the last cycle.
   function automatic bit arriving(int c);
     foreach (grant_id[k]) begin
       if (grant_id[k] == c) begin
@@ -291,8 +296,9 @@ module tb_checkpoint_store;
     end
 
     count = int'(u_ckpt_if.offer_count);
-    if (count != ((free_n < CKPT_OFFERS) ? free_n : CKPT_OFFERS)) begin
-      fail($sformatf("offer_count %0d with %0d free", count, free_n));
+    if (count != ((free_n - late_last < CKPT_OFFERS) ? free_n - late_last : CKPT_OFFERS)) begin
+      fail($sformatf("offer_count %0d with %0d free, %0d of them freed by a kill compare", count,
+                     free_n, late_last));
     end
     for (int j = 0; j < count && j < CKPT_OFFERS; j++) begin
       if (ck_used[u_ckpt_if.free_id[j]]) begin
@@ -326,9 +332,10 @@ module tb_checkpoint_store;
 
     regains = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (u_ckpt_if.regain[t] != (killed_last[t] && freed_last[t] > 0)) begin
-        fail($sformatf("regain[%0d] %b, killed %b with %0d checkpoints freed", t,
-                       u_ckpt_if.regain[t], killed_last[t], freed_last[t]));
+      if ((restored_last[t] && !u_ckpt_if.regain[t]) ||
+          (u_ckpt_if.regain[t] && (!killed_last[t] || freed_last[t] == 0))) begin
+        fail($sformatf("regain[%0d] %b, killed %b (restore %b) with %0d checkpoints freed", t,
+                       u_ckpt_if.regain[t], killed_last[t], restored_last[t], freed_last[t]));
       end
       if (u_ckpt_if.regain[t]) begin
         regains++;
@@ -681,9 +688,12 @@ module tb_checkpoint_store;
       n_allocs++;
     end
     granted_last = grant_id.size();
+    late_last = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       killed_last[t] = killed[t];
+      restored_last[t] = req_kill[t] == KILL_CKPT;
       freed_last[t]  = freed_now[t];
+      late_last += freed_now[t] - (restored_last[t] ? 1 : 0);
     end
 
     // Map: RN2 writes of live threads win over the restore.
@@ -921,11 +931,11 @@ module tb_checkpoint_store;
     run_cycle();
     freed = freed_last[0];
 
-    // R+2
+    // R+2: the restored id is on offer, and the younger ones follow a cycle later
     if (!u_ckpt_if.regain[0] || u_ckpt_if.regain[NUM_THREADS-1:1] != '0 ||
-        int'(u_ckpt_if.offer_count) != ((freed < CKPT_OFFERS) ? freed : CKPT_OFFERS)) begin
-      fail($sformatf("all held: regain %b and %0d offered at R+2 after %0d freed",
-                     u_ckpt_if.regain, u_ckpt_if.offer_count, freed));
+        int'(u_ckpt_if.offer_count) != 1 || int'(u_ckpt_if.free_id[0]) != victim) begin
+      fail($sformatf("all held: regain %b, %0d offered (first %0d) at R+2 after %0d freed",
+                     u_ckpt_if.regain, u_ckpt_if.offer_count, u_ckpt_if.free_id[0], freed));
     end else begin
       n_full_regains++;
     end
