@@ -105,7 +105,7 @@ module kv_checkpoint_store
   // The id of a reservation dropped by a kill stays where it is. The queue
   // refills behind the kept offers, first with the ids that the flush
   // controller names this cycle (a restored checkpoint, a correct
-  // resolution), then with the lowest free ids of the table. Ids that a kill
+  // resolution), then with free ids of the table. Ids that a kill
   // frees by the compare are offered from the next cycle, which keeps the
   // kill compare out of the refill.
   localparam int unsigned DIRECT = NUM_THREADS + NUM_BRANCH_PORTS;
@@ -119,9 +119,6 @@ module kv_checkpoint_store
   ckpt_id_t [     DIRECT-1:0] direct_id;
   ckpt_id_t [CKPT_OFFERS-1:0] direct_pick;
   ocount_t                    direct_count;
-  logic     [CHECKPOINTS-1:0] spare;
-  ckpt_id_t [CKPT_OFFERS-1:0] spare_id;
-  ocount_t                    spare_count;
   ckpt_id_t [CKPT_OFFERS-1:0] offer_next;
   ocount_t                    offer_count_next;
 
@@ -167,20 +164,53 @@ module kv_checkpoint_store
     end
   end
 
-  // The rank of a spare id is the number of spare ids below it.
+  // Table ids are interleaved into banks by their low bits, and each bank
+  // offers its two lowest spare ids, so the refill needs no rank over the
+  // whole table and still brings two ids a cycle when only one bank has any.
+  // Firsts of every bank come before seconds.
+  localparam int unsigned CK_BANKS = (CHECKPOINTS < 8) ? CHECKPOINTS : 8;
+  localparam int unsigned CK_ROWS = CHECKPOINTS / CK_BANKS;
+  localparam int unsigned CANDIDATES = 2 * CK_BANKS;
+
+  logic     [CHECKPOINTS-1:0] spare;
+  logic     [ CANDIDATES-1:0] candidate_valid;
+  ckpt_id_t [ CANDIDATES-1:0] candidate_id;
+  ckpt_id_t [CKPT_OFFERS-1:0] spare_id;
+  ocount_t                    spare_count;
+
   always_comb begin
     spare = ~used_q & ~offered;
-    spare_id = '0;
-    spare_count = '0;
-    for (int c = 0; c < CHECKPOINTS; c++) begin
-      logic [CKPT_COUNT_W-1:0] rank;
-      rank = CKPT_COUNT_W'($countones(spare & CHECKPOINTS'((64'd1 << c) - 1)));
-      for (int j = 0; j < CKPT_OFFERS; j++) begin
-        if (spare[c] && (rank == CKPT_COUNT_W'(j))) begin
-          spare_id[j] = ckpt_id_t'(c);
-          spare_count = ocount_t'(j + 1);
+    for (int b = 0; b < CK_BANKS; b++) begin
+      candidate_valid[b] = 1'b0;
+      candidate_valid[CK_BANKS+b] = 1'b0;
+      candidate_id[b] = '0;
+      candidate_id[CK_BANKS+b] = '0;
+      for (int r = CK_ROWS - 1; r >= 0; r--) begin
+        if (spare[r*CK_BANKS+b]) begin
+          candidate_valid[CK_BANKS+b] = candidate_valid[b];
+          candidate_id[CK_BANKS+b] = candidate_id[b];
+          candidate_valid[b] = 1'b1;
+          candidate_id[b] = ckpt_id_t'(r * CK_BANKS + b);
         end
       end
+    end
+  end
+
+  always_comb begin
+    spare_id = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      logic [$clog2(CANDIDATES+1)-1:0] rank;
+      rank = ($clog2(CANDIDATES + 1))'($countones(candidate_valid & CANDIDATES'((64'd1 << i) - 1)));
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if (candidate_valid[i] && (rank == ($clog2(CANDIDATES + 1))'(j))) begin
+          spare_id[j] = candidate_id[i];
+        end
+      end
+    end
+    if ($countones(candidate_valid) > CKPT_OFFERS) begin
+      spare_count = ocount_t'(CKPT_OFFERS);
+    end else begin
+      spare_count = ocount_t'($countones(candidate_valid));
     end
   end
 

@@ -259,9 +259,9 @@ module tb_checkpoint_store;
   endtask
 
   // REGISTERED OUTPUTS
-  // Offers stay in order until their reservation arrives, and every free id
-  // is offered up to CKPT_OFFERS, except that ids freed by a kill other than
-  // the restored one come a cycle later. A restore of the last cycle sets the
+  // Offers stay in order until their reservation arrives. No more than the
+  // free ids are offered, less those freed by a kill compare in the last
+  // cycle, and the refill brings at least two more than the kept offers. A restore of the last cycle sets the
   // thread's regain, a regain needs a checkpoint freed by the thread's kill,
   // and each regain of the two threads that thread select can serve has an
   // offer left after the ids granted in the last cycle.
@@ -296,10 +296,6 @@ module tb_checkpoint_store;
     end
 
     count = int'(u_ckpt_if.offer_count);
-    if (count != ((free_n - late_last < CKPT_OFFERS) ? free_n - late_last : CKPT_OFFERS)) begin
-      fail($sformatf("offer_count %0d with %0d free, %0d of them freed by a kill compare", count,
-                     free_n, late_last));
-    end
     for (int j = 0; j < count && j < CKPT_OFFERS; j++) begin
       if (ck_used[u_ckpt_if.free_id[j]]) begin
         fail($sformatf("free_id[%0d] %0d is in use", j, u_ckpt_if.free_id[j]));
@@ -318,6 +314,17 @@ module tb_checkpoint_store;
       end
       if (!gone) begin
         kept.push_back(offers_last[j]);
+      end
+    end
+    // The table refill brings at least two ids when it has them.
+    begin
+      int most;
+      int least;
+      most  = (free_n - late_last < CKPT_OFFERS) ? free_n - late_last : CKPT_OFFERS;
+      least = (kept.size() + 2 < most) ? kept.size() + 2 : most;
+      if (count > most || count < least) begin
+        fail($sformatf("offer_count %0d with %0d free (%0d freed by a kill compare), %0d kept",
+                       count, free_n, late_last, kept.size()));
       end
     end
     foreach (kept[j]) begin
