@@ -347,27 +347,36 @@ module kv_free_list
   // RECOVERY REGAIN
   // Each bank that receives a tag freed by this cycle's recovery is not empty
   // at the next refill, and that refill takes one tag from each such bank up
-  // to its room, which is at least what the queue lacks after this cycle.
-  // The regain therefore counts freed banks in bank order up to that room. A
-  // bank freed for two threads counts for the lower one only, which keeps
-  // the sum of the regains within what the refill adds. The regain is
-  // flopped for every take count and the held take picks it in the next
-  // cycle, so rename's pop count never reaches this logic.
-  logic [NUM_THREADS-1:0][   NUM_REGS-1:0]             freed_by;
-  logic [NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
-  logic [ FREE_BANKS-1:0]                              freed_any;
-  logic [ FREE_BANKS-1:0][     RANK_W-1:0]             freed_rank;
-  logic [        WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
-  logic [        WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option_q;
-  logic [NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
+  // to its room, which is at least what the queue lacks after this cycle. A
+  // thread's regain is its number of freed banks, limited by that room. A
+  // bank freed for two threads counts for the lower one only, and with
+  // several recovering threads the room is shared out equally, so the sum of
+  // the regains never exceeds what the refill adds. The regain is flopped
+  // for every take count and the held take picks it in the next cycle, so
+  // rename's pop count never reaches this logic.
+  logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_hit;
+  logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
+  logic [          NUM_THREADS-1:0][     RANK_W-1:0]             freed_banks;
+  logic [$clog2(NUM_THREADS+1)-1:0]                              recovering;
+  logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
+  logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option_q;
+  logic [          NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int p = 0; p < NUM_REGS; p++) begin
-        freed_by[t][p] = recover[p] && (owner_q[p] == tid_t'(t));
+      for (int b = 0; b < FREE_BANKS; b++) begin
+        freed_hit[t][b] = 1'b0;
+        for (int r = 0; r < BANK_REGS; r++) begin
+          if (r * FREE_BANKS + b < NUM_REGS) begin
+            if (recover[r*FREE_BANKS+b] && (owner_q[r*FREE_BANKS+b] == tid_t'(t))) begin
+              freed_hit[t][b] = 1'b1;
+            end
+          end
+        end
         for (int i = 0; i < WIDTH; i++) begin
-          if (held_killed[i] && (held_tid_q[i] == tid_t'(t)) && (held_tag_q[i] == ptag_t'(p))) begin
-            freed_by[t][p] = 1'b1;
+          if (held_killed[i] && (held_tid_q[i] == tid_t'(t)) &&
+              (held_tag_q[i][BANK_W-1:0] == BANK_W'(b))) begin
+            freed_hit[t][b] = 1'b1;
           end
         end
       end
@@ -375,39 +384,35 @@ module kv_free_list
   end
 
   always_comb begin
-    logic [FREE_BANKS-1:0] taken;
-    taken = '0;
+    recovering = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int b = 0; b < FREE_BANKS; b++) begin
-        logic hit;
-        hit = 1'b0;
-        for (int r = 0; r < BANK_REGS; r++) begin
-          if (r * FREE_BANKS + b < NUM_REGS) begin
-            hit = hit || freed_by[t][r*FREE_BANKS+b];
-          end
-        end
-        freed_bank[t][b] = hit && !taken[b];
+      recovering = recovering + ($clog2(NUM_THREADS + 1))'(flush.kill[t].valid);
+      freed_bank[t] = freed_hit[t];
+      for (int u = 0; u < t; u++) begin
+        freed_bank[t] = freed_bank[t] & ~freed_hit[u];
       end
-      taken = taken | freed_bank[t];
-    end
-    freed_any = taken;
-    for (int b = 0; b < FREE_BANKS; b++) begin
-      freed_rank[b] = RANK_W'($countones(freed_any & FREE_BANKS'((1 << b) - 1)));
+      freed_banks[t] = RANK_W'($countones(freed_bank[t]));
     end
   end
 
   always_comb begin
     for (int k = 0; k <= WIDTH; k++) begin
-      qcount_t                  room;
-      logic    [FREE_BANKS-1:0] counted;
+      qcount_t room;
+      qcount_t share;
       room = qcount_t'(PREPICK_DEPTH) - count_option[k];
-      for (int b = 0; b < FREE_BANKS; b++) begin
-        counted[b] = freed_any[b] && (qcount_t'(freed_rank[b]) < room);
+      if (recovering > ($clog2(NUM_THREADS + 1))'(2)) begin
+        share = room >> 2;
+      end else if (recovering == ($clog2(NUM_THREADS + 1))'(2)) begin
+        share = room >> 1;
+      end else begin
+        share = room;
+      end
+      if (share > qcount_t'(WIDTH)) begin
+        share = qcount_t'(WIDTH);
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        logic [RANK_W-1:0] banks;
-        banks = RANK_W'($countones(freed_bank[t] & counted));
-        regain_option[k][t] = (banks > RANK_W'(WIDTH)) ? TAKE_W'(WIDTH) : TAKE_W'(banks);
+        regain_option[k][t] = (qcount_t'(freed_banks[t]) < share) ? TAKE_W'(freed_banks[t]) :
+            TAKE_W'(share);
       end
     end
   end
