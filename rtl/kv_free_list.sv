@@ -42,35 +42,41 @@ module kv_free_list
   pcount_t                          free_count_q;
   group_count_t [       GROUPS-1:0] recover_count_q;  // recovery releases, last cycle
   logic         [        WIDTH-1:0] commit_slot_q;  // commit releases, last cycle
-  logic         [       TAKE_W-1:0] return_count_q;  // tags of killed takes, last cycle
+  logic         [       TAKE_W-1:0] return_count_q;  // held tags killed, last cycle
 
-  // TAKE FROM THE QUEUE HEAD
-  logic         [        WIDTH-1:0] take_valid;
-  logic         [        WIDTH-1:0] take_killed;
-  logic         [     NUM_REGS-1:0] take_live;
-  logic         [     NUM_REGS-1:0] take_return;
+  // OWNER REGISTER
+  // The tags taken in RN1 wait here for a cycle before their owner write, so
+  // no path from rename reaches the owner and id registers.
+  logic         [       TAKE_W-1:0] held_count_q;
+  ptag_t        [        WIDTH-1:0] held_tag_q;
+  tid_t         [        WIDTH-1:0] held_tid_q;
+  rob_id_t      [        WIDTH-1:0] held_rob_q;
 
-  // RN1 holds the youngest group of its thread, so any kill of the thread in
-  // the take cycle reaches every tag it takes. The kill valid alone decides,
-  // to keep the allocating id off the path into the state registers.
+  // HELD TAGS
+  // Rename takes no tag for a thread killed in the take cycle. A kill of the
+  // thread in the next cycle frees the held tags here, because they are not
+  // yet in flight and their group in RN2 is younger than any branch that can
+  // resolve.
+  logic         [        WIDTH-1:0] held_valid;
+  logic         [        WIDTH-1:0] held_killed;
+  logic         [     NUM_REGS-1:0] held_set;
+  logic         [     NUM_REGS-1:0] held_free;
+
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      take_valid[i]  = TAKE_W'(i) < fl.pop_count;
-      take_killed[i] = flush.kill[fl.pop_tid[i]].valid;
+      held_valid[i]  = TAKE_W'(i) < held_count_q;
+      held_killed[i] = held_valid[i] && flush.kill[held_tid_q[i]].valid;
     end
   end
 
-  // A tag taken in the restore cycle for a killed micro-op goes straight back
-  // to the free vector, because the recovery compare below only sees
-  // registers that were in flight at the start of the cycle.
   always_comb begin
     for (int p = 0; p < NUM_REGS; p++) begin
-      take_live[p]   = 1'b0;
-      take_return[p] = 1'b0;
+      held_set[p]  = 1'b0;
+      held_free[p] = 1'b0;
       for (int i = 0; i < WIDTH; i++) begin
-        if (take_valid[i] && (queue_q[i] == ptag_t'(p))) begin
-          take_live[p]   = !take_killed[i];
-          take_return[p] = take_killed[i];
+        if (held_valid[i] && (held_tag_q[i] == ptag_t'(p))) begin
+          held_set[p]  = !held_killed[i];
+          held_free[p] = held_killed[i];
         end
       end
     end
@@ -248,7 +254,7 @@ module kv_free_list
   logic         [  TAKE_W-1:0] commit_count;
   pcount_t                     release_total;
 
-  assign released = commit_free | recover | take_return;
+  assign released = commit_free | recover | held_free;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -262,12 +268,27 @@ module kv_free_list
     return_count = '0;
     commit_count = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      return_count = return_count + TAKE_W'(take_valid[i] && take_killed[i]);
+      return_count = return_count + TAKE_W'(held_killed[i]);
       commit_count = commit_count + TAKE_W'(commit_slot_q[i]);
     end
     release_total = pcount_t'(return_count_q) + pcount_t'(commit_count);
     for (int g = 0; g < GROUPS; g++) begin
       release_total = release_total + pcount_t'(recover_count_q[g]);
+    end
+  end
+
+  // The take arrives late from rename and only selects among the counts
+  // prepared for each take.
+  pcount_t [WIDTH:0] free_option;
+  pcount_t           free_count_next;
+
+  always_comb begin
+    free_count_next = free_count_q;
+    for (int k = 0; k <= WIDTH; k++) begin
+      free_option[k] = free_count_q + release_total - pcount_t'(k);
+      if (fl.pop_count == TAKE_W'(k)) begin
+        free_count_next = free_option[k];
+      end
     end
   end
 
@@ -286,25 +307,33 @@ module kv_free_list
       recover_count_q <= '0;
       commit_slot_q   <= '0;
       return_count_q  <= '0;
+      held_count_q    <= '0;
     end else begin
       avail_q         <= (avail_q & ~picked) | released;
-      inflight_q      <= (inflight_q & ~commit_done & ~recover) | take_live;
+      inflight_q      <= (inflight_q & ~commit_done & ~recover) | held_set;
       queue_q         <= queue_next;
       queue_count_q   <= queue_count_next;
-      free_count_q    <= free_count_q + release_total - pcount_t'(fl.pop_count);
+      free_count_q    <= free_count_next;
       recover_count_q <= recover_count;
       commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;
+      held_count_q    <= fl.pop_count;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    held_tag_q <= queue_q[WIDTH-1:0];
+    held_tid_q <= fl.pop_tid;
+    held_rob_q <= fl.pop_rob;
   end
 
   // Owner and allocating id are only read while the in-flight bit is set.
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_REGS; p++) begin
       for (int i = 0; i < WIDTH; i++) begin
-        if (take_valid[i] && (queue_q[i] == ptag_t'(p))) begin
-          owner_q[p] <= fl.pop_tid[i];
-          rob_q[p]   <= fl.pop_rob[i];
+        if (held_valid[i] && (held_tag_q[i] == ptag_t'(p))) begin
+          owner_q[p] <= held_tid_q[i];
+          rob_q[p]   <= held_rob_q[i];
         end
       end
     end
@@ -316,6 +345,95 @@ module kv_free_list
   assign fl.prepick_tag   = queue_q;
 
   // RECOVERY REGAIN
-  assign fl.regain = '0;
+  // Each bank that receives a tag freed by this cycle's recovery is not empty
+  // at the next refill, and that refill takes one tag from each such bank up
+  // to its room, which is at least what the queue lacks after this cycle. A
+  // thread's regain is its number of freed banks, limited by that room. A
+  // bank freed for two threads counts for the lower one only, and with
+  // several recovering threads the room is shared out equally, so the sum of
+  // the regains never exceeds what the refill adds. The regain is flopped
+  // for every take count and the held take picks it in the next cycle, so
+  // rename's pop count never reaches this logic.
+  logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_hit;
+  logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
+  logic [          NUM_THREADS-1:0][     RANK_W-1:0]             freed_banks;
+  logic [$clog2(NUM_THREADS+1)-1:0]                              recovering;
+  logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
+  logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option_q;
+  logic [          NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int b = 0; b < FREE_BANKS; b++) begin
+        freed_hit[t][b] = 1'b0;
+        for (int r = 0; r < BANK_REGS; r++) begin
+          if (r * FREE_BANKS + b < NUM_REGS) begin
+            if (recover[r*FREE_BANKS+b] && (owner_q[r*FREE_BANKS+b] == tid_t'(t))) begin
+              freed_hit[t][b] = 1'b1;
+            end
+          end
+        end
+        for (int i = 0; i < WIDTH; i++) begin
+          if (held_killed[i] && (held_tid_q[i] == tid_t'(t)) &&
+              (held_tag_q[i][BANK_W-1:0] == BANK_W'(b))) begin
+            freed_hit[t][b] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    recovering = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      recovering = recovering + ($clog2(NUM_THREADS + 1))'(flush.kill[t].valid);
+      freed_bank[t] = freed_hit[t];
+      for (int u = 0; u < t; u++) begin
+        freed_bank[t] = freed_bank[t] & ~freed_hit[u];
+      end
+      freed_banks[t] = RANK_W'($countones(freed_bank[t]));
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k <= WIDTH; k++) begin
+      qcount_t room;
+      qcount_t share;
+      room = qcount_t'(PREPICK_DEPTH) - count_option[k];
+      if (recovering > ($clog2(NUM_THREADS + 1))'(2)) begin
+        share = room >> 2;
+      end else if (recovering == ($clog2(NUM_THREADS + 1))'(2)) begin
+        share = room >> 1;
+      end else begin
+        share = room;
+      end
+      if (share > qcount_t'(WIDTH)) begin
+        share = qcount_t'(WIDTH);
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        regain_option[k][t] = (qcount_t'(freed_banks[t]) < share) ? TAKE_W'(freed_banks[t]) :
+            TAKE_W'(share);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regain_option_q <= '0;
+    end else begin
+      regain_option_q <= regain_option;
+    end
+  end
+
+  always_comb begin
+    regain = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (held_count_q == TAKE_W'(k)) begin
+        regain = regain_option_q[k];
+      end
+    end
+  end
+
+  assign fl.regain = regain;
 
 endmodule
