@@ -180,12 +180,6 @@ module kv_engine
   );
 
   // REGISTER READ
-  // The late wakeups are formed in the scheduler cluster from the bus, so
-  // the register read copy is left unread.
-  // verilator lint_off UNUSEDSIGNAL
-  wakeup_t [1:0] regread_wake_late;
-  // verilator lint_on UNUSEDSIGNAL
-
   kv_regread u_regread (
       .clk(clk),
       .rst_n(rst_n),
@@ -196,7 +190,6 @@ module kv_engine
       .sel_fp(u_sel_fp_if.rr),
       .wbus(u_wb_if.unit),
       .wake(u_wake_if.sink),
-      .wake_late(regread_wake_late),
       .iss(unit_iss),
       .perf(u_perf_if.rr)
   );

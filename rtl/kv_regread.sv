@@ -11,7 +11,6 @@ module kv_regread
     kv_sel_if.rr sel_fp,
     kv_wb_if.unit wbus,
     kv_wake_if.sink wake,
-    output wakeup_t [1:0] wake_late,
     output issue_t [NUM_ISSUE_PORTS-1:0] iss,
     kv_perf_if.rr perf
 );
@@ -23,8 +22,6 @@ module kv_regread
   localparam int unsigned MEM_READ_BASE = 8;  // shared integer reads of ports 4 to 6
   localparam int unsigned FP_THIRD_READ = 4;
   localparam int unsigned FP_STORE_READ = 5;
-  localparam int unsigned LATE_INT = 0;
-  localparam int unsigned LATE_FP = 1;
 
   // Buses that carry results of each class, in write-port order
   localparam int unsigned INT_BUS[INT_WRITES] = '{
@@ -410,44 +407,5 @@ module kv_regread
 
   assign perf.issued = issued_q;
   assign perf.issued_tid = issued_tid_q;
-
-  // LATE WAKEUP
-  // A late result wakes its dependents a cycle after its bus. The earliest of
-  // them reaches register read two cycles after that, when the file holds it.
-  // The wakeup leaves the flops unmasked. The kill of the bus cycle is taken
-  // before them, and one of the following cycle can only reach consumers that
-  // are younger in the same thread and leave with that kill, while the tag
-  // gets no new owner in a queue for several cycles after it is freed.
-  localparam int unsigned LATE_BUS[2] = '{WB_LATE_INT, WB_LATE_FP};
-
-  logic    [1:0] late_valid_q;
-  rclass_e [1:0] late_class_q;
-  ptag_t   [1:0] late_tag_q;
-  tid_t    [1:0] late_tid_q;
-
-  always_ff @(posedge clk) begin
-    for (int c = LATE_INT; c <= LATE_FP; c++) begin
-      if (!rst_n) begin
-        late_valid_q[c] <= 1'b0;
-      end else begin
-        late_valid_q[c] <= wbus.wb[LATE_BUS[c]].valid && wbus.wb[LATE_BUS[c]].dst_valid
-                           && !is_killed(flush.kill[wbus.wb[LATE_BUS[c]].tid],
-                                         wbus.wb[LATE_BUS[c]].rob);
-      end
-      late_class_q[c] <= wbus.wb[LATE_BUS[c]].dst_class;
-      late_tag_q[c]   <= wbus.wb[LATE_BUS[c]].dst_tag;
-      late_tid_q[c]   <= wbus.wb[LATE_BUS[c]].tid;
-    end
-  end
-
-  always_comb begin
-    for (int c = LATE_INT; c <= LATE_FP; c++) begin
-      wake_late[c].valid = late_valid_q[c];
-      wake_late[c].rclass = late_class_q[c];
-      wake_late[c].tag = late_tag_q[c];
-      wake_late[c].shadow = '0;
-      wake_late[c].tid = late_tid_q[c];
-    end
-  end
 
 endmodule

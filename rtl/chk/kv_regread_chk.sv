@@ -8,7 +8,6 @@ module kv_regread_chk
     input sel_uop_t [NUM_ISSUE_PORTS-1:0]                           rr_q,
     input wb_t      [         NUM_WB-1:0]                           wb,
     input issue_t   [NUM_ISSUE_PORTS-1:0]                           iss,
-    input wakeup_t  [                1:0]                           wake_late,
     input logic     [NUM_ISSUE_PORTS-1:0]                           rr_live,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel,
@@ -198,14 +197,6 @@ module kv_regread_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> issued == $past(iss_valid))
   else $error("issue events %b, issue ports a cycle before %b", issued, $past(iss_valid));
 
-  // LATE WAKEUP
-  for (genvar c = 0; c < 2; c++) begin : g_late
-    a_late_mask :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wake_late[c].valid |-> wake_late[c].shadow == '0)
-    else $error("late wakeup %0d carries a shadow mask", c);
-  end
-
 endmodule
 
 bind kv_regread kv_regread_chk u_kv_regread_chk (
@@ -215,7 +206,6 @@ bind kv_regread kv_regread_chk u_kv_regread_chk (
     .rr_q(rr_q),
     .wb(wbus.wb),
     .iss(iss),
-    .wake_late(wake_late),
     .rr_live(rr_live),
     .due_sel(due_sel),
     .held_sel(held_sel),

@@ -22,7 +22,6 @@ module tb_regread;
   kv_wake_if wake_if ();
   kv_perf_if perf_if ();
 
-  wakeup_t [                1:0] wake_late;
   issue_t  [NUM_ISSUE_PORTS-1:0] iss;
 
   kv_regread u_dut (
@@ -35,7 +34,6 @@ module tb_regread;
       .sel_fp(sel_fp_if.rr),
       .wbus(wb_if.unit),
       .wake(wake_if.sink),
-      .wake_late(wake_late),
       .iss(iss),
       .perf(perf_if.rr)
   );
@@ -45,8 +43,6 @@ module tb_regread;
   xdata_t   fp_file                              [       FP_PREGS];
   sel_uop_t rr                                   [NUM_ISSUE_PORTS];  // selected last cycle
   issue_t   issue_next                           [NUM_ISSUE_PORTS];  // expected issue flops
-  wakeup_t  late_next                            [              2];
-  rob_id_t  late_rob                             [              2];
   string    test_name;
   string    report_name;
   int       errors;
@@ -68,7 +64,6 @@ module tb_regread;
   issue_t   issued_seen                          [NUM_ISSUE_PORTS];
   bit       perf_valid_next                      [NUM_ISSUE_PORTS];  // shown a cycle later
   tid_t     perf_tid_next                        [NUM_ISSUE_PORTS];
-  int       late_kill_shown;  // late wakeups that the kill of their cycle reaches
 
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -331,16 +326,6 @@ module tb_regread;
       perf_valid_next[p] = e.valid;
       perf_tid_next[p]   = e.tid;
     end
-    // a late wakeup is not taken back by the kill of the cycle it is shown in
-    for (int c = 0; c < 2; c++) begin
-      wakeup_t e;
-      e = late_next[c];
-      if (e.valid && bench_killed(kill[e.tid], late_rob[c])) late_kill_shown++;
-      if (e.valid !== wake_late[c].valid || (e.valid && e !== wake_late[c])) begin
-        fail($sformatf("late wakeup %0d is %p, expected %p", c, wake_late[c], e));
-      end
-    end
-
     // register read of this cycle
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       issue_next[p] = '0;
@@ -354,19 +339,6 @@ module tb_regread;
         end
       end
     end
-    for (int c = 0; c < 2; c++) begin
-      wb_t w;
-      w = wb[c==0?WB_LATE_INT : WB_LATE_FP];
-      late_next[c] = '0;
-      late_rob[c] = w.rob;
-      if (w.valid && w.dst_valid && !bench_killed(kill[w.tid], w.rob)) begin
-        late_next[c].valid = 1'b1;
-        late_next[c].rclass = w.dst_class;
-        late_next[c].tag = w.dst_tag;
-        late_next[c].tid = w.tid;
-      end
-    end
-
     // file writes and the select of this cycle
     for (int b = 0; b < NUM_WB; b++) begin
       if (wb[b].valid && wb[b].dst_valid) begin
@@ -492,9 +464,7 @@ module tb_regread;
     foreach (plan[i, b]) plan[i][b] = '0;
     foreach (rr[p]) rr[p] = '0;
     foreach (issue_next[p]) issue_next[p] = '0;
-    foreach (late_next[c]) late_next[c] = '0;
     foreach (perf_valid_next[p]) perf_valid_next[p] = 0;
-    late_kill_shown = 0;
 
     // reset with noise on the inputs
     repeat (4) begin
@@ -528,7 +498,6 @@ module tb_regread;
     if (bypass_hits == 0) fail("no operand taken from a bus");
     if (kill_drops == 0) fail("no micro-op dropped by a kill");
     if (cancel_drops == 0) fail("no micro-op dropped by a cancel");
-    if (late_kill_shown == 0) fail("no late wakeup shown in the cycle of its kill");
     if (directed_cases == 0) fail("no directed bypass case ran");
     $display("directed bypass cases: %0d, bus hits: %0d", directed_cases, bypass_hits);
     if (errors == 0) begin
