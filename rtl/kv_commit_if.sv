@@ -36,6 +36,17 @@ interface kv_commit_if;
       output head_rob
   );
 
+  // The commit register drives the results alone, a cycle later
+  modport stage(
+      output cm,
+      output old_tag,
+      output count,
+      output int_count,
+      output fp_count,
+      output load_count,
+      output store_count
+  );
+
   modport unit(
       input cm,
       input old_tag,

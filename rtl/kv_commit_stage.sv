@@ -5,7 +5,7 @@ module kv_commit_stage
     input logic clk,
     input logic rst_n,
     kv_commit_if.unit commit,
-    kv_commit_if.rob release_out
+    kv_commit_if.stage release_out
 );
 
   // RELEASE REGISTER
@@ -40,22 +40,12 @@ module kv_commit_stage
   end
 
   // OUTPUTS
-  // Head events pass straight through, every field of them, so the release
-  // side holds the same events as the commit side. No unit reads them here,
-  // because the flush controller takes them from the commit interface itself.
-  assign release_out.cm           = cm_q;
-  assign release_out.old_tag      = old_tag_q;
-  assign release_out.count        = count_q;
-  assign release_out.int_count    = int_count_q;
-  assign release_out.fp_count     = fp_count_q;
-  assign release_out.load_count   = load_count_q;
-  assign release_out.store_count  = store_count_q;
-  assign release_out.head_exc     = commit.head_exc;
-  assign release_out.head_refetch = commit.head_refetch;
-  assign release_out.head_irq     = commit.head_irq;
-  assign release_out.head_cause   = commit.head_cause;
-  assign release_out.head_tval    = commit.head_tval;
-  assign release_out.head_pc      = commit.head_pc;
-  assign release_out.head_rob     = commit.head_rob;
+  assign release_out.cm          = cm_q;
+  assign release_out.old_tag     = old_tag_q;
+  assign release_out.count       = count_q;
+  assign release_out.int_count   = int_count_q;
+  assign release_out.fp_count    = fp_count_q;
+  assign release_out.load_count  = load_count_q;
+  assign release_out.store_count = store_count_q;
 
 endmodule

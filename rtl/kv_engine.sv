@@ -272,14 +272,14 @@ module kv_engine
       .idle(rob_idle)
   );
 
-  // Releases to the free lists, the committed vector and the counters leave
-  // through this register. Dispatch keeps the unregistered counts because it
-  // registers them itself, and the flush controller reads the head events.
+  // Releases to the free lists, the committed vector and the counters, and
+  // the commit counts of dispatch, leave through this register. The flush
+  // controller reads the head events from the reorder buffer.
   kv_commit_stage u_commit_stage (
       .clk(clk),
       .rst_n(rst_n),
       .commit(u_commit_if.unit),
-      .release_out(u_release_if.rob)
+      .release_out(u_release_if.stage)
   );
 
   kv_flush_ctrl u_flush_ctrl (
