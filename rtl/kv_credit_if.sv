@@ -2,9 +2,13 @@
 interface kv_credit_if;
   import kv_pkg::*;
 
-  // Allocation state per thread, registered. In a thread's restore cycle its
-  // fields already show the restored state, so thread select can size the
-  // thread's first group after recovery a cycle early.
+  // Allocation state per thread, every field a register of dispatch. A
+  // grant of TS cycle c reaches dispatch in c+1 and shows in every field
+  // from c+2. A grant that reaches dispatch in its thread's restore cycle is
+  // dropped and never shows. The commits of reorder buffer cycle R show from
+  // R+2, a drain reported in X from X+2, and a restore or full flush in R+1
+  // from R+2. In the cycle after a repartition the free counts are zero and
+  // the tails are not yet at the new bases.
   rob_id_t [NUM_THREADS-1:0]                  rob_tail;
   logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free;
   lq_id_t  [NUM_THREADS-1:0]                  lq_tail;
@@ -16,15 +20,19 @@ interface kv_credit_if;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_alloc;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_alloc;
 
-  // The same free and in-flight counts without the restore, for the early
-  // limits. They differ from the fields above only in a restore cycle.
+  // Copies of the free and in-flight counts above, kept while thread select
+  // on main still reads them
   logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free_early;
   logic    [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free_early;
   logic    [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free_early;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight_early;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight_early;
 
-  // Room that a recovery freed, seen at R+2, at most WIDTH
+  // Registered, nonzero only in R+2 for a thread whose restore or full
+  // flush was in R+1: the rise of the free count (the fall of the in-flight
+  // count) from R+1 to R+2, at most WIDTH. It holds the entries that the
+  // recovery discarded and the count of R+1 held, and the commits of R.
+  // Grants still on their way in R+1 are not in it.
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_rob;
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_lq;
   logic    [NUM_THREADS-1:0][     TAKE_W-1:0] regain_sq;

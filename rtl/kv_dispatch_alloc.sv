@@ -12,10 +12,8 @@ module kv_dispatch_alloc
     kv_wb_if.unit wbus
 );
 
-  // Every counter is a register fed by events flopped one cycle earlier, and
-  // the credits show its next value, so thread select sees the grants and
-  // commits of the previous cycle exactly as before. Pointers are absolute ids
-  // (wrap bit above the index) inside the thread's range of cfg.part.
+  // Pointers are absolute ids (wrap bit above the index) inside the thread's
+  // range of cfg.part.
   typedef logic [ROB_ID_W-1:0] rob_ptr_t;
   typedef logic [LQ_ID_W-1:0] lq_ptr_t;
   typedef logic [SQ_ID_W-1:0] sq_ptr_t;
@@ -36,10 +34,19 @@ module kv_dispatch_alloc
     return (head[idx_w] != tail[idx_w]) ? diff + size : diff;
   endfunction
 
+  // Drop from an old count to a new one, clamped to 0..WIDTH
+  function automatic take_t regain_of(input id_calc_t old_count, input id_calc_t new_count);
+    id_calc_t drop;
+    drop = old_count - new_count;
+    if (new_count > old_count) return '0;
+    if (drop > id_calc_t'(WIDTH)) return take_t'(WIDTH);
+    return take_t'(drop);
+  endfunction
+
   // GRANTS
-  // Thread select sends its grants registered, in the cycle after TS. A
-  // thread takes nothing in its restore cycle, so no grant of a group that
-  // the kill drops ever arrives.
+  // Thread select sends its grants from flops, in the cycle after TS. A
+  // thread takes nothing in its restore cycle, and a grant that arrives in
+  // that cycle belongs to a squashed group and is dropped.
   take_t [NUM_THREADS-1:0] grant_rob;
   take_t [NUM_THREADS-1:0] grant_lq;
   take_t [NUM_THREADS-1:0] grant_sq;
@@ -52,29 +59,27 @@ module kv_dispatch_alloc
   assign grant_int = credit.grant_int;
   assign grant_fp  = credit.grant_fp;
 
-  // FLOPPED EVENTS
-  take_t [NUM_THREADS-1:0] commit_rob_q;
-  take_t [NUM_THREADS-1:0] commit_lq_q;
-  pair_t [NUM_THREADS-1:0] commit_sq_q;
-  take_t [NUM_THREADS-1:0] commit_int_q;
-  take_t [NUM_THREADS-1:0] commit_fp_q;
+  // COMMITS AND DRAINS
+  // The commit counts come from the commit register, so the commits of R
+  // arrive in R+1. Drains are an engine input and are flopped here.
+  take_t [NUM_THREADS-1:0] commit_rob;
+  take_t [NUM_THREADS-1:0] commit_lq;
+  pair_t [NUM_THREADS-1:0] commit_sq;
+  take_t [NUM_THREADS-1:0] commit_int;
+  take_t [NUM_THREADS-1:0] commit_fp;
   pair_t [NUM_THREADS-1:0] drain_sq_q;
+
+  assign commit_rob = commit.count;
+  assign commit_lq  = commit.load_count;
+  assign commit_sq  = commit.store_count;
+  assign commit_int = commit.int_count;
+  assign commit_fp  = commit.fp_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_rob_q <= '0;
-      commit_lq_q  <= '0;
-      commit_sq_q  <= '0;
-      commit_int_q <= '0;
-      commit_fp_q  <= '0;
-      drain_sq_q   <= '0;
+      drain_sq_q <= '0;
     end else begin
-      commit_rob_q <= commit.count;
-      commit_lq_q  <= commit.load_count;
-      commit_sq_q  <= commit.store_count;
-      commit_int_q <= commit.int_count;
-      commit_fp_q  <= commit.fp_count;
-      drain_sq_q   <= wbus.st_drained;
+      drain_sq_q <= wbus.st_drained;
     end
   end
 
@@ -85,13 +90,16 @@ module kv_dispatch_alloc
   rob_ptr_t   [NUM_THREADS-1:0] rob_tail_q;
   rob_ptr_t   [NUM_THREADS-1:0] rob_head_q;
   rob_count_t [NUM_THREADS-1:0] rob_used_q;
+  rob_count_t [NUM_THREADS-1:0] rob_free_q;
   lq_ptr_t    [NUM_THREADS-1:0] lq_tail_q;
   lq_ptr_t    [NUM_THREADS-1:0] lq_head_q;
   lq_count_t  [NUM_THREADS-1:0] lq_used_q;
+  lq_count_t  [NUM_THREADS-1:0] lq_free_q;
   sq_ptr_t    [NUM_THREADS-1:0] sq_tail_q;
   sq_ptr_t    [NUM_THREADS-1:0] sq_commit_q;  // committed, not yet drained
   sq_ptr_t    [NUM_THREADS-1:0] sq_head_q;
   sq_count_t  [NUM_THREADS-1:0] sq_used_q;
+  sq_count_t  [NUM_THREADS-1:0] sq_free_q;
   reg_count_t [NUM_THREADS-1:0] int_alloc_q;
   reg_count_t [NUM_THREADS-1:0] int_commit_q;
   reg_count_t [NUM_THREADS-1:0] int_inflight_q;
@@ -109,32 +117,32 @@ module kv_dispatch_alloc
   sq_ptr_t    [NUM_THREADS-1:0] sq_commit_d;
   sq_ptr_t    [NUM_THREADS-1:0] sq_head_d;
   sq_count_t  [NUM_THREADS-1:0] sq_used_d;
+  sq_count_t  [NUM_THREADS-1:0] sq_flush_used;  // committed stores not yet drained
   reg_count_t [NUM_THREADS-1:0] int_alloc_d;
   reg_count_t [NUM_THREADS-1:0] int_commit_d;
   reg_count_t [NUM_THREADS-1:0] int_inflight_d;
   reg_count_t [NUM_THREADS-1:0] fp_alloc_d;
   reg_count_t [NUM_THREADS-1:0] fp_commit_d;
   reg_count_t [NUM_THREADS-1:0] fp_inflight_d;
-  rob_count_t [NUM_THREADS-1:0] rob_used_early;
-  lq_count_t  [NUM_THREADS-1:0] lq_used_early;
-  sq_count_t  [NUM_THREADS-1:0] sq_used_early;
-  reg_count_t [NUM_THREADS-1:0] int_inflight_early;
-  reg_count_t [NUM_THREADS-1:0] fp_inflight_early;
+  logic       [NUM_THREADS-1:0] restore;
+  logic       [NUM_THREADS-1:0] flush_all;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      alloc_state_t restore;
+      alloc_state_t state;
       rob_ptr_t     rob_base;
       lq_ptr_t      lq_base;
       sq_ptr_t      sq_base;
-      restore = ckpt.restore_state[t];
+      state = ckpt.restore_state[t];
       rob_base = rob_ptr_t'(cfg.part.rob_base[t]);
       lq_base = lq_ptr_t'(cfg.part.lq_base[t]);
       sq_base = sq_ptr_t'(cfg.part.sq_base[t]);
+      restore[t] = !fresh_q && flush.kill[t].valid && flush.restore_ckpt[t];
+      flush_all[t] = !fresh_q && flush.kill[t].valid && !flush.restore_ckpt[t];
 
       // Commits and drains
-      int_commit_d[t] = int_commit_q[t] + reg_count_t'(commit_int_q[t]);
-      fp_commit_d[t] = fp_commit_q[t] + reg_count_t'(commit_fp_q[t]);
+      int_commit_d[t] = int_commit_q[t] + reg_count_t'(commit_int[t]);
+      fp_commit_d[t] = fp_commit_q[t] + reg_count_t'(commit_fp[t]);
       if (fresh_q) begin
         rob_head_d[t]  = rob_base;
         lq_head_d[t]   = lq_base;
@@ -146,21 +154,21 @@ module kv_dispatch_alloc
           ROB_IDX_W,
           id_calc_t'(cfg.part.rob_size),
           id_calc_t'(cfg.part.rob_end[t]),
-          id_calc_t'(commit_rob_q[t])
+          id_calc_t'(commit_rob[t])
         ));
         lq_head_d[t] = lq_ptr_t'(id_advance(
           id_calc_t'(lq_head_q[t]),
           LQ_IDX_W,
           id_calc_t'(cfg.part.lq_size),
           id_calc_t'(cfg.part.lq_end[t]),
-          id_calc_t'(commit_lq_q[t])
+          id_calc_t'(commit_lq[t])
         ));
         sq_commit_d[t] = sq_ptr_t'(id_advance(
           id_calc_t'(sq_commit_q[t]),
           SQ_IDX_W,
           id_calc_t'(cfg.part.sq_size),
           id_calc_t'(cfg.part.sq_end[t]),
-          id_calc_t'(commit_sq_q[t])
+          id_calc_t'(commit_sq[t])
         ));
         sq_head_d[t] = sq_ptr_t'(id_advance(
           id_calc_t'(sq_head_q[t]),
@@ -170,6 +178,8 @@ module kv_dispatch_alloc
           id_calc_t'(drain_sq_q[t])
         ));
       end
+      sq_flush_used[t] = sq_count_t'(id_distance(id_calc_t'(sq_head_d[t]), id_calc_t'(sq_commit_d[t]
+                                                 ), SQ_IDX_W, id_calc_t'(cfg.part.sq_size)));
 
       // Allocation
       // A restore reloads the state stored with the checkpoint, and a full
@@ -185,47 +195,42 @@ module kv_dispatch_alloc
         int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int[t]);
         fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp[t]);
         int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
-                            - reg_count_t'(commit_int_q[t]);
+                            - reg_count_t'(commit_int[t]);
         fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
-                           - reg_count_t'(commit_fp_q[t]);
-      end else if (flush.kill[t].valid && ckpt.restore_valid[t]) begin
-        rob_tail_d[t] = restore.rob_tail;
-        lq_tail_d[t] = restore.lq_tail;
-        sq_tail_d[t] = restore.sq_tail;
+                           - reg_count_t'(commit_fp[t]);
+      end else if (restore[t]) begin
+        rob_tail_d[t] = state.rob_tail;
+        lq_tail_d[t] = state.lq_tail;
+        sq_tail_d[t] = state.sq_tail;
         rob_used_d[t] = rob_count_t'(id_distance(
           id_calc_t'(rob_head_d[t]),
-          id_calc_t'(restore.rob_tail),
+          id_calc_t'(state.rob_tail),
           ROB_IDX_W,
           id_calc_t'(cfg.part.rob_size)
         ));
         lq_used_d[t] = lq_count_t'(id_distance(
           id_calc_t'(lq_head_d[t]),
-          id_calc_t'(restore.lq_tail),
+          id_calc_t'(state.lq_tail),
           LQ_IDX_W,
           id_calc_t'(cfg.part.lq_size)
         ));
         sq_used_d[t] = sq_count_t'(id_distance(
           id_calc_t'(sq_head_d[t]),
-          id_calc_t'(restore.sq_tail),
+          id_calc_t'(state.sq_tail),
           SQ_IDX_W,
           id_calc_t'(cfg.part.sq_size)
         ));
-        int_alloc_d[t] = restore.int_alloc;
-        fp_alloc_d[t] = restore.fp_alloc;
-        int_inflight_d[t] = restore.int_alloc - int_commit_d[t];
-        fp_inflight_d[t] = restore.fp_alloc - fp_commit_d[t];
-      end else if (flush.kill[t].valid) begin
+        int_alloc_d[t] = state.int_alloc;
+        fp_alloc_d[t] = state.fp_alloc;
+        int_inflight_d[t] = state.int_alloc - int_commit_d[t];
+        fp_inflight_d[t] = state.fp_alloc - fp_commit_d[t];
+      end else if (flush_all[t]) begin
         rob_tail_d[t] = rob_head_d[t];
         lq_tail_d[t] = lq_head_d[t];
         sq_tail_d[t] = sq_commit_d[t];
         rob_used_d[t] = '0;
         lq_used_d[t] = '0;
-        sq_used_d[t] = sq_count_t'(id_distance(
-          id_calc_t'(sq_head_d[t]),
-          id_calc_t'(sq_commit_d[t]),
-          SQ_IDX_W,
-          id_calc_t'(cfg.part.sq_size)
-        ));
+        sq_used_d[t] = sq_flush_used[t];
         int_alloc_d[t] = int_commit_d[t];
         fp_alloc_d[t] = fp_commit_d[t];
         int_inflight_d[t] = '0;
@@ -252,47 +257,15 @@ module kv_dispatch_alloc
           id_calc_t'(cfg.part.sq_end[t]),
           id_calc_t'(grant_sq[t])
         ));
-        rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob[t]) - rob_count_t'(commit_rob_q[t]);
-        lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq[t]) - lq_count_t'(commit_lq_q[t]);
+        rob_used_d[t] = rob_used_q[t] + rob_count_t'(grant_rob[t]) - rob_count_t'(commit_rob[t]);
+        lq_used_d[t] = lq_used_q[t] + lq_count_t'(grant_lq[t]) - lq_count_t'(commit_lq[t]);
         sq_used_d[t] = sq_used_q[t] + sq_count_t'(grant_sq[t]) - sq_count_t'(drain_sq_q[t]);
         int_alloc_d[t] = int_alloc_q[t] + reg_count_t'(grant_int[t]);
         fp_alloc_d[t] = fp_alloc_q[t] + reg_count_t'(grant_fp[t]);
         int_inflight_d[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
-                            - reg_count_t'(commit_int_q[t]);
+                            - reg_count_t'(commit_int[t]);
         fp_inflight_d[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
-                           - reg_count_t'(commit_fp_q[t]);
-      end
-
-      // Early counts
-      // These never read the checkpoint. A thread in its restore cycle shows
-      // its counts advanced as if it had not been killed.
-      if (fresh_q) begin
-        rob_used_early[t] = '0;
-        lq_used_early[t]  = '0;
-        sq_used_early[t]  = '0;
-      end else if (flush.kill[t].valid && !ckpt.restore_valid[t]) begin
-        rob_used_early[t] = '0;
-        lq_used_early[t] = '0;
-        sq_used_early[t] = sq_count_t'(id_distance(
-          id_calc_t'(sq_head_d[t]),
-          id_calc_t'(sq_commit_d[t]),
-          SQ_IDX_W,
-          id_calc_t'(cfg.part.sq_size)
-        ));
-      end else begin
-        rob_used_early[t] = rob_used_q[t] + rob_count_t'(grant_rob[t])
-                            - rob_count_t'(commit_rob_q[t]);
-        lq_used_early[t] = lq_used_q[t] + lq_count_t'(grant_lq[t]) - lq_count_t'(commit_lq_q[t]);
-        sq_used_early[t] = sq_used_q[t] + sq_count_t'(grant_sq[t]) - sq_count_t'(drain_sq_q[t]);
-      end
-      if (flush.kill[t].valid && !ckpt.restore_valid[t] && !fresh_q) begin
-        int_inflight_early[t] = '0;
-        fp_inflight_early[t]  = '0;
-      end else begin
-        int_inflight_early[t] = int_inflight_q[t] + reg_count_t'(grant_int[t])
-                                - reg_count_t'(commit_int_q[t]);
-        fp_inflight_early[t] = fp_inflight_q[t] + reg_count_t'(grant_fp[t])
-                               - reg_count_t'(commit_fp_q[t]);
+                           - reg_count_t'(commit_fp[t]);
       end
     end
   end
@@ -326,6 +299,27 @@ module kv_dispatch_alloc
     end
   end
 
+  // The free counts are registers of their own, so the credits leave flops
+  // with no subtract behind them. The cycle after a repartition shows no
+  // free entries, because the new sizes are in force only from that cycle.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!rst_n) begin
+        rob_free_q[t] <= cfg.part.rob_size;
+        lq_free_q[t]  <= lq_count_t'(cfg.part.lq_size);
+        sq_free_q[t]  <= sq_count_t'(cfg.part.sq_size);
+      end else if (cfg.repartition) begin
+        rob_free_q[t] <= '0;
+        lq_free_q[t]  <= '0;
+        sq_free_q[t]  <= '0;
+      end else begin
+        rob_free_q[t] <= cfg.part.rob_size - rob_used_d[t];
+        lq_free_q[t]  <= lq_count_t'(cfg.part.lq_size) - lq_used_d[t];
+        sq_free_q[t]  <= sq_count_t'(cfg.part.sq_size) - sq_used_d[t];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       int_alloc_q <= '0;
@@ -344,34 +338,58 @@ module kv_dispatch_alloc
     end
   end
 
-  // CREDITS
-  // Next values, so a thread in its restore cycle already shows the state it
-  // is restored to.
-  always_comb begin
+  // RECOVERY REGAIN
+  // In the cycle after a restore or full flush, each field holds how much
+  // the recovery raised the thread's free count (or lowered its in-flight
+  // count) over the register of the recovery cycle. The commits of the
+  // event cycle are part of it, because they reach the counts in that cycle.
+  take_t [NUM_THREADS-1:0] regain_rob_q;
+  take_t [NUM_THREADS-1:0] regain_lq_q;
+  take_t [NUM_THREADS-1:0] regain_sq_q;
+  take_t [NUM_THREADS-1:0] regain_int_q;
+  take_t [NUM_THREADS-1:0] regain_fp_q;
+
+  always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      credit.rob_tail[t] = rob_tail_d[t];
-      credit.rob_free[t] = cfg.part.rob_size - rob_used_d[t];
-      credit.lq_tail[t] = lq_tail_d[t];
-      credit.lq_free[t] = cfg.part.lq_size - lq_used_d[t];
-      credit.sq_tail[t] = sq_tail_d[t];
-      credit.sq_free[t] = cfg.part.sq_size - sq_used_d[t];
-      credit.int_alloc[t] = int_alloc_d[t];
-      credit.fp_alloc[t] = fp_alloc_d[t];
-      credit.int_inflight[t] = int_inflight_d[t];
-      credit.fp_inflight[t] = fp_inflight_d[t];
-      credit.rob_free_early[t] = cfg.part.rob_size - rob_used_early[t];
-      credit.lq_free_early[t] = cfg.part.lq_size - lq_used_early[t];
-      credit.sq_free_early[t] = cfg.part.sq_size - sq_used_early[t];
-      credit.int_inflight_early[t] = int_inflight_early[t];
-      credit.fp_inflight_early[t] = fp_inflight_early[t];
+      if (!rst_n || !(restore[t] || flush_all[t])) begin
+        regain_rob_q[t] <= '0;
+        regain_lq_q[t]  <= '0;
+        regain_sq_q[t]  <= '0;
+        regain_int_q[t] <= '0;
+        regain_fp_q[t]  <= '0;
+      end else begin
+        regain_rob_q[t] <= regain_of(id_calc_t'(rob_used_q[t]), id_calc_t'(rob_used_d[t]));
+        regain_lq_q[t]  <= regain_of(id_calc_t'(lq_used_q[t]), id_calc_t'(lq_used_d[t]));
+        regain_sq_q[t]  <= regain_of(id_calc_t'(sq_used_q[t]), id_calc_t'(sq_used_d[t]));
+        regain_int_q[t] <= regain_of(id_calc_t'(int_inflight_q[t]), id_calc_t'(int_inflight_d[t]));
+        regain_fp_q[t]  <= regain_of(id_calc_t'(fp_inflight_q[t]), id_calc_t'(fp_inflight_d[t]));
+      end
     end
   end
 
-  // RECOVERY REGAIN
-  assign credit.regain_rob = '0;
-  assign credit.regain_lq  = '0;
-  assign credit.regain_sq  = '0;
-  assign credit.regain_int = '0;
-  assign credit.regain_fp  = '0;
+  // CREDITS
+  assign credit.rob_tail           = rob_tail_q;
+  assign credit.rob_free           = rob_free_q;
+  assign credit.lq_tail            = lq_tail_q;
+  assign credit.lq_free            = lq_free_q;
+  assign credit.sq_tail            = sq_tail_q;
+  assign credit.sq_free            = sq_free_q;
+  assign credit.int_alloc          = int_alloc_q;
+  assign credit.fp_alloc           = fp_alloc_q;
+  assign credit.int_inflight       = int_inflight_q;
+  assign credit.fp_inflight        = fp_inflight_q;
+  assign credit.regain_rob         = regain_rob_q;
+  assign credit.regain_lq          = regain_lq_q;
+  assign credit.regain_sq          = regain_sq_q;
+  assign credit.regain_int         = regain_int_q;
+  assign credit.regain_fp          = regain_fp_q;
+
+  // Thread select on main still reads these. They carry the same registers
+  // until it no longer does.
+  assign credit.rob_free_early     = rob_free_q;
+  assign credit.lq_free_early      = lq_free_q;
+  assign credit.sq_free_early      = sq_free_q;
+  assign credit.int_inflight_early = int_inflight_q;
+  assign credit.fp_inflight_early  = fp_inflight_q;
 
 endmodule

@@ -156,7 +156,7 @@ module kv_engine
       .ds_in(u_ds_if.ds),
       .credit(u_credit_if.ds),
       .ckpt(u_ckpt_if.ds),
-      .commit(u_commit_if.unit),
+      .commit(u_release_if.unit),
       .wbus(u_wb_if.unit),
       .wake(u_wake_if.sink),
       .iq_a(u_iq_a_if.ds),

@@ -14,6 +14,11 @@ module kv_dispatch_chk
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_rob,
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_lq,
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] grant_sq,
+    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] regain_rob,
+    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] regain_lq,
+    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] regain_sq,
+    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] regain_int,
+    input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] regain_fp,
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_count,
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_int,
     input logic      [NUM_THREADS-1:0][     TAKE_W-1:0] commit_fp,
@@ -28,24 +33,19 @@ module kv_dispatch_chk
   endfunction
 
   // COUNTERS
-  // Grants arrive a cycle after the credits they were sized against
+  // A grant arrives in the cycle in which the registered free count holds
+  // every earlier grant, so it must fit that count.
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_rob_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
         kill[t].valid
-    ) |-> int'(grant_rob[t]) <= int'($past(
-        rob_free[t]
-    )))
+    ) |-> int'(grant_rob[t]) <= int'(rob_free[t]))
     else $error("dispatch: thread %0d reorder buffer overflow", t);
 
     a_id_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
         kill[t].valid
-    ) |-> int'(grant_lq[t]) <= int'($past(
-        lq_free[t]
-    )) && int'(grant_sq[t]) <= int'($past(
-        sq_free[t]
-    )))
+    ) |-> int'(grant_lq[t]) <= int'(lq_free[t]) && int'(grant_sq[t]) <= int'(sq_free[t]))
     else $error("dispatch: thread %0d load or store id overflow", t);
 
     a_rob_underflow :
@@ -69,6 +69,19 @@ module kv_dispatch_chk
         SQ_IDS, mode
     ))
     else $error("dispatch: thread %0d store ids out of range", t);
+
+    a_regain_after_kill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|{regain_rob[t], regain_lq[t], regain_sq[t], regain_int[t], regain_fp[t]}) |-> $past(
+        kill[t].valid
+    ))
+    else $error("dispatch: thread %0d regain outside the cycle after its recovery", t);
+
+    a_regain_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(regain_rob[t]) <= WIDTH && int'(regain_lq[t]) <= WIDTH && int'(regain_sq[t]) <= WIDTH
+      && int'(regain_int[t]) <= WIDTH && int'(regain_fp[t]) <= WIDTH)
+    else $error("dispatch: thread %0d regain above the rename width", t);
 
     a_reg_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +150,11 @@ bind kv_dispatch kv_dispatch_chk u_dispatch_chk (
     .grant_rob(credit.grant_rob),
     .grant_lq(credit.grant_lq),
     .grant_sq(credit.grant_sq),
+    .regain_rob(credit.regain_rob),
+    .regain_lq(credit.regain_lq),
+    .regain_sq(credit.regain_sq),
+    .regain_int(credit.regain_int),
+    .regain_fp(credit.regain_fp),
     .commit_count(commit.count),
     .commit_int(commit.int_count),
     .commit_fp(commit.fp_count),

@@ -137,6 +137,7 @@ module tb_dispatch;
   int seen_repartition;
   int seen_ds_kill;
   int seen_tr2;
+  int seen_regain_case;
 
   function automatic int rand_range(input int low, input int high);
     if (high <= low) return low;
@@ -366,6 +367,28 @@ module tb_dispatch;
     end
   endtask
 
+  // The counts are registers, so the grant in the grant register of the
+  // cycle shows only from the next cycle, and so do the drains reported in
+  // the cycle before, which dispatch flops first. Everything else in the
+  // model shows.
+  logic [1:0] drained_last[NT];
+
+  task automatic latch_drains();
+    for (int t = 0; t < NT; t++) drained_last[t] = u_wb_if.st_drained[t];
+  endtask
+
+  function automatic count_t shown(input int t);
+    count_t c;
+    c = cnt[t];
+    c.sq_head -= int'(drained_last[t]);
+    c.rob_alloc -= int'(u_credit_if.grant_rob[t]);
+    c.lq_alloc -= int'(u_credit_if.grant_lq[t]);
+    c.sq_alloc -= int'(u_credit_if.grant_sq[t]);
+    c.int_alloc -= int'(u_credit_if.grant_int[t]);
+    c.fp_alloc -= int'(u_credit_if.grant_fp[t]);
+    return c;
+  endfunction
+
   task automatic check_credit();
     for (int t = 0; t < NT; t++) begin
       count_t c;
@@ -373,7 +396,7 @@ module tb_dispatch;
       int exp_lq_tail;
       int exp_sq_tail;
       if (!u_cfg_if.active[t]) continue;
-      c = cnt[t];
+      c = shown(t);
       exp_rob_tail = id_of(c.rob_alloc, ROB_ENTRIES, ROB_IDX_W, t);
       exp_lq_tail = id_of(c.lq_alloc, LQ_IDS, LQ_IDX_W, t);
       exp_sq_tail = id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t);
@@ -506,39 +529,54 @@ module tb_dispatch;
       int rob_free;
       int lq_free;
       int sq_free;
+      int rob_next_shown;
+      int lq_next_shown;
+      int sq_next_shown;
+      int int_next_shown;
+      int fp_next_shown;
+      int int_held_shown;
+      int fp_held_shown;
       if (!u_cfg_if.active[t]) continue;
-      rob_free = size_of(ROB_ENTRIES) - rob_held[t].size();
-      lq_free = size_of(LQ_IDS) - lq_held[t].size();
-      sq_free = size_of(SQ_IDS) - sq_held[t].size() - sq_done[t].size();
+      rob_next_shown = rob_next[t] - int'(u_credit_if.grant_rob[t]);
+      lq_next_shown = lq_next[t] - int'(u_credit_if.grant_lq[t]);
+      sq_next_shown = sq_next[t] - int'(u_credit_if.grant_sq[t]);
+      int_next_shown = int_next[t] - int'(u_credit_if.grant_int[t]);
+      fp_next_shown = fp_next[t] - int'(u_credit_if.grant_fp[t]);
+      int_held_shown = int_held[t].size() - int'(u_credit_if.grant_int[t]);
+      fp_held_shown = fp_held[t].size() - int'(u_credit_if.grant_fp[t]);
+      rob_free = size_of(ROB_ENTRIES) - rob_held[t].size() + int'(u_credit_if.grant_rob[t]);
+      lq_free = size_of(LQ_IDS) - lq_held[t].size() + int'(u_credit_if.grant_lq[t]);
+      sq_free = size_of(SQ_IDS) - sq_held[t].size() - sq_done[t].size()
+                + int'(u_credit_if.grant_sq[t]) - int'(drained_last[t]);
       if (int'(u_credit_if.rob_free[t]) != rob_free
-          || int'(u_credit_if.rob_tail[t]) != id_of(rob_next[t], ROB_ENTRIES, ROB_IDX_W, t)) begin
+          || int'(u_credit_if.rob_tail[t]) != id_of(rob_next_shown, ROB_ENTRIES, ROB_IDX_W, t)) begin
         $error("cycle %0d: thread %0d reorder buffer free %0d tail %0d, recount %0d tail %0d", cycle, t,
                u_credit_if.rob_free[t], u_credit_if.rob_tail[t], rob_free,
-               id_of(rob_next[t], ROB_ENTRIES, ROB_IDX_W, t));
+               id_of(rob_next_shown, ROB_ENTRIES, ROB_IDX_W, t));
         errors++;
       end
       if (int'(u_credit_if.lq_free[t]) != lq_free
-          || int'(u_credit_if.lq_tail[t]) != id_of(lq_next[t], LQ_IDS, LQ_IDX_W, t)) begin
+          || int'(u_credit_if.lq_tail[t]) != id_of(lq_next_shown, LQ_IDS, LQ_IDX_W, t)) begin
         $error("cycle %0d: thread %0d load ids free %0d tail %0d, recount %0d tail %0d", cycle, t,
                u_credit_if.lq_free[t], u_credit_if.lq_tail[t], lq_free,
-               id_of(lq_next[t], LQ_IDS, LQ_IDX_W, t));
+               id_of(lq_next_shown, LQ_IDS, LQ_IDX_W, t));
         errors++;
       end
       if (int'(u_credit_if.sq_free[t]) != sq_free
-          || int'(u_credit_if.sq_tail[t]) != id_of(sq_next[t], SQ_IDS, SQ_IDX_W, t)) begin
+          || int'(u_credit_if.sq_tail[t]) != id_of(sq_next_shown, SQ_IDS, SQ_IDX_W, t)) begin
         $error("cycle %0d: thread %0d store ids free %0d tail %0d, recount %0d tail %0d", cycle, t,
                u_credit_if.sq_free[t], u_credit_if.sq_tail[t], sq_free,
-               id_of(sq_next[t], SQ_IDS, SQ_IDX_W, t));
+               id_of(sq_next_shown, SQ_IDS, SQ_IDX_W, t));
         errors++;
       end
-      if (int'(u_credit_if.int_inflight[t]) != int_held[t].size()
-          || int'(u_credit_if.int_alloc[t]) != int_next[t] % REG_MOD
-          || int'(u_credit_if.fp_inflight[t]) != fp_held[t].size()
-          || int'(u_credit_if.fp_alloc[t]) != fp_next[t] % REG_MOD) begin
+      if (int'(u_credit_if.int_inflight[t]) != int_held_shown
+          || int'(u_credit_if.int_alloc[t]) != int_next_shown % REG_MOD
+          || int'(u_credit_if.fp_inflight[t]) != fp_held_shown
+          || int'(u_credit_if.fp_alloc[t]) != fp_next_shown % REG_MOD) begin
         $error("cycle %0d: thread %0d registers in flight %0d/%0d allocated %0d/%0d, recount %0d/%0d allocated %0d/%0d",
                cycle, t, u_credit_if.int_inflight[t], u_credit_if.fp_inflight[t],
-               u_credit_if.int_alloc[t], u_credit_if.fp_alloc[t], int_held[t].size(),
-               fp_held[t].size(), int_next[t] % REG_MOD, fp_next[t] % REG_MOD);
+               u_credit_if.int_alloc[t], u_credit_if.fp_alloc[t], int_held_shown,
+               fp_held_shown, int_next_shown % REG_MOD, fp_next_shown % REG_MOD);
         errors++;
       end
     end
@@ -637,20 +675,39 @@ module tb_dispatch;
       u_wb_if.st_drained[t] = '0;
       if (!u_cfg_if.active[t]) continue;
 
+      // Commits and drains within what is held. A commit never reaches an
+      // entry whose grant arrives in the same cycle.
+      c = shown(t);
+      c.sq_head = cnt[t].sq_head;
+      u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, c.rob_alloc - c.rob_head)));
+      u_commit_if.load_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                            c.lq_alloc - c.lq_head)));
+      u_commit_if.store_count[t] = 2'(rand_range(0, min(2, c.sq_alloc - c.sq_commit)));
+      u_commit_if.int_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                           c.int_alloc - c.int_commit)));
+      u_commit_if.fp_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
+                                                          c.fp_alloc - c.fp_commit)));
+      u_wb_if.st_drained[t] = 2'(rand_range(0, min(2, c.sq_commit - c.sq_head)));
+
       if (rand_range(0, 999) < knob_kill) begin
-        // Restore cycle: no grant and no commit for the thread
+        // Restore cycle: no grant for the thread. The commit register may
+        // still bring commits of the cycle before, which are older than
+        // the recovery point.
         u_flush_if.kill[t].valid = 1'b1;
         if (rand_range(0, 2) != 0) begin
           alloc_state_t state;
           u_flush_if.restore_ckpt[t] = 1'b1;
           u_ckpt_if.restore_valid[t] = 1'b1;
-          state.rob_tail = rob_id_t'(id_of(rand_range(c.rob_head, c.rob_alloc), ROB_ENTRIES,
-                                           ROB_IDX_W, t));
-          state.lq_tail = lq_id_t'(id_of(rand_range(c.lq_head, c.lq_alloc), LQ_IDS, LQ_IDX_W, t));
-          state.sq_tail = sq_id_t'(id_of(rand_range(c.sq_commit, c.sq_alloc), SQ_IDS, SQ_IDX_W,
-                                         t));
-          state.int_alloc = PCOUNT_W'(rand_range(c.int_commit, c.int_alloc));
-          state.fp_alloc = PCOUNT_W'(rand_range(c.fp_commit, c.fp_alloc));
+          state.rob_tail = rob_id_t'(id_of(rand_range(c.rob_head + int'(u_commit_if.count[t]),
+                                                      c.rob_alloc), ROB_ENTRIES, ROB_IDX_W, t));
+          state.lq_tail = lq_id_t'(id_of(rand_range(c.lq_head + int'(u_commit_if.load_count[t]),
+                                                    c.lq_alloc), LQ_IDS, LQ_IDX_W, t));
+          state.sq_tail = sq_id_t'(id_of(rand_range(c.sq_commit + int'(u_commit_if.store_count[t]),
+                                                    c.sq_alloc), SQ_IDS, SQ_IDX_W, t));
+          state.int_alloc = PCOUNT_W'(rand_range(c.int_commit + int'(u_commit_if.int_count[t]),
+                                                 c.int_alloc));
+          state.fp_alloc = PCOUNT_W'(rand_range(c.fp_commit + int'(u_commit_if.fp_count[t]),
+                                                c.fp_alloc));
           u_ckpt_if.restore_state[t] = state;
         end else begin
           u_flush_if.kill[t].all = 1'b1;
@@ -659,6 +716,7 @@ module tb_dispatch;
       end
 
       // Grants within the free entries
+      c = cnt[t];
       u_ts_credit_if.grant_rob[t] = TAKE_W'(rand_range(0, min(WIDTH, size_of(ROB_ENTRIES)
                                                                - (c.rob_alloc - c.rob_head))));
       u_ts_credit_if.grant_lq[t] = TAKE_W'(rand_range(0, min(int'(u_ts_credit_if.grant_rob[t]),
@@ -669,17 +727,6 @@ module tb_dispatch;
       u_ts_credit_if.grant_int[t] = TAKE_W'(rand_range(0, int'(u_ts_credit_if.grant_rob[t])));
       u_ts_credit_if.grant_fp[t] = TAKE_W'(rand_range(0, int'(u_ts_credit_if.grant_rob[t])
                                                       - int'(u_ts_credit_if.grant_int[t])));
-
-      // Commits and drains within what is held
-      u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, c.rob_alloc - c.rob_head)));
-      u_commit_if.load_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                            c.lq_alloc - c.lq_head)));
-      u_commit_if.store_count[t] = 2'(rand_range(0, min(2, c.sq_alloc - c.sq_commit)));
-      u_commit_if.int_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                           c.int_alloc - c.int_commit)));
-      u_commit_if.fp_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                          c.fp_alloc - c.fp_commit)));
-      u_wb_if.st_drained[t] = 2'(rand_range(0, min(2, c.sq_commit - c.sq_head)));
     end
   endtask
 
@@ -729,34 +776,55 @@ module tb_dispatch;
     end
   endtask
 
-  // The restore cycle shows the restored state on the credits
-  task automatic check_restore_view();
-    count_t saved[NT];
-    saved = cnt;
+  // REGAIN
+  // The register view of each thread before the clock edge, so the regain
+  // after a recovery is the drop of its used and in-flight counts.
+  bit     killed_now[NT];
+  count_t view_before[NT];
+  int     seen_regain;
+
+  task automatic record_view();
     for (int t = 0; t < NT; t++) begin
-      if (!u_flush_if.kill[t].valid) continue;
-      advance_counters_thread(t);
+      killed_now[t] = u_flush_if.kill[t].valid;
+      view_before[t] = shown(t);
     end
-    for (int t = 0; t < NT; t++) begin
-      if (u_flush_if.kill[t].valid) begin
-        // Frees use the heads of the cycle, before this cycle's commits
-        cnt[t].rob_head = saved[t].rob_head;
-        cnt[t].lq_head = saved[t].lq_head;
-        cnt[t].sq_commit = saved[t].sq_commit;
-        cnt[t].sq_head = saved[t].sq_head;
-        cnt[t].int_commit = saved[t].int_commit;
-        cnt[t].fp_commit = saved[t].fp_commit;
-      end
-    end
-    check_credit();
-    cnt = saved;
   endtask
 
-  task automatic advance_counters_thread(input int t);
-    count_t keep[NT];
-    keep = cnt;
-    advance_counters();
-    for (int u = 0; u < NT; u++) if (u != t) cnt[u] = keep[u];
+  function automatic int clamp_regain(input int drop);
+    if (drop < 0) return 0;
+    return (drop > WIDTH) ? WIDTH : drop;
+  endfunction
+
+  task automatic check_regain();
+    for (int t = 0; t < NT; t++) begin
+      count_t b;
+      count_t a;
+      int     expected[5];
+      int     got[5];
+      if (!u_cfg_if.active[t]) continue;
+      b = view_before[t];
+      a = shown(t);
+      expected = '{default: 0};
+      if (killed_now[t]) begin
+        expected[0] = clamp_regain((b.rob_alloc - b.rob_head) - (a.rob_alloc - a.rob_head));
+        expected[1] = clamp_regain((b.lq_alloc - b.lq_head) - (a.lq_alloc - a.lq_head));
+        expected[2] = clamp_regain((b.sq_alloc - b.sq_head) - (a.sq_alloc - a.sq_head));
+        expected[3] = clamp_regain((b.int_alloc - b.int_commit) - (a.int_alloc - a.int_commit));
+        expected[4] = clamp_regain((b.fp_alloc - b.fp_commit) - (a.fp_alloc - a.fp_commit));
+        if (expected[0] != 0 || expected[3] != 0) seen_regain++;
+      end
+      got[0] = int'(u_credit_if.regain_rob[t]);
+      got[1] = int'(u_credit_if.regain_lq[t]);
+      got[2] = int'(u_credit_if.regain_sq[t]);
+      got[3] = int'(u_credit_if.regain_int[t]);
+      got[4] = int'(u_credit_if.regain_fp[t]);
+      if (got != expected) begin
+        $error("cycle %0d: thread %0d regain rob %0d lq %0d sq %0d int %0d fp %0d, expected %0d %0d %0d %0d %0d",
+               cycle, t, got[0], got[1], got[2], got[3], got[4], expected[0], expected[1],
+               expected[2], expected[3], expected[4]);
+        errors++;
+      end
+    end
   endtask
 
   task automatic drive_ds();
@@ -806,6 +874,7 @@ module tb_dispatch;
 
   task automatic reset_model();
     for (int t = 0; t < NT; t++) cnt[t] = '{default: 0};
+    for (int t = 0; t < NT; t++) drained_last[t] = '0;
     reset_entries(1'b0);
     for (int p = 0; p < INT_PREGS; p++) begin
       int_ready[p] = 1;
@@ -863,15 +932,17 @@ module tb_dispatch;
   // One clocked step with the inputs already driven
   task automatic step();
     #4;
-    check_restore_view();
+    record_view();
     check_ds();
     advance_counters();
     advance_entries();
     advance_ready();
+    latch_drains();
     @(posedge clk);
     #1;
     check_credit();
     check_recount();
+    check_regain();
   endtask
 
   task automatic random_phase(input string name, input mode_e new_mode, input int cycles);
@@ -893,12 +964,14 @@ module tb_dispatch;
       while (cnt[t].rob_head != cnt[t].rob_alloc || cnt[t].lq_head != cnt[t].lq_alloc
              || cnt[t].sq_commit != cnt[t].sq_alloc || cnt[t].sq_head != cnt[t].sq_commit
              || cnt[t].int_commit != cnt[t].int_alloc || cnt[t].fp_commit != cnt[t].fp_alloc) begin
+        count_t c;
         quiet_inputs();
-        u_commit_if.count[t] = TAKE_W'(min(WIDTH, cnt[t].rob_alloc - cnt[t].rob_head));
-        u_commit_if.load_count[t] = TAKE_W'(min(WIDTH, cnt[t].lq_alloc - cnt[t].lq_head));
-        u_commit_if.store_count[t] = 2'(min(2, cnt[t].sq_alloc - cnt[t].sq_commit));
-        u_commit_if.int_count[t] = TAKE_W'(min(WIDTH, cnt[t].int_alloc - cnt[t].int_commit));
-        u_commit_if.fp_count[t] = TAKE_W'(min(WIDTH, cnt[t].fp_alloc - cnt[t].fp_commit));
+        c = shown(t);
+        u_commit_if.count[t] = TAKE_W'(min(WIDTH, c.rob_alloc - c.rob_head));
+        u_commit_if.load_count[t] = TAKE_W'(min(WIDTH, c.lq_alloc - c.lq_head));
+        u_commit_if.store_count[t] = 2'(min(2, c.sq_alloc - c.sq_commit));
+        u_commit_if.int_count[t] = TAKE_W'(min(WIDTH, c.int_alloc - c.int_commit));
+        u_commit_if.fp_count[t] = TAKE_W'(min(WIDTH, c.fp_alloc - c.fp_commit));
         u_wb_if.st_drained[t] = 2'(min(2, cnt[t].sq_commit - cnt[t].sq_head));
         step();
       end
@@ -908,6 +981,7 @@ module tb_dispatch;
     #4;
     check_ds();
     advance_ready();
+    latch_drains();
     @(posedge clk);
     #1;
     for (int t = 0; t < NT; t++) begin
@@ -925,8 +999,14 @@ module tb_dispatch;
     u_cfg_if.mode = new_mode;
     u_cfg_if.active = mode_active(new_mode);
     #1;
-    check_credit();
-    check_recount();
+    for (int t = 0; t < NT; t++) begin
+      if (u_credit_if.rob_free[t] !== '0 || u_credit_if.lq_free[t] !== '0
+          || u_credit_if.sq_free[t] !== '0) begin
+        $error("cycle %0d: thread %0d shows free entries in the cycle after a repartition",
+               cycle, t);
+        errors++;
+      end
+    end
     seen_repartition++;
   endtask
 
@@ -966,15 +1046,17 @@ module tb_dispatch;
       errors++;
     end
     #0;
-    check_restore_view();
+    record_view();
     check_ds();
     advance_counters();
     advance_entries();
     advance_ready();
+    latch_drains();
     @(posedge clk);
     #1;
     check_credit();
     check_recount();
+    check_regain();
     quiet_inputs();
   endtask
 
@@ -1034,12 +1116,144 @@ module tb_dispatch;
     u_ts_credit_if.grant_int[t] = TAKE_W'(take);
     step();
     quiet_inputs();
+    step();
     if (take == 0 || int'(u_credit_if.int_inflight[t]) != take) begin
       $error("cycle %0d: thread %0d shows %0d integer registers in flight after a grant of %0d",
              cycle, t, u_credit_if.int_inflight[t], take);
       errors++;
     end
     seen_tr2++;
+  endtask
+
+  // REGAIN AFTER A WRONG PATH
+  // Thread t fills its whole reorder buffer share on a wrong path behind a
+  // branch at its third entry. The branch's restore in R+1 also brings the
+  // two commits of R through the commit register. In R+2 the thread's count
+  // is exact and the regain holds six, the most that one group can use.
+  // A second, shorter wrong path then checks an amount below the clamp.
+  task automatic start_empty(input int t);
+    quiet_inputs();
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.kill[t].all = 1'b1;
+    step();
+    quiet_inputs();
+    step();
+  endtask
+
+  task automatic fill_thread(input int t, input int entries);
+    int left;
+    left = entries;
+    while (left > 0) begin
+      int take;
+      take = (left > WIDTH) ? WIDTH : left;
+      quiet_inputs();
+      u_ts_credit_if.grant_rob[t] = TAKE_W'(take);
+      u_ts_credit_if.grant_int[t] = TAKE_W'(take / 2);
+      u_ts_credit_if.grant_lq[t] = TAKE_W'(1);
+      u_ts_credit_if.grant_fp[t] = TAKE_W'(1);
+      step();
+      left -= take;
+    end
+    quiet_inputs();
+    step();
+  endtask
+
+  task automatic expect_regain(input int t, input int rob, input int int_regs, input string what);
+    if (int'(u_credit_if.regain_rob[t]) != rob || int'(u_credit_if.regain_int[t]) != int_regs) begin
+      $error("cycle %0d: thread %0d regain after %s: rob %0d int %0d, expected %0d and %0d", cycle,
+             t, what, u_credit_if.regain_rob[t], u_credit_if.regain_int[t], rob, int_regs);
+      errors++;
+    end
+  endtask
+
+  task automatic regain_case();
+    int           t;
+    count_t       c;
+    alloc_state_t state;
+    t = NT - 1;
+    start_empty(t);
+    fill_thread(t, size_of(ROB_ENTRIES));
+    if (int'(u_credit_if.rob_free[t]) != 0) begin
+      $error("cycle %0d: thread %0d still shows %0d free entries after filling its share", cycle,
+             t, u_credit_if.rob_free[t]);
+      errors++;
+    end
+
+    // R+1: restore to the entry after the branch, with two commits of R
+    quiet_inputs();
+    c = cnt[t];
+    u_commit_if.count[t] = TAKE_W'(2);
+    u_commit_if.int_count[t] = TAKE_W'(1);
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.restore_ckpt[t] = 1'b1;
+    u_ckpt_if.restore_valid[t] = 1'b1;
+    state.rob_tail = rob_id_t'(id_of(c.rob_head + 3, ROB_ENTRIES, ROB_IDX_W, t));
+    state.lq_tail = lq_id_t'(id_of(c.lq_head + 1, LQ_IDS, LQ_IDX_W, t));
+    state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
+    state.int_alloc = PCOUNT_W'(c.int_commit + 1);
+    state.fp_alloc = PCOUNT_W'(c.fp_commit + 1);
+    u_ckpt_if.restore_state[t] = state;
+    step();
+    expect_regain(t, WIDTH, WIDTH, "a full wrong path");
+    if (int'(u_credit_if.rob_free[t]) != size_of(ROB_ENTRIES) - 1) begin
+      $error("cycle %0d: thread %0d shows %0d free entries after its restore, expected %0d", cycle,
+             t, u_credit_if.rob_free[t], size_of(ROB_ENTRIES) - 1);
+      errors++;
+    end
+    quiet_inputs();
+    step();
+    expect_regain(t, 0, 0, "the cycle after");
+
+    // Ten more entries, and a restore that keeps six of the eleven held
+    fill_thread(t, 10);
+    quiet_inputs();
+    c = cnt[t];
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.restore_ckpt[t] = 1'b1;
+    u_ckpt_if.restore_valid[t] = 1'b1;
+    state.rob_tail = rob_id_t'(id_of(c.rob_head + 7, ROB_ENTRIES, ROB_IDX_W, t));
+    state.lq_tail = lq_id_t'(id_of(c.lq_alloc, LQ_IDS, LQ_IDX_W, t));
+    state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
+    state.int_alloc = PCOUNT_W'(c.int_alloc - 3);
+    state.fp_alloc = PCOUNT_W'(c.fp_alloc);
+    u_ckpt_if.restore_state[t] = state;
+    step();
+    expect_regain(t, 4, 3, "a short wrong path");
+    seen_regain_case++;
+  endtask
+
+  // FULL FLUSH WITH COMMITS OF THE EVENT CYCLE
+  // Two addi and an ecall are held. The addi commit in R, the ecall faults
+  // at the head in R, and the commit register brings the two commits in
+  // R+1, the cycle of the full flush. In R+2 nothing is in flight and the
+  // regain holds all three entries and both registers.
+  task automatic flush_regain_case();
+    int t;
+    t = 0;
+    start_empty(t);
+    quiet_inputs();
+    u_ts_credit_if.grant_rob[t] = TAKE_W'(3);
+    u_ts_credit_if.grant_int[t] = TAKE_W'(2);
+    step();
+    quiet_inputs();
+    step();
+    quiet_inputs();
+    step();
+
+    quiet_inputs();
+    u_commit_if.count[t] = TAKE_W'(2);
+    u_commit_if.int_count[t] = TAKE_W'(2);
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.kill[t].all = 1'b1;
+    step();
+    expect_regain(t, 3, 2, "a full flush with commits in its event cycle");
+    if (int'(u_credit_if.int_inflight[t]) != 0 || int'(u_credit_if.rob_free[t])
+        != size_of(ROB_ENTRIES)) begin
+      $error("cycle %0d: thread %0d shows %0d registers in flight and %0d free entries after its flush",
+             cycle, t, u_credit_if.int_inflight[t], u_credit_if.rob_free[t]);
+      errors++;
+    end
+    seen_regain_case++;
   endtask
 
   // MAIN
@@ -1057,6 +1271,8 @@ module tb_dispatch;
     seen_repartition = 0;
     seen_ds_kill = 0;
     seen_tr2 = 0;
+    seen_regain = 0;
+    seen_regain_case = 0;
     seed = $urandom;
     $display("tb_dispatch: first random draw %0d", seed);
     mode = MODE_SMT4;
@@ -1072,6 +1288,9 @@ module tb_dispatch;
       tr2_case();
       random_phase("after the flush", MODE_SMT4, 500);
       tr2_case();
+      flush_regain_case();
+      regain_case();
+      random_phase("after the regain cases", MODE_SMT4, 500);
       if (errors != 0) $fatal(1, "tb_dispatch: %0d errors", errors);
       $display("TEST PASSED tb_dispatch tr2");
       $finish;
@@ -1079,6 +1298,8 @@ module tb_dispatch;
 
     dr4_case();
     tr2_case();
+    flush_regain_case();
+    regain_case();
     random_phase("four threads", MODE_SMT4, 4000);
     repartition_to(MODE_SMT2);
     random_phase("two threads", MODE_SMT2, 3000);
@@ -1103,7 +1324,8 @@ module tb_dispatch;
              seen_cancel_drop, seen_restore, seen_flush, seen_repartition, seen_ds_kill);
     if (seen_wake_capture == 0 || seen_close_capture == 0 || seen_cancel_source == 0
         || seen_group_dep == 0 || seen_cancel_drop == 0 || seen_restore == 0 || seen_flush == 0
-        || seen_repartition == 0 || seen_tr2 == 0) begin
+        || seen_repartition == 0 || seen_tr2 == 0 || seen_regain == 0
+        || seen_regain_case != 2) begin
       $error("a case of the random stimulus was never reached");
       errors++;
     end
