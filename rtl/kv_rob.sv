@@ -464,6 +464,13 @@ module kv_rob
 
   // COMMIT PORT AND STORE RELEASES
   commit_t [WIDTH-1:0] cm;
+  prefix_t [NUM_THREADS-1:0] first_limit;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      first_limit[t] = ready_prefix[t][STORES_PER_CYCLE];
+    end
+  end
 
   kv_rob_report u_report (
       .clk(clk),
@@ -473,6 +480,8 @@ module kv_rob
       .first_prefix(first_prefix),
       .first_hot(first_hot),
       .second_prefix(second_prefix),
+      .first_limit(first_limit),
+      .second_limit(second_limit),
       .win_id(win_id),
       .win_store(win_store),
       .win_sq(win_sq),
@@ -485,61 +494,10 @@ module kv_rob
 
   assign commit.cm = cm;
 
-  // HEAD PC
-  // The PC of each head is kept in a register, because the new head is known
-  // only after the take. A commit loads the new head's PC from the thread's
-  // window read, which covers head + 7. An entry that becomes the head as
-  // dispatch writes it takes the PC from dispatch. The new head is the tail
-  // when the window entry after the take is not valid, or after a take of six
-  // when head + 6 is the tail.
-  logic [NUM_THREADS-1:0][XLEN-1:0] head_pc_q;
-  logic [NUM_THREADS-1:0][XLEN-1:0] head_pc_d;
-  logic [NUM_THREADS-1:0]           ds_first_valid;
-  logic [NUM_THREADS-1:0][XLEN-1:0] ds_first_pc;
-  logic [NUM_THREADS-1:0]           tail_after_window;
-
-  always_comb begin
-    ds_first_valid = '0;
-    ds_first_pc = '0;
-    for (int i = WIDTH - 1; i >= 0; i--) begin
-      if (ds_write[i]) begin
-        ds_first_valid[ds_in.slot[i].tid] = 1'b1;
-        ds_first_pc[ds_in.slot[i].tid] = ds_in.slot[i].uop.pc;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [XLEN-1:0] taken_pc;
-      logic            at_tail;
-      tail_after_window[t] = ahead[t][WIDTH] == tail_id[t];
-      taken_pc = '0;
-      at_tail = take_hot[t][WIDTH] && tail_after_window[t];
-      for (int n = 0; n < WIDTH; n++) begin
-        at_tail = at_tail || (take_hot[t][n] && !win_valid[t][n]);
-      end
-      for (int n = 1; n <= WIDTH; n++) begin
-        taken_pc = taken_pc | ({XLEN{take_hot[t][n]}} & view[t][n].pc);
-      end
-      head_pc_d[t] = head_pc_q[t];
-      if (at_tail) begin
-        if (ds_first_valid[t]) head_pc_d[t] = ds_first_pc[t];
-      end else if (!take_hot[t][0]) begin
-        head_pc_d[t] = taken_pc;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_pc_q <= '0;
-    end else begin
-      head_pc_q <= head_pc_d;
-    end
-  end
-
   // HEAD REPORT
+  // The head's PC is read from its payload bank at the window row, which
+  // the commit take already addresses from flops, so no PC register follows
+  // the take.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       commit.head_exc[t] = head_exc[t];
@@ -547,7 +505,7 @@ module kv_rob
       commit.head_irq[t] = head_irq[t];
       commit.head_cause[t] = head_exc[t] ? record_cause[t] : '0;
       commit.head_tval[t] = head_exc[t] ? record_tval[t] : '0;
-      commit.head_pc[t] = head_valid[t] ? head_pc_q[t] : '0;
+      commit.head_pc[t] = head_valid[t] ? view[t][0].pc : '0;
       commit.head_rob[t] = head_id[t];
     end
   end
