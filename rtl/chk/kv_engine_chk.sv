@@ -10,11 +10,9 @@ module kv_engine_chk
     input logic  [              INT_PREGS-1:0] int_avail,
     input logic  [$clog2(PREPICK_DEPTH+1)-1:0] int_prepick_count,
     input ptag_t [          PREPICK_DEPTH-1:0] int_prepick_tag,
-    input logic  [                 TAKE_W-1:0] int_pop_count,
     input logic  [               FP_PREGS-1:0] fp_avail,
     input logic  [$clog2(PREPICK_DEPTH+1)-1:0] fp_prepick_count,
     input ptag_t [          PREPICK_DEPTH-1:0] fp_prepick_tag,
-    input logic  [                 TAKE_W-1:0] fp_pop_count,
 
     // MAP
     input logic  [INT_PREGS-1:0] int_valid,
@@ -27,8 +25,6 @@ module kv_engine_chk
     // UNCOMMITTED DESTINATIONS
     input logic [NUM_THREADS-1:0][PCOUNT_W-1:0] int_inflight,
     input logic [NUM_THREADS-1:0][PCOUNT_W-1:0] fp_inflight,
-    input logic [NUM_THREADS-1:0][  TAKE_W-1:0] int_staged,
-    input logic [NUM_THREADS-1:0][  TAKE_W-1:0] fp_staged,
 
     // PER-THREAD STATE FOR FLUSH ISOLATION
     input rn_slot_t [             WIDTH-1:0]             ds_slot,
@@ -106,12 +102,11 @@ module kv_engine_chk
   end
 
   // COUNTS
-  // Dispatch counts every granted destination until it commits, and tags of
-  // the group in RN1 are still in the registered free list, so the RN1 take
-  // is subtracted. Old tags in the commit register are not yet free, so the
-  // register's destination counts are added. In a restore cycle dispatch already shows the restored
-  // counts while the map and free lists change at the end of the cycle, so
-  // the count is not checked then.
+  // Dispatch's in-flight counts are registers. They hold every grant before
+  // the group in RN1, whose tags are still in the registered free list, and
+  // every commit before the one in the commit register, whose old tags are
+  // not yet free, so they equal the registers held. The count is not checked
+  // in a restore cycle.
   count_t int_free_count;
   count_t fp_free_count;
   count_t int_valid_count;
@@ -137,12 +132,10 @@ module kv_engine_chk
     fp_held_count  = '0;
     restoring      = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_held_count = int_held_count + count_t'(int_inflight[t]) + count_t'(int_staged[t]);
-      fp_held_count  = fp_held_count + count_t'(fp_inflight[t]) + count_t'(fp_staged[t]);
+      int_held_count = int_held_count + count_t'(int_inflight[t]);
+      fp_held_count  = fp_held_count + count_t'(fp_inflight[t]);
       restoring      = restoring || kill[t].valid;
     end
-    int_held_count = int_held_count - count_t'(int_pop_count);
-    fp_held_count  = fp_held_count - count_t'(fp_pop_count);
   end
 
   // PROPERTIES
@@ -421,11 +414,9 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .int_avail(u_int_free_list.avail_q),
     .int_prepick_count(u_int_fl_if.prepick_count),
     .int_prepick_tag(u_int_fl_if.prepick_tag),
-    .int_pop_count(u_int_fl_if.pop_count),
     .fp_avail(u_fp_free_list.avail_q),
     .fp_prepick_count(u_fp_fl_if.prepick_count),
     .fp_prepick_tag(u_fp_fl_if.prepick_tag),
-    .fp_pop_count(u_fp_fl_if.pop_count),
     .int_valid(u_map_if.int_valid),
     .int_owner(u_map_if.int_owner),
     .int_name(u_rename.u_int_cam.entry_name),
@@ -434,8 +425,6 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .fp_name(u_rename.u_fp_cam.entry_name),
     .int_inflight(u_credit_if.int_inflight),
     .fp_inflight(u_credit_if.fp_inflight),
-    .int_staged(u_release_if.int_count),
-    .fp_staged(u_release_if.fp_count),
     .ds_slot(u_ds_if.slot),
     .cm(u_release_if.cm),
     .cm_old_tag(u_release_if.old_tag),
