@@ -596,7 +596,8 @@ module kv_rob
   // IDLE
   // Store releases are counted from the output registers and drains from
   // flops. Idle compares the next value of the count, so it still sees the
-  // events of the last cycle.
+  // events of the last cycle, and leaves through a register. The lag is
+  // safe because a drained engine dispatches nothing, so idle only stays.
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
   store_count_t [NUM_THREADS-1:0] drained_q;
@@ -625,13 +626,26 @@ module kv_rob
     end
   end
 
+  logic idle_d;
+  logic idle_q;
+
   always_comb begin
-    idle = outstanding_d == '0;
+    idle_d = outstanding_d == '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (occupancy[t] != '0) begin
-        idle = 1'b0;
+        idle_d = 1'b0;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= idle_d;
+    end
+  end
+
+  assign idle = idle_q;
 
 endmodule

@@ -145,6 +145,7 @@ module tb_rob;
   // The commit report and the store releases leave one cycle after the commit.
   commit_t     [            WIDTH-1:0] last_cm;
   st_release_t [NUM_STORE_RELEASE-1:0] last_release;
+  logic                                 last_idle;  // idle leaves through a register
 
   function automatic void check(input cycle_out_t exp);
     for (int i = 0; i < WIDTH; i++) begin
@@ -183,9 +184,10 @@ module tb_rob;
     if (st_release !== last_release) begin
       fail($sformatf("st_release is %p, expected %p", st_release, last_release));
     end
+    if (idle !== last_idle) fail($sformatf("idle is %b, expected %b", idle, last_idle));
     last_cm = exp.cm;
     last_release = exp.st_release;
-    if (idle !== exp.idle) fail($sformatf("idle is %b, expected %b", idle, exp.idle));
+    last_idle = exp.idle;
     check_counts();
   endfunction
 
@@ -552,6 +554,7 @@ module tb_rob;
     model.reset();
     last_cm = '0;
     last_release = '0;
+    last_idle = 1'b1;
     kill_next = '0;
     irq_level = '0;
     ds_stage.delete();
