@@ -65,6 +65,9 @@ module kv_flush_ctrl
   assign first_younger  = rob_younger(resolution[0].rob, resolution[1].rob);
   assign second_younger = rob_younger(resolution[1].rob, resolution[0].rob);
 
+  // A thread in its restore cycle has no head event. Its head is the
+  // recovery point of that restore, and the reorder buffer reports the
+  // head unmasked.
   // The pick between the two branches of a thread ignores the kill filter.
   // A resolution removed by the kill is younger than every one of its thread
   // that survives it, so the age compare alone already passes it over.
@@ -77,7 +80,7 @@ module kv_flush_ctrl
         claim[i] = resolution[i].valid && resolution[i].br_valid && resolution[i].br_mispredict
                    && resolution[i].tid == tid_t'(t);
       end
-      head_event[t] = cfg.active[t]
+      head_event[t] = cfg.active[t] && !kill_q[t].valid
                       && (commit.head_exc[t] || commit.head_refetch[t] || commit.head_irq[t]);
       branch_event[t] = |hit;
       if (claim[1] && (!claim[0] || first_younger)) begin

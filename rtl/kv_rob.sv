@@ -278,7 +278,10 @@ module kv_rob
 
   // HEAD EVENTS
   // An exception still in the event flops blocks an interrupt at the head,
-  // although it does not mark the entry yet.
+  // although it does not mark the entry yet. The events are not masked by
+  // the thread's restore here. The flush controller masks them with its own
+  // kill register, so the kill does not run through this unit and back in
+  // one cycle.
   logic [NUM_THREADS-1:0] restore;
   logic [NUM_THREADS-1:0] head_valid;
   logic [NUM_THREADS-1:0] head_pending;
@@ -295,10 +298,10 @@ module kv_rob
       head_pending[t] = pending[idx] && pending_wrap[idx] == win_id[t][0][ROB_IDX_W];
       restore[t] = flush.kill[t].valid;
       head_valid[t] = win_valid[t][0];
-      head_refetch[t] = !restore[t] && head_valid[t] && viol_q[idx];
-      head_exc[t] = !restore[t] && head_valid[t] && done_q[idx] && fault_q[idx] && !viol_q[idx];
-      head_irq[t] = !restore[t] && head_valid[t] && irq[t] && cfg.active[t]
-                    && !head_exc[t] && !head_refetch[t] && !head_pending[t];
+      head_refetch[t] = head_valid[t] && viol_q[idx];
+      head_exc[t] = head_valid[t] && done_q[idx] && fault_q[idx] && !viol_q[idx];
+      head_irq[t] = head_valid[t] && irq[t] && cfg.active[t] && !head_exc[t] && !head_refetch[t]
+                    && !head_pending[t];
     end
   end
 

@@ -128,8 +128,11 @@ module kv_flush_ctrl_chk
         {head_exc[t], head_refetch[t], head_irq[t]}
     ));
 
+    // The reorder buffer reports its head unmasked in a restore cycle, and
+    // the controller must not act on it
     a_no_head_in_restore :
-    assert property (@(posedge clk) disable iff (!rst_n) kill[t].valid |-> !head_any[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) kill[t].valid |-> !kill_d[t].all
+                     && !trap_d[t].valid);
   end
 
   // Inputs from the branch units

@@ -302,11 +302,6 @@ module kv_rob_chk
 
   // HEAD EVENTS
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_head
-    a_head_restore :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        kill[t].valid |-> !head_exc[t] && !head_refetch[t] && !head_irq[t])
-    else $error("head event of thread %0d in its restore cycle", t);
-
     a_head_single :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
         {head_exc[t], head_refetch[t], head_irq[t]}

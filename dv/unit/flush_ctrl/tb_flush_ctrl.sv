@@ -65,6 +65,7 @@ module tb_flush_ctrl;
   ckpt_id_t    [NUM_BRANCH_PORTS-1:0] m_free_id;
   int unsigned                        m_kills = 0;
   int unsigned                        m_restores = 0;
+  int unsigned                        m_masked_heads = 0;  // head events in a restore cycle
   int unsigned                        m_frees = 0;
   int unsigned                        m_dropped = 0;
 
@@ -134,8 +135,12 @@ module tb_flush_ctrl;
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head[t] = cfg_if.active[t]
+      head[t] = cfg_if.active[t] && !m_kill[t].valid
                 && (commit_if.head_exc[t] || commit_if.head_refetch[t] || commit_if.head_irq[t]);
+      if (cfg_if.active[t] && m_kill[t].valid && (commit_if.head_exc[t]
+          || commit_if.head_refetch[t] || commit_if.head_irq[t])) begin
+        m_masked_heads++;
+      end
       branch[t] = 1'b0;
       oldest[t] = '0;
       for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
@@ -564,8 +569,9 @@ module tb_flush_ctrl;
       end
     end
     for (t = 0; t < NUM_THREADS; t++) begin
-      // The reorder buffer raises nothing in a thread's restore cycle.
-      if (cfg_if.active[t] && !m_kill[t].valid && $urandom_range(0, 99) < head_pct) begin
+      // The reorder buffer reports its head in a restore cycle too, and the
+      // controller must ignore it there.
+      if (cfg_if.active[t] && $urandom_range(0, 99) < head_pct) begin
         unique case ($urandom_range(
             0, 2
         ))
@@ -630,12 +636,14 @@ module tb_flush_ctrl;
     random_phase(RANDOM_CYCLES);
     next_cycle();
 
-    check(m_restores > 1000 && m_frees > 1000 && m_dropped > 100 && m_kills > 2000, $sformatf(
-          "random traffic too thin: %0d restores, %0d frees, %0d dropped, %0d kills",
+    check(m_restores > 1000 && m_frees > 1000 && m_dropped > 100 && m_kills > 2000
+          && m_masked_heads > 100, $sformatf(
+          "random traffic too thin: %0d restores, %0d frees, %0d dropped, %0d kills, %0d masked heads",
           m_restores,
           m_frees,
           m_dropped,
-          m_kills
+          m_kills,
+          m_masked_heads
           ));
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);

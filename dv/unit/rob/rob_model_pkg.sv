@@ -241,7 +241,7 @@ package rob_model_pkg;
 
       for (int t = 0; t < NUM_THREADS; t++) begin
         restore[t] = in.kill[t].valid;
-        if (!restore[t] && q[t].size() != 0) begin
+        if (q[t].size() != 0) begin
           entry_t h;
           h = q[t][0];
           out.head_refetch[t] = h.viol;
