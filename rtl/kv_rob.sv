@@ -288,6 +288,7 @@ module kv_rob
   logic [NUM_THREADS-1:0] head_exc;
   logic [NUM_THREADS-1:0] head_refetch;
   logic [NUM_THREADS-1:0] head_irq;
+  logic [NUM_THREADS-1:0] irq_taken;  // masked by the restore, for the pick
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -302,6 +303,7 @@ module kv_rob
       head_exc[t] = head_valid[t] && done_q[idx] && fault_q[idx] && !viol_q[idx];
       head_irq[t] = head_valid[t] && irq[t] && cfg.active[t] && !head_exc[t] && !head_refetch[t]
                     && !head_pending[t];
+      irq_taken[t] = !restore[t] && head_irq[t];
     end
   end
 
@@ -318,7 +320,7 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      eligible[t] = win_ready[t][0] && !restore[t] && !head_irq[t];
+      eligible[t] = win_ready[t][0] && !restore[t] && !irq_taken[t];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rank[t] = tid_t'(t) - rr_q;
