@@ -141,6 +141,7 @@ pnr:
 	  && [ $(UNITS_NETLIST) -nt $(IMPL_SDC) ] && [ $(UNITS_NETLIST) -nt $(CURDIR)/tools/synth.tcl ]; then \
 	  echo "pnr: the synthesis in $(UNITS_DIR) is of the present rtl/, constraints and script, and is kept"; \
 	else $(MAKE) --no-print-directory pnr-synth-units; fi
+	-$(MAKE) --no-print-directory pnr-budget
 	-$(MAKE) --no-print-directory pnr-layout-units
 	-$(MAKE) --no-print-directory pnr-equivalence-routed
 	$(MAKE) --no-print-directory pnr-report
@@ -160,30 +161,153 @@ pnr-layout-units:
 
 pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
 
-# Arrival and required times at every unit port of the synthesis, timed
-# with the engine's constraints and BUDGET_CROSSING on every net into a
-# unit. budget.txt holds them by driving port and loading unit, the shares
-# that they suggest, and the check of the table in syn/kv_unit.sdc against
-# every chain of units, which fails the target if a chain does not fit.
-BUDGET_DIR      := $(UNITS_DIR)/budget
-BUDGET_CROSSING ?= 300
+# Arrival and required times at every unit port bit of the synthesis that
+# keeps the units, timed with the engine's constraints alone. Each bit that
+# crosses between units then gets the share of the side its logic is on,
+# from the depths of the boundary check (tools/unit_netlist.py budget):
+# an output launched from a register an early share, an input that ends at
+# a register a late one. budget.txt holds every row with its reason, and
+# delays/ the port delays of each unit for syn/kv_unit.sdc. The target
+# fails if the boundary check fails or a bit's share does not fit.
+# BUDGET_HOLD_ROOM is the WC delay of the hold buffers that keep an output
+# steady for 100 ps at BC: the kit's buffers are up to 2.4 times slower at
+# SS than at FF, so 100 ps at BC takes up to 240 ps at WC.
+BUDGET_DIR       := $(UNITS_DIR)/budget
+BUDGET_PERIOD    := 2778
+BUDGET_WIRE      := 150
+BUDGET_FLOOR     := 150
+BUDGET_HOLD_ROOM := 240
+BUDGET_DELAYS    := $(BUDGET_DIR)/delays
 
 pnr-budget:
 	test -s $(UNITS_NETLIST)
 	rm -rf $(BUDGET_DIR) && mkdir -p $(BUDGET_DIR)
+	$(MAKE) --no-print-directory pnr-boundary; echo $$? > $(BUDGET_DIR)/boundary.status
+	test -s $(BOUNDARY_DIR)/cells/bits.txt
 	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit all --output $(BUDGET_DIR)/ports > /dev/null
-	BUDGET_LIBS="$(ASAP7_SLOW_LIBS)" BUDGET_NETLIST=$(UNITS_NETLIST) BUDGET_SDC=$(IMPL_SDC) BUDGET_CROSSING=$(BUDGET_CROSSING) \
+	BUDGET_LIBS="$(ASAP7_SLOW_LIBS)" BUDGET_NETLIST=$(UNITS_NETLIST) BUDGET_SDC=$(IMPL_SDC) \
 	  BUDGET_OUTPUT=$(BUDGET_DIR)/pins.txt $(ROUTER_EXE) -no_init -threads $(IMPL_THREADS) -exit $(CURDIR)/syn/budget.tcl \
 	  > $(BUDGET_DIR)/sta.log 2>&1 || { tail -20 $(BUDGET_DIR)/sta.log; exit 1; }
 	test -s $(BUDGET_DIR)/pins.txt
-	$(UNIT_NETLIST) budget --pins $(BUDGET_DIR)/pins.txt --ports $(BUDGET_DIR)/ports --crossing $(BUDGET_CROSSING) \
-	  --sdc $(CURDIR)/syn/kv_unit.sdc > $(BUDGET_DIR)/budget.txt || { grep -A3 '^budget:' $(BUDGET_DIR)/budget.txt; exit 1; }
+	$(UNIT_NETLIST) budget --pins $(BUDGET_DIR)/pins.txt --bits $(BOUNDARY_DIR)/cells/bits.txt --delays $(BUDGET_DELAYS) \
+	  --period $(BUDGET_PERIOD) --wire $(BUDGET_WIRE) --floor $(BUDGET_FLOOR) --hold-room $(BUDGET_HOLD_ROOM) \
+	  --allowance $(BOUNDARY_CELL_DEPTH) > $(BUDGET_DIR)/budget.txt; echo $$? > $(BUDGET_DIR)/budget.status
+	@grep -v '^miss ' $(BUDGET_DIR)/budget.txt | tail -1
+	@test "$$(cat $(BUDGET_DIR)/boundary.status)" = 0 || { echo "pnr-budget: the boundary check fails ($(BOUNDARY_DIR)/cells/boundary.txt)"; exit 1; }
+	@test "$$(cat $(BUDGET_DIR)/budget.status)" = 0 || { echo "pnr-budget: the budget does not fit ($(BUDGET_DIR)/budget.txt)"; exit 1; }
+
+# UNIT TIMING BEFORE LAYOUT
+# Each unit's module, as the synthesis of the engine built it in its place,
+# is synthesized again alone with the port delays of its layout
+# (syn/kv_unit.sdc with the budget's tables) and must meet the clock. With
+# UNITS_SYNTH=apart the module comes from the engine run that kept that unit
+# and boxed the others (make pnr-equivalence-units UNITS_SYNTH=apart, which
+# also joins the netlist that make pnr-budget reads). The SDC reads
+# -reference_pin as the clock at that pin, which is ideal here, and any
+# other line that the SDC reader skips fails the unit. A unit with no timed
+# path fails too.
+UNIT_TIMING_DIR := $(UNITS_DIR)/timing
+UNIT_PAIRS      ?= $(shell $(UNIT_NETLIST) units rtl/$(IMPL_TOP).sv rtl | tr ' ' ':')
+
+.PHONY: pnr-units-timing
+
+pnr-units-timing:
+	test -d $(BUDGET_DELAYS) && test -d $(BUDGET_DIR)/ports
+	rm -rf $(UNIT_TIMING_DIR) && mkdir -p $(UNIT_TIMING_DIR)
+	-$(MAKE) --no-print-directory -j $(UNITS_JOBS) -k IMPL_THREADS=$(UNITS_THREADS) \
+	  $(foreach pair,$(UNIT_PAIRS),$(UNIT_TIMING_DIR)/$(word 2,$(subst :, ,$(pair)))/summary.txt)
+	@{ echo "unit wns_ps tns_ps cells run_time_s"; \
+	for unit in $(foreach pair,$(UNIT_PAIRS),$(word 2,$(subst :, ,$(pair)))); do \
+	  summary=$(UNIT_TIMING_DIR)/$$unit/summary.txt; \
+	  if [ -s $$summary ]; then \
+	    echo "$$unit $$(awk '{value[$$1] = $$2} END {print value["wns_ps"], value["tns_ps"], value["cells"], value["run_time_s"]}' $$summary)"; \
+	  else echo "$$unit - - - -"; fi; \
+	done; } > $(UNIT_TIMING_DIR)/units.txt
+	@cat $(UNIT_TIMING_DIR)/units.txt
+	@awk 'NR > 1 && !($$2 ~ /^-?[0-9.]+$$/ && $$2 >= 0 && $$2 < 1e6) {bad = 1} END {exit bad}' $(UNIT_TIMING_DIR)/units.txt \
+	  || { echo "pnr-units-timing: a unit misses the clock, has no timed path or no result"; exit 1; }
+
+# Steps for unit $(1) from the engine netlist $(2)
+define UNIT_TIMING_STEPS
+	rm -rf $$(@D) && mkdir -p $$(@D)/in
+	$$(UNIT_NETLIST) extract $(2) --top $$(IMPL_TOP) --unit $(1) --output $$(@D)/in/unit.v > $$(@D)/module.txt
+	cp $$(BUDGET_DIR)/ports/$(1).txt $$(@D)/in/ports.txt
+	cp $$(BUDGET_DELAYS)/$(1).txt $$(@D)/in/delays.txt
+	@start=$$$$(date +%s); \
+	UNIT=$(1) UNIT_PORTS=$$(@D)/in/ports.txt UNIT_DELAYS=$$(@D)/in/delays.txt \
+	gatesyn --run-record $$(@D)/run.json $$(CURDIR)/tools/unit_synth.tcl -netlist $$(@D)/in/unit.v \
+	  -module $$$$(cat $$(@D)/module.txt) -sdc $$(CURDIR)/syn/kv_unit.sdc -read_dir $$(@D)/in -out $$(@D)/synth \
+	  -threads $$(IMPL_THREADS) $$(foreach lib,$$(ASAP7_SLOW_LIBS),-lib $$(lib)) \
+	  $$(foreach cell,$$(ASAP7_DONT_USE),-dont_use '$$(cell)') > $$(@D)/synth.log 2>&1; status=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$status -ne 0 ]; then tail -20 $$(@D)/synth.log; echo "unit timing $(1): exit $$$$status"; exit 1; fi; \
+	if grep 'SDC-002' $$(@D)/synth.log | grep -v -e '-reference_pin is read as the clock at that pin'; then \
+	  echo "unit timing $(1): the SDC reader skipped a line"; exit 1; fi; \
+	{ cat $$(@D)/synth/summary.txt; echo "run_time_s $$$$seconds"; } > $$@.part && mv $$@.part $$@
+endef
+
+define UNIT_TIMING_RULE
+$$(UNIT_TIMING_DIR)/$(2)/summary.txt: $(if $(filter apart,$(UNITS_SYNTH)),$$(UNITS_DIR)/check/$(1)/synth/$$(IMPL_TOP).v,$$(UNITS_NETLIST))
+$(call UNIT_TIMING_STEPS,$(2),$$<)
+endef
+$(foreach pair,$(UNIT_PAIRS),$(eval $(call UNIT_TIMING_RULE,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
+
+# BOUNDARY RULE
+# A path between units may have logic on one side of the boundary only, and
+# no path may pass through a unit. pnr-boundary checks the synthesis that
+# keeps the units, with buffers and inverters left out of the depth.
+# boundary-rtl checks the elaborated RTL of the reduced build in minutes,
+# with every unit kept and its word-level cells weighed in levels of
+# two-input gates. The allowance on the side that has no logic is a mask
+# or a four-way mux on a flopped select (the widest that the rule means, one
+# per thread): two levels of 2:1 muxes in the RTL, and in library cells a
+# select decode, an AND-OR and an OR. The exempt paths, with their reasons,
+# are in syn/boundary_exceptions.json.
+BOUNDARY_DIR        := $(IMPL_DIR)/boundary
+BOUNDARY_RTL_LIST   ?= $(CURDIR)/$(RTL_PNR_LIST)
+BOUNDARY_RTL_DEPTH  := 2
+BOUNDARY_CELL_DEPTH := 3
+BOUNDARY_CELLS      := --register 'DFF*' 'DHL*' 'DLL*' 'ASYNC_DFF*' 'SDF*' 'ICG*' --buffer 'BUF*' 'INV*' 'HB*' \
+                       --constant 'TIE*' --logic '*_ASAP7_75t_*'
+BOUNDARY_CHECK       = python3 $(CURDIR)/syn/boundary.py --exceptions $(CURDIR)/syn/boundary_exceptions.json
+
+# The width of an issued micro-op, whose top bit is its valid
+define BOUNDARY_WIDTHS
+	yosys -q -p "read_slang --top kv_boundary_widths -F $(1) $(CURDIR)/syn/boundary_widths.sv; write_json $(2)/widths.json" \
+	  > $(2)/widths.log 2>&1 || { tail -20 $(2)/widths.log; exit 1; }
+endef
+
+.PHONY: boundary-rtl pnr-boundary
+
+# Thread select unrolls more than slang's default of 4,000 loop steps, so
+# the limit is raised.
+boundary-rtl:
+	rm -rf $(BOUNDARY_DIR)/rtl && mkdir -p $(BOUNDARY_DIR)/rtl
+	$(call BOUNDARY_WIDTHS,$(BOUNDARY_RTL_LIST),$(BOUNDARY_DIR)/rtl)
+	@start=$$(date +%s); \
+	yosys -q -l $(BOUNDARY_DIR)/rtl/yosys.log -p "read_slang --top $(IMPL_TOP) -F $(BOUNDARY_RTL_LIST) \
+	  --ignore-assertions --unroll-limit 1000000 --keep-hierarchy; hierarchy -top $(IMPL_TOP); \
+	  setattr -mod -set keep_hierarchy 1 $(IMPL_TOP)/c:u_* %M; flatten -noscopeinfo; opt_clean; \
+	  write_json $(BOUNDARY_DIR)/rtl/design.json" > /dev/null 2>&1 \
+	  || { tail -20 $(BOUNDARY_DIR)/rtl/yosys.log; echo "boundary: the RTL was not elaborated"; exit 1; }; \
+	echo "boundary: elaborated in $$(( $$(date +%s) - start )) s"
+	$(BOUNDARY_CHECK) $(BOUNDARY_DIR)/rtl/design.json --widths $(BOUNDARY_DIR)/rtl/widths.json \
+	  --allowance $(BOUNDARY_RTL_DEPTH) --bits $(BOUNDARY_DIR)/rtl/bits.txt --output $(BOUNDARY_DIR)/rtl/boundary.txt
+
+pnr-boundary:
+	test -s $(UNITS_NETLIST)
+	rm -rf $(BOUNDARY_DIR)/cells && mkdir -p $(BOUNDARY_DIR)/cells
+	$(call BOUNDARY_WIDTHS,$(UNITS_RTL_LIST),$(BOUNDARY_DIR)/cells)
+	$(BOUNDARY_CHECK) $(UNITS_NETLIST) --netlist --top $(IMPL_TOP) $(BOUNDARY_CELLS) \
+	  --widths $(BOUNDARY_DIR)/cells/widths.json --allowance $(BOUNDARY_CELL_DEPTH) \
+	  --bits $(BOUNDARY_DIR)/cells/bits.txt --output $(BOUNDARY_DIR)/cells/boundary.txt
 
 # The flow runs under a memory cap, and its figures are copied out only if
 # it came to its end. Whether they pass is for the report. The flow gets no
 # make options from here, because with jobs of make it looks for the SDC of
 # a step before the step has written it.
 $(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(wildcard $(CURDIR)/syn/config.mk $(CURDIR)/syn/kv_unit.sdc $(CURDIR)/syn/*.tcl)
+	test -f $(BUDGET_DELAYS)/$*.txt || { echo "layout $*: no port delays, run make pnr-budget"; exit 1; }
 	rm -rf $(@D) && mkdir -p $(@D)/in
 	$(UNIT_NETLIST) extract $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/in/unit.v > $(@D)/module.txt
 	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/ports.txt > /dev/null
@@ -193,6 +317,7 @@ $(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(wildcard $(CURDIR)/syn/config.mk
 	  env -u MAKEFLAGS -u MFLAGS make --no-print-directory -C $(@D) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(@D)/flow OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(LAYOUT_THREADS) \
 	  SYNTH_NETLIST_FILES=$(@D)/in/unit.v UNIT=$* UNIT_MODULE=$$(cat $(@D)/module.txt) UNIT_PORTS=$(@D)/ports.txt \
+	  UNIT_DELAYS=$(BUDGET_DELAYS)/$*.txt \
 	  finish > $(@D)/flow.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ]; then tail -20 $(@D)/flow.log; echo "layout $*: exit $$status after $$seconds s"; exit 1; fi; \

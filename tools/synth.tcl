@@ -108,10 +108,15 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)
 # from queue A into queue B. The FP queue wakes the others from flops
 # only, and fp_wake shows that path. A pattern that finds no register would
 # report the worst path of the whole design, so it is reported as missing.
-# Below a kept unit the first level is joined by a slash, not a dot.
+# Below a kept unit the first level is joined by a slash, not a dot. The
+# queues may also sit one level down, in the scheduler cluster.
 proc unit_cells {pattern} {
   set kept [regsub {\.} $pattern /]
-  return [get_cells -quiet [list $pattern $kept]]
+  set found [dict create]
+  foreach cell [get_cells -quiet [list $pattern $kept *.$pattern */$pattern]] {
+    dict set found [get_full_name $cell] $cell
+  }
+  return [dict values $found]
 }
 proc unit_registers {pattern} {
   set names [dict create]

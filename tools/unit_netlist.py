@@ -2,8 +2,8 @@
 """Units of the engine top, and the netlist slices and result table of the unit proofs."""
 
 import argparse
-import fnmatch
 import json
+import math
 import pathlib
 import re
 import sys
@@ -256,207 +256,131 @@ def command_ports(args):
     print(module)
 
 
+def bit_runs(indices):
+    """Sorted bit indices as runs: 0-7,12."""
+    runs = []
+    for index in sorted(indices):
+        if runs and runs[-1][1] == index - 1:
+            runs[-1][1] = index
+        else:
+            runs.append([index, index])
+    return ",".join(f"{low}" if low == high else f"{low}-{high}" for low, high in runs)
+
+
 def command_budget(args):
-    """Settle time of every path between units, by driving port and loading unit."""
+    """Share of every bit that crosses between units, by the side its logic is on."""
     arrival = {}
     required = {}
     for line in pathlib.Path(args.pins).read_text().splitlines():
         words = line.split()
-        if len(words) != 7 or words[0] != "pin":
+        if not words:
             continue
-        instance, name, direction, latest, needed = words[1:6]
-        port = (instance, re.sub(r"\[\d+\]$", "", name))
+        if words[0] != "pin" or len(words) != 7:
+            fail(f"{args.pins}: line not understood: {line[:120]}")
+        instance, name, _, latest, needed = words[1:6]
+        match = re.fullmatch(r"(.*?)(?:\[(\d+)\])?", name)
+        key = (instance, match.group(1), int(match.group(2) or 0))
         if latest != "-":
-            arrival[port] = max(arrival.get(port, float("-inf")), float(latest))
+            arrival[key] = float(latest)
         if needed != "-":
-            required[port] = min(required.get(port, float("inf")), float(needed))
+            required[key] = float(needed)
 
-    pairs = {}
-    for table in sorted(pathlib.Path(args.ports).glob("u_*.txt")):
-        load = table.stem
-        for line in table.read_text().splitlines():
-            words = line.split()
-            if len(words) < 2 or words[1] != "input":
-                continue
-            port = words[0].strip("{}")
-            for peer in words[2:]:
-                kind, _, rest = peer.partition(":")
-                if kind != "unit":
-                    continue
-                driver, _, driver_port = rest.partition(":")
-                key = (driver, driver_port, load)
-                entry = pairs.setdefault(key, [float("-inf"), float("inf"), []])
-                entry[0] = max(entry[0], arrival.get((driver, driver_port), float("-inf")))
-                entry[1] = min(entry[1], required.get((load, port), float("inf")))
-                entry[2].append(port)
-
-    print("PAIRS")
-    print("driver driver_port load arrival_ps required_ps slack_ps load_ports")
-    for (driver, driver_port, load), (latest, needed, ports) in sorted(pairs.items()):
-        shown = [f"{value:.1f}" if abs(value) != float("inf") else "-" for value in (latest, needed, needed - latest)]
-        print(" ".join([driver, driver_port, load] + shown + [",".join(sorted(ports))]))
-
-    # Proposed shares. The times hold the wire allowance and a floor for
-    # every unit boundary behind them (make pnr-budget). Each worst path
-    # through a unit output is a chain of units, and the cycle left on it
-    # after its fixed input delay and its wire allowances is split among its
-    # units in proportion to their synthesized delay plus the floor. Chains
-    # are placed tightest first, each keeping the boundaries that a tighter
-    # one placed. Then each boundary in turn moves to where the units on
-    # either side of it, over every chain that crosses it, keep the largest
-    # common fraction of their weight. A driving unit never gains more than
-    # the margin over its own settle time, so that a path from an early
-    # input through a unit to a late output keeps its time.
-    paths = read_paths(args.pins)
-    floor = args.crossing - args.wire
-    if floor < 0:
-        fail(f"the crossing ({args.crossing:.0f} ps) holds the wire allowance ({args.wire:.0f} ps), so it is no smaller")
-    chains = []
-    for _, _, slack, visits in paths:
-        start, units, end = chain_of(visits)
-        if slack is None or len(units) < 2:
-            continue
-        leaves = [start] + [leave for _, leave, _ in units]
-        weights = [leaves[1] - start + floor] + [after - before - args.wire
-                                                  for before, after in zip(leaves[1:], leaves[2:])]
-        weights = [max(weight, floor) for weight in weights]
-        boundaries = [(owner, port) for owner, _, port in units[:-1]]
-        required = end + slack
-        available = required - start - (len(units) - 1) * args.wire
-        chains.append((available / sum(weights), start, required, boundaries, weights))
-
-    def latest(boundary):
-        settle = arrival.get(boundary)
-        return float("inf") if settle is None else settle + args.margin
-
-    shares = {}
-    for _, start, required, boundaries, weights in sorted(chains, key=lambda chain: chain[0]):
-        points = [(0, start)]
-        for index, boundary in enumerate(boundaries):
-            if boundary in shares:
-                points.append((index + 1, shares[boundary] + args.wire))
-        points.append((len(weights), required + args.wire))
-        for (first, begin), (last, finish) in zip(points, points[1:]):
-            span = finish - begin - (last - first) * args.wire
-            total = sum(weights[first:last])
-            elapsed = 0.0
-            for index in range(first, last - 1):
-                elapsed += weights[index]
-                share = begin + span * elapsed / total + (index - first) * args.wire
-                shares[boundaries[index]] = max(min(share, latest(boundaries[index])), 0.0)
-
-    crossing_chains = {}
-    for number, (_, _, _, boundaries, _) in enumerate(chains):
-        for index, boundary in enumerate(boundaries):
-            crossing_chains.setdefault(boundary, []).append((number, index))
-    for _ in range(args.passes):
-        for boundary, places in sorted(crossing_chains.items()):
-            bounds = []
-            for number, index in places:
-                _, start, required, boundaries, weights = chains[number]
-                before = start if index == 0 else shares[boundaries[index - 1]] + args.wire
-                after = required if index == len(boundaries) - 1 else shares[boundaries[index + 1]]
-                bounds.append((before, after - args.wire, weights[index], weights[index + 1]))
-
-            def worst(share):
-                return min(min((share - before) / weight_before, (after - share) / weight_after)
-                           for before, after, weight_before, weight_after in bounds)
-            low = max(min(before for before, _, _, _ in bounds), 0.0)
-            high = max(min(max(after for _, after, _, _ in bounds), latest(boundary)), low)
-            for _ in range(40):
-                middle = (low + high) / 2
-                if worst(middle + 0.5) > worst(middle - 0.5):
-                    low = middle
-                else:
-                    high = middle
-            shares[boundary] = (low + high) / 2
-
-    print("SHARES")
-    print("driver driver_port arrival_ps share_ps")
-    for (driver, driver_port), share in sorted(shares.items()):
-        settle = arrival.get((driver, driver_port))
-        print(f"{driver} {driver_port} {'-' if settle is None else f'{settle:.1f}'} {share:.0f}")
-
-    if args.sdc is None:
-        return 0
-    period, table = read_budget(args.sdc)
-    status = 0
-    print("CHAINS")
-    print("driver driver_port slack_ps fits worst_unit_budget_ps chain")
-    for driver, driver_port, slack, visits in paths:
-        start, units, end = chain_of(visits)
-        if len(units) < 2 or slack is None:
-            continue
-        shares = []
-        for (owner, _, port), (load, _, _) in zip(units, units[1:]):
-            entry = budget_lookup(table, owner, port, load)
-            if entry is None:
-                print(f"{driver} {driver_port} - no-entry {owner}:{port}:{load}")
-                status = 1
-                break
-            shares.append(entry)
-        else:
-            budgets = [shares[0][0] - start]
-            for (share_in, wire_in), (share_out, _) in zip(shares, shares[1:]):
-                budgets.append(share_out - share_in - wire_in)
-            budgets.append(end + slack - shares[-1][0] - shares[-1][1])
-            fits = all(budget >= 0 for budget in budgets[1:-1])
-            status |= not fits
-            # Each unit's budget against its synthesized delay, less the
-            # crossing that the timing added in front of it.
-            delays = [units[0][1] - start] + [after[1] - before[1] - args.crossing
-                                              for before, after in zip(units, units[1:])]
-            chain = " ".join(f"{owner}:{budget:.0f}/{delay:.0f}"
-                             for (owner, _, _), budget, delay in zip(units, budgets, delays))
-            print(f"{driver} {driver_port} {slack:.1f} {'yes' if fits else 'no'} {min(budgets):.0f} {chain}")
-    if status:
-        print("budget: a chain between units gets more port delay than the period, or has no entry")
-    return status
-
-
-def read_paths(path):
-    """Worst path through each unit output: driver, port, slack and the visits along it."""
-    paths = []
-    for line in pathlib.Path(path).read_text().splitlines():
+    outputs = {}
+    inputs = {}
+    crossings = []
+    for line in pathlib.Path(args.bits).read_text().splitlines():
         words = line.split()
-        if not words or words[0] != "path":
+        if words and words[0] == "bit" and words[4] == "output" and len(words) == 7:
+            outputs[(words[1], words[2], int(words[3]))] = (int(words[5]), int(words[6]))
+        elif words and words[0] == "bit" and words[4] == "input" and len(words) == 6:
+            inputs[(words[1], words[2], int(words[3]))] = int(words[5])
+        elif words and words[0] == "cross" and len(words) == 8:
+            crossings.append(((words[1], words[2], int(words[3])), (words[4], words[5], int(words[6])), int(words[7])))
+        else:
+            fail(f"{args.bits}: line not understood: {line[:120]}")
+    if not crossings:
+        fail(f"{args.bits}: no bit crosses between units")
+
+    # An output launched from a register, with at most the allowance of
+    # logic and no path from an input, settles early: at its synthesized
+    # arrival, plus the floor for the buffers and wire of its layout and the
+    # room that its hold buffers take at WC. Any other crossing ends at a
+    # register of the loading unit and settles late: where the loading unit
+    # needs it, less its floor and the wire.
+    rows = {}
+    misses = []
+    for driver, load, glue in crossings:
+        from_register, from_input = outputs.get(driver, (-1, -1))
+        to_register = inputs.get(load, -1)
+        settle = arrival.get(driver)
+        needed = required.get(load)
+        if settle is None and needed is None:
+            misses.append(f"{driver[0]} {driver[1]}[{driver[2]}] -> {load[0]} {load[1]}[{load[2]}]: not timed")
             continue
-        visits = []
-        for visit in words[4:]:
-            owner, leave, net = visit.split(":", 2)
-            port = re.sub(r"\[\d+\]$", "", net.split("/", 1)[1]) if "/" in net else net
-            visits.append((owner, float(leave), port))
-        paths.append((words[1], words[2], None if words[3] == "-" else float(words[3]), visits))
-    return paths
+        if 0 <= from_register and from_register + glue <= args.allowance and from_input < 0 and settle is not None:
+            kind = "early"
+            share = math.ceil((settle + args.floor + args.hold_room) / 10) * 10
+            reason = f"registered output (depth {from_register + glue}) settles at {settle:.0f} ps"
+        elif 0 <= to_register <= args.allowance and needed is not None:
+            kind = "late"
+            share = math.floor((needed - args.floor - args.wire) / 10) * 10
+            reason = f"ends at a register (depth {to_register}) needed at {needed:.0f} ps"
+        else:
+            kind = "both"
+            share = math.floor((needed - args.floor - args.wire) / 10) * 10 if needed is not None else \
+                math.ceil((settle + args.floor + args.hold_room) / 10) * 10
+            reason = "logic on both sides, breaks the boundary rule"
+        fits = True
+        if settle is not None and settle + args.floor > share:
+            fits = False
+        if needed is not None and share + args.wire + args.floor > needed:
+            fits = False
+        if not fits:
+            misses.append(f"{driver[0]} {driver[1]}[{driver[2]}] -> {load[0]} {load[1]}[{load[2]}]: {kind} share "
+                          f"{share} ps, settles at {'-' if settle is None else f'{settle:.0f}'} ps, "
+                          f"needed at {'-' if needed is None else f'{needed:.0f}'} ps")
+        key = (driver[0], driver[1], load[0], load[1], kind, share, reason if kind != "early" else reason.split(" settles")[0])
+        rows.setdefault(key, [set(), set(), []])
+        rows[key][0].add(driver[2])
+        rows[key][1].add(load[2])
+        rows[key][2].append(settle if kind == "early" else needed)
 
+    # Delays of each unit port bit. An input takes the latest share of its
+    # drivers plus the wire, an output the period less its earliest share.
+    delays = {}
+    for (driver, driver_port, load, load_port, kind, share, _), (driver_bits, load_bits, _) in rows.items():
+        for bit in driver_bits:
+            key = (driver, "output", driver_port, bit)
+            delays[key] = max(delays.get(key, 0), args.period - share)
+        for bit in load_bits:
+            key = (load, "input", load_port, bit)
+            delays[key] = max(delays.get(key, 0), share + args.wire)
+    folder = pathlib.Path(args.delays)
+    folder.mkdir(parents=True, exist_ok=True)
+    per_unit = {unit: {} for unit, _, _ in list(outputs) + list(inputs)}
+    for (unit, direction, port, bit), delay in delays.items():
+        per_unit.setdefault(unit, {}).setdefault((direction, port, delay), set()).add(bit)
+    for unit, groups in sorted(per_unit.items()):
+        lines = [f"{direction} {{{port}}} {bit_runs(bits)} {delay:.0f}"
+                 for (direction, port, delay), bits in sorted(groups.items())]
+        (folder / f"{unit}.txt").write_text("\n".join(lines) + "\n")
 
-def chain_of(visits):
-    """Fixed input delay at the start, the unit visits, and the arrival at the end."""
-    start = visits[0][1] if visits[0][0] == "engine" else 0.0
-    units = [visit for visit in visits if visit[0] != "engine"]
-    return start, units, visits[-1][1]
-
-
-def read_budget(sdc):
-    text = pathlib.Path(sdc).read_text()
-    period = float(re.search(r"^set clock_period (\d+)", text, re.M).group(1))
-    block = re.search(r"^set budget \{(.*?)^\}", text, re.M | re.S)
-    if block is None:
-        fail(f"{sdc}: no budget table")
-    table = []
-    for line in block.group(1).splitlines():
-        words = line.strip().strip("{}").split()
-        if len(words) == 5:
-            table.append((words[0], words[1], words[2], float(words[3]), float(words[4])))
-    return period, table
-
-
-def budget_lookup(table, driver, port, load):
-    for driver_pattern, port_pattern, load_pattern, share, wire in table:
-        if (fnmatch.fnmatchcase(driver, driver_pattern) and fnmatch.fnmatchcase(port, port_pattern)
-                and fnmatch.fnmatchcase(load, load_pattern)):
-            return share, wire
-    return None
+    print(f"period {args.period:.0f} wire {args.wire:.0f} floor {args.floor:.0f} hold_room {args.hold_room:.0f} "
+          f"allowance {args.allowance}")
+    print("driver driver_port driver_bits load load_port load_bits kind share_ps reason")
+    for key, (driver_bits, load_bits, times) in sorted(rows.items()):
+        driver, driver_port, load, load_port, kind, share, reason = key
+        if kind == "early":
+            reason += f" settles by {max(times):.0f} ps"
+        print(f"{driver} {driver_port} {bit_runs(driver_bits)} {load} {load_port} {bit_runs(load_bits)} "
+              f"{kind} {share} {reason}")
+    both = sum(1 for key in rows if key[4] == "both")
+    if misses or both:
+        for miss in misses:
+            print(f"miss {miss}")
+        print(f"budget: {len(misses)} crossing bits do not fit, {both} rows have logic on both sides")
+        return 1
+    return 0
 
 
 def command_extract(args):
@@ -702,12 +626,13 @@ def main():
 
     budget = sub.add_parser("budget")
     budget.add_argument("--pins", required=True)
-    budget.add_argument("--ports", required=True)
-    budget.add_argument("--crossing", type=float, default=0.0, help="delay that the timing put at each unit input (ps)")
-    budget.add_argument("--passes", type=int, default=20, help="passes that balance the boundaries")
-    budget.add_argument("--wire", type=float, default=150.0, help="wire allowance between units (ps)")
-    budget.add_argument("--margin", type=float, default=150.0, help="largest margin of a driving unit (ps)")
-    budget.add_argument("--sdc", help="unit constraints whose budget table is checked against every chain")
+    budget.add_argument("--bits", required=True, help="depths at the unit port bits and the crossing bits")
+    budget.add_argument("--delays", required=True, help="folder for the port delays of each unit")
+    budget.add_argument("--period", type=float, required=True)
+    budget.add_argument("--wire", type=float, required=True, help="wire allowance between units (ps)")
+    budget.add_argument("--floor", type=float, required=True, help="ports, buffers and wire a layout adds (ps)")
+    budget.add_argument("--hold-room", type=float, required=True, help="delay of an output's hold buffers at WC (ps)")
+    budget.add_argument("--allowance", type=int, required=True, help="depth of a mask or mux on a register")
 
     sizes = sub.add_parser("sizes")
     sizes.add_argument("netlist")
