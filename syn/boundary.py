@@ -36,25 +36,38 @@ def levels(count):
 
 
 class Graph:
-    """Bits of one module with the gate nodes between them."""
+    """Bits of one module with the gate nodes between them, numbered densely."""
 
     def __init__(self):
-        self.fanin = defaultdict(list)   # node -> nodes feeding it
-        self.weight = {}                 # gate node -> depth it adds
-        self.sources = set()             # register and memory outputs
-        self.sinks = set()               # register and memory inputs
-        self.hubs = 0
+        self.index = {}      # bit -> node
+        self.fanin = []      # node -> nodes feeding it
+        self.weight = []     # node -> depth it adds
+        self.sources = set()
+        self.sinks = set()
+
+    def node(self, bit):
+        found = self.index.get(bit)
+        if found is None:
+            found = self.index[bit] = len(self.fanin)
+            self.fanin.append([])
+            self.weight.append(0)
+        return found
 
     def gate(self, inputs, weight):
-        self.hubs += 1
-        node = ("g", self.hubs)
-        self.weight[node] = weight
-        self.fanin[node] = [bit for bit in inputs if isinstance(bit, int)]
-        return node
+        feeding = [self.node(bit) for bit in inputs if isinstance(bit, int)]
+        self.fanin.append(feeding)
+        self.weight.append(weight)
+        return len(self.fanin) - 1
 
-    def drive(self, bit, node):
+    def drive(self, bit, gate):
         if isinstance(bit, int):
-            self.fanin[bit].append(node)
+            self.fanin[self.node(bit)].append(gate)
+
+    def source(self, bits):
+        self.sources.update(self.node(bit) for bit in bits if isinstance(bit, int))
+
+    def sink(self, bits):
+        self.sinks.update(self.node(bit) for bit in bits if isinstance(bit, int))
 
 
 def cell_width(cell, port):
@@ -116,21 +129,20 @@ def add_cell(graph, name, cell, library):
     if kind in REGISTERS:
         for port, bits in pins.items():
             if port == "Q":
-                graph.sources.update(bit for bit in bits if isinstance(bit, int))
+                graph.source(bits)
             else:
-                graph.sinks.update(bit for bit in bits if isinstance(bit, int))
+                graph.sink(bits)
         return
     if kind in ("$memrd", "$memrd_v2"):
-        graph.sinks.update(bit for port, bits in pins.items() if port != "DATA" for bit in bits
-                           if isinstance(bit, int))
+        graph.sink([bit for port, bits in pins.items() if port != "DATA" for bit in bits])
         clocked = int(str(params.get("CLK_ENABLE", "0")), 2) if params.get("CLK_ENABLE") else 0
         if clocked:
-            graph.sources.update(bit for bit in pins["DATA"] if isinstance(bit, int))
+            graph.source(pins["DATA"])
         else:
             hub = graph.gate(pins.get("ADDR", []) + pins.get("EN", []), max(1, len(pins.get("ADDR", []))))
             for bit in pins["DATA"]:
                 graph.drive(bit, hub)
-            graph.sources.update(bit for bit in pins["DATA"] if isinstance(bit, int))
+            graph.source(pins["DATA"])
         return
 
     # Cells of a library, classed by name
@@ -140,8 +152,8 @@ def add_cell(graph, name, cell, library):
     outputs = [bit for port, bits in pins.items() if directions.get(port) == "output" for bit in bits]
     inputs = [bit for port, bits in pins.items() if directions.get(port) == "input" for bit in bits]
     if klass == "register":
-        graph.sources.update(bit for bit in outputs if isinstance(bit, int))
-        graph.sinks.update(bit for bit in inputs if isinstance(bit, int))
+        graph.source(outputs)
+        graph.sink(inputs)
     elif klass == "constant":
         pass
     else:
@@ -150,17 +162,15 @@ def add_cell(graph, name, cell, library):
             graph.drive(bit, hub)
 
 
-def order(graph, extra):
+def order(graph):
     """Nodes in topological order, or a failure on a loop."""
-    fanout = defaultdict(list)
-    pending = {}
-    for node, inputs in graph.fanin.items():
+    count = len(graph.fanin)
+    fanout = [[] for _ in range(count)]
+    pending = [len(inputs) for inputs in graph.fanin]
+    for node, inputs in enumerate(graph.fanin):
         for source in inputs:
             fanout[source].append(node)
-    nodes = set(graph.fanin) | set(fanout) | graph.sources | graph.sinks | set(extra)
-    for node in nodes:
-        pending[node] = len(graph.fanin.get(node, ()))
-    ready = [node for node in nodes if pending[node] == 0]
+    ready = [node for node in range(count) if pending[node] == 0]
     result = []
     while ready:
         node = ready.pop()
@@ -169,8 +179,8 @@ def order(graph, extra):
             pending[target] -= 1
             if pending[target] == 0:
                 ready.append(target)
-    if len(result) != len(nodes):
-        fail(f"combinational loop through {len(nodes) - len(result)} nodes")
+    if len(result) != count:
+        fail(f"combinational loop through {count - len(result)} nodes")
     return result, fanout
 
 
@@ -187,54 +197,65 @@ def analyse(name, module, library):
     graph = Graph()
     for cell_name, cell in module["cells"].items():
         add_cell(graph, f"{name}/{cell_name}", cell, library)
-    nodes, fanout = order(graph, [bit for _, _, _, bit in port_bits(module) if isinstance(bit, int)])
+    for _, _, _, bit in port_bits(module):
+        if isinstance(bit, int):
+            graph.node(bit)
+    nodes, fanout = order(graph)
+    count = len(graph.fanin)
 
-    inputs = {}
-    for port, direction, index, bit in port_bits(module):
+    inputs = defaultdict(list)
+    for port, direction, _, bit in port_bits(module):
         if direction == "input" and isinstance(bit, int):
-            inputs.setdefault(bit, []).append(port)
+            inputs[graph.index[bit]].append(port)
     input_ports = sorted({port for ports in inputs.values() for port in ports})
     input_index = {port: number for number, port in enumerate(input_ports)}
 
     # Forward: depth from a register, depth from an input, inputs reaching
-    from_register = {}
-    from_input = {}
-    reaching = {}
+    from_register = [-1] * count
+    from_input = [-1] * count
+    reaching = [0] * count
+    weight = graph.weight
+    sources = graph.sources
     for node in nodes:
-        added = graph.weight.get(node, 0)
-        best_register = 0 if node in graph.sources else -1
-        best_input = 0 if node in inputs else -1
+        added = weight[node]
+        best_register = 0 if node in sources else -1
+        best_input = -1
         mask = 0
-        for port in inputs.get(node, ()):
-            mask |= 1 << input_index[port]
-        for source in graph.fanin.get(node, ()):
-            if from_register.get(source, -1) >= 0:
-                best_register = max(best_register, from_register[source] + added)
-            if from_input.get(source, -1) >= 0:
-                best_input = max(best_input, from_input[source] + added)
+        if node in inputs:
+            best_input = 0
+            for port in inputs[node]:
+                mask |= 1 << input_index[port]
+        for source in graph.fanin[node]:
+            if from_register[source] >= 0 and from_register[source] + added > best_register:
+                best_register = from_register[source] + added
+            if from_input[source] >= 0:
+                if from_input[source] + added > best_input:
+                    best_input = from_input[source] + added
                 mask |= reaching[source]
         from_register[node] = best_register
         from_input[node] = best_input
         reaching[node] = mask
 
     # Backward: depth to a register
-    to_register = {}
+    to_register = [-1] * count
+    sinks = graph.sinks
     for node in reversed(nodes):
-        best = 0 if node in graph.sinks else -1
-        for target in fanout.get(node, ()):
-            if to_register.get(target, -1) >= 0:
-                best = max(best, to_register[target] + graph.weight.get(target, 0))
+        best = 0 if node in sinks else -1
+        for target in fanout[node]:
+            if to_register[target] >= 0 and to_register[target] + weight[target] > best:
+                best = to_register[target] + weight[target]
         to_register[node] = best
 
     result = {}
     for port, direction, index, bit in port_bits(module):
         if not isinstance(bit, int):
             continue
+        node = graph.index[bit]
         if direction == "output":
-            ports = [input_ports[number] for number in range(len(input_ports)) if reaching.get(bit, 0) >> number & 1]
-            result[(port, index)] = ("output", from_register.get(bit, -1), from_input.get(bit, -1), ports)
+            ports = [input_ports[number] for number in range(len(input_ports)) if reaching[node] >> number & 1]
+            result[(port, index)] = ("output", from_register[node], from_input[node], ports)
         else:
-            result[(port, index)] = ("input", to_register.get(bit, -1))
+            result[(port, index)] = ("input", to_register[node])
     return result
 
 
