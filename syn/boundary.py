@@ -236,15 +236,21 @@ def analyse(name, module, library):
         from_input[node] = best_input
         reaching[node] = mask
 
-    # Backward: depth to a register
+    # Backward: depth to a register, and whether an output is reached
+    outputs = {graph.index[bit] for _, direction, _, bit in port_bits(module)
+               if direction == "output" and isinstance(bit, int)}
     to_register = [-1] * count
+    to_output = [False] * count
     sinks = graph.sinks
     for node in reversed(nodes):
         best = 0 if node in sinks else -1
+        reached = node in outputs
         for target in fanout[node]:
             if to_register[target] >= 0 and to_register[target] + weight[target] > best:
                 best = to_register[target] + weight[target]
+            reached = reached or to_output[target]
         to_register[node] = best
+        to_output[node] = reached
 
     result = {}
     for port, direction, index, bit in port_bits(module):
@@ -255,7 +261,7 @@ def analyse(name, module, library):
             ports = [input_ports[number] for number in range(len(input_ports)) if reaching[node] >> number & 1]
             result[(port, index)] = ("output", from_register[node], from_input[node], ports)
         else:
-            result[(port, index)] = ("input", to_register[node])
+            result[(port, index)] = ("input", to_register[node], to_output[node])
     return result
 
 
@@ -575,19 +581,12 @@ def main():
         return modules[module].get("netnames", {}).get(port, {}).get("offset", 0)
     loads, engine_outputs = glue_drivers(top, units, library, offset)
 
-    # Peers of each unit port, for the exceptions and the through paths
-    input_peers = defaultdict(set)     # (unit, port) -> peers driving it
-    output_peers = defaultdict(set)    # (unit, port) -> peers loading it
+    # Drivers of each unit input port, for the exceptions and the through paths
+    input_peers = defaultdict(set)
     for (unit, port, index), found in loads.items():
         for (source, source_port, _), _ in found.items():
             peer = "engine:" + source_port if source == "engine" else f"{source}:{source_port}"
             input_peers[(unit, port)].add(peer)
-            if source != "engine":
-                output_peers[(source.split(":", 1)[1], source_port)].add(f"unit:{unit}:{port}")
-    for (port, _), found in engine_outputs.items():
-        for (source, source_port, _), _ in found.items():
-            if source != "engine":
-                output_peers[(source.split(":", 1)[1], source_port)].add("engine:" + port)
 
     allowance = args.allowance
     both_sides = defaultdict(lambda: defaultdict(lambda: [0, 0, 0, 0]))
@@ -597,7 +596,7 @@ def main():
     # Logic on both sides of one boundary
     for (load, port, index), found in loads.items():
         load_module = units[load][0]
-        _, load_depth = depths[load_module][(port, index)]
+        _, load_depth, _ = depths[load_module][(port, index)]
         for (source, source_port, source_index), glue in found.items():
             if source == "engine":
                 continue
@@ -611,14 +610,25 @@ def main():
                 entry[2] += 1
                 entry[3] = max(entry[3], glue)
 
-    # Paths through a unit, so across two boundaries
+    # Paths through a unit, so across two boundaries. A load counts only if
+    # its input bit reaches a register or an output of its unit.
+    bit_loads = defaultdict(set)
+    for (load, port, index), found in loads.items():
+        _, to_register, to_output = depths[units[load][0]][(port, index)]
+        if to_register < 0 and not to_output:
+            continue
+        for (source, source_port, source_index), _ in found.items():
+            if source != "engine":
+                bit_loads[(source.split(":", 1)[1], source_port, source_index)].add(f"unit:{load}:{port}")
+    for (port, _), found in engine_outputs.items():
+        for (source, source_port, source_index), _ in found.items():
+            if source != "engine":
+                bit_loads[(source.split(":", 1)[1], source_port, source_index)].add("engine:" + port)
     for unit, (module, _) in sorted(units.items()):
         for (port, index), info in depths[module].items():
             if info[0] != "output" or info[2] < 0:
                 continue
-            outs = output_peers.get((unit, port), set())
-            if not outs:
-                continue
+            outs = bit_loads.get((unit, port, index), set())
             for input_port in info[3]:
                 ins = input_peers.get((unit, input_port), set())
                 for before in sorted(ins):
