@@ -252,9 +252,11 @@ def analyse(name, module, library):
         to_register[node] = best
         to_output[node] = reached
 
+    # A constant port bit has no logic on either side.
     result = {}
     for port, direction, index, bit in port_bits(module):
         if not isinstance(bit, int):
+            result[(port, index)] = ("output", -1, -1, []) if direction == "output" else ("input", -1, False)
             continue
         node = graph.index[bit]
         if direction == "output":
