@@ -649,7 +649,7 @@ def main():
                     if info[0] == "output":
                         handle.write(f"bit {unit} {port} {index} output {info[1]} {info[2]}\n")
                     else:
-                        handle.write(f"bit {unit} {port} {index} input {info[1]}\n")
+                        handle.write(f"bit {unit} {port} {index} input {info[1]} {int(info[2])}\n")
             for (load, port, index), found in sorted(loads.items()):
                 for (source, source_port, source_index), glue in sorted(found.items()):
                     if source != "engine":
