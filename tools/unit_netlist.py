@@ -292,8 +292,8 @@ def command_budget(args):
         words = line.split()
         if words and words[0] == "bit" and words[4] == "output" and len(words) == 7:
             outputs[(words[1], words[2], int(words[3]))] = (int(words[5]), int(words[6]))
-        elif words and words[0] == "bit" and words[4] == "input" and len(words) == 6:
-            inputs[(words[1], words[2], int(words[3]))] = int(words[5])
+        elif words and words[0] == "bit" and words[4] == "input" and len(words) == 7:
+            inputs[(words[1], words[2], int(words[3]))] = (int(words[5]), words[6] == "1")
         elif words and words[0] == "cross" and len(words) == 8:
             crossings.append(((words[1], words[2], int(words[3])), (words[4], words[5], int(words[6])), int(words[7])))
         else:
@@ -309,9 +309,13 @@ def command_budget(args):
     # needs it, less its floor and the wire.
     rows = {}
     misses = []
+    unused = 0
     for driver, load, glue in crossings:
         from_register, from_input = outputs.get(driver, (-1, -1))
-        to_register = inputs.get(load, -1)
+        to_register, to_output = inputs.get(load, (-1, False))
+        if (to_register < 0 and not to_output) or (from_register < 0 and from_input < 0):
+            unused += 1
+            continue
         settle = arrival.get(driver)
         needed = required.get(load)
         if settle is None and needed is None:
@@ -367,6 +371,8 @@ def command_budget(args):
 
     print(f"period {args.period:.0f} wire {args.wire:.0f} floor {args.floor:.0f} hold_room {args.hold_room:.0f} "
           f"allowance {args.allowance}")
+    print(f"crossing bits {len(crossings)}, of which {unused} are constant or load a bit that reaches nothing "
+          f"and have no share")
     print("driver driver_port driver_bits load load_port load_bits kind share_ps reason")
     for key, (driver_bits, load_bits, times) in sorted(rows.items()):
         driver, driver_port, load, load_port, kind, share, reason = key
