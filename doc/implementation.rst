@@ -35,6 +35,18 @@ Flow
      - reduced
      - the same synthesis, then the equivalence check of each synthesized
        unit in its place
+   * - ``make boundary-rtl``
+     - reduced
+     - the boundary rule on the elaborated RTL, in minutes, in
+       ``build/impl/boundary/rtl``
+   * - ``make pnr-boundary``
+     - reduced
+     - the boundary rule on the synthesis that keeps the units, in
+       ``build/impl/boundary/cells``
+   * - ``make pnr-units-timing``
+     - reduced
+     - each unit's module synthesized again with the port delays of its
+       layout, in ``build/impl/units/timing``
    * - ``make gls``
      - reduced
      - the netlist of ``make pnr-synth`` in simulation from unknown state
@@ -44,13 +56,22 @@ The steps of ``make pnr`` can be run one at a time as ``make
 pnr-synth-units``, ``make pnr-layout-units``, ``make
 pnr-equivalence-routed`` and ``make pnr-report``. ``make pnr-layout-unit
 UNIT=u_rob`` lays out a single unit instance, and ``make pnr-budget``
-derives and checks the budget between units (Constraints). None of these
-targets is in CI.
+runs the boundary check on that synthesis and derives the budget between
+units from it (Constraints). ``make pnr`` runs the budget before the
+layouts, which read their port delays from it. None of these targets is
+in CI.
 
 A target passes only on a complete result:
 
 - ``make synth`` fails if a figure, the ten worst paths or a watched path
   is missing from its summary, or if the setup slack is negative.
+- ``make boundary-rtl`` and ``make pnr-boundary`` fail on any crossing
+  that breaks the boundary rule, on a cell or statement that the check
+  does not know, and on a combinational loop.
+- ``make pnr-budget`` fails if the boundary check fails or a crossing bit's
+  share leaves either side less than its floor.
+- ``make pnr-units-timing`` fails if a unit has negative setup slack, no
+  timed path or no result, or if the SDC reader skipped a line.
 - ``make pnr`` fails unless every unit has its sign-off figures, every net
   of every unit is routed, the router leaves no DRC marker, setup and hold
   slack are not negative at WC and BC, and every routed unit and the
@@ -99,9 +120,14 @@ Each unit instance of ``kv_engine`` (the ``u_*`` instances) is laid out
 alone. Its netlist is its module from the synthesis that keeps every unit,
 with the ports that synthesis gives it, so no wrapper is written. An
 interface port becomes one port for each member of its modport
-(``cfg.mode``). ``kv_free_list`` and ``kv_int_sched`` have two instances
-each with other parameters, and each instance is its own module and its
-own layout.
+(``cfg.mode``). ``kv_free_list`` has two instances with other
+parameters, and each instance is its own module and its own layout. The
+two integer queues, the memory queue with its replay controller and the
+FP queue are one module, ``kv_sched_cluster`` (``u_sched_cluster``), and
+one layout, so the wakeup-select loop, the cancel and the tag broadcast
+between queues are timed inside it with their real wires. Register read
+is a layout unit like the others. The units are taken from the engine's
+text, so no file of the flow names a queue.
 
 - ``syn/config.mk`` serves every unit. ``UNIT`` names the instance, and the
   make include passes the kept module and its netlist.
@@ -142,7 +168,11 @@ own layout.
 
 At most two units are laid out at a time (``LAYOUT_JOBS``), the largest
 first, and a unit of more than 150,000 cells is laid out alone after them
-(``LAYOUT_LARGE``). Each layout runs under a cap of 8 GB on the sum of its
+(``LAYOUT_LARGE``). Register read is such a unit. The scheduler cluster
+holds the cells of the four queues (144,390 in the synthesis of commit
+511b3fe) and the ready table, so it lies near that limit, and the sizes of
+the synthesis decide where it runs. Both take the default utilization of
+50%, so their die follows their area. Each layout runs under a cap of 8 GB on the sum of its
 processes (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past
 it.
 
@@ -197,17 +227,17 @@ own gates.
 
 - A port that meets an engine port takes that port's delays from the table
   above.
-- A port between units takes its delays from the budget table. An entry
-  names a driving unit and one of its output ports, and gives the time
-  after the clock at which that output has settled (its share) and a wire
-  allowance of 150 ps. The driving unit's output delay is the period less
-  the share, and the loading unit's input delay is the share plus the wire
-  allowance. Both sides of a path therefore split the cycle the same way,
-  with the wire allowance between them.
-- A port with several other ends takes the largest maximum and the
-  smallest minimum of them. A port with no other end (a constant input or
-  an open output), and a driving port that no chain of the synthesis
-  reaches, take the last entry, a share of 1,200 ps.
+- A bit between units takes its delay from the budget (Budget table). Each
+  bit that crosses has one share, the time after the clock by which the
+  driving unit's output has settled, and a wire allowance of 150 ps after
+  it. The driving unit's output delay is the period less the share, and
+  the loading unit's input delay is the share plus the wire allowance.
+  Both sides of a crossing therefore split the cycle the same way, with
+  the wire allowance between them. ``make pnr-budget`` writes these delays
+  for each unit as runs of bits, and the SDC reads them (``UNIT_DELAYS``).
+- A bit with several other ends takes the largest maximum and the smallest
+  minimum of them. A bit with no other end (a constant input or an open
+  output) has no delay, because no path of the engine runs through it.
 - For hold, an output between units must not change before 100 ps after
   its clock, and the loading unit's input delay assumes exactly that. Hold
   at the ports is still judged with the full 100 ps of uncertainty,
@@ -237,50 +267,122 @@ judged against the unit's own tree at WC and BC. The first register of the
 unit is taken, and the spread of the tree within a unit is left to hold
 repair.
 
+Boundary rule
+~~~~~~~~~~~~~
+
+A path between units has logic on one side of the boundary only. It
+either leaves a register of the driving unit with at most a mask or a mux
+with a flopped select behind it, or it ends at a register of the loading
+unit with at most such a mask or mux before it. No path crosses two
+boundaries in one cycle. ``syn/boundary.py`` checks this on the engine
+with every unit kept as a module:
+
+- For every port bit of every unit it finds the deepest logic between the
+  bit and the unit's registers, and for every output the inputs that reach
+  it without a register.
+- A crossing fails when the driving side (the driving unit and any logic
+  of the engine's own) and the loading side both exceed the allowance.
+  An output reached from an input of its unit, with other units or engine
+  ports at both ends, fails as a path across two boundaries.
+- Buffers and inverters count nothing. A register, a latch or a memory
+  ends a path, and an asynchronous memory read counts one level for each
+  address bit.
+- The check fails on a cell or netlist statement it does not know and on a
+  combinational loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - input
+     - depth counted in
+     - allowance
+   * - ``make pnr-boundary``
+     - the synthesis that keeps the units
+     - library cells
+     - 3
+   * - ``make boundary-rtl``
+     - the RTL of the reduced build, elaborated with the units kept and
+       flattened below them
+     - two-input gates, from each word-level cell's width
+     - 2
+
+The allowance is a mask or a four-way mux on a flopped select, the widest
+mux the rule means (one input per thread). In the RTL that is two levels of
+2:1 muxes, and in library cells a select decode, an AND-OR and an OR. A
+mask and a 2:1 mux together also fit, which the rule does not allow, so a
+pass is necessary but not sufficient. In the RTL check a comparison or sum
+counts its tree over the operand width, two more for a carry, and a
+one-hot mux the levels of a tree over its cases, so its figures are
+estimates. The synthesis check is the one that counts.
+
+Two paths are exempt (``syn/boundary_exceptions.json``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - reason
+   * - ``fe_uop`` and ``fe_count`` through thread select to ``fe_take``
+     - the one input-to-output path of the engine
+   * - ``flush.kill`` of the flush controller through a queue to the valid
+       bit of each issued micro-op into register read
+     - a pick killed in its select cycle leaves with its valid cleared by
+       the kill mask
+
+The exemption of the issue ports covers only the valid bit, the top bit of
+each ``sel_uop_t``, whose width the check reads from the RTL. The report
+(``boundary.txt``) lists the crossings with logic on both sides by pair of
+units, with the ports, the depth on each side and the bits, then the paths
+across two boundaries by the unit they pass, then the exempt paths.
+
 Budget table
 ~~~~~~~~~~~~
 
-A path can run from a register of one unit through one or more units
-without a register and end in another unit. The shares along such a chain
-must rise by at least the wire allowance and the logic of each unit
-between, or the unit in the middle gets more port delay than the cycle.
-The table is therefore derived from the synthesis that keeps the units:
+Under the boundary rule every crossing has its logic on one side, so its
+share follows from that side. ``make pnr-budget`` runs the boundary check
+on the synthesis that keeps the units and times that synthesis with
+``syn/kv_engine.sdc`` alone (``syn/budget.tcl``), which gives the arrival
+and required time of every unit port bit. Then for each bit that crosses
+(``tools/unit_netlist.py budget``):
 
-- ``make pnr-budget`` times the synthesized engine with
-  ``syn/kv_engine.sdc`` and 300 ps on every net into a unit. That is the
-  wire allowance and a floor of 150 ps for the ports, buffers and wires
-  that a unit adds in its layout. The arrival at a unit output then holds
-  one allowance and one floor for every boundary on its latest path, so a
-  path from an early input through a unit to a late output is covered
-  even where it is not the worst path.
-- For the worst path through each unit output, the time left in the cycle
-  after the engine's input delay and the wire allowances is split among
-  the units on the path in proportion to their synthesized delay plus the
-  floor. Chains are placed tightest first, and each boundary is then moved
-  to where the units on both sides of it keep the largest common fraction
-  of their part over every chain that crosses it. No driving unit gains
-  more than 150 ps over its own settle time.
-- The shares are rounded to 10 ps and written into the SDC. ``make
-  pnr-budget`` checks the table against every chain and fails if a unit in
-  the middle of one is left less than nothing.
+- An output launched from a register, within the allowance and reached
+  from no input, has an early share: its arrival, plus a floor of 150 ps
+  for the ports, buffers and wire that its layout adds, plus 240 ps for
+  its hold buffers. An output must not change for 100 ps at BC, and the
+  kit's buffers are up to 2.4 times slower at SS than at FF, so those
+  buffers take up to 240 ps at WC.
+- Any other crossing bit must end at a register of the loading unit and
+  has a late share: its required time at the loading unit, less the floor
+  and the wire allowance.
+- A crossing with logic on both sides gets the late share and fails the
+  target.
+- Shares are rounded outwards to 10 ps. A share fails the target if it
+  leaves the driving unit less than its floor after its arrival, or the
+  loading unit less than its floor before its required time.
 
-On the synthesis of commit 511b3fe (779,887 cells), 125 driving ports have
-an entry, with shares from 230 to 2,370 ps, and all 127 chains of two
-units or more fit the period. There are no timing exceptions.
+A port whose bits are of both kinds is split into rows, one per run of
+bits with the same kind and share. ``budget.txt`` gives each row the
+driving and loading port and bits, the kind, the share and its reason
+(the depth, and the arrival or required time it came from).
+``budget/delays`` holds the port delays of every unit. Nothing of the
+table is written by hand, so it follows the RTL of the synthesis it was
+taken from. The wire allowance (150 ps), floor (150 ps) and hold room
+(240 ps) are set in ``tools/impl.mk``.
 
-The kept synthesis already misses on some chains, because nothing is
-optimized across a kept unit. The worst runs from the memory queue's
-cancel flops through an integer queue's wakeup and dispatch's queue write
-back into the memory queue. It has -371.5 ps of slack with nothing on
-the nets into the units (the timing step of ``make pnr-budget
-BUDGET_CROSSING=0``), and -1,271.5 ps with the 300 ps at each of its three
-boundaries. No split meets such a chain, and the table shares the
-shortfall among its units in proportion to their weight. A share covers a
-whole port, so on a bus whose bits settle at different times every bit
-gets the latest share. The queue write entries are such buses: in the same
-timing, 104 of the 1,338 bits of the memory queue's entry settle after
-1,500 ps and 1,230 before 1,000 ps. That leaves the paths from the early
-bits inside the loading queue short of time.
+Unit timing before layout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before a unit is laid out, its module from the synthesis of the engine is
+synthesized again alone with the port delays of its layout
+(``syn/kv_unit.sdc`` and the budget's tables) and must meet the clock
+(``make pnr-units-timing``). Two units run at a time with two threads
+each. By default the modules come from the synthesis that keeps every
+unit. With ``UNITS_SYNTH=apart`` each comes from the engine run that kept
+that unit and boxed the others (``make pnr-equivalence-units
+UNITS_SYNTH=apart``, which also joins the netlist that ``make pnr-budget``
+times). The clock is ideal here, so the port delays count from its edge.
+``units.txt`` lists each unit's worst and total slack, cells and run time.
 
 What the unit layouts leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,6 +531,29 @@ the run times are long.
      - 14 of 14 checks and 13 of 13 per-run glue checks
      - ``make pnr-equivalence-units UNITS_SYNTH=apart``
      - c3e5c03
+   * - size and worst setup slack, reduced build with the units kept
+     - 751,268 cells, 77,276 registers, -509.8 ps
+     - ``make pnr-synth-units``
+     - d29fffc
+   * - boundary rule on that synthesis
+     - fails: 448 port pairs, 46 with logic on both sides and 402 paths
+       through a unit (Boundary rule)
+     - ``make pnr-boundary``
+     - f7ff152 (RTL of d29fffc)
+   * - boundary rule on the RTL
+     - fails: 460 port pairs, the same 402 paths through a unit and 58
+       crossings with logic on both sides
+     - ``make boundary-rtl``, its last step run again on e1fd3c6
+     - 0cbbbaa (RTL of d29fffc)
+   * - budget between units
+     - fails: 1,844 rows, 540 of them with logic on both sides, and 586
+       crossing bits that do not fit
+     - ``make pnr-budget``, its last step run again on eccd5b9
+     - 8255b82 (RTL of d29fffc)
+   * - unit timing before layout
+     - fails: 3 of 16 units meet the clock, worst -888.9 ps (dispatch)
+     - ``make pnr-units-timing``
+     - eccd5b9 (RTL of d29fffc)
    * - gate-level simulation of the reduced netlist
      - ``tb_xstart`` and ``tb_qsort`` passed, ``tb_qsort`` with 20,949
        micro-ops committed in 6,768 cycles
@@ -508,6 +633,72 @@ The paths left for the RTL at full size are:
 - thread select's ``source_q`` into the FP free list (-103.7 ps)
 - the reorder buffer's commit window into its store release registers
   (-17.2 ps)
+
+Boundary rule and budget
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of commit d29fffc, before the scheduler
+cluster, so the four queues are still four units. The synthesis that
+keeps the units (``make pnr-synth-units IMPL_THREADS=2``) took 744 s and
+misses by 509.8 ps, from the memory queue's cancel flops into integer
+queue B's shadow masks.
+
+``make pnr-boundary`` took 3 min 44 s in 750 MB and fails on 448 port
+pairs. The crossings with logic on both sides are dispatch's queue write
+entries into every queue, the wakeup outputs of every queue and of
+register read into every queue and into dispatch, dispatch's credits
+(``*_inflight``, ``*_early``) and thread select's grants, take and stall
+counts, the reorder buffer's head events into the flush controller, and
+the checkpoint store's restore state into dispatch. The paths through a
+unit are mostly thread select (from ``fe_uop``, ``fe_count`` and the counts
+of the other units to its outputs), dispatch, the reorder buffer and the
+checkpoint store (from the flush controller and the commit register to
+rename's restore values). The exempt paths were found where expected:
+``fe_uop`` to ``fe_take``, and the kill to the valid bit of the issue ports
+of the integer and FP queues.
+
+``make boundary-rtl`` took 11 min 35 s to elaborate under a load average
+above 50 (334 s of CPU, 989 MB) and 51 s to check. It finds the same 402
+paths through a unit. Of the crossings with logic on both sides it adds
+13, where its estimate of a comparison or sum is deeper than the cells
+that synthesis chose, and misses one, the checkpoint store's restore
+state into dispatch. It is a pre-check for the designers, and the
+synthesis check decides.
+
+``make pnr-budget`` took 4 min 23 s in 2.1 GB. Of 23,594 crossing bits,
+9,403 are constant or load a bit that reaches nothing and have no share.
+The rest make 520 early rows (shares 480 to 1,220 ps), 784 late rows and
+540 rows with logic on both sides. 586 bits do not fit, mostly dispatch's
+queue write entries, whose loading queues need them before the early
+share and the wire allow.
+
+.. csv-table:: Unit timing before layout (``make pnr-units-timing``, commit eccd5b9, RTL of d29fffc)
+   :header: "unit", "worst slack (ps)", "total slack (ps)", "cells", "run time (s)"
+
+   "``u_thread_select``", "-674.4", "-166,966.1", "26,429", "11"
+   "``u_rename``", "-282.5", "-23,494.2", "72,108", "31"
+   "``u_checkpoint_store``", "-181.8", "-1,225.9", "30,859", "10"
+   "``u_int_free_list``", "+24.0", "0.0", "23,328", "8"
+   "``u_fp_free_list``", "-43.7", "-9,388.0", "18,736", "5"
+   "``u_dispatch``", "-888.9", "-449,723.5", "66,762", "32"
+   "``u_int_sched_a``", "-604.2", "-1,549,724.1", "36,962", "16"
+   "``u_int_sched_b``", "-626.9", "-1,698,027.3", "37,125", "15"
+   "``u_mem_sched``", "-494.0", "-813,061.4", "31,989", "19"
+   "``u_fp_sched``", "-697.2", "-2,006,508.3", "36,328", "21"
+   "``u_regread``", "-162.1", "-290.4", "261,789", "165"
+   "``u_rob``", "-295.4", "-36,154.3", "101,765", "55"
+   "``u_commit_stage``", "+159.3", "0.0", "1,712", "1"
+   "``u_flush_ctrl``", "-101.3", "-9,676.4", "1,598", "0"
+   "``u_ctrl_apb``", "+125.3", "0.0", "594", "1"
+   "``u_perf_counters``", "-345.2", "-6,937.8", "6,419", "2"
+
+The whole run took 8 min 14 s, two units at a time, in at most 1.7 GB.
+Every unit that misses has crossings that break the boundary rule or
+shares that do not fit. The worst path of dispatch runs from the
+checkpoint store's ``ckpt.restore_valid`` through dispatch to its
+``credit.fp_inflight_early``, a path across two boundaries. The budget
+gives such paths no share that both units can meet, so the table shows
+where the RTL must change before the units can be laid out.
 
 Reduced build synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -722,3 +913,7 @@ Not run
 - The checks of whole mode on the netlist of ``make pnr-synth-units`` of
   commit 29eda61.
 - Any routed run of the wires and hold between units.
+- Any layout with the port delays of the per-bit budget, and ``make
+  pnr-units-timing UNITS_SYNTH=apart``.
+- The boundary check, the budget and the unit timing on RTL with the
+  scheduler cluster.

@@ -71,26 +71,27 @@ Timing and layout
   the synthesized engine drove one net from its sixteen bits and a tie
   cell. The commit register drives it since commit cdd1f4d, but no layout
   or proof has run on that RTL.
-- Shares near 250 ps on outputs launched from a register leave no room for
-  the 100 ps hold share at BC together with setup at WC. The queues'
-  ``port_occ``, the free counts of the free lists and the checkpoint store,
-  the flush controller's freed checkpoint ids and rename's ``ds_out.slot``
-  miss setup at WC by up to 175.2 ps, or hold at BC where the repair could
-  not take setup slack. The budget derivation caps a driving unit's margin
-  at 150 ps over its settle time, and a floor for such outputs is still to
-  be set.
-- A budget share covers a whole port. The memory queue's write entry has
-  104 late bits among 1,338, so every bit gets the late share, and the
-  queue misses by 480.1 ps from the early bits into its occupancy counts.
-  Splitting such ports by bit in the port table would remove this.
-- The kept synthesis misses on chains between units (worst -371.5 ps from
-  the memory queue's cancel flops through an integer queue's wakeup and
-  dispatch's queue write into the memory queue). The budget shares that
-  shortfall among the units of each chain, so dispatch, thread select,
-  rename and the queues cannot meet setup whatever the split.
-- An output with no other end in the engine takes the last budget entry.
-  The commit register passes head events straight through to such outputs
-  and misses setup by 1,127.1 ps on them, although nothing reads them.
+- The budget used to give outputs launched from a register shares near
+  250 ps, which left no room for the 100 ps hold share at BC together with
+  setup at WC, and it gave a whole port one share. It now gives such
+  outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
+  each crossing bit its own share (``doc/implementation.rst``, Budget
+  table). No layout has been run with these shares.
+- The RTL breaks the boundary rule on many crossings (``make
+  pnr-boundary``), so ``make pnr-budget`` fails and those crossings have
+  no share that both sides can meet. Among them are dispatch's queue
+  write entries, the queues' wakeup outputs into every queue and into
+  dispatch, dispatch's credits and thread select's grants and take, and
+  paths through the checkpoint store, the commit register and the queues.
+- The synthesis that keeps the units misses on chains between units. On
+  the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
+  -509.8 ps, from the memory queue's cancel flops into integer queue B's
+  shadow masks. Every such chain breaks the boundary rule, and the budget
+  does not share its shortfall.
+- An output with no other end in the engine has no port delay. The commit
+  register passed head events straight through to such outputs and missed
+  setup by 1,127.1 ps on them when they took the last entry of the old
+  table.
 - Three layout settings were changed during the run, so rename, the
   reorder buffer, dispatch, the FP queue and integer queue B were laid out
   with older hold or setup repair settings than the other units.
