@@ -528,6 +528,7 @@ def main():
                         help="Yosys JSON of kv_boundary_widths, whose ports give the element widths")
     parser.add_argument("--output", required=True)
     parser.add_argument("--bits", help="file for the depths at every unit port bit")
+    parser.add_argument("--expect", nargs="+", required=True, help="unit instances that the engine's text holds")
     args = parser.parse_args()
 
     if args.netlist:
@@ -569,6 +570,9 @@ def main():
             units[name] = (cell["type"], cell)
     if not units:
         fail(f"{args.top} keeps no unit as a module")
+    missing = sorted(set(args.expect) - set(units))
+    if missing:
+        fail(f"units not kept as modules: {' '.join(missing)}")
     depths = {}
     for module in sorted({module for module, _ in units.values()}):
         if any(is_module(cell["type"]) for cell in modules[module]["cells"].values()):
