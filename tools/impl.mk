@@ -292,6 +292,7 @@ boundary-rtl:
 	  || { tail -20 $(BOUNDARY_DIR)/rtl/yosys.log; echo "boundary: the RTL was not elaborated"; exit 1; }; \
 	echo "boundary: elaborated in $$(( $$(date +%s) - start )) s"
 	$(BOUNDARY_CHECK) $(BOUNDARY_DIR)/rtl/design.json --widths $(BOUNDARY_DIR)/rtl/widths.json \
+	  --expect $$($(UNIT_NETLIST) units $(dir $(BOUNDARY_RTL_LIST))$(IMPL_TOP).sv $(dir $(BOUNDARY_RTL_LIST)) | cut -d' ' -f2) \
 	  --allowance $(BOUNDARY_RTL_DEPTH) --bits $(BOUNDARY_DIR)/rtl/bits.txt --output $(BOUNDARY_DIR)/rtl/boundary.txt
 
 pnr-boundary:
@@ -299,6 +300,7 @@ pnr-boundary:
 	rm -rf $(BOUNDARY_DIR)/cells && mkdir -p $(BOUNDARY_DIR)/cells
 	$(call BOUNDARY_WIDTHS,$(UNITS_RTL_LIST),$(BOUNDARY_DIR)/cells)
 	$(BOUNDARY_CHECK) $(UNITS_NETLIST) --netlist --top $(IMPL_TOP) $(BOUNDARY_CELLS) \
+	  --expect $$($(UNIT_NETLIST) units $(UNITS_DIR)/rtl/$(IMPL_TOP).sv $(UNITS_DIR)/rtl | cut -d' ' -f2) \
 	  --widths $(BOUNDARY_DIR)/cells/widths.json --allowance $(BOUNDARY_CELL_DEPTH) \
 	  --bits $(BOUNDARY_DIR)/cells/bits.txt --output $(BOUNDARY_DIR)/cells/boundary.txt
 
