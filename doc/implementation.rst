@@ -287,8 +287,9 @@ with every unit kept as a module:
 - Buffers and inverters count nothing. A register, a latch or a memory
   ends a path, and an asynchronous memory read counts one level for each
   address bit.
-- The check fails on a cell or netlist statement it does not know and on a
-  combinational loop.
+- The check fails on a cell or netlist statement it does not know, on a
+  combinational loop, and on a unit instance of the engine's text that is
+  not kept as a module.
 
 .. list-table::
    :header-rows: 1
@@ -656,6 +657,10 @@ checkpoint store (from the flush controller and the commit register to
 rename's restore values). The exempt paths were found where expected:
 ``fe_uop`` to ``fe_take``, and the kill to the valid bit of the issue ports
 of the integer and FP queues.
+
+The RTL check elaborates each unit as a module, which needs a modport on
+every interface port of a unit. A unit whose port takes an interface
+without a modport stops the elaboration, and the target fails.
 
 ``make boundary-rtl`` took 11 min 35 s to elaborate under a load average
 above 50 (334 s of CPU, 989 MB) and 51 s to check. It finds the same 402
