@@ -549,8 +549,8 @@ the run times are long.
    * - budget between units
      - fails: 1,844 rows, 540 of them with logic on both sides, and 586
        crossing bits that do not fit
-     - ``make pnr-budget``, its last step run again on eccd5b9
-     - 8255b82 (RTL of d29fffc)
+     - ``make pnr-budget``
+     - 8530df1 (RTL of d29fffc)
    * - unit timing before layout
      - fails: 3 of 16 units meet the clock, worst -888.9 ps (dispatch)
      - ``make pnr-units-timing``
@@ -670,7 +670,8 @@ that synthesis chose, and misses one, the checkpoint store's restore
 state into dispatch. It is a pre-check for the designers, and the
 synthesis check decides.
 
-``make pnr-budget`` took 4 min 23 s in 2.1 GB. Of 23,594 crossing bits,
+``make pnr-budget`` took 2 min 35 s in 2.1 GB, its boundary check
+included. Of 23,594 crossing bits,
 9,403 are constant or load a bit that reaches nothing and have no share.
 The rest make 520 early rows (shares 480 to 1,220 ps), 784 late rows and
 540 rows with logic on both sides. 586 bits do not fit, mostly dispatch's
