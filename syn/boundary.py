@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check of the boundary rule between the layout units of a netlist written as Yosys JSON."""
+"""Check of the boundary rule between the layout units of the engine, kept as modules."""
 
 import argparse
 import fnmatch
@@ -9,6 +9,7 @@ import re
 import sys
 from collections import defaultdict
 
+# WORD-LEVEL CELLS
 # Word-level cells of the RTL. A bitwise cell joins bit i of its inputs to
 # bit i of its output, every other cell joins all its input bits to all its
 # output bits through one node. The weight is the depth in two-input gates.
@@ -35,6 +36,7 @@ def levels(count):
     return math.ceil(math.log2(count)) if count > 1 else 0
 
 
+# DEPTHS WITHIN A UNIT
 class Graph:
     """Bits of one module with the gate nodes between them, numbered densely."""
 
@@ -277,6 +279,7 @@ def library_classes(args):
     return classify
 
 
+# ENGINE GLUE
 def glue_drivers(top, units, library, offset):
     """For each unit input bit, the unit output bits and engine inputs behind it and the glue depth."""
     driven_by = defaultdict(list)   # bit -> (kind, item, weight, inputs)
@@ -315,17 +318,15 @@ def glue_drivers(top, units, library, offset):
 
     memo = {}
 
-    def behind(bit, depth_guard=0):
+    def behind(bit):
         if bit in memo:
             return memo[bit]
-        if depth_guard > 10000:
-            fail("glue logic deeper than 10000 cells")
         found = {}
         for source in sources.get(bit, ()):
             found[source] = 0
         for weight, inputs in driven_by.get(bit, ()):
             for other in inputs:
-                for source, depth in behind(other, depth_guard + 1).items():
+                for source, depth in behind(other).items():
                     found[source] = max(found.get(source, -1), depth + weight)
         memo[bit] = found
         return found
@@ -513,6 +514,7 @@ class Netlist:
         return self.headers[module]
 
 
+# CHECK
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("design", help="the engine with every unit kept as a module, as Yosys JSON or a netlist")
