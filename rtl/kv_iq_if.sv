@@ -20,6 +20,8 @@ interface kv_iq_if;
       output regain
   );
 
+  modport counts(output occ, output free_count, output regain);
+
   modport ts(input occ, input free_count, input regain);
 
 endinterface

@@ -8,13 +8,11 @@ module kv_sched_cluster
     kv_flush_if.unit flush,
     kv_ds_if.ds ds_in,
     kv_wb_if.unit wbus,
-    // The queue interfaces are taken whole, because the write port and the
-    // queue of each sit on its two sides inside the cluster.
-    kv_iq_if iq_a,
-    kv_iq_if iq_b,
-    kv_iq_if iq_mem,
-    kv_iq_if iq_fp,
-    kv_wake_if wake,
+    kv_iq_if.counts iq_a,
+    kv_iq_if.counts iq_b,
+    kv_iq_if.counts iq_mem,
+    kv_iq_if.counts iq_fp,
+    kv_wake_if.cluster wake,
     kv_sel_if.sched sel_a,
     kv_sel_if.sched sel_b,
     kv_sel_if.sched sel_mem,
@@ -22,17 +20,27 @@ module kv_sched_cluster
     kv_perf_if.replay perf
 );
 
+  // INTERNAL INTERFACES
+  // The write port and each queue sit on the two sides of one queue
+  // interface, and the queues share one wakeup interface. Only the counts
+  // and the buses leave the cluster.
+  kv_iq_if u_iq_a_if ();
+  kv_iq_if u_iq_b_if ();
+  kv_iq_if u_iq_mem_if ();
+  kv_iq_if u_iq_fp_if ();
+  kv_wake_if u_wake_if ();
+
   // QUEUE WRITE PORT
   kv_sched_write u_write (
       .clk   (clk),
       .rst_n (rst_n),
       .flush (flush),
       .ds_in (ds_in),
-      .wake  (wake),
-      .iq_a  (iq_a),
-      .iq_b  (iq_b),
-      .iq_mem(iq_mem),
-      .iq_fp (iq_fp)
+      .wake  (u_wake_if.sink),
+      .iq_a  (u_iq_a_if.ds),
+      .iq_b  (u_iq_b_if.ds),
+      .iq_mem(u_iq_mem_if.ds),
+      .iq_fp (u_iq_fp_if.ds)
   );
 
   // QUEUES
@@ -51,8 +59,8 @@ module kv_sched_cluster
       .rst_n   (rst_n),
       .cfg     (cfg),
       .flush   (flush),
-      .iq      (iq_a),
-      .wake    (wake),
+      .iq      (u_iq_a_if.iq),
+      .wake    (u_wake_if.sink),
       .wbus    (wbus),
       .wake_out(wake_int_a),
       .sel     (sel_a)
@@ -65,8 +73,8 @@ module kv_sched_cluster
       .rst_n   (rst_n),
       .cfg     (cfg),
       .flush   (flush),
-      .iq      (iq_b),
-      .wake    (wake),
+      .iq      (u_iq_b_if.iq),
+      .wake    (u_wake_if.sink),
       .wbus    (wbus),
       .wake_out(wake_int_b),
       .sel     (sel_b)
@@ -77,8 +85,8 @@ module kv_sched_cluster
       .rst_n      (rst_n),
       .cfg        (cfg),
       .flush      (flush),
-      .iq         (iq_mem),
-      .wake       (wake),
+      .iq         (u_iq_mem_if.iq),
+      .wake       (u_wake_if.sink),
       .wbus       (wbus),
       .wake_out   (wake_mem),
       .close_mask (close_mask),
@@ -92,8 +100,8 @@ module kv_sched_cluster
       .rst_n   (rst_n),
       .cfg     (cfg),
       .flush   (flush),
-      .iq      (iq_fp),
-      .wake    (wake),
+      .iq      (u_iq_fp_if.iq),
+      .wake    (u_wake_if.sink),
       .wbus    (wbus),
       .wake_out(wake_fp),
       .sel     (sel_fp)
@@ -139,12 +147,34 @@ module kv_sched_cluster
   end
 
   // WAKEUP BUSES
-  assign wake.wake_int_a  = wake_int_a;
-  assign wake.wake_int_b  = wake_int_b;
-  assign wake.wake_mem    = wake_mem;
-  assign wake.wake_fp     = wake_fp;
-  assign wake.wake_late   = wake_late;
-  assign wake.close_mask  = close_mask;
-  assign wake.cancel_mask = cancel_mask;
+  assign u_wake_if.wake_int_a  = wake_int_a;
+  assign u_wake_if.wake_int_b  = wake_int_b;
+  assign u_wake_if.wake_mem    = wake_mem;
+  assign u_wake_if.wake_fp     = wake_fp;
+  assign u_wake_if.wake_late   = wake_late;
+  assign u_wake_if.close_mask  = close_mask;
+  assign u_wake_if.cancel_mask = cancel_mask;
+
+  assign wake.wake_int_a       = wake_int_a;
+  assign wake.wake_int_b       = wake_int_b;
+  assign wake.wake_mem         = wake_mem;
+  assign wake.wake_fp          = wake_fp;
+  assign wake.wake_late        = wake_late;
+  assign wake.close_mask       = close_mask;
+  assign wake.cancel_mask      = cancel_mask;
+
+  // COUNTS
+  assign iq_a.occ              = u_iq_a_if.occ;
+  assign iq_a.free_count       = u_iq_a_if.free_count;
+  assign iq_a.regain           = u_iq_a_if.regain;
+  assign iq_b.occ              = u_iq_b_if.occ;
+  assign iq_b.free_count       = u_iq_b_if.free_count;
+  assign iq_b.regain           = u_iq_b_if.regain;
+  assign iq_mem.occ            = u_iq_mem_if.occ;
+  assign iq_mem.free_count     = u_iq_mem_if.free_count;
+  assign iq_mem.regain         = u_iq_mem_if.regain;
+  assign iq_fp.occ             = u_iq_fp_if.occ;
+  assign iq_fp.free_count      = u_iq_fp_if.free_count;
+  assign iq_fp.regain          = u_iq_fp_if.regain;
 
 endmodule
