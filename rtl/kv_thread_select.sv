@@ -55,15 +55,25 @@ module kv_thread_select
 
   // LIMITS
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant;
+  deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct;
+  deduct_t [NUM_RES-1:0] grant_total;
   take_t [NUM_THREADS-1:0] take;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;  // needs of each thread's first k offers
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant_prev;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_own;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_pool;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_offer;
+  take_t [NUM_RES-1:0] offer_limit;
   tmask_t recover;
   tmask_t gated;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of;
   logic [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
   logic [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][TAKE_W-1:0] iq_regain;
   tmask_t [POSITIONS-1:0] pos_sel;
   take_t [POSITIONS-1:0] pos_take;
   take_t [WIDTH:0] second_take;  // for each take of the first thread
@@ -71,8 +81,33 @@ module kv_thread_select
 
   take_t [NUM_THREADS-1:0] take_q;
 
-  assign iq_occ  = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
+  assign iq_occ = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
   assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
+  assign iq_regain = {iq_fp.regain, iq_mem.regain, iq_b.regain, iq_a.regain};
+
+  // Regains of the units, one per limit and resource
+  always_comb begin
+    regain_own   = '0;
+    regain_pool  = '0;
+    regain_offer = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      regain_own[t][RES_ROB]   = credit.regain_rob[t];
+      regain_own[t][RES_LQ]    = credit.regain_lq[t];
+      regain_own[t][RES_SQ]    = credit.regain_sq[t];
+      regain_own[t][RES_INT]   = credit.regain_int[t];
+      regain_own[t][RES_FP]    = credit.regain_fp[t];
+      regain_own[t][RES_CKPT]  = take_t'(ckpt.regain[t]);
+      regain_pool[t][RES_INT]  = int_fl.regain[t];
+      regain_pool[t][RES_FP]   = fp_fl.regain[t];
+      regain_pool[t][RES_CKPT] = take_t'(ckpt.regain[t]);
+      regain_offer[t][RES_INT] = int_fl.regain[t];
+      regain_offer[t][RES_FP]  = fp_fl.regain[t];
+      for (int q = 0; q < NUM_IQS; q++) begin
+        regain_own[t][RES_IQ0+q]  = iq_regain[q][t];
+        regain_pool[t][RES_IQ0+q] = iq_regain[q][t];
+      end
+    end
+  end
 
   kv_thread_select_limits u_limits (
       .clk(clk),
@@ -86,16 +121,11 @@ module kv_thread_select
       .cap_ckpt(cfg.cap_ckpt),
       .kill_valid(kill_valid),
       .kill_all(kill_all),
-      .rob_free(credit.rob_free_early),
-      .lq_free(credit.lq_free_early),
-      .sq_free(credit.sq_free_early),
-      .int_inflight(credit.int_inflight_early),
-      .fp_inflight(credit.fp_inflight_early),
-      .next_rob_free(credit.rob_free),
-      .next_lq_free(credit.lq_free),
-      .next_sq_free(credit.sq_free),
-      .next_int_inflight(credit.int_inflight),
-      .next_fp_inflight(credit.fp_inflight),
+      .rob_free(credit.rob_free),
+      .lq_free(credit.lq_free),
+      .sq_free(credit.sq_free),
+      .int_inflight(credit.int_inflight),
+      .fp_inflight(credit.fp_inflight),
       .int_free(int_fl.free_count),
       .fp_free(fp_fl.free_count),
       .int_prepick(int_fl.prepick_count),
@@ -104,13 +134,18 @@ module kv_thread_select
       .ckpt_used(ckpt.used),
       .iq_occ(iq_occ),
       .iq_free(iq_free),
-      .prefix(prefix),
-      .pos_sel(pos_sel),
-      .first_at(first_at),
-      .second_take(second_take),
+      .regain_own(regain_own),
+      .regain_pool(regain_pool),
+      .regain_offer(regain_offer),
       .grant(grant),
+      .pool_deduct(pool_deduct),
+      .grant_total(grant_total),
+      .offer_limit(offer_limit),
       .lim_own(lim_own),
       .lim_pool(lim_pool),
+      .lim_offer(lim_offer),
+      .reserve(reserve),
+      .grant_prev(grant_prev),
       .recover(recover),
       .gated(gated),
       .ahead_of(ahead_of)
@@ -200,9 +235,66 @@ module kv_thread_select
     end
   end
 
+  // CHECKPOINT OFFERS
+  // The store drops an id from its offers only after it has seen the
+  // flopped reservation, so the ids reserved in the two previous cycles are
+  // masked off by compare. A reservation that a kill dropped on its way out
+  // never reached the store, so its id is offered again. It is still masked
+  // in the cycle of that kill, to keep the kill off the path to fe_take. An id
+  // offered twice counts once. The first two offers left go to the
+  // positions.
+  localparam int unsigned OFFER_W = $clog2(CKPT_OFFERS + 1);
+
+  logic     [  POSITIONS-1:0]                reserved_valid_q;  // reservations of two cycles ago
+  ckpt_id_t [  POSITIONS-1:0]                reserved_id_q;
+  logic     [CKPT_OFFERS-1:0]                offer_open;
+  ckpt_id_t [  POSITIONS-1:0]                open_id;
+  logic     [  POSITIONS-1:0]                open_found;
+  logic     [    OFFER_W-1:0]                open_count;
+
+  logic     [            1:0][POSITIONS-1:0] reserved;
+  ckpt_id_t [            1:0][POSITIONS-1:0] reserved_id;
+
+  always_comb begin
+    reserved[0] = pos_ckpt_q;
+    reserved_id[0] = ckpt.alloc_id;
+    reserved[1] = reserved_valid_q;
+    reserved_id[1] = reserved_id_q;
+    open_count = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      offer_open[j] = OFFER_W'(j) < ckpt.offer_count;
+      for (int h = 0; h < 2; h++) begin
+        for (int p = 0; p < POSITIONS; p++) begin
+          if (reserved[h][p] && (reserved_id[h][p] == ckpt.free_id[j])) begin
+            offer_open[j] = 1'b0;
+          end
+        end
+      end
+      for (int i = 0; i < j; i++) begin
+        if (offer_open[i] && (ckpt.free_id[i] == ckpt.free_id[j])) offer_open[j] = 1'b0;
+      end
+      open_count += OFFER_W'(offer_open[j]);
+    end
+
+    open_id = '0;
+    open_found = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (offer_open[j] && !open_found[0]) begin
+        open_id[0] = ckpt.free_id[j];
+        open_found[0] = 1'b1;
+      end else if (offer_open[j] && !open_found[1]) begin
+        open_id[1] = ckpt.free_id[j];
+        open_found[1] = 1'b1;
+      end
+    end
+
+    offer_limit = '0;
+    offer_limit[RES_CKPT] = (open_count > OFFER_W'(WIDTH)) ? take_t'(WIDTH) : take_t'(open_count);
+  end
+
   // THREAD ORDER
-  // The order of the threads comes registered. The first two eligible
-  // threads in it take part, each position selected one-hot.
+  // The order comes registered. The first two eligible threads in it take
+  // part, each position selected one-hot.
   tmask_t                 eligible;
   logic   [POSITIONS-1:0] has;
   tid_t   [POSITIONS-1:0] pos_tid;
@@ -254,19 +346,19 @@ module kv_thread_select
 
   // FIT
   // The first thread takes the longest prefix within its limits. The second
-  // thread's take is found for each of the seven takes of the first, and one
-  // is picked at the end. Fits only shrink as a prefix grows, so each take
-  // is read off the edge of its fit vector instead of a chain of compares.
+  // thread's take is found for each of the seven takes of the first, against
+  // what that take uses of every shared limit, and the first take picks one
+  // at the end. Each take is read off the edge of its fit vector.
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
   level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_offer;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
   logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
   logic [POSITIONS-1:0] pos_recover;
-  take_t first_cap;
-  take_t [NUM_RES-1:0] first_pool;
+  logic both_recover;
   logic second_alone;  // second's first micro-op fits on its own
-  take_t [NUM_RES-1:0] second_room;
   logic [WIDTH:1] first_fits;
   logic [WIDTH:0][WIDTH:1] second_fits;
   logic [WIDTH:0][WIDTH:0] second_at;  // second takes j after a first take of k
@@ -296,6 +388,8 @@ module kv_thread_select
       pos_level[p] = '0;
       pos_own[p] = '0;
       pos_pool[p] = '0;
+      pos_offer[p] = '0;
+      pos_reserve[p] = '0;
       pos_own_fits[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (pos_sel[p][t]) begin
@@ -303,36 +397,46 @@ module kv_thread_select
           pos_level[p] = pos_level[p] | level[t];
           pos_own[p] = pos_own[p] | lim_own[t];
           pos_pool[p] = pos_pool[p] | lim_pool[t];
+          pos_offer[p] = pos_offer[p] | lim_offer[t];
+          pos_reserve[p] = pos_reserve[p] | reserve[t];
           pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
         end
       end
       pos_recover[p] = (pos_sel[p] & recover) != '0;
     end
 
-    // Two recovering threads: the first leaves a slot, and the pool room for
-    // the second's first micro-op when that one fits at all, so that both
-    // enter RN1 in R+3
-    first_cap = take_t'(WIDTH);
-    first_pool = pos_pool[0];
+    // Two recovering threads: the first leaves a slot, and the room of the
+    // second's first micro-op when that one fits at all, so that both enter
+    // RN1 at R+3
+    both_recover = pos_recover[0] && pos_recover[1];
     second_alone = pos_own_fits[1][1];
     for (int r = 0; r < NUM_RES; r++) begin
-      if (pos_prefix[1][r][1] > pos_pool[1][r]) second_alone = 1'b0;
-    end
-    if (pos_recover[0] && pos_recover[1]) begin
-      first_cap = take_t'(WIDTH - 1);
-    end
-    for (int r = 0; r < NUM_RES; r++) begin
-      second_room[r] = pos_pool[1][r] - pos_prefix[1][r][1];
-      if (pos_recover[0] && pos_recover[1] && second_alone && SHARED_RES[r]
-          && (second_room[r] < first_pool[r])) begin
-        first_pool[r] = second_room[r];
+      if (level_over(
+              pos_level[1][r][1], pos_pool[1][r]
+          ) || level_over(
+              pos_level[1][r][1], pos_offer[1][r]
+          )) begin
+        second_alone = 1'b0;
       end
     end
 
     for (int i = 1; i <= WIDTH; i++) begin
-      first_fits[i] = pos_own_fits[0][i] && (take_t'(i) <= first_cap);
+      first_fits[i] = pos_own_fits[0][i] && !(both_recover && (i == WIDTH));
       for (int r = 0; r < NUM_RES; r++) begin
-        if (level_over(pos_level[0][r][i], first_pool[r])) first_fits[i] = 1'b0;
+        if (level_over(
+                pos_level[0][r][i], pos_pool[0][r]
+            ) || level_over(
+                pos_level[0][r][i], pos_offer[0][r]
+            )) begin
+          first_fits[i] = 1'b0;
+        end
+        if (both_recover && second_alone && (SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
+                pos_level[0][r][i], pos_level[1][r][1], pos_pool[1][r]
+            ) || level_sum_over(
+                pos_level[0][r][i], pos_level[1][r][1], pos_offer[1][r]
+            ))) begin
+          first_fits[i] = 1'b0;
+        end
       end
     end
     first_at = take_edge(first_fits);
@@ -342,9 +446,11 @@ module kv_thread_select
       for (int i = 1; i <= WIDTH; i++) begin
         second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (SHARED_RES[r] && level_sum_over(
+          if ((SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
                   pos_level[1][r][i], pos_level[0][r][k], pos_pool[1][r]
-              )) begin
+              ) || level_sum_over(
+                  pos_level[1][r][i], pos_level[0][r][k], pos_offer[1][r]
+              ))) begin
             second_fits[k][i] = 1'b0;
           end
         end
@@ -359,49 +465,123 @@ module kv_thread_select
     end
   end
 
-  // GRANTS
-  logic [POSITIONS-1:0] pos_ckpt;
-  ckpt_id_t [POSITIONS-1:0] pos_ckpt_id;
+  // GRANTS AND DEDUCTIONS
+  // Another thread's grant shrinks a pool limit only by what it took beyond
+  // the reserve it was owed, because that reserve was set aside already.
+  // Every sum is formed for each take of the first thread beside the second
+  // fit, and the first take selects one into the flops.
+  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
+  deduct_t [NUM_RES-1:0] first_deduct;  // for the first position's thread
+  deduct_t [NUM_RES-1:0] second_deduct;
+  deduct_t [NUM_RES-1:0] other_deduct;  // for a thread outside the group
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_grant;
 
   always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int k = 0; k <= WIDTH; k++) begin
+          pos_excess[p][r][k] = (pos_prefix[p][r][k] > pos_reserve[p][r])
+                                ? pos_prefix[p][r][k] - pos_reserve[p][r] : '0;
+        end
+      end
+    end
+
+    first_deduct = '0;
+    second_deduct = '0;
+    other_deduct = '0;
+    grant_total = '0;
+    pos_grant = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int k = 0; k <= WIDTH; k++) begin
+        take_t first_grant;
+        take_t first_excess;
+        take_t second_grant;
+        take_t second_excess;
+        first_grant   = pos_prefix[0][r][k];
+        first_excess  = pos_excess[0][r][k];
+        second_grant  = prefix_at(pos_prefix[1][r], second_take[k]);
+        second_excess = prefix_at(pos_excess[1][r], second_take[k]);
+        if (first_at[k]) begin
+          pos_grant[0][r] |= first_grant;
+          pos_grant[1][r] |= second_grant;
+          first_deduct[r] |= deduct_t'(first_grant) + deduct_t'(second_excess);
+          second_deduct[r] |= deduct_t'(second_grant) + deduct_t'(first_excess);
+          other_deduct[r] |= deduct_t'(first_excess) + deduct_t'(second_excess);
+          grant_total[r] |= deduct_t'(first_grant) + deduct_t'(second_grant);
+        end
+      end
+    end
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       take[t] = '0;
       for (int p = 0; p < POSITIONS; p++) begin
         if (pos_sel[p][t]) take[t] = pos_take[p];
       end
       for (int r = 0; r < NUM_RES; r++) begin
-        grant[t][r] = prefix_at(prefix[t][r], take[t]);
+        if (pos_sel[0][t]) begin
+          grant[t][r] = pos_grant[0][r];
+          pool_deduct[t][r] = first_deduct[r];
+        end else if (pos_sel[1][t]) begin
+          grant[t][r] = pos_grant[1][r];
+          pool_deduct[t][r] = second_deduct[r];
+        end else begin
+          grant[t][r] = '0;
+          pool_deduct[t][r] = other_deduct[r];
+        end
       end
     end
-
-    for (int p = 0; p < POSITIONS; p++) begin
-      pos_ckpt[p] = has[p] && (prefix_at(pos_prefix[p][RES_CKPT], pos_take[p]) != '0);
-    end
-    pos_ckpt_id[0] = ckpt.free_id[0];
-    pos_ckpt_id[1] = pos_ckpt[0] ? ckpt.free_id[1] : ckpt.free_id[0];
   end
 
   assign fe_take = take;
 
   // CHECKPOINT RESERVATION
-  // The reservation names the group's first reorder buffer index. A partial
-  // kill always names a branch, which ends its group, so this index releases
-  // the checkpoint exactly as its branch's own would. The branch's index and
-  // the allocation state follow from RN1.
+  // Reservations leave from flops in RN1, a kill of the thread in that cycle
+  // masking them. The reservation names the group's first reorder buffer
+  // index. A partial kill always names a branch, which ends its group, so
+  // this index releases the checkpoint exactly as its branch's own would.
+  logic     [  POSITIONS-1:0] pos_ckpt;
+  ckpt_id_t [  POSITIONS-1:0] pos_ckpt_id;
+  logic     [  POSITIONS-1:0] pos_ckpt_q;
+  tid_t     [  POSITIONS-1:0] pos_tid_q;
+  ckpt_id_t [  POSITIONS-1:0] pos_ckpt_id_q;
+  rob_id_t  [NUM_THREADS-1:0] rob_base_q;
+
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      ckpt.alloc_valid[p] = pos_ckpt[p];
-      ckpt.alloc_id[p] = pos_ckpt_id[p];
-      ckpt.alloc_tid[p] = pos_tid[p];
-      ckpt.alloc_rob[p] = credit.rob_tail[pos_tid[p]];
+      pos_ckpt[p] = has[p] && (pos_grant[p][RES_CKPT] != '0);
     end
+    pos_ckpt_id[0] = open_id[0];
+    pos_ckpt_id[1] = pos_ckpt[0] ? open_id[1] : open_id[0];
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      ckpt.alloc_valid[p] = pos_ckpt_q[p] && !kill_valid[pos_tid_q[p]];
+      ckpt.alloc_id[p] = pos_ckpt_id_q[p];
+      ckpt.alloc_tid[p] = pos_tid_q[p];
+      ckpt.alloc_rob[p] = rob_base_q[pos_tid_q[p]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos_ckpt_q <= '0;
+      reserved_valid_q <= '0;
+    end else begin
+      pos_ckpt_q <= pos_ckpt;
+      reserved_valid_q <= ckpt.alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_tid_q <= pos_tid;
+    pos_ckpt_id_q <= pos_ckpt_id;
+    reserved_id_q <= pos_ckpt_id_q;
   end
 
   // STALL CAUSES
   // The resource that stops a thread is found for every take it could end
-  // at, beside the fit. These candidates are flopped with the takes, and the
-  // take selects one in the next cycle, so the counters see each cause one
-  // cycle after its cycle.
+  // at, beside the fit. The candidates are flopped with the takes, the take
+  // selects one in the next cycle, and the counters get it from a flop after
+  // that.
   function automatic stall_e lack_cause(input res_mask_t lacking);
     if (lacking[RES_ROB]) return STALL_ROB;
     if (lacking[RES_LQ]) return STALL_LQ;
@@ -422,7 +602,8 @@ module kv_thread_select
       for (int n = 1; n <= WIDTH; n++) begin
         res_mask_t lacking;
         for (int r = 0; r < NUM_RES; r++) begin
-          lacking[r] = (prefix[t][r][n] > lim_own[t][r]) || (prefix[t][r][n] > lim_pool[t][r]);
+          lacking[r] = (prefix[t][r][n] > lim_own[t][r]) || (prefix[t][r][n] > lim_pool[t][r])
+                       || (prefix[t][r][n] > lim_offer[t][r]);
         end
         solo_cause[t][n] = lack_cause(lacking);
       end
@@ -432,9 +613,11 @@ module kv_thread_select
       for (int n = 1; n <= WIDTH; n++) begin
         res_mask_t lacking;
         for (int r = 0; r < NUM_RES; r++) begin
+          logic [TAKE_W:0] both;
+          both = {1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]};
           lacking[r] = (pos_prefix[1][r][n] > pos_own[1][r])
-                       || (SHARED_RES[r] && ({1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]}
-                                             > {1'b0, pos_pool[1][r]}));
+                       || ((SHARED_RES[r] || OFFERED_RES[r])
+                           && ((both > {1'b0, pos_pool[1][r]}) || (both > {1'b0, pos_offer[1][r]})));
         end
         second_cause[k][n] = lack_cause(lacking);
       end
@@ -448,7 +631,6 @@ module kv_thread_select
     end
   end
 
-  // Flopped candidates
   stall_e [NUM_THREADS-1:0][WIDTH:1] solo_cause_q;
   stall_e [WIDTH:0][WIDTH:1] second_cause_q;
   stall_e [NUM_THREADS-1:0] early_stall_q;
@@ -456,6 +638,9 @@ module kv_thread_select
   take_t [POSITIONS-1:0] pos_take_q;
   tmask_t second_q;
   tmask_t gated_q;
+  stall_e [NUM_THREADS-1:0] stall_d;
+  stall_e [NUM_THREADS-1:0] stall_q;
+  take_t [NUM_THREADS-1:0] renamed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -467,6 +652,8 @@ module kv_thread_select
       pos_take_q <= '0;
       second_q <= '0;
       gated_q <= '0;
+      stall_q <= {NUM_THREADS{STALL_NONE}};
+      renamed_q <= '0;
     end else begin
       solo_cause_q <= solo_cause;
       second_cause_q <= second_cause;
@@ -476,23 +663,25 @@ module kv_thread_select
       pos_take_q <= pos_take;
       second_q <= pos_sel[1];
       gated_q <= gated;
+      stall_q <= stall_d;
+      renamed_q <= take_q;
     end
   end
 
-  // Cause of the previous cycle
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       stall_e cause;
       cause = pick_cause(second_q[t], take_q[t], pos_take_q, solo_cause_q[t], second_cause_q);
-
-      perf.renamed[t] = take[t];
-      if (early_stall_q[t] != STALL_ARB) perf.stall[t] = early_stall_q[t];
-      else if (take_q[t] >= max_take_q[t]) perf.stall[t] = STALL_NONE;
-      else if (cause != STALL_NONE) perf.stall[t] = cause;
-      else if (gated_q[t]) perf.stall[t] = STALL_GATED;
-      else perf.stall[t] = STALL_ARB;
+      if (early_stall_q[t] != STALL_ARB) stall_d[t] = early_stall_q[t];
+      else if (take_q[t] >= max_take_q[t]) stall_d[t] = STALL_NONE;
+      else if (cause != STALL_NONE) stall_d[t] = cause;
+      else if (gated_q[t]) stall_d[t] = STALL_GATED;
+      else stall_d[t] = STALL_ARB;
     end
   end
+
+  assign perf.renamed = renamed_q;
+  assign perf.stall   = stall_q;
 
   // RN1 ALIGNMENT
   // Only the thread and register names are aligned to slots in TS, for the
@@ -605,16 +794,12 @@ module kv_thread_select
 
   typedef take_t [COUNTS-1:0][WIDTH:0] count_rows_t;
 
-  rob_id_t     [NUM_THREADS-1:0]               rob_base_q;
   lq_id_t      [NUM_THREADS-1:0]               lq_base_q;
   sq_id_t      [NUM_THREADS-1:0]               sq_base_q;
   logic        [NUM_THREADS-1:0][PCOUNT_W-1:0] int_base_q;
   logic        [NUM_THREADS-1:0][PCOUNT_W-1:0] fp_base_q;
   count_rows_t [  POSITIONS-1:0]               count_d;
   count_rows_t [  POSITIONS-1:0]               count_q;
-  logic        [  POSITIONS-1:0]               pos_ckpt_q;
-  tid_t        [  POSITIONS-1:0]               pos_tid_q;
-  ckpt_id_t    [  POSITIONS-1:0]               pos_ckpt_id_q;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -626,22 +811,12 @@ module kv_thread_select
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pos_ckpt_q <= '0;
-    end else begin
-      pos_ckpt_q <= pos_ckpt;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     rob_base_q <= credit.rob_tail;
     lq_base_q <= credit.lq_tail;
     sq_base_q <= credit.sq_tail;
     int_base_q <= credit.int_alloc;
     fp_base_q <= credit.fp_alloc;
     count_q <= count_d;
-    pos_tid_q <= pos_tid;
-    pos_ckpt_id_q <= pos_ckpt_id;
   end
 
   function automatic rob_id_t rob_plus(input rob_id_t base, input tid_t thread, input take_t count);
@@ -712,46 +887,62 @@ module kv_thread_select
   end
 
   // RN1 GRANTS
-  // Dispatch counts the grants from the take of the previous cycle, so its
-  // allocation registers see nothing of this cycle's offers.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      credit.grant_rob[t] = take_q[t];
-      credit.grant_lq[t]  = '0;
-      credit.grant_sq[t]  = '0;
-      credit.grant_int[t] = '0;
-      credit.grant_fp[t]  = '0;
-      for (int p = 0; p < POSITIONS; p++) begin
-        if (pos_tid_q[p] == tid_t'(t)) begin
-          credit.grant_lq[t] |= prefix_at(count_q[p][COUNT_LQ], pos_take_q[p]);
-          credit.grant_sq[t] |= prefix_at(count_q[p][COUNT_SQ], pos_take_q[p]);
-          credit.grant_int[t] |= prefix_at(count_q[p][COUNT_INT], pos_take_q[p]);
-          credit.grant_fp[t] |= prefix_at(count_q[p][COUNT_FP], pos_take_q[p]);
-        end
-      end
+      credit.grant_rob[t] = grant_prev[t][RES_ROB];
+      credit.grant_lq[t]  = grant_prev[t][RES_LQ];
+      credit.grant_sq[t]  = grant_prev[t][RES_SQ];
+      credit.grant_int[t] = grant_prev[t][RES_INT];
+      credit.grant_fp[t]  = grant_prev[t][RES_FP];
     end
   end
 
-  // RN1 CHECKPOINT STATE
+  // CHECKPOINT STATE
   // The branch ends its thread's group, so the state after the group is the
-  // thread's bases advanced by the whole take.
+  // thread's bases advanced by the whole take. It is formed in RN1 and sent
+  // from flops a cycle after the reservation.
+  logic         [POSITIONS-1:0] state_valid_q;
+  ckpt_id_t     [POSITIONS-1:0] state_id_q;
+  tid_t         [POSITIONS-1:0] state_tid_q;
+  alloc_state_t [POSITIONS-1:0] state_d;
+  alloc_state_t [POSITIONS-1:0] state_q;
+
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
       tid_t  thread;
       take_t count;
       thread = pos_tid_q[p];
       count = pos_take_q[p];
-      ckpt.alloc_state_valid[p] = pos_ckpt_q[p] && !flush.kill[thread].valid;
-      ckpt.alloc_state_id[p] = pos_ckpt_id_q[p];
-      ckpt.alloc_state[p].rob_tail = rob_plus(rob_base_q[thread], thread, count);
-      ckpt.alloc_state[p].lq_tail =
+      state_d[p].rob_tail = rob_plus(rob_base_q[thread], thread, count);
+      state_d[p].lq_tail =
           lq_plus(lq_base_q[thread], thread, prefix_at(count_q[p][COUNT_LQ], count));
-      ckpt.alloc_state[p].sq_tail =
+      state_d[p].sq_tail =
           sq_plus(sq_base_q[thread], thread, prefix_at(count_q[p][COUNT_SQ], count));
-      ckpt.alloc_state[p].int_alloc = int_base_q[thread] +
+      state_d[p].int_alloc = int_base_q[thread] +
           PCOUNT_W'(prefix_at(count_q[p][COUNT_INT], count));
-      ckpt.alloc_state[p].fp_alloc = fp_base_q[thread] +
-          PCOUNT_W'(prefix_at(count_q[p][COUNT_FP], count));
+      state_d[p].fp_alloc = fp_base_q[thread] + PCOUNT_W'(prefix_at(count_q[p][COUNT_FP], count));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_valid_q <= '0;
+    end else begin
+      state_valid_q <= ckpt.alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_id_q <= pos_ckpt_id_q;
+    state_tid_q <= pos_tid_q;
+    state_q <= state_d;
+  end
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      ckpt.alloc_state_valid[p] = state_valid_q[p] && !kill_valid[state_tid_q[p]];
+      ckpt.alloc_state_id[p] = state_id_q[p];
+      ckpt.alloc_state[p] = state_q[p];
     end
   end
 

@@ -15,55 +15,49 @@ package kv_thread_select_pkg;
   // Resources drawn from a pool that every thread shares
   localparam logic [NUM_RES-1:0] SHARED_RES = 10'b11_1111_1000;
 
-  // Free registers per class that only a recovering thread may take.
+  // Resources whose offers sit in flops ahead of RN1 (tags and checkpoint ids)
+  localparam logic [NUM_RES-1:0] OFFERED_RES = 10'b11_1000_0000;
+
+  // Grants followed through RN2 and DS: queue entries, whose counts show a
+  // group only once DS has written it, and reorder buffer entries for ICOUNT
+  localparam logic [NUM_RES-1:0] FLIGHT_RES = 10'b00_0111_1001;
+  localparam logic [NUM_RES-1:0] QUEUE_RES = 10'b00_0111_1000;
+
+  // Pre-picked tags per class left for a recovering thread beside its restore cycle
   localparam int unsigned REG_HOLD = 2;
 
   // LIMIT ARITHMETIC
-  // Limits computed a cycle early saturate at twice the width, so that the
-  // previous grant can still be taken off before the final clamp to WIDTH.
-  // Pool limits also keep their value below zero, because a recovering
-  // thread adds the entries freed in its restore cycle back onto them. No
-  // pool limit can fall below EARLY_MIN (pending grants and reserves are
-  // bounded), so that clamp never binds. Pool limits saturate higher, at
-  // POOL_MAX, because the reserves of up to three killed threads are taken
-  // off them a cycle later as well.
-  localparam int unsigned EARLY_MAX = 2 * WIDTH;
-  localparam int unsigned POOL_MAX = 5 * WIDTH;
-  localparam int EARLY_MIN = -64;
-  localparam int unsigned EARLY_W = 7;
+  // A limit is kept a cycle early within EARLY_LOW to EARLY_HIGH. The
+  // deduction taken off it in TS reaches two takes (a thread's own grant and
+  // another's excess), so the high end is three takes. Below EARLY_LOW no
+  // regain can lift the limit above zero, so the clamp there loses nothing.
+  localparam int EARLY_LOW = -int'(WIDTH);
+  localparam int EARLY_HIGH = 3 * WIDTH;
+  localparam int unsigned EARLY_W = 6;
   localparam int unsigned CALC_W = PCOUNT_W + 4;
-  localparam int unsigned LIMIT_W = 8;  // pool offsets, reserves and deductions
-  localparam int unsigned LIMIT_MAX = 2 ** (LIMIT_W - 2) - 1;
 
-  typedef logic [$clog2(EARLY_MAX+1)-1:0] early_t;
-  typedef logic signed [EARLY_W-1:0] early_pool_t;
+  typedef logic signed [EARLY_W-1:0] early_t;
   typedef logic [TAKE_W-1:0] take_t;
+  typedef logic [TAKE_W:0] deduct_t;  // up to two takes
   typedef logic signed [CALC_W-1:0] calc_t;
-  typedef logic signed [LIMIT_W-1:0] limit_t;
   typedef logic [NUM_RES-1:0] res_mask_t;
 
   function automatic early_t sat_early(input calc_t value);
-    if (value < 0) return '0;
-    if (value > calc_t'(EARLY_MAX)) return early_t'(EARLY_MAX);
+    if (value < calc_t'(EARLY_LOW)) return early_t'(EARLY_LOW);
+    if (value > calc_t'(EARLY_HIGH)) return early_t'(EARLY_HIGH);
     return early_t'(value);
   endfunction
 
-  function automatic early_pool_t sat_early_pool(input calc_t value);
-    if (value < calc_t'(EARLY_MIN)) return early_pool_t'(EARLY_MIN);
-    if (value > calc_t'(POOL_MAX)) return early_pool_t'(POOL_MAX);
-    return early_pool_t'(value);
-  endfunction
-
-  function automatic take_t sat_limit(input limit_t value);
+  // The limit of a TS cycle: the early value less the flopped deduction,
+  // plus what a recovery freed, clamped to a take
+  function automatic take_t sat_limit(input early_t early, input deduct_t deduct,
+                                      input take_t regain);
+    logic signed [EARLY_W+1:0] value;
+    value = (EARLY_W + 2)'(early) - (EARLY_W + 2)'(signed'({1'b0, deduct}))
+        + (EARLY_W + 2)'(signed'({1'b0, regain}));
     if (value < 0) return '0;
-    if (value > limit_t'(WIDTH)) return take_t'(WIDTH);
+    if (value > (EARLY_W + 2)'(WIDTH)) return take_t'(WIDTH);
     return take_t'(value);
-  endfunction
-
-  // A free count past LIMIT_MAX leaves every limit built on it at WIDTH
-  function automatic limit_t small_count(input calc_t value);
-    if (value > calc_t'(LIMIT_MAX)) return limit_t'(LIMIT_MAX);
-    return limit_t'(value);
   endfunction
 
   function automatic take_t sat_take(input calc_t value);

@@ -13,11 +13,17 @@ module kv_thread_select_chk
     input logic [NUM_THREADS-1:0][LQ_ID_W-1:0] lq_free,
     input logic [NUM_THREADS-1:0][SQ_ID_W-1:0] sq_free,
     input logic [NUM_THREADS-1:0][kv_thread_select_pkg::NUM_RES-1:0][TAKE_W-1:0] grant,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_rob,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_lq,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_sq,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] int_regain,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fp_regain,
     input logic [$clog2(PREPICK_DEPTH+1)-1:0] int_prepick,
     input logic [$clog2(PREPICK_DEPTH+1)-1:0] fp_prepick,
     input logic [1:0] alloc_valid,
     input ckpt_id_t [1:0] alloc_id,
-    input ckpt_id_t [1:0] free_id,
+    input ckpt_id_t [CKPT_OFFERS-1:0] free_id,
+    input logic [$clog2(CKPT_OFFERS+1)-1:0] offer_count,
     input logic [1:0] state_valid,
     input ckpt_id_t [1:0] state_id,
     input ts_slot_t [WIDTH-1:0] slot,
@@ -50,13 +56,19 @@ module kv_thread_select_chk
   int unsigned takers;
   int unsigned int_total;
   int unsigned fp_total;
+  int unsigned int_regained;  // tags the refill of this cycle adds for recovering threads
+  int unsigned fp_regained;
 
   always_comb begin
     take_total = 0;
     takers = 0;
     int_total = 0;
     fp_total = 0;
+    int_regained = 0;
+    fp_regained = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      int_regained += int'(int_regain[t]);
+      fp_regained += int'(fp_regain[t]);
       take_total += int'(fe_take[t]);
       int_total += int'(grant_int[t]);
       fp_total += int'(grant_fp[t]);
@@ -78,13 +90,16 @@ module kv_thread_select_chk
       (!active[t] || kill[t].valid || drain) |-> fe_take[t] == '0)
     else $error("thread select: thread %0d took while inactive, killed or draining", t);
 
+    // A regain is room that the recovery freed and the count does not show yet
     a_rob_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(grant_rob[t]) <= int'(rob_free[t]))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(grant_rob[t]) <= int'(rob_free[t]) + int'(regain_rob[t]))
     else $error("thread select: thread %0d granted more reorder buffer entries than free", t);
 
     a_id_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-      int'(grant_lq[t]) <= int'(lq_free[t]) && int'(grant_sq[t]) <= int'(sq_free[t]))
+      int'(grant_lq[t]) <= int'(lq_free[t]) + int'(regain_lq[t])
+      && int'(grant_sq[t]) <= int'(sq_free[t]) + int'(regain_sq[t]))
     else $error("thread select: thread %0d granted more load or store ids than free", t);
   end
 
@@ -92,13 +107,13 @@ module kv_thread_select_chk
   a_prepick_int :
   assert property (@(posedge clk) disable iff (!rst_n) int_total == 0 || int_total + $past(
       int_total
-  ) <= int'(int_prepick))
+  ) <= int'(int_prepick) + int_regained)
   else $error("thread select: more integer tags granted than pre-picked");
 
   a_prepick_fp :
   assert property (@(posedge clk) disable iff (!rst_n) fp_total == 0 || fp_total + $past(
       fp_total
-  ) <= int'(fp_prepick))
+  ) <= int'(fp_prepick) + fp_regained)
   else $error("thread select: more FP tags granted than pre-picked");
 
   // Beside a restore cycle the other threads leave the held tags of each class
@@ -115,14 +130,14 @@ module kv_thread_select_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     restoring && int_total != 0 |-> int_total + $past(
       int_total
-  ) + kv_thread_select_pkg::REG_HOLD <= int'(int_prepick))
+  ) + kv_thread_select_pkg::REG_HOLD <= int'(int_prepick) + int_regained)
   else $error("thread select: integer tags granted beside a restore left fewer than the held tags");
 
   a_prepick_hold_fp :
   assert property (@(posedge clk) disable iff (!rst_n)
     restoring && fp_total != 0 |-> fp_total + $past(
       fp_total
-  ) + kv_thread_select_pkg::REG_HOLD <= int'(fp_prepick))
+  ) + kv_thread_select_pkg::REG_HOLD <= int'(fp_prepick) + fp_regained)
   else $error("thread select: FP tags granted beside a restore left fewer than the held tags");
 
   a_ckpt_ids :
@@ -168,12 +183,31 @@ module kv_thread_select_chk
     end
   end
 
-  // Checkpoints are reserved only on offered ids, and RN1 sends the state
-  // of each reservation in the next cycle under the same id
+  // Reservations leave a cycle after TS and name an id offered in TS. RN1
+  // sends the state of each reservation a cycle later under the same id.
+  logic [1:0] alloc_was_offered;
+  ckpt_id_t [CKPT_OFFERS-1:0] free_id_q;
+  logic [$clog2(CKPT_OFFERS+1)-1:0] offer_count_q;
+
+  always_ff @(posedge clk) begin
+    free_id_q <= free_id;
+    offer_count_q <= offer_count;
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      alloc_was_offered[p] = 1'b0;
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if ((j < int'(offer_count_q)) && (alloc_id[p] == free_id_q[j])) begin
+          alloc_was_offered[p] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < 2; p++) begin : g_ckpt
     a_ckpt_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[p] |-> (alloc_id[p] == free_id[0]) || (alloc_id[p] == free_id[1]))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[p] |-> alloc_was_offered[p])
     else $error("thread select: checkpoint %0d reserved without being offered", alloc_id[p]);
 
     a_ckpt_state :
@@ -213,11 +247,17 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .lq_free(credit.lq_free),
     .sq_free(credit.sq_free),
     .grant(grant),
+    .regain_rob(credit.regain_rob),
+    .regain_lq(credit.regain_lq),
+    .regain_sq(credit.regain_sq),
+    .int_regain(int_fl.regain),
+    .fp_regain(fp_fl.regain),
     .int_prepick(int_fl.prepick_count),
     .fp_prepick(fp_fl.prepick_count),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
     .free_id(ckpt.free_id),
+    .offer_count(ckpt.offer_count),
     .state_valid(ckpt.alloc_state_valid),
     .state_id(ckpt.alloc_state_id),
     .slot(ts_out.slot),

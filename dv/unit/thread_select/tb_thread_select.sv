@@ -21,7 +21,6 @@ module tb_thread_select;
   typedef struct {
     bit      valid;
     tmask_t  active;
-    tmask_t  res_active;  // active as the reserve registers held it
     policy_e policy;
     int      cap_int;
     int      cap_fp;
@@ -63,6 +62,7 @@ module tb_thread_select;
   logic [NT-1:0][TAKE_W-1:0] ts_grant_sq;
   logic [NT-1:0][TAKE_W-1:0] ts_grant_int;
   logic [NT-1:0][TAKE_W-1:0] ts_grant_fp;
+  logic [NT-1:0][TAKE_W-1:0] ts_grant_ck;
 
   always_comb begin
     for (int t = 0; t < NT; t++) begin
@@ -71,11 +71,13 @@ module tb_thread_select;
       ts_grant_sq[t]  = u_thread_select.grant[t][kv_thread_select_pkg::RES_SQ];
       ts_grant_int[t] = u_thread_select.grant[t][kv_thread_select_pkg::RES_INT];
       ts_grant_fp[t]  = u_thread_select.grant[t][kv_thread_select_pkg::RES_FP];
+      ts_grant_ck[t]  = u_thread_select.grant[t][kv_thread_select_pkg::RES_CKPT];
     end
   end
 
   // MODEL STATE
   snap_t     prev;
+  snap_t     prev2;  // the cycle before, as the reserve registers saw it
   tmask_t    last_active;
   int        hist[3][NT][NR];  // grants of the last three cycles, [0] newest
   int        rr;
@@ -97,12 +99,24 @@ module tb_thread_select;
   int        m_grant[NT][NR];
   int        m_queue[NT][WIDTH];
   int        m_stall[NT];
-  int        m_stall_prev[NT];  // shown by the unit one cycle late
+  int        m_stall_prev[NT];
   int        m_grant_prev[NT][NR];  // grants as dispatch sees them, registered
   int        m_pos_tid[2];
   bit        m_has[2];
   bit        m_ck[2];
   int        m_ck_id[2];
+  bit        m_ck_granted[2][2];  // reservations of the two previous cycles, [0] newest
+  int        m_ck_granted_id[2][2];
+  int        m_ck_tid_prev[2];
+  int        m_rob_tail_prev[NT];
+  int        m_take_prev[NT];  // takes as the counters see them, two cycles late
+  int        m_take_prev2[NT];
+  int        m_stall_prev2[NT];
+  bit        exp_state2_valid[2];  // state of the reservations of two cycles ago
+  int        exp_state2_id[2];
+  alloc_state_t exp_state2[2];
+  int        exp_state2_tid[2];
+  bit        exp_state2_mode_same;
 
   // Scenario counters
   int        rec_first_seen;
@@ -196,142 +210,177 @@ module tb_thread_select;
   endfunction
 
   // LIMITS
-  // Limits of thread t in this cycle from the previous cycle's counts, less
-  // the previous cycle's grants.
-  function automatic void limits(input int t, output int own[NR], output int pool[NR]);
-    int grant_total[NR];
-    int pend[NT][NR];
-    int pop_prev[NR];
-    int freed[NR];
-    int early_own[NR];
-    int early_pool[NR];
-    int hold_now;
-    int reserve_sum;
-    int owed[NT][NR];
-    int taken[NR];
-    bit recovering;
-
-    for (int r = 0; r < NR; r++) begin
-      grant_total[r] = 0;
-      pop_prev[r] = 0;
-      freed[r] = 0;
-      for (int u = 0; u < NT; u++) begin
-        grant_total[r] += hist[0][u][r];
-        pend[u][r] = 0;
-        if (!prev.kill_valid[u]) begin
-          for (int h = 0; h < 3; h++) pend[u][r] += prev.hist[h][u][r];
-          pop_prev[r] += prev.hist[0][u][r];
-        end
-      end
-    end
-
-    // A recovering thread gets back whatever its restore cycle freed in each
-    // pool: this cycle's free count less the previous one, plus the entries
-    // and tags that the previous cycle's groups took from it
-    recovering = prev.kill_valid[t] && prev.active[t];
-    if (recovering) begin
-      int writes;
-      for (int q = 0; q < NQ; q++) begin
-        writes = 0;
-        for (int u = 0; u < NT; u++) if (!prev.kill_valid[u]) writes += prev.hist[2][u][R_IQ+q];
-        freed[R_IQ+q] = int'(iq_free_now(q)) - prev.iq_free[q] + writes;
-      end
-      freed[R_INT] = int'(u_int_fl_if.free_count) - prev.int_free + pop_prev[R_INT];
-      freed[R_FP] = int'(u_fp_fl_if.free_count) - prev.fp_free + pop_prev[R_FP];
-      freed[R_CK] = int'(u_ckpt_if.free_count) - prev.ck_free + grant_total[R_CK];
-    end
-
-    // Early own limits saturate at 0 and twice the width
-    early_own[R_ROB] = clamp(prev.rob_free[t], 0);
-    early_own[R_LQ] = clamp(prev.lq_free[t], 0);
-    early_own[R_SQ] = clamp(prev.sq_free[t], 0);
-    early_own[R_INT] = clamp(prev.cap_int - prev.int_inflight[t], 0);
-    early_own[R_FP] = clamp(prev.cap_fp - prev.fp_inflight[t], 0);
-    early_own[R_CK] = clamp(prev.cap_ck - prev.ck_used[t], 0);
-    for (int r = 0; r < NR; r++) own[r] = sat6(early_own[r] - hist[0][t][r]);
-    pool[R_ROB] = WIDTH;
-    pool[R_LQ] = WIDTH;
-    pool[R_SQ] = WIDTH;
-
-    // Reserve each thread was owed in the previous cycle, per pool
-    for (int u = 0; u < NT; u++) begin
-      for (int r = 0; r < NR; r++) owed[u][r] = 0;
-      if (prev.res_active[u]) begin
-        owed[u][R_INT] = max0(REG_RESERVE - prev.int_inflight[u]);
-        owed[u][R_FP] = max0(REG_RESERVE - prev.fp_inflight[u]);
-        owed[u][R_CK] = max0(CKPT_RESERVE - prev.ck_used[u]);
-        for (int q = 0; q < NQ; q++) begin
-          owed[u][R_IQ+q] = max0(IQ_RESERVE - (prev.occ[q][u] + pend[u][R_IQ+q]));
-        end
-      end
-    end
-
-    // Own grant and what the others took beyond their reserve
-    for (int r = 0; r < NR; r++) begin
-      taken[r] = hist[0][t][r];
-      for (int u = 0; u < NT; u++) begin
-        if (u != t) taken[r] += max0(hist[0][u][r] - owed[u][r]);
-      end
-    end
-
-    // Registers: others' reserves, the recovery hold and the pre-picked tags
-    // While any thread is in its restore cycle the others leave HOLD
-    // pre-picked tags per class
-    hold_now = 0;
-    for (int u = 0; u < NT; u++) begin
-      if (u_flush_if.kill[u].valid && u_cfg_if.active[u]) hold_now = HOLD;
-    end
-
-    reserve_sum = 0;
-    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_INT];
-    early_pool[R_INT] = clamp(prev.int_free - pop_prev[R_INT] - reserve_sum
-                              - (prev.kill_valid[t] ? 0 : HOLD), -64);
-    reserve_sum = 0;
-    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_FP];
-    early_pool[R_FP] = clamp(prev.fp_free - pop_prev[R_FP] - reserve_sum
-                             - (prev.kill_valid[t] ? 0 : HOLD), -64);
-    reserve_sum = 0;
-    for (int u = 0; u < NT; u++) if (u != t) reserve_sum += owed[u][R_CK];
-    early_pool[R_CK] = clamp(prev.ck_free - reserve_sum, -64);
-
-    for (int q = 0; q < NQ; q++) begin
-      int pend_total;
-      pend_total = 0;
-      reserve_sum = 0;
-      for (int u = 0; u < NT; u++) begin
-        pend_total += pend[u][R_IQ+q];
-        if (u != t) reserve_sum += owed[u][R_IQ+q];
-      end
-      early_own[R_IQ+q] = clamp(prev.cap_iq[q] - (prev.occ[q][t] + pend[t][R_IQ+q]), 0);
-      own[R_IQ+q] = sat6(early_own[R_IQ+q] - hist[0][t][R_IQ+q]);
-      early_pool[R_IQ+q] = clamp(prev.iq_free[q] - pend_total - reserve_sum, -64);
-    end
-
-    for (int r = R_IQ; r < NR; r++) begin
-      pool[r] = sat6(early_pool[r] - taken[r] + freed[r]);
-    end
-
-    // A recovering thread's queue and checkpoint limits come from this cycle's counts
-    if (recovering) begin
-      for (int q = 0; q < NQ; q++) begin
-        own[R_IQ+q] = sat6(int'(u_cfg_if.cap_iq[q]) - int'(iq_occ_now(q, t)));
-      end
-      own[R_CK] = sat6(int'(u_cfg_if.cap_ckpt) - int'(u_ckpt_if.used[t]));
-    end
-
-    if (sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT] - hold_now) < pool[R_INT]) begin
-      pool[R_INT] = sat6(int'(u_int_fl_if.prepick_count) - grant_total[R_INT] - hold_now);
-    end
-    if (sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP] - hold_now) < pool[R_FP]) begin
-      pool[R_FP] = sat6(int'(u_fp_fl_if.prepick_count) - grant_total[R_FP] - hold_now);
-    end
+  // A limit of cycle x is the count of x-1 less the grants that count
+  // cannot show yet, within -WIDTH to 3 WIDTH, then less the deduction of
+  // the grant of x-1 and plus the regain of x. Dispatch, the free lists and
+  // the checkpoint store show a grant of TS cycle c from c+2, the queues from
+  // c+4. Reserves are those of cycle x-2. Pre-picked tags and checkpoint
+  // offers are read in x itself.
+  function automatic int clamp_early(input int value);
+    if (value < -int'(WIDTH)) return -int'(WIDTH);
+    if (value > 3 * int'(WIDTH)) return 3 * int'(WIDTH);
+    return value;
   endfunction
 
-  // Early limits saturate at twice the width, and at low below
-  function automatic int clamp(input int value, input int low);
-    if (value < low) return low;
-    if (value > int'(2 * WIDTH)) return int'(2 * WIDTH);
-    return value;
+  function automatic bit in_queue(input int r);
+    return r >= R_IQ && r < R_IQ + NQ;
+  endfunction
+
+  // Reserve thread u was owed as the registers of this cycle hold it
+  function automatic int owed(input int u, input int r);
+    int held;
+    int share;
+    if (!prev2.active[u]) return 0;
+    held = prev2.kill_valid[u] ? 0 : prev2.hist[0][u][r];
+    case (r)
+      R_INT: begin
+        held += prev2.int_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_FP: begin
+        held += prev2.fp_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_CK: begin
+        held += prev2.ck_used[u];
+        share = CKPT_RESERVE;
+      end
+      default: begin
+        if (r < R_IQ || r >= R_IQ + NQ) return 0;
+        held += prev2.occ[r-R_IQ][u];
+        if (!prev2.kill_valid[u]) held += prev2.hist[1][u][r] + prev2.hist[2][u][r];
+        share = IQ_RESERVE;
+      end
+    endcase
+    return max0(share - held);
+  endfunction
+
+  // A pool gets back the bitwise OR of every thread's regain, which lies
+  // between the largest regain and their sum
+  function automatic int regain_of(input int t, input int r, input int kind);
+    int any;
+    if (kind == 0) return regain_unit(t, r, kind);
+    any = 0;
+    for (int u = 0; u < NT; u++) any |= regain_unit(u, r, kind);
+    return any;
+  endfunction
+
+  function automatic int regain_unit(input int t, input int r, input int kind);
+    case (r)
+      R_ROB: return kind == 0 ? int'(u_credit_if.regain_rob[t]) : 0;
+      R_LQ: return kind == 0 ? int'(u_credit_if.regain_lq[t]) : 0;
+      R_SQ: return kind == 0 ? int'(u_credit_if.regain_sq[t]) : 0;
+      R_INT: return kind == 0 ? int'(u_credit_if.regain_int[t]) : int'(u_int_fl_if.regain[t]);
+      R_FP: return kind == 0 ? int'(u_credit_if.regain_fp[t]) : int'(u_fp_fl_if.regain[t]);
+      R_CK: return kind == 2 ? 0 : int'(u_ckpt_if.regain[t]);
+      R_IQ + IQ_A: return kind == 2 ? 0 : int'(u_iq_a_if.regain[t]);
+      R_IQ + IQ_B: return kind == 2 ? 0 : int'(u_iq_b_if.regain[t]);
+      R_IQ + IQ_MEM: return kind == 2 ? 0 : int'(u_iq_mem_if.regain[t]);
+      default: return kind == 2 ? 0 : int'(u_iq_fp_if.regain[t]);
+    endcase
+  endfunction
+
+  // A reservation of the previous cycle leaves unless a kill of its thread
+  // drops it. Its id is masked in that cycle either way.
+  function automatic bit reservation_left(input int h, input int p);
+    if (h == 1) return m_ck_granted[1][p];
+    return m_ck_granted[0][p] && !u_flush_if.kill[m_ck_tid_prev[p]].valid;
+  endfunction
+
+  function automatic bit reservation_masked(input int h, input int p);
+    if (h == 1) return m_ck_granted[1][p];
+    return m_ck_granted[0][p];
+  endfunction
+
+  // Checkpoint offers not reserved in the two previous cycles, in order
+  function automatic int open_offers(output int ids[CKPT_OFFERS]);
+    int count;
+    count = 0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      bit taken;
+      ids[j] = 0;
+      if (j >= int'(u_ckpt_if.offer_count)) continue;
+      taken = 0;
+      for (int h = 0; h < 2; h++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (reservation_masked(h, p) && m_ck_granted_id[h][p] == int'(u_ckpt_if.free_id[j])) begin
+            taken = 1;
+          end
+        end
+      end
+      for (int i = 0; i < count; i++) begin
+        if (ids[i] == int'(u_ckpt_if.free_id[j])) taken = 1;
+      end
+      if (!taken) begin
+        ids[count] = int'(u_ckpt_if.free_id[j]);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void limits(input int t, output int own[NR], output int pool[NR],
+                                 output int offer[NR]);
+    int room;
+    int total;
+    int deduct;
+    int ids[CKPT_OFFERS];
+    bit restoring;
+
+    restoring = 0;
+    for (int u = 0; u < NT; u++) begin
+      if (u_flush_if.kill[u].valid && u_cfg_if.active[u]) restoring = 1;
+    end
+
+    for (int r = 0; r < NR; r++) begin
+      case (r)
+        R_ROB: room = prev.rob_free[t];
+        R_LQ: room = prev.lq_free[t];
+        R_SQ: room = prev.sq_free[t];
+        R_INT: room = prev.cap_int - prev.int_inflight[t];
+        R_FP: room = prev.cap_fp - prev.fp_inflight[t];
+        R_CK: room = prev.cap_ck - prev.ck_used[t];
+        default: room = prev.cap_iq[r-R_IQ] - prev.occ[r-R_IQ][t];
+      endcase
+      if (!prev.kill_valid[t]) begin
+        room -= prev.hist[0][t][r];
+        if (in_queue(r)) room -= prev.hist[1][t][r] + prev.hist[2][t][r];
+      end
+      own[r] = sat6(clamp_early(room) - hist[0][t][r] + regain_of(t, r, 0));
+
+      pool[r] = WIDTH;
+      if (is_shared(r)) begin
+        case (r)
+          R_INT: room = prev.int_free - (prev.kill_valid[t] ? 0 : HOLD);
+          R_FP: room = prev.fp_free - (prev.kill_valid[t] ? 0 : HOLD);
+          R_CK: room = prev.ck_free;
+          default: begin
+            room = prev.iq_free[r-R_IQ];
+            for (int u = 0; u < NT; u++) room -= prev.hist[1][u][r] + prev.hist[2][u][r];
+          end
+        endcase
+        deduct = hist[0][t][r];
+        for (int u = 0; u < NT; u++) begin
+          room -= prev.hist[0][u][r];
+          if (u != t) begin
+            room -= owed(u, r);
+            deduct += max0(hist[0][u][r] - owed(u, r));
+          end
+        end
+        pool[r] = sat6(clamp_early(room) - deduct + regain_of(t, r, 1));
+      end
+
+      offer[r] = WIDTH;
+      if (r == R_INT || r == R_FP) begin
+        total = 0;
+        for (int u = 0; u < NT; u++) total += hist[0][u][r];
+        if (restoring) total += HOLD;
+        room = (r == R_INT) ? int'(u_int_fl_if.prepick_count) : int'(u_fp_fl_if.prepick_count);
+        offer[r] = sat6(room - total + regain_of(t, r, 1));
+      end else if (r == R_CK) begin
+        offer[r] = sat6(open_offers(ids));
+      end
+    end
   endfunction
 
   function automatic logic [IQ_COUNT_W-1:0] iq_occ_now(input int q, input int t);
@@ -387,9 +436,12 @@ module tb_thread_select;
     bit   eligible[NT];
     int   own[2][NR];
     int   pool[2][NR];
+    int   offer[2][NR];
     int   used[2][NR];
     int   first_cap;
     int   need[NR];
+    int   second_first[NR];  // needs of the second thread's first micro-op, when it fits
+    bit   keep_room;
 
     for (int t = 0; t < NT; t++) begin
       eligible[t] = u_cfg_if.active[t] && !u_flush_if.kill[t].valid && !u_cfg_if.drain
@@ -416,26 +468,23 @@ module tb_thread_select;
 
     for (int p = 0; p < 2; p++) begin
       for (int r = 0; r < NR; r++) used[p][r] = 0;
-      if (m_has[p]) limits(m_pos_tid[p], own[p], pool[p]);
+      if (m_has[p]) limits(m_pos_tid[p], own[p], pool[p], offer[p]);
     end
 
-    // First thread
+    // Two recovering threads: the first leaves a slot, and the room of the
+    // second's first micro-op when that one fits
     first_cap = WIDTH;
+    keep_room = 0;
+    for (int r = 0; r < NR; r++) second_first[r] = 0;
     if (m_has[1] && prev.valid && prev.kill_valid[m_pos_tid[0]] && prev.active[m_pos_tid[0]]
         && prev.kill_valid[m_pos_tid[1]] && prev.active[m_pos_tid[1]]) begin
       first_cap = WIDTH - 1;
-    end
-    if (first_cap < WIDTH) begin
-      int  first_need[NR];
-      bit  alone;
-      uop_need(fe_uop[m_pos_tid[1]][0], m_queue[m_pos_tid[1]][0], first_need);
-      alone = 1;
+      uop_need(fe_uop[m_pos_tid[1]][0], m_queue[m_pos_tid[1]][0], second_first);
+      keep_room = 1;
       for (int r = 0; r < NR; r++) begin
-        if (first_need[r] > own[1][r] || first_need[r] > pool[1][r]) alone = 0;
-      end
-      for (int r = 0; r < NR; r++) begin
-        if (alone && is_shared(r) && pool[1][r] - first_need[r] < pool[0][r]) begin
-          pool[0][r] = pool[1][r] - first_need[r];
+        if (second_first[r] > own[1][r] || second_first[r] > pool[1][r]
+            || second_first[r] > offer[1][r]) begin
+          keep_room = 0;
         end
       end
     end
@@ -447,7 +496,15 @@ module tb_thread_select;
         uop_need(fe_uop[t][i], m_queue[t][i], need);
         fits = 1;
         for (int r = 0; r < NR; r++) begin
-          if (used[0][r] + need[r] > own[0][r] || used[0][r] + need[r] > pool[0][r]) fits = 0;
+          if (used[0][r] + need[r] > own[0][r] || used[0][r] + need[r] > pool[0][r]
+              || used[0][r] + need[r] > offer[0][r]) begin
+            fits = 0;
+          end
+          if (keep_room && is_shared(r)
+              && (used[0][r] + need[r] + second_first[r] > pool[1][r]
+                  || used[0][r] + need[r] + second_first[r] > offer[1][r])) begin
+            fits = 0;
+          end
         end
         if (!fits) break;
         for (int r = 0; r < NR; r++) used[0][r] += need[r];
@@ -455,7 +512,7 @@ module tb_thread_select;
       end
     end
 
-    // Second thread, within what the first left
+    // Second thread, against what the first took
     if (m_has[1]) begin
       int t;
       t = m_pos_tid[1];
@@ -465,7 +522,10 @@ module tb_thread_select;
         fits = 1;
         for (int r = 0; r < NR; r++) begin
           if (used[1][r] + need[r] > own[1][r]) fits = 0;
-          if (is_shared(r) && used[1][r] + need[r] + used[0][r] > pool[1][r]) fits = 0;
+          if (is_shared(r) && (used[1][r] + need[r] + used[0][r] > pool[1][r]
+                               || used[1][r] + need[r] + used[0][r] > offer[1][r])) begin
+            fits = 0;
+          end
         end
         if (!fits) break;
         for (int r = 0; r < NR; r++) used[1][r] += need[r];
@@ -484,13 +544,18 @@ module tb_thread_select;
     for (int p = 0; p < 2; p++) begin
       m_ck[p] = m_has[p] && m_grant[m_pos_tid[p]][R_CK] != 0;
     end
-    m_ck_id[0] = int'(u_ckpt_if.free_id[0]);
-    m_ck_id[1] = m_ck[0] ? int'(u_ckpt_if.free_id[1]) : int'(u_ckpt_if.free_id[0]);
+    begin
+      int ids[CKPT_OFFERS];
+      void'(open_offers(ids));
+      m_ck_id[0] = ids[0];
+      m_ck_id[1] = m_ck[0] ? ids[1] : ids[0];
+    end
 
     // Stall causes, from the first slot not taken
     for (int t = 0; t < NT; t++) begin
       int lim_own[NR];
       int lim_pool[NR];
+      int lim_offer[NR];
       int count[NR];
       bit lacking[NR];
       bit second;
@@ -500,7 +565,7 @@ module tb_thread_select;
       else if (u_cfg_if.drain) m_stall[t] = STALL_DRAIN;
       else if (m_take[t] >= group_end(t)) m_stall[t] = STALL_NONE;
       else begin
-        limits(t, lim_own, lim_pool);
+        limits(t, lim_own, lim_pool, lim_offer);
         for (int r = 0; r < NR; r++) count[r] = 0;
         for (int i = 0; i <= m_take[t]; i++) begin
           uop_need(fe_uop[t][i], m_queue[t][i], need);
@@ -509,8 +574,10 @@ module tb_thread_select;
         for (int r = 0; r < NR; r++) begin
           lacking[r] = count[r] > lim_own[r];
           if (second && is_shared(r)) begin
-            if (count[r] + used[0][r] > lim_pool[r]) lacking[r] = 1;
-          end else if (count[r] > lim_pool[r]) begin
+            if (count[r] + used[0][r] > lim_pool[r] || count[r] + used[0][r] > lim_offer[r]) begin
+              lacking[r] = 1;
+            end
+          end else if (count[r] > lim_pool[r] || count[r] > lim_offer[r]) begin
             lacking[r] = 1;
           end
         end
@@ -612,23 +679,27 @@ module tb_thread_select;
         $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
         errors++;
       end
-      if (int'(u_perf_if.renamed[t]) != m_take[t] || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
+      if (int'(u_perf_if.renamed[t]) != m_take_prev2[t]
+          || int'(u_perf_if.stall[t]) != m_stall_prev2[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take[t], m_stall_prev[t]);
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev2[t], m_stall_prev2[t]);
         errors++;
       end
     end
 
+    // Reservations of the previous cycle, from flops
     for (int p = 0; p < 2; p++) begin
-      if (u_ckpt_if.alloc_valid[p] != m_ck[p]) begin
+      bit expected;
+      int t;
+      t = m_ck_tid_prev[p];
+      expected = m_ck_granted[0][p] && !u_flush_if.kill[t].valid;
+      if (u_ckpt_if.alloc_valid[p] != expected) begin
         $error("cycle %0d: checkpoint reservation %0d valid %0b, model %0b", cycle, p,
-               u_ckpt_if.alloc_valid[p], m_ck[p]);
+               u_ckpt_if.alloc_valid[p], expected);
         errors++;
-      end else if (m_ck[p]) begin
-        int t;
-        t = m_pos_tid[p];
-        if (int'(u_ckpt_if.alloc_id[p]) != m_ck_id[p] || int'(u_ckpt_if.alloc_tid[p]) != t
-            || u_ckpt_if.alloc_rob[p] != u_credit_if.rob_tail[t]) begin
+      end else if (expected) begin
+        if (int'(u_ckpt_if.alloc_id[p]) != m_ck_granted_id[0][p] || int'(u_ckpt_if.alloc_tid[p]) != t
+            || int'(u_ckpt_if.alloc_rob[p]) != m_rob_tail_prev[t]) begin
           $error("cycle %0d: checkpoint reservation %0d differs from the model", cycle, p);
           errors++;
         end
@@ -643,22 +714,29 @@ module tb_thread_select;
     bit same_mode;
     same_mode = (u_cfg_if.mode == exp_mode);
 
-    // Allocation state of the previous cycle's reservations, from RN1
+    // Allocation state of the reservations of two cycles ago, formed in RN1
+    // and sent from flops
     for (int p = 0; p < 2; p++) begin
       bit expected;
-      expected = exp_slot_valid && exp_state_valid[p]
-                 && !u_flush_if.kill[exp_state_tid[p]].valid;
+      expected = exp_state2_valid[p] && !u_flush_if.kill[exp_state2_tid[p]].valid;
       if (u_ckpt_if.alloc_state_valid[p] !== expected) begin
-        $error("cycle %0d: RN1 checkpoint state %0d valid %0b, model %0b", cycle, p,
+        $error("cycle %0d: checkpoint state %0d valid %0b, model %0b", cycle, p,
                u_ckpt_if.alloc_state_valid[p], expected);
         errors++;
-      end else if (expected && (int'(u_ckpt_if.alloc_state_id[p]) != exp_state_id[p]
-                                || (same_mode && u_ckpt_if.alloc_state[p] !== exp_state[p]))) begin
-        $error("cycle %0d: RN1 checkpoint state %0d differs from the model\n  got      %p\n  expected %p",
-               cycle, p, u_ckpt_if.alloc_state[p], exp_state[p]);
+      end else if (expected && (int'(u_ckpt_if.alloc_state_id[p]) != exp_state2_id[p]
+                                || (exp_state2_mode_same
+                                    && u_ckpt_if.alloc_state[p] !== exp_state2[p]))) begin
+        $error("cycle %0d: checkpoint state %0d differs from the model\n  got      %p\n  expected %p",
+               cycle, p, u_ckpt_if.alloc_state[p], exp_state2[p]);
         errors++;
       end
+      exp_state2_valid[p] = exp_slot_valid && exp_state_valid[p]
+                            && !u_flush_if.kill[exp_state_tid[p]].valid;
+      exp_state2_id[p] = exp_state_id[p];
+      exp_state2_tid[p] = exp_state_tid[p];
+      exp_state2[p] = exp_state[p];
     end
+    exp_state2_mode_same = same_mode;
     for (int s = 0; s < WIDTH; s++) begin
       ts_slot_t expected;
       expected = exp_slot[s];
@@ -695,12 +773,26 @@ module tb_thread_select;
 
   // Registered inputs of this cycle and the grant history, for the next cycle
   task automatic advance_model();
+    prev2 = prev;
     prev.valid = 1;
     after_reset = 0;
     capture_inputs();
     prev.hist = hist;
-    for (int t = 0; t < NT; t++) m_stall_prev[t] = m_stall[t];
+    for (int t = 0; t < NT; t++) begin
+      m_stall_prev2[t] = m_stall_prev[t];
+      m_stall_prev[t] = m_stall[t];
+      m_take_prev2[t] = m_take_prev[t];
+      m_take_prev[t] = m_take[t];
+      m_rob_tail_prev[t] = int'(u_credit_if.rob_tail[t]);
+    end
     m_grant_prev = m_grant;
+    for (int p = 0; p < 2; p++) begin
+      m_ck_granted[1][p] = reservation_left(0, p);
+      m_ck_granted_id[1][p] = m_ck_granted_id[0][p];
+      m_ck_granted[0][p] = m_ck[p];
+      m_ck_granted_id[0][p] = m_ck_id[p];
+      m_ck_tid_prev[p] = m_pos_tid[p];
+    end
 
     // Steering state for the next cycle
     m_lean_a = int'(u_iq_a_if.free_count) >= int'(u_iq_b_if.free_count) + WIDTH;
@@ -734,7 +826,6 @@ module tb_thread_select;
   // Registered counts and configuration as the unit samples them
   task automatic capture_inputs();
     prev.active = u_cfg_if.active;
-    prev.res_active = last_active;
     last_active = u_cfg_if.active;
     prev.policy = u_cfg_if.policy;
     prev.miss_pending = u_wb_if.miss_pending;
@@ -776,13 +867,28 @@ module tb_thread_select;
     last_active = u_cfg_if.active;
     capture_inputs();
     prev.hist = hist;
+    prev2 = prev;
     after_reset = 1;
     m_lean_a = 0;
     m_lean_b = 0;
     for (int t = 0; t < NT; t++) m_phase[t] = 0;
     for (int p = 0; p < 2; p++) exp_state_valid[p] = 0;
     exp_slot_valid = 0;
-    for (int t = 0; t < NT; t++) m_stall_prev[t] = STALL_NONE;
+    for (int t = 0; t < NT; t++) begin
+      m_stall_prev[t] = STALL_NONE;
+      m_stall_prev2[t] = STALL_NONE;
+      m_take_prev[t] = 0;
+      m_take_prev2[t] = 0;
+      m_rob_tail_prev[t] = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      exp_state2_valid[p] = 0;
+      m_ck_tid_prev[p] = 0;
+      for (int h = 0; h < 2; h++) begin
+        m_ck_granted[h][p] = 0;
+        m_ck_granted_id[h][p] = 0;
+      end
+    end
     m_grant_prev = '{default: 0};
   endtask
 
@@ -884,12 +990,71 @@ module tb_thread_select;
     u_int_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
     u_fp_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
     u_ckpt_if.free_count = CKPT_COUNT_W'(rand_range(0, tight ? 4 : CHECKPOINTS));
-    u_ckpt_if.free_id[0] = ckpt_id_t'($urandom);
-    u_ckpt_if.free_id[1] = u_ckpt_if.free_id[0] + ckpt_id_t'(rand_range(1, CHECKPOINTS - 1));
+    drive_offers(tight);
+    drive_regains();
     drive_queue(u_iq_a_if.occ, u_iq_a_if.free_count, INT_IQ_ENTRIES, tight);
     drive_queue(u_iq_b_if.occ, u_iq_b_if.free_count, INT_IQ_ENTRIES, tight);
     drive_queue(u_iq_mem_if.occ, u_iq_mem_if.free_count, MEM_IQ_ENTRIES, tight);
     drive_queue(u_iq_fp_if.occ, u_iq_fp_if.free_count, FP_IQ_ENTRIES, tight);
+  endtask
+
+  // Distinct offered ids; the offers of the previous cycle come first
+  task automatic drive_offers(input bit tight);
+    int first;
+    int keep;
+    first = int'($urandom % CHECKPOINTS);
+    keep = rand_range(0, 1);
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      if (keep != 0 && j < 2 && m_ck_granted[0][j]) begin
+        u_ckpt_if.free_id[j] = ckpt_id_t'(m_ck_granted_id[0][j]);
+      end else begin
+        u_ckpt_if.free_id[j] = ckpt_id_t'((first + 7 * j + 3) % CHECKPOINTS);
+      end
+    end
+    for (int j = 1; j < CKPT_OFFERS; j++) begin
+      for (int i = 0; i < j; i++) begin
+        if (u_ckpt_if.free_id[j] == u_ckpt_if.free_id[i]) begin
+          u_ckpt_if.free_id[j] = ckpt_id_t'((int'(u_ckpt_if.free_id[j]) + 11 + j) % CHECKPOINTS);
+        end
+      end
+    end
+    u_ckpt_if.offer_count = ($bits(u_ckpt_if.offer_count))'(rand_range(tight ? 0 : 2, CKPT_OFFERS));
+  endtask
+
+  // Regains only in the cycle after a thread's restore cycle
+  task automatic drive_regains();
+    clear_regains();
+    for (int t = 0; t < NT; t++) begin
+      if (prev.kill_valid[t] && rand_range(0, 1) == 1) begin
+        u_credit_if.regain_rob[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_credit_if.regain_lq[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_credit_if.regain_sq[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_credit_if.regain_int[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_credit_if.regain_fp[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_int_fl_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_fp_fl_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_ckpt_if.regain[t] = 1'(rand_range(0, 1));
+        u_iq_a_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_iq_b_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_iq_mem_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        u_iq_fp_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+      end
+    end
+  endtask
+
+  task automatic clear_regains();
+    u_credit_if.regain_rob = '0;
+    u_credit_if.regain_lq = '0;
+    u_credit_if.regain_sq = '0;
+    u_credit_if.regain_int = '0;
+    u_credit_if.regain_fp = '0;
+    u_int_fl_if.regain = '0;
+    u_fp_fl_if.regain = '0;
+    u_ckpt_if.regain = '0;
+    u_iq_a_if.regain = '0;
+    u_iq_b_if.regain = '0;
+    u_iq_mem_if.regain = '0;
+    u_iq_fp_if.regain = '0;
   endtask
 
   task automatic drive_queue(output logic [NT-1:0][IQ_COUNT_W-1:0] occ,
@@ -945,6 +1110,7 @@ module tb_thread_select;
 
   task automatic do_reset();
     u_flush_if.kill = '0;
+    clear_regains();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
@@ -994,8 +1160,9 @@ module tb_thread_select;
     u_int_fl_if.prepick_count = 4'(PREPICK_DEPTH);
     u_fp_fl_if.prepick_count = 4'(PREPICK_DEPTH);
     u_ckpt_if.free_count = CKPT_COUNT_W'(CHECKPOINTS);
-    u_ckpt_if.free_id[0] = '0;
-    u_ckpt_if.free_id[1] = ckpt_id_t'(1);
+    for (int j = 0; j < CKPT_OFFERS; j++) u_ckpt_if.free_id[j] = ckpt_id_t'(j);
+    u_ckpt_if.offer_count = ($bits(u_ckpt_if.offer_count))'(CKPT_OFFERS);
+    clear_regains();
     u_iq_a_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
     u_iq_b_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
     u_iq_mem_if.free_count = IQ_COUNT_W'(MEM_IQ_ENTRIES);
@@ -1025,7 +1192,8 @@ module tb_thread_select;
   endtask
 
   // Thread `victim` recovers with its reorder buffer queue full, both
-  // integer queues full of its own entries and the register pool at the hold.
+  // integer queues full of its own entries up to the other threads' reserves
+  // and the register pool at the hold.
   // In R+2 it must go first and take at least one micro-op. With `two`, thread
   // `other` recovers in the same cycle, both with full reorder buffer queues,
   // and both must take a micro-op in R+2.
@@ -1045,10 +1213,11 @@ module tb_thread_select;
       u_wb_if.miss_pending[other] = 1'b1;
       u_credit_if.rob_free[other] = '0;
     end else begin
-      set_occ(IQ_A, victim, INT_IQ_ENTRIES - 2);
-      set_occ(IQ_B, victim, INT_IQ_ENTRIES - 2);
-      u_iq_a_if.free_count = '0;
-      u_iq_b_if.free_count = '0;
+      // The victim fills each integer queue up to the others' reserves
+      set_occ(IQ_A, victim, INT_IQ_ENTRIES - IQ_RESERVE * (NT - 1));
+      set_occ(IQ_B, victim, INT_IQ_ENTRIES - IQ_RESERVE * (NT - 1));
+      u_iq_a_if.free_count = IQ_COUNT_W'(IQ_RESERVE * (NT - 1));
+      u_iq_b_if.free_count = IQ_COUNT_W'(IQ_RESERVE * (NT - 1));
     end
     u_credit_if.int_inflight[victim] = PCOUNT_W'(40);
     reserve = 0;
@@ -1077,13 +1246,20 @@ module tb_thread_select;
     if (two) u_credit_if.rob_free[other] = ROB_COUNT_W'(20);
     engine_step();
 
-    // R+2: the freed queue entries show in the registered occupancy
+    // R+2: the freed queue entries show in the registered occupancy, and
+    // the queues and the free list flop what the recovery freed
     u_flush_if.kill[victim] = '0;
     u_flush_if.kill[other] = '0;
     set_occ(IQ_A, victim, 0);
     set_occ(IQ_B, victim, 0);
     u_iq_a_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
     u_iq_b_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES - 2);
+    if (!two) begin
+      u_iq_a_if.regain[victim] = TAKE_W'(WIDTH);
+      u_iq_b_if.regain[victim] = TAKE_W'(WIDTH);
+    end
+    u_int_fl_if.regain[victim] = TAKE_W'(two ? WIDTH / 2 : WIDTH);
+    if (two) u_int_fl_if.regain[other] = TAKE_W'(WIDTH / 2);
     #2;
     if (fe_take[victim] == 0) begin
       $error("cycle %0d: recovering thread %0d took nothing in R+2 (own %p pool %p stall %0d)",
@@ -1096,6 +1272,7 @@ module tb_thread_select;
       errors++;
     end
     step();
+    clear_regains();
 
     // R+3: the victim's first micro-op is in RN1 slot 0, or the mispredicted
     // thread's when two recover together
@@ -1223,6 +1400,7 @@ module tb_thread_select;
   // Counts of the model onto the inputs, as the units would drive them
   task automatic res_drive();
     int busy;
+    clear_regains();
     for (int t = 0; t < NT; t++) begin
       u_flush_if.kill[t] = res_kill_now[t];
       u_credit_if.rob_free[t] = ROB_COUNT_W'(part_size(ROB_ENTRIES, knob_mode) - res_rob_used[t]);
@@ -1269,9 +1447,7 @@ module tb_thread_select;
       g[t][R_FP] = int'(ts_grant_fp[t]);
       for (int q = 0; q < NQ; q++) res_grp[0][t][q] = 0;
     end
-    for (int p = 0; p < 2; p++) begin
-      if (u_ckpt_if.alloc_valid[p]) g[int'(u_ckpt_if.alloc_tid[p])][R_CK]++;
-    end
+    for (int t = 0; t < NT; t++) g[t][R_CK] = int'(ts_grant_ck[t]);
 
     // Queue entries of the previous cycle's group, from RN1, against the
     // room of that cycle
@@ -1572,9 +1748,13 @@ module tb_thread_select;
     step();
 
     // R+2: the killed entries show in the queue's counts, and the second
-    // thread keeps its own entries
+    // thread keeps its own entries. The queue flopped what the kill freed.
     res_occ[queue][second] = IQ_RESERVE;
     res_drive();
+    case (queue)
+      IQ_MEM: u_iq_mem_if.regain[first] = TAKE_W'(WIDTH);
+      default: u_iq_fp_if.regain[first] = TAKE_W'(WIDTH);
+    endcase
     #2;
     if (fe_take[second] == 0) begin
       $error("cycle %0d: thread %0d took nothing in R+2 with queue %0d freed by thread %0d (stall %0d)",

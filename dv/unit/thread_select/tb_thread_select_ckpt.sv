@@ -280,19 +280,24 @@ module tb_thread_select_ckpt;
     end
     fe_uop[thread][WIDTH-1] = branch_uop();
     #1;
-    if (int'(fe_take[thread]) != WIDTH || !u_ckpt_if.alloc_valid[0]) begin
+    if (int'(fe_take[thread]) != WIDTH) begin
       fail($sformatf("thread %0d took %0d of a full group", thread, fe_take[thread]));
       return;
     end
-    ckpt_id = int'(u_ckpt_if.alloc_id[0]);
     step();
 
-    // The tails move on in the RN1 cycle; RN1 must use the flopped ones
+    // The tails move on in the RN1 cycle; RN1 must use the flopped ones. The
+    // checkpoint reservation leaves thread select in this cycle.
     fe_count = '0;
     u_credit_if.rob_tail[thread] = '0;
     u_credit_if.lq_tail[thread] = '0;
     u_credit_if.int_alloc[thread] = '0;
     #1;
+    if (!u_ckpt_if.alloc_valid[0]) begin
+      fail($sformatf("thread %0d group reserved no checkpoint", thread));
+      return;
+    end
+    ckpt_id = int'(u_ckpt_if.alloc_id[0]);
     seen = 0;
     for (int s = 0; s < WIDTH; s++) begin
       int rob_exp;
@@ -318,9 +323,13 @@ module tb_thread_select_ckpt;
     expected.sq_tail = sq_id_t'(u_cfg_if.part.sq_base[thread]);
     expected.int_alloc = PCOUNT_W'((1 << PCOUNT_W) - 2 + WIDTH - 1);
     expected.fp_alloc = '0;
+
+    // The allocation state follows a cycle after the reservation
+    step();
+    #1;
     if (!u_ckpt_if.alloc_state_valid[0] || int'(u_ckpt_if.alloc_state_id[0]) != ckpt_id
         || u_ckpt_if.alloc_state[0] !== expected) begin
-      fail($sformatf("RN1 checkpoint state %p of checkpoint %0d, expected %p of %0d",
+      fail($sformatf("checkpoint state %p of checkpoint %0d, expected %p of %0d",
                      u_ckpt_if.alloc_state[0], u_ckpt_if.alloc_state_id[0], expected, ckpt_id));
     end
     repeat (2) step();
