@@ -46,18 +46,12 @@ module kv_checkpoint_store
   logic [            1:0] rn1_drop;
   logic [CHECKPOINTS-1:0] rn1_keep;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rn1_valid_q <= '0;
-    end else begin
-      rn1_valid_q <= ckpt.alloc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rn1_id_q  <= ckpt.alloc_id;
-    rn1_tid_q <= ckpt.alloc_tid;
-    rn1_rob_q <= ckpt.alloc_rob;
+  // Thread select sends its reservation from flops in RN1
+  always_comb begin
+    rn1_valid_q = ckpt.alloc_valid;
+    rn1_id_q = ckpt.alloc_id;
+    rn1_tid_q = ckpt.alloc_tid;
+    rn1_rob_q = ckpt.alloc_rob;
   end
 
   always_comb begin

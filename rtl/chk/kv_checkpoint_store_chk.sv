@@ -40,12 +40,6 @@ module kv_checkpoint_store_chk
         thread_total[ckpt_tid_q[c]]++;
       end
     end
-    for (int k = 0; k < 2; k++) begin
-      if (rn1_valid_q[k]) begin
-        used_total++;
-        thread_total[rn1_tid_q[k]]++;
-      end
-    end
     if (int'(free_count) != CHECKPOINTS - used_total) begin
       counts_match = 1'b0;
     end
@@ -74,10 +68,7 @@ module kv_checkpoint_store_chk
   // PROPERTIES
   for (genvar k = 0; k < 2; k++) begin : g_port
     a_alloc_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[k] |-> !used_q[alloc_id[k]] &&
-        !(rn1_valid_q[0] && (rn1_id_q[0] == alloc_id[k])) &&
-        !(rn1_valid_q[1] && (rn1_id_q[1] == alloc_id[k])))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> !used_q[alloc_id[k]])
     else $error("checkpoint %0d allocated while in use", alloc_id[k]);
 
     a_rn1_free :
@@ -86,8 +77,11 @@ module kv_checkpoint_store_chk
 
     // The next offers are prepared for takes of the offered ids only.
     a_alloc_offered :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[k] |-> (alloc_id[k] == free_id[0]) || (alloc_id[k] == free_id[1]))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[k] |-> (alloc_id[k] == $past(
+        free_id[0]
+    )) || (alloc_id[k] == $past(
+        free_id[1]
+    )))
     else $error("checkpoint %0d allocated without being offered", alloc_id[k]);
 
     a_snap_used :
