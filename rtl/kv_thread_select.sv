@@ -245,6 +245,10 @@ module kv_thread_select
   // positions.
   localparam int unsigned OFFER_W = $clog2(CKPT_OFFERS + 1);
 
+  logic     [  POSITIONS-1:0]                pos_ckpt_q;  // reservations leaving in RN1
+  tid_t     [  POSITIONS-1:0]                pos_tid_q;
+  ckpt_id_t [  POSITIONS-1:0]                pos_ckpt_id_q;
+
   logic     [  POSITIONS-1:0]                reserved_valid_q;  // reservations of two cycles ago
   ckpt_id_t [  POSITIONS-1:0]                reserved_id_q;
   logic     [CKPT_OFFERS-1:0]                offer_open;
@@ -541,9 +545,6 @@ module kv_thread_select
   // this index releases the checkpoint exactly as its branch's own would.
   logic     [  POSITIONS-1:0] pos_ckpt;
   ckpt_id_t [  POSITIONS-1:0] pos_ckpt_id;
-  logic     [  POSITIONS-1:0] pos_ckpt_q;
-  tid_t     [  POSITIONS-1:0] pos_tid_q;
-  ckpt_id_t [  POSITIONS-1:0] pos_ckpt_id_q;
   rob_id_t  [NUM_THREADS-1:0] rob_base_q;
 
   always_comb begin

@@ -205,7 +205,23 @@ module kv_thread_select_chk
     end
   end
 
+  // An id reserved in one cycle is never reserved again in the next, while
+  // the store still offers it
+  logic [1:0] alloc_valid_q;
+  ckpt_id_t [1:0] alloc_id_q;
+
+  always_ff @(posedge clk) begin
+    alloc_valid_q <= rst_n ? alloc_valid : '0;
+    alloc_id_q <= alloc_id;
+  end
+
   for (genvar p = 0; p < 2; p++) begin : g_ckpt
+    a_ckpt_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[p] |-> !(alloc_valid_q[0] && (alloc_id_q[0] == alloc_id[p]))
+                         && !(alloc_valid_q[1] && (alloc_id_q[1] == alloc_id[p])))
+    else $error("thread select: checkpoint %0d reserved in two cycles running", alloc_id[p]);
+
     a_ckpt_offered :
     assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[p] |-> alloc_was_offered[p])
     else $error("thread select: checkpoint %0d reserved without being offered", alloc_id[p]);
