@@ -392,7 +392,6 @@ module kv_checkpoint_store
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ckpt.restore_valid[t] = ckpt_restore[t];
       ckpt.restore_state[t] = alloc_state_t'(state_rdata[t]);
     end
   end

@@ -27,7 +27,6 @@ interface kv_ckpt_if;
   tid_t [1:0] snap_tid;
 
   // Store to dispatch, in the restore cycle
-  logic [NUM_THREADS-1:0] restore_valid;
   alloc_state_t [NUM_THREADS-1:0] restore_state;
 
   modport store(
@@ -46,7 +45,6 @@ interface kv_ckpt_if;
       input snap_valid,
       input snap_id,
       input snap_tid,
-      output restore_valid,
       output restore_state
   );
 
@@ -67,6 +65,6 @@ interface kv_ckpt_if;
 
   modport rn(output snap_valid, output snap_id, output snap_tid);
 
-  modport ds(input restore_valid, input restore_state);
+  modport ds(input restore_state);
 
 endinterface

@@ -20,14 +20,6 @@ interface kv_credit_if;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_alloc;
   logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_alloc;
 
-  // Copies of the free and in-flight counts above, kept while thread select
-  // on main still reads them
-  logic    [NUM_THREADS-1:0][ROB_COUNT_W-1:0] rob_free_early;
-  logic    [NUM_THREADS-1:0][    LQ_ID_W-1:0] lq_free_early;
-  logic    [NUM_THREADS-1:0][    SQ_ID_W-1:0] sq_free_early;
-  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] int_inflight_early;
-  logic    [NUM_THREADS-1:0][   PCOUNT_W-1:0] fp_inflight_early;
-
   // Registered, nonzero only in R+2 for a thread whose restore or full
   // flush was in R+1: the rise of the free count (the fall of the in-flight
   // count) from R+1 to R+2, at most WIDTH. It holds the entries that the
@@ -57,11 +49,6 @@ interface kv_credit_if;
       output fp_inflight,
       output int_alloc,
       output fp_alloc,
-      output rob_free_early,
-      output lq_free_early,
-      output sq_free_early,
-      output int_inflight_early,
-      output fp_inflight_early,
       output regain_rob,
       output regain_lq,
       output regain_sq,
@@ -85,11 +72,6 @@ interface kv_credit_if;
       input fp_inflight,
       input int_alloc,
       input fp_alloc,
-      input rob_free_early,
-      input lq_free_early,
-      input sq_free_early,
-      input int_inflight_early,
-      input fp_inflight_early,
       input regain_rob,
       input regain_lq,
       input regain_sq,

@@ -368,28 +368,20 @@ module kv_dispatch_alloc
   end
 
   // CREDITS
-  assign credit.rob_tail           = rob_tail_q;
-  assign credit.rob_free           = rob_free_q;
-  assign credit.lq_tail            = lq_tail_q;
-  assign credit.lq_free            = lq_free_q;
-  assign credit.sq_tail            = sq_tail_q;
-  assign credit.sq_free            = sq_free_q;
-  assign credit.int_alloc          = int_alloc_q;
-  assign credit.fp_alloc           = fp_alloc_q;
-  assign credit.int_inflight       = int_inflight_q;
-  assign credit.fp_inflight        = fp_inflight_q;
-  assign credit.regain_rob         = regain_rob_q;
-  assign credit.regain_lq          = regain_lq_q;
-  assign credit.regain_sq          = regain_sq_q;
-  assign credit.regain_int         = regain_int_q;
-  assign credit.regain_fp          = regain_fp_q;
-
-  // Thread select on main still reads these. They carry the same registers
-  // until it no longer does.
-  assign credit.rob_free_early     = rob_free_q;
-  assign credit.lq_free_early      = lq_free_q;
-  assign credit.sq_free_early      = sq_free_q;
-  assign credit.int_inflight_early = int_inflight_q;
-  assign credit.fp_inflight_early  = fp_inflight_q;
+  assign credit.rob_tail     = rob_tail_q;
+  assign credit.rob_free     = rob_free_q;
+  assign credit.lq_tail      = lq_tail_q;
+  assign credit.lq_free      = lq_free_q;
+  assign credit.sq_tail      = sq_tail_q;
+  assign credit.sq_free      = sq_free_q;
+  assign credit.int_alloc    = int_alloc_q;
+  assign credit.fp_alloc     = fp_alloc_q;
+  assign credit.int_inflight = int_inflight_q;
+  assign credit.fp_inflight  = fp_inflight_q;
+  assign credit.regain_rob   = regain_rob_q;
+  assign credit.regain_lq    = regain_lq_q;
+  assign credit.regain_sq    = regain_sq_q;
+  assign credit.regain_int   = regain_int_q;
+  assign credit.regain_fp    = regain_fp_q;
 
 endmodule

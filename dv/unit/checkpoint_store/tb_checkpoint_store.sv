@@ -590,9 +590,6 @@ module tb_checkpoint_store;
                      fulls));
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (u_ckpt_if.restore_valid[t] !== (req_kill[t] == KILL_CKPT)) begin
-        fail($sformatf("restore_valid[%0d] %b", t, u_ckpt_if.restore_valid[t]));
-      end
       if (req_kill[t] == KILL_CKPT && u_ckpt_if.restore_state[t] !== ck_state[req_kill_id[t]])
       begin
         fail($sformatf("restore_state[%0d] %h, model %h", t, u_ckpt_if.restore_state[t],

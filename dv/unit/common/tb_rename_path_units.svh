@@ -26,11 +26,6 @@
   kv_fl_if u_fp_fl_if ();
   kv_ckpt_if u_ckpt_if ();
   kv_credit_if u_credit_if ();
-  assign u_credit_if.rob_free_early = u_credit_if.rob_free;
-  assign u_credit_if.lq_free_early = u_credit_if.lq_free;
-  assign u_credit_if.sq_free_early = u_credit_if.sq_free;
-  assign u_credit_if.int_inflight_early = u_credit_if.int_inflight;
-  assign u_credit_if.fp_inflight_early = u_credit_if.fp_inflight;
   kv_iq_if u_iq_a_if ();
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();

@@ -701,7 +701,6 @@ module tb_dispatch;
       c = cnt[t];
       u_flush_if.kill[t] = '0;
       u_flush_if.restore_ckpt[t] = 1'b0;
-      u_ckpt_if.restore_valid[t] = 1'b0;
       u_ckpt_if.restore_state[t] = alloc_state_t'({$urandom, $urandom, $urandom});
       u_ts_credit_if.grant_rob[t] = '0;
       u_ts_credit_if.grant_lq[t] = '0;
@@ -738,7 +737,6 @@ module tb_dispatch;
         if (rand_range(0, 2) != 0) begin
           alloc_state_t state;
           u_flush_if.restore_ckpt[t] = 1'b1;
-          u_ckpt_if.restore_valid[t] = 1'b1;
           state.rob_tail = rob_id_t'(id_of(rand_range(c.rob_head + int'(u_commit_if.count[t]),
                                                       c.rob_alloc), ROB_ENTRIES, ROB_IDX_W, t));
           state.lq_tail = lq_id_t'(id_of(rand_range(c.lq_head + int'(u_commit_if.load_count[t]),
@@ -951,7 +949,6 @@ module tb_dispatch;
     for (int t = 0; t < NT; t++) begin
       u_flush_if.kill[t] = '0;
       u_flush_if.restore_ckpt[t] = 1'b0;
-      u_ckpt_if.restore_valid[t] = 1'b0;
       u_ts_credit_if.grant_rob[t] = '0;
       u_ts_credit_if.grant_lq[t] = '0;
       u_ts_credit_if.grant_sq[t] = '0;
@@ -1245,7 +1242,6 @@ module tb_dispatch;
     u_commit_if.int_count[t] = TAKE_W'(1);
     u_flush_if.kill[t].valid = 1'b1;
     u_flush_if.restore_ckpt[t] = 1'b1;
-    u_ckpt_if.restore_valid[t] = 1'b1;
     state.rob_tail = rob_id_t'(id_of(c.rob_head + 3, ROB_ENTRIES, ROB_IDX_W, t));
     state.lq_tail = lq_id_t'(id_of(c.lq_head + 1, LQ_IDS, LQ_IDX_W, t));
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
@@ -1269,7 +1265,6 @@ module tb_dispatch;
     c = cnt[t];
     u_flush_if.kill[t].valid = 1'b1;
     u_flush_if.restore_ckpt[t] = 1'b1;
-    u_ckpt_if.restore_valid[t] = 1'b1;
     state.rob_tail = rob_id_t'(id_of(c.rob_head + 7, ROB_ENTRIES, ROB_IDX_W, t));
     state.lq_tail = lq_id_t'(id_of(c.lq_alloc, LQ_IDS, LQ_IDX_W, t));
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
