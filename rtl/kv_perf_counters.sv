@@ -32,7 +32,6 @@ module kv_perf_counters
   // through the commit register, so each is shown in the cycle after its own.
   // They are counted without another register, and what is shown in the
   // cycle after a clear belongs to the clear's cycle and is dropped.
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_q;
   logic [  NUM_THREADS-1:0]                       replay_miss_q;
   logic [  NUM_THREADS-1:0]                       replay_bank_q;
   logic                                           clear_q;
@@ -42,6 +41,7 @@ module kv_perf_counters
   logic                                           vertical_inc;
   logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_event;
   logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
+  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_event;
   logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_event;
 
   always_comb begin
@@ -64,6 +64,7 @@ module kv_perf_counters
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       committed_event[t] = (!clear_q && cfg.active[t]) ? commit.count[t] : '0;
+      renamed_event[t]   = (!clear_q && cfg.active[t]) ? perf.renamed[t] : '0;
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
         stall_event[t][c] = !clear_q && (perf.stall[t] == stall_e'(c));
       end
@@ -72,12 +73,10 @@ module kv_perf_counters
 
   always_ff @(posedge clk) begin
     if (!rst_n || perf.clear) begin
-      renamed_q     <= '0;
       replay_miss_q <= '0;
       replay_bank_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        renamed_q[t]     <= cfg.active[t] ? perf.renamed[t] : '0;
         replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
         replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
       end
@@ -144,7 +143,7 @@ module kv_perf_counters
     horizontal_waste_next = horizontal_waste + COUNT_W'(horizontal_inc);
     vertical_waste_next   = vertical_waste + COUNT_W'(vertical_inc);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      renamed_next[t]     = renamed[t] + COUNT_W'(renamed_q[t]);
+      renamed_next[t]     = renamed[t] + COUNT_W'(renamed_event[t]);
       issued_next[t]      = issued[t] + COUNT_W'(issued_event[t]);
       committed_next[t]   = committed[t] + COUNT_W'(committed_event[t]);
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);

@@ -296,6 +296,20 @@ module kv_thread_select
     offer_limit[RES_CKPT] = (open_count > OFFER_W'(WIDTH)) ? take_t'(WIDTH) : take_t'(open_count);
   end
 
+  // REPARTITION HOLD
+  // Dispatch shows the new partitions two cycles after the repartition, with
+  // zero free entries and the old tails in the cycle between, so nothing is
+  // taken in that cycle.
+  logic repartition_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repartition_q <= 1'b0;
+    end else begin
+      repartition_q <= cfg.repartition;
+    end
+  end
+
   // THREAD ORDER
   // The order comes registered. The first two eligible threads in it take
   // part, each position selected one-hot.
@@ -305,7 +319,8 @@ module kv_thread_select
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      eligible[t] = rst_n && cfg.active[t] && !kill_valid[t] && !cfg.drain && (fe_count[t] != '0);
+      eligible[t] = rst_n && cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
+                    && (fe_count[t] != '0);
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -627,7 +642,7 @@ module kv_thread_select
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!cfg.active[t] || (fe_count[t] == '0)) early_stall[t] = STALL_NONE;
       else if (kill_valid[t]) early_stall[t] = STALL_RECOVERY;
-      else if (cfg.drain) early_stall[t] = STALL_DRAIN;
+      else if (cfg.drain || repartition_q) early_stall[t] = STALL_DRAIN;
       else early_stall[t] = STALL_ARB;
     end
   end
@@ -640,8 +655,6 @@ module kv_thread_select
   tmask_t second_q;
   tmask_t gated_q;
   stall_e [NUM_THREADS-1:0] stall_d;
-  stall_e [NUM_THREADS-1:0] stall_q;
-  take_t [NUM_THREADS-1:0] renamed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -653,8 +666,6 @@ module kv_thread_select
       pos_take_q <= '0;
       second_q <= '0;
       gated_q <= '0;
-      stall_q <= {NUM_THREADS{STALL_NONE}};
-      renamed_q <= '0;
     end else begin
       solo_cause_q <= solo_cause;
       second_cause_q <= second_cause;
@@ -664,8 +675,6 @@ module kv_thread_select
       pos_take_q <= pos_take;
       second_q <= pos_sel[1];
       gated_q <= gated;
-      stall_q <= stall_d;
-      renamed_q <= take_q;
     end
   end
 
@@ -681,8 +690,11 @@ module kv_thread_select
     end
   end
 
-  assign perf.renamed = renamed_q;
-  assign perf.stall   = stall_q;
+  // The counters add both in the cycle after TS, so that an APB read sees
+  // every stall up to the cycle before its setup phase. The cause is picked
+  // from flops in that cycle, ahead of the counters' compare.
+  assign perf.renamed = take_q;
+  assign perf.stall   = stall_d;
 
   // RN1 ALIGNMENT
   // Only the thread and register names are aligned to slots in TS, for the

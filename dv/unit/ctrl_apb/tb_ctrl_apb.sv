@@ -224,7 +224,7 @@ module tb_ctrl_apb;
   // cycle shows, and their presets are applied again in the next cycle.
   task automatic model_apply_preset(input logic shown_only);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (m_preset_which[P_RENAMED] && !shown_only) m_renamed[t] = preset_renamed[t];
+      if (m_preset_which[P_RENAMED]) m_renamed[t] = preset_renamed[t];
       if (m_preset_which[P_ISSUED]) m_issued[t] = preset_issued[t];
       if (m_preset_which[P_COMMITTED]) m_committed[t] = preset_committed[t];
       if (m_preset_which[P_REPLAY_MISS] && !shown_only) m_replay_miss[t] = preset_replay_miss[t];
@@ -403,15 +403,14 @@ module tb_ctrl_apb;
   task automatic model_count(input tmask_t active);
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (active[t]) begin
-        m_renamed[t] += 32'(perf_if.renamed[t]);
         m_replay_miss[t] += 32'(perf_if.replay_miss[t]);
         m_replay_bank[t] += 32'(perf_if.replay_bank[t]);
       end
     end
   endtask
 
-  // Thread select shows each stall cause a cycle after its own, already
-  // masked by the active threads, register read shows the issues of the
+  // Thread select shows each take and stall cause a cycle after its own, the
+  // stall cause already masked by the active threads, register read shows the issues of the
   // cycle before from its flops, and the commit counts come from the commit
   // register a cycle late as well. All count in the cycle they are shown,
   // and a read of that cycle sees them. The issue flops show no issue cycle
@@ -440,6 +439,7 @@ module tb_ctrl_apb;
       end
       if (active[t]) begin
         m_committed[t] += 32'(commit_if.count[t]);
+        m_renamed[t] += 32'(perf_if.renamed[t]);
       end
     end
   endtask
@@ -1126,7 +1126,7 @@ module tb_ctrl_apb;
 
   // Kinds whose events count in the cycle they are shown
   function automatic logic shown_kind(input int kind);
-    return kind inside {P_ISSUED, P_COMMITTED, P_STALL, P_ISSUE_USED, P_HORIZONTAL};
+    return kind inside {P_RENAMED, P_ISSUED, P_COMMITTED, P_STALL, P_ISSUE_USED, P_HORIZONTAL};
   endfunction
 
   // Places the event that wraps a counter two cycles before the access phase

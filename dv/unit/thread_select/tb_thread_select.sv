@@ -696,10 +696,10 @@ module tb_thread_select;
         $error("cycle %0d: thread %0d credit grant differs from the model", cycle, t);
         errors++;
       end
-      if (int'(u_perf_if.renamed[t]) != m_take_prev2[t]
-          || int'(u_perf_if.stall[t]) != m_stall_prev2[t]) begin
+      if (int'(u_perf_if.renamed[t]) != m_take_prev[t]
+          || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev2[t], m_stall_prev2[t]);
+               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev[t], m_stall_prev[t]);
         errors++;
       end
     end
