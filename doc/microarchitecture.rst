@@ -58,21 +58,22 @@ Pipeline
      - work
    * - TS
      - ``kv_thread_select``
-     - choose up to two threads and six slots, check every resource, debit
-       the reservations, reserve checkpoints
+     - choose up to two threads and six slots, fit each thread's offers
+       against limits built a cycle earlier, reserve checkpoints
    * - RN1
      - ``kv_rename``
      - CAM lookups against the map at the start of the cycle, take pre-picked
-       tags, assign reorder buffer, load and store ids
+       tags, form reorder buffer, load and store ids from the flopped bases
    * - RN2
      - ``kv_rename``
      - bypass from older slots and from the thread's previous group, map
        write, checkpoint snapshot command
    * - DS
-     - ``kv_dispatch``, ``kv_rob``
-     - write the queues and the reorder buffer, read ready bits, bind ports
+     - ``kv_sched_cluster``, ``kv_rob``, ``kv_dispatch``
+     - write the queues and the reorder buffer, read ready bits, bind ports,
+       count the allocations
    * - SEL
-     - schedulers
+     - ``kv_sched_cluster``
      - wakeup and select in one cycle
    * - RR
      - ``kv_regread``
@@ -89,18 +90,54 @@ in RN2 in c+2, on ``kv_ds_if`` (flopped) in c+3 (DS), and its entries are
 valid in their queues from c+4, when they can first be selected. A micro-op
 selected in cycle S is in RR in S+1 and drives its issue port in S+2.
 
+A branch that resolves mispredicted in cycle R is decided and flopped in
+R, and the kill or restore acts in R+1. TS takes the thread's correct path
+in R+2, so its first micro-op is in RN1 in R+3. Every other thread loses at
+most one rename cycle to the recovery.
+
 Nothing after TS back-pressures. TS reserves every resource that a
 micro-op will use, and every later unit accepts what it is given.
+
+Unit boundaries
+---------------
+
+The engine is laid out unit by unit, and a path between two layout units
+has logic on one side of the boundary only. It either leaves a register of
+the driving unit, with at most a mask or a mux with a flopped select of
+that unit behind it, or it ends at a register of the loading unit, with at
+most such a mask or mux before it. No path crosses two boundaries in one
+cycle. Two paths are exempt:
+
+- ``fe_uop`` and ``fe_count`` through thread select to ``fe_take``, the one
+  path from an input of the engine to an output,
+- the kill mask on the valid bit of each issued micro-op, which clears a
+  pick killed in its select cycle on its way into register read.
+
+The layout units are thread select, rename, the checkpoint store, the two
+free lists, dispatch, the scheduler cluster, register read, the reorder
+buffer, the commit register, the flush controller, the APB block and the
+counters. The two integer queues, the memory queue with its replay
+controller and the FP queue are one module, ``kv_sched_cluster``, which
+``kv_engine`` instantiates once and which is laid out as one unit. The
+wakeup-select loop, the cancel and the tag broadcast between the queues
+therefore stay inside one layout and are timed with their real wires. The
+checks of the rule and their exemptions are described in
+``implementation.rst`` (Constraints, Boundary rule).
+
+An output that no unit reads is removed rather than passed through a unit.
 
 Groups
 ------
 
 ``kv_ts_if.slot`` holds up to six slots, packed from slot 0, the first
 thread's micro-ops first and then the second thread's, each in program
-order. ``last`` marks the last slot of a thread in the group. A slot
-carries its reorder buffer id, load id (loads), store id (stores), target
-queue and, on the branch that ends a thread's group, the reserved
-checkpoint.
+order. ``last`` marks the last slot of a thread in the group. Thread select
+drives every field from flops of its take: the offered micro-op, its
+thread, its index in its thread's group, its load and store prefix counts,
+the target queue and, on the branch that ends a thread's group, the
+reserved checkpoint. The bases of each thread come from flops beside them,
+and rename adds base and prefix in RN1 to form the reorder buffer id, the
+load id (loads) and the store id (stores).
 
 Rename clears ``uop.src*.valid`` for an integer x0 source and
 ``uop.dst.valid`` for an integer x0 destination. A source whose valid is
@@ -119,148 +156,325 @@ A slot of thread t that is in TS, RN1, RN2 or DS in a cycle where
 micro-op in the rename pipeline is younger than any branch that can
 resolve, so no age compare is needed.
 
+
 Resources and counters
 ----------------------
 
 Per thread and resource, dispatch keeps monotonic allocation and release
-counters. In-flight counts are their difference.
+counters, and in-flight counts are their difference. Every field of
+``kv_credit_if`` is a register of dispatch. The tails, the free counts of
+reorder buffer entries and of load and store ids, and the allocation and
+in-flight counts of both register classes are loaded at the end of each
+cycle from that cycle's events, so thread select reads flops with no
+subtract or multiplexer behind them.
 
-- Reorder buffer, load ids and store ids: TS sends its grant registered
-  in the cycle after TS, and the tail moves by it in that cycle, so
-  ``kv_credit_if`` shows it in the cycle after TS. Commit
-  frees reorder buffer entries and load ids. A store id is freed when the
-  LSU reports the store drained.
+- Reorder buffer, load ids and store ids: commit frees reorder buffer
+  entries and load ids. A store id is freed when the LSU reports the store
+  drained.
 - Registers: allocation moves by the grant, and commit of a micro-op with
   a destination of the class moves the commit count.
 - A mispredict restore reloads the allocation state stored with the
-  checkpoint (``kv_ckpt_if.restore_state``). A full flush sets allocation
-  to the commit counts, and the store tail to the committed stores.
-- Queue occupancy per thread, per port and in total is a register moved
-  every cycle by popcounts of the cycle's events (``kv_iq_if.occ``): the
-  DS writes, and the entries that leave, counted over the OR of each
-  entry's release and kill so that an entry leaves at most once. A select
-  that frees its entry is taken off after the grant, at most one per port.
-  The counts are exact every cycle, so the kill of R+1 shows at R+2. TS
-  adds its own grants still in RN1, RN2 and DS.
+  checkpoint (``kv_ckpt_if.restore_state``) and recomputes the used counts
+  from the heads of the cycle. A full flush sets allocation to the commit
+  counts, and the store tail to the committed stores not yet drained.
+- A restore takes its kind from the flush broadcast (``kill`` and
+  ``restore_ckpt``), not from the checkpoint store.
+
+Thread select sends its grants (``kv_credit_if.grant_*``) from flops in
+the cycle after TS, and dispatch adds them in that cycle. Each count
+therefore shows an event as follows.
+
+.. list-table:: Cycle from which ``kv_credit_if`` shows an event
+   :header-rows: 1
+
+   * - event
+     - cycle of the event
+     - shown from
+   * - grant (every field)
+     - TS cycle c
+     - c+2
+   * - grant of a thread killed in c+1
+     - TS cycle c
+     - never (dropped)
+   * - commit (reorder buffer, load ids, registers, committed stores)
+     - commit cycle R
+     - R+2
+   * - store drained
+     - reported in X
+     - X+2
+   * - restore or full flush
+     - kill in R+1
+     - R+2
+   * - repartition
+     - ``cfg.repartition`` in X
+     - X+2 (free counts are zero in X+1)
+
+The commit counts reach dispatch through the commit register, so the
+commits of R arrive in R+1, one cycle after the free lists release the
+same registers. A full flush in R+1 sets the allocation counts to the
+commit counts of that cycle, which hold the commits of R. A restore
+recomputes the used counts from heads that also hold them. A thread
+commits nothing in its recovery cycle, so the counts shown in R+2 are
+exact.
+
+Queue occupancy per thread, per port and in total is a register of each
+queue, moved every cycle by popcounts of the cycle's events
+(``kv_iq_if.occ``, ``free_count`` and, inside the cluster, ``port_occ``).
+The events are the DS writes and the entries that leave, counted over the
+OR of each entry's release and kill so that an entry leaves at most once.
+A select that frees its entry is taken off after the grant, at most one
+per port.
 
 No count is recomputed over all entries, and nothing in the cycle decodes
 the mode. The partitions (queue size, base and end per thread of the
 reorder buffer and the load and store ids) are registers of the APB block
-(``kv_cfg_if.part``), written only while the engine is drained. Tails,
-heads, in-flight counts and credits are registers fed by flopped events,
-and ``kv_credit_if`` shows their next values, so a restore is visible in
-its own cycle. The free and in-flight counts are also shown without the
-restore (the ``_early`` fields), and TS builds its early limits from
-those, so the checkpoint read never reaches TS's limit registers through
-its arithmetic. The counters of ``kv_perf_counters`` add each event one
-cycle after it. Commit counts already arrive a cycle late through the
-commit register, so the counters take them without a register of their
-own.
+(``kv_cfg_if.part``), written only while the engine is drained.
 
-TS starts its cycle from registers. Each thread's limits are prepared a
-cycle early from these counts, and at the start of the cycle only the
-flopped grant of the previous cycle is taken off. The exception is a thread
-in the cycle after its restore cycle, whose pool limits must also get back
-what the restore cycle freed. For it we flop the early pool limit less the
-pool's base, so that cycle only adds the registered free count of the
-queue, free list or checkpoint store and takes off the flopped deduction
-before the fit. The clamp of the early pool limit at twelve becomes a cap
-on that sum, applied in the same cycle.
+Thread select limits
+~~~~~~~~~~~~~~~~~~~~
 
-The deduction that the next cycle takes off a pool limit is the thread's
-own grant plus what the other threads took beyond their reserves. Only the
-two threads of the group take anything, so each thread's deduction is a
-share from the first position plus a share from the second. Both shares are
-selected by the first thread's take beside the fit and flopped apart, and
-the next cycle adds them in the sum that forms the limit, so no adder
-follows the fit.
+Every resource that a micro-op can need has up to three limits per
+thread, each a take of 0 to 6 micro-ops' worth. The fit checks a prefix of
+the offered slots against all of them in parallel:
 
-A killed thread's counts may be restored in its kill cycle, so TS keeps
-them out of that cycle's arithmetic:
+- the own limit, within the thread's partition or cap (reorder buffer,
+  load ids, store ids, the cap of each queue and register class, the
+  checkpoint cap),
+- the pool limit, within a shared pool less the reserves of the other
+  active threads (each queue, each register class, checkpoints),
+- the offer limit, within what RN1 can take from flops (the pre-picked tags
+  of each class, the checkpoint ids offered by the store).
 
-- Its register reserve is left out of the other threads' early pool
-  limits. TS computes the reserve from the restored in-flight count, sums
-  it for every other thread and flops it, and the next cycle takes it off
-  their pool limits. Early pool limits saturate at 30 instead of 12, so
-  that up to three such reserves can still be taken off exactly.
-- Its own reorder buffer, id and register limits for the cycle after the
-  restore come from the restored counts, saturated and flopped in the
-  restore cycle.
+The TS cycle holds only this. Each own and pool limit is a flopped early
+value less a flopped deduction plus the regain flop of its unit, clamped to
+0 to 6. The offer limit of a class is the free list's ``prepick_count``
+less the flopped total grant of the previous cycle, or that total plus the
+held tags, selected by the kill flops. The checkpoint offer limit counts
+the offered ids that were not reserved in the two previous cycles. The
+prefix fit, the thread choice and ``fe_take`` follow. Every other sum,
+reserve and clamp is formed a cycle earlier from registers.
 
-The limits are therefore the same as if the early limits had read the
-restored counts.
+The early value for cycle x is formed in x-1 from the counts of x-1, the
+grant pipeline registers and the reserve registers, and it is clamped to
+-6 to 18. Below -6 no regain can lift the limit above zero, and above 18
+the limit stays at 6 after the largest deduction, which is two takes.
+
+- Own value: the count, less the thread's grant of x-2, and for a queue
+  also less its groups in RN2 and DS. A thread killed in x-1 drops its
+  pending grants, because its groups in RN1, RN2 and DS never reach a
+  count.
+- Pool value: the pool count, less the total grant of x-2, for a queue
+  less the total of the groups in RN2 and DS, and less the reserves of the
+  other threads. A register pool also keeps ``REG_HOLD`` (2) tags back
+  from every thread that is not in its restore cycle, so that a recovering
+  thread finds them in R+2.
+- Reserve of a thread: what it still lacks of its share (6 registers per
+  class, 1 checkpoint, 2 entries per queue), counting its grants up to the
+  previous cycle. An inactive thread is owed nothing.
+
+The deduction that TS takes off a pool value is the thread's own grant of
+x-1 plus, for each other thread, what that thread's grant took beyond its
+reserve register, because the reserve was already set aside. The sums are
+formed beside the second thread's fit for each take of the first, and the
+first take selects one into the deduction flops.
+
+.. list-table:: Grant pipeline registers of thread select
+   :header-rows: 1
+
+   * - register
+     - holds
+   * - ``grant_q``
+     - per thread and resource, the grant of the previous cycle (the group
+       in RN1), also sent to dispatch as ``grant_*``
+   * - ``rn2_q``, ``ds_q``
+     - per thread, the reorder buffer and queue grants of the groups in RN2
+       and DS, cleared by a kill
+   * - ``flight_q``
+     - per thread, the running sum of ``rn2_q`` and ``ds_q``, moved by the
+       group that enters from ``grant_q`` and the group that leaves DS
+   * - ``flight_total_q``
+     - per queue, the sum of ``flight_q`` over the threads
+   * - ``grant_total_q``, ``grant_hold_q``
+     - per resource, the total grant of the previous cycle, and that total
+       plus ``REG_HOLD``
+   * - ``pool_deduct_q``
+     - per thread and shared resource, the deduction of the previous
+       cycle's grants
+   * - ``reserve_q``, ``reserve_total_q``
+     - per thread and shared resource, the reserve, and per resource the
+       total of the reserves
+   * - ``own_early_q``, ``pool_early_q``
+     - per thread and resource, the early values
+
+The second thread is checked against what the first thread actually
+takes. Its fit is evaluated for each of the seven takes of the first
+beside the first thread's fit, and for every shared or offered resource
+its prefix plus the first thread's prefix at that take must stay within
+its pool and offer limits. The first take then selects the second take,
+the grants and the deductions. Checking the second thread against the
+most the first could take would leave it no tags after any six-tag take,
+because the pre-pick queue holds only twelve.
+
+Lag rule
+~~~~~~~~
+
+Every count that thread select reads is a register of the unit that
+drives it (``kv_credit_if``, ``kv_iq_if.occ`` and ``free_count``,
+``kv_fl_if.free_count`` and ``prepick_count``, ``kv_ckpt_if.free_count``
+and ``used``). A count may lag its events by up to two cycles, but only
+where the lag hides free resources: a release, commit, drain or kill seen
+late. A grant is never seen late, because the grant pipeline registers
+carry it from the cycle after TS until the count shows it. Thread select
+assumes the latest showing below. A count that shows a grant earlier
+makes thread select count that grant twice for a cycle, which costs room
+but never correctness.
+
+.. list-table:: Showing of a grant of TS cycle c
+   :header-rows: 1
+
+   * - resource
+     - count
+     - grant shown from
+     - events that may lag
+   * - reorder buffer, load ids, store ids
+     - ``kv_credit_if`` free counts and tails
+     - c+2
+     - commits, store drains
+   * - each issue queue
+     - ``kv_iq_if.occ``, ``free_count``
+     - c+4
+     - issue, replay frees, kills
+   * - each register class
+     - ``kv_credit_if`` in-flight and allocation counts,
+       ``kv_fl_if.free_count``
+     - c+2
+     - commit releases, recovery frees
+   * - pre-pick queue of each class
+     - ``kv_fl_if.prepick_count``
+     - c+2
+     - refills
+   * - checkpoints
+     - ``kv_ckpt_if.free_count``, ``used``
+     - c+2
+     - releases
+   * - checkpoint offers
+     - ``kv_ckpt_if.free_id``, ``offer_count``
+     - c+2 (the id leaves the offers)
+     - refills
+
+The argument for each resource is as follows:
+
+- Reorder buffer, load ids and store ids: dispatch adds the flopped grant
+  of c in c+1, and the early value subtracts the grant of x-2, which
+  covers the cycle before the register shows it. Commits arrive through
+  the commit register and drains from the LSU, and both only raise the
+  free count.
+- Each queue: the cluster writes the group of c in its DS cycle c+3, and
+  the registered occupancy and free count show it from c+4. Thread select
+  subtracts the groups in RN1, RN2 and DS. Issue, replay frees and kills
+  only raise the free count.
+- Each register class: RN1 pops the tags in c+1, and the in-flight count
+  and the free count show them from c+2. Commit releases and recovery frees
+  only raise them.
+- Pre-pick queue: the count shows the pops of c+1 from c+2. It is read in
+  TS itself, less the grant of the previous cycle, so the refill of the
+  previous cycle is used at once. A refill seen late only hides tags.
+- Checkpoints: the store takes the flopped reservation of c in c+1, so its
+  free and per-thread counts show it from c+2. Releases only raise them.
+- Checkpoint offers: the store removes a reserved id from its offers in the
+  cycle the reservation arrives, so an id granted in c is still offered in
+  c+1. Thread select masks the ids that it reserved in the two previous
+  cycles off the offers by compare and counts an id offered twice once. A
+  reservation that a kill drops in RN1 never reaches the store, and its id
+  is offered again. It is masked in the cycle of that kill as well, which
+  keeps the kill off the path to ``fe_take``.
+
+Recovery regain
+~~~~~~~~~~~~~~~
+
+A thread whose kill is valid in R+1 goes first in R+2, ahead of every
+policy and of gating, and a checkpoint restore goes ahead of a full flush.
+Its limits for R+2 are built in R+1 like any other, from the registered
+counts of R+1, which do not yet show what the recovery freed. In R+2 each
+unit shows that amount for the thread in a ``regain`` register, clamped to
+``WIDTH``, and the limit adds it with its one subtraction. Every regain is
+zero in other cycles and for other threads.
+
+.. list-table:: Regain registers, valid in R+2
+   :header-rows: 1
+
+   * - field
+     - driven by
+     - amount
+   * - ``kv_credit_if.regain_rob``, ``regain_lq``, ``regain_sq``
+     - dispatch
+     - rise of the free count from R+1 to R+2
+   * - ``kv_credit_if.regain_int``, ``regain_fp``
+     - dispatch
+     - fall of the in-flight count from R+1 to R+2
+   * - ``kv_iq_if.regain``
+     - each queue
+     - the thread's valid entries that the kill cleared
+   * - ``kv_fl_if.regain``
+     - each free list
+     - freed tags that the refill of R+2 adds to the pre-pick queue
+   * - ``kv_ckpt_if.regain`` (one bit)
+     - checkpoint store
+     - an offer is left for the thread in R+2
+
+Dispatch's regain holds the entries and registers that the recovery
+discarded and that the count of R+1 still held, and the commits of R.
+Grants still on their way in R+1 are not in it, because dispatch never
+counts them. It is the exact difference of two registers, so the corrected
+limit never exceeds what the count of R+2 allows.
+
+The correction is applied as follows:
+
+- Own limits add the thread's own regain (``kv_credit_if.regain_*`` for
+  the reorder buffer, the ids and the in-flight registers,
+  ``kv_iq_if.regain`` for each queue, ``kv_ckpt_if.regain`` for
+  checkpoints).
+- Pool limits add the bitwise OR of the regains of every thread of the
+  pool, because what a recovery freed is free for all.
+- Pre-pick limits add the OR of ``kv_fl_if.regain`` over the threads, so a
+  thread may be granted tags that the refill of R+2 pre-picks. RN1 takes
+  them in R+3.
+
+The OR is at least each thread's regain and at most their sum, and the sum
+of a free list's regains never exceeds what its refill adds, so the OR is
+safe for two threads recovering together. It also lets the second of two
+recovering threads use what the first one's recovery freed. A sum over the
+threads would put an adder on the path to ``fe_take``. When both positions
+hold recovering threads, the first leaves a slot and the room for the
+second's first micro-op if that micro-op fits at all, so both reach RN1 in
+R+3. While a thread is in its restore cycle, the other threads leave
+``REG_HOLD`` pre-picked tags of each class.
+
+Fit, steering and outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The fit keeps each prefix count of a thread's offers also as a level, a
 vector with bit j set when the count is at least j. A level is compared
 with a limit through a few gates, and the sum of two prefixes (the second
 thread's fit) is compared by an OR over the pairs of levels. Fits only
 shrink as a prefix grows, so each take is the edge of its fit vector, and
-the first take is kept one-hot for the selects that follow. The lookup keys
-are aligned from the fit vectors, so no adder or compare chain sits between
-the fit and the key registers.
+the first take is kept one-hot for the selects that follow. The lookup
+keys of each position's offers are picked while the fit runs, so the takes
+only shift them into slots.
 
-The stall cause of a thread is found for every take it could end at,
-beside the fit. TS flops these candidates with the takes and picks the
-cause in the next cycle, so ``kv_perf_if.stall`` shows the cause of the
-previous cycle, already masked by the active threads. The counters add it
-in the cycle it is shown and drop the one shown in the cycle after a clear,
-so an APB read still sees every event up to the cycle before its setup
-phase, as the interface specification (Register map) requires.
+``fe_take`` answers in the TS cycle. Everything else that thread select
+drives leaves from flops of the take: the grants to dispatch, the RN1 group
+with its bases and prefix counts, the checkpoint reservations
+(``kv_ckpt_if.alloc_*``, in RN1, masked by a kill of the thread in that
+cycle), the allocation state of each reservation a cycle after it, and the
+renamed and stall counts (``kv_perf_if``).
 
-The APB block answers from registers. It decodes a transfer whenever
-``psel`` is high and the next cycle is its access phase (the setup phase,
-or any reset cycle) and flops the read data, the error and the write
-acceptance. The counters see ``kv_perf_if.rd_addr`` only in those cycles,
-so the CYCLES_HI latch moves with the sample. The decode reads the state
-that the access cycle will have:
-
-- In reset, every register reads its reset value and the counters read
-  zero. The writable registers are held as one structure, and in reset
-  the read mux takes its reset constant in their place.
-- A drain is busy in the access cycle exactly when it is waiting in the
-  setup cycle, because only an accepted MODE write starts one and a
-  switching drain ends. The STATUS mode and active fields take the
-  written mode while switching for the same reason.
-- The counters read zero while a clear is applied, since they hold zero
-  in the access cycle.
-
-A write takes effect in its access phase only if its registered acceptance
-is set, so the refusal and the write come from the same decision. The
-checker asserts that ``prdata`` and ``pslverr`` equal the decode of the
-previous cycle.
-
-TS decides only how many micro-ops each thread gives. Every id is assigned
-in RN1 from flops, beside the CAM lookup:
-
-- TS flops the tails that ``kv_credit_if`` shows in its cycle. They already
-  hold every earlier grant, so they are the group's bases in RN1.
-- TS also flops each position's prefix counts of loads, stores and
-  destinations over its offers, which do not depend on the take.
-- The grants that dispatch counts (``kv_credit_if.grant_*``) come from the
-  same flopped takes and prefix counts, so no allocation register is
-  written from the offers in the TS cycle.
-- A slot's reorder buffer id is its thread's base advanced by its index in
-  the thread's group. A load or store id is the base advanced by the
-  loads or stores before it. Both wrap at the end of the thread's queue
-  with the wrap bit flipped.
-- Checkpoint ids are never formed from a base, because checkpoints are
-  freed out of order. TS reserves only the ids that the checkpoint store
-  offers in ``kv_ckpt_if.free_id``. The store searches the next offers for
-  each way the present ones can be taken and flops them, and in the next
-  cycle the flopped reservation picks one, so an id is never granted twice.
-
-The reservation on ``kv_ckpt_if`` names the group's first reorder buffer
-index (``alloc_rob``). A partial kill always names a branch, and a branch
-ends its group, so this index releases the checkpoint exactly as the
-branch's own index would. The store flops the reservation and writes the
-thread and index into its table at the end of RN1, when the entry also
-becomes used. A kill of the thread in that cycle drops the reservation,
-because the group in RN1 is younger than any branch that can resolve by
-then. The free and per-thread checkpoint counts are reservations and take
-the grant in the TS cycle. In the next cycle RN1 sends the thread's
-allocation state after the group (``alloc_state``, with ``alloc_state_valid``
-and ``alloc_state_id``), and the store writes it one cycle later. Its branch
-cannot resolve before that write.
+Checkpoint ids are never formed from a base, because checkpoints are freed
+out of order. TS reserves only ids that the checkpoint store offers in
+``kv_ckpt_if.free_id`` (see Map and checkpoints). The reservation names the
+group's first reorder buffer index (``alloc_rob``). A partial kill always
+names a branch, and a branch ends its group, so this index releases the
+checkpoint exactly as the branch's own index would.
 
 TS steers ALU and branch micro-ops between the integer queues from flops
 alone. Slot i of a thread goes to queue A when i plus the thread's phase is
@@ -284,6 +498,7 @@ and ``cfg.repartition`` is asserted for one cycle before the new mode and
 partitions are in force, so every unit resets its pointers to the new
 queue bases.
 
+
 Free lists
 ----------
 
@@ -295,16 +510,44 @@ TS never grants more tags than ``prepick_count`` less what it granted in the
 previous cycle and RN1 has not yet taken.
 
 Each register records its owner, the reorder buffer id of the micro-op that
-allocated it and an in-flight bit, set at the RN1 take and cleared when that
-micro-op's commit leaves the commit register (see Commit). Commit frees the
-old tag of every committed micro-op with a destination, in the same cycle.
-In the restore cycle the free list frees every in-flight register of the
-killed thread that is younger than ``kill.rob`` (or every one, for a full
-flush). Tags taken by squashed groups still in the rename pipeline are
-in-flight with younger ids, so the same compare frees them. A tag taken in
-the restore cycle by a thread with a kill goes straight back to the free
-vector. The kill valid alone decides this, without the reorder buffer id,
-because the group in RN1 is the youngest of its thread.
+allocated it and an in-flight bit. The free list does not write these from
+rename's pop signals in the take cycle. It holds the take in an owner
+register at its input (``held_count_q``, ``held_tag_q``, ``held_tid_q``,
+``held_rob_q``) and writes the owner, the id and the in-flight bit at the
+end of the next cycle, so no path from rename reaches the owner table.
+
+.. list-table:: State of a tag granted in TS cycle c
+   :header-rows: 1
+
+   * - cycle
+     - stage of its group
+     - free list state
+   * - c+1
+     - RN1, taken from the queue head
+     - leaves the pre-pick queue
+   * - c+2
+     - RN2
+     - in the owner register, neither free nor in flight
+   * - c+3 on
+     - DS and later
+     - in flight, owner and id written
+
+Rename takes no tag for a thread killed in the take cycle, and both the
+rename and the free list checkers assert this, so the free list needs no
+return path for such a take. A kill of the thread in the next cycle frees
+the tags in the owner register in that cycle. The kill valid alone decides,
+because their group is in RN2 and younger than any branch that can resolve
+by then. From DS on, the recovery compare of the in-flight bits frees the
+killed registers: every in-flight register of the killed thread younger
+than ``kill.rob``, or every one for a full flush. Every register is
+therefore one of free, mapped (which includes the RN2 group in the owner
+register) or awaiting release in every cycle.
+
+Commit clears the in-flight bit of each committed new tag when the commit
+leaves the commit register (see Commit), and frees the old tag of every
+committed micro-op with a destination in the same cycle. A micro-op
+commits at least two cycles after its take, so its in-flight bit is always
+set by then.
 
 A recovery in the cycle that a commit leaves the commit register acts on
 the state after that commit. The recovery compare skips every new tag of
@@ -313,10 +556,11 @@ committed vector maps from that cycle on. The old tags of the registered
 commit are never in flight, because their writers have committed, so
 commit and recovery never release the same tag.
 
-``free_count`` counts the free vector and the pre-picked tags. A take is
-subtracted in its own cycle, and a release is added one cycle after it
-reaches the free vector, so the count can only fall short of the free
-registers, never exceed them. Every release term comes from registers:
+``free_count`` and ``prepick_count`` are registers. A pop in RN1 (cycle
+c+1, for a grant of TS cycle c) shows in both from c+2. A release is added
+to ``free_count`` one cycle after it reaches the free vector, so the count
+can only fall short of the free registers, never exceed them. Every release
+term comes from registers:
 
 - Commit releases are counted by slot from the commit slot valids of the
   last cycle. This is exact because the old tags of one cycle are distinct,
@@ -324,7 +568,29 @@ registers, never exceed them. Every release term comes from registers:
   no recovery of the same cycle can free.
 - Recovery releases are popcounted in groups of 32 registers and summed in
   the next cycle.
-- Tags taken in the restore cycle for killed micro-ops are counted by slot.
+- Tags freed from the owner register are counted by slot, like commit
+  releases.
+
+``kv_fl_if.regain`` is nonzero only in R+2, for a thread whose recovery
+was in R+1. It counts the tags freed by that recovery that the refill of
+R+2 adds to the pre-pick queue, clamped to ``WIDTH``:
+
+- A bank that receives a freed tag of the thread in R+1 is not empty in
+  R+2, so the refill of R+2 takes one tag from it if the queue has room.
+- The room in R+2 is at least ``PREPICK_DEPTH`` less the queue count after
+  the take of R+1. The free list flops the regain for each take count of
+  R+1 (``regain_option_q``), and the take held in the owner register
+  selects one in R+2. The output is a mux of registers with a registered
+  select, and rename's ``pop_count`` does not reach it.
+- A thread's regain is its number of freed banks, limited by that room. A
+  bank freed for two threads counts for the lower thread only. With two
+  recovering threads each gets at most half the room, and with more than
+  two a quarter, so the sum of the regains never exceeds what the refill
+  of R+2 adds.
+
+A full queue in R+1 gives no regain, because the refill of R+2 then adds
+only what R+2 takes. Tags of the owner register freed in R+1 count with the
+recovery releases.
 
 At reset, thread t's architectural register a maps to physical register
 t x ``ARCH_REGS`` + a in each class, for every thread whatever the mode, and
@@ -340,11 +606,53 @@ Map and checkpoints
 has an owner thread, an architectural name and a valid bit. The registered
 valid and owner vectors are exported on ``kv_map_if``.
 
-The checkpoint store takes a snapshot command from RN2 on ``kv_ckpt_if``.
-In the following cycle it copies the registered valid vector of both
-classes, masked to entries owned by the thread, so the snapshot is the map
-after the group's write. The allocation state arrives from RN1 a cycle after
-the reservation.
+Thread select grants checkpoints in TS and sends each reservation
+(``alloc_valid``, ``alloc_id``, ``alloc_tid``, ``alloc_rob``) from flops of
+the take one cycle later, in RN1. The store writes the thread and index
+into its table and marks the entry used at the end of that cycle. A kill of
+the thread in that cycle drops the reservation, because the group in RN1 is
+younger than any branch that can resolve by then. The free and per-thread
+counts take only the reservations that are kept, so a grant of TS cycle c
+shows in ``free_count`` and ``used`` from c+2. The allocation state of the
+thread after the group (``alloc_state``, with ``alloc_state_valid`` and
+``alloc_state_id``) follows a cycle after the reservation, and the store
+writes it one cycle later from registers. Its branch cannot resolve before
+that write.
+
+The store keeps ``CKPT_OFFERS`` (2 x ``NUM_BRANCH_PORTS``) offered ids in a
+queue of registers, oldest first, with their number in ``offer_count``:
+
+- An id leaves the queue only when its reservation arrives and is kept.
+  Thread select skips the ids it granted in the previous cycle, which are
+  still on offer, and with four offers it still finds two.
+- The id of a dropped reservation stays in its place.
+- Behind the kept offers the queue is refilled in the same cycle, first
+  with the ids that the flush controller names in that cycle (the restored
+  checkpoint of each thread, the checkpoint of each correct resolution),
+  then with the lowest ids of the table that are neither held nor offered.
+- Checkpoints freed by the kill compare (the younger ones of a restore, all
+  of a full flush) are offered from the next cycle. This keeps the compare
+  out of the refill.
+- An id is offered only while it is free, and never twice.
+
+``kv_ckpt_if.regain`` is a register, set in R+2 for a thread whose
+recovery in R+1 can be served by an offer in R+2:
+
+- Thread select's grants of R+1 take at most two of the offers kept in
+  R+1, and the store sees them only in R+2.
+- A restore refills the offers with its own checkpoint in R+1. With one
+  restore at least one offer is left after those grants, and with two at
+  least two. Thread select serves two threads a cycle and each takes at
+  most one checkpoint, so a restore always sets the regain.
+- A full flush sets it only when the thread held a checkpoint and the kept
+  offers and the free ids of the table leave at least two after the grants
+  of R+1. The thread's own checkpoints are offered from R+2 and can be
+  granted in R+3.
+
+The store takes a snapshot command from RN2 on ``kv_ckpt_if``. In the
+following cycle it copies the registered valid vector of both classes,
+masked to entries owned by the thread, so the snapshot is the map after the
+group's write.
 
 In the restore cycle (``flush.kill[t].valid``), the store drives
 ``kv_map_if`` restore masks and values: for every entry owned by t, valid
@@ -361,6 +669,50 @@ each committed old tag, from the commit register. A full flush in the cycle
 that a commit leaves the register restores the committed vector with that
 commit applied, so the new tag is restored as mapped and the released old
 tag is not.
+
+.. list-table:: Logic at the ports of the free lists and the checkpoint store
+   :header-rows: 1
+
+   * - port
+     - driving side
+     - loading side
+   * - ``kv_fl_if.pop_tid``, ``pop_rob``
+     - rename logic in RN1
+     - the owner register
+   * - ``kv_fl_if.pop_count``
+     - rename logic in RN1
+     - queue advance, free count, regain select
+   * - ``kv_fl_if`` outputs
+     - registers
+     - thread select, rename
+   * - ``kv_ckpt_if.alloc_*``
+     - thread select flops
+     - table, counts and offers
+   * - ``kv_ckpt_if`` outputs to thread select
+     - registers
+     - thread select
+   * - ``kv_ckpt_if.snap_*``
+     - rename
+     - registers of the store
+   * - ``kv_map_if`` valid and owner vectors
+     - map registers
+     - owner compare into the snapshot array
+   * - ``kv_map_if`` restore mask and value
+     - snapshot read and committed vector update
+     - restore mux and RN2 set and clear in the map
+   * - ``kv_ckpt_if.restore_state``
+     - state array read
+     - allocation counters of dispatch
+   * - ``kv_commit_if`` (commit register)
+     - registers
+     - decode into the free vector, in-flight bits and committed vector
+   * - ``kv_flush_if``
+     - flush controller registers
+     - recovery compare, releases, restore
+
+Two of these ports still have logic on both sides, ``pop_count`` and the
+map restore, and the restore state read ends in dispatch through logic of
+its own (``known_issues.rst``, Design weaknesses).
 
 Schedulers and wakeup
 ---------------------
@@ -397,32 +749,77 @@ Schedulers and wakeup
      - FP, FP to integer
      - S+3, divide on the late bus
 
+
+The four queues sit in the scheduler cluster (``kv_sched_cluster``)
+together with the queue write port (``kv_sched_write``), which holds the
+ready table, source readiness and port binding. The cluster reads the DS
+group from rename's flops on ``kv_ds_if``. Dispatch keeps only the
+allocation counters (``kv_dispatch`` wraps ``kv_dispatch_alloc``). Inside
+the cluster the write port and each queue sit on the two sides of an
+internal ``kv_iq_if``, and the queues share an internal ``kv_wake_if``, so
+``wr_valid``, ``wr_entry`` and ``port_occ`` never leave the cluster. Its
+own ports take the queue counts and the wakeup buses through modports.
+
+.. list-table:: Ports of the scheduler cluster
+   :header-rows: 1
+
+   * - port
+     - direction
+     - cluster side
+     - other side
+   * - ``kv_ds_if.slot``
+     - in
+     - write port compare, binding, ready table
+     - rename's DS flops
+   * - ``kv_flush_if.kill``
+     - in
+     - kill compares
+     - flush controller's decision flops
+   * - ``kv_wb_if`` (late buses, load status)
+     - in
+     - flops (late wakeups, replay delay line)
+     - engine inputs
+   * - ``kv_iq_if`` ``occ``, ``free_count``, ``regain``
+     - out
+     - flops
+     - thread select
+   * - ``kv_wake_if.wake``
+     - out
+     - select and delay lines (integer, FP), flops (memory, late)
+     - register read's bypass schedule flops
+   * - ``kv_wake_if`` ``close_mask``, ``cancel_mask``
+     - out
+     - replay controller flops
+     - register read's RR flops (mask before) and drop (logic after)
+   * - ``kv_sel_if.uop``
+     - out
+     - select and payload read
+     - register read's RR flops, with the close mask before them
+   * - ``kv_perf_if`` ``replay_miss``, ``replay_bank``
+     - out
+     - flops
+     - counters
+
 TS decides the queue of every micro-op, as described under Resources and
-counters. Dispatch binds
-an ALU micro-op to the port of its pair with fewer bound entries
-(``kv_iq_if.port_occ``), and every other micro-op to the only port that
-takes it. Loads alternate between ports 4 and 5 by the same rule. A
-three-source FP micro-op is bound to port 7 and an FP divide to port 8, as
-an integer divide is bound to port 3, so no rule between the two ports of a
-queue sits in the select loop. Other FP micro-ops take the port of the
-pair with fewer bound entries.
+counters. The write port binds an ALU micro-op to the port of its pair
+with fewer bound entries, from the queue's registered ``port_occ`` and the
+bindings of earlier slots of the group, and every other micro-op to the
+only port that takes it. Loads alternate between ports 4 and 5 by the same
+rule. A three-source FP micro-op is bound to port 7 and an FP divide to
+port 8, as an integer divide is bound to port 3, so no rule between the
+two ports of a queue sits in the select loop. Other FP micro-ops take the
+port of the pair with fewer bound entries. A slot whose thread is killed in
+its DS cycle writes nothing. A micro-op in DS in c+3 is written at the end
+of c+3 and can be selected from c+4.
+
+Each queue drives ``kv_iq_if.regain`` from a register. In the cycle after
+a kill of thread t (R+2, for a kill in R+1) it holds the number of the
+thread's valid entries that the kill cleared, clamped to ``WIDTH``, and it
+is zero in every other cycle.
 
 A wakeup (``wakeup_t``) names the class and tag and carries a shadow mask.
 Channel i of ``kv_wake_if.wake`` belongs to writeback bus i. A wakeup in
-cycle W makes a matching source ready for select in W+1. Dispatch keeps a
-ready bit and mask per physical register, clears it for each new
-destination tag in DS, and catches the wakeups of the DS cycle itself.
-
-A late-bus result in cycle X is flopped at the end of X, written to the
-register file at the end of X+1 and broadcast by ``kv_regread`` on its
-wakeup channel in X+1, so its first dependent reads the file in X+3.
-
-Register read picks the bypass of every operand from flops. Each wakeup
-names the tag that its bus carries two cycles later. The wakeups are
-flopped twice and compared with the source tags at the start of register
-read, so only the AND-OR data multiplexer follows the late writeback
-inputs. The register files are written from the flopped buses a cycle
-later, and those flopped buses are bypassed by their flopped tags.
+cycle W makes a matching source ready for select in W+1.
 
 Each scheduler keeps one result slot reservation per port, so no two
 fixed-latency results of a port are due in one cycle, and a flopped
@@ -484,6 +881,109 @@ and gives its tag to a new owner in the next cycle, in another thread or in
 the same thread's correct path. It checks that no wakeup of the tag goes
 out and no consumer of it is selected before the new owner issues.
 
+Ready table and write port
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write port keeps a ready bit and a shadow mask per physical register
+of each class. A new destination clears its bit in its DS cycle. A
+register whose mask meets the cycle's cancel becomes not ready, and the
+cycle's close clears its bit from every mask, as in the queues.
+
+The table takes wakeups only from flops. Each cycle the write port holds
+the ten wakeup channels of the cycle in flops, with that cycle's cancel
+dropping a channel and its close taken off the masks, and the table takes
+these held wakeups one cycle later. A wakeup of cycle W is therefore in the
+table from W+2. A held wakeup replaces the register's mask, as a wakeup of
+a resident source does, and a held wakeup that the cancel of W+1 reaches
+leaves the register not ready. A new destination in DS wins over a held
+wakeup of the same tag.
+
+A source in DS in cycle D takes the first of these that applies:
+
+- not ready, if an older slot of the group writes its tag,
+- ready, with the OR of the matching masks less the close of D, if a
+  wakeup of D names it (the compare that resident entries use, with no
+  cancel check because no producer broadcasts a bit of its cycle's cancel),
+- a held wakeup of D-1 that names it, with the cancel and close of D
+  applied,
+- the table, with the cancel and close of D applied.
+
+The masks handed on never hold a bit of the cancel of D, and the queue
+applies the cancel and close of D once more as it writes the entry.
+
+A wakeup of cycle W reaches a dependent in DS in cycle D in every case:
+
+- D < W: the entry is already in its queue, and its own compare takes the
+  wakeup in W.
+- D = W: the write port compares with the buses of W.
+- D = W+1: the write port compares with the held wakeups of W.
+- D >= W+2: the table holds the wakeup, with every cancel and close of
+  W+1 and later applied by the table itself.
+
+A dependent is therefore never written not ready after its producer's
+wakeup. Every close and cancel of W is applied at capture and every later
+one on the held copy or in the table, so a mask read in DS is settled like
+a resident source's mask, and a cancelled broadcast never readies a
+source. A stale wakeup cannot set the bit of a reused tag. A killed
+producer's last wakeup is in its kill cycle K, which the table takes in
+K+1, and the tag's next owner reaches DS in K+4 at the earliest and clears
+the bit.
+
+.. list-table:: Select of a dependent by its DS cycle
+   :header-rows: 1
+
+   * - producer
+     - dependent in DS
+     - selected
+   * - ALU selected in S (wakeup in S)
+     - S-1, S, S+1, S+2, S+3
+     - S+1, S+1, S+2, S+3, S+4
+   * - load selected in S, hit
+     - S+2 to S+6
+     - S+4, S+4, S+5, S+6, S+7
+   * - load selected in S, miss, late bus in S+12
+     - S+2, S+3
+     - S+4 (cancelled in S+5), then S+14
+   * - load selected in S, miss, late bus in S+12
+     - S+4, S+5, S+6, S+11, S+12, S+13
+     - S+14
+   * - the same, later
+     - S+14, S+15
+     - S+15, S+16
+
+Late wakeups and register read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A late-bus result in cycle X is flopped in the cluster at the end of X,
+written to the register file at the end of X+1 and broadcast on its wakeup
+channel in X+1, so its first dependent reads the file in X+3. The kill of X
+is applied before the flops and the kill of X+1 on the broadcast, both
+inside the cluster, so the kill filter and the tag compare stay in one
+unit. Register read no longer forms a late wakeup.
+
+Register read picks the bypass of every operand from flops. Each wakeup
+names the tag that its bus carries two cycles later. The wakeups are
+flopped twice and compared with the source tags at the start of register
+read, so only the AND-OR data multiplexer follows the late writeback
+inputs. The register files are written from the flopped buses a cycle
+later, and those flopped buses are bypassed by their flopped tags.
+
+Register read takes every input into a register of its own or through a
+mask, and drives every output from a register:
+
+- The select interfaces are flopped into the RR stage. The shadow bits
+  pass the close mask of the cycle, which comes from the replay
+  controller's flops.
+- The wakeups of buses 0 to 7 go straight into the first schedule
+  register.
+- The kill, the cancel mask and the writeback buses end at the issue flops
+  and the writeback flops.
+- The issue ports leave the issue flops behind the kill mask, which is the
+  exempt path of the boundary rule.
+- The issue events for the counters (``kv_perf_if.issued`` and
+  ``issued_tid``) are flopped after that kill mask, so they show the issues
+  of the cycle before.
+
 Shadow slots and replay
 -----------------------
 
@@ -520,14 +1020,19 @@ redirect and trap ports. Every unit then:
 
 - drops the thread's micro-ops younger than ``kill.rob`` (everything, for
   ``kill.all``) from queues, the select of the cycle, RR, the issue ports,
-  delay lines and shadow slots;
+  delay lines and shadow slots,
 - drops writebacks and resolutions of the cycle that fall in the killed
-  range (``kv_pkg::is_killed``);
+  range (``kv_pkg::is_killed``),
 - returns the credits of what it dropped through its event counts or the
-  restored allocation state.
+  restored allocation state, which show from R+2,
+- shows in its ``regain`` register in R+2 what the recovery freed for the
+  thread and its count of R+1 did not show (Resources and counters,
+  Recovery regain).
 
 TS takes nothing from a thread in its restore cycle and puts it first in
 R+2. The reorder buffer does not commit the thread in the restore cycle.
+Its head events of that cycle are masked in the flush controller by the
+controller's own kill register (see Commit).
 
 A full flush names the recovery point in ``kill.rob``: the reorder buffer
 id of the head that raised the event (``kv_commit_if.head_rob``), which is
@@ -555,47 +1060,57 @@ and old tags, per-thread counts and head events. The top's ``cm`` and
 ``st_release`` are the same slots and releases flopped once, so they leave
 the engine one cycle after the commit.
 
-The releases pass through one register at the reorder buffer's boundary
-(``kv_commit_stage``), which drives a second ``kv_commit_if``
-(``u_release_if`` in ``kv_engine``) a cycle after commit decides them. The
-head events pass through it unregistered, every field of them, so both
-interfaces carry the same head events. No unit reads them from the
-registered side. Its consumers are listed below.
+The commit register (``kv_commit_stage``) is a flop at the reorder
+buffer's boundary. It holds the committed slots with their new and old
+tags and the per-thread counts (micro-ops, integer and FP destinations,
+loads and stores) for one cycle, and drives them on a second
+``kv_commit_if`` (``u_release_if`` in ``kv_engine``) through the modport
+``stage``. It carries no head events, which the flush controller reads
+from the reorder buffer.
 
-.. list-table::
+.. list-table:: Consumers of the commit
    :header-rows: 1
 
    * - consumer
      - interface
      - fields read
    * - ``kv_free_list`` (both classes)
-     - registered
+     - commit register
      - slots, new and old tags
    * - ``kv_checkpoint_store``
-     - registered
+     - commit register
      - slots, new and old tags
    * - ``kv_perf_counters``
-     - registered
+     - commit register
      - per-thread count
    * - ``kv_dispatch``
-     - direct
-     - per-thread counts, which it registers itself
+     - commit register
+     - per-thread counts
    * - ``kv_flush_ctrl``
-     - direct
+     - reorder buffer
      - head events
 
-A register in the commit register is awaiting release. Dispatch moves its
-commit counts in the same cycle as the free lists release, so the
-reservations that thread select reads already hold the extra cycle, and a
-full flush still sets the allocation counts from commit counts that hold
-the commits of the cycle before the flush. A head event (exception,
-memory-order violation, accepted interrupt) is raised in the cycle the
-faulting or interrupted micro-op is at the head with everything older
-committed, and the flush controller recovers in the next cycle. A
-completion with an exception marks its entry done one cycle after the
-writeback, to keep the age compare of the exception record off the late
-writeback inputs, so an interrupt at that head is held off in between. The
-reorder buffer raises no head event for a thread in its restore cycle.
+The commits of R are therefore a register in R+1 for every unit that
+counts them, and the commit register is the only logic between the reorder
+buffer's commit take and those units. A register held in the commit
+register is awaiting release.
+
+A head event (exception, memory-order violation, accepted interrupt) is
+raised in the cycle the faulting or interrupted micro-op is at the head
+with everything older committed, and the flush controller recovers in the
+next cycle. The reorder buffer reports its head events unmasked, also for
+a thread in its restore cycle. The flush controller masks them with its
+own kill register, so the kill does not leave the controller and come back
+through the reorder buffer in one cycle, and its checker asserts that no
+head event acts in a restore cycle. A completion with an exception marks
+its entry done one cycle after the writeback, to keep the age compare of
+the exception record off the late writeback inputs, so an interrupt at
+that head is held off in between.
+
+The reorder buffer drives ``kv_cfg_if.idle`` from a register, one cycle
+after the queues and the released stores became empty. A drained engine
+dispatches nothing, so idle does not fall again while the APB block waits
+on it.
 
 The exception record of each thread is updated from the completions
 flopped in the previous cycle. Every flopped event is compared with every
@@ -638,24 +1153,19 @@ order is restored by rotating the eight bank outputs by the head's bank.
 Store ids are held in eight banks of their own, written and read in the
 same way, so a store release does not wait for the payload.
 
-The head PC of each thread is a register, because the new head is known
-only after the take. A commit loads it from the thread's window read,
-which covers the head and the seven entries after it, so it reaches the
-new head after a take of six. When the new head is the tail, the register
-takes the PC of the thread's first dispatch slot of the cycle, and
-otherwise it holds. The new head is the tail when the window entry after
-the take is not valid, or, after a take of six, when the head plus six is
-the tail, which is compared from flops. The checker asserts that every
-window entry is read by its own bank at the row of that entry.
+The head PC of each thread is read from the payload bank that holds the
+head, at the window row register, so no PC register follows the commit
+take. The checker asserts that every window entry is read by its own bank
+at the row of that entry.
 
 The entries a thread may commit form a prefix of its window. The take is
 kept as a prefix mask for each number of stores still allowed, and the
 second thread's mask is cut by the first thread's mask reversed, which is
 the limit of six slots. The pick of the two threads is one-hot, and the
 second thread's mask is worked out for every thread that could be first,
-beside the pick, so the pick only selects it. The pointer, window and head
-PC registers and the commit counts are selected with the one-hot form of
-the mask, so no adder sits between the flag reads and those registers.
+beside the pick, so the pick only selects it. The pointer and window
+registers and the commit counts are selected with the one-hot form of the
+mask, so no adder sits between the flag reads and those registers.
 The commit slots are assembled from the same masks and from the two picked
 threads' window reads, each an AND-OR over the threads.
 
@@ -663,9 +1173,84 @@ The store releases are taken from the window, not from the commit slots.
 For every thread, the first and second store of its window are marked from
 the class flags ahead of the pick. The first release is the first store
 of the first thread's take, or else of the second thread's, and the second
-release is the next one in the same order.
+release is the next one in the same order. The releases are worked out for
+every pair of first and second thread from the per-thread prefix limits,
+beside the thread pick, and the pick selects one pair, so the take masks
+are not on the path from the commit window to the release registers.
 
 A micro-op that arrives with an exception enters the record with its
 ``tval`` set as the interface specification (Traps and interrupts)
 requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
 (cause 3), zero for every other cause.
+
+APB block and counters
+----------------------
+
+The counters of ``kv_perf_counters`` take the events of a cycle into their
+registers at the end of the next cycle. Thread select shows each stall
+cause a cycle after its own cycle, already masked by the active threads,
+register read shows the issues of the cycle before from its flops, and the
+commit counts come through the commit register. The counters add these
+three in the cycle they are shown, without a register of their own.
+Renamed counts and replays are flopped in the counters and added a cycle
+later. An event shown in the cycle after a clear belongs to the clear's
+cycle and is dropped, so an APB read still sees every event up to the
+cycle before its setup phase, as the interface specification (Register
+map) requires. The issue flops show their reset value in the first cycle
+after reset, so that cycle adds no issue and no vertical waste.
+
+The APB transfer is split between the register block (``kv_ctrl_apb``)
+and the counters, so that no path between them has logic on both sides.
+The register block decodes each transfer in the cycle before its access
+phase (the setup phase, or any reset cycle), flops the error and the write
+acceptance, holds the writable registers and the drain, and drives
+``pready`` and ``pslverr``. The counters decode the same cycles from the
+APB inputs, read their map and flop the read data, which drives
+``prdata``. Both take the address map from ``kv_ctrl_regs_pkg``
+(``ctrl_reg_hit``, ``counter_hit``), so a read of an address off the map
+is refused by the register block and reads zero from the counters.
+
+.. list-table:: Signals between the register block and the counters
+   :header-rows: 1
+
+   * - signal
+     - from
+     - to
+     - use
+   * - ``kv_perf_if.regs``
+     - register block, written registers
+     - counters
+     - read-back of MODE, POLICY and the caps
+   * - ``kv_perf_if.clear``
+     - register block, flop
+     - counters
+     - clear, and reads of zero while it is applied
+   * - ``kv_cfg_if`` mode, drain, repartition
+     - register block, flops
+     - counters
+     - STATUS fields
+   * - ``kv_cfg_if.idle``
+     - reorder buffer, flop
+     - register block, counters
+     - drain switch, STATUS.idle
+
+The decode reads the state that the access cycle will have:
+
+- In reset, every register reads its reset value and the counters read
+  zero. The writable registers are held as one structure, and in reset the
+  read multiplexer takes its reset constant in their place.
+- A drain is busy in the access cycle exactly when it is waiting in the
+  decode cycle (drain set, repartition clear), because only an accepted
+  MODE write starts one and a switching drain ends. The STATUS mode and
+  active fields take the written mode while switching for the same reason.
+- The counters read zero while a clear is applied, since they hold zero in
+  the access cycle.
+- CYCLES_HI is latched in the decode cycles of reads of CYCLES_LO, with the
+  sample of CYCLES_LO.
+
+A write takes effect in its access phase only if its registered acceptance
+is set, so the refusal and the write come from the same decision. The
+saturated caps are written beside the caps themselves, and drain and
+repartition are flopped from the next drain state, so every configuration
+output leaves a flop. The checkers assert that ``pslverr`` and ``prdata``
+equal the decodes of the previous cycle.
