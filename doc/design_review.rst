@@ -377,3 +377,73 @@ fixed in the RTL and the unit constraints.
        reason in ``syn/kv_unit.sdc``. Setup keeps 100 ps, and the minimum
        port delays between units keep their hold share.
      - ``make pnr`` (unit table)
+
+Third timing pass review
+------------------------
+
+The third pass forms thread select's sums and clamps a cycle ahead from
+registers, makes every count that thread select reads a register, and puts
+the ready table behind the boundary rule. Its rules were worked through by
+cases once, and the three findings below were fixed in the plan before the
+RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-9
+     - Two threads. A long miss holds thread 0's wrong path, which has
+       filled the thread's share of queue A with multiplies, and its
+       branch resolves mispredicted in R. The kill clears the share in
+       R+1, but the limit for R+2 is built in R+1 from registers that
+       still show it full, so the first multiply of the correct path is
+       refused in R+2. A thread whose wrong path holds nearly every
+       integer register frees them in R+1, yet they are pre-picked only at
+       the end of R+2. Checkpoint ids freed by a restore are late in the
+       same way.
+     - missed target (R+3)
+     - In R+1 each queue, each free list and the checkpoint store flop
+       what the recovery frees for the thread, clamped to six, and show
+       it in R+2 (``regain``). Thread select adds it to the R+2 limit with
+       its one subtraction and may grant tags and ids that the refill of
+       R+2 pre-picks, since RN1 takes them in R+3. Dispatch shows the
+       same for its counts, which take the commits of R from the commit
+       register.
+     - ``tb_tr9_queue_share``, ``tb_tr9_regs_held``,
+       ``tb_tr9_ckpt_held``; the unit tests ``sched_cluster``,
+       ``free_list``, ``checkpoint_store``, ``dispatch`` and
+       ``thread_select``; ``make synth`` for the correction on the path
+       to ``fe_take``
+   * - TR-10
+     - Four threads. Threads 0 and 1 mispredict in R, and in R+1 threads
+       2 and 3 take six integer tags, which leaves six of the twelve
+       pre-picked. Thread 0 may take six in R+2. If the second thread of
+       a cycle were checked against the most that the first could take,
+       thread 1 would get no tag and miss R+3. After any six-tag take the
+       next cycle's second thread would be starved the same way.
+     - missed target (R+3, rename rate)
+     - The second thread stays checked against the first thread's actual
+       take, with its fit evaluated for every take of the first beside
+       the first thread's fit.
+     - ``tb_tr10_double``, ``thread_select``, ``perf_rename_rate`` and
+       ``perf_rename_rate_br5``; ``make synth`` for the second thread's
+       fit on the path to ``fe_take``
+   * - TR-11
+     - Producer X is selected in cycle w and broadcasts p40. The ready
+       table takes wakeups from flops under the boundary rule, so it
+       holds p40 from w+2. A dependent in DS in w+1 reads p40 not ready
+       from the table, and the write port compares only with the
+       broadcasts of w+1, so the dependent is written not ready and never
+       wakes. Dependents of a load's speculative wakeup and of a late-bus
+       wakeup are lost in the same way.
+     - hang
+     - The write port also compares each incoming source with the
+       wakeups of the previous cycle, which the scheduler cluster holds in
+       flops with their masks, that cycle's cancel and close applied.
+     - ``tb_tr11_write_wake``, ``tb_tr11_spec_cancel``,
+       ``tb_tr11_late_wake``, ``sched_cluster``
