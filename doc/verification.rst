@@ -162,6 +162,39 @@ because a branch that loses its port comes a cycle late.
 taken, not committed and not killed than its reorder buffer queue holds.
 In resumed tests an ECALL returns unless a7 holds 93.
 
+``+HOLD_THREADS=mask`` restricts ``+HOLD_FILLS`` to the threads of the
+mask, and the loads of the other threads hit or miss as usual. A scenario
+image can name branches that the front end mispredicts every time they are
+on the correct path, so that one thread recovers in every round while the
+others run streams without a mispredict. A scenario can also gate the front
+end at a PC, and nothing from that micro-op on is offered until the driver
+lifts the gate.
+
+In the recovery scenarios of the third timing pass the driver checks every
+kill of an actor's branch. In the cycle after the kill, two cycles after
+the resolution, the thread must have micro-ops taken, which puts its first
+correct-path micro-op into rename in R+3. These tests also run with
+``+CHECK_RECOVERY`` and ``+TARGET_RECOVERY``, which check the same from the
+front end's side and allow every other thread one lost rename cycle. Each
+round is judged at its kill for the case that its scenario is built for.
+``+REQUIRE_CASES=n`` fails a run that reaches that case in fewer than n
+rounds, or, in the wakeup scenarios, with fewer than n consumers at each
+offset that the test table names.
+
+The wakeup scenarios run one thread for 40 episodes. Each episode holds a
+load's fill and gates the consumer in the front end. The driver times the
+fill and the lifting of the gate so that the consumer's DS cycle, three
+cycles after its take, falls on a chosen offset from the wakeup under test,
+and it sweeps five offsets in turn. The offset reached is measured at the
+ports. An ALU producer wakes in its select cycle, two cycles before its
+issue, and a load is selected two cycles before its issue. A consumer taken
+at least six cycles before the cycle in which the issue timing of
+``doc/interface.rst`` puts its last issue (D+1 after an ALU producer, X+4
+after a late-bus result) must issue exactly then. A consumer taken later
+must issue no earlier than that cycle and no later than six cycles after
+its take. The cycle watchdog and a limit of 400 cycles per episode catch a
+consumer that never wakes, and the scoreboard checks its value.
+
 Forced corners
 ~~~~~~~~~~~~~~
 
@@ -446,6 +479,52 @@ register state.
        meeting a load issued the cycle before, 20 meeting a load due for
        select in the kill cycle, and 150 killed tags reused within 300
        cycles, 80 of them within 32
+   * - ``tb_tr9_queue_share``
+     - two threads. Thread 0 parks 40 wrong-path multiplies in queue A
+       behind a held load, behind a branch on another held load, which
+       then resolves mispredicted, and its correct path starts with a
+       multiply. Thread 1 runs independent ALU micro-ops. A round counts
+       when at least 16 multiplies wait at the kill and a multiply was
+       refused in R, and 8 of 12 rounds must count
+   * - ``tb_tr9_regs_held``
+     - two threads. Thread 0's wrong path puts 124 independent integer
+       destinations behind a held load, and its correct path starts with
+       six. Thread 1 holds most of the rest of the pool behind held loads
+       of its own, released 4, 12 or 14 cycles before thread 0's kill. A
+       round counts when thread 0 held at least 7/8 of its reorder buffer
+       queue in R and thread 1 took integer destinations in R+1, and 6 of
+       12 rounds must count
+   * - ``tb_tr9_ckpt_held``
+     - two threads. Thread 0's wrong path holds 40 branches on one held
+       load, more than the 31 checkpoints it may hold, and its correct
+       path starts with a branch. A round counts when the thread had 31
+       unresolved branches and was refused a branch in R, and 8 of 12
+       rounds must count
+   * - ``tb_tr10_double``
+     - four threads. Threads 0 and 1 mispredict on held loads lined up on
+       one cycle, with wrong paths of fences that take no register, while
+       threads 2 and 3 run streams of integer destinations over the ALU,
+       load and FP ports. Both recovering threads must be taken in R+2. A
+       round counts when both are killed in one cycle and threads 2 and 3
+       took six integer destinations in it, and 4 of 36 rounds must count.
+       About half the rounds pair up, because steering can put both
+       branches on one port
+   * - ``tb_tr11_write_wake``
+     - one thread. An ALU producer waits for a held fill, and its
+       consumer's DS cycle is swept from one cycle before the producer's
+       wakeup to three after it. The producer must issue at X+4 and the
+       consumer by the rule of the wakeup scenarios, with at least 4
+       consumers at each of the offsets 0, 1 and 2
+   * - ``tb_tr11_spec_cancel``
+     - one thread. A consumer's DS cycle is swept around S+3 of its load,
+       the cycle after the load's speculative wakeup, and the load misses.
+       Apart from an issue on the hit assumption by D+4, the consumer must
+       not issue before X+4 of the fill, and its last issue is judged by
+       the rule of the wakeup scenarios. At least 4 consumers at S+3
+   * - ``tb_tr11_late_wake``
+     - one thread. A consumer of a held fill has its DS cycle swept from X
+       to X+4 of the fill, with at least 4 consumers at each of X+1, X+2
+       and X+3
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -461,6 +540,7 @@ takes is in the table below.
    "``+REQUIRE_FLUSH_REPORT``", "an exception trap in the cycle after ``cm`` reported a micro-op of its thread"
    "``+REQUIRE_IRQ_REPORT``", "an interrupt whose kill cycle, or the cycle before it, reports micro-ops of its thread"
    "``+REQUIRE_REFETCH_RELEASE``", "a refetch whose thread released a store in its kill cycle or in one of the two cycles before it"
+   "``+REQUIRE_CASES``", "a round, or in the wakeup scenarios a consumer at a named offset, in which the case of the scenario was reached, as the test table gives it"
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
@@ -499,6 +579,36 @@ select, checkpoint store and free list testbenches take their clock,
 watchdog, interface instances and unit instances from
 ``dv/unit/common/tb_rename_path_units.svh``, and each picks its units with
 a define before the include.
+
+The free list testbench models the owner register as a tag state of its
+own between the take and the in-flight bit. Its traffic keeps to what the
+pipeline guarantees: no take for a thread killed in the take cycle, no
+commit earlier than two cycles after the take, and a mispredicted branch at
+least two cycles older than its kill. Every cycle it checks that a regain
+comes only after a kill of the thread and never exceeds the tags that kill
+freed, and that the next cycle's pre-pick queue holds at least what was
+left after the take plus the regains. In a directed case thread 0 holds all
+but six free integer registers, and thread 1 takes the last six pre-picked
+tags in the cycle of thread 0's mispredict, which frees 148 tags in all
+eight banks. The case expects a regain of six in R+2 and six tags taken in
+R+3.
+
+The checkpoint store testbench sends each reservation a cycle after its
+grant and grants only offered ids that it did not grant in the previous
+cycle. It checks the order of the offers, their number (every free id up to
+four, less those freed by a kill compare in the last cycle) and the regain.
+A directed case fills every checkpoint, restores one of thread 0 and
+expects the regain and that checkpoint as the only offer in R+2, then a
+grant that reaches the table.
+
+The scheduler cluster testbench (``sched_cluster``) writes a dependent
+into queue A around its producer's wakeup and checks the cycle in which it
+is selected against a model of the queue timing, for the cases of the
+table in ``doc/microarchitecture.rst`` (Schedulers and wakeup, Ready table
+and write port): an ALU producer with the dependent in DS from one cycle
+before the wakeup to three after it, a load that hits with the dependent
+around its speculative wakeup, and a load that misses with the dependent
+around the late bus.
 
 ``ctrl_apb_wrap`` loads every counter of the register block a few events
 short of 2^32 with ``force`` and ``release`` after reset, and runs random
@@ -618,7 +728,12 @@ with a redirect of their own near the recovery are left out.
 
 The long runs are in ``dv/tests/perf.list``. ``perf_counters`` takes the
 mode, the policy and ``+MISS_PCT`` from the command line, and the target
-tests fix their own. The figures are in ``doc/results.rst``.
+tests fix their own. ``perf_rename_rate_br5`` runs the stream of
+``perf_rename_rate`` with a branch in five micro-ops (``+BRANCH_PCT=20``)
+against the same target of 5.4. The best possible rate of the testbench's
+formula treats every micro-op as ending its thread's take with the same
+probability, which the stream does not quite do, so a measured rate can
+exceed it. The figures are in ``doc/results.rst``.
 
 Cover points
 ------------
@@ -709,8 +824,14 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-The runs below are of this release's merges. Commit e3dcc4c holds every
-RTL change of the second attempt at the clock. Commit 2175791 then took
+Every run below is of the RTL of the second timing pass, at the commit
+named in its row, and none of them is of the present RTL. The third timing
+pass has since changed thread select's counts and limits, the free lists,
+the checkpoint store, dispatch, the queues (now the scheduler cluster),
+register read, the commit register, the flush controller, the APB block and
+the counters, and these runs have not been repeated on it.
+
+Commit e3dcc4c holds every RTL change of the second attempt at the clock. Commit 2175791 then took
 back one of them (the OR of a woken source's shadow mask), after the run
 of both lists below failed on it. All runs use seed 11 unless a seed is
 named.
@@ -748,7 +869,8 @@ cycles, with no stale issue and no stale commit, under the three
 policies.
 
 The unit list ran whole at ``MODE=smt4 POLICY=icount`` on each design
-branch before its merge, 66 of 66 passed each time.
+branch of the second timing pass before its merge, 66 of 66 passed each
+time. That list and its RTL have changed since.
 
 The target measurements are in ``doc/results.rst``, coverage in
 ``doc/coverage.rst`` and the proofs in ``doc/formal.rst``.
@@ -762,6 +884,7 @@ Not run
 - The whole lists at seeds other than 11 and 1 (CI).
 - ``make test MODE=smt4 POLICY=icount`` of both lists on the released RTL
   (commit 2175791). Only the tests named above ran on it.
+- Any run of the lists on the RTL of the third timing pass.
 
 Limits of the testbench
 -----------------------
@@ -776,6 +899,22 @@ The testbench does not check:
   load is reported
 - the place-and-route configuration at the top level, beyond the
   gate-level run of ``tb_qsort``
+- how many tags or checkpoint ids are pre-picked or offered, because
+  they are internal. The scenarios of TR-9 and TR-10 count the port events
+  that lead to their case (a thread refused at its queue share or its
+  checkpoints, a reorder buffer queue full of destinations, six tags taken
+  in R+1)
+- which of two threads recovering in one cycle goes first in R+2, which
+  ``doc/interface.rst`` leaves open beyond giving both slots in R+2, so
+  ``tb_tr10_double`` checks only that both are taken
+- cancels other than load misses in ``tb_tr11_spec_cancel``, and late
+  wakeups other than fills in ``tb_tr11_late_wake``. Bank conflicts and
+  divides are left to ``tb_corner_cancel`` and ``tb_issue_timing``
+
+``doc/interface.rst`` does not give the cycles from take to DS, to select
+or to issue. The wakeup scenarios take them from the pipeline that the
+testbench already assumes: DS three cycles after the take, select from the
+cycle after DS, and issue two cycles after select.
 
 A load cancel in the exact cycle in which a dependent's dependent is
 selected is not seen at the ports. The test counts the cancels that have
