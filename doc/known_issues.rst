@@ -32,10 +32,10 @@ Checks not in CI
 Failing tests
 -------------
 
-No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` fails in the
-runs that ``doc/verification.rst`` records for the present RTL, and
-``dv/tests/known_issues.list`` is empty. Those runs cover two of the nine
-mode and policy pairs (see Test gaps).
+``doc/verification.rst`` records no run of the present RTL, so whether a
+test fails on it is not known. No test of ``dv/tests/unit.list`` or
+``dv/tests/top.list`` failed in the runs recorded for the RTL of the second
+timing pass, and ``dv/tests/known_issues.list`` is empty.
 
 
 Timing and layout
@@ -56,9 +56,6 @@ Timing and layout
   ``fe_take``, with thread select's deductions (-109.5 ps) and the FP free
   list (-105.0 ps) next. That commit still ORed the queues' shadow masks,
   and the reduced build was not synthesized on the released RTL.
-- Thread select's take still feeds its grant history, its deductions and
-  the checkpoint store's counts in the TS cycle. Building them from the
-  flopped take is the next step for the worst paths.
 - ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
@@ -77,21 +74,21 @@ Timing and layout
   outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
   each crossing bit its own share (``doc/implementation.rst``, Budget
   table). No layout has been run with these shares.
-- The RTL breaks the boundary rule on many crossings (``make
-  pnr-boundary``), so ``make pnr-budget`` fails and those crossings have
-  no share that both sides can meet. Among them are dispatch's queue
-  write entries, the queues' wakeup outputs into every queue and into
-  dispatch, dispatch's credits and thread select's grants and take, and
-  paths through the checkpoint store, the commit register and the queues.
+- The RTL of commit d29fffc breaks the boundary rule on many crossings
+  (``make pnr-boundary``), so ``make pnr-budget`` fails there and those
+  crossings have no share that both sides can meet. The third timing pass
+  moves most of them to one side, but the check has not been run on its
+  RTL, and four crossings keep logic on both sides by design (Design
+  weaknesses).
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's
   shadow masks. Every such chain breaks the boundary rule, and the budget
   does not share its shortfall.
-- An output with no other end in the engine has no port delay. The commit
-  register passed head events straight through to such outputs and missed
-  setup by 1,127.1 ps on them when they took the last entry of the old
-  table.
+- An output with no other end in the engine has no port delay. The
+  layout of the commit register missed setup by 1,127.1 ps on head events
+  that it passed straight through to such outputs. It carries no head
+  events now, and it has not been laid out again.
 - Three layout settings were changed during the run, so rename, the
   reorder buffer, dispatch, the FP queue and integer queue B were laid out
   with older hold or setup repair settings than the other units.
@@ -195,36 +192,32 @@ Design weaknesses
   cycles later. Issue, entry release, counts, delay lines and the divider
   use the select less the kill, so nothing else of the killed micro-op
   lasts past the cycle (``kill_reuse`` in the integer queue testbench).
-- A recovering thread's own reorder buffer, id and register limits rely on
-  dispatch showing the restored counts in the restore cycle.
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
-- The commit register (``kv_commit_stage``) passes every head event field
-  (``head_rob`` included) to its output interface unregistered, beside
-  release fields that are a cycle later. No unit reads head events from
-  that interface, because the flush controller takes them from the reorder
-  buffer directly. In the unit layouts they are wires from inputs of the
-  commit register to its outputs, timed against the port delays of both
-  neighbours.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
   so the product build has four read ports per bank where two would do.
-- Thread select's checkpoint reservation (``kv_ckpt_if.alloc_*``) and its
-  renamed count (``kv_perf_if.renamed``) still leave in the TS cycle from
-  the fit, so paths from the offers run through thread select into the
-  checkpoint store and the counters. Registering them would move the
-  checkpoint store's free offers and the counter reads by a cycle.
-- Other outputs of thread select and dispatch still carry inputs or adders
-  of their cycle. The RN1 slots and checkpoint states add the flopped
-  bases and prefix counts in thread select before they leave for rename
-  and the checkpoint store. Dispatch shows its credits as next values,
-  which pass the kill, the commit counts, the grants and the checkpoint
-  read, and its queue writes pass the wakeups of the cycle.
-- A recovering thread's pool limit caps its regained room with the full
-  free count less the pool base of the restore cycle. That compare is as
-  wide as the free count and sits before the fit in the cycle after the
-  restore.
+- The reorder buffer's head events into the flush controller still have
+  logic on both sides of the boundary. The reorder buffer forms them from
+  its head flags and the controller masks them with its kill register
+  before its decision flops, so the budget gives the crossing no share
+  that both units can meet.
+- The checkpoint store's ``restore_state`` is an asynchronous read of the
+  allocation state array by ``flush.ckpt``, and it ends in dispatch's
+  allocation counters through the restore mux and the used-count
+  arithmetic, so both sides hold logic. This pass did not change that
+  read.
+- The map restore path has logic on both sides. The store's snapshot read
+  and committed vector update drive the restore mask and value, and the map
+  applies them through its restore mux below the RN2 set and clear.
+- Rename's ``kv_fl_if.pop_count`` comes from rename logic in RN1 and drives
+  the free list's queue advance, free count and regain select in the same
+  cycle. Every miss of the free lists in their unit synthesis starts there.
+- ``kv_cfg_if.idle`` leaves a register of the reorder buffer, so STATUS.idle
+  and the drain see the engine empty one cycle later than before. A drain
+  still checks idle first one cycle after the last group of its TS cycle
+  can show, so a drain that finds the engine idle at once keeps its cycle.
 - A woken queue source replaces its kept shadow mask, so its mask
   register waits for the OR of the tag hits. ORing the new mask into the
   kept one instead was tried. The checker that guarded it (every kept bit
@@ -268,9 +261,9 @@ Design weaknesses
 Test gaps
 ---------
 
-- The rename-rate target is measured on a stream with one branch in ten
-  micro-ops (best possible 5.83). At one in five the best possible is
-  5.41, and that stream has not been measured.
+- The rename-rate target is recorded on a stream with one branch in ten
+  micro-ops (best possible 5.83). ``perf_rename_rate_br5`` runs the stream
+  with one in five (best possible 5.41), and no run of it is recorded.
 - In the RTL a trap comes one cycle after ``cm`` reports the older
   micro-ops of its thread, never in the same cycle, so no store is released
   in the cycle of a full-flush kill of its thread.
@@ -308,7 +301,8 @@ Test gaps
   recovered threads that took nothing in that cycle while the other thread
   of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
   on.
-- On the present RTL both lists ran whole at seed 11 under one thread with
+- No run of the lists on the present RTL is recorded. On the RTL of the
+  second timing pass both lists ran whole at seed 11 under one thread with
   round robin, and under four threads with ICOUNT on the RTL before the
   registered APB response. The other seven mode and policy pairs and the
   other seeds were not run on it. The last sweep over modes, policies and
