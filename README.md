@@ -53,7 +53,7 @@ of `doc/implementation.rst` (Results, Layout).
 | `sw/` | test programs for the engine and the reference simulator |
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `implementation.rst` (flow, constraints, timing and layout results), `verification.rst` (testbench, tests and test runs), `results.rst`, `coverage.rst`, `formal.rst`, `design_review.rst`, `known_issues.rst` |
 | `include/` | `kv_regs.h`, the register map for software |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, the layout settings and scripts, and the check of the boundary rule between units with its exemptions |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools, with their versions |
 
 ## Features
@@ -71,7 +71,9 @@ of `doc/implementation.rst` (Results, Layout).
   release at commit and recovery release.
 - Two 32-entry integer queues, a 40-entry memory queue and a 32-entry FP
   queue with age-matrix select on nine ports, single-cycle wakeup and
-  select for back-to-back ALU dependents.
+  select for back-to-back ALU dependents. The four queues, the replay
+  controller, the ready table and the queue write port form one scheduler
+  cluster, laid out as one unit.
 - Speculative wakeup on a 4-cycle load hit with six shadow slots and
   selective cancel and replay of the missing load's chain.
 - Register files with bypass from every writeback bus of the cycle.
@@ -104,6 +106,9 @@ The CI runs `make ci`, which is
 | `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
 | `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build unit by unit with the proof of every routed unit (outside CI) |
 | `make pnr-equivalence-units` | each unit of the synthesized reduced build proved equal to its RTL in its place in the engine (outside CI) |
+| `make boundary-rtl` | the boundary rule between units checked on the elaborated RTL of the reduced build (outside CI) |
+| `make pnr-boundary` | the boundary rule checked on the synthesis that keeps the units (outside CI) |
+| `make pnr-units-timing` | each unit's module synthesized again with the port delays of its layout, failing on negative slack (outside CI) |
 | `make gls` | the synthesized netlist of the reduced build from unknown state: the reset check `tb_xstart`, then `tb_qsort` (outside CI) |
 | `make format` | formats the RTL and checkers with the flags in `lint/verible.flags` |
 
