@@ -53,7 +53,7 @@ of `doc/implementation.rst` (Results, Layout).
 | `sw/` | test programs for the engine and the reference simulator |
 | `doc/` | `interface.rst` (ports and registers), `microarchitecture.rst`, `implementation.rst` (flow, constraints, timing and layout results), `verification.rst` (testbench, tests and test runs), `results.rst`, `coverage.rst`, `formal.rst`, `design_review.rst`, `known_issues.rst` |
 | `include/` | `kv_regs.h`, the register map for software |
-| `syn/` | timing constraints, the layout settings and scripts, and the check of the boundary rule between units with its exemptions |
+| `syn/` | timing constraints |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools, with their versions |
 
 ## Features
