@@ -40,8 +40,11 @@ the recoveries. Assumptions keep them to what the engine can do:
 - A group takes no more tags of a class than ``prepick_count`` less the
   grant still in RN1.
 - A thread's part of the group may end at a branch that reserves a
-  checkpoint from ``free_id``, only when ``free_count`` covers it. A slot
-  without registers (``UC_NONE``) takes no checkpoint.
+  checkpoint from ``free_id`` below ``offer_count``, skipping the ids
+  granted in the previous cycle, only when ``free_count`` covers it. The
+  reservation and its allocation state reach the store from flops one
+  cycle later, as thread select sends them. A slot without registers
+  (``UC_NONE``) takes no checkpoint.
 - A thread in its restore cycle gets no slots and commits nothing.
 - Commits take the oldest micro-ops that have passed DS, at most six a
   cycle, and never a branch whose checkpoint stays held after the cycle's
@@ -157,8 +160,12 @@ model. They are checked in the same runs as the properties above.
    * - ``a_committed_once``
      - the committed vector holds exactly one register per name
    * - ``a_inflight``
-     - the free list's in-flight bits are the new tags of the unreleased
-       micro-ops from RN2 on
+     - the free list's in-flight bits are the new tags of DS and the
+       reorder buffer. The RN2 tags are not in flight
+   * - ``a_owner_reg``
+     - the owner register of each free list holds exactly the new tags of
+       the RN2 slots that write its class, in slot order, with their thread
+       and reorder buffer id
    * - ``a_queue``
      - the first ``prepick_count`` pre-picked tags are distinct, in range
        and outside the free vector, and the count is at most
@@ -184,9 +191,11 @@ model. They are checked in the same runs as the properties above.
      - live checkpoints lie in flight, one per branch
    * - ``a_ckpt_store``
      - the store's used bits, threads and ids match the live checkpoints,
-       with the reservation that the store holds for RN1 counted as used,
-       ``free_count`` counts the idle ones and ``free_id`` names idle,
-       distinct entries
+       and ``free_count`` equals the free checkpoints of the model plus the
+       reservations arriving in the cycle. ``offer_count`` is at most the
+       smaller of ``CKPT_OFFERS`` and ``free_count``, the offered ids are
+       distinct and not held by the store, and each arriving reservation
+       names an offered id that the store does not hold
    * - ``a_snap_pending``
      - the snapshot copy in flight names the checkpoints of the DS slots
    * - ``a_snapshot``
@@ -196,13 +205,13 @@ model. They are checked in the same runs as the properties above.
 The harness reads the registers below inside the units. A rewrite of a unit
 that renames or re-encodes one of them must update the harness.
 
-- ``kv_free_list``: ``avail_q``, ``inflight_q``, ``owner_q``, ``rob_q``
-  and the recovery release vector ``recover``
+- ``kv_free_list``: ``avail_q``, ``inflight_q``, ``owner_q``, ``rob_q``,
+  the owner register (``held_count_q``, ``held_tag_q``, ``held_tid_q``,
+  ``held_rob_q``) and the recovery release vector ``recover``
 - ``kv_map_cam``: ``entry_name``
 - ``kv_rename``: ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``, ``rn2_out``
 - ``kv_checkpoint_store``: ``used_q``, ``ckpt_tid_q``, ``ckpt_rob_q``,
-  the RN1 reservation (``rn1_valid_q``, ``rn1_id_q``, ``rn1_tid_q``,
-  ``rn1_rob_q``), ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
+  ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
   ``fp_committed_q`` and the snapshot array ``u_snap_ram.mem``.
 
 The free count, the free checkpoint ids and the pre-pick queue are read at
@@ -247,6 +256,11 @@ length: a history longer than the depth is still outside the bounded proof.
 
 Results
 -------
+
+The runs below are of the harness and RTL before the third timing pass,
+at the commits they name. The owner register of the free lists, the
+checkpoint offers and the invariants changed above have not been through
+a recorded run.
 
 The register invariants are not proved by induction. ``make formal``, which
 CI runs, holds the bounded tasks, each restricted to its own assertions so
