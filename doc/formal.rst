@@ -257,8 +257,8 @@ length: a history longer than the depth is still outside the bounded proof.
 Results
 -------
 
-The runs below are of the harness and RTL before the third timing pass,
-at the commits they name. The owner register of the free lists, the
+The runs below are of the harness and RTL before the third timing pass.
+The owner register of the free lists, the
 checkpoint offers and the invariants changed above have not been through
 a recorded run.
 

@@ -622,9 +622,10 @@ that write.
 The store keeps ``CKPT_OFFERS`` (2 x ``NUM_BRANCH_PORTS``) offered ids in a
 queue of registers, oldest first, with their number in ``offer_count``:
 
-- An id leaves the queue only when its reservation arrives and is kept.
-  Thread select skips the ids it granted in the previous cycle, which are
-  still on offer, and with four offers it still finds two.
+- An id leaves the queue only when its reservation arrives and is kept,
+  so an id granted in TS cycle c is still offered in c+1, and thread
+  select masks it there (Resources and counters, Lag rule). With four
+  offers it still finds two.
 - The id of a dropped reservation stays in its place.
 - Behind the kept offers the queue is refilled in the same cycle, first
   with the ids that the flush controller names in that cycle (the restored
