@@ -210,8 +210,8 @@ therefore shows an event as follows.
      - X+2 (free counts are zero in X+1)
 
 The commit counts reach dispatch through the commit register, so the
-commits of R arrive in R+1, one cycle after the free lists release the
-same registers. A full flush in R+1 sets the allocation counts to the
+commits of R arrive in R+1 and show in R+2, one cycle after the free lists
+release the same registers. A full flush in R+1 sets the allocation counts to the
 commit counts of that cycle, which hold the commits of R. A restore
 recomputes the used counts from heads that also hold them. A thread
 commits nothing in its recovery cycle, so the counts shown in R+2 are
@@ -365,14 +365,15 @@ but never correctness.
 The argument for each resource is as follows:
 
 - Reorder buffer, load ids and store ids: dispatch adds the flopped grant
-  of c in c+1, and the early value subtracts the grant of x-2, which
-  covers the cycle before the register shows it. Commits arrive through
-  the commit register and drains from the LSU, and both only raise the
-  free count.
+  of c in c+1. The count of x-1, from which the early value for x is
+  formed, does not yet show the grant of x-2, so the early value subtracts
+  it, and TS takes off the grant of x-1 as its deduction. Commits arrive
+  through the commit register and drains from the LSU, and both only
+  raise the free count.
 - Each queue: the cluster writes the group of c in its DS cycle c+3, and
-  the registered occupancy and free count show it from c+4. Thread select
-  subtracts the groups in RN1, RN2 and DS. Issue, replay frees and kills
-  only raise the free count.
+  the registered occupancy and free count show it from c+4. The early value
+  subtracts the groups in RN1, RN2 and DS of x-1, which the count of x-1
+  does not show. Issue, replay frees and kills only raise the free count.
 - Each register class: RN1 pops the tags in c+1, and the in-flight count
   and the free count show them from c+2. Commit releases and recovery frees
   only raise them.
