@@ -214,6 +214,20 @@ Design weaknesses
 - Rename's ``kv_fl_if.pop_count`` comes from rename logic in RN1 and drives
   the free list's queue advance, free count and regain select in the same
   cycle. Every miss of the free lists in their unit synthesis starts there.
+- Thread select forms the reorder buffer, load and store ids of the RN1
+  slots by adding the flopped index or prefix counts to its flopped bases
+  after its registers, and rename steers the reorder buffer ids to
+  ``kv_fl_if.pop_rob`` through its slot mux without a register. The path
+  from thread select's flops to the free lists' owner register therefore
+  crosses two boundaries in one cycle, which the boundary rule forbids.
+  The boundary check has not been run on this RTL.
+- Thread select drives ``kv_perf_if.renamed`` and ``stall`` from flops two
+  cycles after their TS cycle, while the counters add the stall causes in
+  the cycle they are shown and flop the renamed counts once more. An APB
+  read with its access phase in X then misses the stall cycles of X-2 and
+  the renamed micro-ops of X-3 and X-2, which the Register map section of
+  ``doc/interface.rst`` does not allow. The end-of-test counter checks
+  read after the traffic has drained and do not see it.
 - ``kv_cfg_if.idle`` leaves a register of the reorder buffer, so STATUS.idle
   and the drain see the engine empty one cycle later than before. A drain
   still checks idle first one cycle after the last group of its TS cycle

@@ -63,7 +63,7 @@ Pipeline
    * - RN1
      - ``kv_rename``
      - CAM lookups against the map at the start of the cycle, take pre-picked
-       tags, form reorder buffer, load and store ids from the flopped bases
+       tags, ids formed from thread select's flopped bases
    * - RN2
      - ``kv_rename``
      - bypass from older slots and from the thread's previous group, map
@@ -131,13 +131,17 @@ Groups
 
 ``kv_ts_if.slot`` holds up to six slots, packed from slot 0, the first
 thread's micro-ops first and then the second thread's, each in program
-order. ``last`` marks the last slot of a thread in the group. Thread select
-drives every field from flops of its take: the offered micro-op, its
-thread, its index in its thread's group, its load and store prefix counts,
-the target queue and, on the branch that ends a thread's group, the
-reserved checkpoint. The bases of each thread come from flops beside them,
-and rename adds base and prefix in RN1 to form the reorder buffer id, the
-load id (loads) and the store id (stores).
+order. ``last`` marks the last slot of a thread in the group. A slot
+carries its reorder buffer id, load id (loads), store id (stores), target
+queue and, on the branch that ends a thread's group, the reserved
+checkpoint. Thread select drives the slots in RN1 from flops of its take
+(the offered micro-op, its thread and its index in the thread's group) and
+forms the ids there by adding the index or the load and store prefix
+counts, also flopped, to the thread's flopped bases. A base is the tail
+that ``kv_credit_if`` shows in the TS cycle plus the thread's grant of the
+previous cycle, which that tail does not show yet. The ids therefore pass
+an adder of thread select on their way into rename (``known_issues.rst``,
+Design weaknesses).
 
 Rename clears ``uop.src*.valid`` for an integer x0 source and
 ``uop.dst.valid`` for an integer x0 destination. A source whose valid is
@@ -465,10 +469,11 @@ only shift them into slots.
 
 ``fe_take`` answers in the TS cycle. Everything else that thread select
 drives leaves from flops of the take: the grants to dispatch, the RN1 group
-with its bases and prefix counts, the checkpoint reservations
+(with the id adders above), the checkpoint reservations
 (``kv_ckpt_if.alloc_*``, in RN1, masked by a kill of the thread in that
 cycle), the allocation state of each reservation a cycle after it, and the
-renamed and stall counts (``kv_perf_if``).
+renamed and stall counts (``kv_perf_if``), which show the take and the
+stall cause of TS cycle c in c+2.
 
 Checkpoint ids are never formed from a base, because checkpoints are freed
 out of order. TS reserves only ids that the checkpoint store offers in
@@ -1188,17 +1193,18 @@ requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
 APB block and counters
 ----------------------
 
-The counters of ``kv_perf_counters`` take the events of a cycle into their
-registers at the end of the next cycle. Thread select shows each stall
-cause a cycle after its own cycle, already masked by the active threads,
-register read shows the issues of the cycle before from its flops, and the
-commit counts come through the commit register. The counters add these
-three in the cycle they are shown, without a register of their own.
-Renamed counts and replays are flopped in the counters and added a cycle
-later. An event shown in the cycle after a clear belongs to the clear's
-cycle and is dropped, so an APB read still sees every event up to the
-cycle before its setup phase, as the interface specification (Register
-map) requires. The issue flops show their reset value in the first cycle
+The counters of ``kv_perf_counters`` add the stall causes that thread
+select shows, the issues that register read shows from its flops, and the
+commit counts from the commit register in the cycle they are shown,
+without a register of their own. Register read and the commit register
+show an event in the cycle after its own, so the counter register takes it
+at the end of that next cycle. Renamed counts and replays are flopped in
+the counters and added a cycle later. An event shown in the cycle after a
+clear belongs to the clear's cycle and is dropped. Thread select shows its
+renamed counts and stall causes two cycles after their TS cycle, one cycle
+later than this scheme assumes, so an APB read does not see all of them
+that the interface specification (Register map) requires
+(``known_issues.rst``, Design weaknesses). The issue flops show their reset value in the first cycle
 after reset, so that cycle adds no issue and no vertical waste.
 
 The APB transfer is split between the register block (``kv_ctrl_apb``)
