@@ -290,13 +290,18 @@ module tb_cover
         cancel.sample(CANCEL_GRANDCHILD_IN_FLIGHT);
       end
       if (tb.dut.u_wake_if.cancel_mask != '0) begin
-        if (|(tb.dut.u_int_sched_a.u_core.valid_q & ~tb.dut.u_int_sched_a.u_core.issued_q &
-              tb.dut.u_int_sched_a.u_core.all_ready & tb.dut.u_int_sched_a.u_core.cancel_hit) ||
-            |(tb.dut.u_int_sched_b.u_core.valid_q & ~tb.dut.u_int_sched_b.u_core.issued_q &
-              tb.dut.u_int_sched_b.u_core.all_ready & tb.dut.u_int_sched_b.u_core.cancel_hit)) begin
+        if (|(tb.dut.u_sched_cluster.u_int_sched_a.u_core.valid_q &
+              ~tb.dut.u_sched_cluster.u_int_sched_a.u_core.issued_q &
+              tb.dut.u_sched_cluster.u_int_sched_a.u_core.all_ready &
+              tb.dut.u_sched_cluster.u_int_sched_a.u_core.cancel_hit) ||
+            |(tb.dut.u_sched_cluster.u_int_sched_b.u_core.valid_q &
+              ~tb.dut.u_sched_cluster.u_int_sched_b.u_core.issued_q &
+              tb.dut.u_sched_cluster.u_int_sched_b.u_core.all_ready &
+              tb.dut.u_sched_cluster.u_int_sched_b.u_core.cancel_hit)) begin
           cancel.sample(CANCEL_BLOCKS_READY_SELECT);
         end
-        if (|tb.dut.u_int_sched_a.u_core.issued_cancel || |tb.dut.u_int_sched_b.u_core.issued_cancel) begin
+        if (|tb.dut.u_sched_cluster.u_int_sched_a.u_core.issued_cancel ||
+            |tb.dut.u_sched_cluster.u_int_sched_b.u_core.issued_cancel) begin
           cancel.sample(CANCEL_RETURNS_SELECTED);
         end
       end
