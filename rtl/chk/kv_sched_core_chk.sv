@@ -189,20 +189,26 @@ module kv_sched_core_chk
   // RECOVERY REGAIN
   // The cycle after a kill shows the thread's entries that it cleared, at
   // most WIDTH, and every other cycle shows none.
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_regain
-    int cleared;
+  // Kept packed, because Verilator rejects $past of an unpacked array
+  // element, and in a generate block it takes $past of the first block's
+  // variable for every block.
+  logic [NUM_THREADS-1:0][31:0] cleared;
 
-    always_comb begin
-      cleared = 0;
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cleared[t] = 0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (killed[i] && tid_q[i] == tid_t'(t)) cleared++;
+        if (killed[i] && tid_q[i] == tid_t'(t)) cleared[t]++;
       end
-      if (cleared > WIDTH) cleared = WIDTH;
+      if (cleared[t] > WIDTH) cleared[t] = WIDTH;
     end
+  end
 
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_regain
     a_regain :
-    assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(regain[t]) == $past(cleared))
-    else $error("queue: thread %0d regain %0d, %0d entries cleared", t, regain[t], $past(cleared));
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 int'(regain[t]) == $past(cleared[t]))
+    else
+      $error("queue: thread %0d regain %0d, %0d entries cleared", t, regain[t], $past(cleared[t]));
   end
 
 endmodule
