@@ -35,6 +35,10 @@ process of ``tb_rob`` and ``tb_int_sched`` into one coroutine of 32 MB and
 31 minutes.
 
 ``dv/tb/tb_cover.sv`` holds the cover points and binds them into ``tb``.
+Most of them sample the engine's ports and the interfaces in ``kv_engine``.
+The two select bins of the load cancel read the integer queue cores inside
+the scheduler cluster (``tb.dut.u_sched_cluster.u_int_sched_a.u_core`` and
+the same under ``u_int_sched_b``), because select is not seen at a port.
 ``dv/coverage/verilator.vlt`` turns line and branch coverage off in
 ``dv/`` and ``rtl/chk/``. Covergroups are counted wherever they are, so the
 cover points still count. Each test runs in
@@ -68,7 +72,7 @@ every cover bin with its count to ``build/cov/cover_report.txt``.
      - every bin and cross bin of the covergroups in ``tb_cover``
 
 Verilator gives continuous assignments and instances no points, so
-interfaces, packages and the files that only connect units (``kv_engine``,
+interfaces, packages and the files that only connect units (``kv_dispatch``,
 ``kv_int_sched``, ``kv_fp_sched``) have none.
 
 The target fails when:
@@ -103,17 +107,20 @@ and code that no test has reached yet stays in the figures.
 
    * - point
      - reason
-   * - ``kv_free_list.sv``, both ``if (r * FREE_BANKS + b < NUM_REGS)``,
+   * - ``kv_free_list.sv``, the three ``if (r * FREE_BANKS + b < NUM_REGS)``
+       of the bank pick, the pick decode and the regain's freed-bank scan,
        ``else``
      - Every configuration has a register count that is a multiple of the
        eight banks, so the guard for a short last row is never false.
-   * - ``kv_rob_report.sv``, ``if (releases < NUM_STORE_RELEASE)``, ``else``
-     - Commit stops after the second store of the cycle over both threads,
-       so a third store never reaches the release slots.
-   * - ``kv_ctrl_apb.sv``, ``default: drain_state <= DRAIN_IDLE;``,
+   * - ``kv_ctrl_apb.sv``, ``default: drain_state_next = DRAIN_IDLE;``,
        ``case``
      - Reset sets the idle drain state and every transition goes to one of
        the three named states, so the fourth encoding is never entered.
+
+The drain state exclusion now sits on the default of the next-state logic,
+where the register block decodes the drain state since the flops were
+split from it. The short-row guard of the regain scan is new code with the
+same guard as the other two.
 
 Unhit cover bins
 ----------------
@@ -127,12 +134,18 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage`` on commit 547ef77 (the RTL of commit
-2175791) outside CI, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list
-entry sets neither, and reported again with ``--report-only`` after the
-stale exclusion of the reorder buffer's store release bound (its line is
-gone) and the two FP register stall bins that are now hit had left the
-lists. Every top-level test passed under Verilator.
+Measured by ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit
+f7a04e8 (the RTL of commit f0b4936) outside CI, with seed 1 and
+``+MODE=smt1 +POLICY=rr`` where a list entry sets neither. The target
+failed. Two top-level tests stop on the reorder buffer credit assertion of
+thread select under Verilator (``a_rob_credit``, thread 0 granted more
+entries than free), ``tb_mode_switch`` at 2,115 ns and ``tb_reset_ports``
+at 2,002 ns, so their runs are not merged. The simulator of ``make test``
+stops ``tb_mode_switch`` on the same assertion at this RTL, followed by
+the load and store id credit assertion and a dispatch slot away from its
+thread's tail in the reorder buffer, so the failure is in the design and
+not in Verilator. Eleven bins are unhit and not listed, most of which only
+those two tests reach.
 
 .. list-table::
    :header-rows: 1
@@ -141,16 +154,24 @@ lists. Every top-level test passed under Verilator.
      - lines
      - branches
      - cover bins
-   * - top level, 51 of 51 tests
-     - 3,125/3,140, 99.5%
-     - 635/650, 97.7%
-     - 123/137 hit, 14 listed as unhit
+   * - top level, 56 of 58 tests
+     - 3,243/3,262, 99.4%
+     - 655/676, 96.9%
+     - 113/137 hit, 13 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-Per file, with the three exclusions applied (files without statements are
+The unhit bins that are not listed are the drain stall of every thread and
+the drain stall cause, the switches from four threads to one and back, and
+one thread under ICOUNT, which only ``tb_mode_switch`` reaches, as well as
+the FP register stall cause (thread 2 included, hit before the thread
+select rewrite) and ``combo_cg.combo_cp.interrupt_over_branch``. They stay
+out of ``dv/coverage/unhit_bins.list`` until a run with every test passing
+shows which of them remain unhit.
+
+Per file, with the four exclusions applied (files without statements are
 left out):
 
 .. list-table::
@@ -166,20 +187,17 @@ left out):
      - 3/3, 100.0%
      - 0/0, 100.0%
    * - ``rtl/kv_checkpoint_store.sv``
-     - 211/211, 100.0%
-     - 44/44, 100.0%
+     - 244/244, 100.0%
+     - 59/60, 98.3%
    * - ``rtl/kv_commit_stage.sv``
      - 17/17, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_ctrl_apb.sv``
-     - 90/92, 97.8%
-     - 59/60, 98.3%
-   * - ``rtl/kv_dispatch.sv``
-     - 152/158, 96.2%
-     - 50/54, 92.6%
+     - 75/77, 97.4%
+     - 35/36, 97.2%
    * - ``rtl/kv_dispatch_alloc.sv``
-     - 224/224, 100.0%
-     - 12/12, 100.0%
+     - 204/206, 99.0%
+     - 14/16, 87.5%
    * - ``rtl/kv_engine.sv``
      - 18/18, 100.0%
      - 2/2, 100.0%
@@ -187,8 +205,8 @@ left out):
      - 83/83, 100.0%
      - 12/12, 100.0%
    * - ``rtl/kv_free_list.sv``
-     - 123/123, 100.0%
-     - 24/26, 92.3%
+     - 181/181, 100.0%
+     - 39/41, 95.1%
    * - ``rtl/kv_map_cam.sv``
      - 41/41, 100.0%
      - 10/10, 100.0%
@@ -196,8 +214,8 @@ left out):
      - 33/33, 100.0%
      - 10/10, 100.0%
    * - ``rtl/kv_perf_counters.sv``
-     - 119/119, 100.0%
-     - 38/38, 100.0%
+     - 143/143, 100.0%
+     - 59/59, 100.0%
    * - ``rtl/kv_prf.sv``
      - 5/5, 100.0%
      - 0/0, 100.0%
@@ -205,7 +223,7 @@ left out):
      - 10/10, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_regread.sv``
-     - 186/186, 100.0%
+     - 173/173, 100.0%
      - 34/34, 100.0%
    * - ``rtl/kv_rename.sv``
      - 168/168, 100.0%
@@ -214,8 +232,8 @@ left out):
      - 72/72, 100.0%
      - 20/20, 100.0%
    * - ``rtl/kv_rob.sv``
-     - 308/308, 100.0%
-     - 55/55, 100.0%
+     - 289/289, 100.0%
+     - 49/49, 100.0%
    * - ``rtl/kv_rob_fault.sv``
      - 94/94, 100.0%
      - 22/22, 100.0%
@@ -223,35 +241,39 @@ left out):
      - 41/41, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_rob_report.sv``
-     - 108/108, 100.0%
-     - 16/16, 100.0%
+     - 125/125, 100.0%
+     - 18/18, 100.0%
    * - ``rtl/kv_sched_alloc.sv``
      - 35/35, 100.0%
      - 4/4, 100.0%
+   * - ``rtl/kv_sched_cluster.sv``
+     - 18/18, 100.0%
+     - 2/2, 100.0%
    * - ``rtl/kv_sched_core.sv``
      - 252/252, 100.0%
      - 55/55, 100.0%
    * - ``rtl/kv_sched_count.sv``
-     - 49/49, 100.0%
-     - 2/2, 100.0%
+     - 59/59, 100.0%
+     - 6/6, 100.0%
    * - ``rtl/kv_sched_port.sv``
      - 67/67, 100.0%
      - 14/14, 100.0%
+   * - ``rtl/kv_sched_write.sv``
+     - 176/182, 96.7%
+     - 55/60, 91.7%
    * - ``rtl/kv_thread_select.sv``
-     - 356/363, 98.1%
-     - 66/74, 89.2%
+     - 454/462, 98.3%
+     - 75/84, 89.3%
    * - ``rtl/kv_thread_select_limits.sv``
-     - 248/248, 100.0%
-     - 50/50, 100.0%
+     - 151/152, 99.3%
+     - 25/26, 96.2%
 
 Time
 ~~~~
 
-In the CI run of commit 84ff60b the coverage step took 434 s in all,
-building the image included, while a full-size synthesis and the
-performance runs shared the machine. An earlier run at a load average
-of 30 to 50 on 8 cores took about 21 minutes, of which 1,006 s to build
-the image.
+The run above took 753 s in all, of which 460 s to build the image, at a
+load average of 25 to 50 on 8 cores. In the CI run of commit 84ff60b the
+coverage step took 434 s in all, building the image included.
 
 Gaps
 ----
@@ -259,20 +281,22 @@ Gaps
 The missed points are listed with their source lines in
 ``build/cov/missed.txt``. They fall into these groups:
 
-- eight ``if`` arms of functions whose body is a ``return`` (the stall
-  cause order in ``kv_thread_select``, the early exit of the source
-  readiness function in ``kv_dispatch``), which Verilator 5.052 does not
-  count even when the arm is taken;
-- the saturation arms of the cap outputs in ``kv_ctrl_apb``, reached only
+- fourteen ``if`` arms that return early from a function (the stall cause
+  order in ``kv_thread_select``, the reserve share in
+  ``kv_thread_select_limits``, the regain clamp in ``kv_dispatch_alloc``,
+  the source readiness and the port balance clamp in ``kv_sched_write``),
+  which Verilator 5.052 does not count even when the arm is taken;
+- the saturation arm of the cap outputs in ``kv_ctrl_apb``, reached only
   by a cap wider than the engine holds;
-- the clamp arms of the port balance in ``kv_dispatch``, reached only when
-  one port of a pair holds far more bound entries than the other;
-- the older-slot bypass arm of the source readiness function in
-  ``kv_dispatch``;
-- the clamp of an offer above six in ``kv_thread_select``, which the front
-  end never makes;
-- a guard for a short last row in ``kv_free_list``, which no configuration
-  has.
+- the clamps in ``kv_thread_select`` of an offer above six, which the front
+  end never makes, and of an open checkpoint count above six;
+- the drain stall arm of ``kv_thread_select``, which only
+  ``tb_mode_switch`` reaches;
+- the reset fill arms of the checkpoint offers and of the free list's
+  pre-pick queue for slots past the reset count;
+- a guard for a short last group in the free list's recovery count, which
+  no configuration has;
+- the clear arm of an FP source's shadow in the write port's ready table.
 
 These points stay in the figures, because they are reachable or because
 the exclusion list does not cover them.
