@@ -141,10 +141,10 @@ failed. Two top-level tests stop on the reorder buffer credit assertion of
 thread select under Verilator (``a_rob_credit``, thread 0 granted more
 entries than free), ``tb_mode_switch`` at 2,115 ns and ``tb_reset_ports``
 at 2,002 ns, so their runs are not merged. The simulator of ``make test``
-stops ``tb_mode_switch`` on the same assertion at this RTL, followed by
-the load and store id credit assertion and a dispatch slot away from its
-thread's tail in the reorder buffer, so the failure is in the design and
-not in Verilator. Eleven bins are unhit and not listed, most of which only
+stops both tests on the same assertion at this RTL, and in
+``tb_mode_switch`` it goes on to the load and store id credit assertion
+and a dispatch slot away from its thread's tail in the reorder buffer, so
+the failure is in the design and not in Verilator. Eleven bins are unhit and not listed, most of which only
 those two tests reach.
 
 .. list-table::
