@@ -117,10 +117,10 @@ and code that no test has reached yet stays in the figures.
      - Reset sets the idle drain state and every transition goes to one of
        the three named states, so the fourth encoding is never entered.
 
-The drain state exclusion now sits on the default of the next-state logic,
-where the register block decodes the drain state since the flops were
-split from it. The short-row guard of the regain scan is new code with the
-same guard as the other two.
+The drain state exclusion sits on the default of the next-state logic,
+which is where the register block decodes the drain state. The regain scan
+of the free list carries the same short-row guard as the bank pick and the
+pick decode.
 
 Unhit cover bins
 ----------------
