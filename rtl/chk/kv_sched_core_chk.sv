@@ -189,7 +189,10 @@ module kv_sched_core_chk
   // RECOVERY REGAIN
   // The cycle after a kill shows the thread's entries that it cleared, at
   // most WIDTH, and every other cycle shows none.
-  int cleared[NUM_THREADS];
+  // Kept packed, because Verilator rejects $past of an unpacked array
+  // element, and in a generate block it takes $past of the first block's
+  // variable for every block.
+  logic [NUM_THREADS-1:0][31:0] cleared;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
