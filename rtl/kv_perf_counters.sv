@@ -190,7 +190,9 @@ module kv_perf_counters
 
   // COUNTER READ
   // Thread and cause are matched by comparison, so no index can pass the
-  // end of an array of eleven causes.
+  // end of an array of eleven causes. A stall cause arrives late from the
+  // pick in thread select, so it only selects between the read counter and
+  // its increment.
   logic   [      BLOCK_W-1:0] block;
   logic   [     OFFSET_W-1:0] offset;
   logic   [STALL_INDEX_W-1:0] stall_index;
@@ -202,6 +204,8 @@ module kv_perf_counters
   count_t                     thread_replay_miss;
   count_t                     thread_replay_bank;
   count_t                     thread_stall;
+  count_t                     stall_count;
+  logic                       stall_shown;
   count_t                     counter_rdata;
 
   assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
@@ -216,7 +220,8 @@ module kv_perf_counters
     thread_committed   = '0;
     thread_replay_miss = '0;
     thread_replay_bank = '0;
-    thread_stall       = '0;
+    stall_count        = '0;
+    stall_shown        = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_block == BLOCK_W'(t)) begin
         thread_renamed     = renamed_next[t];
@@ -226,11 +231,14 @@ module kv_perf_counters
         thread_replay_bank = replay_bank_next[t];
         for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
           if (stall_index == STALL_INDEX_W'(c)) begin
-            thread_stall = stall_cycles_next[t][c];
+            stall_count = stall_cycles[t][c];
           end
         end
+        stall_shown = !clear_q && (stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES))
+                      && (perf.stall[t] == stall_e'(stall_index));
       end
     end
+    thread_stall = stall_shown ? stall_count + 1'b1 : stall_count;
   end
 
   always_comb begin
