@@ -312,14 +312,16 @@ module kv_thread_select
 
   // THREAD ORDER
   // The order comes registered. The first two eligible threads in it take
-  // part, each position selected one-hot.
+  // part, each position selected one-hot. Reset is left out of eligibility,
+  // to keep it off the fit. A take in a reset cycle reaches only registers
+  // that the same edge resets, and fe_take is masked at the output.
   tmask_t                 eligible;
   logic   [POSITIONS-1:0] has;
   tid_t   [POSITIONS-1:0] pos_tid;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      eligible[t] = rst_n && cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
+      eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
                     && (fe_count[t] != '0);
     end
 
@@ -551,7 +553,7 @@ module kv_thread_select
     end
   end
 
-  assign fe_take = take;
+  assign fe_take = rst_n ? take : '0;
 
   // CHECKPOINT RESERVATION
   // Reservations leave from flops in RN1, a kill of the thread in that cycle
