@@ -32,10 +32,22 @@ Checks not in CI
 Failing tests
 -------------
 
-``doc/verification.rst`` records no run of the present RTL, so whether a
-test fails on it is not known. No test of ``dv/tests/unit.list`` or
-``dv/tests/top.list`` failed in the runs recorded for the RTL of the second
-timing pass, and ``dv/tests/known_issues.list`` is empty.
+- ``tb_tr10_double`` fails under ``make test MODE=smt4 POLICY=icount
+  SEED=11``. Thread 2 loses two rename cycles to the recovery resolved in
+  cycle 701, where the target allows one. Threads 0 and 1 are killed one
+  cycle apart there (both branches on port 2). In both kill cycles a thread
+  is in its restore cycle, so the other threads leave the held tags and
+  the integer pre-pick limit is five. In the first cycle the first
+  position goes to a killed thread whose own reorder buffer limit is zero.
+  In the second the recovering thread takes all five offered tags, and the
+  second position gets none when it is checked against that take. Letting
+  the first thread leave room for the second's first micro-op while a
+  restore is under way removed the loss, but it cut the cases that the
+  test needs under round robin below its threshold, so it was not taken.
+  The test passes with seed 1 (``make test``). It is listed in
+  ``dv/tests/known_issues.list``.
+- No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
+  in the runs that ``doc/verification.rst`` records for the present RTL.
 
 
 Timing and layout
@@ -166,11 +178,12 @@ Coverage
 Mutants
 -------
 
-- M24 and M51 are waived as equivalent (``dv/mutants/waivers.tsv``), the
-  most the rules allow. M24 sits in ``kv_thread_select``, whose interface
-  ports the equivalence run does not take. M51 changes the compare of a
-  minimum in ``kv_thread_select_limits``, and its equivalence run did not
-  finish in 48 minutes. Both are argued and not proved.
+- M24 is waived as equivalent (``dv/mutants/waivers.tsv``). It sits in
+  ``kv_thread_select``, whose interface ports the equivalence run does not
+  take, so it is argued and not proved. M51 left the table with its line.
+- The table holds 31 rows, 13 on control lines and 18 on data lines. The
+  draw that replaced M51 could not give one control row alone
+  (``dv/mutants/README.rst``).
 
 Design weaknesses
 -----------------
@@ -221,13 +234,19 @@ Design weaknesses
   from thread select's flops to the free lists' owner register therefore
   crosses two boundaries in one cycle, which the boundary rule forbids.
   The boundary check has not been run on this RTL.
-- Thread select drives ``kv_perf_if.renamed`` and ``stall`` from flops two
-  cycles after their TS cycle, while the counters add the stall causes in
-  the cycle they are shown and flop the renamed counts once more. An APB
-  read with its access phase in X then misses the stall cycles of X-2 and
-  the renamed micro-ops of X-3 and X-2, which the Register map section of
-  ``doc/interface.rst`` does not allow. The end-of-test counter checks
-  read after the traffic has drained and do not see it.
+- Thread select shows each stall cause to the counters in the cycle after
+  TS, picked from its flops in that cycle, and the counters compare and add
+  it. The crossing therefore has logic on both sides. Registering the pick
+  would make an APB read miss the stall cycles of the cycle before its
+  setup phase, which the Register map section of ``doc/interface.rst``
+  does not allow. The counter read lets the late cause only select between
+  a counter and its increment.
+- Thread select takes nothing in the cycle after a repartition, because
+  dispatch shows the new partitions only a cycle later.
+- The thread select checker asserts that every grant stays within the
+  registered count plus the regain of its unit, which bounds the limits
+  from above but is not the exact limit. The unit bench's model checks the
+  own and pool limits against its own bookkeeping.
 - ``kv_cfg_if.idle`` leaves a register of the reorder buffer, so STATUS.idle
   and the drain see the engine empty one cycle later than before. A drain
   still checks idle first one cycle after the last group of its TS cycle

@@ -119,7 +119,7 @@ module kv_formal_rename
       .clk(clk),
       .rst_n(rst_n),
       .commit(u_commit_if.unit),
-      .release_out(u_release_if.rob)
+      .release_out(u_release_if.stage)
   );
 
   assign u_cfg_if.mode = MODE_SMT2;
