@@ -474,6 +474,76 @@ The unit proofs do not cover:
 Results
 -------
 
+Third timing pass
+~~~~~~~~~~~~~~~~~
+
+The RTL of the third timing pass was synthesized at both sizes on commit
+4555fa5. Commits 932a3ae and bf006b3 then shortened the counter read path
+and took reset off thread select's fit, so these runs are one step behind
+the present RTL (SYNTH_PENDING).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+     - commit
+   * - worst setup slack, product build
+     - -171.5 ps (total -20,840.3 ps)
+     - ``make synth``
+     - 4555fa5
+   * - size, product build
+     - 1,606,941 cells, 154,206 registers, 213,624.7 um2
+     - ``make synth``
+     - 4555fa5
+   * - worst setup slack of the layout estimate, product build
+     - +50 ps
+     - ``make synth``
+     - 4555fa5
+   * - worst setup slack, reduced build
+     - -196.0 ps (total -3,611.0 ps)
+     - ``make pnr-synth``
+     - 4555fa5
+   * - size, reduced build
+     - 758,919 cells, 75,535 registers, 100,509.7 um2
+     - ``make pnr-synth``
+     - 4555fa5
+   * - worst setup slack of the layout estimate, reduced build
+     - +20 ps
+     - ``make pnr-synth``
+     - 4555fa5
+
+The product build misses in three places:
+
+- the memory queue's cancel flops through select and the tag broadcast into
+  the shadow masks (-171.5 ps in the memory queue, -79.3 ps in integer
+  queue B and -75.1 ps in the FP queue, 39 to 40 levels). The same loop had
+  +180.1 to +226.3 ps before the scheduler cluster took the ready table and
+  the write port, and the cause is not established
+- reset into thread select's deductions and ``fe_take`` (-128.1 and
+  -125.6 ps), which commit bf006b3 removes by masking ``fe_take`` at the
+  output instead of in the eligibility
+- the reorder buffer's commit window into its store releases (-86.9 ps),
+  and the counter read data from thread select's stall pick (-39.9 ps),
+  which commit 932a3ae shortens
+
+Thread select's own paths into its limit registers meet the clock, apart
+from the reset path above. The wakeup-select loops meet it with +74.1 ps
+(memory queue) to +396.2 ps (queue A into queue B), the CAM lookups with
++1,415.2 ps (integer) and +1,254.7 ps (FP), and writeback to operand with
++709.0 ps. The reduced build misses mostly on the port binding of the
+write port, from the memory queue's bound-entry counts into integer queue
+A's (-196.0 ps, 54 levels), and on the write port into the FP queue's
+ready bits and masks (-66.1 and -50.7 ps).
+
+The boundary check, the budget and the unit timing before layout
+(``make pnr-boundary``, ``make pnr-budget``, ``make pnr-units-timing``)
+were not run on this RTL, and no unit of it was laid out.
+
+Second timing pass
+~~~~~~~~~~~~~~~~~~
+
 Every figure below comes from the run of the named make target on the
 named commit. The RTL of this release is that of commit 2175791 (the same
 RTL as commit 68e8d29), which differs from commit e3dcc4c only in the

@@ -824,12 +824,41 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
+Third timing pass
+~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of the third timing pass. Commit d299654 holds
+the present RTL and test lists, and its runs were made on a clean clone.
+Commit 4555fa5 is one step behind it, without the counter read change and
+the reset mask of ``fe_take``, and commit f0b4936 two steps, before thread
+select skipped the cycle after a repartition. The runs named by those two
+commits were started in a work tree on them, and the tree moved on towards
+the next commit while they ran, so their later tests compiled some of
+those changes.
+
+.. csv-table:: Runs of the test lists, third timing pass
+   :header: "run", "commit", "tests", "passed", "failed"
+
+   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists, in ``.ci/run``", "d299654", "127", "127", "0"
+   "``make spike-all`` in ``.ci/run``", "d299654", "4 programs, 7 threads", "7 matched", "0"
+   "``make test MODE=smt1 POLICY=rr SEED=1``, top-level list", "4555fa5", "58", "58", "0"
+   "``make test MODE=smt4 POLICY=icount SEED=11``, top-level list", "f0b4936", "58", "54", "4"
+   "``tb_reset_ports``, ``tb_reset_traffic`` and ``tb_mode_switch``, ``MODE=smt4 POLICY=icount SEED=11``", "4555fa5", "3", "3", "0"
+   "``make perf`` (``doc/results.rst``)", "d299654", "8", "8", "0"
+
+In the run of f0b4936 under four threads, ``tb_reset_ports``,
+``tb_reset_traffic`` and ``tb_mode_switch`` failed on the thread select
+checker, because thread select granted in the cycle after a repartition
+against counts that dispatch had not yet moved to the new partitions. Commit
+4555fa5 holds thread select for that cycle, and the three tests passed on
+it. The fourth failure is ``tb_tr10_double`` (``doc/known_issues.rst``,
+Failing tests).
+
+Second timing pass
+~~~~~~~~~~~~~~~~~~
+
 Every run below is of the RTL of the second timing pass, at the commit
-named in its row, and none of them is of the present RTL. The third timing
-pass has since changed thread select's counts and limits, the free lists,
-the checkpoint store, dispatch, the queues (now the scheduler cluster),
-register read, the commit register, the flush controller, the APB block and
-the counters, and these runs have not been repeated on it.
+named in its row, and none of them is of the present RTL.
 
 Commit e3dcc4c holds every RTL change of the second attempt at the clock. Commit 2175791 then took
 back one of them (the OR of a woken source's shadow mask), after the run
@@ -884,7 +913,11 @@ Not run
 - The whole lists at seeds other than 11 and 1 (CI).
 - ``make test MODE=smt4 POLICY=icount`` of both lists on the released RTL
   (commit 2175791). Only the tests named above ran on it.
-- Any run of the lists on the RTL of the third timing pass.
+- Both lists under ``MODE=smt4 POLICY=icount SEED=11`` on the present RTL
+  (commit d299654). The run of the top-level list on f0b4936 is the last of
+  that pair.
+- The sweep over the nine mode and policy pairs and the other seeds on the
+  RTL of the third timing pass.
 
 Limits of the testbench
 -----------------------

@@ -120,16 +120,20 @@ the commit-log comparison.
 
 ## Measured results
 
-Measured in the product configuration with seed 1 on commit 2df9728
+Measured in the product configuration with seed 1 on commit d299654
 (`doc/results.rst` has the details and the counters behind each figure).
 
 | target | required | measured | run |
 |---|---|---|---|
-| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.83 (one branch in ten micro-ops) | `make perf`, `perf_rename_rate` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 946 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | none in 1,830 checks | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.61 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 151 cycles | `make perf`, `perf_gate_progress` |
+| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.825 at one branch in ten micro-ops, 5.413 at one in five | `make perf`, `perf_rename_rate` and `perf_rename_rate_br5` |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 939 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | at most 1 in 1,788 checks (2 checks with one) | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.698 | `make perf`, `perf_commit_miss` |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 235 cycles | `make perf`, `perf_gate_progress` |
+
+Under `make test MODE=smt4 POLICY=icount SEED=11`, `tb_tr10_double` sees
+another thread lose two rename cycles when two threads are killed one cycle
+apart (`doc/known_issues.rst`, Failing tests).
 
 Timing, area and layout figures are in `doc/implementation.rst` (Results),
 test runs in `doc/verification.rst` (Results), coverage in
@@ -139,11 +143,12 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. Among them: full-size synthesis (`make synth`) misses the 360 MHz clock
-by 200 ps and the reduced build (`make pnr-synth`, not run on the final
-shadow mask update of the queues) by 145 ps, most unit
-layouts of the reduced build miss setup or hold at their ports, register
-read has no layout, the layouts and their proofs are of the RTL before the
-second attempt at the clock, the wires and hold between units are in no
-routed run, and the register invariants are proved only to a bounded
-depth.
+CI. Among them: full-size synthesis (`make synth`) of the third timing
+pass misses the 360 MHz clock by 172 ps and the reduced build
+(`make pnr-synth`) by 196 ps, both on commit 4555fa5, mostly in the
+scheduler cluster's shadow masks and port binding. Some crossings between
+units still have logic on both sides, the boundary check and the unit
+layouts have not been run on this RTL, the layouts and their proofs are of
+the RTL before the second attempt at the clock, the wires and hold between
+units are in no routed run, and the register invariants are proved only to
+a bounded depth.
