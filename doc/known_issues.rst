@@ -53,21 +53,26 @@ Failing tests
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed at full size after the second attempt.
-  ``make synth`` of commit 68e8d29 (the released RTL) gives a worst setup
-  slack of -199.9 ps (-296.7 ps on commit 97b26ff), from thread select's
-  flopped take through the pending grants into its early pool limits (45
-  levels), and -186.1 ps from its flopped deduction to ``fe_take``. The
-  checkpoint store's reserved counts (-107.4 ps), the FP free list
-  (-103.7 ps) and the reorder buffer's store releases (-17.2 ps) also
-  miss. The wakeup-select loops (+298.1 to +308.8 ps), the shadow masks,
-  the CAM lookups and writeback to operand meet the clock
-  (``doc/implementation.rst``, Results).
-- The reduced build misses too. ``make pnr-synth`` of commit e3dcc4c gives
-  -144.7 ps (-217.8 ps on commit 6d048af), from ``fe_count`` to
-  ``fe_take``, with thread select's deductions (-109.5 ps) and the FP free
-  list (-105.0 ps) next. That commit still ORed the queues' shadow masks,
-  and the reduced build was not synthesized on the released RTL.
+- The 360 MHz clock is missed at full size after the first attempt of the
+  third timing pass. ``make synth`` of commit 4555fa5 gives a worst setup
+  slack of -171.5 ps (-199.9 ps on commit 68e8d29 before the pass), from
+  the memory queue's cancel flops through select and the tag broadcast
+  into the shadow masks of the memory, integer and FP queues (-171.5,
+  -79.3 and -75.1 ps). That loop had +180 to +226 ps before the scheduler
+  cluster took the ready table and the write port, and the cause is not
+  established. Reset into thread select's fit (-128.1 ps), the reorder
+  buffer's store releases (-86.9 ps) and the counter read data (-39.9 ps)
+  also miss. Commits 932a3ae and bf006b3 shorten the last and remove the
+  reset path, and they have not been synthesized (``doc/implementation.rst``,
+  Results).
+- The reduced build misses by -196.0 ps (``make pnr-synth``, commit
+  4555fa5), from the port binding of the scheduler cluster's write port:
+  one queue's bound-entry counts reach another queue's through the shared
+  port field of the written entries (54 levels). The write port into the
+  FP queue's ready bits and masks misses by -66.1 and -50.7 ps.
+- Each layout unit synthesized in its place with its port delays
+  (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
+  the RTL of the third timing pass.
 - ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
