@@ -477,10 +477,10 @@ Results
 Third timing pass
 ~~~~~~~~~~~~~~~~~
 
-The RTL of the third timing pass was synthesized at both sizes on commit
-4555fa5. Commits 932a3ae and bf006b3 then shortened the counter read path
-and took reset off thread select's fit, so these runs are one step behind
-the present RTL (SYNTH_PENDING).
+The present RTL (commit d299654) was synthesized at full size. The reduced
+build was synthesized on commit 4555fa5, which lacks the counter read
+change of commit 932a3ae and the reset mask of ``fe_take`` of commit
+bf006b3. ``make synth`` of commit 4555fa5 gave -171.5 ps.
 
 .. list-table::
    :header-rows: 1
@@ -490,17 +490,17 @@ the present RTL (SYNTH_PENDING).
      - target
      - commit
    * - worst setup slack, product build
-     - -171.5 ps (total -20,840.3 ps)
+     - -150.2 ps (total -10,841.8 ps)
      - ``make synth``
-     - 4555fa5
+     - d299654
    * - size, product build
-     - 1,606,941 cells, 154,206 registers, 213,624.7 um2
+     - 1,603,869 cells, 154,216 registers, 213,185.9 um2
      - ``make synth``
-     - 4555fa5
+     - d299654
    * - worst setup slack of the layout estimate, product build
-     - +50 ps
+     - +25 ps
      - ``make synth``
-     - 4555fa5
+     - d299654
    * - worst setup slack, reduced build
      - -196.0 ps (total -3,611.0 ps)
      - ``make pnr-synth``
@@ -514,28 +514,48 @@ the present RTL (SYNTH_PENDING).
      - ``make pnr-synth``
      - 4555fa5
 
-The product build misses in three places:
+``make synth`` ran in 2,764 s with two threads beside the CI run. Its
+misses, by unit:
 
-- the memory queue's cancel flops through select and the tag broadcast into
-  the shadow masks (-171.5 ps in the memory queue, -79.3 ps in integer
-  queue B and -75.1 ps in the FP queue, 39 to 40 levels). The same loop had
-  +180.1 to +226.3 ps before the scheduler cluster took the ready table and
-  the write port, and the cause is not established
-- reset into thread select's deductions and ``fe_take`` (-128.1 and
-  -125.6 ps), which commit bf006b3 removes by masking ``fe_take`` at the
-  output instead of in the eligibility
-- the reorder buffer's commit window into its store releases (-86.9 ps),
-  and the counter read data from thread select's stall pick (-39.9 ps),
-  which commit 932a3ae shortens
+.. csv-table:: Worst path into each unit that misses (``make synth``, commit d299654)
+   :header: "unit", "start point", "end point", "slack (ps)", "levels"
 
-Thread select's own paths into its limit registers meet the clock, apart
-from the reset path above. The wakeup-select loops meet it with +74.1 ps
-(memory queue) to +396.2 ps (queue A into queue B), the CAM lookups with
-+1,415.2 ps (integer) and +1,254.7 ps (FP), and writeback to operand with
-+709.0 ps. The reduced build misses mostly on the port binding of the
-write port, from the memory queue's bound-entry counts into integer queue
-A's (-196.0 ps, 54 levels), and on the write port into the FP queue's
-ready bits and masks (-66.1 and -50.7 ps).
+   "``u_rob``", "``u_rob.row_q[157]``", "``u_rob.u_report.cm_report[562]``", "-150.2", "38"
+   "``u_thread_select``", "``u_thread_select.pos_ckpt_id_q[7]``", "``fe_take[4]``", "-146.5", "35"
+   "``u_commit_stage``", "``u_rob.row_q[157]``", "``u_commit_stage.cm_q[562]``", "-114.2", "37"
+   "``u_thread_select``", "``u_thread_select.pos_ckpt_id_q[7]``", "``u_thread_select.u_limits.pool_deduct_q[150]``", "-90.7", "45"
+   "``u_perf_counters``", "``u_thread_select.pos_take_q[0]``", "``u_perf_counters.stall_cycles[415]``", "-35.1", "54"
+   "``u_sched_cluster``", "``u_int_sched_b.u_core.valid_q[0]``", "``u_int_sched_b.u_core.ready_q[91]``", "-22.7", "24"
+
+The reorder buffer misses from its commit window rows into the commit
+report and the commit register. Thread select misses where the checkpoint
+offers are masked by compare with the ids it reserved in the two cycles
+before, ahead of the fit and ``fe_take``. The counters miss from the stall
+pick into the stall counters.
+
+.. csv-table:: Watched paths (``make synth``, commit d299654)
+   :header: "path", "slack (ps)", "levels"
+
+   "wakeup-select, integer queues", "-22.7", "24"
+   "wakeup-select, queue A into queue B", "+346.5", "30"
+   "wakeup-select, FP queue", "+213.5", "22"
+   "wakeup-select, memory queue", "+220.7", "29"
+   "FP queue wakeup into the other queues", "+696.0", "29"
+   "shadow masks, integer queues", "+50.5", "23"
+   "shadow masks, FP queue", "+58.8", "40"
+   "shadow masks, memory queue", "-8.2", "42"
+   "CAM lookup, integer map", "+1,453.4", "18"
+   "CAM lookup, FP map", "+1,227.8", "17"
+   "writeback to operand", "+707.8", "5"
+
+On commit 4555fa5 the shadow masks of the memory queue were the worst path
+(-171.5 ps), and the integer wakeup-select loop had +137.8 ps. The loops
+and masks of the scheduler cluster move by more than 150 ps between
+syntheses of nearly equal RTL, so their margin is not settled. The reduced
+build misses mostly on the port binding of the write port, from the memory
+queue's bound-entry counts into integer queue A's (-196.0 ps, 54 levels),
+and on the write port into the FP queue's ready bits and masks (-66.1 and
+-50.7 ps).
 
 The boundary check, the budget and the unit timing before layout
 (``make pnr-boundary``, ``make pnr-budget``, ``make pnr-units-timing``)

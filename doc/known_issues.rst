@@ -54,17 +54,16 @@ Timing and layout
 -----------------
 
 - The 360 MHz clock is missed at full size after the first attempt of the
-  third timing pass. ``make synth`` of commit 4555fa5 gives a worst setup
-  slack of -171.5 ps (-199.9 ps on commit 68e8d29 before the pass), from
-  the memory queue's cancel flops through select and the tag broadcast
-  into the shadow masks of the memory, integer and FP queues (-171.5,
-  -79.3 and -75.1 ps). That loop had +180 to +226 ps before the scheduler
-  cluster took the ready table and the write port, and the cause is not
-  established. Reset into thread select's fit (-128.1 ps), the reorder
-  buffer's store releases (-86.9 ps) and the counter read data (-39.9 ps)
-  also miss. Commits 932a3ae and bf006b3 shorten the last and remove the
-  reset path, and they have not been synthesized (``doc/implementation.rst``,
-  Results).
+  third timing pass. ``make synth`` of commit d299654 gives a worst setup
+  slack of -150.2 ps (-199.9 ps on commit 68e8d29 before the pass). It
+  misses from the reorder buffer's commit window into the commit report
+  and the commit register (-150.2 and -114.2 ps), from thread select's
+  checkpoint offer mask into ``fe_take`` and its deductions (-146.5 and
+  -90.7 ps), from the stall pick into the stall counters (-35.1 ps), in the
+  integer wakeup-select loop (-22.7 ps) and in the memory queue's shadow
+  masks (-8.2 ps). On commit 4555fa5 the same masks missed by -171.5 ps,
+  so the cluster's loops move by more than 150 ps between syntheses of
+  nearly equal RTL (``doc/implementation.rst``, Results).
 - The reduced build misses by -196.0 ps (``make pnr-synth``, commit
   4555fa5), from the port binding of the scheduler cluster's write port:
   one queue's bound-entry counts reach another queue's through the shared

@@ -144,9 +144,10 @@ test runs in `doc/verification.rst` (Results), coverage in
 This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
 CI. Among them: full-size synthesis (`make synth`) of the third timing
-pass misses the 360 MHz clock by 172 ps and the reduced build
-(`make pnr-synth`) by 196 ps, both on commit 4555fa5, mostly in the
-scheduler cluster's shadow masks and port binding. Some crossings between
+pass misses the 360 MHz clock by 150 ps (commit d299654), from the reorder
+buffer's commit window and thread select's checkpoint offers, and the
+reduced build (`make pnr-synth`, commit 4555fa5) by 196 ps, from the
+scheduler cluster's port binding. Some crossings between
 units still have logic on both sides, the boundary check and the unit
 layouts have not been run on this RTL, the layouts and their proofs are of
 the RTL before the second attempt at the clock, the wires and hold between
