@@ -25,6 +25,7 @@ module tb;
   localparam logic [11:0] REG_STATUS = 12'h010;
   localparam logic [11:0] REG_COUNTER_CTRL = 12'h014;
   localparam logic [11:0] REG_CAP_INT = 12'h020;
+  localparam logic [11:0] REG_CAP_FP = 12'h024;
   localparam logic [11:0] REG_CYCLES_LO = 12'h100;
   localparam logic [11:0] REG_CYCLES_HI = 12'h104;
   localparam logic [11:0] REG_ISSUE_USED = 12'h108;
@@ -357,6 +358,7 @@ module tb;
     apb_write(REG_MODE, 32'(mode));
     apb_write(REG_POLICY, 32'(policy));
     if (plusarg_int("CAP_INT_REG", 0) != 0) apb_write(REG_CAP_INT, plusarg_int("CAP_INT_REG", 0));
+    if (plusarg_int("CAP_FP_REG", 0) != 0) apb_write(REG_CAP_FP, plusarg_int("CAP_FP_REG", 0));
     polls = 0;
     do begin
       apb_read(REG_STATUS, status);
