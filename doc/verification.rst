@@ -443,6 +443,13 @@ register state.
      - released stores waiting through flushes and wrapped branch kills
    * - ``tb_irq_head``
      - interrupts taken at the head in two threads
+   * - ``tb_irq_branch``
+     - two threads, branch-heavy streams with 40% mispredicts and
+       frequent interrupts, so that an interrupt at a thread's head meets a
+       mispredict of the same thread
+   * - ``tb_fp_reg_cap``
+     - four threads of FP micro-ops with CAP_FP_REG at 8, so that every
+       thread stalls on FP registers
    * - ``tb_ckpt_full_restore``
      - one thread holds every checkpoint with branches on held loads, a
        middle branch resolves first, a new branch group must be renamed on
@@ -839,12 +846,24 @@ those changes.
 .. csv-table:: Runs of the test lists, third timing pass
    :header: "run", "commit", "tests", "passed", "failed"
 
-   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists, in ``.ci/run``", "d299654", "127", "127", "0"
-   "``make spike-all`` in ``.ci/run``", "d299654", "4 programs, 7 threads", "7 matched", "0"
+   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists, in ``.ci/run``", "d299654 and e56a2ce", "127", "127", "0"
+   "``make spike-all`` in ``.ci/run``", "d299654 and e56a2ce", "4 programs, 7 threads", "7 matched", "0"
+   "``make formal`` in ``.ci/run``", "e56a2ce", "7 tasks", "7", "0"
+   "``make mutants`` in ``.ci/run``", "e56a2ce", "31 rows", "30 killed, 1 waived", "0 survived"
+   "``tb_fp_reg_cap`` and ``tb_irq_branch``", "COV_COMMIT", "2", "2", "0"
    "``make test MODE=smt1 POLICY=rr SEED=1``, top-level list", "4555fa5", "58", "58", "0"
    "``make test MODE=smt4 POLICY=icount SEED=11``, top-level list", "f0b4936", "58", "54", "4"
    "``tb_reset_ports``, ``tb_reset_traffic`` and ``tb_mode_switch``, ``MODE=smt4 POLICY=icount SEED=11``", "4555fa5", "3", "3", "0"
    "``make perf`` (``doc/results.rst``)", "d299654", "8", "8", "0"
+
+The two runs of ``.ci/run`` were made on clean clones with an empty HOME.
+Both passed ``make lint`` and ``make elab``. On d299654 ``make formal``
+stopped at elaboration, because the formal harness still connected the
+commit register by the reorder buffer's modport, and commit e56a2ce fixed
+the connection. The run on e56a2ce was stopped in ``make coverage``, which
+would have failed on two cover bins that the restructured engine no longer
+reached. ``tb_fp_reg_cap`` and ``tb_irq_branch`` were added for them
+(``doc/coverage.rst``).
 
 In the run of f0b4936 under four threads, ``tb_reset_ports``,
 ``tb_reset_traffic`` and ``tb_mode_switch`` failed on the thread select
