@@ -135,17 +135,11 @@ Results
 -------
 
 Measured by ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit
-f7a04e8 (the RTL of commit f0b4936) outside CI, with seed 1 and
-``+MODE=smt1 +POLICY=rr`` where a list entry sets neither. The target
-failed. Two top-level tests stop on the reorder buffer credit assertion of
-thread select under Verilator (``a_rob_credit``, thread 0 granted more
-entries than free), ``tb_mode_switch`` at 2,115 ns and ``tb_reset_ports``
-at 2,002 ns, so their runs are not merged. The simulator of ``make test``
-stops both tests on the same assertion at this RTL, and in
-``tb_mode_switch`` it goes on to the load and store id credit assertion
-and a dispatch slot away from its thread's tail in the reorder buffer, so
-the failure is in the design and not in Verilator. Eleven bins are unhit and not listed, most of which only
-those two tests reach.
+8b6ae57 outside CI, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list
+entry sets neither, and reported again by ``scripts/coverage.py
+--report-only`` on commit fb07333, whose unhit list no longer holds the three FP
+register stall bins that ``tb_fp_reg_cap`` now hits. Every top-level test
+passed and was merged, and the target passed.
 
 .. list-table::
    :header-rows: 1
@@ -154,22 +148,19 @@ those two tests reach.
      - lines
      - branches
      - cover bins
-   * - top level, 56 of 58 tests
-     - 3,243/3,262, 99.4%
-     - 655/676, 96.9%
-     - 113/137 hit, 13 listed as unhit
+   * - top level, 60 of 60 tests
+     - 3,250/3,268, 99.4%
+     - 660/682, 96.8%
+     - 127/137 hit, 10 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-The unhit bins that are not listed are the drain stall of every thread and
-the drain stall cause, the switches from four threads to one and back, and
-one thread under ICOUNT, which only ``tb_mode_switch`` reaches, as well as
-the FP register stall cause (thread 2 included, hit before the thread
-select rewrite) and ``combo_cg.combo_cp.interrupt_over_branch``. They stay
-out of ``dv/coverage/unhit_bins.list`` until a run with every test passing
-shows which of them remain unhit.
+The FP register stall cause and an interrupt taken over a mispredict of its
+thread (``combo_cg.combo_cp.interrupt_over_branch``) were no longer reached
+by the other tests after the third timing pass, so ``tb_fp_reg_cap`` and
+``tb_irq_branch`` were added for them.
 
 Per file, with the four exclusions applied (files without statements are
 left out):

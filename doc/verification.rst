@@ -850,7 +850,7 @@ those changes.
    "``make spike-all`` in ``.ci/run``", "d299654 and e56a2ce", "4 programs, 7 threads", "7 matched", "0"
    "``make formal`` in ``.ci/run``", "e56a2ce", "7 tasks", "7", "0"
    "``make mutants`` in ``.ci/run``", "e56a2ce", "31 rows", "30 killed, 1 waived", "0 survived"
-   "``tb_fp_reg_cap`` and ``tb_irq_branch``", "COV_COMMIT", "2", "2", "0"
+   "``tb_fp_reg_cap`` and ``tb_irq_branch``, and ``make coverage`` (``doc/coverage.rst``)", "8b6ae57", "60", "60", "0"
    "``make test MODE=smt1 POLICY=rr SEED=1``, top-level list", "4555fa5", "58", "58", "0"
    "``make test MODE=smt4 POLICY=icount SEED=11``, top-level list", "f0b4936", "58", "54", "4"
    "``tb_reset_ports``, ``tb_reset_traffic`` and ``tb_mode_switch``, ``MODE=smt4 POLICY=icount SEED=11``", "4555fa5", "3", "3", "0"
