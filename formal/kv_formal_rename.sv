@@ -14,7 +14,6 @@ module kv_formal_rename
     input logic         [ WIDTH-1:0] group_no_regs,
     input areg_ref_t    [ WIDTH-1:0] group_dst,
     input logic         [       1:0] group_branch,   // part ends at a branch
-    input alloc_state_t [       1:0] group_state,
 
     // COMMIT CHOICES
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] retire_count,
@@ -375,9 +374,6 @@ module kv_formal_rename
       u_ckpt_if.alloc_id[k] = alloc_id_q[k];
       u_ckpt_if.alloc_tid[k] = alloc_tid_q[k];
       u_ckpt_if.alloc_rob[k] = alloc_rob_q[k];
-      u_ckpt_if.alloc_state_valid[k] = alloc_valid_q[k];
-      u_ckpt_if.alloc_state_id[k] = alloc_id_q[k];
-      u_ckpt_if.alloc_state[k] = group_state[k];
     end
   end
 

@@ -12,7 +12,6 @@ module kv_checkpoint_store
 );
 
   localparam int unsigned SNAP_W = INT_PREGS + FP_PREGS;
-  localparam int unsigned STATE_W = $bits(alloc_state_t);
 
   typedef logic [CKPT_COUNT_W-1:0] ccount_t;
 
@@ -344,57 +343,6 @@ module kv_checkpoint_store
   assign ckpt.regain      = regain_q;
   assign ckpt.free_count  = free_count_q;
   assign ckpt.used        = used_count_q;
-
-  // ALLOCATION STATE
-  // RN1 sends the state of a reservation with the reservation, and it is
-  // written one cycle later, from registers. Its branch cannot resolve
-  // that early, so no restore reads it before the write.
-  logic     [            1:0]              state_we_q;
-  ckpt_id_t [            1:0]              state_waddr_q;
-  logic     [            1:0][STATE_W-1:0] state_wdata_q;
-  ckpt_id_t [NUM_THREADS-1:0]              state_raddr;
-  logic     [NUM_THREADS-1:0][STATE_W-1:0] state_rdata;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_we_q <= '0;
-    end else begin
-      state_we_q <= ckpt.alloc_state_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < 2; k++) begin
-      state_waddr_q[k] <= ckpt.alloc_state_id[k];
-      state_wdata_q[k] <= ckpt.alloc_state[k];
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      state_raddr[t] = flush.ckpt[t];
-    end
-  end
-
-  kv_ram_mp #(
-      .DEPTH(CHECKPOINTS),
-      .DATA_W(STATE_W),
-      .WRITE_PORTS(2),
-      .READ_PORTS(NUM_THREADS)
-  ) u_state_ram (
-      .clk(clk),
-      .we(state_we_q),
-      .waddr(state_waddr_q),
-      .wdata(state_wdata_q),
-      .raddr(state_raddr),
-      .rdata(state_rdata)
-  );
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      ckpt.restore_state[t] = alloc_state_t'(state_rdata[t]);
-    end
-  end
 
   // SNAPSHOT COPY
   // The map vectors a cycle after the RN2 command already hold the group's

@@ -16,7 +16,7 @@ interface kv_ckpt_if;
   tid_t [1:0] alloc_tid;
   rob_id_t [1:0] alloc_rob;  // first index of the group
 
-  // RN1 records the allocation state of the groups it holds
+  // RN1 records the allocation state of the groups it holds, for dispatch
   logic [1:0] alloc_state_valid;
   ckpt_id_t [1:0] alloc_state_id;
   alloc_state_t [1:0] alloc_state;  // thread's allocation state after the group
@@ -25,9 +25,6 @@ interface kv_ckpt_if;
   logic [1:0] snap_valid;
   ckpt_id_t [1:0] snap_id;
   tid_t [1:0] snap_tid;
-
-  // Store to dispatch, in the restore cycle
-  alloc_state_t [NUM_THREADS-1:0] restore_state;
 
   modport store(
       output free_id,
@@ -39,13 +36,9 @@ interface kv_ckpt_if;
       input alloc_id,
       input alloc_tid,
       input alloc_rob,
-      input alloc_state_valid,
-      input alloc_state_id,
-      input alloc_state,
       input snap_valid,
       input snap_id,
-      input snap_tid,
-      output restore_state
+      input snap_tid
   );
 
   modport ts(
@@ -65,6 +58,6 @@ interface kv_ckpt_if;
 
   modport rn(output snap_valid, output snap_id, output snap_tid);
 
-  modport ds(input restore_state);
+  modport ds(input alloc_state_valid, input alloc_state_id, input alloc_state);
 
 endinterface

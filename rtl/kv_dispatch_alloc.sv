@@ -83,6 +83,54 @@ module kv_dispatch_alloc
     end
   end
 
+  // CHECKPOINT STATE
+  // Dispatch keeps its own copy of each checkpoint's allocation state, so a
+  // restore reads it by the flush controller's flopped id and the checkpoint
+  // store is out of the path. The copy is written a cycle after thread
+  // select sends it, from registers, and no branch resolves that early.
+  localparam int unsigned STATE_W = $bits(alloc_state_t);
+
+  logic     [            1:0]              state_we_q;
+  ckpt_id_t [            1:0]              state_waddr_q;
+  logic     [            1:0][STATE_W-1:0] state_wdata_q;
+  ckpt_id_t [NUM_THREADS-1:0]              state_raddr;
+  logic     [NUM_THREADS-1:0][STATE_W-1:0] state_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_we_q <= '0;
+    end else begin
+      state_we_q <= ckpt.alloc_state_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      state_waddr_q[k] <= ckpt.alloc_state_id[k];
+      state_wdata_q[k] <= ckpt.alloc_state[k];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state_raddr[t] = flush.ckpt[t];
+    end
+  end
+
+  kv_ram_mp #(
+      .DEPTH(CHECKPOINTS),
+      .DATA_W(STATE_W),
+      .WRITE_PORTS(2),
+      .READ_PORTS(NUM_THREADS)
+  ) u_state_ram (
+      .clk(clk),
+      .we(state_we_q),
+      .waddr(state_waddr_q),
+      .wdata(state_wdata_q),
+      .raddr(state_raddr),
+      .rdata(state_rdata)
+  );
+
   // COUNTERS
   // fresh_q marks the first cycle after reset or a repartition, when every
   // pointer is loaded with the base of the partition now in force.
@@ -133,7 +181,7 @@ module kv_dispatch_alloc
       rob_ptr_t     rob_base;
       lq_ptr_t      lq_base;
       sq_ptr_t      sq_base;
-      state = ckpt.restore_state[t];
+      state = alloc_state_t'(state_rdata[t]);
       rob_base = rob_ptr_t'(cfg.part.rob_base[t]);
       lq_base = lq_ptr_t'(cfg.part.lq_base[t]);
       sq_base = sq_ptr_t'(cfg.part.sq_base[t]);

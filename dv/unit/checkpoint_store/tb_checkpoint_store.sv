@@ -28,17 +28,14 @@ module tb_checkpoint_store;
   bit                       ck_used[CHECKPOINTS];
   int                       ck_tid[CHECKPOINTS];
   int                       ck_seq[CHECKPOINTS];  // program position of the branch
-  alloc_state_t             ck_state[CHECKPOINTS];
 
   // Grants of thread select, sent to the store from its flops a cycle later
   int                       grant_id[$];
   int                       grant_tid[$];
   int                       grant_seq[$];
-  alloc_state_t             grant_state[$];
   int                       rn1_id[$];  // grants arriving in this cycle
   int                       rn1_tid[$];
   int                       rn1_seq[$];
-  alloc_state_t             rn1_state[$];
 
   // Offers and regain
   int                       offers_last[$];  // offers seen in the last cycle, in order
@@ -158,9 +155,6 @@ module tb_checkpoint_store;
     u_ckpt_if.alloc_id = '0;
     u_ckpt_if.alloc_tid = '0;
     u_ckpt_if.alloc_rob = '0;
-    u_ckpt_if.alloc_state_valid = '0;
-    u_ckpt_if.alloc_state_id = '0;
-    u_ckpt_if.alloc_state = '0;
     u_ckpt_if.snap_valid = '0;
     u_ckpt_if.snap_id = '0;
     u_ckpt_if.snap_tid = '0;
@@ -203,7 +197,6 @@ module tb_checkpoint_store;
     grant_id.delete();
     grant_tid.delete();
     grant_seq.delete();
-    grant_state.delete();
     offers_last.delete();
     arrived_last.delete();
     granted_last = 0;
@@ -425,22 +418,17 @@ module tb_checkpoint_store;
     rn1_id = grant_id;
     rn1_tid = grant_tid;
     rn1_seq = grant_seq;
-    rn1_state = grant_state;
     foreach (rn1_id[k]) begin
       u_ckpt_if.alloc_valid[k] = 1'b1;
       u_ckpt_if.alloc_id[k] = ckpt_id_t'(rn1_id[k]);
       u_ckpt_if.alloc_tid[k] = tid_t'(rn1_tid[k]);
       u_ckpt_if.alloc_rob[k] = seq_rob(rn1_tid[k], rn1_seq[k]);
-      u_ckpt_if.alloc_state_valid[k] = 1'b1;
-      u_ckpt_if.alloc_state_id[k] = ckpt_id_t'(rn1_id[k]);
-      u_ckpt_if.alloc_state[k] = rn1_state[k];
     end
 
     // Grants in TS on offered ids, skipping those granted in the last cycle
     grant_id.delete();
     grant_tid.delete();
     grant_seq.delete();
-    grant_state.delete();
     for (int j = 0; j < int'(u_ckpt_if.offer_count) && grant_id.size() < req_alloc.size(); j++)
     begin
       int c;
@@ -456,7 +444,6 @@ module tb_checkpoint_store;
         grant_id.push_back(c);
         grant_tid.push_back(t);
         grant_seq.push_back(next_seq[t]);
-        grant_state.push_back({$urandom, $urandom});
         next_seq[t] += $urandom_range(3, 1);
       end
     end
@@ -589,13 +576,6 @@ module tb_checkpoint_store;
       fail($sformatf("FP restore value wrong (%0d ckpt restores, %0d full flushes)", restores,
                      fulls));
     end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (req_kill[t] == KILL_CKPT && u_ckpt_if.restore_state[t] !== ck_state[req_kill_id[t]])
-      begin
-        fail($sformatf("restore_state[%0d] %h, model %h", t, u_ckpt_if.restore_state[t],
-                       ck_state[req_kill_id[t]]));
-      end
-    end
 
     // Snapshot copies of this cycle, dropped for a killed thread
     for (int i = pend_id.size() - 1; i >= 0; i--) begin
@@ -684,7 +664,6 @@ module tb_checkpoint_store;
       ck_used[c] = 1'b1;
       ck_tid[c] = t;
       ck_seq[c] = rn1_seq[k];
-      ck_state[c] = rn1_state[k];
       ck_snapped[c] = 1'b0;
       pend_id.push_back(c);
       pend_tid.push_back(t);

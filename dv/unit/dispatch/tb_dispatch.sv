@@ -464,6 +464,34 @@ module tb_dispatch;
     end
   endtask
 
+  // CHECKPOINT STATE
+  // Dispatch reads the state of a restore from its own copy, written from
+  // thread select's flops at least two cycles before the restore. A random
+  // restore is therefore planned two cycles ahead, and the thread's commits
+  // in between stop at the planned tails, as they stop at a branch.
+  alloc_state_t restore_state[NT];  // state of this cycle's restore
+  int           plan_left[NT];  // cycles to a planned restore, zero for none
+  int           plan_id[NT];
+  alloc_state_t plan_state[NT];
+  count_t       plan_count[NT];
+  int           next_ckpt;
+
+  task automatic record_state(input int port, input int id, input alloc_state_t state);
+    u_ckpt_if.alloc_state_valid[port] = 1'b1;
+    u_ckpt_if.alloc_state_id[port] = ckpt_id_t'(id);
+    u_ckpt_if.alloc_state[port] = state;
+  endtask
+
+  function automatic alloc_state_t state_of(input int t, input count_t keep);
+    alloc_state_t state;
+    state.rob_tail = rob_id_t'(id_of(keep.rob_alloc, ROB_ENTRIES, ROB_IDX_W, t));
+    state.lq_tail = lq_id_t'(id_of(keep.lq_alloc, LQ_IDS, LQ_IDX_W, t));
+    state.sq_tail = sq_id_t'(id_of(keep.sq_alloc, SQ_IDS, SQ_IDX_W, t));
+    state.int_alloc = PCOUNT_W'(keep.int_alloc);
+    state.fp_alloc = PCOUNT_W'(keep.fp_alloc);
+    return state;
+  endfunction
+
   // ENTRY MODEL
   // Every entry a thread holds is kept as its allocation number, and each
   // count the credits show is recounted from the held entries every cycle.
@@ -527,7 +555,7 @@ module tb_dispatch;
 
       if (u_flush_if.kill[t].valid && u_flush_if.restore_ckpt[t]) begin
         alloc_state_t state;
-        state = u_ckpt_if.restore_state[t];
+        state = restore_state[t];
         keep = kept_by_id(rob_held[t], rob_next[t], int'(state.rob_tail), ROB_ENTRIES, ROB_IDX_W, t);
         if (keep < rob_held[t].size()) rob_next[t] = rob_held[t][keep];
         while (rob_held[t].size() > keep) void'(rob_held[t].pop_back());
@@ -625,6 +653,7 @@ module tb_dispatch;
 
   // STIMULUS
   int knob_kill;  // per mille per thread
+
   int knob_hot;  // percent of tags drawn from the hot few
 
   function automatic ptag_t rand_tag(input rclass_e rclass);
@@ -696,12 +725,26 @@ module tb_dispatch;
 
   // Random counter traffic of one cycle, legal for the model's counts
   task automatic drive_counters();
+    int state_port;
+    state_port = 0;
+    u_ckpt_if.alloc_state_valid = '0;
+    u_ckpt_if.alloc_state_id = ckpt_id_t'($urandom);
+    u_ckpt_if.alloc_state = {$urandom, $urandom, $urandom, $urandom};
     for (int t = 0; t < NT; t++) begin
       count_t c;
+      bit     planned;
+      int     room_rob;
+      int     room_lq;
+      int     room_sq;
+      int     room_int;
+      int     room_fp;
       c = cnt[t];
       u_flush_if.kill[t] = '0;
       u_flush_if.restore_ckpt[t] = 1'b0;
-      u_ckpt_if.restore_state[t] = alloc_state_t'({$urandom, $urandom, $urandom});
+      u_flush_if.ckpt[t] = ckpt_id_t'($urandom);
+      restore_state[t] = alloc_state_t'({$urandom, $urandom, $urandom});
+      planned = plan_left[t] != 0;
+      if (planned) plan_left[t]--;
       u_ts_credit_if.grant_rob[t] = '0;
       u_ts_credit_if.grant_lq[t] = '0;
       u_ts_credit_if.grant_sq[t] = '0;
@@ -719,39 +762,65 @@ module tb_dispatch;
       // entry whose grant arrives in the same cycle.
       c = shown(t);
       c.sq_head = cnt[t].sq_head;
-      u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, c.rob_alloc - c.rob_head)));
+      room_rob = c.rob_alloc - c.rob_head;
+      room_lq = c.lq_alloc - c.lq_head;
+      room_sq = c.sq_alloc - c.sq_commit;
+      room_int = c.int_alloc - c.int_commit;
+      room_fp = c.fp_alloc - c.fp_commit;
+      if (planned) begin
+        room_rob = plan_count[t].rob_alloc - c.rob_head;
+        room_lq = plan_count[t].lq_alloc - c.lq_head;
+        room_sq = plan_count[t].sq_alloc - c.sq_commit;
+        room_int = plan_count[t].int_alloc - c.int_commit;
+        room_fp = plan_count[t].fp_alloc - c.fp_commit;
+      end
+      u_commit_if.count[t] = TAKE_W'(rand_range(0, min(WIDTH, room_rob)));
       u_commit_if.load_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                            c.lq_alloc - c.lq_head)));
-      u_commit_if.store_count[t] = 2'(rand_range(0, min(2, c.sq_alloc - c.sq_commit)));
+                                                            room_lq)));
+      u_commit_if.store_count[t] = 2'(rand_range(0, min(2, room_sq)));
       u_commit_if.int_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                           c.int_alloc - c.int_commit)));
+                                                           room_int)));
       u_commit_if.fp_count[t] = TAKE_W'(rand_range(0, min(int'(u_commit_if.count[t]),
-                                                          c.fp_alloc - c.fp_commit)));
+                                                          room_fp)));
       u_wb_if.st_drained[t] = 2'(rand_range(0, min(2, c.sq_commit - c.sq_head)));
 
-      if (rand_range(0, 999) < knob_kill) begin
-        // Restore cycle: no grant for the thread. The commit register may
-        // still bring commits of the cycle before, which are older than
-        // the recovery point.
+      // Planned restore: no grant for the thread. The commit register may
+      // still bring commits of the cycle before, which are older than the
+      // recovery point.
+      if (planned && plan_left[t] == 0) begin
         u_flush_if.kill[t].valid = 1'b1;
-        if (rand_range(0, 2) != 0) begin
-          alloc_state_t state;
-          u_flush_if.restore_ckpt[t] = 1'b1;
-          state.rob_tail = rob_id_t'(id_of(rand_range(c.rob_head + int'(u_commit_if.count[t]),
-                                                      c.rob_alloc), ROB_ENTRIES, ROB_IDX_W, t));
-          state.lq_tail = lq_id_t'(id_of(rand_range(c.lq_head + int'(u_commit_if.load_count[t]),
-                                                    c.lq_alloc), LQ_IDS, LQ_IDX_W, t));
-          state.sq_tail = sq_id_t'(id_of(rand_range(c.sq_commit + int'(u_commit_if.store_count[t]),
-                                                    c.sq_alloc), SQ_IDS, SQ_IDX_W, t));
-          state.int_alloc = PCOUNT_W'(rand_range(c.int_commit + int'(u_commit_if.int_count[t]),
-                                                 c.int_alloc));
-          state.fp_alloc = PCOUNT_W'(rand_range(c.fp_commit + int'(u_commit_if.fp_count[t]),
-                                                c.fp_alloc));
-          u_ckpt_if.restore_state[t] = state;
-        end else begin
-          u_flush_if.kill[t].all = 1'b1;
-        end
+        u_flush_if.restore_ckpt[t] = 1'b1;
+        u_flush_if.ckpt[t] = ckpt_id_t'(plan_id[t]);
+        restore_state[t] = plan_state[t];
         continue;
+      end
+
+      if (!planned && rand_range(0, 999) < knob_kill) begin
+        if (rand_range(0, 2) != 0) begin
+          // Plan a restore two cycles on, to tails held now
+          if (state_port < 2) begin
+            count_t keep;
+            keep.rob_alloc = rand_range(c.rob_head + int'(u_commit_if.count[t]), c.rob_alloc);
+            keep.lq_alloc = rand_range(c.lq_head + int'(u_commit_if.load_count[t]), c.lq_alloc);
+            keep.sq_alloc = rand_range(c.sq_commit + int'(u_commit_if.store_count[t]),
+                                       c.sq_alloc);
+            keep.int_alloc = rand_range(c.int_commit + int'(u_commit_if.int_count[t]),
+                                        c.int_alloc);
+            keep.fp_alloc = rand_range(c.fp_commit + int'(u_commit_if.fp_count[t]), c.fp_alloc);
+            plan_left[t] = 2;
+            plan_id[t] = next_ckpt;
+            plan_count[t] = keep;
+            plan_state[t] = state_of(t, keep);
+            record_state(state_port, plan_id[t], plan_state[t]);
+            state_port++;
+            next_ckpt = (next_ckpt + 1) % CHECKPOINTS;
+          end
+        end else begin
+          // Full flush: no grant for the thread
+          u_flush_if.kill[t].valid = 1'b1;
+          u_flush_if.kill[t].all = 1'b1;
+          continue;
+        end
       end
 
       // Grants within the free entries
@@ -788,7 +857,7 @@ module tb_dispatch;
       cnt[t].fp_commit += int'(u_commit_if.fp_count[t]);
       if (u_flush_if.kill[t].valid && u_flush_if.restore_ckpt[t]) begin
         alloc_state_t state;
-        state = u_ckpt_if.restore_state[t];
+        state = restore_state[t];
         cnt[t].rob_alloc = count_of(int'(state.rob_tail), ROB_ENTRIES, ROB_IDX_W, t,
                                     cnt[t].rob_head, cnt[t].rob_alloc);
         cnt[t].lq_alloc = count_of(int'(state.lq_tail), LQ_IDS, LQ_IDX_W, t, cnt[t].lq_head,
@@ -946,9 +1015,14 @@ module tb_dispatch;
   task automatic quiet_inputs();
     u_cfg_if.repartition = 1'b0;
     u_cfg_if.drain = 1'b0;
+    u_ckpt_if.alloc_state_valid = '0;
+    u_ckpt_if.alloc_state_id = '0;
+    u_ckpt_if.alloc_state = '0;
     for (int t = 0; t < NT; t++) begin
       u_flush_if.kill[t] = '0;
       u_flush_if.restore_ckpt[t] = 1'b0;
+      u_flush_if.ckpt[t] = '0;
+      plan_left[t] = 0;
       u_ts_credit_if.grant_rob[t] = '0;
       u_ts_credit_if.grant_lq[t] = '0;
       u_ts_credit_if.grant_sq[t] = '0;
@@ -1238,16 +1312,22 @@ module tb_dispatch;
     // R+1: restore to the entry after the branch, with two commits of R
     quiet_inputs();
     c = cnt[t];
-    u_commit_if.count[t] = TAKE_W'(2);
-    u_commit_if.int_count[t] = TAKE_W'(1);
-    u_flush_if.kill[t].valid = 1'b1;
-    u_flush_if.restore_ckpt[t] = 1'b1;
     state.rob_tail = rob_id_t'(id_of(c.rob_head + 3, ROB_ENTRIES, ROB_IDX_W, t));
     state.lq_tail = lq_id_t'(id_of(c.lq_head + 1, LQ_IDS, LQ_IDX_W, t));
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
     state.int_alloc = PCOUNT_W'(c.int_commit + 1);
     state.fp_alloc = PCOUNT_W'(c.fp_commit + 1);
-    u_ckpt_if.restore_state[t] = state;
+    record_state(0, 3, state);
+    step();
+    quiet_inputs();
+    step();
+    quiet_inputs();
+    u_commit_if.count[t] = TAKE_W'(2);
+    u_commit_if.int_count[t] = TAKE_W'(1);
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.restore_ckpt[t] = 1'b1;
+    u_flush_if.ckpt[t] = ckpt_id_t'(3);
+    restore_state[t] = state;
     step();
     expect_regain(t, WIDTH, WIDTH, "a full wrong path");
     if (int'(u_credit_if.rob_free[t]) != size_of(ROB_ENTRIES) - 1) begin
@@ -1263,14 +1343,20 @@ module tb_dispatch;
     fill_thread(t, 10);
     quiet_inputs();
     c = cnt[t];
-    u_flush_if.kill[t].valid = 1'b1;
-    u_flush_if.restore_ckpt[t] = 1'b1;
     state.rob_tail = rob_id_t'(id_of(c.rob_head + 7, ROB_ENTRIES, ROB_IDX_W, t));
     state.lq_tail = lq_id_t'(id_of(c.lq_alloc, LQ_IDS, LQ_IDX_W, t));
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
     state.int_alloc = PCOUNT_W'(c.int_alloc - 3);
     state.fp_alloc = PCOUNT_W'(c.fp_alloc);
-    u_ckpt_if.restore_state[t] = state;
+    record_state(1, 17, state);
+    step();
+    quiet_inputs();
+    step();
+    quiet_inputs();
+    u_flush_if.kill[t].valid = 1'b1;
+    u_flush_if.restore_ckpt[t] = 1'b1;
+    u_flush_if.ckpt[t] = ckpt_id_t'(17);
+    restore_state[t] = state;
     step();
     expect_regain(t, 4, 3, "a short wrong path");
     seen_regain_case++;
@@ -1321,6 +1407,7 @@ module tb_dispatch;
     seen_group_dep = 0;
     seen_cancel_drop = 0;
     seen_restore = 0;
+    next_ckpt = 0;
     seen_flush = 0;
     seen_repartition = 0;
     seen_ds_kill = 0;
