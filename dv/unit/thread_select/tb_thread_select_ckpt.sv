@@ -33,6 +33,19 @@ module tb_thread_select_ckpt;
     end
   end
 
+  // DISPATCH STAND-IN
+  // Dispatch keeps the allocation state of each checkpoint as thread select
+  // sends it.
+  alloc_state_t state_copy[CHECKPOINTS];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (u_ckpt_if.alloc_state_valid[k]) begin
+        state_copy[u_ckpt_if.alloc_state_id[k]] <= u_ckpt_if.alloc_state[k];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int p = 0; p < INT_PREGS; p++) u_map_if.int_valid[p] <= 1'($urandom);
     for (int p = 0; p < FP_PREGS; p++) u_map_if.fp_valid[p] <= 1'($urandom);
@@ -180,7 +193,7 @@ module tb_thread_select_ckpt;
     end
     for (int c = 0; c < CHECKPOINTS; c++) begin
       snap_before[c]  = u_checkpoint_store.u_snap_ram.mem[c];
-      state_before[c] = u_checkpoint_store.u_state_ram.mem[c];
+      state_before[c] = state_copy[c];
     end
 
     // Correct resolution of a middle branch
@@ -221,7 +234,7 @@ module tb_thread_select_ckpt;
       if (u_checkpoint_store.u_snap_ram.mem[c] !== snap_before[c]) begin
         fail($sformatf("live snapshot %0d overwritten", c));
       end
-      if (u_checkpoint_store.u_state_ram.mem[c] !== state_before[c]) begin
+      if (state_copy[c] !== state_before[c]) begin
         fail($sformatf("allocation state of live checkpoint %0d overwritten", c));
       end
     end
@@ -333,7 +346,7 @@ module tb_thread_select_ckpt;
                      u_ckpt_if.alloc_state[0], u_ckpt_if.alloc_state_id[0], expected, ckpt_id));
     end
     repeat (2) step();
-    if (u_checkpoint_store.u_state_ram.mem[ckpt_id] !== expected) begin
+    if (state_copy[ckpt_id] !== expected) begin
       fail($sformatf("stored state of checkpoint %0d differs from the RN1 state", ckpt_id));
     end
   endtask
