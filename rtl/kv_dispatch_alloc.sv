@@ -250,24 +250,27 @@ module kv_dispatch_alloc
         rob_tail_d[t] = state.rob_tail;
         lq_tail_d[t] = state.lq_tail;
         sq_tail_d[t] = state.sq_tail;
+        // Measured from the registered heads, with the cycle's commits and
+        // drains taken off after, so the commit counts stay out of the wrap
+        // compare. Neither passes the restored tails.
         rob_used_d[t] = rob_count_t'(id_distance(
-          id_calc_t'(rob_head_d[t]),
+          id_calc_t'(rob_head_q[t]),
           id_calc_t'(state.rob_tail),
           ROB_IDX_W,
           id_calc_t'(cfg.part.rob_size)
-        ));
+        )) - rob_count_t'(commit_rob[t]);
         lq_used_d[t] = lq_count_t'(id_distance(
-          id_calc_t'(lq_head_d[t]),
+          id_calc_t'(lq_head_q[t]),
           id_calc_t'(state.lq_tail),
           LQ_IDX_W,
           id_calc_t'(cfg.part.lq_size)
-        ));
+        )) - lq_count_t'(commit_lq[t]);
         sq_used_d[t] = sq_count_t'(id_distance(
-          id_calc_t'(sq_head_d[t]),
+          id_calc_t'(sq_head_q[t]),
           id_calc_t'(state.sq_tail),
           SQ_IDX_W,
           id_calc_t'(cfg.part.sq_size)
-        ));
+        )) - sq_count_t'(drain_sq_q[t]);
         int_alloc_d[t] = state.int_alloc;
         fp_alloc_d[t] = state.fp_alloc;
         int_inflight_d[t] = state.int_alloc - int_commit_d[t];
