@@ -236,64 +236,83 @@ module kv_thread_select
   end
 
   // CHECKPOINT OFFERS
-  // The store drops an id from its offers only after it has seen the
-  // flopped reservation, so the ids reserved in the two previous cycles are
-  // masked off by compare. A reservation that a kill dropped on its way out
-  // never reached the store, so its id is offered again. It is still masked
-  // in the cycle of that kill, to keep the kill off the path to fe_take. An id
-  // offered twice counts once. The first two offers left go to the
-  // positions.
+  // The store drops a reserved id from its offers only when the reservation
+  // reaches it from RN1, so the ids granted in the previous cycle are still
+  // offered. They are masked by place, not by id compare, to keep the
+  // compare off the path to fe_take. The store keeps its offers in order and
+  // packs the ones it keeps to the front, so the place of each reservation
+  // among the next cycle's offers is known from flops of this cycle. A
+  // reservation that a kill drops in RN1 stays in the offers and is open
+  // again in the next cycle. The first two open offers go to the positions.
   localparam int unsigned OFFER_W = $clog2(CKPT_OFFERS + 1);
 
-  logic     [  POSITIONS-1:0]                pos_ckpt_q;  // reservations leaving in RN1
-  tid_t     [  POSITIONS-1:0]                pos_tid_q;
-  ckpt_id_t [  POSITIONS-1:0]                pos_ckpt_id_q;
+  typedef logic [CKPT_OFFERS-1:0] offer_mask_t;
 
-  logic     [  POSITIONS-1:0]                reserved_valid_q;  // reservations of two cycles ago
-  ckpt_id_t [  POSITIONS-1:0]                reserved_id_q;
-  logic     [CKPT_OFFERS-1:0]                offer_open;
-  ckpt_id_t [  POSITIONS-1:0]                open_id;
-  logic     [  POSITIONS-1:0]                open_found;
-  logic     [    OFFER_W-1:0]                open_count;
+  logic        [POSITIONS-1:0] pos_ckpt_q;  // reservations leaving in RN1
+  tid_t        [POSITIONS-1:0] pos_tid_q;
+  ckpt_id_t    [POSITIONS-1:0] pos_ckpt_id_q;
+  offer_mask_t [POSITIONS-1:0] pos_place_q;  // their places among this cycle's offers
 
-  logic     [            1:0][POSITIONS-1:0] reserved;
-  ckpt_id_t [            1:0][POSITIONS-1:0] reserved_id;
+  offer_mask_t                 offer_valid;
+  offer_mask_t                 offer_open;
+  offer_mask_t                 offer_kept;
+  offer_mask_t [POSITIONS-1:0] open_at;  // first and second open offer
+  offer_mask_t [POSITIONS-1:0] open_next;  // their places in the next cycle
+  ckpt_id_t    [POSITIONS-1:0] open_id;
+  take_t       [  POSITIONS:0] open_limit;  // for each number of reservations
 
   always_comb begin
-    reserved[0] = pos_ckpt_q;
-    reserved_id[0] = ckpt.alloc_id;
-    reserved[1] = reserved_valid_q;
-    reserved_id[1] = reserved_id_q;
-    open_count = '0;
     for (int j = 0; j < CKPT_OFFERS; j++) begin
-      offer_open[j] = OFFER_W'(j) < ckpt.offer_count;
-      for (int h = 0; h < 2; h++) begin
-        for (int p = 0; p < POSITIONS; p++) begin
-          if (reserved[h][p] && (reserved_id[h][p] == ckpt.free_id[j])) begin
-            offer_open[j] = 1'b0;
-          end
-        end
-      end
+      offer_valid[j] = OFFER_W'(j) < ckpt.offer_count;
+    end
+    offer_open = offer_valid & ~pos_place_q[0] & ~pos_place_q[1];
+
+    open_at = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      int unsigned below;
+      below = 0;
       for (int i = 0; i < j; i++) begin
-        if (offer_open[i] && (ckpt.free_id[i] == ckpt.free_id[j])) offer_open[j] = 1'b0;
+        below += int'(offer_open[i]);
       end
-      open_count += OFFER_W'(offer_open[j]);
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (offer_open[j] && (below == p)) open_at[p][j] = 1'b1;
+      end
     end
 
     open_id = '0;
-    open_found = '0;
-    for (int j = 0; j < CKPT_OFFERS; j++) begin
-      if (offer_open[j] && !open_found[0]) begin
-        open_id[0] = ckpt.free_id[j];
-        open_found[0] = 1'b1;
-      end else if (offer_open[j] && !open_found[1]) begin
-        open_id[1] = ckpt.free_id[j];
-        open_found[1] = 1'b1;
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if (open_at[p][j]) open_id[p] |= ckpt.free_id[j];
       end
     end
 
+    // Every reservation sits at an offer the store still counts
+    for (int n = 0; n <= POSITIONS; n++) begin
+      open_limit[n] = sat_take(calc_t'(ckpt.offer_count) - calc_t'(n));
+    end
     offer_limit = '0;
-    offer_limit[RES_CKPT] = (open_count > OFFER_W'(WIDTH)) ? take_t'(WIDTH) : take_t'(open_count);
+    unique case (pos_ckpt_q)
+      2'b00:   offer_limit[RES_CKPT] = open_limit[0];
+      2'b11:   offer_limit[RES_CKPT] = open_limit[2];
+      default: offer_limit[RES_CKPT] = open_limit[1];
+    endcase
+
+    // Offers the store keeps at the end of this cycle, packed in order
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      offer_kept[j] = offer_valid[j] && !(ckpt.alloc_valid[0] && pos_place_q[0][j])
+                      && !(ckpt.alloc_valid[1] && pos_place_q[1][j]);
+    end
+    open_next = '0;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      int unsigned place;
+      place = 0;
+      for (int i = 0; i < j; i++) begin
+        place += int'(offer_kept[i]);
+      end
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (open_at[p][j]) open_next[p][place] = 1'b1;
+      end
+    end
   end
 
   // REPARTITION HOLD
@@ -560,9 +579,10 @@ module kv_thread_select
   // masking them. The reservation names the group's first reorder buffer
   // index. A partial kill always names a branch, which ends its group, so
   // this index releases the checkpoint exactly as its branch's own would.
-  logic     [  POSITIONS-1:0] pos_ckpt;
-  ckpt_id_t [  POSITIONS-1:0] pos_ckpt_id;
-  rob_id_t  [NUM_THREADS-1:0] rob_base_q;
+  logic        [  POSITIONS-1:0] pos_ckpt;
+  ckpt_id_t    [  POSITIONS-1:0] pos_ckpt_id;
+  offer_mask_t [  POSITIONS-1:0] pos_place;
+  rob_id_t     [NUM_THREADS-1:0] rob_base_q;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -570,6 +590,8 @@ module kv_thread_select
     end
     pos_ckpt_id[0] = open_id[0];
     pos_ckpt_id[1] = pos_ckpt[0] ? open_id[1] : open_id[0];
+    pos_place[0]   = pos_ckpt[0] ? open_next[0] : '0;
+    pos_place[1]   = !pos_ckpt[1] ? '0 : pos_ckpt[0] ? open_next[1] : open_next[0];
 
     for (int p = 0; p < POSITIONS; p++) begin
       ckpt.alloc_valid[p] = pos_ckpt_q[p] && !kill_valid[pos_tid_q[p]];
@@ -581,18 +603,17 @@ module kv_thread_select
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pos_ckpt_q <= '0;
-      reserved_valid_q <= '0;
+      pos_ckpt_q  <= '0;
+      pos_place_q <= '0;
     end else begin
-      pos_ckpt_q <= pos_ckpt;
-      reserved_valid_q <= ckpt.alloc_valid;
+      pos_ckpt_q  <= pos_ckpt;
+      pos_place_q <= pos_place;
     end
   end
 
   always_ff @(posedge clk) begin
     pos_tid_q <= pos_tid;
     pos_ckpt_id_q <= pos_ckpt_id;
-    reserved_id_q <= pos_ckpt_id_q;
   end
 
   // STALL CAUSES

@@ -193,7 +193,8 @@ module kv_thread_select_limits
   // LIMITS OF THIS CYCLE
   // Pre-picked tags are read in TS itself, because their refill of the
   // previous cycle is needed at full rate. While any thread is in its
-  // restore cycle the others leave REG_HOLD of them for it. What a recovery
+  // restore cycle the others leave REG_HOLD of them for it, which selects
+  // between two limits so the kill stays off the adder. What a recovery
   // freed in a shared pool is free for every thread. The pool and pre-pick
   // limits add the OR of every thread's regain, which is at least each
   // regain and at most their sum, so the second of two recovering threads
@@ -201,7 +202,8 @@ module kv_thread_select_limits
   // here would sit on the path to fe_take.
   logic restoring;
   calc_t [NUM_RES-1:0] offered_now;
-  deduct_t [NUM_RES-1:0] offer_deduct;
+  take_t [NUM_RES-1:0] offer_left;
+  take_t [NUM_RES-1:0] offer_held;  // with the held tags left beside a restore
   take_t [NUM_RES-1:0] pool_regained;
   take_t [NUM_RES-1:0] offer_regained;
 
@@ -219,7 +221,10 @@ module kv_thread_select_limits
     offered_now[RES_INT] = calc_t'(int_prepick);
     offered_now[RES_FP] = calc_t'(fp_prepick);
     for (int r = 0; r < NUM_RES; r++) begin
-      offer_deduct[r] = restoring ? grant_hold_q[r] : grant_total_q[r];
+      offer_left[r] =
+          sat_take(offered_now[r] - calc_t'(grant_total_q[r]) + calc_t'(offer_regained[r]));
+      offer_held[r] =
+          sat_take(offered_now[r] - calc_t'(grant_hold_q[r]) + calc_t'(offer_regained[r]));
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -234,8 +239,7 @@ module kv_thread_select_limits
         if (r == RES_CKPT) begin
           lim_offer[t][r] = offer_limit[r];
         end else if (OFFERED_RES[r]) begin
-          lim_offer[t][r] =
-              sat_take(offered_now[r] - calc_t'(offer_deduct[r]) + calc_t'(offer_regained[r]));
+          lim_offer[t][r] = restoring ? offer_held[r] : offer_left[r];
         end
       end
     end

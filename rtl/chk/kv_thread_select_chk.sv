@@ -24,6 +24,9 @@ module kv_thread_select_chk
     input ckpt_id_t [1:0] alloc_id,
     input ckpt_id_t [CKPT_OFFERS-1:0] free_id,
     input logic [$clog2(CKPT_OFFERS+1)-1:0] offer_count,
+    input logic [1:0] pos_ckpt,
+    input ckpt_id_t [1:0] pos_ckpt_id,
+    input logic [1:0][CKPT_OFFERS-1:0] pos_place,
     input logic [1:0] state_valid,
     input ckpt_id_t [1:0] state_id,
     input ts_slot_t [WIDTH-1:0] slot,
@@ -103,17 +106,22 @@ module kv_thread_select_chk
     else $error("thread select: thread %0d granted more load or store ids than free", t);
   end
 
-  // Integer and FP grants stay within the pre-picked tags RN1 has not taken
+  // Integer and FP grants stay within the pre-picked tags RN1 has not taken.
+  // A grant in a reset cycle never reaches RN1, so it is not carried over.
+  int unsigned int_total_q;
+  int unsigned fp_total_q;
+
+  always_ff @(posedge clk) begin
+    int_total_q <= rst_n ? int_total : 0;
+    fp_total_q  <= rst_n ? fp_total : 0;
+  end
+
   a_prepick_int :
-  assert property (@(posedge clk) disable iff (!rst_n) int_total == 0 || int_total + $past(
-      int_total
-  ) <= int'(int_prepick) + int_regained)
+  assert property (@(posedge clk) disable iff (!rst_n) int_total == 0 || int_total + int_total_q <= int'(int_prepick) + int_regained)
   else $error("thread select: more integer tags granted than pre-picked");
 
   a_prepick_fp :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_total == 0 || fp_total + $past(
-      fp_total
-  ) <= int'(fp_prepick) + fp_regained)
+  assert property (@(posedge clk) disable iff (!rst_n) fp_total == 0 || fp_total + fp_total_q <= int'(fp_prepick) + fp_regained)
   else $error("thread select: more FP tags granted than pre-picked");
 
   // Beside a restore cycle the other threads leave the held tags of each class
@@ -128,16 +136,12 @@ module kv_thread_select_chk
 
   a_prepick_hold_int :
   assert property (@(posedge clk) disable iff (!rst_n)
-    restoring && int_total != 0 |-> int_total + $past(
-      int_total
-  ) + kv_thread_select_pkg::REG_HOLD <= int'(int_prepick) + int_regained)
+    restoring && int_total != 0 |-> int_total + int_total_q + kv_thread_select_pkg::REG_HOLD <= int'(int_prepick) + int_regained)
   else $error("thread select: integer tags granted beside a restore left fewer than the held tags");
 
   a_prepick_hold_fp :
   assert property (@(posedge clk) disable iff (!rst_n)
-    restoring && fp_total != 0 |-> fp_total + $past(
-      fp_total
-  ) + kv_thread_select_pkg::REG_HOLD <= int'(fp_prepick) + fp_regained)
+    restoring && fp_total != 0 |-> fp_total + fp_total_q + kv_thread_select_pkg::REG_HOLD <= int'(fp_prepick) + fp_regained)
   else $error("thread select: FP tags granted beside a restore left fewer than the held tags");
 
   a_ckpt_ids :
@@ -235,6 +239,42 @@ module kv_thread_select_chk
     else $error("thread select: RN1 checkpoint state %0d without its reservation", p);
   end
 
+  // The offers hold distinct ids, and each reservation still in RN1 sits
+  // at the place thread select keeps for it, so masking by place leaves no
+  // reserved id open
+  logic offers_distinct;
+  logic [1:0] place_right;
+
+  always_comb begin
+    offers_distinct = 1'b1;
+    for (int j = 0; j < CKPT_OFFERS; j++) begin
+      for (int i = 0; i < j; i++) begin
+        if ((j < int'(offer_count)) && (free_id[i] == free_id[j])) offers_distinct = 1'b0;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      place_right[p] = !pos_ckpt[p] && (pos_place[p] == '0);
+      for (int j = 0; j < CKPT_OFFERS; j++) begin
+        if (pos_ckpt[p] && (pos_place[p] == CKPT_OFFERS'(1) << j) && (j < int'(offer_count))
+            && (free_id[j] == pos_ckpt_id[p])) begin
+          place_right[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_offers_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) offers_distinct)
+  else $error("thread select: one checkpoint id offered twice");
+
+  a_offer_place :
+  assert property (@(posedge clk) disable iff (!rst_n) place_right == 2'b11)
+  else $error("thread select: reserved checkpoint not at its kept place among the offers");
+
+  a_offer_places_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (pos_place[0] & pos_place[1]) == '0)
+  else $error("thread select: two reservations at one offer");
+
   // Nothing is taken while reset is held
   a_reset_take :
   assert property (@(posedge clk) !rst_n |-> fe_take == '0)
@@ -274,6 +314,9 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .alloc_id(ckpt.alloc_id),
     .free_id(ckpt.free_id),
     .offer_count(ckpt.offer_count),
+    .pos_ckpt(pos_ckpt_q),
+    .pos_ckpt_id(pos_ckpt_id_q),
+    .pos_place(pos_place_q),
     .state_valid(ckpt.alloc_state_valid),
     .state_id(ckpt.alloc_state_id),
     .slot(ts_out.slot),

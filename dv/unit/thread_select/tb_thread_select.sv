@@ -1007,7 +1007,7 @@ module tb_thread_select;
     u_int_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
     u_fp_fl_if.prepick_count = 4'(rand_range(tight ? 0 : 6, PREPICK_DEPTH));
     u_ckpt_if.free_count = CKPT_COUNT_W'(rand_range(0, tight ? 4 : CHECKPOINTS));
-    drive_offers(tight);
+    drive_offers(tight, 0);
     drive_regains();
     drive_queue(u_iq_a_if.occ, u_iq_a_if.free_count, INT_IQ_ENTRIES, tight);
     drive_queue(u_iq_b_if.occ, u_iq_b_if.free_count, INT_IQ_ENTRIES, tight);
@@ -1015,27 +1015,45 @@ module tb_thread_select;
     drive_queue(u_iq_fp_if.occ, u_iq_fp_if.free_count, FP_IQ_ENTRIES, tight);
   endtask
 
-  // Distinct offered ids; the offers of the previous cycle come first
-  task automatic drive_offers(input bit tight);
-    int first;
-    int keep;
-    first = int'($urandom % CHECKPOINTS);
-    keep = rand_range(0, 1);
+  // Offers behave as the store's: those of the previous cycle stay in
+  // order at the front, less the reservations that reached the store in
+  // that cycle, and distinct new ids fill in behind them
+  task automatic drive_offers(input bit tight, input bit fill);
+    int kept[$];
+    int count;
+    int id;
+    for (int j = 0; j < int'(u_ckpt_if.offer_count); j++) begin
+      bit removed;
+      removed = 0;
+      for (int p = 0; p < 2; p++) begin
+        if (m_ck_granted[1][p] && m_ck_granted_id[1][p] == int'(u_ckpt_if.free_id[j])) removed = 1;
+      end
+      if (!removed) kept.push_back(int'(u_ckpt_if.free_id[j]));
+    end
+    count = fill ? CKPT_OFFERS : rand_range(tight ? 0 : 2, CKPT_OFFERS);
+    if (count < kept.size()) count = kept.size();
+    id = int'($urandom % CHECKPOINTS);
     for (int j = 0; j < CKPT_OFFERS; j++) begin
-      if (keep != 0 && j < 2 && m_ck_granted[0][j]) begin
-        u_ckpt_if.free_id[j] = ckpt_id_t'(m_ck_granted_id[0][j]);
+      if (j < kept.size()) begin
+        u_ckpt_if.free_id[j] = ckpt_id_t'(kept[j]);
       end else begin
-        u_ckpt_if.free_id[j] = ckpt_id_t'((first + 7 * j + 3) % CHECKPOINTS);
+        bit clash;
+        do begin
+          id = (id + 7) % CHECKPOINTS;
+          clash = 0;
+          for (int i = 0; i < j; i++) begin
+            if (int'(u_ckpt_if.free_id[i]) == id) clash = 1;
+          end
+          for (int h = 0; h < 2; h++) begin
+            for (int p = 0; p < 2; p++) begin
+              if (m_ck_granted[h][p] && m_ck_granted_id[h][p] == id) clash = 1;
+            end
+          end
+        end while (clash);
+        u_ckpt_if.free_id[j] = ckpt_id_t'(id);
       end
     end
-    for (int j = 1; j < CKPT_OFFERS; j++) begin
-      for (int i = 0; i < j; i++) begin
-        if (u_ckpt_if.free_id[j] == u_ckpt_if.free_id[i]) begin
-          u_ckpt_if.free_id[j] = ckpt_id_t'((int'(u_ckpt_if.free_id[j]) + 11 + j) % CHECKPOINTS);
-        end
-      end
-    end
-    u_ckpt_if.offer_count = ($bits(u_ckpt_if.offer_count))'(rand_range(tight ? 0 : 2, CKPT_OFFERS));
+    u_ckpt_if.offer_count = ($bits(u_ckpt_if.offer_count))'(count);
   endtask
 
   // Regains only in the cycle after a thread's restore cycle
@@ -1177,8 +1195,7 @@ module tb_thread_select;
     u_int_fl_if.prepick_count = 4'(PREPICK_DEPTH);
     u_fp_fl_if.prepick_count = 4'(PREPICK_DEPTH);
     u_ckpt_if.free_count = CKPT_COUNT_W'(CHECKPOINTS);
-    for (int j = 0; j < CKPT_OFFERS; j++) u_ckpt_if.free_id[j] = ckpt_id_t'(j);
-    u_ckpt_if.offer_count = ($bits(u_ckpt_if.offer_count))'(CKPT_OFFERS);
+    drive_offers(0, 1);
     clear_regains();
     u_iq_a_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
     u_iq_b_if.free_count = IQ_COUNT_W'(INT_IQ_ENTRIES);
