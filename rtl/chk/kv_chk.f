@@ -1,4 +1,5 @@
 kv_thread_select_chk.sv
+kv_thread_select_room_chk.sv
 kv_rename_chk.sv
 kv_map_cam_chk.sv
 kv_checkpoint_store_chk.sv
