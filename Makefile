@@ -175,8 +175,12 @@ coverage: sw
 	  +MODE=$(MODE) +POLICY=$(POLICY)
 
 # MUTANTS
+# ROWS picks rows by id (M24,M56), for a run during development.
+ROWS ?=
+
+mutants: export KV_PROVE = $(MUTANT_PROOF_CMD)
 mutants:
-	python3 scripts/mutants.py run $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS)
+	python3 scripts/mutants.py run $(TEST_LISTS) --seed $(SEED) --jobs $(JOBS) --rows "$(ROWS)"
 
 # PROTOCOL MODELS (outside CI)
 MODELS := replay_pipe replay_msg
@@ -195,7 +199,7 @@ tool-versions:
 	$(TOOL_VERSIONS)
 
 # Every command the CI targets call must be installed.
-CI_COMMANDS := $(TOOL_COMMANDS) verilator slang sby eqy yosys python3 \
+CI_COMMANDS := $(TOOL_COMMANDS) verilator slang sby yosys python3 \
                $(RISCV_PREFIX)gcc qemu-riscv64
 
 tools-present:

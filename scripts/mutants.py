@@ -7,6 +7,7 @@ import csv
 import os
 import random
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+MAX_WAIVED = 2
 
 # Fixed operator list: pattern, replacement, applied to the first match on the line.
 OPERATORS = [
@@ -106,11 +108,13 @@ def draw(options):
 
 def relocate(options):
     # A row follows its text when edits above it move the line, to the
-    # nearest line holding that text. A row whose text is gone leaves the
-    # table.
+    # nearest line holding that text. A text found on several lines, such as
+    # a reset, may have landed on another register, so those moves are
+    # listed for a check by hand. A row whose text is gone stays in the
+    # table, because its job may now sit on a rewritten line, and the run
+    # counts it as not run until it is placed by hand or its job is gone.
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    kept = []
     for row in rows:
         path = os.path.join(ROOT, row["file"])
         lines = []
@@ -118,22 +122,33 @@ def relocate(options):
             with open(path) as handle:
                 lines = [line.strip() for line in handle]
         number = int(row["line"])
-        if number <= len(lines) and lines[number - 1] == row["old"]:
-            kept.append(row)
-            continue
         places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if number in places:
+            continue
         if places:
             place = min(places, key=lambda line: abs(line - number))
-            print(f"moved    {row['id']} {row['file']}:{row['line']} -> {place}")
+            note = "   check, the text is on lines " + " ".join(map(str, places)) if len(places) > 1 else ""
+            print(f"moved    {row['id']} {row['file']}:{row['line']} -> {place}{note}")
             row["line"] = str(place)
-            kept.append(row)
         else:
-            print(f"gone     {row['id']} {row['file']}:{row['line']}")
+            print(f"gone     {row['id']} {row['file']}:{row['line']}   find the line that does its job")
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
-        writer.writerows(kept)
-    print(f"{len(rows) - len(kept)} rows gone, {len(kept)} kept")
+        writer.writerows(rows)
+
+
+def read_rows(path, width):
+    rows = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    words = line.rstrip("\n").split("\t")
+                    if len(words) != width:
+                        raise SystemExit(f"{os.path.relpath(path, ROOT)}: not {width} columns: {line}")
+                    rows[words[0]] = words[1:]
+    return rows
 
 
 def run(options):
@@ -141,35 +156,26 @@ def run(options):
         rows = list(csv.DictReader(handle, delimiter="\t"))
     if options.units:
         rows = [row for row in rows if row["unit"] in options.units.split(",")]
-    waived = {}
-    waiver_file = os.path.join(ROOT, "dv/mutants/waivers.tsv")
-    if os.path.exists(waiver_file):
-        with open(waiver_file) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    name, _, reason = line.rstrip("\n").partition("\t")
-                    waived[name] = reason
-    equivalent = {}
-    equivalent_file = os.path.join(ROOT, "dv/mutants/equivalent.tsv")
-    if os.path.exists(equivalent_file):
-        with open(equivalent_file) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    name, top, files = line.rstrip("\n").split("\t")
-                    equivalent[name] = (top, files.split())
+    if options.rows:
+        rows = [row for row in rows if row["id"] in options.rows.split(",")]
+    waived = read_rows(os.path.join(ROOT, "dv/mutants/waivers.tsv"), 2)
+    equivalent = read_rows(os.path.join(ROOT, "dv/mutants/equivalent.tsv"), 3)
+    if len(waived) > MAX_WAIVED:
+        raise SystemExit(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
 
     def prove(row, folder):
-        top, files = equivalent[row["id"]]
-        gold = " ".join(os.path.join(ROOT, "rtl", name) for name in files)
-        gate = " ".join(os.path.join(folder, "rtl", name) for name in files)
-        config = os.path.join(folder, "equivalence.eqy")
-        with open(config, "w") as handle:
-            handle.write(f"[gold]\nread_slang {gold} --top {top}\nprep -top {top}\n\n"
-                         f"[gate]\nread_slang {gate} --top {top}\nprep -top {top}\n\n"
-                         "[partition *]\nmerge *\n\n[strategy sat]\nuse sat\ndepth 1\n")
-        result = subprocess.run(["eqy", "-f", "-d", os.path.join(folder, "equivalence"), config],
-                                cwd=folder, capture_output=True, text=True)
-        return "EQUIV" if result.returncode == 0 and "DONE (PASS" in result.stdout else "SURVIVED"
+        # A proof that cannot start or ends without an answer leaves the row a survivor.
+        words = shlex.split(os.environ.get("KV_PROVE", ""))
+        if not words:
+            return "SURVIVED"
+        top = equivalent[row["id"]][0]
+        result = subprocess.run(words + [os.path.join(ROOT, "rtl/kv_engine.f"),
+                                         os.path.join(folder, "rtl/kv_engine.f"), top,
+                                         os.path.join(folder, "proof")],
+                                capture_output=True, text=True)
+        with open(os.path.join(folder, "proof.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        return "EQUIV" if result.returncode == 0 else "SURVIVED"
 
     def attempt(row):
         folder = os.path.join(ROOT, "build/mutants", row["id"])
@@ -194,31 +200,23 @@ def run(options):
                  "--rtl", os.path.join(folder, "rtl"), "--only-exact", row["test"],
                  "--build", os.path.join(folder, "run"), "--jobs", "1", "--known", "/dev/null",
                  "--seed", str(options.seed)]
-        if row["id"] in equivalent:
-            return prove(row, folder)
         result = subprocess.run(words, capture_output=True, text=True)
         if result.returncode != 0:
             return "KILLED"
+        if row["id"] in equivalent:
+            return prove(row, folder)
         return "WAIVED" if row["id"] in waived else "SURVIVED"
 
-    killed = survived = broken = equal = excused = 0
+    counts = {"KILLED": 0, "EQUIV": 0, "WAIVED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = pool.map(attempt, rows)
         for row, state in zip(rows, outcomes):
-            if state == "KILLED":
-                killed += 1
-            elif state == "SURVIVED":
-                survived += 1
-            elif state in ("GONE", "NOBUILD"):
-                broken += 1
-            elif state == "EQUIV":
-                equal += 1
-            elif state == "WAIVED":
-                excused += 1
+            counts[state] += 1
             print(f"{state:8} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
-    print(f"{killed} killed, {equal} proved equivalent, {excused} waived, {survived} survived, "
-          f"{broken} not run")
-    return 1 if survived or broken else 0
+    print(f"{len(rows)} rows: {counts['KILLED']} killed, {counts['EQUIV']} proved equivalent, "
+          f"{counts['WAIVED']} waived, {counts['SURVIVED']} survived, "
+          f"{counts['GONE'] + counts['NOBUILD']} not run")
+    return 1 if counts["SURVIVED"] or counts["GONE"] or counts["NOBUILD"] else 0
 
 
 def main():
@@ -233,6 +231,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("lists", nargs="+")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--rows", default="")
     run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     options = parser.parse_args()
