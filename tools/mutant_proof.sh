@@ -43,7 +43,7 @@ if ! gatesyn ref --top "$top" --ignore-assertions --threads "$threads" \
 fi
 
 # SYNTHESIS OF THE MUTANT COPY
-synth_options=(--top "$top" --period "$period" --same-polarity --provable --ignore-assertions
+synth_options=(--top "$top" --period "$period" --same-polarity --provable --effort 0 --ignore-assertions
   --threads "$threads" --stages in/stages -o in/netlist.v)
 for lib in "${libs[@]}"; do synth_options+=(--lib "$lib"); done
 for cell in "${dont_use[@]}"; do synth_options+=(--dont-use "$cell"); done

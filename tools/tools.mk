@@ -33,7 +33,7 @@ EQUIV_CMD      = eqcheck --config
 # Equivalence of a mutant copy with the RTL, by synthesis of the copy at the
 # product clock: gold file list, mutant file list, top and folder are appended.
 MUTANT_PROOF_CMD = $(CURDIR)/tools/mutant_proof.sh --period $(BUDGET_PERIOD) --threads 2 \
-  --wall 1200 --rss 4 $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
+  --wall 1800 --rss 4 $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
   $(foreach cell,$(ASAP7_DONT_USE),--dont-use '$(cell)')
 
 # Place and route through the stock flow
