@@ -208,9 +208,13 @@ def run(options):
         return "WAIVED" if row["id"] in waived else "SURVIVED"
 
     counts = {"KILLED": 0, "EQUIV": 0, "WAIVED": 0, "SURVIVED": 0, "GONE": 0, "NOBUILD": 0}
+    # Rows with a proof start first, because their proofs take longest.
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        outcomes = pool.map(attempt, rows)
-        for row, state in zip(rows, outcomes):
+        futures = {}
+        for row in sorted(rows, key=lambda row: row["id"] not in equivalent):
+            futures[row["id"]] = pool.submit(attempt, row)
+        for row in rows:
+            state = futures[row["id"]].result()
             counts[state] += 1
             print(f"{state:8} {row['id']} {row['file']}:{row['line']} {row['test']}", flush=True)
     print(f"{len(rows)} rows: {counts['KILLED']} killed, {counts['EQUIV']} proved equivalent, "
