@@ -74,6 +74,7 @@ module kv_formal_rename
   kv_rename u_rename (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
       .ts_in(u_ts_if.rn),
       .int_fl(u_int_fl_if.rn),
@@ -279,10 +280,7 @@ module kv_formal_rename
       group_part[i] = TAKE_W'(i) >= part_count[0];
       group[i].valid = rst_n && (TAKE_W'(i) < group_count);
       group[i].tid = part_tid[group_part[i]];
-      group[i].rob = rob_of(
-        group[i].tid,
-        tail_q[group[i].tid] + (group_part[i] ? seq_t'(i - int'(part_count[0])) : seq_t'(i))
-      );
+      group[i].index = group_part[i] ? SLOT_W'(i - int'(part_count[0])) : SLOT_W'(i);
       group[i].uop.uclass = group_no_regs[i] ? UC_NONE : UC_ALU;
       group[i].uop.dst = group_dst[i];
       group[i].last = group_part[i] ? (TAKE_W'(i) == group_count - 1'b1) :
@@ -384,31 +382,53 @@ module kv_formal_rename
   // Only the fields that rename reads are flopped, and the rest are tied off.
   logic      [WIDTH-1:0] ts_valid_q;
   tid_t      [WIDTH-1:0] ts_tid_q;
-  rob_id_t   [WIDTH-1:0] ts_rob_q;
+  logic      [WIDTH-1:0][SLOT_W-1:0] ts_index_q;
+  rob_id_t   [NUM_THREADS-1:0] rob_base_q;
+  logic      [NUM_THREADS-1:0][TAKE_W-1:0] int_grant_q;
+  logic      [NUM_THREADS-1:0][TAKE_W-1:0] fp_grant_q;
+  logic      [NUM_THREADS-1:0][TAKE_W-1:0] group_int_grant;
+  logic      [NUM_THREADS-1:0][TAKE_W-1:0] group_fp_grant;
   uclass_e   [WIDTH-1:0] ts_uclass_q;
   areg_ref_t [WIDTH-1:0] ts_dst_q;
   logic      [WIDTH-1:0] ts_ckpt_valid_q;
   ckpt_id_t  [WIDTH-1:0] ts_ckpt_q;
   logic      [WIDTH-1:0] ts_last_q;
 
+  // Tags of each thread's part of the group, sent to the free lists
+  always_comb begin
+    group_int_grant = '0;
+    group_fp_grant  = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      group_int_grant[group[i].tid] = group_int_grant[group[i].tid] + TAKE_W'(group_int[i]);
+      group_fp_grant[group[i].tid]  = group_fp_grant[group[i].tid] + TAKE_W'(group_fp[i]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < WIDTH; i++) begin
       ts_valid_q[i] <= group[i].valid;
       ts_tid_q[i] <= group[i].tid;
-      ts_rob_q[i] <= group[i].rob;
+      ts_index_q[i] <= group[i].index;
       ts_uclass_q[i] <= group[i].uop.uclass;
       ts_dst_q[i] <= group[i].uop.dst;
       ts_ckpt_valid_q[i] <= group[i].ckpt_valid;
       ts_ckpt_q[i] <= group[i].ckpt;
       ts_last_q[i] <= group[i].last;
     end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_base_q[t] <= rob_of(tid_t'(t), tail_q[t]);
+    end
     if (!rst_n) begin
       ts_valid_q <= '0;
       granted_int_q <= '0;
       granted_fp_q <= '0;
+      int_grant_q <= '0;
+      fp_grant_q <= '0;
     end else begin
       granted_int_q <= group_int_count;
       granted_fp_q  <= group_fp_count;
+      int_grant_q <= group_int_grant;
+      fp_grant_q  <= group_fp_grant;
     end
   end
 
@@ -417,7 +437,7 @@ module kv_formal_rename
       u_ts_if.slot[i] = '0;
       u_ts_if.slot[i].valid = ts_valid_q[i];
       u_ts_if.slot[i].tid = ts_tid_q[i];
-      u_ts_if.slot[i].rob = ts_rob_q[i];
+      u_ts_if.slot[i].index = ts_index_q[i];
       u_ts_if.slot[i].uop.uclass = ts_uclass_q[i];
       u_ts_if.slot[i].uop.dst = ts_dst_q[i];
       u_ts_if.slot[i].uop.needs_ckpt = ts_ckpt_valid_q[i];
@@ -426,6 +446,12 @@ module kv_formal_rename
       u_ts_if.slot[i].last = ts_last_q[i];
     end
   end
+
+  assign u_ts_if.rob_base = rob_base_q;
+  assign u_ts_if.lq_base = '0;
+  assign u_ts_if.sq_base = '0;
+  assign u_int_fl_if.grant = int_grant_q;
+  assign u_fp_fl_if.grant = fp_grant_q;
 
   // COMMIT
   // Each thread retires its oldest dispatched micro-ops, never in its
@@ -678,10 +704,10 @@ module kv_formal_rename
     end else begin
       renaming_q <= '0;
       for (int j = 0; j < WIDTH; j++) begin
-        if (TAKE_W'(j) < u_int_fl_if.pop_count) begin
+        if (TAKE_W'(j) < u_int_free_list.take_count) begin
           renaming_q[RC_INT][u_int_fl_if.prepick_tag[j]] <= 1'b1;
         end
-        if (TAKE_W'(j) < u_fp_fl_if.pop_count) begin
+        if (TAKE_W'(j) < u_fp_free_list.take_count) begin
           renaming_q[RC_FP][u_fp_fl_if.prepick_tag[j]] <= 1'b1;
         end
       end
@@ -734,8 +760,8 @@ module kv_formal_rename
   always_comb begin
     if (rst_n) begin
       a_ds_order : assert (ds_order);
-      a_int_pop_in_queue : assert (u_int_fl_if.pop_count <= u_int_fl_if.prepick_count);
-      a_fp_pop_in_queue : assert (u_fp_fl_if.pop_count <= u_fp_fl_if.prepick_count);
+      a_int_pop_in_queue : assert (u_int_free_list.take_count <= u_int_fl_if.prepick_count);
+      a_fp_pop_in_queue : assert (u_fp_free_list.take_count <= u_fp_fl_if.prepick_count);
     end
   end
 
@@ -747,7 +773,7 @@ module kv_formal_rename
     if (!rst_n) begin
       int_taken_q <= '0;
     end else if (int_taken_q < (PCOUNT_W + 1)'(INT_PREGS)) begin
-      int_taken_q <= int_taken_q + (PCOUNT_W + 1)'(u_int_fl_if.pop_count);
+      int_taken_q <= int_taken_q + (PCOUNT_W + 1)'(u_int_free_list.take_count);
     end
   end
 
@@ -1135,7 +1161,7 @@ module kv_formal_rename
     rn1_int_total = '0;
     rn1_fp_total = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      if (ts_valid_q[i] && (ts_rob_q[i] != rob_of(ts_tid_q[i], rn1_seq[i]))) begin
+      if (ts_valid_q[i] && (u_rename.rn1_rob[i] != rob_of(ts_tid_q[i], rn1_seq[i]))) begin
         rn1_ok = 1'b0;
       end
       if (ts_valid_q[i] && (ts_uclass_q[i] != UC_NONE) && ts_dst_q[i].valid) begin
@@ -1493,8 +1519,8 @@ module kv_formal_rename
           (fl_inflight[r] == held_new_set[r]) && owner_reg_ok[r] && queue_ok[r];
     end
     all_ok = !rst_n || ((class_ok == '1) && ds_order &&
-        (u_int_fl_if.pop_count <= u_int_fl_if.prepick_count) &&
-        (u_fp_fl_if.pop_count <= u_fp_fl_if.prepick_count) && held_ok &&
+        (u_int_free_list.take_count <= u_int_fl_if.prepick_count) &&
+        (u_fp_free_list.take_count <= u_fp_fl_if.prepick_count) && held_ok &&
         rn2_ok && !rn2_new_twice && !rn2_alloc_wrong && !(rn2_stale_alloc && rn2_busy) &&
         rn1_ok && (granted_int_q == rn1_int_total) && (granted_fp_q == rn1_fp_total) &&
         (stages_ok == '1) && (renaming_q == rn2_new_set) && ckpt_slots_ok && ckpt_last_ok &&

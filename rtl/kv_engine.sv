@@ -107,6 +107,7 @@ module kv_engine
   kv_rename u_rename (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
       .ts_in(u_ts_if.rn),
       .int_fl(u_int_fl_if.rn),

@@ -44,28 +44,45 @@ module kv_free_list
   logic         [        WIDTH-1:0] commit_slot_q;  // commit releases, last cycle
   logic         [       TAKE_W-1:0] return_count_q;  // held tags killed, last cycle
 
+  // TAKE COUNT
+  // RN1 takes the tags that thread select granted last cycle, less those of
+  // a thread killed now. Grants and kills both come from flops.
+  logic         [       TAKE_W-1:0] take_count;
+
+  always_comb begin
+    take_count = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!flush.kill[t].valid) begin
+        take_count = take_count + fl.grant[t];
+      end
+    end
+  end
+
   // OWNER REGISTER
-  // The tags taken in RN1 wait here for a cycle before their owner write, so
-  // no path from rename reaches the owner and id registers.
-  logic         [       TAKE_W-1:0] held_count_q;
-  ptag_t        [        WIDTH-1:0] held_tag_q;
-  tid_t         [        WIDTH-1:0] held_tid_q;
-  rob_id_t      [        WIDTH-1:0] held_rob_q;
+  // The tags taken in RN1 wait a cycle for their owner write, which takes
+  // owner and id from rename's flops.
+  logic    [TAKE_W-1:0] held_count_q;
+  ptag_t   [ WIDTH-1:0] held_tag_q;
+  tid_t    [ WIDTH-1:0] held_tid;
+  rob_id_t [ WIDTH-1:0] held_rob;
+
+  assign held_tid = fl.taken_tid;
+  assign held_rob = fl.taken_rob;
 
   // HELD TAGS
   // Rename takes no tag for a thread killed in the take cycle. A kill of the
   // thread in the next cycle frees the held tags here, because they are not
   // yet in flight and their group in RN2 is younger than any branch that can
   // resolve.
-  logic         [        WIDTH-1:0] held_valid;
-  logic         [        WIDTH-1:0] held_killed;
-  logic         [     NUM_REGS-1:0] held_set;
-  logic         [     NUM_REGS-1:0] held_free;
+  logic [   WIDTH-1:0] held_valid;
+  logic [   WIDTH-1:0] held_killed;
+  logic [NUM_REGS-1:0] held_set;
+  logic [NUM_REGS-1:0] held_free;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       held_valid[i]  = TAKE_W'(i) < held_count_q;
-      held_killed[i] = held_valid[i] && flush.kill[held_tid_q[i]].valid;
+      held_killed[i] = held_valid[i] && flush.kill[held_tid[i]].valid;
     end
   end
 
@@ -221,7 +238,7 @@ module kv_free_list
     queue_count_next = queue_count_q;
     queue_next       = queue_q;
     for (int k = 0; k <= WIDTH; k++) begin
-      if (fl.pop_count == TAKE_W'(k)) begin
+      if (take_count == TAKE_W'(k)) begin
         pick_accept      = accept_option[k];
         queue_count_next = count_option[k];
         queue_next       = queue_option[k];
@@ -277,8 +294,7 @@ module kv_free_list
     end
   end
 
-  // The take arrives late from rename and only selects among the counts
-  // prepared for each take.
+  // The take only selects among the counts prepared for each take.
   pcount_t [WIDTH:0] free_option;
   pcount_t           free_count_next;
 
@@ -286,7 +302,7 @@ module kv_free_list
     free_count_next = free_count_q;
     for (int k = 0; k <= WIDTH; k++) begin
       free_option[k] = free_count_q + release_total - pcount_t'(k);
-      if (fl.pop_count == TAKE_W'(k)) begin
+      if (take_count == TAKE_W'(k)) begin
         free_count_next = free_option[k];
       end
     end
@@ -317,14 +333,12 @@ module kv_free_list
       recover_count_q <= recover_count;
       commit_slot_q   <= commit_slot;
       return_count_q  <= return_count;
-      held_count_q    <= fl.pop_count;
+      held_count_q    <= take_count;
     end
   end
 
   always_ff @(posedge clk) begin
     held_tag_q <= queue_q[WIDTH-1:0];
-    held_tid_q <= fl.pop_tid;
-    held_rob_q <= fl.pop_rob;
   end
 
   // Owner and allocating id are only read while the in-flight bit is set.
@@ -332,8 +346,8 @@ module kv_free_list
     for (int p = 0; p < NUM_REGS; p++) begin
       for (int i = 0; i < WIDTH; i++) begin
         if (held_valid[i] && (held_tag_q[i] == ptag_t'(p))) begin
-          owner_q[p] <= held_tid_q[i];
-          rob_q[p]   <= held_rob_q[i];
+          owner_q[p] <= held_tid[i];
+          rob_q[p]   <= held_rob[i];
         end
       end
     end
@@ -353,7 +367,7 @@ module kv_free_list
   // several recovering threads the room is shared out equally, so the sum of
   // the regains never exceeds what the refill adds. The regain is flopped
   // for every take count and the held take picks it in the next cycle, so
-  // rename's pop count never reaches this logic.
+  // the take count never reaches this logic.
   logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_hit;
   logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
   logic [          NUM_THREADS-1:0][     RANK_W-1:0]             freed_banks;
@@ -374,7 +388,7 @@ module kv_free_list
           end
         end
         for (int i = 0; i < WIDTH; i++) begin
-          if (held_killed[i] && (held_tid_q[i] == tid_t'(t)) &&
+          if (held_killed[i] && (held_tid[i] == tid_t'(t)) &&
               (held_tag_q[i][BANK_W-1:0] == BANK_W'(b))) begin
             freed_hit[t][b] = 1'b1;
           end

@@ -335,18 +335,19 @@ package kv_pkg;
     logic [PCOUNT_W-1:0] fp_alloc;
   } alloc_state_t;
 
-  // One slot of a group leaving thread select for RN1.
+  // One slot of a group leaving thread select for RN1. Its ids are formed
+  // in RN1 from the thread's bases and these counts of earlier slots.
   typedef struct packed {
-    logic       valid;
-    tid_t       tid;
-    uop_t       uop;
-    rob_id_t    rob;
-    lq_id_t     lq_id;
-    sq_id_t     sq_id;
-    logic [1:0] iq;          // IQ_A, IQ_B, IQ_MEM, IQ_FP
-    logic       ckpt_valid;  // group ends here and owns a checkpoint
-    ckpt_id_t   ckpt;
-    logic       last;        // last slot of its thread in the group
+    logic              valid;
+    tid_t              tid;
+    uop_t              uop;
+    logic [SLOT_W-1:0] index;       // slots of the thread ahead of this one
+    logic [TAKE_W-1:0] loads;       // load ids taken by those slots
+    logic [TAKE_W-1:0] stores;      // store ids taken by those slots
+    logic [1:0]        iq;          // IQ_A, IQ_B, IQ_MEM, IQ_FP
+    logic              ckpt_valid;  // group ends here and owns a checkpoint
+    ckpt_id_t          ckpt;
+    logic              last;        // last slot of its thread in the group
   } ts_slot_t;
 
   // One slot of a group leaving rename for dispatch.
@@ -537,6 +538,43 @@ package kv_pkg;
     end
     return index | (id_calc_t'(wrap) << idx_w);
   endfunction
+
+  // Ids of a thread advanced in its own queue of the partition. Each reads
+  // the fields of one queue only.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rob_id_t rob_advance(input rob_id_t id, input part_t part, input tid_t thread,
+                                          input logic [TAKE_W-1:0] count);
+    return rob_id_t'(id_advance(
+        id_calc_t'(id),
+        ROB_IDX_W,
+        id_calc_t'(part.rob_size),
+        id_calc_t'(part.rob_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+
+  function automatic lq_id_t lq_advance(input lq_id_t id, input part_t part, input tid_t thread,
+                                        input logic [TAKE_W-1:0] count);
+    return lq_id_t'(id_advance(
+        id_calc_t'(id),
+        LQ_IDX_W,
+        id_calc_t'(part.lq_size),
+        id_calc_t'(part.lq_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+
+  function automatic sq_id_t sq_advance(input sq_id_t id, input part_t part, input tid_t thread,
+                                        input logic [TAKE_W-1:0] count);
+    return sq_id_t'(id_advance(
+        id_calc_t'(id),
+        SQ_IDX_W,
+        id_calc_t'(part.sq_size),
+        id_calc_t'(part.sq_end[thread]),
+        id_calc_t'(count)
+    ));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Thread for a physical register at reset, and whether it is mapped then.
   function automatic logic reset_mapped(input int unsigned preg);

@@ -4,6 +4,7 @@ module kv_rename
 (
     input logic clk,
     input logic rst_n,
+    kv_cfg_if.unit cfg,
     kv_flush_if.unit flush,
     kv_ts_if.rn ts_in,
     kv_fl_if.rn int_fl,
@@ -24,6 +25,18 @@ module kv_rename
   typedef areg_ref_t [REFS-1:0] slot_refs_t;
   typedef ptag_t [REFS-1:0] slot_tags_t;
 
+  typedef struct packed {
+    logic       valid;
+    tid_t       tid;
+    uop_t       uop;
+    rob_id_t    rob;
+    lq_id_t     lq_id;
+    sq_id_t     sq_id;
+    logic [1:0] iq;
+    logic       ckpt_valid;
+    ckpt_id_t   ckpt;
+  } group_slot_t;
+
   // Clears a register reference that takes no register.
   function automatic areg_ref_t used_ref(input areg_ref_t ref_in, input logic no_regs);
     areg_ref_t ref_out;
@@ -32,19 +45,54 @@ module kv_rename
     return ref_out;
   endfunction
 
+  // RN1 IDS
+  // Thread select sends each thread's first ids and the slot's counts of
+  // earlier slots, loads and stores. An id is needed by the slot's own
+  // class only.
+  rob_id_t [WIDTH-1:0] rn1_rob;
+  lq_id_t  [WIDTH-1:0] rn1_lq_id;
+  sq_id_t  [WIDTH-1:0] rn1_sq_id;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      tid_t thread;
+      logic executes;
+      thread = ts_in.slot[i].tid;
+      executes = !ts_in.slot[i].uop.exc_valid;
+      rn1_rob[i] =
+          rob_advance(ts_in.rob_base[thread], cfg.part, thread, TAKE_W'(ts_in.slot[i].index));
+      rn1_lq_id[i] = '0;
+      rn1_sq_id[i] = '0;
+      if (executes && (ts_in.slot[i].uop.uclass == UC_LOAD)) begin
+        rn1_lq_id[i] = lq_advance(ts_in.lq_base[thread], cfg.part, thread, ts_in.slot[i].loads);
+      end
+      if (executes && (ts_in.slot[i].uop.uclass == UC_STORE)) begin
+        rn1_sq_id[i] = sq_advance(ts_in.sq_base[thread], cfg.part, thread, ts_in.slot[i].stores);
+      end
+    end
+  end
+
   // RN1 SLOT DECODE
-  ts_slot_t   [WIDTH-1:0] rn1_slot;
-  slot_refs_t [WIDTH-1:0] rn1_ref;
-  logic       [WIDTH-1:0] rn1_no_regs;
-  logic       [WIDTH-1:0] rn1_keep;
-  logic       [WIDTH-1:0] rn1_int_alloc;
-  logic       [WIDTH-1:0] rn1_fp_alloc;
+  group_slot_t [WIDTH-1:0] rn1_slot;
+  slot_refs_t  [WIDTH-1:0] rn1_ref;
+  logic        [WIDTH-1:0] rn1_no_regs;
+  logic        [WIDTH-1:0] rn1_keep;
+  logic        [WIDTH-1:0] rn1_int_alloc;
+  logic        [WIDTH-1:0] rn1_fp_alloc;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       rn1_no_regs[i] = ts_in.slot[i].uop.exc_valid || (ts_in.slot[i].uop.uclass == UC_NONE);
 
-      rn1_slot[i] = ts_in.slot[i];
+      rn1_slot[i].valid = ts_in.slot[i].valid;
+      rn1_slot[i].tid = ts_in.slot[i].tid;
+      rn1_slot[i].uop = ts_in.slot[i].uop;
+      rn1_slot[i].iq = ts_in.slot[i].iq;
+      rn1_slot[i].ckpt_valid = ts_in.slot[i].ckpt_valid;
+      rn1_slot[i].ckpt = ts_in.slot[i].ckpt;
+      rn1_slot[i].rob = rn1_rob[i];
+      rn1_slot[i].lq_id = rn1_lq_id[i];
+      rn1_slot[i].sq_id = rn1_sq_id[i];
       rn1_slot[i].uop.src1 = used_ref(ts_in.slot[i].uop.src1, rn1_no_regs[i]);
       rn1_slot[i].uop.src2 = used_ref(ts_in.slot[i].uop.src2, rn1_no_regs[i]);
       rn1_slot[i].uop.src3 = used_ref(ts_in.slot[i].uop.src3, rn1_no_regs[i]);
@@ -137,30 +185,44 @@ module kv_rename
         if (rn1_int_alloc[i] && (int_rank[i] == TAKE_W'(k))) begin
           rn1_new_tag[i] = rn1_new_tag[i] | int_fl.prepick_tag[k];
           int_pop_tid[k] = int_pop_tid[k] | ts_in.slot[i].tid;
-          int_pop_rob[k] = int_pop_rob[k] | ts_in.slot[i].rob;
+          int_pop_rob[k] = int_pop_rob[k] | rn1_rob[i];
         end
         if (rn1_fp_alloc[i] && (fp_rank[i] == TAKE_W'(k))) begin
           rn1_new_tag[i] = rn1_new_tag[i] | fp_fl.prepick_tag[k];
           fp_pop_tid[k]  = fp_pop_tid[k] | ts_in.slot[i].tid;
-          fp_pop_rob[k]  = fp_pop_rob[k] | ts_in.slot[i].rob;
+          fp_pop_rob[k]  = fp_pop_rob[k] | rn1_rob[i];
         end
       end
     end
   end
 
-  assign int_fl.pop_count = int_take;
-  assign int_fl.pop_tid = int_pop_tid;
-  assign int_fl.pop_rob = int_pop_rob;
-  assign fp_fl.pop_count = fp_take;
-  assign fp_fl.pop_tid = fp_pop_tid;
-  assign fp_fl.pop_rob = fp_pop_rob;
+  // TAKEN TAG OWNERS
+  // The free lists count the take themselves from thread select's flopped
+  // grants. The owner and id of each taken tag reach them from these flops,
+  // in time for their owner write a cycle after the take.
+  tid_t    [WIDTH-1:0] int_taken_tid_q;
+  rob_id_t [WIDTH-1:0] int_taken_rob_q;
+  tid_t    [WIDTH-1:0] fp_taken_tid_q;
+  rob_id_t [WIDTH-1:0] fp_taken_rob_q;
+
+  always_ff @(posedge clk) begin
+    int_taken_tid_q <= int_pop_tid;
+    int_taken_rob_q <= int_pop_rob;
+    fp_taken_tid_q  <= fp_pop_tid;
+    fp_taken_rob_q  <= fp_pop_rob;
+  end
+
+  assign int_fl.taken_tid = int_taken_tid_q;
+  assign int_fl.taken_rob = int_taken_rob_q;
+  assign fp_fl.taken_tid  = fp_taken_tid_q;
+  assign fp_fl.taken_rob  = fp_taken_rob_q;
 
   // RN2 REGISTERS
-  ts_slot_t [      WIDTH-1:0] rn2_slot;
-  logic     [      WIDTH-1:0] rn2_alloc;
-  ptag_t    [      WIDTH-1:0] rn2_new_tag;
-  ptag_t    [INT_LOOKUPS-1:0] rn2_int_tag;
-  ptag_t    [ FP_LOOKUPS-1:0] rn2_fp_tag;
+  group_slot_t [      WIDTH-1:0] rn2_slot;
+  logic        [      WIDTH-1:0] rn2_alloc;
+  ptag_t       [      WIDTH-1:0] rn2_new_tag;
+  ptag_t       [INT_LOOKUPS-1:0] rn2_int_tag;
+  ptag_t       [ FP_LOOKUPS-1:0] rn2_fp_tag;
 
   // Only the slot valids are reset.
   always_ff @(posedge clk) begin

@@ -841,48 +841,28 @@ module kv_thread_select
   end
 
   function automatic rob_id_t rob_plus(input rob_id_t base, input tid_t thread, input take_t count);
-    return rob_id_t'(id_advance(
-        id_calc_t'(base),
-        ROB_IDX_W,
-        id_calc_t'(cfg.part.rob_size),
-        id_calc_t'(cfg.part.rob_end[thread]),
-        id_calc_t'(count)
-    ));
+    return rob_advance(base, cfg.part, thread, count);
   endfunction
 
   function automatic lq_id_t lq_plus(input lq_id_t base, input tid_t thread, input take_t count);
-    return lq_id_t'(id_advance(
-        id_calc_t'(base),
-        LQ_IDX_W,
-        id_calc_t'(cfg.part.lq_size),
-        id_calc_t'(cfg.part.lq_end[thread]),
-        id_calc_t'(count)
-    ));
+    return lq_advance(base, cfg.part, thread, count);
   endfunction
 
   function automatic sq_id_t sq_plus(input sq_id_t base, input tid_t thread, input take_t count);
-    return sq_id_t'(id_advance(
-        id_calc_t'(base),
-        SQ_IDX_W,
-        id_calc_t'(cfg.part.sq_size),
-        id_calc_t'(cfg.part.sq_end[thread]),
-        id_calc_t'(count)
-    ));
+    return sq_advance(base, cfg.part, thread, count);
   endfunction
 
   // RN1 SLOTS
+  // Rename adds the bases and counts in RN1, so these leave from flops
+  // through the slot mux alone.
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
       tid_t thread;
       logic [POS_W-1:0] pos;
       take_t index;
-      take_t loads;
-      take_t stores;
       thread = key_q[s].tid;
       pos = source_q[s].pos;
       index = take_t'(source_q[s].index);
-      loads = prefix_at(count_q[pos][COUNT_LQ], index);
-      stores = prefix_at(count_q[pos][COUNT_SQ], index);
 
       ts_out.slot[s] = '0;
       for (int i = 0; i < WIDTH; i++) begin
@@ -895,17 +875,15 @@ module kv_thread_select
       ts_out.slot[s].uop.src3 = key_q[s].src3;
       ts_out.slot[s].uop.dst = key_q[s].dst;
       ts_out.slot[s].last = key_q[s].last;
-      ts_out.slot[s].rob = rob_plus(rob_base_q[thread], thread, index);
-      ts_out.slot[s].lq_id = '0;
-      ts_out.slot[s].sq_id = '0;
-      if (prefix_at(count_q[pos][COUNT_LQ], index + take_t'(1)) != loads) begin
-        ts_out.slot[s].lq_id = lq_plus(lq_base_q[thread], thread, loads);
-      end
-      if (prefix_at(count_q[pos][COUNT_SQ], index + take_t'(1)) != stores) begin
-        ts_out.slot[s].sq_id = sq_plus(sq_base_q[thread], thread, stores);
-      end
+      ts_out.slot[s].index = source_q[s].index;
+      ts_out.slot[s].loads = prefix_at(count_q[pos][COUNT_LQ], index);
+      ts_out.slot[s].stores = prefix_at(count_q[pos][COUNT_SQ], index);
     end
   end
+
+  assign ts_out.rob_base = rob_base_q;
+  assign ts_out.lq_base  = lq_base_q;
+  assign ts_out.sq_base  = sq_base_q;
 
   // RN1 GRANTS
   always_comb begin
@@ -915,6 +893,8 @@ module kv_thread_select
       credit.grant_sq[t]  = grant_prev[t][RES_SQ];
       credit.grant_int[t] = grant_prev[t][RES_INT];
       credit.grant_fp[t]  = grant_prev[t][RES_FP];
+      int_fl.grant[t]     = grant_prev[t][RES_INT];
+      fp_fl.grant[t]      = grant_prev[t][RES_FP];
     end
   end
 

@@ -7,8 +7,8 @@ module kv_free_list_chk
 ) (
     input logic                                clk,
     input logic                                rst_n,
-    input logic  [                 TAKE_W-1:0] pop_count,
-    input tid_t  [                  WIDTH-1:0] pop_tid,
+    input logic  [                 TAKE_W-1:0] take_count,
+    input tid_t  [                  WIDTH-1:0] held_tid,
     input kill_t [            NUM_THREADS-1:0] kill,
     input logic  [$clog2(PREPICK_DEPTH+1)-1:0] prepick_count,
     input ptag_t [          PREPICK_DEPTH-1:0] prepick_tag,
@@ -111,16 +111,24 @@ module kv_free_list_chk
 
   a_pop_within_prepick :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(pop_count) <= int'(prepick_count) && int'(pop_count) <= WIDTH)
+      int'(take_count) <= int'(prepick_count) && int'(take_count) <= WIDTH)
   else
-    $error("free list %0d: pop_count %0d over prepick_count %0d", RCLASS, pop_count, prepick_count);
+    $error("free list %0d: take of %0d over prepick_count %0d", RCLASS, take_count, prepick_count);
 
-  // Rename takes no tag for a thread killed in the take cycle, so the free
-  // list has no return path for one.
+  // No tag is taken for a thread killed in the take cycle, so the free list
+  // has no return path for one. The owner shows a cycle after the take.
+  tmask_t kill_valid_q;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_valid_q[t] <= kill[t].valid;
+    end
+  end
+
   for (genvar i = 0; i < WIDTH; i++) begin : g_pop
     a_pop_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (int'(pop_count) > i) |-> !kill[pop_tid[i]].valid)
+        held_valid[i] |-> !kill_valid_q[held_tid[i]])
     else $error("free list %0d: tag %0d taken for a thread killed in the take cycle", RCLASS, i);
   end
 
@@ -153,8 +161,8 @@ bind kv_free_list kv_free_list_chk #(
 ) u_free_list_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .pop_count(fl.pop_count),
-    .pop_tid(fl.pop_tid),
+    .take_count(take_count),
+    .held_tid(held_tid),
     .kill(flush.kill),
     .prepick_count(fl.prepick_count),
     .prepick_tag(fl.prepick_tag),

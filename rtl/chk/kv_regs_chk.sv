@@ -17,6 +17,8 @@ module kv_regs_chk
     input logic  [$clog2(PREPICK_DEPTH+1)-1:0] fp_prepick_count,
     input ptag_t [          PREPICK_DEPTH-1:0] fp_prepick_tag,
     input logic  [                 TAKE_W-1:0] fp_pop_count,
+    input logic  [                 TAKE_W-1:0] int_rename_take,
+    input logic  [                 TAKE_W-1:0] fp_rename_take,
 
     // MAP AND COMMITTED VECTOR
     input logic  [INT_PREGS-1:0] int_valid,
@@ -251,6 +253,19 @@ module kv_regs_chk
     else $error("registers: class %0d pre-picked tag repeated, free or out of range", r);
   end
 
+  // The free lists count the take from thread select's grants, rename from
+  // its slots.
+  a_int_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int_pop_count == int_rename_take)
+  else
+    $error(
+        "registers: integer free list takes %0d tags, rename %0d", int_pop_count, int_rename_take
+    );
+
+  a_fp_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_pop_count == fp_rename_take)
+  else $error("registers: FP free list takes %0d tags, rename %0d", fp_pop_count, fp_rename_take);
+
 endmodule
 
 bind kv_engine kv_regs_chk u_regs_chk (
@@ -261,12 +276,14 @@ bind kv_engine kv_regs_chk u_regs_chk (
     .int_inflight(u_int_free_list.inflight_q),
     .int_prepick_count(u_int_fl_if.prepick_count),
     .int_prepick_tag(u_int_fl_if.prepick_tag),
-    .int_pop_count(u_int_fl_if.pop_count),
+    .int_pop_count(u_int_free_list.take_count),
     .fp_avail(u_fp_free_list.avail_q),
     .fp_inflight(u_fp_free_list.inflight_q),
     .fp_prepick_count(u_fp_fl_if.prepick_count),
     .fp_prepick_tag(u_fp_fl_if.prepick_tag),
-    .fp_pop_count(u_fp_fl_if.pop_count),
+    .fp_pop_count(u_fp_free_list.take_count),
+    .int_rename_take(u_rename.int_take),
+    .fp_rename_take(u_rename.fp_take),
     .int_valid(u_map_if.int_valid),
     .int_owner(u_map_if.int_owner),
     .int_name(u_rename.u_int_cam.entry_name),

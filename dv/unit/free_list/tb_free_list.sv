@@ -35,21 +35,29 @@ module tb_free_list;
   `undef TB_FREE_LISTS
 
   // INTERFACE ACCESS BY CLASS
-  logic    [NUM_CLASSES-1:0][TAKE_W-1:0]               pop_count_d;
+  logic    [NUM_CLASSES-1:0][NUM_THREADS-1:0][TAKE_W-1:0] grant_d;
   tid_t    [NUM_CLASSES-1:0][WIDTH-1:0]                pop_tid_d;
   rob_id_t [NUM_CLASSES-1:0][WIDTH-1:0]                pop_rob_d;
+  tid_t    [NUM_CLASSES-1:0][WIDTH-1:0]                taken_tid_q;
+  rob_id_t [NUM_CLASSES-1:0][WIDTH-1:0]                taken_rob_q;
   int                                                  prepick_count_s[NUM_CLASSES];
   ptag_t   [NUM_CLASSES-1:0][PREPICK_DEPTH-1:0]        prepick_tag_s;
   int                                                  free_count_s[NUM_CLASSES];
   logic    [NUM_CLASSES-1:0][MAX_REGS-1:0]             dut_avail;
   logic    [NUM_CLASSES-1:0][MAX_REGS-1:0]             dut_inflight;
 
-  assign u_int_fl_if.pop_count = pop_count_d[0];
-  assign u_int_fl_if.pop_tid   = pop_tid_d[0];
-  assign u_int_fl_if.pop_rob   = pop_rob_d[0];
-  assign u_fp_fl_if.pop_count  = pop_count_d[1];
-  assign u_fp_fl_if.pop_tid    = pop_tid_d[1];
-  assign u_fp_fl_if.pop_rob    = pop_rob_d[1];
+  // Rename sends the owner and id of each taken tag from flops.
+  always_ff @(posedge clk) begin
+    taken_tid_q <= pop_tid_d;
+    taken_rob_q <= pop_rob_d;
+  end
+
+  assign u_int_fl_if.grant     = grant_d[0];
+  assign u_int_fl_if.taken_tid = taken_tid_q[0];
+  assign u_int_fl_if.taken_rob = taken_rob_q[0];
+  assign u_fp_fl_if.grant      = grant_d[1];
+  assign u_fp_fl_if.taken_tid  = taken_tid_q[1];
+  assign u_fp_fl_if.taken_rob  = taken_rob_q[1];
 
   always_comb begin
     prepick_count_s[0] = int'(u_int_fl_if.prepick_count);
@@ -77,6 +85,7 @@ module tb_free_list;
   rob_id_t  tail_rob[NUM_THREADS];
   int       errors;
   int       pops_total[NUM_CLASSES];
+  int       stat_killed_grants;  // grants that a kill of the take cycle dropped
   int       part_base[NUM_THREADS];  // reorder buffer region of each thread
   int       part_size[NUM_THREADS];
 
@@ -173,7 +182,7 @@ module tb_free_list;
 
   // IDLE INPUTS
   task automatic drive_idle();
-    pop_count_d = '0;
+    grant_d = '0;
     pop_tid_d = '0;
     pop_rob_d = '0;
     u_commit_if.cm = '0;
@@ -201,7 +210,7 @@ module tb_free_list;
     @(negedge clk);
     rst_n = 1'b0;
     for (int n = 0; n < 4; n++) begin
-      for (int b = 0; b < $bits(pop_count_d); b++) pop_count_d[b] = 1'($urandom);
+      for (int b = 0; b < $bits(grant_d); b++) grant_d[b/(NUM_THREADS*TAKE_W)][(b/TAKE_W)%NUM_THREADS][b%TAKE_W] = 1'($urandom);
       for (int b = 0; b < $bits(pop_tid_d); b++) pop_tid_d[b] = 1'($urandom);
       for (int b = 0; b < $bits(pop_rob_d); b++) pop_rob_d[b] = 1'($urandom);
       for (int b = 0; b < $bits(u_commit_if.cm); b++) u_commit_if.cm[b/$bits(commit_t)][b%$bits(commit_t)] = 1'($urandom);
@@ -299,6 +308,7 @@ module tb_free_list;
     int pop_slot[NUM_CLASSES];
 
     check_outputs();
+    grant_d = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       released_last[c] = 0;
       pop_slot[c] = 0;
@@ -404,6 +414,7 @@ module tb_free_list;
         u.new_tag = prepick_tag_s[c][pop_slot[c]];
         pop_tid_d[c][pop_slot[c]] = tid_t'(t);
         pop_rob_d[c][pop_slot[c]] = u.rob;
+        grant_d[c][t] = grant_d[c][t] + TAKE_W'(1);
         pop_slot[c]++;
         pops_total[c]++;
         if (kill_kind[t] != 0) begin
@@ -417,9 +428,24 @@ module tb_free_list;
         uops[t].push_back(u);
       end
     end
+    // A thread killed now may hold a grant of the cycle before, which the
+    // free lists must drop.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int room;
+      room = prepick_count_s[c] - pop_slot[c];
+      if (room > WIDTH - pop_slot[c]) room = WIDTH - pop_slot[c];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (kill_kind[t] != 0 && room > 0 && $urandom_range(1, 0) == 1) begin
+          int extra;
+          extra = $urandom_range(room, 1);
+          grant_d[c][t] = TAKE_W'(extra);
+          room -= extra;
+          stat_killed_grants++;
+        end
+      end
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int regained;
-      pop_count_d[c] = TAKE_W'(pop_slot[c]);
       regained = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         regained += regain_s[c][t];
@@ -992,6 +1018,10 @@ module tb_free_list;
     phase_random();
     run_cycle();
     $display("tags taken: %0d integer, %0d FP, %0d cycles", pops_total[0], pops_total[1], cycle);
+    $display("grants dropped by a kill of the take cycle: %0d", stat_killed_grants);
+    if (stat_killed_grants == 0) begin
+      fail("no grant of a killed thread was seen");
+    end
     $display("regain: %0d integer and %0d FP nonzero regains, %0d and %0d tags", regain_cycles[0],
              regain_cycles[1], regain_total[0], regain_total[1]);
     if (regain_cases == 0 || regain_cycles[0] == 0) begin

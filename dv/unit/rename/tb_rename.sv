@@ -39,6 +39,7 @@ module tb_rename;
   end
 
   // DESIGN UNDER TEST
+  kv_cfg_if cfg_if ();
   kv_flush_if flush_if ();
   kv_ts_if ts_if ();
   kv_fl_if int_fl_if ();
@@ -50,6 +51,7 @@ module tb_rename;
   kv_rename dut (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg_if.unit),
       .flush(flush_if.unit),
       .ts_in(ts_if.rn),
       .int_fl(int_fl_if.rn),
@@ -67,6 +69,9 @@ module tb_rename;
   int          exp_take               [NUM_CLASSES];
   tid_t        exp_pop_tid            [NUM_CLASSES] [    WIDTH];
   rob_id_t     exp_pop_rob            [NUM_CLASSES] [    WIDTH];
+  int          last_take              [NUM_CLASSES];
+  tid_t        last_pop_tid           [NUM_CLASSES] [    WIDTH];
+  rob_id_t     last_pop_rob           [NUM_CLASSES] [    WIDTH];
 
   int          cycle;
   int          errors;
@@ -334,6 +339,38 @@ module tb_rename;
     return slot;
   endfunction
 
+  // IDS
+  // Every thread has its own queue of ids, one quarter of each array. An id
+  // holds its index and a wrap bit above it.
+  function automatic int id_plus(int id, int idx_w, int size, int thread, int n);
+    int offset;
+    int wrap;
+    wrap = (id >> idx_w) & 1;
+    offset = (id & ((1 << idx_w) - 1)) - thread * size + n;
+    if (offset >= size) begin
+      offset -= size;
+      wrap ^= 1;
+    end
+    return (wrap << idx_w) | (thread * size + offset);
+  endfunction
+
+  function automatic int random_id(int idx_w, int size, int thread);
+    return (int'($urandom_range(1, 0)) << idx_w) | (thread * size + int'($urandom_range(size - 1, 0)));
+  endfunction
+
+  task automatic drive_partition();
+    cfg_if.mode = MODE_SMT4;
+    cfg_if.part = 'x;
+    cfg_if.part.rob_size = ROB_COUNT_W'(ROB_SIZE);
+    cfg_if.part.lq_size = LQ_ID_W'(LQ_SIZE);
+    cfg_if.part.sq_size = SQ_ID_W'(SQ_SIZE);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cfg_if.part.rob_end[t] = ROB_COUNT_W'((t + 1) * ROB_SIZE);
+      cfg_if.part.lq_end[t] = LQ_ID_W'((t + 1) * LQ_SIZE);
+      cfg_if.part.sq_end[t] = SQ_ID_W'((t + 1) * SQ_SIZE);
+    end
+  endtask
+
   // GROUP
   // Builds one group for RN1 within the thread's queue room and the
   // pre-picked tags, and renames its surviving slots in the model.
@@ -349,6 +386,11 @@ module tb_rename;
     for (int i = 0; i < WIDTH; i++) begin
       slots[i]   = idle_slot();
       exp_rn1[i] = '0;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ts_if.rob_base[t] = rob_id_t'(random_id(ROB_IDX_W, ROB_SIZE, t));
+      ts_if.lq_base[t]  = lq_id_t'(random_id(LQ_IDX_W, LQ_SIZE, t));
+      ts_if.sq_base[t]  = sq_id_t'(random_id(SQ_IDX_W, SQ_SIZE, t));
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       exp_take[c] = 0;
@@ -397,9 +439,14 @@ module tb_rename;
       int tid;
       int room;
       bit dropped;
+      int loads;
+      int stores;
       tid = threads[g];
       dropped = killed_now[tid];
       room = model.rob_room(tid);
+      loads = 0;
+      stores = 0;
+      ts_if.rob_base[tid] = model.rob_of(tid, model.next_seq[tid]);
       if (!dropped && slot_count[g] > room) begin
         slot_count[g] = room;
         if (slot_count[g] == 0) begin
@@ -413,6 +460,9 @@ module tb_rename;
         bit       branch_end;
         int       ckpt;
         int       need;
+        rob_id_t  rob;
+        lq_id_t   lq_id;
+        sq_id_t   sq_id;
 
         last = (n == slot_count[g] - 1);
         branch_end = last && chance(branch_end_pct);
@@ -427,9 +477,20 @@ module tb_rename;
         slot.valid = 1'b1;
         slot.tid = tid_t'(tid);
         slot.uop = make_uop(branch_end);
-        slot.rob = model.rob_of(tid, model.next_seq[tid] + (dropped ? n : 0));
-        slot.lq_id = lq_id_t'($urandom);
-        slot.sq_id = sq_id_t'($urandom);
+        rob = model.rob_of(tid, model.next_seq[tid] + (dropped ? n : 0));
+        slot.index = SLOT_W'(n);
+        slot.loads = TAKE_W'(loads);
+        slot.stores = TAKE_W'(stores);
+        lq_id = '0;
+        sq_id = '0;
+        if (!slot.uop.exc_valid && slot.uop.uclass == UC_LOAD) begin
+          lq_id = lq_id_t'(id_plus(int'(ts_if.lq_base[tid]), LQ_IDX_W, LQ_SIZE, tid, loads));
+          loads++;
+        end
+        if (!slot.uop.exc_valid && slot.uop.uclass == UC_STORE) begin
+          sq_id = sq_id_t'(id_plus(int'(ts_if.sq_base[tid]), SQ_IDX_W, SQ_SIZE, tid, stores));
+          stores++;
+        end
         slot.iq = 2'($urandom);
         slot.ckpt_valid = branch_end;
         slot.ckpt = branch_end ? ckpt_id_t'(ckpt) : ckpt_id_t'($urandom);
@@ -466,12 +527,12 @@ module tb_rename;
         end else begin
           rn_slot_t result;
           int       c;
-          model.rename_slot(slot, cycle, result);
+          model.rename_slot(slot, rob, lq_id, sq_id, cycle, result);
           exp_rn1[next] = result;
           if (result.uop.dst.valid) begin
             c = int'(result.uop.dst.rclass);
             exp_pop_tid[c][exp_take[c]] = slot.tid;
-            exp_pop_rob[c][exp_take[c]] = slot.rob;
+            exp_pop_rob[c][exp_take[c]] = rob;
             exp_take[c]++;
           end
         end
@@ -604,32 +665,26 @@ module tb_rename;
   endtask
 
   // OUTPUT CHECKS
+  // The owner and id of each tag taken in the cycle before
   task automatic check_take();
-    logic [TAKE_W-1:0] count[NUM_CLASSES];
-    tid_t [WIDTH-1:0] pop_tid[NUM_CLASSES];
-    rob_id_t [WIDTH-1:0] pop_rob[NUM_CLASSES];
-    count[RC_INT] = int_fl_if.pop_count;
-    count[RC_FP] = fp_fl_if.pop_count;
-    pop_tid[RC_INT] = int_fl_if.pop_tid;
-    pop_tid[RC_FP] = fp_fl_if.pop_tid;
-    pop_rob[RC_INT] = int_fl_if.pop_rob;
-    pop_rob[RC_FP] = fp_fl_if.pop_rob;
+    tid_t [WIDTH-1:0] taken_tid[NUM_CLASSES];
+    rob_id_t [WIDTH-1:0] taken_rob[NUM_CLASSES];
+    taken_tid[RC_INT] = int_fl_if.taken_tid;
+    taken_tid[RC_FP] = fp_fl_if.taken_tid;
+    taken_rob[RC_INT] = int_fl_if.taken_rob;
+    taken_rob[RC_FP] = fp_fl_if.taken_rob;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (count[c] !== TAKE_W'(exp_take[c])) begin
-        fail($sformatf("class %0d takes %0d tags, expected %0d", c, count[c], exp_take[c]));
-      end else begin
-        for (int k = 0; k < exp_take[c]; k++) begin
-          if (pop_tid[c][k] !== exp_pop_tid[c][k] || pop_rob[c][k] !== exp_pop_rob[c][k]) begin
-            fail($sformatf(
-                 "class %0d tag %0d goes to thread %0d rob %0h, expected %0d rob %0h",
-                 c,
-                 k,
-                 pop_tid[c][k],
-                 pop_rob[c][k],
-                 exp_pop_tid[c][k],
-                 exp_pop_rob[c][k]
-                 ));
-          end
+      for (int k = 0; k < last_take[c]; k++) begin
+        if (taken_tid[c][k] !== last_pop_tid[c][k] || taken_rob[c][k] !== last_pop_rob[c][k]) begin
+          fail($sformatf(
+               "class %0d tag %0d goes to thread %0d rob %0h, expected %0d rob %0h",
+               c,
+               k,
+               taken_tid[c][k],
+               taken_rob[c][k],
+               last_pop_tid[c][k],
+               last_pop_rob[c][k]
+               ));
         end
       end
     end
@@ -907,6 +962,9 @@ module tb_rename;
       stall_left[t]  = 0;
     end
     iso_pending = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      last_take[c] = 0;
+    end
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -928,6 +986,7 @@ module tb_rename;
     stat_min_pool[RC_INT] = INT_PREGS;
     stat_min_pool[RC_FP] = FP_PREGS;
     rst_n = 1'b0;
+    drive_partition();
     drive_idle();
     apply_reset(3);
 
@@ -959,6 +1018,9 @@ module tb_rename;
       last_rn2 = exp_rn2;
       exp_ds   = exp_rn2;
       exp_rn2  = exp_rn1;
+      last_take = exp_take;
+      last_pop_tid = exp_pop_tid;
+      last_pop_rob = exp_pop_rob;
       for (int t = 0; t < NUM_THREADS; t++) begin
         killed_last[t] = killed_now[t];
       end

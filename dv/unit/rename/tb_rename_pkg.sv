@@ -7,6 +7,8 @@ package tb_rename_pkg;
   localparam int FP_CLASS = int'(RC_FP);
   localparam int MAX_PREGS = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
   localparam int ROB_SIZE = ROB_ENTRIES / NUM_THREADS;  // one queue per thread
+  localparam int LQ_SIZE = LQ_IDS / NUM_THREADS;
+  localparam int SQ_SIZE = SQ_IDS / NUM_THREADS;
   localparam int NO_OWNER = -1;
 
   function automatic int class_regs(int cls);
@@ -210,7 +212,8 @@ package tb_rename_pkg;
     // RN1
     // Renames one surviving slot against the speculative map and returns the
     // expected tags. Tags come from the head of the pool in slot order.
-    function void rename_slot(input ts_slot_t slot, input int cycle, output rn_slot_t result);
+    function void rename_slot(input ts_slot_t slot, input rob_id_t rob, input lq_id_t lq_id,
+                              input sq_id_t sq_id, input int cycle, output rn_slot_t result);
       int tid;
       uop_t uop;
       inflight_t entry;
@@ -238,7 +241,7 @@ package tb_rename_pkg;
       uop.dst.valid = uop.dst.valid && !no_regs && !(uop.dst.rclass == RC_INT && uop.dst.areg == 0);
 
       entry.seq = next_seq[tid];
-      entry.rob = slot.rob;
+      entry.rob = rob;
       entry.has_dst = uop.dst.valid;
       entry.dst_class = int'(uop.dst.rclass);
       entry.dst_areg = int'(uop.dst.areg);
@@ -254,9 +257,9 @@ package tb_rename_pkg;
       result.valid = 1'b1;
       result.tid = slot.tid;
       result.uop = uop;
-      result.rob = slot.rob;
-      result.lq_id = slot.lq_id;
-      result.sq_id = slot.sq_id;
+      result.rob = rob;
+      result.lq_id = lq_id;
+      result.sq_id = sq_id;
       result.iq = slot.iq;
       result.ckpt_valid = slot.ckpt_valid;
       result.ckpt = slot.ckpt;

@@ -84,6 +84,9 @@ module tb_thread_select;
   bit        after_reset;
   slot_src_t exp_src[WIDTH];
   ts_slot_t  exp_slot[WIDTH];
+  int        exp_rob[WIDTH];  // ids of each slot, -1 where the slot takes none
+  int        exp_lq[WIDTH];
+  int        exp_sq[WIDTH];
   bit        exp_slot_valid;
   bit        exp_state_valid[2];
   int        exp_state_id[2];
@@ -641,6 +644,9 @@ module tb_thread_select;
     for (int k = 0; k < WIDTH; k++) begin
       exp_src[k].valid = 0;
       exp_slot[k] = '0;
+      exp_rob[k] = -1;
+      exp_lq[k] = -1;
+      exp_sq[k] = -1;
     end
     for (int p = 0; p < 2; p++) begin
       int t;
@@ -660,15 +666,15 @@ module tb_thread_select;
         exp_slot[s].valid = 1'b1;
         exp_slot[s].tid = tid_t'(t);
         exp_slot[s].uop = fe_uop[t][i];
-        exp_slot[s].rob = rob_id_t'(id_add(rob_base(t), ROB_IDX_W, ROB_ENTRIES,
-                                           t, u_cfg_if.mode, i));
+        exp_slot[s].index = SLOT_W'(i);
+        exp_slot[s].loads = TAKE_W'(loads);
+        exp_slot[s].stores = TAKE_W'(stores);
+        exp_rob[s] = id_add(rob_base(t), ROB_IDX_W, ROB_ENTRIES, t, u_cfg_if.mode, i);
         if (need[R_LQ] != 0) begin
-          exp_slot[s].lq_id = lq_id_t'(id_add(lq_base(t), LQ_IDX_W, LQ_IDS, t,
-                                              u_cfg_if.mode, loads));
+          exp_lq[s] = id_add(lq_base(t), LQ_IDX_W, LQ_IDS, t, u_cfg_if.mode, loads);
         end
         if (need[R_SQ] != 0) begin
-          exp_slot[s].sq_id = sq_id_t'(id_add(sq_base(t), SQ_IDX_W, SQ_IDS, t,
-                                              u_cfg_if.mode, stores));
+          exp_sq[s] = id_add(sq_base(t), SQ_IDX_W, SQ_IDS, t, u_cfg_if.mode, stores);
         end
         loads += need[R_LQ];
         stores += need[R_SQ];
@@ -682,6 +688,24 @@ module tb_thread_select;
   endtask
 
   // CHECKS
+  // Rename adds the bases to the slot's counts in RN1. The ids that result
+  // are checked here against the model's.
+  task automatic check_ids(input int s, input int t, input int index, input int loads,
+                           input int stores);
+    int rob;
+    int lq;
+    int sq;
+    rob = id_add(int'(u_ts_if.rob_base[t]), ROB_IDX_W, ROB_ENTRIES, t, exp_mode, index);
+    lq = id_add(int'(u_ts_if.lq_base[t]), LQ_IDX_W, LQ_IDS, t, exp_mode, loads);
+    sq = id_add(int'(u_ts_if.sq_base[t]), SQ_IDX_W, SQ_IDS, t, exp_mode, stores);
+    if (rob != exp_rob[s] || (exp_lq[s] >= 0 && lq != exp_lq[s])
+        || (exp_sq[s] >= 0 && sq != exp_sq[s])) begin
+      $error("cycle %0d: RN1 slot %0d ids rob %0h lq %0h sq %0h, model rob %0h lq %0h sq %0h",
+             cycle, s, rob, lq, sq, exp_rob[s], exp_lq[s], exp_sq[s]);
+      errors++;
+    end
+  endtask
+
   task automatic check_outputs();
     for (int t = 0; t < NT; t++) begin
       if (int'(fe_take[t]) != m_take[t]) begin
@@ -757,11 +781,6 @@ module tb_thread_select;
     for (int s = 0; s < WIDTH; s++) begin
       ts_slot_t expected;
       expected = exp_slot[s];
-      if (!same_mode) begin
-        expected.rob = u_ts_if.slot[s].rob;
-        expected.lq_id = u_ts_if.slot[s].lq_id;
-        expected.sq_id = u_ts_if.slot[s].sq_id;
-      end
       if (exp_slot_valid && exp_src[s].valid && u_flush_if.kill[expected.tid].valid) begin
         expected.valid = 1'b0;
       end
@@ -773,6 +792,9 @@ module tb_thread_select;
         $error("cycle %0d: RN1 slot %0d differs from the model\n  got      %p\n  expected %p", cycle, s,
                u_ts_if.slot[s], expected);
         errors++;
+      end else if (exp_slot_valid && expected.valid && same_mode) begin
+        check_ids(s, int'(expected.tid), int'(expected.index), int'(expected.loads),
+                  int'(expected.stores));
       end
     end
   endtask

@@ -304,13 +304,17 @@ module tb_thread_select_ckpt;
       int lq_exp;
       if (!u_ts_if.slot[s].valid) continue;
       seen++;
-      rob_exp = wrapped(rob_base, rob_size, ROB_IDX_W, tail_wrap, rob_offset, s);
-      lq_exp = (s < WIDTH - 1) ? wrapped(lq_base, lq_size, LQ_IDX_W, tail_wrap, lq_offset, s) : 0;
-      if (int'(u_ts_if.slot[s].rob) != rob_exp || int'(u_ts_if.slot[s].lq_id) != lq_exp
-          || u_ts_if.slot[s].sq_id != '0) begin
-        fail($sformatf("thread %0d slot %0d ids rob %0d lq %0d sq %0d, expected rob %0d lq %0d",
-                       thread, s, u_ts_if.slot[s].rob, u_ts_if.slot[s].lq_id,
-                       u_ts_if.slot[s].sq_id, rob_exp, lq_exp));
+      // Rename adds the bases to these counts, and every slot but the
+      // branch is a load.
+      rob_exp = wrapped(rob_base, rob_size, ROB_IDX_W, tail_wrap, rob_offset, 0);
+      lq_exp = wrapped(lq_base, lq_size, LQ_IDX_W, tail_wrap, lq_offset, 0);
+      if (int'(u_ts_if.rob_base[thread]) != rob_exp || int'(u_ts_if.lq_base[thread]) != lq_exp
+          || int'(u_ts_if.slot[s].index) != s || int'(u_ts_if.slot[s].loads) != s
+          || u_ts_if.slot[s].stores != '0) begin
+        fail($sformatf(
+             "thread %0d slot %0d bases rob %0d lq %0d counts %0d %0d %0d, expected bases rob %0d lq %0d",
+             thread, s, u_ts_if.rob_base[thread], u_ts_if.lq_base[thread], u_ts_if.slot[s].index,
+             u_ts_if.slot[s].loads, u_ts_if.slot[s].stores, rob_exp, lq_exp));
       end
     end
     if (seen != WIDTH) fail($sformatf("%0d slots in RN1, expected %0d", seen, WIDTH));
