@@ -1407,8 +1407,8 @@ module kv_formal_rename
         if (rn2_class[i] == RC_INT) begin
           if ((rank[RC_INT] >= u_int_free_list.held_count_q) ||
               (u_int_free_list.held_tag_q[rank[RC_INT]] != u_rename.rn2_new_tag[i]) ||
-              (u_int_free_list.held_tid_q[rank[RC_INT]] != u_rename.rn2_slot[i].tid) ||
-              (u_int_free_list.held_rob_q[rank[RC_INT]] !=
+              (u_int_free_list.held_tid[rank[RC_INT]] != u_rename.rn2_slot[i].tid) ||
+              (u_int_free_list.held_rob[rank[RC_INT]] !=
                rob_of(u_rename.rn2_slot[i].tid, rn2_seq[i]))) begin
             owner_reg_ok[RC_INT] = 1'b0;
           end
@@ -1416,8 +1416,8 @@ module kv_formal_rename
         end else begin
           if ((rank[RC_FP] >= u_fp_free_list.held_count_q) ||
               (u_fp_free_list.held_tag_q[rank[RC_FP]] != u_rename.rn2_new_tag[i]) ||
-              (u_fp_free_list.held_tid_q[rank[RC_FP]] != u_rename.rn2_slot[i].tid) ||
-              (u_fp_free_list.held_rob_q[rank[RC_FP]] !=
+              (u_fp_free_list.held_tid[rank[RC_FP]] != u_rename.rn2_slot[i].tid) ||
+              (u_fp_free_list.held_rob[rank[RC_FP]] !=
                rob_of(u_rename.rn2_slot[i].tid, rn2_seq[i]))) begin
             owner_reg_ok[RC_FP] = 1'b0;
           end
