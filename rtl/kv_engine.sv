@@ -230,6 +230,7 @@ module kv_engine
       .wbus(u_wb_if.unit),
       .commit(u_commit_if.unit),
       .trap_vector(trap_vector),
+      .irq(irq),
       .flush(u_flush_if.ctrl),
       .redirect(unit_fe_redirect),
       .trap(unit_trap)

@@ -8,6 +8,7 @@ module kv_flush_ctrl
     kv_wb_if.unit wbus,
     kv_commit_if.unit commit,
     input logic [NUM_THREADS-1:0][XLEN-1:0] trap_vector,
+    input tmask_t irq,
     kv_flush_if.ctrl flush,
     output redirect_t [NUM_THREADS-1:0] redirect,
     output trap_t [NUM_THREADS-1:0] trap
@@ -57,6 +58,7 @@ module kv_flush_ctrl
   logic                   same_thread;
   logic                   first_younger;  // port 0's branch is younger than port 1's
   logic                   second_younger;
+  logic [NUM_THREADS-1:0] head_irq;  // interrupt taken
   logic [NUM_THREADS-1:0] head_event;
   logic [NUM_THREADS-1:0] branch_event;
   wb_t  [NUM_THREADS-1:0] oldest_branch;
@@ -67,7 +69,8 @@ module kv_flush_ctrl
 
   // A thread in its restore cycle has no head event. Its head is the
   // recovery point of that restore, and the reorder buffer reports the
-  // head unmasked.
+  // head unmasked. The reorder buffer offers an interrupt at the head
+  // (head_irq), and it is taken here when the thread's irq is high.
   // The pick between the two branches of a thread ignores the kill filter.
   // A resolution removed by the kill is younger than every one of its thread
   // that survives it, so the age compare alone already passes it over.
@@ -80,8 +83,9 @@ module kv_flush_ctrl
         claim[i] = resolution[i].valid && resolution[i].br_valid && resolution[i].br_mispredict
                    && resolution[i].tid == tid_t'(t);
       end
+      head_irq[t] = commit.head_irq[t] && irq[t];
       head_event[t] = cfg.active[t] && !kill_q[t].valid
-                      && (commit.head_exc[t] || commit.head_refetch[t] || commit.head_irq[t]);
+                      && (commit.head_exc[t] || commit.head_refetch[t] || head_irq[t]);
       branch_event[t] = |hit;
       if (claim[1] && (!claim[0] || first_younger)) begin
         oldest_branch[t] = resolution[1];

@@ -156,7 +156,7 @@ bind kv_flush_ctrl kv_flush_ctrl_chk u_kv_flush_ctrl_chk (
     .resolution(resolution),
     .head_exc(commit.head_exc),
     .head_refetch(commit.head_refetch),
-    .head_irq(commit.head_irq),
+    .head_irq(head_irq),
     .head_rob(commit.head_rob),
     .kill(flush.kill),
     .restore_ckpt(flush.restore_ckpt),

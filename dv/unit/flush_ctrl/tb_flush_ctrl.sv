@@ -32,6 +32,7 @@ module tb_flush_ctrl;
   kv_flush_if flush_if ();
 
   pc_t       [NUM_THREADS-1:0] trap_vector;
+  tmask_t                      irq;
   redirect_t [NUM_THREADS-1:0] redirect;
   trap_t     [NUM_THREADS-1:0] trap;
 
@@ -42,6 +43,7 @@ module tb_flush_ctrl;
       .wbus(wb_if.unit),
       .commit(commit_if.unit),
       .trap_vector(trap_vector),
+      .irq(irq),
       .flush(flush_if.ctrl),
       .redirect(redirect),
       .trap(trap)
@@ -134,11 +136,14 @@ module tb_flush_ctrl;
       if (present && !res_taken[i]) m_dropped++;
     end
 
+    // The reorder buffer offers an interrupt, and the irq input takes it.
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic taken_irq;
+      taken_irq = commit_if.head_irq[t] && irq[t];
       head[t] = cfg_if.active[t] && !m_kill[t].valid
-                && (commit_if.head_exc[t] || commit_if.head_refetch[t] || commit_if.head_irq[t]);
+                && (commit_if.head_exc[t] || commit_if.head_refetch[t] || taken_irq);
       if (cfg_if.active[t] && m_kill[t].valid && (commit_if.head_exc[t]
-          || commit_if.head_refetch[t] || commit_if.head_irq[t])) begin
+          || commit_if.head_refetch[t] || taken_irq)) begin
         m_masked_heads++;
       end
       branch[t] = 1'b0;
@@ -223,6 +228,7 @@ module tb_flush_ctrl;
     commit_if.head_exc = '0;
     commit_if.head_refetch = '0;
     commit_if.head_irq = '0;
+    irq = '1;
     for (int t = 0; t < NUM_THREADS; t++) begin
       commit_if.head_cause[t] = CAUSE_W'($urandom);
       commit_if.head_tval[t] = {$urandom, $urandom};
@@ -481,6 +487,13 @@ module tb_flush_ctrl;
     commit_if.head_cause[t] = 6'd7;
     commit_if.head_pc[t] = pc;
     commit_if.head_tval[t] = tval;
+    irq[t] = 1'b0;
+    next_cycle();
+    expect_quiet();
+    commit_if.head_irq[t] = 1'b1;
+    commit_if.head_cause[t] = 6'd7;
+    commit_if.head_pc[t] = pc;
+    commit_if.head_tval[t] = tval;
     next_cycle();
     expect_kill(t, 1'b1, 1'b1, 0);
     expect_redirect(t, 1'b1, RD_INTERRUPT, trap_vector[t]);
@@ -580,6 +593,7 @@ module tb_flush_ctrl;
           default: commit_if.head_irq[t] = 1'b1;
         endcase
       end
+      irq[t] = $urandom_range(0, 3) != 0;
       base[t] = base[t] + rob_id_t'($urandom_range(0, 3));
     end
   endtask
@@ -614,6 +628,7 @@ module tb_flush_ctrl;
     commit_if.head_exc = 'x;
     commit_if.head_refetch = 'x;
     commit_if.head_irq = 'x;
+    irq = 'x;
     @(negedge clk);
     @(negedge clk);
     clear_inputs();
