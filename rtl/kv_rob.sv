@@ -62,14 +62,10 @@ module kv_rob
   rob_id_t    [NUM_THREADS-1:0] head_q;
   rob_id_t    [NUM_THREADS-1:0] tail_q;
   rob_count_t [NUM_THREADS-1:0] occupancy;
-  rob_id_t    [NUM_THREADS-1:0] head_id;  // absolute id of each head
-  rob_id_t    [NUM_THREADS-1:0] tail_id;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       occupancy[t] = ptr_distance(head_q[t], tail_q[t], part_size);
-      head_id[t]   = {head_q[t][ROB_IDX_W], part_base[t] | head_q[t][ROB_IDX_W-1:0]};
-      tail_id[t]   = {tail_q[t][ROB_IDX_W], part_base[t] | tail_q[t][ROB_IDX_W-1:0]};
     end
   end
 
@@ -113,8 +109,6 @@ module kv_rob
 
   // EXCEPTION RECORD
   logic   [ROB_ENTRIES-1:0]              fault_mark;
-  logic   [ROB_ENTRIES-1:0]              pending;  // named by an exception in the event flops
-  logic   [ROB_ENTRIES-1:0]              pending_wrap;
   logic   [NUM_THREADS-1:0][CAUSE_W-1:0] record_cause;
   xdata_t [NUM_THREADS-1:0]              record_tval;
 
@@ -128,8 +122,6 @@ module kv_rob
       .wb(wbus.wb),
       .st_done(wbus.st_done),
       .fault_mark(fault_mark),
-      .pending(pending),
-      .pending_wrap(pending_wrap),
       .record_cause(record_cause),
       .record_tval(record_tval)
   );
@@ -200,109 +192,245 @@ module kv_rob
     end
   end
 
-  // COMMIT WINDOW
-  // The ids of the six entries from each head and the bank rows of the eight
-  // entries from it are registers, so the flag and payload reads start at
-  // flops. The next window is picked from head + 0 to 6 by the commit take.
-  localparam int unsigned AHEAD = 2 * WIDTH;
+  // PAYLOAD
+  payload_t [NUM_THREADS-1:0][BANKS-1:0] view;
+  row_t     [NUM_THREADS-1:0][BANKS-1:0] row_q;  // window row of each bank
+  bank_t    [NUM_THREADS-1:0]            head_bank;
+  sq_id_t   [NUM_THREADS-1:0][WIDTH-1:0] win_sq;
 
-  rob_id_t      [NUM_THREADS-1:0][WIDTH-1:0] win_q;
-  row_t         [NUM_THREADS-1:0][BANKS-1:0] row_q;  // window row of each bank
-  rob_id_t      [NUM_THREADS-1:0][AHEAD-1:0] ahead;  // head + j, absolute
+  kv_rob_payload u_payload (
+      .clk(clk),
+      .ds_slot(ds_in.slot),
+      .ds_write(ds_write),
+      .row(row_q),
+      .head_bank(head_bank),
+      .view(view),
+      .sq_view(win_sq)
+  );
+
+  // NEXT TAIL
+  rob_id_t [NUM_THREADS-1:0] tail_d;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_id_t kill_ptr;
+      kill_ptr = {flush.kill[t].rob[ROB_IDX_W], flush.kill[t].rob[ROB_IDX_W-1:0] & part_mask};
+      if (flush.kill[t].valid && flush.kill[t].all) begin
+        tail_d[t] = head_q[t];
+      end else if (flush.kill[t].valid) begin
+        tail_d[t] = ptr_add(kill_ptr, take_t'(1), part_mask);
+      end else begin
+        tail_d[t] = ptr_add(tail_q[t], ds_count[t], part_mask);
+      end
+    end
+  end
+
+  // COMMIT WINDOW
+  // The ids of the twelve entries from each head and the flags of the first
+  // six are registers, so the commit take starts at flops. Each cycle the
+  // flags of head + 0 to 11 are brought up to date with the completions,
+  // marks and dispatch writes of the cycle by compares on the entry ids, and
+  // the take picks the next window from them. The flags of the first six
+  // repeat the entry flags, and those of the others are read from them.
+  localparam int unsigned AHEAD = 2 * WIDTH;  // window ids kept
+  localparam int unsigned REACH = AHEAD + WIDTH;  // ids the next window can start from
+
+  typedef struct packed {
+    logic valid;  // before the tail
+    logic done;
+    logic fault;
+    logic viol;
+    logic mispredict;
+    logic store;
+    logic load;
+    logic int_dst;
+    logic fp_dst;
+  } flags_t;
+
+  // Entry j lies j places past the head. The sum can pass the end of the
+  // queue twice in the smallest partitions, so the wrap bit flips with the
+  // parity of the passes, which is the size bit of the sum.
+  function automatic rob_id_t id_ahead(input rob_id_t ptr, input logic [ROB_IDX_W:0] amount,
+                                       input rob_idx_t mask, input rob_count_t size,
+                                       input rob_idx_t base);
+    logic [ROB_IDX_W:0] sum;
+    logic               wrap;
+    sum  = {1'b0, ptr[ROB_IDX_W-1:0] & mask} + amount;
+    wrap = ptr[ROB_IDX_W] ^ (|(sum & size));
+    return {wrap, base | (sum[ROB_IDX_W-1:0] & mask)};
+  endfunction
+
+  rob_id_t      [NUM_THREADS-1:0][AHEAD-1:0] win_q;
+  flags_t       [NUM_THREADS-1:0][WIDTH-1:0] flag_q;  // flags of head + 0 to 5
+  rob_id_t      [NUM_THREADS-1:0][REACH-1:0] ahead;  // head + j, absolute
   rob_id_t      [NUM_THREADS-1:0][WIDTH-1:0] win_id;
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_valid;
   logic         [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
   logic         [NUM_THREADS-1:0][WIDTH-1:0] win_store;
   logic         [NUM_THREADS-1:0][WIDTH-1:0] win_load;
   logic         [NUM_THREADS-1:0][WIDTH-1:0] win_int;
   logic         [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
-  sq_id_t       [NUM_THREADS-1:0][WIDTH-1:0] win_sq;
   store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
-  bank_t        [NUM_THREADS-1:0]            head_bank;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_bank[t] = win_q[t][0][BANK_W-1:0];
-      for (int j = 0; j < AHEAD; j++) begin
-        rob_id_t ptr;
-        ptr = ptr_add(head_q[t], take_t'((j > WIDTH) ? WIDTH : j), part_mask);
-        ptr = ptr_add(ptr, take_t'((j > WIDTH) ? j - WIDTH : 0), part_mask);
-        ahead[t][j] = {ptr[ROB_IDX_W], part_base[t] | ptr[ROB_IDX_W-1:0]};
+      for (int j = 0; j < REACH; j++) begin
+        ahead[t][j] = id_ahead(head_q[t], (ROB_IDX_W + 1)'(j), part_mask, part_size, part_base[t]);
       end
-    end
-  end
-
-  // A window entry is valid when neither it nor an earlier one is the tail.
-  // Comparing ids from flops keeps the occupancy's subtract and add behind
-  // the partition size out of the commit take. The window is stale in the
-  // cycle after a repartition, when every thread is empty, so it is held
-  // invalid then.
-  logic repartition_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      repartition_q <= 1'b0;
-    end else begin
-      repartition_q <= cfg.repartition;
     end
   end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic         prefix_ok;
-      logic         before_tail;
       store_count_t stores;
       prefix_ok = 1'b1;
-      before_tail = !repartition_q;
       stores = '0;
       for (int k = 0; k < WIDTH; k++) begin
-        rob_idx_t idx;
-        idx = win_q[t][k][ROB_IDX_W-1:0];
         win_id[t][k] = win_q[t][k];
-        before_tail = before_tail && win_q[t][k] != tail_id[t];
-        win_valid[t][k] = before_tail;
-        win_store[t][k] = store_q[idx];
-        win_load[t][k] = load_q[idx];
-        win_int[t][k] = int_dst_q[idx];
-        win_fp[t][k] = fp_dst_q[idx];
-        prefix_ok = prefix_ok && win_valid[t][k] && done_q[idx] && !fault_q[idx] && !viol_q[idx];
+        win_store[t][k] = flag_q[t][k].store;
+        win_load[t][k] = flag_q[t][k].load;
+        win_int[t][k] = flag_q[t][k].int_dst;
+        win_fp[t][k] = flag_q[t][k].fp_dst;
+        prefix_ok = prefix_ok && flag_q[t][k].valid && flag_q[t][k].done && !flag_q[t][k].fault
+                    && !flag_q[t][k].viol;
         win_ready[t][k] = prefix_ok;
         stores_before[t][k] = stores;
-        if (store_q[idx] && stores != store_count_t'(STORES_PER_CYCLE)) begin
+        if (flag_q[t][k].store && stores != store_count_t'(STORES_PER_CYCLE)) begin
           stores = stores + 2'd1;
         end
-        prefix_ok = prefix_ok && !mispredict_q[idx];
+        prefix_ok = prefix_ok && !flag_q[t][k].mispredict;
+      end
+    end
+  end
+
+  // WINDOW FLAGS AFTER THIS CYCLE
+  // A dispatch write replaces every flag of its entry, as it does in the
+  // entry flags. The entries are named from the head register, because the
+  // window ids are stale for a cycle after a repartition or a reset into
+  // another mode. An entry stays valid when it is before the tail and not
+  // past the kill point, or becomes valid when dispatch writes it. Deciding
+  // it so keeps the dispatch count and the tail adder off the take, and
+  // nothing is valid in the cycle after a repartition. A mispredicted branch
+  // can commit before its kill arrives, so a kill of the entry just before
+  // the head empties the thread.
+  flags_t [NUM_THREADS-1:0][AHEAD-1:0]           flag_next;
+  logic   [NUM_THREADS-1:0][  WIDTH:0]           pending_next;  // exception in the event flops
+  logic   [NUM_THREADS-1:0][  WIDTH:0][XLEN-1:0] pc_next;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_id_t tail_id;
+      rob_id_t before_head;
+      logic    before_tail;
+      logic    cut;
+      tail_id = {tail_q[t][ROB_IDX_W], part_base[t] | tail_q[t][ROB_IDX_W-1:0]};
+      before_head = id_ahead(head_q[t], (ROB_IDX_W + 1)'({part_size, 1'b0} - 1'b1), part_mask,
+                             part_size, part_base[t]);
+      before_tail = 1'b1;
+      cut = flush.kill[t].valid && (flush.kill[t].all || flush.kill[t].rob == before_head);
+      for (int j = 0; j < AHEAD; j++) begin
+        rob_idx_t            idx;
+        flags_t              flags;
+        logic                pending;
+        logic                written;
+        logic     [XLEN-1:0] pc;
+        idx = ahead[t][j][ROB_IDX_W-1:0];
+        if (j < WIDTH) begin
+          flags = flag_q[t][j];
+        end else begin
+          flags.valid = 1'b0;
+          flags.done = done_q[idx];
+          flags.fault = fault_q[idx];
+          flags.viol = viol_q[idx];
+          flags.mispredict = mispredict_q[idx];
+          flags.store = store_q[idx];
+          flags.load = load_q[idx];
+          flags.int_dst = int_dst_q[idx];
+          flags.fp_dst = fp_dst_q[idx];
+        end
+        flags.done = flags.done | fault_mark[idx];
+        flags.fault = flags.fault | fault_mark[idx];
+
+        // completions
+        pending = 1'b0;
+        for (int b = 0; b < NUM_WB; b++) begin
+          if (wbus.wb[b].valid && wbus.wb[b].rob[ROB_IDX_W-1:0] == idx) begin
+            if (!wbus.wb[b].exc_valid) begin
+              flags.done = 1'b1;
+            end
+            if ((b == WB_P0 || b == WB_P2) && wbus.wb[b].br_valid && wbus.wb[b].br_mispredict) begin
+              flags.mispredict = 1'b1;
+            end
+          end
+          if (wbus.wb[b].valid && wbus.wb[b].exc_valid && wbus.wb[b].rob == ahead[t][j]) begin
+            pending = 1'b1;
+          end
+        end
+        if (wbus.st_done.valid && wbus.st_done.rob[ROB_IDX_W-1:0] == idx
+            && !wbus.st_done.exc_valid) begin
+          flags.done = 1'b1;
+        end
+        if (wbus.st_done.valid && wbus.st_done.exc_valid && wbus.st_done.rob == ahead[t][j]) begin
+          pending = 1'b1;
+        end
+        if (wbus.order_viol.valid && wbus.order_viol.rob[ROB_IDX_W-1:0] == idx) begin
+          flags.viol = 1'b1;
+        end
+
+        // dispatch writes
+        pc = view[t][j%BANKS].pc;
+        written = 1'b0;
+        for (int i = 0; i < WIDTH; i++) begin
+          if (ds_write[i] && ds_in.slot[i].tid == tid_t'(t) && ds_in.slot[i].rob == ahead[t][j]) begin
+            written = 1'b1;
+          end
+          if (ds_write[i] && ds_in.slot[i].rob[ROB_IDX_W-1:0] == idx) begin
+            flags.done = ds_done[i];
+            flags.fault = ds_fault[i];
+            flags.viol = 1'b0;
+            flags.mispredict = 1'b0;
+            flags.store = ds_store[i];
+            flags.load = ds_load[i];
+            flags.int_dst = ds_int_dst[i];
+            flags.fp_dst = ds_fp_dst[i];
+            pc = ds_in.slot[i].uop.pc;
+          end
+        end
+
+        before_tail = before_tail && ahead[t][j] != tail_id;
+        flags.valid = !cfg.repartition && ((before_tail && !cut) || written);
+        cut = cut || (flush.kill[t].valid && ahead[t][j] == flush.kill[t].rob);
+        flag_next[t][j] = flags;
+        if (j <= WIDTH) begin
+          pending_next[t][j] = pending;
+          pc_next[t][j] = pc;
+        end
       end
     end
   end
 
   // HEAD EVENTS
-  // An exception still in the event flops blocks an interrupt at the head,
+  // The head events leave from registers, loaded with the events of the
+  // next head, so the flush controller reads them straight from flops. An
+  // exception still in the event flops blocks an interrupt at the head,
   // although it does not mark the entry yet. The events are not masked by
-  // the thread's restore here. The flush controller masks them with its own
-  // kill register, so the kill does not run through this unit and back in
-  // one cycle.
-  logic [NUM_THREADS-1:0] restore;
-  logic [NUM_THREADS-1:0] head_valid;
-  logic [NUM_THREADS-1:0] head_pending;
-  logic [NUM_THREADS-1:0] head_exc;
-  logic [NUM_THREADS-1:0] head_refetch;
-  logic [NUM_THREADS-1:0] head_irq;
-  logic [NUM_THREADS-1:0] irq_taken;  // masked by the restore, for the pick
+  // the thread's restore here, and an interrupt is only offered. The flush
+  // controller masks them with its own kill register and takes the
+  // interrupt with the irq input, so no path runs through this unit and
+  // back in one cycle.
+  logic [NUM_THREADS-1:0]           restore;
+  logic [NUM_THREADS-1:0]           head_exc_q;
+  logic [NUM_THREADS-1:0]           head_refetch_q;
+  logic [NUM_THREADS-1:0]           head_open_q;  // an interrupt can be taken
+  logic [NUM_THREADS-1:0][XLEN-1:0] head_pc_q;
+  logic [NUM_THREADS-1:0]           head_irq;  // interrupt accepted
+  logic [NUM_THREADS-1:0]           irq_taken;  // masked by the restore, for the pick
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rob_idx_t idx;
-      idx = win_id[t][0][ROB_IDX_W-1:0];
-      // A kill cannot remove an event at a head that is still valid and not
-      // restoring, so the pending check skips the kill compares.
-      head_pending[t] = pending[idx] && pending_wrap[idx] == win_id[t][0][ROB_IDX_W];
-      restore[t] = flush.kill[t].valid;
-      head_valid[t] = win_valid[t][0];
-      head_refetch[t] = head_valid[t] && viol_q[idx];
-      head_exc[t] = head_valid[t] && done_q[idx] && fault_q[idx] && !viol_q[idx];
-      head_irq[t] = head_valid[t] && irq[t] && cfg.active[t] && !head_exc[t] && !head_refetch[t]
-                    && !head_pending[t];
+      restore[t]   = flush.kill[t].valid;
+      head_irq[t]  = head_open_q[t] && irq[t] && cfg.active[t];
       irq_taken[t] = !restore[t] && head_irq[t];
     end
   end
@@ -454,19 +582,6 @@ module kv_rob
     end
   end
 
-  // PAYLOAD
-  payload_t [NUM_THREADS-1:0][BANKS-1:0] view;
-
-  kv_rob_payload u_payload (
-      .clk(clk),
-      .ds_slot(ds_in.slot),
-      .ds_write(ds_write),
-      .row(row_q),
-      .head_bank(head_bank),
-      .view(view),
-      .sq_view(win_sq)
-  );
-
   // COMMIT PORT AND STORE RELEASES
   commit_t [WIDTH-1:0] cm;
   prefix_t [NUM_THREADS-1:0] first_limit;
@@ -500,38 +615,39 @@ module kv_rob
   assign commit.cm = cm;
 
   // HEAD REPORT
-  // The head's PC is read from its payload bank at the window row, which
-  // the commit take already addresses from flops, so no PC register follows
-  // the take.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      commit.head_exc[t] = head_exc[t];
-      commit.head_refetch[t] = head_refetch[t];
-      commit.head_irq[t] = head_irq[t];
-      commit.head_cause[t] = head_exc[t] ? record_cause[t] : '0;
-      commit.head_tval[t] = head_exc[t] ? record_tval[t] : '0;
-      commit.head_pc[t] = head_valid[t] ? view[t][0].pc : '0;
-      commit.head_rob[t] = head_id[t];
+      commit.head_exc[t] = head_exc_q[t];
+      commit.head_refetch[t] = head_refetch_q[t];
+      commit.head_irq[t] = head_open_q[t];
+      commit.head_cause[t] = {CAUSE_W{head_exc_q[t]}} & record_cause[t];
+      commit.head_tval[t] = {$bits(xdata_t) {head_exc_q[t]}} & record_tval[t];
+      commit.head_pc[t] = head_pc_q[t];
+      commit.head_rob[t] = win_q[t][0];
     end
   end
 
   // POINTER UPDATE
   rob_id_t [NUM_THREADS-1:0]            head_d;
-  rob_id_t [NUM_THREADS-1:0]            tail_d;
-  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_d;
+  rob_id_t [NUM_THREADS-1:0][AHEAD-1:0] win_d;
+  flags_t  [NUM_THREADS-1:0][WIDTH-1:0] flag_d;
   row_t    [NUM_THREADS-1:0][BANKS-1:0] row_d;
+  logic    [NUM_THREADS-1:0]            head_pending_d;
+  logic    [NUM_THREADS-1:0][ XLEN-1:0] head_pc_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rob_id_t kill_ptr;
       rob_id_t next_head;
       row_t    row_mask;
       row_t    base_row;
       next_head = '0;
-      win_d[t]  = '0;
-      row_d[t]  = '0;
-      row_mask  = part_mask[ROB_IDX_W-1:BANK_W];
-      base_row  = part_base[t][ROB_IDX_W-1:BANK_W];
+      win_d[t] = '0;
+      flag_d[t] = '0;
+      row_d[t] = '0;
+      head_pending_d[t] = 1'b0;
+      head_pc_d[t] = '0;
+      row_mask = part_mask[ROB_IDX_W-1:BANK_W];
+      base_row = part_base[t][ROB_IDX_W-1:BANK_W];
       for (int n = 0; n <= WIDTH; n++) begin
         row_t  row;
         row_t  next_row;
@@ -541,21 +657,16 @@ module kv_rob
         next_row = base_row | ((row + row_t'(1)) & row_mask);
         if (take_hot[t][n]) begin
           next_head = next_head | ahead[t][n];
-          win_d[t]  = win_d[t] | ahead[t][n+:WIDTH];
+          win_d[t] = win_d[t] | ahead[t][n+:AHEAD];
+          flag_d[t] = flag_d[t] | flag_next[t][n+:WIDTH];
+          head_pending_d[t] = head_pending_d[t] | pending_next[t][n];
+          head_pc_d[t] = head_pc_d[t] | pc_next[t][n];
           for (int b = 0; b < BANKS; b++) begin
             row_d[t][b] = row_d[t][b] | ((bank_t'(b) >= bank) ? row : next_row);
           end
         end
       end
-      kill_ptr  = {flush.kill[t].rob[ROB_IDX_W], flush.kill[t].rob[ROB_IDX_W-1:0] & part_mask};
       head_d[t] = {next_head[ROB_IDX_W], next_head[ROB_IDX_W-1:0] & part_mask};
-      if (flush.kill[t].valid && flush.kill[t].all) begin
-        tail_d[t] = head_q[t];
-      end else if (flush.kill[t].valid) begin
-        tail_d[t] = ptr_add(kill_ptr, take_t'(1), part_mask);
-      end else begin
-        tail_d[t] = ptr_add(tail_q[t], ds_count[t], part_mask);
-      end
     end
   end
 
@@ -577,16 +688,38 @@ module kv_rob
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int k = 0; k < WIDTH; k++) begin
+        for (int k = 0; k < AHEAD; k++) begin
           win_q[t][k] <= {1'b0, RESET_PART.rob_base[t][ROB_IDX_W-1:0] | ROB_IDX_W'(k)};
         end
         for (int b = 0; b < BANKS; b++) begin
           row_q[t][b] <= RESET_PART.rob_base[t][ROB_IDX_W-1:BANK_W];
         end
       end
+      flag_q <= '0;
     end else begin
-      win_q <= win_d;
-      row_q <= row_d;
+      win_q  <= win_d;
+      flag_q <= flag_d;
+      row_q  <= row_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_exc_q <= '0;
+      head_refetch_q <= '0;
+      head_open_q <= '0;
+      head_pc_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic exc;
+        logic refetch;
+        exc = flag_d[t][0].valid && flag_d[t][0].done && flag_d[t][0].fault && !flag_d[t][0].viol;
+        refetch = flag_d[t][0].valid && flag_d[t][0].viol;
+        head_exc_q[t] <= exc;
+        head_refetch_q[t] <= refetch;
+        head_open_q[t] <= flag_d[t][0].valid && !exc && !refetch && !head_pending_d[t];
+        head_pc_q[t] <= flag_d[t][0].valid ? head_pc_d[t] : '0;
+      end
     end
   end
 

@@ -12,8 +12,6 @@ module kv_rob_fault
     input  wb_t      [     NUM_WB-1:0]              wb,
     input  st_done_t                                st_done,
     output logic     [ROB_ENTRIES-1:0]              fault_mark,    // done with an exception
-    output logic     [ROB_ENTRIES-1:0]              pending,
-    output logic     [ROB_ENTRIES-1:0]              pending_wrap,
     output logic     [NUM_THREADS-1:0][CAUSE_W-1:0] record_cause,
     output xdata_t   [NUM_THREADS-1:0]              record_tval
 );
@@ -81,39 +79,6 @@ module kv_rob_fault
       if (event_q[s].valid) begin
         fault_mark[event_q[s].rob[ROB_IDX_W-1:0]] = 1'b1;
       end
-    end
-  end
-
-  // The entries named by the event flops are decoded as they are loaded, so
-  // the check for a pending exception at a head is a read like the flags.
-  // Events of the active threads land in disjoint partitions, and only a
-  // live entry completes, so the index and wrap bit name the entry alone.
-  // Events of one cycle that name one index therefore carry one wrap bit,
-  // and each entry ORs the wrap bits of the events that name it, so no
-  // event waits for another behind the late writeback inputs.
-  logic [ROB_ENTRIES-1:0] pending_d;
-  logic [ROB_ENTRIES-1:0] pending_wrap_d;
-
-  always_comb begin
-    for (int e = 0; e < ROB_ENTRIES; e++) begin
-      pending_d[e] = 1'b0;
-      pending_wrap_d[e] = 1'b0;
-      for (int s = 0; s < COMPLETIONS; s++) begin
-        logic hit;
-        hit = event_d[s].valid && event_d[s].rob[ROB_IDX_W-1:0] == ROB_IDX_W'(e);
-        pending_d[e] = pending_d[e] || hit;
-        pending_wrap_d[e] = pending_wrap_d[e] || (hit && event_d[s].rob[ROB_IDX_W]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending <= '0;
-      pending_wrap <= '0;
-    end else begin
-      pending <= pending_d;
-      pending_wrap <= pending_wrap_d;
     end
   end
 

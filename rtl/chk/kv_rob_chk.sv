@@ -3,34 +3,48 @@ module kv_rob_chk
   import kv_pkg::*;
   import kv_rob_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input kill_t       [      NUM_THREADS-1:0]                  kill,
-    input logic                                                 repartition,
-    input rn_slot_t    [            WIDTH-1:0]                  ds_slot,
-    input logic        [            WIDTH-1:0]                  ds_write,
-    input wb_t         [           NUM_WB-1:0]                  wb,
-    input st_done_t                                             st_done,
-    input order_viol_t                                          order_viol,
-    input commit_t     [            WIDTH-1:0]                  cm,
-    input st_release_t [NUM_STORE_RELEASE-1:0]                  st_release,
-    input commit_t     [            WIDTH-1:0]                  cm_report,
-    input st_release_t [NUM_STORE_RELEASE-1:0]                  st_release_out,
-    input logic        [      NUM_THREADS-1:0]                  head_exc,
-    input logic        [      NUM_THREADS-1:0]                  head_refetch,
-    input logic        [      NUM_THREADS-1:0]                  head_irq,
-    input logic        [        ROB_IDX_W-1:0]                  part_mask,
-    input logic        [      ROB_COUNT_W-1:0]                  part_size,
-    input logic        [      NUM_THREADS-1:0][  ROB_IDX_W-1:0] part_base,
-    input rob_id_t     [      NUM_THREADS-1:0]                  head_id,
-    input rob_id_t     [      NUM_THREADS-1:0]                  tail_q,
-    input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0] occupancy,
-    input rob_id_t     [      NUM_THREADS-1:0][      WIDTH-1:0] win_q,
-    input row_t        [      NUM_THREADS-1:0][      BANKS-1:0] row_q,
-    input logic        [      ROB_ENTRIES-1:0]                  done_q,
-    input logic        [      ROB_ENTRIES-1:0]                  fault_q,
-    input logic        [      ROB_ENTRIES-1:0]                  viol_q
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input kill_t       [      NUM_THREADS-1:0]                       kill,
+    input logic                                                      repartition,
+    input rn_slot_t    [            WIDTH-1:0]                       ds_slot,
+    input logic        [            WIDTH-1:0]                       ds_write,
+    input wb_t         [           NUM_WB-1:0]                       wb,
+    input st_done_t                                                  st_done,
+    input order_viol_t                                               order_viol,
+    input commit_t     [            WIDTH-1:0]                       cm,
+    input st_release_t [NUM_STORE_RELEASE-1:0]                       st_release,
+    input commit_t     [            WIDTH-1:0]                       cm_report,
+    input st_release_t [NUM_STORE_RELEASE-1:0]                       st_release_out,
+    input logic        [      NUM_THREADS-1:0]                       head_exc,
+    input logic        [      NUM_THREADS-1:0]                       head_refetch,
+    input logic        [      NUM_THREADS-1:0]                       head_irq,
+    input logic        [        ROB_IDX_W-1:0]                       part_mask,
+    input logic        [      ROB_COUNT_W-1:0]                       part_size,
+    input logic        [      NUM_THREADS-1:0][  ROB_IDX_W-1:0]      part_base,
+    input rob_id_t     [      NUM_THREADS-1:0]                       head_q,
+    input rob_id_t     [      NUM_THREADS-1:0]                       tail_q,
+    input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0]      occupancy,
+    input rob_id_t     [      NUM_THREADS-1:0][      WIDTH-1:0]      win_q,
+    input row_t        [      NUM_THREADS-1:0][      BANKS-1:0]      row_q,
+    input logic        [      ROB_ENTRIES-1:0]                       done_q,
+    input logic        [      ROB_ENTRIES-1:0]                       fault_q,
+    input logic        [      ROB_ENTRIES-1:0]                       viol_q,
+    input logic        [      ROB_ENTRIES-1:0]                       mispredict_q,
+    input logic        [      ROB_ENTRIES-1:0]                       store_q,
+    input logic        [      NUM_THREADS-1:0][      WIDTH-1:0][8:0] flag_q,
+    input logic        [      NUM_THREADS-1:0]                       head_open,
+    input logic        [      NUM_THREADS-1:0][       XLEN-1:0]      head_pc,
+    input payload_t    [      NUM_THREADS-1:0][      BANKS-1:0]      view
 );
+
+  rob_id_t [NUM_THREADS-1:0] head_id;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_id[t] = {head_q[t][ROB_IDX_W], part_base[t] | head_q[t][ROB_IDX_W-1:0]};
+    end
+  end
 
   // ENTRY LIVENESS
   // Every signal is an argument, so the assertions see sampled values.
@@ -309,6 +323,99 @@ module kv_rob_chk
     else $error("more than one head event for thread %0d", t);
   end
 
+  // WINDOW FLAGS
+  // The window flag registers repeat the entry flags of the live window
+  // entries, and are valid exactly up to the tail.
+  localparam int unsigned FLAG_VALID = 8;
+  localparam int unsigned FLAG_DONE = 7;
+  localparam int unsigned FLAG_FAULT = 6;
+  localparam int unsigned FLAG_VIOL = 5;
+  localparam int unsigned FLAG_MISPREDICT = 4;
+  localparam int unsigned FLAG_STORE = 3;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_flags
+    for (genvar k = 0; k < WIDTH; k++) begin : g_slot
+      logic [ROB_IDX_W-1:0] idx;
+
+      assign idx = win_q[t][k][ROB_IDX_W-1:0];
+
+      a_flag_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) flag_q[t][k][FLAG_VALID] == (!$past(
+          repartition
+      ) && occupancy[t] > k))
+      else $error("window flag %0d of thread %0d has the wrong valid bit", k, t);
+
+      a_flag_copy :
+      assert property (@(posedge clk) disable iff (!rst_n) flag_q[t][k][FLAG_VALID] |->
+          flag_q[t][k][FLAG_DONE] == done_q[idx] && flag_q[t][k][FLAG_FAULT] == fault_q[idx]
+          && flag_q[t][k][FLAG_VIOL] == viol_q[idx]
+          && flag_q[t][k][FLAG_MISPREDICT] == mispredict_q[idx]
+          && flag_q[t][k][FLAG_STORE] == store_q[idx])
+      else $error("window flag %0d of thread %0d differs from its entry", k, t);
+    end
+  end
+
+  // HEAD EVENT REGISTERS
+  // The registered head events equal the events formed from this cycle's
+  // head flags. An exception reported in the last cycle holds off an
+  // interrupt at its entry.
+  localparam int unsigned COMPLETIONS = NUM_WB + 1;
+
+  logic    [COMPLETIONS-1:0] exc_valid_q;
+  rob_id_t [COMPLETIONS-1:0] exc_rob_q;
+  logic                      repartition_q;
+
+  always_ff @(posedge clk) begin
+    repartition_q <= repartition;
+    for (int b = 0; b < NUM_WB; b++) begin
+      exc_valid_q[b] <= wb[b].valid && wb[b].exc_valid;
+      exc_rob_q[b]   <= wb[b].rob;
+    end
+    exc_valid_q[NUM_WB] <= st_done.valid && st_done.exc_valid;
+    exc_rob_q[NUM_WB]   <= st_done.rob;
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_head_regs
+    logic                 valid;
+    logic [ROB_IDX_W-1:0] idx;
+    logic                 exc;
+    logic                 refetch;
+    logic                 pending;
+
+    always_comb begin
+      valid = !repartition_q && occupancy[t] != '0;
+      idx = head_id[t][ROB_IDX_W-1:0];
+      exc = valid && done_q[idx] && fault_q[idx] && !viol_q[idx];
+      refetch = valid && viol_q[idx];
+      pending = 1'b0;
+      for (int s = 0; s < COMPLETIONS; s++) begin
+        if (exc_valid_q[s] && exc_rob_q[s] == head_id[t]) pending = 1'b1;
+      end
+    end
+
+    a_head_exc_reg :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> head_exc[t] == exc)
+    else $error("registered exception event of thread %0d is wrong", t);
+
+    a_head_refetch_reg :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> head_refetch[t] == refetch)
+    else $error("registered refetch event of thread %0d is wrong", t);
+
+    a_head_open_reg :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> head_open[t] == (valid && !exc && !refetch && !pending))
+    else $error("registered interrupt offer of thread %0d is wrong", t);
+
+    a_head_pc_reg :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> head_pc[t] == (valid ? view[t][0].pc : '0))
+    else $error("registered head PC of thread %0d is wrong", t);
+  end
+
 endmodule
 
 bind kv_rob kv_rob_chk u_kv_rob_chk (
@@ -325,18 +432,24 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .st_release(u_report.release_now),
     .cm_report(cm_report),
     .st_release_out(st_release),
-    .head_exc(head_exc),
-    .head_refetch(head_refetch),
+    .head_exc(head_exc_q),
+    .head_refetch(head_refetch_q),
     .head_irq(head_irq),
     .part_mask(part_mask),
     .part_size(part_size),
     .part_base(part_base),
-    .head_id(head_id),
+    .head_q(head_q),
     .tail_q(tail_q),
     .occupancy(occupancy),
-    .win_q(win_q),
+    .win_q(win_id),
     .row_q(row_q),
     .done_q(done_q),
     .fault_q(fault_q),
-    .viol_q(viol_q)
+    .viol_q(viol_q),
+    .mispredict_q(mispredict_q),
+    .store_q(store_q),
+    .flag_q(flag_q),
+    .head_open(head_open_q),
+    .head_pc(head_pc_q),
+    .view(view)
 );

@@ -51,7 +51,8 @@ package rob_model_pkg;
     logic [NUM_THREADS-1:0][1:0]         store_count;
     logic [NUM_THREADS-1:0]              head_exc;
     logic [NUM_THREADS-1:0]              head_refetch;
-    logic [NUM_THREADS-1:0]              head_irq;
+    logic [NUM_THREADS-1:0]              head_irq;  // interrupt accepted
+    logic [NUM_THREADS-1:0]              head_open;  // head can take an interrupt
     logic [NUM_THREADS-1:0][CAUSE_W-1:0] head_cause;
     xdata_t [NUM_THREADS-1:0]            head_tval;
     logic [NUM_THREADS-1:0][XLEN-1:0]    head_pc;
@@ -246,8 +247,8 @@ package rob_model_pkg;
           h = q[t][0];
           out.head_refetch[t] = h.viol;
           out.head_exc[t] = h.done && h.fault && !h.viol;
-          out.head_irq[t] = in.irq[t] && in.active[t] && !out.head_exc[t] && !out.head_refetch[t]
-                            && !h.pending;
+          out.head_open[t] = !out.head_exc[t] && !out.head_refetch[t] && !h.pending;
+          out.head_irq[t] = in.irq[t] && in.active[t] && out.head_open[t];
           if (in.irq[t] && in.active[t] && !out.head_exc[t] && !out.head_refetch[t] && h.pending)
             cov_irq_pending++;
           if (out.head_exc[t]) begin

@@ -169,8 +169,8 @@ module tb_rob;
     if (commit_if.head_refetch !== exp.head_refetch) begin
       fail($sformatf("head_refetch is %b, expected %b", commit_if.head_refetch, exp.head_refetch));
     end
-    if (commit_if.head_irq !== exp.head_irq) begin
-      fail($sformatf("head_irq is %b, expected %b", commit_if.head_irq, exp.head_irq));
+    if (commit_if.head_irq !== exp.head_open) begin
+      fail($sformatf("head_irq is %b, expected %b", commit_if.head_irq, exp.head_open));
     end
     if (commit_if.head_cause !== exp.head_cause) fail("head cause");
     if (commit_if.head_tval !== exp.head_tval) fail("head tval");
