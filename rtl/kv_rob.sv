@@ -260,14 +260,16 @@ module kv_rob
     return {wrap, base | (sum[ROB_IDX_W-1:0] & mask)};
   endfunction
 
-  rob_id_t [NUM_THREADS-1:0][AHEAD-1:0] win_q;
-  flags_t  [NUM_THREADS-1:0][WIDTH-1:0] flag_q;  // flags of head + 0 to 5
-  rob_id_t [NUM_THREADS-1:0][REACH-1:0] ahead;  // head + j, absolute
-  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_id;
-  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_store;
-  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_load;
-  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_int;
-  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
+  rob_id_t      [NUM_THREADS-1:0][AHEAD-1:0] win_q;
+  flags_t       [NUM_THREADS-1:0][WIDTH-1:0] flag_q;  // flags of head + 0 to 5
+  rob_id_t      [NUM_THREADS-1:0][REACH-1:0] ahead;  // head + j, absolute
+  rob_id_t      [NUM_THREADS-1:0][WIDTH-1:0] win_id;
+  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
+  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_store;
+  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_load;
+  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_int;
+  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
+  store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -280,55 +282,27 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic         prefix_ok;
+      store_count_t stores;
+      prefix_ok = 1'b1;
+      stores = '0;
       for (int k = 0; k < WIDTH; k++) begin
         win_id[t][k] = win_q[t][k];
         win_store[t][k] = flag_q[t][k].store;
         win_load[t][k] = flag_q[t][k].load;
         win_int[t][k] = flag_q[t][k].int_dst;
         win_fp[t][k] = flag_q[t][k].fp_dst;
+        prefix_ok = prefix_ok && flag_q[t][k].valid && flag_q[t][k].done && !flag_q[t][k].fault
+                    && !flag_q[t][k].viol;
+        win_ready[t][k] = prefix_ok;
+        stores_before[t][k] = stores;
+        if (flag_q[t][k].store && stores != store_count_t'(STORES_PER_CYCLE)) begin
+          stores = stores + 2'd1;
+        end
+        prefix_ok = prefix_ok && !flag_q[t][k].mispredict;
       end
     end
   end
-
-  // COMMIT LIMITS
-  // The entries a thread may commit form a prefix of its window, kept as a
-  // thermometer for each number of stores still allowed, with the count of
-  // stores inside the widest one. They depend on the window alone, so they
-  // are worked out for every next window and registered with the take.
-  typedef logic [WIDTH-1:0] prefix_t;
-
-  typedef struct packed {
-    prefix_t [STORES_PER_CYCLE:0] ready;
-    store_count_t                 stores;
-  } limits_t;
-
-  function automatic limits_t window_limits(input flags_t [WIDTH-1:0] window);
-    limits_t      limits;
-    logic         prefix_ok;
-    store_count_t stores;
-    limits = '0;
-    prefix_ok = 1'b1;
-    stores = '0;
-    for (int k = 0; k < WIDTH; k++) begin
-      prefix_ok = prefix_ok && window[k].valid && window[k].done && !window[k].fault
-                  && !window[k].viol;
-      for (int a = 0; a <= STORES_PER_CYCLE; a++) begin
-        limits.ready[a][k] = prefix_ok && stores < store_count_t'(a);
-      end
-      if (window[k].store && stores != store_count_t'(STORES_PER_CYCLE)) begin
-        stores = stores + 2'd1;
-      end
-      prefix_ok = prefix_ok && !window[k].mispredict;
-    end
-    for (int k = 0; k < WIDTH; k++) begin
-      if (limits.ready[STORES_PER_CYCLE][k] && window[k].store) begin
-        limits.stores = limits.stores + 2'd1;
-      end
-    end
-    return limits;
-  endfunction
-
-  limits_t [NUM_THREADS-1:0]                      limits_q;
 
   // WINDOW FLAGS AFTER THIS CYCLE
   // A dispatch write replaces every flag of its entry, as it does in the
@@ -340,9 +314,9 @@ module kv_rob
   // nothing is valid in the cycle after a repartition. A mispredicted branch
   // can commit before its kill arrives, so a kill of the entry just before
   // the head empties the thread.
-  flags_t  [NUM_THREADS-1:0][AHEAD-1:0]           flag_next;
-  logic    [NUM_THREADS-1:0][  WIDTH:0]           pending_next;  // exception in the event flops
-  logic    [NUM_THREADS-1:0][  WIDTH:0][XLEN-1:0] pc_next;
+  flags_t [NUM_THREADS-1:0][AHEAD-1:0]           flag_next;
+  logic   [NUM_THREADS-1:0][  WIDTH:0]           pending_next;  // exception in the event flops
+  logic   [NUM_THREADS-1:0][  WIDTH:0][XLEN-1:0] pc_next;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -474,7 +448,7 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      eligible[t] = limits_q[t].ready[STORES_PER_CYCLE][0] && !restore[t] && !irq_taken[t];
+      eligible[t] = win_ready[t][0] && !restore[t] && !irq_taken[t];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rank[t] = tid_t'(t) - rr_q;
@@ -500,10 +474,14 @@ module kv_rob
 
   // COMMIT TAKE
   // A commit stops after the second store of the cycle, counted over both
-  // threads. The second thread's limit is worked out for every thread that
-  // could be first, beside the pick, and its six slots are a bit-reversed
-  // mask of the first thread's prefix, so no take passes through an adder
-  // before the pointer muxes.
+  // threads. The entries a thread may commit form a prefix of its window,
+  // kept as a thermometer for each number of stores still allowed. The
+  // second thread's limit is worked out for every thread that could be
+  // first, beside the pick, and its six slots are a bit-reversed mask of the
+  // first thread's prefix, so no take passes through an adder before the
+  // pointer muxes.
+  typedef logic [WIDTH-1:0] prefix_t;
+
   prefix_t      [NUM_THREADS-1:0][STORES_PER_CYCLE:0] ready_prefix;
   store_count_t [NUM_THREADS-1:0]                     ready_stores;
   prefix_t      [NUM_THREADS-1:0][   NUM_THREADS-1:0] second_limit;  // by first thread
@@ -517,8 +495,17 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ready_prefix[t] = limits_q[t].ready;
-      ready_stores[t] = limits_q[t].stores;
+      ready_stores[t] = '0;
+      for (int a = 0; a <= STORES_PER_CYCLE; a++) begin
+        for (int k = 0; k < WIDTH; k++) begin
+          ready_prefix[t][a][k] = win_ready[t][k] && stores_before[t][k] < store_count_t'(a);
+        end
+      end
+      for (int k = 0; k < WIDTH; k++) begin
+        if (ready_prefix[t][STORES_PER_CYCLE][k] && win_store[t][k]) begin
+          ready_stores[t] = ready_stores[t] + 2'd1;
+        end
+      end
     end
 
     for (int f = 0; f < NUM_THREADS; f++) begin
@@ -647,7 +634,6 @@ module kv_rob
   row_t    [NUM_THREADS-1:0][BANKS-1:0] row_d;
   logic    [NUM_THREADS-1:0]            head_pending_d;
   logic    [NUM_THREADS-1:0][ XLEN-1:0] head_pc_d;
-  limits_t [NUM_THREADS-1:0]            limits_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -660,7 +646,6 @@ module kv_rob
       row_d[t] = '0;
       head_pending_d[t] = 1'b0;
       head_pc_d[t] = '0;
-      limits_d[t] = '0;
       row_mask = part_mask[ROB_IDX_W-1:BANK_W];
       base_row = part_base[t][ROB_IDX_W-1:BANK_W];
       for (int n = 0; n <= WIDTH; n++) begin
@@ -676,7 +661,6 @@ module kv_rob
           flag_d[t] = flag_d[t] | flag_next[t][n+:WIDTH];
           head_pending_d[t] = head_pending_d[t] | pending_next[t][n];
           head_pc_d[t] = head_pc_d[t] | pc_next[t][n];
-          limits_d[t] = limits_d[t] | window_limits(flag_next[t][n+:WIDTH]);
           for (int b = 0; b < BANKS; b++) begin
             row_d[t][b] = row_d[t][b] | ((bank_t'(b) >= bank) ? row : next_row);
           end
@@ -711,13 +695,11 @@ module kv_rob
           row_q[t][b] <= RESET_PART.rob_base[t][ROB_IDX_W-1:BANK_W];
         end
       end
-      flag_q   <= '0;
-      limits_q <= '0;
+      flag_q <= '0;
     end else begin
-      win_q <= win_d;
+      win_q  <= win_d;
       flag_q <= flag_d;
-      limits_q <= limits_d;
-      row_q <= row_d;
+      row_q  <= row_d;
     end
   end
 
