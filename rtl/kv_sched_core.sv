@@ -437,6 +437,7 @@ module kv_sched_core
   shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
   logic    [NUM_WAKE-1:0]           wake_live;
   shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
+  src_t    [ ENTRIES-1:0][SRCS-1:0] compared;  // resident source, or the one written now
 
   // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
   // cancel. Selects, delay lines and load wakeups drop them from flopped
@@ -446,30 +447,52 @@ module kv_sched_core
   // A woken source replaces its kept mask with the wakeup's. A source can
   // be woken twice, and an OR would keep slot bits that a later cancel of
   // the reused slot would hit.
+  // An entry written in this cycle compares its incoming sources with the
+  // buses through the same compare. The source is muxed in ahead of the
+  // compare from the allocation and the write group, which settle before
+  // the buses, so the written entry adds nothing behind a broadcast. The
+  // write port's state stands in for the kept state.
   always_comb begin
     for (int c = 0; c < NUM_WAKE; c++) begin
       wake_live[c] = wake.wake[c].valid;
       wake_mask[c] = wake.wake[c].shadow & ~close_mask;
     end
     for (int i = 0; i < ENTRIES; i++) begin
+      compared[i][0] = written[i] ?
+      '{write_entry[i].src1_valid, write_entry[i].src1_class, write_entry[i].src1_tag}
+      : src_q[i][0];
+      compared[i][1] = written[i] ?
+      '{write_entry[i].src2_valid, write_entry[i].src2_class, write_entry[i].src2_tag}
+      : src_q[i][1];
+      if (SRCS > 2) begin
+        compared[i][SRCS-1] = written[i] ?
+        '{write_entry[i].src3_valid, write_entry[i].src3_class, write_entry[i].src3_tag}
+        : src_q[i][SRCS-1];
+      end
       for (int s = 0; s < SRCS; s++) begin
         logic    hit;
         logic    cancelled;
+        logic    kept_ready;
         shadow_t hit_mask;
         shadow_t kept_mask;
         hit = 1'b0;
         hit_mask = '0;
         for (int c = 0; c < NUM_WAKE; c++) begin
-          if (wake_live[c] && src_q[i][s].valid && (wake.wake[c].rclass == src_q[i][s].rclass) &&
-              (wake.wake[c].tag == src_q[i][s].tag)) begin
+          if (wake_live[c] && compared[i][s].valid && (wake.wake[c].rclass == compared[i][s].rclass)
+              && (wake.wake[c].tag == compared[i][s].tag)) begin
             hit = 1'b1;
             hit_mask |= wake_mask[c];
           end
         end
-        cancelled = |(mask_q[i][s] & cancel_mask);
-        kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
-        ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
-        mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
+        cancelled  = |(mask_q[i][s] & cancel_mask);
+        kept_ready = ready_q[i][s] && !cancelled;
+        kept_mask  = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
+        if (written[i]) begin
+          kept_ready = write_ready[i][s];
+          kept_mask  = write_mask[i][s];
+        end
+        ready_next[i][s] = hit || kept_ready;
+        mask_next[i][s]  = hit_mask | (hit ? '0 : kept_mask);
       end
     end
   end
@@ -532,8 +555,6 @@ module kv_sched_core
       for (int i = 0; i < ENTRIES; i++) begin
         if (written[i]) begin
           issued_q[i] <= 1'b0;
-          ready_q[i]  <= write_ready[i];
-          mask_q[i]   <= write_mask[i];
         end
       end
     end

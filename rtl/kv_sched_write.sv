@@ -15,11 +15,8 @@ module kv_sched_write
 
   localparam int unsigned INT_IDX_W = $clog2(INT_PREGS);
   localparam int unsigned FP_IDX_W = $clog2(FP_PREGS);
-  localparam int unsigned BALANCE_W = $clog2(WIDTH + 1) + 2;
 
   typedef logic [3:0] port_t;
-  typedef logic signed [IQ_COUNT_W:0] bind_count_t;
-  typedef logic signed [BALANCE_W-1:0] balance_t;
 
   // SLOTS OF THIS CYCLE
   logic [WIDTH-1:0] live;  // valid and its thread not killed
@@ -43,7 +40,6 @@ module kv_sched_write
   logic    [NUM_WAKE-1:0] prev_valid_q;
   wakeup_t [NUM_WAKE-1:0] prev_data_q;
   shadow_t [NUM_WAKE-1:0] prev_shadow;
-  shadow_t [NUM_WAKE-1:0] now_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,7 +61,6 @@ module kv_sched_write
   always_comb begin
     for (int w = 0; w < NUM_WAKE; w++) begin
       prev_shadow[w] = prev_data_q[w].shadow;
-      now_mask[w] = wake.wake[w].shadow & ~wake.close_mask & ~wake.cancel_mask;
     end
   end
 
@@ -176,26 +171,17 @@ module kv_sched_write
   assign fp_ready_view   = fp_ready_view_t'(fp_ready_q);
   assign fp_shadow_view  = fp_shadow_view_t'(fp_shadow_q);
 
-  logic [NUM_WAKE-1:0] wake_valid;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAKE; w++) begin
-      wake_valid[w] = wake.wake[w].valid;
-    end
-  end
-
   // {ready, shadow} of one source of slot, seen at DS
-  // The buses of this cycle are taken as the queue entries take them, with
-  // no cancel check, because no producer broadcasts a bit of the cycle's
-  // cancel. Every mask that leaves is stripped of the cancel, which it can
-  // no longer hold, so that the queue's own cancel check on the written
-  // source folds away in synthesis and leaves the wakeup loop.
+  // The buses of this cycle are left to the queue, which compares the
+  // written sources with them as it compares its resident ones, so no
+  // wakeup of the cycle passes through this port. The held wakeups and the
+  // table come from flops. Every mask that leaves is stripped of the
+  // cancel, which it can no longer hold.
   // verilator lint_off UNUSEDSIGNAL
   // The architectural name of the source is not needed once it is renamed.
   function automatic logic [SHADOW_SLOTS:0] source_state(input areg_ref_t src, input ptag_t tag,
                                                          input int unsigned slot);
     // verilator lint_on UNUSEDSIGNAL
-    logic    [NUM_WAKE-1:0] now_match;
     logic    [NUM_WAKE-1:0] prev_match;
     logic                   table_ready;
     shadow_t                table_shadow;
@@ -215,70 +201,69 @@ module kv_sched_write
       table_ready  = fp_ready_view[FP_IDX_W'(tag)];
       table_shadow = fp_shadow_view[FP_IDX_W'(tag)];
     end
-    now_match  = wake_match(src.rclass, tag, wake.wake, wake_valid);
     prev_match = wake_match(src.rclass, tag, prev_data_q, prev_valid_q);
-    if (now_match != '0) begin
-      ready  = 1'b1;
-      shadow = wake_shadow(now_match, now_mask);
-    end else if (prev_match != '0) begin
+    if (prev_match != '0) begin
       shadow = wake_shadow(prev_match, prev_shadow);
       ready  = (shadow & wake.cancel_mask) == '0;
-      shadow = ready ? (shadow & ~wake.close_mask & ~wake.cancel_mask) : '0;
     end else begin
+      shadow = table_shadow;
       ready  = table_ready && ((table_shadow & wake.cancel_mask) == '0);
-      shadow = ready ? (table_shadow & ~wake.close_mask & ~wake.cancel_mask) : '0;
     end
+    shadow = ready ? (shadow & ~wake.close_mask & ~wake.cancel_mask) : '0;
     return {ready, shadow};
   endfunction
 
   // PORT BINDING
-  // An ALU, load or FP micro-op goes to the port of its pair with fewer bound
-  // entries, counting the bindings made by earlier slots of this cycle. A
-  // three-source FP micro-op is bound to port 7 and an FP divide to port 8,
-  // which keeps the third-operand and divider limits out of select.
-  // Only the sign of the difference between the pair's counts decides, and
-  // six slots can move it by six at most, so the chain across the slots
-  // carries the difference clamped to +-7 in a few bits.
-  localparam int unsigned BALANCE_LIMIT = WIDTH + 1;
-
-  function automatic balance_t balance_start(input logic [IQ_COUNT_W-1:0] first_occ,
-                                             input logic [IQ_COUNT_W-1:0] second_occ);
-    bind_count_t diff;
-    diff = bind_count_t'({1'b0, second_occ}) - bind_count_t'({1'b0, first_occ});
-    if (diff > bind_count_t'(BALANCE_LIMIT)) return balance_t'(BALANCE_LIMIT);
-    if (diff < -bind_count_t'(BALANCE_LIMIT)) return -balance_t'(BALANCE_LIMIT);
-    return balance_t'(diff);
-  endfunction
-
-  // Each queue keeps its own chain with a constant index, so no slot waits
-  // on a mux of the other queues' chains.
-  logic [WIDTH-1:0] pair_second;
+  // A branch or three-source FP micro-op takes the first port of its pair,
+  // and a multiply, integer to FP move, divide or FP divide the second. The
+  // others (ALU, load, two-source FP) alternate between the two ports in
+  // slot order, starting at the port with fewer bound entries in the
+  // registered counts, ties to the first. Each queue decides from its own
+  // counts and slots only, and the fixed bindings of a group reach the
+  // counts, and so the next group's start, through the count registers.
+  logic [NUM_IQS-1:0]            start_second;
+  logic [NUM_IQS-1:0][WIDTH-1:0] alternates;
+  logic [NUM_IQS-1:0][WIDTH-1:0] second;
 
   always_comb begin
-    balance_t [NUM_IQS-1:0] balance;  // second port's bound entries less the first's
-    balance[IQ_A]   = balance_start(iq_a.port_occ[0], iq_a.port_occ[1]);
-    balance[IQ_B]   = balance_start(iq_b.port_occ[0], iq_b.port_occ[1]);
-    balance[IQ_MEM] = balance_start(iq_mem.port_occ[0], iq_mem.port_occ[1]);
-    balance[IQ_FP]  = balance_start(iq_fp.port_occ[0], iq_fp.port_occ[1]);
-    for (int s = 0; s < WIDTH; s++) begin
-      logic [NUM_IQS-1:0] choice;
-      logic               counted;
-      counted = enters[s] && !((ds_in.slot[s].iq == 2'(IQ_MEM))
-                               && (ds_in.slot[s].uop.uclass == UC_STORE));
-      for (int q = 0; q < NUM_IQS; q++) begin
-        // Pair member with fewer bound entries, ties to the first
-        choice[q] = balance[q] < 0;
-        unique case (ds_in.slot[s].uop.uclass)
-          UC_BR: choice[q] = 1'b0;
-          UC_FP: choice[q] = choice[q] && !ds_in.slot[s].uop.src3.valid;
-          UC_MUL, UC_I2F, UC_DIV, UC_FDIV, UC_STORE: choice[q] = 1'b1;
-          default: ;
-        endcase
-        if (counted && (ds_in.slot[s].iq == 2'(q))) begin
-          balance[q] = choice[q] ? balance[q] + balance_t'(1) : balance[q] - balance_t'(1);
-        end
+    start_second[IQ_A]   = iq_a.port_occ[1] < iq_a.port_occ[0];
+    start_second[IQ_B]   = iq_b.port_occ[1] < iq_b.port_occ[0];
+    start_second[IQ_MEM] = iq_mem.port_occ[1] < iq_mem.port_occ[0];
+    start_second[IQ_FP]  = iq_fp.port_occ[1] < iq_fp.port_occ[0];
+    for (int q = 0; q < NUM_IQS; q++) begin
+      for (int s = 0; s < WIDTH; s++) begin
+        alternates[q][s] = enters[s] && (ds_in.slot[s].iq == 2'(q))
+            && ((ds_in.slot[s].uop.uclass inside {UC_ALU, UC_LOAD})
+                || ((ds_in.slot[s].uop.uclass == UC_FP) && !ds_in.slot[s].uop.src3.valid));
       end
-      pair_second[s] = choice[ds_in.slot[s].iq];
+    end
+    for (int q = 0; q < NUM_IQS; q++) begin
+      for (int s = 0; s < WIDTH; s++) begin
+        logic turn;
+        turn = start_second[q];
+        for (int t = 0; t < s; t++) begin
+          turn = turn ^ alternates[q][t];
+        end
+        unique case (ds_in.slot[s].uop.uclass)
+          UC_MUL, UC_I2F, UC_DIV, UC_FDIV: second[q][s] = 1'b1;
+          UC_ALU, UC_LOAD: second[q][s] = turn;
+          UC_FP: second[q][s] = turn && !ds_in.slot[s].uop.src3.valid;
+          default: second[q][s] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // Bound port of each slot as each queue sees it
+  port_t [NUM_IQS-1:0][WIDTH-1:0] port;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      port[IQ_A][s] = second[IQ_A][s] ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
+      port[IQ_B][s] = second[IQ_B][s] ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
+      if (ds_in.slot[s].uop.uclass == UC_STORE) port[IQ_MEM][s] = port_t'(PORT_ST);
+      else port[IQ_MEM][s] = second[IQ_MEM][s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
+      port[IQ_FP][s] = second[IQ_FP][s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
     end
   end
 
@@ -297,18 +282,9 @@ module kv_sched_write
       logic     [SHADOW_SLOTS:0] state1;
       logic     [SHADOW_SLOTS:0] state2;
       logic     [SHADOW_SLOTS:0] state3;
-      port_t                     port;
       slot = ds_in.slot[s];
+      entry[s] = '0;  // port set per queue below
 
-      unique case (slot.iq)
-        2'(IQ_A): port = pair_second[s] ? port_t'(PORT_MUL) : port_t'(PORT_ALU0);
-        2'(IQ_B): port = pair_second[s] ? port_t'(PORT_DIV) : port_t'(PORT_ALU2);
-        2'(IQ_MEM): begin
-          if (slot.uop.uclass == UC_STORE) port = port_t'(PORT_ST);
-          else port = pair_second[s] ? port_t'(PORT_LD1) : port_t'(PORT_LD0);
-        end
-        default:  port = pair_second[s] ? port_t'(PORT_FP1) : port_t'(PORT_FP0);
-      endcase
       if (enters[s]) begin
         write[slot.iq][s] = 1'b1;
       end
@@ -324,7 +300,6 @@ module kv_sched_write
       entry[s].imm = slot.uop.imm;
       entry[s].pc = slot.uop.pc;
       entry[s].fe_tag = slot.uop.fe_tag;
-      entry[s].port = port;
       entry[s].src1_valid = slot.uop.src1.valid;
       entry[s].src1_class = slot.uop.src1.rclass;
       entry[s].src1_tag = slot.psrc1;
@@ -354,9 +329,22 @@ module kv_sched_write
   assign iq_b.wr_valid   = write[IQ_B];
   assign iq_mem.wr_valid = write[IQ_MEM];
   assign iq_fp.wr_valid  = write[IQ_FP];
-  assign iq_a.wr_entry   = entry;
-  assign iq_b.wr_entry   = entry;
-  assign iq_mem.wr_entry = entry;
-  assign iq_fp.wr_entry  = entry;
+  // Each queue gets the group with its own port field, so no queue's
+  // binding reaches another queue's counts.
+  iq_entry_t [NUM_IQS-1:0][WIDTH-1:0] queue_entry;
+
+  always_comb begin
+    for (int q = 0; q < NUM_IQS; q++) begin
+      queue_entry[q] = entry;
+      for (int s = 0; s < WIDTH; s++) begin
+        queue_entry[q][s].port = port[q][s];
+      end
+    end
+  end
+
+  assign iq_a.wr_entry   = queue_entry[IQ_A];
+  assign iq_b.wr_entry   = queue_entry[IQ_B];
+  assign iq_mem.wr_entry = queue_entry[IQ_MEM];
+  assign iq_fp.wr_entry  = queue_entry[IQ_FP];
 
 endmodule

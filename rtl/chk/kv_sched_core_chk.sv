@@ -9,32 +9,50 @@ module kv_sched_core_chk
     parameter int unsigned OFFSETS         = 6,
     parameter int unsigned SRCS            = MEMORY ? 2 : NUM_SRCS
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input kill_t    [NUM_THREADS-1:0]                 kill,
-    input shadow_t                                    cancel_mask,
-    input wakeup_t  [   NUM_WAKE-1:0]                 wake,
-    input sel_uop_t [      PORTS-1:0]                 sel_uop,
-    input logic     [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
-    input logic     [ IQ_COUNT_W-1:0]                 free_count,
-    input logic     [            1:0][IQ_COUNT_W-1:0] port_occ,
-    input logic     [      PORTS-1:0][   ENTRIES-1:0] grant,
-    input logic     [    ENTRIES-1:0]                 valid_q,
-    input logic     [    ENTRIES-1:0]                 issued_q,
-    input logic     [    ENTRIES-1:0]                 all_ready,
-    input logic     [    ENTRIES-1:0]                 killed,
-    input logic     [    ENTRIES-1:0]                 cancel_hit,
-    input tid_t     [    ENTRIES-1:0]                 tid_q,
-    input logic     [      PORTS-1:0][   ENTRIES-1:0] bound_q,
-    input logic     [    ENTRIES-1:0]                 late_q,
-    input logic     [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
-    input logic     [      WIDTH-1:0][   ENTRIES-1:0] alloc,
-    input logic     [    ENTRIES-1:0]                 taken,
-    input logic                                       divider_busy_q,
-    input wakeup_t  [      PORTS-1:0]                 now_wake,
-    input wakeup_t  [      PORTS-1:0]                 line_wake,
-    input logic     [NUM_THREADS-1:0][    TAKE_W-1:0] regain
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input kill_t     [NUM_THREADS-1:0]                 kill,
+    input shadow_t                                     cancel_mask,
+    input wakeup_t   [   NUM_WAKE-1:0]                 wake,
+    input sel_uop_t  [      PORTS-1:0]                 sel_uop,
+    input logic      [NUM_THREADS-1:0][IQ_COUNT_W-1:0] occ,
+    input logic      [ IQ_COUNT_W-1:0]                 free_count,
+    input logic      [            1:0][IQ_COUNT_W-1:0] port_occ,
+    input logic      [      PORTS-1:0][   ENTRIES-1:0] grant,
+    input logic      [    ENTRIES-1:0]                 valid_q,
+    input logic      [    ENTRIES-1:0]                 issued_q,
+    input logic      [    ENTRIES-1:0]                 all_ready,
+    input logic      [    ENTRIES-1:0]                 killed,
+    input logic      [    ENTRIES-1:0]                 cancel_hit,
+    input tid_t      [    ENTRIES-1:0]                 tid_q,
+    input logic      [      PORTS-1:0][   ENTRIES-1:0] bound_q,
+    input logic      [    ENTRIES-1:0]                 late_q,
+    input logic      [    ENTRIES-1:0][   OFFSETS-1:0] offset_q,
+    input logic      [      WIDTH-1:0][   ENTRIES-1:0] alloc,
+    input logic      [    ENTRIES-1:0]                 taken,
+    input logic      [    ENTRIES-1:0]                 written,
+    input iq_entry_t [    ENTRIES-1:0]                 write_entry,
+    input logic                                        divider_busy_q,
+    input wakeup_t   [      PORTS-1:0]                 now_wake,
+    input wakeup_t   [      PORTS-1:0]                 line_wake,
+    input logic      [NUM_THREADS-1:0][    TAKE_W-1:0] regain
 );
+
+  // WRITE-CYCLE WAKEUPS
+  // A written source is compared with the buses of its write cycle, and the
+  // write port marks a source renamed by an older slot of the group not
+  // ready without a compare. That is safe only while no bus of the write
+  // cycle names a destination the group itself renames.
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_written
+    for (genvar c = 0; c < NUM_WAKE; c++) begin : g_wake
+      a_no_wake_of_new_dst :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (written[i] && write_entry[i].dst_valid && wake[c].valid)
+          |-> !((wake[c].rclass == write_entry[i].dst_class)
+                && (wake[c].tag == write_entry[i].dst_tag)))
+      else $error("queue: wakeup %0d names the new destination of entry %0d", c, i);
+    end
+  end
 
   // OCCUPANCY MODEL
   // Recount of the entries held, against the registered counts. Only the
@@ -242,6 +260,8 @@ bind kv_sched_core kv_sched_core_chk #(
     .offset_q      (offset_q),
     .alloc         (alloc),
     .taken         (taken),
+    .written       (written),
+    .write_entry   (write_entry),
     .divider_busy_q(divider_busy_q),
     .now_wake      (now_wake),
     .line_wake     (line_wake),

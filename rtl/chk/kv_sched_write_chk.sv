@@ -5,7 +5,7 @@ module kv_sched_write_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic      [    NUM_IQS-1:0][     WIDTH-1:0] write,
-    input iq_entry_t [      WIDTH-1:0]                 entry,
+    input iq_entry_t [    NUM_IQS-1:0][     WIDTH-1:0] entry,
     input logic      [    NUM_IQS-1:0][IQ_COUNT_W-1:0] free_count,
     input kill_t     [NUM_THREADS-1:0]                 kill,
     input rn_slot_t  [      WIDTH-1:0]                 ds_slot,
@@ -61,29 +61,29 @@ module kv_sched_write_chk
   for (genvar s = 0; s < WIDTH; s++) begin : g_slot
     a_port :
     assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_A][s] |-> entry[s].port inside {4'(PORT_ALU0), 4'(PORT_MUL)}
-        && (entry[s].uclass != UC_DIV) && !(entry[s].uclass inside {UC_MUL, UC_I2F}
-                                             && entry[s].port != 4'(PORT_MUL)))
+      write[IQ_A][s] |-> entry[IQ_A][s].port inside {4'(PORT_ALU0), 4'(PORT_MUL)}
+        && (entry[IQ_A][s].uclass != UC_DIV) && !(entry[IQ_A][s].uclass inside {UC_MUL, UC_I2F}
+                                             && entry[IQ_A][s].port != 4'(PORT_MUL)))
     else $error("queue write: slot %0d bad binding in queue A", s);
 
     a_port_b :
     assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_B][s] |-> entry[s].port inside {4'(PORT_ALU2), 4'(PORT_DIV)}
-        && !(entry[s].uclass inside {UC_MUL, UC_I2F})
-        && !(entry[s].uclass == UC_DIV && entry[s].port != 4'(PORT_DIV)))
+      write[IQ_B][s] |-> entry[IQ_B][s].port inside {4'(PORT_ALU2), 4'(PORT_DIV)}
+        && !(entry[IQ_B][s].uclass inside {UC_MUL, UC_I2F})
+        && !(entry[IQ_B][s].uclass == UC_DIV && entry[IQ_B][s].port != 4'(PORT_DIV)))
     else $error("queue write: slot %0d bad binding in queue B", s);
 
     a_port_mem :
     assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_MEM][s] |-> (entry[s].uclass == UC_LOAD
-                            && entry[s].port inside {4'(PORT_LD0), 4'(PORT_LD1)})
-        || (entry[s].uclass == UC_STORE && entry[s].port == 4'(PORT_ST)))
+      write[IQ_MEM][s] |-> (entry[IQ_MEM][s].uclass == UC_LOAD
+                            && entry[IQ_MEM][s].port inside {4'(PORT_LD0), 4'(PORT_LD1)})
+        || (entry[IQ_MEM][s].uclass == UC_STORE && entry[IQ_MEM][s].port == 4'(PORT_ST)))
     else $error("queue write: slot %0d bad binding in the memory queue", s);
 
     a_port_fp :
     assert property (@(posedge clk) disable iff (!rst_n)
-      write[IQ_FP][s] |-> entry[s].uclass inside {UC_FP, UC_FDIV}
-        && entry[s].port inside {4'(PORT_FP0), 4'(PORT_FP1)})
+      write[IQ_FP][s] |-> entry[IQ_FP][s].uclass inside {UC_FP, UC_FDIV}
+        && entry[IQ_FP][s].port inside {4'(PORT_FP0), 4'(PORT_FP1)})
     else $error("queue write: slot %0d bad binding in the FP queue", s);
 
     a_one_queue :
@@ -99,7 +99,7 @@ bind kv_sched_write kv_sched_write_chk u_sched_write_chk (
     .clk(clk),
     .rst_n(rst_n),
     .write(write),
-    .entry(entry),
+    .entry(queue_entry),
     .free_count({iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count}),
     .kill(flush.kill),
     .ds_slot(ds_in.slot),
