@@ -176,20 +176,6 @@ module tb_dispatch;
     hit = 0;
     shadow = '0;
     for (int w = 0; w < NUM_WAKE; w++) begin
-      wakeup_t wk;
-      wk = u_wake_if.wake[w];
-      if (wk.valid && (wk.shadow & u_wake_if.cancel_mask) == 0 && wk.rclass == src.rclass
-          && wk.tag == tag) begin
-        hit = 1;
-        shadow |= wk.shadow;
-      end
-    end
-    if (hit) begin
-      seen_wake_capture++;
-      if ((shadow & u_wake_if.close_mask) != 0) seen_close_capture++;
-      return {1'b1, shadow & ~u_wake_if.close_mask};
-    end
-    for (int w = 0; w < NUM_WAKE; w++) begin
       if (held_wake[w].valid && held_wake[w].rclass == src.rclass && held_wake[w].tag == tag) begin
         hit = 1;
         shadow |= held_wake[w].shadow;
@@ -219,22 +205,24 @@ module tb_dispatch;
     return ready ? {1'b1, shadow & ~u_wake_if.close_mask} : '0;
   endfunction
 
-  function automatic int port_of(input rn_slot_t slot, inout int bound[NQ][2]);
-    int  q;
-    bit  second;
-    int  port;
+  function automatic int port_of(input rn_slot_t slot, inout bit turn[NQ]);
+    int q;
+    bit second;
+    int port;
     q = int'(slot.iq);
-    second = bound[q][1] < bound[q][0];
-    if (slot.uop.uclass == UC_BR) second = 0;
-    if (slot.uop.uclass == UC_FP && slot.uop.src3.valid) second = 0;
-    if (slot.uop.uclass inside {UC_MUL, UC_I2F, UC_DIV, UC_FDIV}) second = 1;
+    if (slot.uop.uclass inside {UC_ALU, UC_LOAD}
+        || (slot.uop.uclass == UC_FP && !slot.uop.src3.valid)) begin
+      second  = turn[q];
+      turn[q] = !turn[q];
+    end else begin
+      second = slot.uop.uclass inside {UC_MUL, UC_I2F, UC_DIV, UC_FDIV};
+    end
     case (q)
       IQ_A: port = second ? PORT_MUL : PORT_ALU0;
       IQ_B: port = second ? PORT_DIV : PORT_ALU2;
       IQ_MEM: port = (slot.uop.uclass == UC_STORE) ? PORT_ST : (second ? PORT_LD1 : PORT_LD0);
       default: port = second ? PORT_FP1 : PORT_FP0;
     endcase
-    if (slot.uop.uclass != UC_STORE) bound[q][second]++;
     return port;
   endfunction
 
@@ -267,10 +255,8 @@ module tb_dispatch;
 
   // CHECKS OF ONE CYCLE
   task automatic check_ds();
-    int bound[NQ][2];
-    for (int q = 0; q < NQ; q++) begin
-      for (int k = 0; k < 2; k++) bound[q][k] = int'(port_occ_of(q, k));
-    end
+    bit turn[NQ];
+    for (int q = 0; q < NQ; q++) turn[q] = port_occ_of(q, 1) < port_occ_of(q, 0);
     for (int s = 0; s < WIDTH; s++) begin
       rn_slot_t  slot;
       bit        enters;
@@ -294,7 +280,7 @@ module tb_dispatch;
       expected.imm = slot.uop.imm;
       expected.pc = slot.uop.pc;
       expected.fe_tag = slot.uop.fe_tag;
-      expected.port = 4'(port_of(slot, bound));
+      expected.port = 4'(port_of(slot, turn));
       state = model_source(s, slot.uop.src1, slot.psrc1);
       expected.src1_valid = slot.uop.src1.valid;
       expected.src1_class = slot.uop.src1.rclass;
