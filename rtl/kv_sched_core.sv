@@ -155,6 +155,7 @@ module kv_sched_core
   rob_id_t [  PORTS-1:0]              pick_rob;
   wakeup_t [  PORTS-1:0]              line_wake;
   logic    [ENTRIES-1:0]              immediate_wake;
+  offset_t [ENTRIES-1:0]              offset_next;  // for the ports' request gating
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -178,6 +179,7 @@ module kv_sched_core
         .older       (older),
         .candidate   (candidate[p]),
         .offset      (MEMORY ? '0 : offset_q),
+        .offset_next (MEMORY ? '0 : offset_next),
         .killed      (killed),
         .issue_offset(MEMORY ? '0 : pick_offset[p]),
         .issue_wake  (pick_wake[p]),
@@ -391,9 +393,55 @@ module kv_sched_core
     end
   end
 
+  // SOURCE WAKEUP
+  logic    [ ENTRIES-1:0][SRCS-1:0] ready_next;
+  shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
+  logic    [NUM_WAKE-1:0]           wake_live;
+  shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
+
+  // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
+  // cancel. Selects, delay lines and load wakeups drop them from flopped
+  // state, so the cancel stays out of the path behind every grant. The close
+  // is taken off each bus mask and the kept masks are settled from flops
+  // beside the compare, so only an AND-OR over the hits follows it.
+  // A woken source replaces its kept mask with the wakeup's. A source can
+  // be woken twice, and an OR would keep slot bits that a later cancel of
+  // the reused slot would hit.
+  always_comb begin
+    for (int c = 0; c < NUM_WAKE; c++) begin
+      wake_live[c] = wake.wake[c].valid;
+      wake_mask[c] = wake.wake[c].shadow & ~close_mask;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        logic    hit;
+        logic    cancelled;
+        shadow_t hit_mask;
+        shadow_t kept_mask;
+        hit = 1'b0;
+        hit_mask = '0;
+        for (int c = 0; c < NUM_WAKE; c++) begin
+          if (wake_live[c] && src_q[i][s].valid && (wake.wake[c].rclass == src_q[i][s].rclass) &&
+              (wake.wake[c].tag == src_q[i][s].tag)) begin
+            hit = 1'b1;
+            hit_mask |= wake_mask[c];
+          end
+        end
+        cancelled = |(mask_q[i][s] & cancel_mask);
+        kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
+        ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
+        mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
+      end
+    end
+  end
+
   // Ready bits and masks of the dispatch slots
   // A written source keeps its mask only while valid and ready, less this
-  // cycle's close, and loses it to this cycle's cancel.
+  // cycle's close, and loses it to this cycle's cancel. The queue also
+  // compares the slot's sources with the buses of its write cycle, as it
+  // compares resident ones, so the write port stays out of every wakeup
+  // path. The compare takes the slot before allocation, which leaves only
+  // the slot-to-entry AND-OR behind a broadcast.
   logic    [WIDTH-1:0][SRCS-1:0]   slot_ready;
   shadow_t [WIDTH-1:0][SRCS-1:0]   slot_mask;
   logic    [ENTRIES-1:0][SRCS-1:0] write_ready;
@@ -401,25 +449,40 @@ module kv_sched_core
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
-      logic [SRCS-1:0] src_valid;
+      src_t [SRCS-1:0] src;
       logic [SRCS-1:0] src_ready;
       shadow_t [SRCS-1:0] src_shadow;
-      src_valid[0]  = iq.wr_entry[s].src1_valid;
-      src_ready[0]  = iq.wr_entry[s].src1_ready;
+      src[0] = '{iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_class, iq.wr_entry[s].src1_tag};
+      src_ready[0] = iq.wr_entry[s].src1_ready;
       src_shadow[0] = iq.wr_entry[s].src1_shadow;
-      src_valid[1]  = iq.wr_entry[s].src2_valid;
-      src_ready[1]  = iq.wr_entry[s].src2_ready;
+      src[1] = '{iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_class, iq.wr_entry[s].src2_tag};
+      src_ready[1] = iq.wr_entry[s].src2_ready;
       src_shadow[1] = iq.wr_entry[s].src2_shadow;
       if (SRCS > 2) begin
-        src_valid[SRCS-1]  = iq.wr_entry[s].src3_valid;
-        src_ready[SRCS-1]  = iq.wr_entry[s].src3_ready;
+        src[SRCS-1] = '{
+            iq.wr_entry[s].src3_valid,
+            iq.wr_entry[s].src3_class,
+            iq.wr_entry[s].src3_tag
+        };
+        src_ready[SRCS-1] = iq.wr_entry[s].src3_ready;
         src_shadow[SRCS-1] = iq.wr_entry[s].src3_shadow;
       end
       for (int k = 0; k < SRCS; k++) begin
-        logic usable;
-        usable = src_valid[k] && src_ready[k] && !(|(src_shadow[k] & cancel_mask));
-        slot_ready[s][k] = !src_valid[k] || usable;
-        slot_mask[s][k] = usable ? (src_shadow[k] & ~close_mask) : '0;
+        logic    usable;
+        logic    hit;
+        shadow_t hit_mask;
+        hit = 1'b0;
+        hit_mask = '0;
+        for (int c = 0; c < NUM_WAKE; c++) begin
+          if (wake_live[c] && src[k].valid && (wake.wake[c].rclass == src[k].rclass) &&
+              (wake.wake[c].tag == src[k].tag)) begin
+            hit = 1'b1;
+            hit_mask |= wake_mask[c];
+          end
+        end
+        usable = src[k].valid && src_ready[k] && !(|(src_shadow[k] & cancel_mask));
+        slot_ready[s][k] = !src[k].valid || usable || hit;
+        slot_mask[s][k] = hit_mask | (hit ? '0 : (usable ? (src_shadow[k] & ~close_mask) : '0));
       end
     end
     for (int i = 0; i < ENTRIES; i++) begin
@@ -432,67 +495,12 @@ module kv_sched_core
     end
   end
 
-  // SOURCE WAKEUP
-  logic    [ ENTRIES-1:0][SRCS-1:0] ready_next;
-  shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
-  logic    [NUM_WAKE-1:0]           wake_live;
-  shadow_t [NUM_WAKE-1:0]           wake_mask;  // bus mask less this cycle's close
-  src_t    [ ENTRIES-1:0][SRCS-1:0] compared;  // resident source, or the one written now
-
-  // No producer broadcasts a wakeup whose mask holds a bit of this cycle's
-  // cancel. Selects, delay lines and load wakeups drop them from flopped
-  // state, so the cancel stays out of the path behind every grant. The close
-  // is taken off each bus mask and the kept masks are settled from flops
-  // beside the compare, so only an AND-OR over the hits follows it.
-  // A woken source replaces its kept mask with the wakeup's. A source can
-  // be woken twice, and an OR would keep slot bits that a later cancel of
-  // the reused slot would hit.
-  // An entry written in this cycle compares its incoming sources with the
-  // buses through the same compare. The source is muxed in ahead of the
-  // compare from the allocation and the write group, which settle before
-  // the buses, so the written entry adds nothing behind a broadcast. The
-  // write port's state stands in for the kept state.
+  // Offsets of the next cycle
   always_comb begin
-    for (int c = 0; c < NUM_WAKE; c++) begin
-      wake_live[c] = wake.wake[c].valid;
-      wake_mask[c] = wake.wake[c].shadow & ~close_mask;
-    end
     for (int i = 0; i < ENTRIES; i++) begin
-      compared[i][0] = written[i] ?
-      '{write_entry[i].src1_valid, write_entry[i].src1_class, write_entry[i].src1_tag}
-      : src_q[i][0];
-      compared[i][1] = written[i] ?
-      '{write_entry[i].src2_valid, write_entry[i].src2_class, write_entry[i].src2_tag}
-      : src_q[i][1];
-      if (SRCS > 2) begin
-        compared[i][SRCS-1] = written[i] ?
-        '{write_entry[i].src3_valid, write_entry[i].src3_class, write_entry[i].src3_tag}
-        : src_q[i][SRCS-1];
-      end
-      for (int s = 0; s < SRCS; s++) begin
-        logic    hit;
-        logic    cancelled;
-        logic    kept_ready;
-        shadow_t hit_mask;
-        shadow_t kept_mask;
-        hit = 1'b0;
-        hit_mask = '0;
-        for (int c = 0; c < NUM_WAKE; c++) begin
-          if (wake_live[c] && compared[i][s].valid && (wake.wake[c].rclass == compared[i][s].rclass)
-              && (wake.wake[c].tag == compared[i][s].tag)) begin
-            hit = 1'b1;
-            hit_mask |= wake_mask[c];
-          end
-        end
-        cancelled  = |(mask_q[i][s] & cancel_mask);
-        kept_ready = ready_q[i][s] && !cancelled;
-        kept_mask  = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
-        if (written[i]) begin
-          kept_ready = write_ready[i][s];
-          kept_mask  = write_mask[i][s];
-        end
-        ready_next[i][s] = hit || kept_ready;
-        mask_next[i][s]  = hit_mask | (hit ? '0 : kept_mask);
+      offset_next[i] = offset_q[i];
+      if (written[i]) begin
+        offset_next[i] = MEMORY ? '0 : result_offset(write_entry[i].uclass);
       end
     end
   end
@@ -555,6 +563,8 @@ module kv_sched_core
       for (int i = 0; i < ENTRIES; i++) begin
         if (written[i]) begin
           issued_q[i] <= 1'b0;
+          ready_q[i]  <= write_ready[i];
+          mask_q[i]   <= write_mask[i];
         end
       end
     end
@@ -595,7 +605,7 @@ module kv_sched_core
           bound_q[PORTS-1][i] <= (write_entry[i].port != 4'(PORT_LO)) &&
               (write_entry[i].port != 4'(PORT_HI));
         end
-        offset_q[i] <= MEMORY ? '0 : result_offset(write_entry[i].uclass);
+        offset_q[i] <= offset_next[i];
         late_q[i] <= !MEMORY && is_late(write_entry[i].uclass);
         dst_valid_q[i] <= write_entry[i].dst_valid;
         dst_class_q[i] <= write_entry[i].dst_class;

@@ -13,6 +13,7 @@ module kv_sched_port
     input logic [ENTRIES-1:0][ENTRIES-1:0] older,
     input logic [ENTRIES-1:0] candidate,  // ready and bound, before slot checks
     input logic [ENTRIES-1:0][OFFSETS-1:0] offset,
+    input logic [ENTRIES-1:0][OFFSETS-1:0] offset_next,  // offsets the entries will hold
     input logic [ENTRIES-1:0] killed,
     input logic [OFFSETS-1:0] issue_offset,  // of the picked entry
     input wakeup_t issue_wake,  // of the picked entry, valid when it has a destination
@@ -31,18 +32,21 @@ module kv_sched_port
   } pending_t;
 
   // REQUESTS
+  // Whether an entry's result slot is taken, or its latency held back, is
+  // settled a cycle ahead from the next offsets and reservations, so the
+  // gating enters select from one flop per entry.
   logic [OFFSETS-1:0] reserved_q;  // bit k: result bus taken k cycles from now
   logic [OFFSETS-1:0] skip_mask_q;  // offsets held back for a skipped micro-op
+  logic [ENTRIES-1:0] slot_busy_q;
+  logic [ENTRIES-1:0] held_back_q;
   logic [ENTRIES-1:0] slot_busy;
   logic [ENTRIES-1:0] held_back;
   logic [ENTRIES-1:0] request;
 
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      slot_busy[i] = |(offset[i] & reserved_q);
-      held_back[i] = |(offset[i] & skip_mask_q);
-    end
-    request = candidate & ~slot_busy & ~held_back;
+    slot_busy = slot_busy_q;
+    held_back = held_back_q;
+    request   = candidate & ~slot_busy & ~held_back;
   end
 
   // SELECT
@@ -109,22 +113,37 @@ module kv_sched_port
     skip_event = |(oldest & slot_busy & ~killed);
   end
 
+  logic [OFFSETS-1:0] skip_mask_next;
+  logic [ENTRIES-1:0] slot_busy_next;
+  logic [ENTRIES-1:0] held_back_next;
+
+  always_comb begin
+    if (skip_hold) begin
+      skip_mask_next = skip_mask_q;
+    end else if (skip_event) begin
+      skip_mask_next = longer;
+    end else begin
+      skip_mask_next = '0;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      slot_busy_next[i] = |(offset_next[i] & reserved_next);
+      held_back_next[i] = |(offset_next[i] & skip_mask_next);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved_q <= '0;
       skip_q <= 1'b0;
       skip_mask_q <= '0;
+      slot_busy_q <= '0;
+      held_back_q <= '0;
     end else begin
       reserved_q <= reserved_next;
-      if (skip_hold) begin
-        skip_q <= 1'b1;
-      end else if (skip_event) begin
-        skip_q <= 1'b1;
-        skip_mask_q <= longer;
-      end else begin
-        skip_q <= 1'b0;
-        skip_mask_q <= '0;
-      end
+      skip_q <= skip_hold || skip_event;
+      skip_mask_q <= skip_mask_next;
+      slot_busy_q <= slot_busy_next;
+      held_back_q <= held_back_next;
     end
   end
 
