@@ -37,16 +37,12 @@ module kv_sched_port
   // gating enters select from one flop per entry.
   logic [OFFSETS-1:0] reserved_q;  // bit k: result bus taken k cycles from now
   logic [OFFSETS-1:0] skip_mask_q;  // offsets held back for a skipped micro-op
-  logic [ENTRIES-1:0] slot_busy_q;
-  logic [ENTRIES-1:0] held_back_q;
-  logic [ENTRIES-1:0] slot_busy;
-  logic [ENTRIES-1:0] held_back;
+  logic [ENTRIES-1:0] slot_busy;  // registered, result slot of the entry taken
+  logic [ENTRIES-1:0] held_back;  // registered, latency of the entry held back
   logic [ENTRIES-1:0] request;
 
   always_comb begin
-    slot_busy = slot_busy_q;
-    held_back = held_back_q;
-    request   = candidate & ~slot_busy & ~held_back;
+    request = candidate & ~slot_busy & ~held_back;
   end
 
   // SELECT
@@ -136,14 +132,14 @@ module kv_sched_port
       reserved_q <= '0;
       skip_q <= 1'b0;
       skip_mask_q <= '0;
-      slot_busy_q <= '0;
-      held_back_q <= '0;
+      slot_busy <= '0;
+      held_back <= '0;
     end else begin
       reserved_q <= reserved_next;
       skip_q <= skip_hold || skip_event;
       skip_mask_q <= skip_mask_next;
-      slot_busy_q <= slot_busy_next;
-      held_back_q <= held_back_next;
+      slot_busy <= slot_busy_next;
+      held_back <= held_back_next;
     end
   end
 
