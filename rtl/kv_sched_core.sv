@@ -155,6 +155,7 @@ module kv_sched_core
   rob_id_t [  PORTS-1:0]              pick_rob;
   wakeup_t [  PORTS-1:0]              line_wake;
   logic    [ENTRIES-1:0]              immediate_wake;
+  offset_t [ENTRIES-1:0]              offset_next;  // for the ports' request gating
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -178,6 +179,7 @@ module kv_sched_core
         .older       (older),
         .candidate   (candidate[p]),
         .offset      (MEMORY ? '0 : offset_q),
+        .offset_next (MEMORY ? '0 : offset_next),
         .killed      (killed),
         .issue_offset(MEMORY ? '0 : pick_offset[p]),
         .issue_wake  (pick_wake[p]),
@@ -391,47 +393,6 @@ module kv_sched_core
     end
   end
 
-  // Ready bits and masks of the dispatch slots
-  // A written source keeps its mask only while valid and ready, less this
-  // cycle's close, and loses it to this cycle's cancel.
-  logic    [WIDTH-1:0][SRCS-1:0]   slot_ready;
-  shadow_t [WIDTH-1:0][SRCS-1:0]   slot_mask;
-  logic    [ENTRIES-1:0][SRCS-1:0] write_ready;
-  shadow_t [ENTRIES-1:0][SRCS-1:0] write_mask;
-
-  always_comb begin
-    for (int s = 0; s < WIDTH; s++) begin
-      logic [SRCS-1:0] src_valid;
-      logic [SRCS-1:0] src_ready;
-      shadow_t [SRCS-1:0] src_shadow;
-      src_valid[0]  = iq.wr_entry[s].src1_valid;
-      src_ready[0]  = iq.wr_entry[s].src1_ready;
-      src_shadow[0] = iq.wr_entry[s].src1_shadow;
-      src_valid[1]  = iq.wr_entry[s].src2_valid;
-      src_ready[1]  = iq.wr_entry[s].src2_ready;
-      src_shadow[1] = iq.wr_entry[s].src2_shadow;
-      if (SRCS > 2) begin
-        src_valid[SRCS-1]  = iq.wr_entry[s].src3_valid;
-        src_ready[SRCS-1]  = iq.wr_entry[s].src3_ready;
-        src_shadow[SRCS-1] = iq.wr_entry[s].src3_shadow;
-      end
-      for (int k = 0; k < SRCS; k++) begin
-        logic usable;
-        usable = src_valid[k] && src_ready[k] && !(|(src_shadow[k] & cancel_mask));
-        slot_ready[s][k] = !src_valid[k] || usable;
-        slot_mask[s][k] = usable ? (src_shadow[k] & ~close_mask) : '0;
-      end
-    end
-    for (int i = 0; i < ENTRIES; i++) begin
-      write_ready[i] = '0;
-      write_mask[i]  = '0;
-      for (int s = 0; s < WIDTH; s++) begin
-        write_ready[i] = write_ready[i] | (alloc[s][i] ? slot_ready[s] : '0);
-        write_mask[i]  = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
-      end
-    end
-  end
-
   // SOURCE WAKEUP
   logic    [ ENTRIES-1:0][SRCS-1:0] ready_next;
   shadow_t [ ENTRIES-1:0][SRCS-1:0] mask_next;
@@ -470,6 +431,76 @@ module kv_sched_core
         kept_mask = cancelled ? '0 : (mask_q[i][s] & ~close_mask);
         ready_next[i][s] = hit || (ready_q[i][s] && !cancelled);
         mask_next[i][s] = hit_mask | (hit ? '0 : kept_mask);
+      end
+    end
+  end
+
+  // Ready bits and masks of the dispatch slots
+  // A written source keeps its mask only while valid and ready, less this
+  // cycle's close, and loses it to this cycle's cancel. The queue also
+  // compares the slot's sources with the buses of its write cycle, as it
+  // compares resident ones, so the write port stays out of every wakeup
+  // path. The compare takes the slot before allocation, which leaves only
+  // the slot-to-entry AND-OR behind a broadcast.
+  logic    [WIDTH-1:0][SRCS-1:0]   slot_ready;
+  shadow_t [WIDTH-1:0][SRCS-1:0]   slot_mask;
+  logic    [ENTRIES-1:0][SRCS-1:0] write_ready;
+  shadow_t [ENTRIES-1:0][SRCS-1:0] write_mask;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      src_t [SRCS-1:0] src;
+      logic [SRCS-1:0] src_ready;
+      shadow_t [SRCS-1:0] src_shadow;
+      src[0] = '{iq.wr_entry[s].src1_valid, iq.wr_entry[s].src1_class, iq.wr_entry[s].src1_tag};
+      src_ready[0] = iq.wr_entry[s].src1_ready;
+      src_shadow[0] = iq.wr_entry[s].src1_shadow;
+      src[1] = '{iq.wr_entry[s].src2_valid, iq.wr_entry[s].src2_class, iq.wr_entry[s].src2_tag};
+      src_ready[1] = iq.wr_entry[s].src2_ready;
+      src_shadow[1] = iq.wr_entry[s].src2_shadow;
+      if (SRCS > 2) begin
+        src[SRCS-1] = '{
+            iq.wr_entry[s].src3_valid,
+            iq.wr_entry[s].src3_class,
+            iq.wr_entry[s].src3_tag
+        };
+        src_ready[SRCS-1] = iq.wr_entry[s].src3_ready;
+        src_shadow[SRCS-1] = iq.wr_entry[s].src3_shadow;
+      end
+      for (int k = 0; k < SRCS; k++) begin
+        logic    usable;
+        logic    hit;
+        shadow_t hit_mask;
+        hit = 1'b0;
+        hit_mask = '0;
+        for (int c = 0; c < NUM_WAKE; c++) begin
+          if (wake_live[c] && src[k].valid && (wake.wake[c].rclass == src[k].rclass) &&
+              (wake.wake[c].tag == src[k].tag)) begin
+            hit = 1'b1;
+            hit_mask |= wake_mask[c];
+          end
+        end
+        usable = src[k].valid && src_ready[k] && !(|(src_shadow[k] & cancel_mask));
+        slot_ready[s][k] = !src[k].valid || usable || hit;
+        slot_mask[s][k] = hit_mask | (hit ? '0 : (usable ? (src_shadow[k] & ~close_mask) : '0));
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      write_ready[i] = '0;
+      write_mask[i]  = '0;
+      for (int s = 0; s < WIDTH; s++) begin
+        write_ready[i] = write_ready[i] | (alloc[s][i] ? slot_ready[s] : '0);
+        write_mask[i]  = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
+      end
+    end
+  end
+
+  // Offsets of the next cycle
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      offset_next[i] = offset_q[i];
+      if (written[i]) begin
+        offset_next[i] = MEMORY ? '0 : result_offset(write_entry[i].uclass);
       end
     end
   end
@@ -574,7 +605,7 @@ module kv_sched_core
           bound_q[PORTS-1][i] <= (write_entry[i].port != 4'(PORT_LO)) &&
               (write_entry[i].port != 4'(PORT_HI));
         end
-        offset_q[i] <= MEMORY ? '0 : result_offset(write_entry[i].uclass);
+        offset_q[i] <= offset_next[i];
         late_q[i] <= !MEMORY && is_late(write_entry[i].uclass);
         dst_valid_q[i] <= write_entry[i].dst_valid;
         dst_class_q[i] <= write_entry[i].dst_class;
