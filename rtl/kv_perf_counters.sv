@@ -28,21 +28,22 @@ module kv_perf_counters
   // EVENT REGISTERS
   // Events of thread t are kept only while t is active. A clear drops the
   // events of its own cycle as well as the held ones. Register read flops the
-  // issues, thread select the stall causes, and the commit counts arrive
-  // through the commit register, so each is shown in the cycle after its own.
-  // They are counted without another register, and what is shown in the
-  // cycle after a clear belongs to the clear's cycle and is dropped.
-  logic [  NUM_THREADS-1:0]                       replay_miss_q;
-  logic [  NUM_THREADS-1:0]                       replay_bank_q;
-  logic                                           clear_q;
-  logic                                           issue_shown_q;  // an issue cycle is shown
-  logic [ISSUE_COUNT_W-1:0]                       issue_used_inc;
-  logic [ISSUE_COUNT_W-1:0]                       horizontal_inc;
-  logic                                           vertical_inc;
-  logic [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_event;
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
-  logic [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_event;
-  logic [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_event;
+  // issues, thread select the takes and stall candidates, and the commit
+  // counts arrive through the commit register, so each is shown in the cycle
+  // after its own. What is shown in the cycle after a clear belongs to the
+  // clear's cycle and is dropped.
+  logic   [  NUM_THREADS-1:0]                       replay_miss_q;
+  logic   [  NUM_THREADS-1:0]                       replay_bank_q;
+  logic                                             clear_q;
+  logic                                             issue_shown_q;  // an issue cycle is shown
+  logic   [ISSUE_COUNT_W-1:0]                       issue_used_inc;
+  logic   [ISSUE_COUNT_W-1:0]                       horizontal_inc;
+  logic                                             vertical_inc;
+  logic   [  NUM_THREADS-1:0][   ISSUE_COUNT_W-1:0] issued_event;
+  logic   [  NUM_THREADS-1:0][          TAKE_W-1:0] committed_event;
+  logic   [  NUM_THREADS-1:0][          TAKE_W-1:0] renamed_event;
+  stall_e [  NUM_THREADS-1:0]                       stall_shown;
+  logic   [  NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_pending_q;
 
   always_comb begin
     issue_used_inc = '0;
@@ -65,8 +66,21 @@ module kv_perf_counters
     for (int t = 0; t < NUM_THREADS; t++) begin
       committed_event[t] = (!clear_q && cfg.active[t]) ? commit.count[t] : '0;
       renamed_event[t]   = (!clear_q && cfg.active[t]) ? perf.renamed[t] : '0;
-      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-        stall_event[t][c] = !clear_q && (perf.stall[t] == stall_e'(c));
+      stall_shown[t]     = clear_q ? STALL_NONE : stall_pick(perf.stall_source, t, perf.renamed[t]);
+    end
+  end
+
+  // The stall cause is picked here from the candidates, and the pick is too
+  // deep to add behind it in the same cycle. It waits one cycle in a pending
+  // flop per cause, and a read adds both the pending and the shown event.
+  always_ff @(posedge clk) begin
+    if (!rst_n || perf.clear) begin
+      stall_pending_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+          stall_pending_q[t][c] <= (stall_shown[t] == stall_e'(c));
+        end
       end
     end
   end
@@ -149,7 +163,7 @@ module kv_perf_counters
       replay_miss_next[t] = replay_miss[t] + COUNT_W'(replay_miss_q[t]);
       replay_bank_next[t] = replay_bank[t] + COUNT_W'(replay_bank_q[t]);
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-        stall_cycles_next[t][c] = stall_cycles[t][c] + COUNT_W'(stall_event[t][c]);
+        stall_cycles_next[t][c] = stall_cycles[t][c] + COUNT_W'(stall_pending_q[t][c]);
       end
     end
   end
@@ -190,9 +204,8 @@ module kv_perf_counters
 
   // COUNTER READ
   // Thread and cause are matched by comparison, so no index can pass the
-  // end of an array of eleven causes. A stall cause arrives late from the
-  // pick in thread select, so it only selects between the read counter and
-  // its increment.
+  // end of an array of eleven causes. The shown stall cause comes late from
+  // the pick, so it only selects among the read counter and its increments.
   logic   [      BLOCK_W-1:0] block;
   logic   [     OFFSET_W-1:0] offset;
   logic   [STALL_INDEX_W-1:0] stall_index;
@@ -205,7 +218,10 @@ module kv_perf_counters
   count_t                     thread_replay_bank;
   count_t                     thread_stall;
   count_t                     stall_count;
-  logic                       stall_shown;
+  count_t                     stall_count_one;
+  count_t                     stall_count_two;
+  logic                       stall_pending;
+  logic                       stall_now;
   count_t                     counter_rdata;
 
   assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
@@ -221,7 +237,8 @@ module kv_perf_counters
     thread_replay_miss = '0;
     thread_replay_bank = '0;
     stall_count        = '0;
-    stall_shown        = 1'b0;
+    stall_pending      = 1'b0;
+    stall_now          = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (thread_block == BLOCK_W'(t)) begin
         thread_renamed     = renamed_next[t];
@@ -231,14 +248,19 @@ module kv_perf_counters
         thread_replay_bank = replay_bank_next[t];
         for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
           if (stall_index == STALL_INDEX_W'(c)) begin
-            stall_count = stall_cycles[t][c];
+            stall_count   = stall_cycles[t][c];
+            stall_pending = stall_pending_q[t][c];
           end
         end
-        stall_shown = !clear_q && (stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES))
-                      && (perf.stall[t] == stall_e'(stall_index));
+        stall_now = (stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES))
+                    && (stall_shown[t] == stall_e'(stall_index));
       end
     end
-    thread_stall = stall_shown ? stall_count + 1'b1 : stall_count;
+
+    stall_count_one = stall_count + COUNT_W'(1);
+    stall_count_two = stall_count + COUNT_W'(2);
+    if (stall_now) thread_stall = stall_pending ? stall_count_two : stall_count_one;
+    else thread_stall = stall_pending ? stall_count_one : stall_count;
   end
 
   always_comb begin

@@ -3,21 +3,32 @@ interface kv_perf_if;
   import kv_pkg::*;
   import kv_ctrl_regs_pkg::*;
 
-  logic       [    NUM_THREADS-1:0][TAKE_W-1:0] renamed;  // taken by thread select
-  stall_e     [    NUM_THREADS-1:0]             stall;  // STALL_NONE when nothing was lost
-  logic       [NUM_ISSUE_PORTS-1:0]             issued;  // issue port valid, a cycle late
-  tid_t       [NUM_ISSUE_PORTS-1:0]             issued_tid;
-  logic       [    NUM_THREADS-1:0]             replay_miss;
-  logic       [    NUM_THREADS-1:0]             replay_bank;
-  ctrl_regs_t                                   regs;  // as last written
-  logic                                         clear;  // clears every counter
+  logic          [    NUM_THREADS-1:0][TAKE_W-1:0] renamed;  // taken by thread select
+  stall_source_t                                   stall_source;  // candidates of the same takes
+  logic          [NUM_ISSUE_PORTS-1:0]             issued;  // issue port valid, a cycle late
+  tid_t          [NUM_ISSUE_PORTS-1:0]             issued_tid;
+  logic          [    NUM_THREADS-1:0]             replay_miss;
+  logic          [    NUM_THREADS-1:0]             replay_bank;
+  ctrl_regs_t                                      regs;  // as last written
+  logic                                            clear;  // clears every counter
 
-  modport ts(output renamed, output stall);
+  // Picked cause per thread, STALL_NONE when nothing was lost. The counters
+  // pick it themselves, so this copy only serves testbenches and coverage
+  // and is removed by synthesis.
+  stall_e        [    NUM_THREADS-1:0]             stall;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stall[t] = stall_pick(stall_source, t, renamed[t]);
+    end
+  end
+
+  modport ts(output renamed, output stall_source);
   modport rr(output issued, output issued_tid);
   modport replay(output replay_miss, output replay_bank);
   modport counters(
       input renamed,
-      input stall,
+      input stall_source,
       input issued,
       input issued_tid,
       input replay_miss,

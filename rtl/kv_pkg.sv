@@ -185,6 +185,41 @@ package kv_pkg;
     STALL_NONE     = 4'd15
   } stall_e;
 
+  // Stall cause candidates, flopped in thread select beside the takes
+  typedef struct packed {
+    stall_e [NUM_THREADS-1:0][WIDTH:1] solo;  // thread alone or first, by its take
+    stall_e [WIDTH:0][WIDTH:1] paired;  // second thread, by the first take and its own
+    stall_e [NUM_THREADS-1:0] early;  // decided without the take
+    logic [NUM_THREADS-1:0][TAKE_W-1:0] max_take;
+    logic [TAKE_W-1:0] first_take;
+    logic [NUM_THREADS-1:0] second;
+    logic [NUM_THREADS-1:0] gated;
+  } stall_source_t;
+
+  // Cause of a thread's lost slots from its candidates and its take. The
+  // second thread of a group reads the row of the first thread's take.
+  function automatic stall_e stall_pick(input stall_source_t source, input int unsigned thread,
+                                        input logic [TAKE_W-1:0] take);
+    stall_e lack;
+    lack = STALL_NONE;
+    for (int n = 1; n <= WIDTH; n++) begin
+      if (take == TAKE_W'(n - 1)) begin
+        if (!source.second[thread]) lack = source.solo[thread][n];
+        for (int k = 0; k <= WIDTH; k++) begin
+          if (source.second[thread] && (source.first_take == TAKE_W'(k))) begin
+            lack = source.paired[k][n];
+          end
+        end
+      end
+    end
+
+    if (source.early[thread] != STALL_ARB) return source.early[thread];
+    if (take >= source.max_take[thread]) return STALL_NONE;
+    if (lack != STALL_NONE) return lack;
+    if (source.gated[thread]) return STALL_GATED;
+    return STALL_ARB;
+  endfunction
+
   // BASIC TYPES
   typedef logic [TID_W-1:0] tid_t;
   typedef logic [AREG_W-1:0] areg_t;

@@ -597,9 +597,8 @@ module kv_thread_select
 
   // STALL CAUSES
   // The resource that stops a thread is found for every take it could end
-  // at, beside the fit. The candidates are flopped with the takes, the take
-  // selects one in the next cycle, and the counters get it from a flop after
-  // that.
+  // at, beside the fit. The candidates leave in flops with the takes, and
+  // the counters pick one by the take.
   function automatic stall_e lack_cause(input res_mask_t lacking);
     if (lacking[RES_ROB]) return STALL_ROB;
     if (lacking[RES_LQ]) return STALL_LQ;
@@ -656,7 +655,6 @@ module kv_thread_select
   take_t [POSITIONS-1:0] pos_take_q;
   tmask_t second_q;
   tmask_t gated_q;
-  stall_e [NUM_THREADS-1:0] stall_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -681,22 +679,16 @@ module kv_thread_select
   end
 
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      stall_e cause;
-      cause = pick_cause(second_q[t], take_q[t], pos_take_q, solo_cause_q[t], second_cause_q);
-      if (early_stall_q[t] != STALL_ARB) stall_d[t] = early_stall_q[t];
-      else if (take_q[t] >= max_take_q[t]) stall_d[t] = STALL_NONE;
-      else if (cause != STALL_NONE) stall_d[t] = cause;
-      else if (gated_q[t]) stall_d[t] = STALL_GATED;
-      else stall_d[t] = STALL_ARB;
-    end
+    perf.stall_source.solo = solo_cause_q;
+    perf.stall_source.paired = second_cause_q;
+    perf.stall_source.early = early_stall_q;
+    perf.stall_source.max_take = max_take_q;
+    perf.stall_source.first_take = pos_take_q[0];
+    perf.stall_source.second = second_q;
+    perf.stall_source.gated = gated_q;
   end
 
-  // The counters add both in the cycle after TS, so that an APB read sees
-  // every stall up to the cycle before its setup phase. The cause is picked
-  // from flops in that cycle, ahead of the counters' compare.
   assign perf.renamed = take_q;
-  assign perf.stall   = stall_d;
 
   // RN1 ALIGNMENT
   // Only the thread and register names are aligned to slots in TS, for the

@@ -120,28 +120,6 @@ package kv_thread_select_pkg;
     return over;
   endfunction
 
-  // STALL CAUSE
-  // Picks a thread's cause by its take from the candidates of every take.
-  // A thread in the second position reads the row of the first thread's take.
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the first position's take selects a row.
-  function automatic stall_e pick_cause(
-      input logic second, input take_t take, input take_t [1:0] pos_take,
-      input stall_e [WIDTH:1] solo_cause, input stall_e [WIDTH:0][WIDTH:1] second_cause);
-    stall_e cause;
-    cause = STALL_NONE;
-    for (int n = 1; n <= WIDTH; n++) begin
-      if (take == take_t'(n - 1)) begin
-        if (!second) cause = solo_cause[n];
-        for (int k = 0; k <= WIDTH; k++) begin
-          if (second && (pos_take[0] == take_t'(k))) cause = second_cause[k][n];
-        end
-      end
-    end
-    return cause;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // MICRO-OP NEEDS
   // Micro-ops with an exception or without a unit take a reorder buffer entry only.
   // verilator lint_off UNUSEDSIGNAL

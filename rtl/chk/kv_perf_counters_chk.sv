@@ -18,7 +18,8 @@ module kv_perf_counters_chk
     input logic [31:0] vertical_waste,
     input logic [31:0] issue_used_next,
     input logic [31:0] horizontal_waste_next,
-    input logic [31:0] vertical_waste_next
+    input logic [31:0] vertical_waste_next,
+    input logic [NUM_THREADS-1:0][NUM_STALL_CAUSES-1:0] stall_pending
 );
 
   localparam logic [APB_ADDR_W-1:0] THREAD_END = APB_ADDR_W'(12'h200 + 12'h80 * NUM_THREADS);
@@ -49,6 +50,17 @@ module kv_perf_counters_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     clear |=> cycles == '0 && issue_used == '0 && horizontal_waste == '0
               && vertical_waste == '0);
+
+  // STALL EVENTS
+  // A thread loses its slots to one cause at most, and the pending event
+  // of a clear's cycle is dropped with the counters.
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_stall
+    a_stall_one_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stall_pending[t]));
+  end
+
+  a_stall_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> stall_pending == '0);
 
   a_cycles_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -85,5 +97,6 @@ bind kv_perf_counters kv_perf_counters_chk u_kv_perf_counters_chk (
     .vertical_waste(vertical_waste),
     .issue_used_next(issue_used_next),
     .horizontal_waste_next(horizontal_waste_next),
-    .vertical_waste_next(vertical_waste_next)
+    .vertical_waste_next(vertical_waste_next),
+    .stall_pending(stall_pending_q)
 );

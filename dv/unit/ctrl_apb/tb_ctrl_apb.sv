@@ -64,22 +64,82 @@ module tb_ctrl_apb;
       .perf(perf_if.counters)
   );
 
+  // STALL CANDIDATES
+  // Thread select shows the stall candidates of every take, and the counters
+  // pick by the take. Each thread's cause is built here in one of the ways
+  // thread select can show it, over random candidates, and the model counts
+  // the cause that was meant. A resource or arbitration cause needs a take
+  // below six, so the take is lowered for it.
+  stall_e stall_meant[NUM_THREADS];
+
+  function automatic stall_e random_lack();
+    if ($urandom_range(0, 3) == 0) return STALL_NONE;
+    return stall_e'($urandom_range(int'(STALL_ROB), int'(STALL_CKPT)));
+  endfunction
+
+  task automatic drive_stalls(input stall_e cause[NUM_THREADS]);
+    stall_source_t source;
+    int second;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int n = 1; n <= WIDTH; n++) source.solo[t][n] = random_lack();
+      source.early[t] = STALL_ARB;
+      source.max_take[t] = TAKE_W'($urandom_range(0, WIDTH));
+      source.gated[t] = ($urandom_range(0, 1) == 0);
+    end
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int n = 1; n <= WIDTH; n++) source.paired[k][n] = random_lack();
+    end
+    source.first_take = TAKE_W'($urandom_range(0, WIDTH));
+    source.second = '0;
+    second = ($urandom_range(0, 1) == 0) ? int'($urandom_range(0, NUM_THREADS - 1)) : -1;
+    if (second >= 0) source.second[second] = 1'b1;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      int take;
+      stall_e lack;
+      take = int'(perf_if.renamed[t]);
+      unique case (cause[t])
+        STALL_NONE: begin
+          if ($urandom_range(0, 1) == 0) source.early[t] = STALL_NONE;
+          else source.max_take[t] = TAKE_W'($urandom_range(0, take));
+        end
+        STALL_RECOVERY, STALL_DRAIN: source.early[t] = cause[t];
+        default: begin
+          if (take == WIDTH) begin
+            take = int'($urandom_range(0, WIDTH - 1));
+            perf_if.renamed[t] = TAKE_W'(take);
+          end
+          source.max_take[t] = TAKE_W'($urandom_range(take + 1, WIDTH));
+          lack = (cause[t] inside {[STALL_ROB : STALL_CKPT]}) ? cause[t] : STALL_NONE;
+          if (cause[t] == STALL_GATED) source.gated[t] = 1'b1;
+          if (cause[t] == STALL_ARB) source.gated[t] = 1'b0;
+          if (t == second) source.paired[source.first_take][take+1] = lack;
+          else source.solo[t][take+1] = lack;
+        end
+      endcase
+    end
+    perf_if.stall_source = source;
+    stall_meant = cause;
+  endtask
+
   // EVENT SOURCE
   // Counted events are drawn at every falling edge while enabled.
   logic events_on = 1'b0;
 
   task automatic drive_events();
+    stall_e cause[NUM_THREADS];
     for (int t = 0; t < NUM_THREADS; t++) begin
       perf_if.renamed[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
       commit_if.count[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
       perf_if.replay_miss[t] = events_on && ($urandom_range(0, 3) == 0);
       perf_if.replay_bank[t] = events_on && ($urandom_range(0, 3) == 0);
       if (!events_on || $urandom_range(0, 11) == 0) begin
-        perf_if.stall[t] = STALL_NONE;
+        cause[t] = STALL_NONE;
       end else begin
-        perf_if.stall[t] = stall_e'($urandom_range(0, NUM_STALL_CAUSES - 1));
+        cause[t] = stall_e'($urandom_range(0, NUM_STALL_CAUSES - 1));
       end
     end
+    drive_stalls(cause);
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       // Whole idle cycles are made common so vertical waste moves.
       perf_if.issued[p] = events_on && ($urandom_range(0, 1) == 0);
@@ -230,7 +290,7 @@ module tb_ctrl_apb;
       if (m_preset_which[P_REPLAY_MISS] && !shown_only) m_replay_miss[t] = preset_replay_miss[t];
       if (m_preset_which[P_REPLAY_BANK] && !shown_only) m_replay_bank[t] = preset_replay_bank[t];
       for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-        if (m_preset_which[P_STALL]) m_stall[t][c] = preset_stall[t][c];
+        if (m_preset_which[P_STALL] && !shown_only) m_stall[t][c] = preset_stall[t][c];
       end
     end
     if (m_preset_which[P_ISSUE_USED]) m_issue_used = preset_issue_used;
@@ -434,8 +494,11 @@ module tb_ctrl_apb;
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (perf_if.stall[t] != STALL_NONE) begin
-        m_stall[t][perf_if.stall[t]] += 1;
+      check(perf_if.stall[t] == stall_meant[t], $sformatf(
+            "thread %0d: stall candidates pick %0d, built for %0d", t, perf_if.stall[t],
+            stall_meant[t]));
+      if (stall_meant[t] != STALL_NONE) begin
+        m_stall[t][stall_meant[t]] += 1;
       end
       if (active[t]) begin
         m_committed[t] += 32'(commit_if.count[t]);
@@ -1042,13 +1105,15 @@ module tb_ctrl_apb;
 
   // COUNTER WRAP
   task automatic zero_events();
+    stall_e cause[NUM_THREADS];
     for (int t = 0; t < NUM_THREADS; t++) begin
       perf_if.renamed[t] = '0;
       commit_if.count[t] = '0;
       perf_if.replay_miss[t] = 1'b0;
       perf_if.replay_bank[t] = 1'b0;
-      perf_if.stall[t] = STALL_NONE;
+      cause[t] = STALL_NONE;
     end
+    drive_stalls(cause);
     perf_if.issued = '0;
     perf_if.issued_tid = '0;
   endtask
@@ -1106,6 +1171,7 @@ module tb_ctrl_apb;
 
   // One event of the given kind for thread t (stall cause c)
   task automatic drive_one_event(input int kind, input int t, input int c);
+    stall_e cause[NUM_THREADS];
     case (kind)
       P_RENAMED: perf_if.renamed[t] = TAKE_W'(3);
       P_ISSUED: begin
@@ -1117,7 +1183,11 @@ module tb_ctrl_apb;
       P_COMMITTED: commit_if.count[t] = TAKE_W'(4);
       P_REPLAY_MISS: perf_if.replay_miss[t] = 1'b1;
       P_REPLAY_BANK: perf_if.replay_bank[t] = 1'b1;
-      P_STALL: perf_if.stall[t] = stall_e'(c);
+      P_STALL: begin
+        foreach (cause[i]) cause[i] = STALL_NONE;
+        cause[t] = stall_e'(c);
+        drive_stalls(cause);
+      end
       P_ISSUE_USED: for (int p = 0; p < 5; p++) perf_if.issued[p] = 1'b1;
       P_HORIZONTAL: perf_if.issued[7] = 1'b1;
       default: ;  // vertical waste and cycles move without events
