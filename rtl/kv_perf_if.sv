@@ -15,7 +15,9 @@ interface kv_perf_if;
   // Picked cause per thread, STALL_NONE when nothing was lost. The counters
   // pick it themselves, so this copy only serves testbenches and coverage
   // and is removed by synthesis.
+  // verilator lint_off UNUSEDSIGNAL
   stall_e        [    NUM_THREADS-1:0]             stall;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
