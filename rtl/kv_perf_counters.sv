@@ -205,7 +205,8 @@ module kv_perf_counters
   // COUNTER READ
   // Thread and cause are matched by comparison, so no index can pass the
   // end of an array of eleven causes. The shown stall cause comes late from
-  // the pick, so it only selects among the read counter and its increments.
+  // the pick, so it only selects the stepped stall count in front of the
+  // read data register.
   logic   [      BLOCK_W-1:0] block;
   logic   [     OFFSET_W-1:0] offset;
   logic   [STALL_INDEX_W-1:0] stall_index;
@@ -220,6 +221,7 @@ module kv_perf_counters
   count_t                     stall_count;
   count_t                     stall_count_one;
   count_t                     stall_count_two;
+  count_t                     stall_stepped;  // with the shown event
   logic                       stall_pending;
   logic                       stall_now;
   count_t                     counter_rdata;
@@ -259,8 +261,8 @@ module kv_perf_counters
 
     stall_count_one = stall_count + COUNT_W'(1);
     stall_count_two = stall_count + COUNT_W'(2);
-    if (stall_now) thread_stall = stall_pending ? stall_count_two : stall_count_one;
-    else thread_stall = stall_pending ? stall_count_one : stall_count;
+    thread_stall    = stall_pending ? stall_count_one : stall_count;
+    stall_stepped   = stall_pending ? stall_count_two : stall_count_one;
   end
 
   always_comb begin
@@ -330,19 +332,29 @@ module kv_perf_counters
   // The counters read zero in reset and while a clear is applied, because
   // they hold those values in the access cycle. An address off the map reads
   // zero, which is what the register block's error needs.
+  logic [APB_DATA_W-1:0] read_data_early;  // without the shown stall event
+  logic                  stall_late;
   logic [APB_DATA_W-1:0] read_data_next;
   logic [APB_DATA_W-1:0] read_data_q;
 
   always_comb begin
-    read_data_next = '0;
+    read_data_early = '0;
     if (read_decode) begin
       if (ctrl_reg_hit(paddr)) begin
-        read_data_next = reg_rdata;
+        read_data_early = reg_rdata;
       end else if (counter_hit(paddr) && rst_n && !perf.clear) begin
-        read_data_next = counter_rdata;
+        read_data_early = counter_rdata;
       end
     end
   end
+
+  // A matching stall cause implies a stall offset of a thread block.
+  assign stall_late = read_decode && !ctrl_reg_hit(
+      paddr
+  ) && counter_hit(
+      paddr
+  ) && rst_n && !perf.clear && stall_now;
+  assign read_data_next = stall_late ? stall_stepped : read_data_early;
 
   // Loaded in reset as well, for an access phase in the first cycle after it.
   always_ff @(posedge clk) begin
