@@ -260,16 +260,15 @@ module kv_rob
     return {wrap, base | (sum[ROB_IDX_W-1:0] & mask)};
   endfunction
 
-  rob_id_t      [NUM_THREADS-1:0][AHEAD-1:0] win_q;
-  flags_t       [NUM_THREADS-1:0][WIDTH-1:0] flag_q;  // flags of head + 0 to 5
-  rob_id_t      [NUM_THREADS-1:0][REACH-1:0] ahead;  // head + j, absolute
-  rob_id_t      [NUM_THREADS-1:0][WIDTH-1:0] win_id;
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_store;
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_load;
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_int;
-  logic         [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
-  store_count_t [NUM_THREADS-1:0][WIDTH-1:0] stores_before;
+  rob_id_t [NUM_THREADS-1:0][AHEAD-1:0] win_q;
+  flags_t  [NUM_THREADS-1:0][WIDTH-1:0] flag_q;  // flags of head + 0 to 5
+  rob_id_t [NUM_THREADS-1:0][REACH-1:0] ahead;  // head + j, absolute
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_id;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_ready;  // prefix through the entry commits
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_store;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_load;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_int;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] win_fp;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -282,10 +281,8 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic         prefix_ok;
-      store_count_t stores;
+      logic prefix_ok;
       prefix_ok = 1'b1;
-      stores = '0;
       for (int k = 0; k < WIDTH; k++) begin
         win_id[t][k] = win_q[t][k];
         win_store[t][k] = flag_q[t][k].store;
@@ -295,14 +292,44 @@ module kv_rob
         prefix_ok = prefix_ok && flag_q[t][k].valid && flag_q[t][k].done && !flag_q[t][k].fault
                     && !flag_q[t][k].viol;
         win_ready[t][k] = prefix_ok;
-        stores_before[t][k] = stores;
-        if (flag_q[t][k].store && stores != store_count_t'(STORES_PER_CYCLE)) begin
-          stores = stores + 2'd1;
-        end
         prefix_ok = prefix_ok && !flag_q[t][k].mispredict;
       end
     end
   end
+
+  // STORE GATES
+  // Which entries of a window have fewer than one or two stores ahead of
+  // them, and where its first and second stores are, depend on the store
+  // flags alone. They are worked out for every next window and registered
+  // with it, so no store count lies ahead of the thread pick. The done
+  // flags stay out of them, because completions arrive late in the cycle.
+  typedef logic [WIDTH-1:0] prefix_t;
+
+  typedef struct packed {
+    prefix_t [STORES_PER_CYCLE:0] gate;    // entries with fewer than a stores ahead
+    prefix_t                      first;   // first store of the window
+    prefix_t                      second;
+  } gates_t;
+
+  function automatic gates_t store_gates(input flags_t [WIDTH-1:0] window);
+    gates_t       gates;
+    store_count_t stores;
+    gates  = '0;
+    stores = '0;
+    for (int k = 0; k < WIDTH; k++) begin
+      for (int a = 0; a <= STORES_PER_CYCLE; a++) begin
+        gates.gate[a][k] = stores < store_count_t'(a);
+      end
+      gates.first[k]  = window[k].store && stores == 2'd0;
+      gates.second[k] = window[k].store && stores == 2'd1;
+      if (window[k].store && stores != store_count_t'(STORES_PER_CYCLE)) begin
+        stores = stores + 2'd1;
+      end
+    end
+    return gates;
+  endfunction
+
+  gates_t [NUM_THREADS-1:0]                      gates_q;
 
   // WINDOW FLAGS AFTER THIS CYCLE
   // A dispatch write replaces every flag of its entry, as it does in the
@@ -480,32 +507,25 @@ module kv_rob
   // first, beside the pick, and its six slots are a bit-reversed mask of the
   // first thread's prefix, so no take passes through an adder before the
   // pointer muxes.
-  typedef logic [WIDTH-1:0] prefix_t;
-
-  prefix_t      [NUM_THREADS-1:0][STORES_PER_CYCLE:0] ready_prefix;
-  store_count_t [NUM_THREADS-1:0]                     ready_stores;
-  prefix_t      [NUM_THREADS-1:0][   NUM_THREADS-1:0] second_limit;  // by first thread
-  prefix_t      [NUM_THREADS-1:0]                     as_second;  // prefix if picked second
-  prefix_t      [NUM_THREADS-1:0]                     take_prefix;
-  logic         [NUM_THREADS-1:0][           WIDTH:0] take_hot;
-  take_t        [NUM_THREADS-1:0]                     take;
-  prefix_t                                            first_prefix;
-  prefix_t                                            second_prefix;
-  logic         [        WIDTH:0]                     first_hot;
+  prefix_t [NUM_THREADS-1:0][STORES_PER_CYCLE:0] ready_prefix;
+  logic    [NUM_THREADS-1:0]                     one_store;  // first store ready
+  logic    [NUM_THREADS-1:0]                     two_stores;  // second store ready
+  prefix_t [NUM_THREADS-1:0][   NUM_THREADS-1:0] second_limit;  // by first thread
+  prefix_t [NUM_THREADS-1:0]                     as_second;  // prefix if picked second
+  prefix_t [NUM_THREADS-1:0]                     take_prefix;
+  logic    [NUM_THREADS-1:0][           WIDTH:0] take_hot;
+  take_t   [NUM_THREADS-1:0]                     take;
+  prefix_t                                       first_prefix;
+  prefix_t                                       second_prefix;
+  logic    [        WIDTH:0]                     first_hot;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ready_stores[t] = '0;
       for (int a = 0; a <= STORES_PER_CYCLE; a++) begin
-        for (int k = 0; k < WIDTH; k++) begin
-          ready_prefix[t][a][k] = win_ready[t][k] && stores_before[t][k] < store_count_t'(a);
-        end
+        ready_prefix[t][a] = win_ready[t] & gates_q[t].gate[a];
       end
-      for (int k = 0; k < WIDTH; k++) begin
-        if (ready_prefix[t][STORES_PER_CYCLE][k] && win_store[t][k]) begin
-          ready_stores[t] = ready_stores[t] + 2'd1;
-        end
-      end
+      one_store[t]  = |(win_ready[t] & gates_q[t].first);
+      two_stores[t] = |(win_ready[t] & gates_q[t].second);
     end
 
     for (int f = 0; f < NUM_THREADS; f++) begin
@@ -514,11 +534,13 @@ module kv_rob
         room[k] = !ready_prefix[f][STORES_PER_CYCLE][WIDTH-1-k];
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
-        unique case (ready_stores[f])
-          2'd0: second_limit[f][t] = ready_prefix[t][2] & room;
-          2'd1: second_limit[f][t] = ready_prefix[t][1] & room;
-          default: second_limit[f][t] = '0;
-        endcase
+        if (two_stores[f]) begin
+          second_limit[f][t] = '0;
+        end else if (one_store[f]) begin
+          second_limit[f][t] = ready_prefix[t][1] & room;
+        end else begin
+          second_limit[f][t] = ready_prefix[t][2] & room;
+        end
       end
     end
 
@@ -634,6 +656,7 @@ module kv_rob
   row_t    [NUM_THREADS-1:0][BANKS-1:0] row_d;
   logic    [NUM_THREADS-1:0]            head_pending_d;
   logic    [NUM_THREADS-1:0][ XLEN-1:0] head_pc_d;
+  gates_t  [NUM_THREADS-1:0]            gates_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -646,6 +669,7 @@ module kv_rob
       row_d[t] = '0;
       head_pending_d[t] = 1'b0;
       head_pc_d[t] = '0;
+      gates_d[t] = '0;
       row_mask = part_mask[ROB_IDX_W-1:BANK_W];
       base_row = part_base[t][ROB_IDX_W-1:BANK_W];
       for (int n = 0; n <= WIDTH; n++) begin
@@ -661,6 +685,7 @@ module kv_rob
           flag_d[t] = flag_d[t] | flag_next[t][n+:WIDTH];
           head_pending_d[t] = head_pending_d[t] | pending_next[t][n];
           head_pc_d[t] = head_pc_d[t] | pc_next[t][n];
+          gates_d[t] = gates_d[t] | store_gates(flag_next[t][n+:WIDTH]);
           for (int b = 0; b < BANKS; b++) begin
             row_d[t][b] = row_d[t][b] | ((bank_t'(b) >= bank) ? row : next_row);
           end
@@ -695,11 +720,13 @@ module kv_rob
           row_q[t][b] <= RESET_PART.rob_base[t][ROB_IDX_W-1:BANK_W];
         end
       end
-      flag_q <= '0;
+      flag_q  <= '0;
+      gates_q <= '0;
     end else begin
-      win_q  <= win_d;
-      flag_q <= flag_d;
-      row_q  <= row_d;
+      win_q   <= win_d;
+      flag_q  <= flag_d;
+      gates_q <= gates_d;
+      row_q   <= row_d;
     end
   end
 
