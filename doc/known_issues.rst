@@ -40,12 +40,20 @@ Failing tests
   the integer pre-pick limit is five. In the first cycle the first
   position goes to a killed thread whose own reorder buffer limit is zero.
   In the second the recovering thread takes all five offered tags, and the
-  second position gets none when it is checked against that take. Letting
-  the first thread leave room for the second's first micro-op while a
-  restore is under way removed the loss, but it cut the cases that the
-  test needs under round robin below its threshold, so it was not taken.
-  The test passes with seed 1 (``make test``). It is listed in
-  ``dv/tests/known_issues.list``.
+  second position gets none when it is checked against that take. Four
+  rules were tried in thread select, each only in a cycle with a kill and
+  with the first thread in R+2. Letting the first thread leave room for the
+  second's first micro-op, always or only when a thread other than the
+  first that is not being killed took nothing in the previous cycle,
+  removed the loss under ICOUNT with seed 11, but the case then occurred in
+  only three rounds at seed 1 under round robin, where the test needs four.
+  Applied only when the second position's thread took nothing in the
+  previous cycle, the rule kept six cases at seed 1, but thread 2 still
+  lost two cycles at seed 11, because in cycle 703 it is third in order.
+  A flopped bit that keeps a thread whose own reorder buffer limit is zero
+  out of the order left a loss at seed 11 (thread 3, recovery resolved in
+  cycle 325). None of these is in the RTL. The test passes with seed 1
+  (``make test``) and is listed in ``dv/tests/known_issues.list``.
 - No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
   in the runs that ``doc/verification.rst`` records for the present RTL.
 
@@ -182,12 +190,26 @@ Coverage
 Mutants
 -------
 
-- M24 is waived as equivalent (``dv/mutants/waivers.tsv``). It sits in
-  ``kv_thread_select``, whose interface ports the equivalence run does not
-  take, so it is argued and not proved. M51 left the table with its line.
-- The table holds 31 rows, 13 on control lines and 18 on data lines. The
-  draw that replaced M51 could not give one control row alone
+- No row is waived. M24, the waiver before, and M56 and M57 are proved
+  equivalent by synthesis of the mutant copy and the equivalence checker
+  (``dv/mutants/equivalent.tsv``). M56 is proved only when the mutant copy
+  is synthesized at the lowest effort, and its check takes up to 21
+  minutes on a loaded machine, so the mutant step of CI can take longer
+  than the half hour that CI aims at.
+- The table holds 34 rows, 15 on control lines and 19 on data lines. The
+  draws that replaced rows could not give one control row alone, so the
+  share of control rows has stayed under half (``dv/mutants/README.rst``).
+- Survivors M07, M11 and M51 left the table with their jobs, and no line of
+  the present RTL does them. M19 and M46 came back as M56 and M57
   (``dv/mutants/README.rst``).
+- The lines of M33 and M52 were rewritten with the stall pick and the
+  reorder buffer's head events. Both rows were set by hand to the line that
+  now does their job, with the same operator, so their old and new text
+  changed.
+- Rows M51 to M53 entered the history in the same commit as the results of
+  their first run, and M56 and M57 had one trial run before their commit,
+  so for these rows the history does not show the table committed ahead of
+  the run.
 
 Design weaknesses
 -----------------
@@ -215,42 +237,63 @@ Design weaknesses
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
   so the product build has four read ports per bank where two would do.
-- The reorder buffer's head events into the flush controller still have
-  logic on both sides of the boundary. The reorder buffer forms them from
-  its head flags and the controller masks them with its kill register
-  before its decision flops, so the budget gives the crossing no share
-  that both units can meet.
-- The checkpoint store's ``restore_state`` is an asynchronous read of the
-  allocation state array by ``flush.ckpt``, and it ends in dispatch's
-  allocation counters through the restore mux and the used-count
-  arithmetic, so both sides hold logic. This pass did not change that
-  read.
-- The map restore path has logic on both sides. The store's snapshot read
-  and committed vector update drive the restore mask and value, and the map
-  applies them through its restore mux below the RN2 set and clear.
-- Rename's ``kv_fl_if.pop_count`` comes from rename logic in RN1 and drives
-  the free list's queue advance, free count and regain select in the same
-  cycle. Every miss of the free lists in their unit synthesis starts there.
-- Thread select forms the reorder buffer, load and store ids of the RN1
-  slots by adding the flopped index or prefix counts to its flopped bases
-  after its registers, and rename steers the reorder buffer ids to
-  ``kv_fl_if.pop_rob`` through its slot mux without a register. The path
-  from thread select's flops to the free lists' owner register therefore
-  crosses two boundaries in one cycle, which the boundary rule forbids.
-  The boundary check has not been run on this RTL.
-- Thread select shows each stall cause to the counters in the cycle after
-  TS, picked from its flops in that cycle, and the counters compare and add
-  it. The crossing therefore has logic on both sides. Registering the pick
-  would make an APB read miss the stall cycles of the cycle before its
-  setup phase, which the Register map section of ``doc/interface.rst``
-  does not allow. The counter read lets the late cause only select between
-  a counter and its increment.
+- The reorder buffer keeps the flags of its six window entries in
+  registers beside the entry flags, and finds the completions of a cycle
+  for head + 0 to 11 by comparing ids, so each writeback id is compared
+  with twelve ids per thread. A full-flush or mispredict kill must name an
+  entry from the one before the head to the tail, because the window valid
+  bits do not cover a kill point further back. The reorder buffer checker
+  asserts that the window flags equal the entry flags and that the valid
+  bits end exactly at the tail.
+- Dispatch keeps a copy of each checkpoint's allocation state, which
+  roughly doubles its size (one-unit synthesis, 5,861 cells before and
+  13,089 after). The store's copy had no other reader and was removed.
+- The map restore has logic on both sides of the boundary, and its path
+  crosses two boundaries. In the restore cycle the store compares the
+  map's owner registers with the kill, reads the snapshot array or forms
+  the next committed vector, and the map applies the result through its
+  restore mux below the RN2 set and clear. Registering the restore mask
+  and value in the store in R+1 and applying them in the map in R+2 would
+  leave logic on one side and still restore the map before the RN1 lookup
+  of R+3. It was not made, because for one cycle the map would hold the
+  killed thread's wrong-path state while the free lists have already
+  recovered. Take thread 0, whose branch resolves mispredicted in R, and a
+  wrong-path micro-op that renamed x5 from P12 to P40. The recovery frees
+  P40 in R+1, so in R+2 P40 is free and still valid in the map, and P12 is
+  invalid and superseded by a killed micro-op, so it is in none of the
+  three states. A trial copy failed ``a_int_free_not_valid``,
+  ``a_free_mapped`` and ``a_classified`` in ``tb_ckpt_full_restore`` in
+  the cycle after each restore. The invariants hold if they are stated on
+  the map with its pending restore applied, which needs an exported valid
+  vector that no unit reads, and the map must then skip entries that RN2
+  set in R+1 for another thread.
+- The free lists count their take from thread select's flopped grants,
+  while rename hands out tags by its own decode of the slots. The two
+  agree only while thread select's integer and FP needs of a micro-op
+  (``uop_needs``) match rename's test for a destination register. The
+  engine checker compares the counts every cycle (``a_int_take_count``,
+  ``a_fp_take_count``).
+- Thread select's slot mux by the flopped source of each slot is a chain
+  of about eight two-input levels in the RTL, wider than the boundary
+  check's allowance of two. The payload bits that rename decodes in RN1
+  (micro-op class, exception flag, valid) and the slot's load and store
+  counts, which rename adds to the bases, therefore still cross from
+  thread select to rename with logic on both sides. Sending the flopped
+  per-position payload and prefix rows and aligning them in rename would
+  leave thread select only flops on that port.
+- ``kv_perf_if.stall`` holds the picked stall cause per thread for the
+  testbenches and coverage. It is computed in the interface with the
+  counters' function, no unit reads it, and synthesis removes it. The rule
+  that an output no unit reads is removed is not met there.
 - Thread select takes nothing in the cycle after a repartition, because
   dispatch shows the new partitions only a cycle later.
-- The thread select checker asserts that every grant stays within the
-  registered count plus the regain of its unit, which bounds the limits
-  from above but is not the exact limit. The unit bench's model checks the
-  own and pool limits against its own bookkeeping.
+- The room checker of thread select (``kv_thread_select_room_chk``,
+  bound in the engine) asserts that every grant fits the room of its
+  resource. It builds each room from the units' registered counts and its
+  own record of grants not yet shown, takes the regains as the units
+  report them, and leaves reserves and held tags out. It does not compare
+  the counts with the units' entries. It is not bound in the thread select
+  unit bench, whose counts break the cross-cycle relations it uses.
 - ``kv_cfg_if.idle`` leaves a register of the reorder buffer, so STATUS.idle
   and the drain see the engine empty one cycle later than before. A drain
   still checks idle first one cycle after the last group of its TS cycle
@@ -278,11 +321,9 @@ Design weaknesses
   before filtering them by the kill of the cycle. This relies on a killed
   resolution being younger than every surviving one of its thread, which
   the flush checker asserts in simulation only.
-- The reorder buffer's check for an exception pending at a head reads a
-  per-entry bit by the head's index and wrap bit, without the thread id,
-  and the wrap bits of one cycle's exceptions that name one index are
-  ORed. This relies on the active threads' partitions being disjoint and
-  on completions reaching live entries only, which the reorder buffer's
+- The interrupt offer of the next head compares the ids of the cycle's
+  exception completions with the ids of head + 0 to 6. This relies on
+  completions reaching live entries only, which the reorder buffer's
   checker asserts for every completion.
 - The reorder buffer's payload banks assume that a thread's queue holds a
   multiple of eight entries and starts on a multiple of eight, so
