@@ -132,16 +132,24 @@ Groups
 ``kv_ts_if.slot`` holds up to six slots, packed from slot 0, the first
 thread's micro-ops first and then the second thread's, each in program
 order. ``last`` marks the last slot of a thread in the group. A slot
-carries its reorder buffer id, load id (loads), store id (stores), target
-queue and, on the branch that ends a thread's group, the reserved
-checkpoint. Thread select drives the slots in RN1 from flops of its take
-(the offered micro-op, its thread and its index in the thread's group) and
-forms the ids there by adding the index or the load and store prefix
-counts, also flopped, to the thread's flopped bases. A base is the tail
-that ``kv_credit_if`` shows in the TS cycle plus the thread's grant of the
-previous cycle, which that tail does not show yet. The ids therefore pass
-an adder of thread select on their way into rename (``known_issues.rst``,
-Design weaknesses).
+carries its target queue, the reserved checkpoint on the branch that ends
+a thread's group, and three counts over the thread's earlier slots in the
+group: the slots (``index``), and the load and store ids they take
+(``loads``, ``stores``). Beside the slots, ``kv_ts_if`` carries the first
+reorder buffer, load and store id of each thread (``rob_base``,
+``lq_base``, ``sq_base``). Thread select drives all of these from flops of
+its take, through the slot mux alone. A base is the tail that
+``kv_credit_if`` shows in the TS cycle plus the thread's grant of the
+previous cycle, which that tail does not show yet. The slot mux is deeper
+than the boundary rule allows, so the payload that rename decodes in RN1
+and the load and store counts still cross with logic on both sides (``known_issues.rst``, Design
+weaknesses).
+
+Rename forms the ids in RN1, beside the CAM lookup. The reorder buffer id
+is the thread's base advanced by ``index`` within the thread's queue of
+the partition (``cfg.part``). A load without an exception gets the load
+base advanced by ``loads``, and a store without one the store base
+advanced by ``stores``. Every other slot gets zero for both ids.
 
 Rename clears ``uop.src*.valid`` for an integer x0 source and
 ``uop.dst.valid`` for an integer x0 destination. A source whose valid is
@@ -177,12 +185,25 @@ subtract or multiplexer behind them.
   drained.
 - Registers: allocation moves by the grant, and commit of a micro-op with
   a destination of the class moves the commit count.
-- A mispredict restore reloads the allocation state stored with the
-  checkpoint (``kv_ckpt_if.restore_state``) and recomputes the used counts
-  from the heads of the cycle. A full flush sets allocation to the commit
-  counts, and the store tail to the committed stores not yet drained.
+- A mispredict restore reloads the allocation state of its checkpoint
+  from dispatch's own copy (below). The used counts are measured from the
+  registered heads, and the commits and drains of the cycle are taken off
+  after the wrap compare, which keeps the commit counts off that compare.
+  Neither can pass the restored tails. A full flush sets allocation to the
+  commit counts, and the store tail to the committed stores not yet
+  drained.
 - A restore takes its kind from the flush broadcast (``kill`` and
   ``restore_ckpt``), not from the checkpoint store.
+
+Dispatch keeps the allocation state of every checkpoint in an array of
+``CHECKPOINTS`` entries of ``alloc_state_t`` (``u_state_ram``), with two
+write ports and one read port per thread. Thread select sends the state of
+each reservation (``kv_ckpt_if.alloc_state``, ``alloc_state_valid``,
+``alloc_state_id``) from its flops a cycle after the reservation. Dispatch
+registers it and writes the array in the next cycle. A restore reads the
+array at ``flush.ckpt[t]``, a register of the flush controller, so the
+read, the restore mux and the used-count arithmetic all sit in dispatch.
+A branch cannot resolve before the state of its checkpoint is written.
 
 Thread select sends its grants (``kv_credit_if.grant_*``) from flops in
 the cycle after TS, and dispatch adds them in that cycle. Each count
@@ -217,7 +238,7 @@ The commit counts reach dispatch through the commit register, so the
 commits of R arrive in R+1 and show in R+2, one cycle after the free lists
 release the same registers. A full flush in R+1 sets the allocation counts to the
 commit counts of that cycle, which hold the commits of R. A restore
-recomputes the used counts from heads that also hold them. A thread
+takes the same commits off the used counts it measures from the heads. A thread
 commits nothing in its recovery cycle, so the counts shown in R+2 are
 exact.
 
@@ -252,10 +273,11 @@ the offered slots against all of them in parallel:
 The TS cycle holds only this. Each own and pool limit is a flopped early
 value less a flopped deduction plus the regain flop of its unit, clamped to
 0 to 6. The offer limit of a class is the free list's ``prepick_count``
-less the flopped total grant of the previous cycle, or that total plus the
-held tags, selected by the kill flops. The checkpoint offer limit counts
-the offered ids that were not reserved in the two previous cycles. The
-prefix fit, the thread choice and ``fe_take`` follow. Every other sum,
+less the flopped total grant of the previous cycle, or less that total
+plus the held tags. Both are formed, and the kill flops select one, so the
+kill stays off the adder. The checkpoint offer limit is the store's
+``offer_count`` less the reservations now in RN1, chosen by a mux that the
+reservation flops select. The prefix fit, the thread choice and ``fe_take`` follow. Every other sum,
 reserve and clamp is formed a cycle earlier from registers.
 
 The early value for cycle x is formed in x-1 from the counts of x-1, the
@@ -289,7 +311,8 @@ first take selects one into the deduction flops.
      - holds
    * - ``grant_q``
      - per thread and resource, the grant of the previous cycle (the group
-       in RN1), also sent to dispatch as ``grant_*``
+       in RN1), also sent to dispatch as ``grant_*`` and, for the register
+       classes, to the free lists as ``kv_fl_if.grant``
    * - ``rn2_q``, ``ds_q``
      - per thread, the reorder buffer and queue grants of the groups in RN2
        and DS, cleared by a kill
@@ -378,21 +401,24 @@ The argument for each resource is as follows:
   the registered occupancy and free count show it from c+4. The early value
   subtracts the groups in RN1, RN2 and DS of x-1, which the count of x-1
   does not show. Issue, replay frees and kills only raise the free count.
-- Each register class: RN1 pops the tags in c+1, and the in-flight count
+- Each register class: RN1 takes the tags in c+1, and the in-flight count
   and the free count show them from c+2. Commit releases and recovery frees
   only raise them.
-- Pre-pick queue: the count shows the pops of c+1 from c+2. It is read in
+- Pre-pick queue: the count shows the takes of c+1 from c+2. It is read in
   TS itself, less the grant of the previous cycle, so the refill of the
   previous cycle is used at once. A refill seen late only hides tags.
 - Checkpoints: the store takes the flopped reservation of c in c+1, so its
   free and per-thread counts show it from c+2. Releases only raise them.
 - Checkpoint offers: the store removes a reserved id from its offers in the
   cycle the reservation arrives, so an id granted in c is still offered in
-  c+1. Thread select masks the ids that it reserved in the two previous
-  cycles off the offers by compare and counts an id offered twice once. A
-  reservation that a kill drops in RN1 never reaches the store, and its id
-  is offered again. It is masked in the cycle of that kill as well, which
-  keeps the kill off the path to ``fe_take``.
+  c+1. Thread select masks those offers by their place, not by comparing
+  ids. The store keeps its offers in order and packs the ones it keeps to
+  the front, and thread select grants the first open offers, so the place
+  of each reservation among the offers of c+1 is known in c from the open
+  offers, the reservations in RN1 and the kill flops. It is kept one-hot
+  per position (``pos_place_q``). A reservation that a kill drops in RN1
+  never reaches the store, so its offer stays and is open again in the
+  next cycle.
 
 Recovery regain
 ~~~~~~~~~~~~~~~
@@ -468,12 +494,21 @@ keys of each position's offers are picked while the fit runs, so the takes
 only shift them into slots.
 
 ``fe_take`` answers in the TS cycle. Everything else that thread select
-drives leaves from flops of the take: the grants to dispatch, the RN1 group
-(with the id adders above), the checkpoint reservations
-(``kv_ckpt_if.alloc_*``, in RN1, masked by a kill of the thread in that
-cycle), the allocation state of each reservation a cycle after it, and the
-renamed and stall counts (``kv_perf_if``), which show the take and the
-stall cause of TS cycle c in c+2.
+drives leaves from flops of the take:
+
+- the grants to dispatch and to the free lists (``kv_fl_if.grant``),
+- the RN1 group, with its slot valids masked by a kill of the thread, and
+  the id bases of each thread,
+- the checkpoint reservations (``kv_ckpt_if.alloc_valid``, ``alloc_id``,
+  ``alloc_tid``, ``alloc_rob``), in RN1, masked by a kill of the thread in
+  that cycle,
+- the allocation state of each reservation a cycle after it, for
+  dispatch,
+- the counters' inputs (``kv_perf_if.renamed`` and ``stall_source``).
+
+The counters' inputs show the take of TS cycle c in c+1, together with the
+stall candidates of every take it could have ended at. Thread select does
+not pick the stall cause itself (see APB block and counters).
 
 Checkpoint ids are never formed from a base, because checkpoints are freed
 out of order. TS reserves only ids that the checkpoint store offers in
@@ -504,23 +539,91 @@ and ``cfg.repartition`` is asserted for one cycle before the new mode and
 partitions are in force, so every unit resets its pointers to the new
 queue bases.
 
+Thread select checkers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Among its assertions, the checker bound in thread select
+(``kv_thread_select_chk``) asserts that:
+
+- every valid checkpoint offer holds a distinct id (``a_offers_distinct``),
+- each reservation in RN1 sits at the place that thread select keeps for
+  it, with the id it reserved, so masking by place leaves no reserved id
+  open and no id is granted twice (``a_offer_place``),
+- the two reservations of a cycle sit at different offers
+  (``a_offer_places_apart``).
+
+Its pre-pick assertions add the grant of the previous cycle only when that
+cycle was out of reset, because a grant made while reset is held never
+reaches RN1.
+
+A second checker, ``kv_thread_select_room_chk``, is bound in the engine,
+where the count of every unit is real. It asserts that every grant fits
+the room of its resource, which bounds every limit that thread select
+applies.
+
+.. list-table:: Room checked by ``kv_thread_select_room_chk``
+   :header-rows: 1
+
+   * - resource
+     - room the grant must fit
+   * - reorder buffer, load ids, store ids (per thread)
+     - free count plus regain, less the thread's grant of the previous
+       cycle
+   * - each queue (per thread)
+     - cap less occupancy plus regain, less the thread's groups in RN1,
+       RN2 and DS
+   * - each queue (pool)
+     - free count plus every regain, less all groups in RN1, RN2 and DS
+   * - integer and FP registers (per thread)
+     - cap less in-flight plus regain, less the grant of the previous
+       cycle
+   * - integer and FP registers (pool)
+     - free count plus every regain, less all grants of the previous cycle
+   * - pre-pick queue of each class
+     - the take of RN1 in each cycle is within ``prepick_count`` of that
+       cycle
+   * - checkpoints (per thread and pool)
+     - cap less used, or the free count, plus regain, less the
+       reservations in RN1
+   * - checkpoint offers
+     - valid offers whose id no reservation in RN1 holds
+
+A kill drops the thread's groups in RN1, RN2 and DS from this record, and
+the pools keep a group killed in the current cycle. Reserves and held tags
+are not part of the room, since they are policy rather than capacity. The
+regains are taken as the units report them. The room is built from the
+registered counts of the units, so it is at most the true free amount, and
+the record of grants not yet shown is the checker's own. The counts are
+not compared with the entries of the units (for example the reorder
+buffer's head and tail).
+
 
 Free lists
 ----------
 
 Each class has a free bit vector and a queue of ``PREPICK_DEPTH`` pre-picked
 tags, refilled every cycle by find-first logic over ``FREE_BANKS`` banks
-interleaved by the low tag bits. RN1 takes ``pop_count`` tags from the head
-of ``prepick_tag`` and names the owner thread and reorder buffer id of each.
-TS never grants more tags than ``prepick_count`` less what it granted in the
-previous cycle and RN1 has not yet taken.
+interleaved by the low tag bits. RN1 takes tags from the head of
+``prepick_tag``, and the k-th destination of the class in slot order takes
+tag k. TS never grants more tags than ``prepick_count`` less what it
+granted in the previous cycle and RN1 has not yet taken.
+
+The free list counts the take itself. Thread select sends, from flops, the
+tags of each thread's group in RN1 (``kv_fl_if.grant``, its grant of the
+TS cycle before), and the free list adds those of the threads that
+``flush.kill`` does not name in that cycle (``take_count``). The slots of
+a killed thread are dropped in RN1 and take no tag, so the count equals
+the number of tags that rename hands out. The register checker
+(``kv_regs_chk``) compares the two counts every cycle
+(``a_int_take_count``, ``a_fp_take_count``).
 
 Each register records its owner, the reorder buffer id of the micro-op that
-allocated it and an in-flight bit. The free list does not write these from
-rename's pop signals in the take cycle. It holds the take in an owner
-register at its input (``held_count_q``, ``held_tag_q``, ``held_tid_q``,
-``held_rob_q``) and writes the owner, the id and the in-flight bit at the
-end of the next cycle, so no path from rename reaches the owner table.
+allocated it and an in-flight bit. The free list holds the take for a
+cycle in an owner register (``held_count_q``, ``held_tag_q``) and writes
+the owner, the id and the in-flight bit at the end of the next cycle.
+Rename sends the owner and id of each taken tag from its own flops in that
+cycle (``kv_fl_if.taken_tid``, ``taken_rob``), so no path runs from thread
+select through rename into the free list.
 
 .. list-table:: State of a tag granted in TS cycle c
    :header-rows: 1
@@ -538,9 +641,9 @@ end of the next cycle, so no path from rename reaches the owner table.
      - DS and later
      - in flight, owner and id written
 
-Rename takes no tag for a thread killed in the take cycle, and both the
-rename and the free list checkers assert this, so the free list needs no
-return path for such a take. A kill of the thread in the next cycle frees
+No tag is taken for a thread killed in the take cycle. The rename checker
+asserts it on the take, and the free list checker on the owner of each
+held tag, so the free list needs no return path for such a take. A kill of the thread in the next cycle frees
 the tags in the owner register in that cycle. The kill valid alone decides,
 because their group is in RN2 and younger than any branch that can resolve
 by then. From DS on, the recovery compare of the in-flight bits frees the
@@ -562,7 +665,7 @@ committed vector maps from that cycle on. The old tags of the registered
 commit are never in flight, because their writers have committed, so
 commit and recovery never release the same tag.
 
-``free_count`` and ``prepick_count`` are registers. A pop in RN1 (cycle
+``free_count`` and ``prepick_count`` are registers. A take in RN1 (cycle
 c+1, for a grant of TS cycle c) shows in both from c+2. A release is added
 to ``free_count`` one cycle after it reaches the free vector, so the count
 can only fall short of the free registers, never exceed them. Every release
@@ -587,7 +690,7 @@ R+2 adds to the pre-pick queue, clamped to ``WIDTH``:
   the take of R+1. The free list flops the regain for each take count of
   R+1 (``regain_option_q``), and the take held in the owner register
   selects one in R+2. The output is a mux of registers with a registered
-  select, and rename's ``pop_count`` does not reach it.
+  select, and the take count does not reach it.
 - A thread's regain is its number of freed banks, limited by that room. A
   bank freed for two threads counts for the lower thread only. With two
   recovering threads each gets at most half the room, and with more than
@@ -621,9 +724,8 @@ younger than any branch that can resolve by then. The free and per-thread
 counts take only the reservations that are kept, so a grant of TS cycle c
 shows in ``free_count`` and ``used`` from c+2. The allocation state of the
 thread after the group (``alloc_state``, with ``alloc_state_valid`` and
-``alloc_state_id``) follows a cycle after the reservation, and the store
-writes it one cycle later from registers. Its branch cannot resolve before
-that write.
+``alloc_state_id``) follows a cycle after the reservation and is kept by
+dispatch (see Resources and counters). The store does not read it.
 
 The store keeps ``CKPT_OFFERS`` (2 x ``NUM_BRANCH_PORTS``) offered ids in a
 queue of registers, oldest first, with their number in ``offer_count``:
@@ -640,7 +742,12 @@ queue of registers, oldest first, with their number in ``offer_count``:
 - Checkpoints freed by the kill compare (the younger ones of a restore, all
   of a full flush) are offered from the next cycle. This keeps the compare
   out of the refill.
-- An id is offered only while it is free, and never twice.
+- An id is offered only while it is free, and the offers hold distinct
+  ids.
+- Kept offers stay in their order at the front of the queue. Thread
+  select masks reserved offers by place and relies on this rule, on
+  distinct ids and on an offer leaving only when its reservation arrives.
+  Its checker asserts them (``a_offers_distinct``, ``a_offer_place``).
 
 ``kv_ckpt_if.regain`` is a register, set in R+2 for a thread whose
 recovery in R+1 can be served by an offer in R+2:
@@ -683,18 +790,22 @@ tag is not.
    * - port
      - driving side
      - loading side
-   * - ``kv_fl_if.pop_tid``, ``pop_rob``
-     - rename logic in RN1
-     - the owner register
-   * - ``kv_fl_if.pop_count``
-     - rename logic in RN1
-     - queue advance, free count, regain select
+   * - ``kv_fl_if.grant``
+     - thread select flops
+     - kill mask and take count, queue advance, free count, regain select
+   * - ``kv_fl_if.taken_tid``, ``taken_rob``
+     - rename flops
+     - owner register write, kill of held tags
    * - ``kv_fl_if`` outputs
      - registers
      - thread select, rename
-   * - ``kv_ckpt_if.alloc_*``
+   * - ``kv_ckpt_if.alloc_valid``, ``alloc_id``, ``alloc_tid``,
+       ``alloc_rob``
      - thread select flops
      - table, counts and offers
+   * - ``kv_ckpt_if.alloc_state*``
+     - thread select flops
+     - registers of dispatch
    * - ``kv_ckpt_if`` outputs to thread select
      - registers
      - thread select
@@ -707,9 +818,6 @@ tag is not.
    * - ``kv_map_if`` restore mask and value
      - snapshot read and committed vector update
      - restore mux and RN2 set and clear in the map
-   * - ``kv_ckpt_if.restore_state``
-     - state array read
-     - allocation counters of dispatch
    * - ``kv_commit_if`` (commit register)
      - registers
      - decode into the free vector, in-flight bits and committed vector
@@ -717,9 +825,10 @@ tag is not.
      - flush controller registers
      - recovery compare, releases, restore
 
-Two of these ports still have logic on both sides, ``pop_count`` and the
-map restore, and the restore state read ends in dispatch through logic of
-its own (``known_issues.rst``, Design weaknesses).
+One of these ports still has logic on both sides, the map restore, and
+its path crosses two boundaries, from the map's owner registers through
+the store's compare and back into the map (``known_issues.rst``, Design
+weaknesses).
 
 Schedulers and wakeup
 ---------------------
@@ -761,7 +870,8 @@ The four queues sit in the scheduler cluster (``kv_sched_cluster``)
 together with the queue write port (``kv_sched_write``), which holds the
 ready table, source readiness and port binding. The cluster reads the DS
 group from rename's flops on ``kv_ds_if``. Dispatch keeps only the
-allocation counters (``kv_dispatch`` wraps ``kv_dispatch_alloc``). Inside
+allocation counters and the allocation state of the checkpoints
+(``kv_dispatch`` wraps ``kv_dispatch_alloc``). Inside
 the cluster the write port and each queue sit on the two sides of an
 internal ``kv_iq_if``, and the queues share an internal ``kv_wake_if``, so
 ``wr_valid``, ``wr_entry`` and ``port_occ`` never leave the cluster. Its
@@ -776,7 +886,8 @@ own ports take the queue counts and the wakeup buses through modports.
      - other side
    * - ``kv_ds_if.slot``
      - in
-     - write port compare, binding, ready table
+     - binding, ready table and held-wakeup compare of the write port,
+       wakeup compare of each queue
      - rename's DS flops
    * - ``kv_flush_if.kill``
      - in
@@ -808,16 +919,19 @@ own ports take the queue counts and the wakeup buses through modports.
      - counters
 
 TS decides the queue of every micro-op, as described under Resources and
-counters. The write port binds an ALU micro-op to the port of its pair
-with fewer bound entries, from the queue's registered ``port_occ`` and the
-bindings of earlier slots of the group, and every other micro-op to the
-only port that takes it. Loads alternate between ports 4 and 5 by the same
-rule. A three-source FP micro-op is bound to port 7 and an FP divide to
-port 8, as an integer divide is bound to port 3, so no rule between the
-two ports of a queue sits in the select loop. Other FP micro-ops take the
-port of the pair with fewer bound entries. A slot whose thread is killed in
-its DS cycle writes nothing. A micro-op in DS in c+3 is written at the end
-of c+3 and can be selected from c+4.
+counters. The write port binds a branch or a three-source FP micro-op to
+the first port of its pair, and a multiply, an integer to FP move, a
+divide or an FP divide to the second, so no rule between the two ports of
+a queue sits in the select loop. Stores go to port 6. ALU micro-ops,
+loads and two-source FP micro-ops alternate between the two ports of their
+queue in slot order. The first of them in a group takes the port with
+fewer bound entries in the queue's registered ``port_occ``, ties to the
+first port. The fixed bindings of a group reach the counts, and so the
+start of the next group, through the count registers. Each queue gets the
+group with its own port field and decides from its own counts and slots,
+so no queue's binding reaches the counts of another. A slot whose thread
+is killed in its DS cycle writes nothing. A micro-op in DS in c+3 is
+written at the end of c+3 and can be selected from c+4.
 
 Each queue drives ``kv_iq_if.regain`` from a register. In the cycle after
 a kill of thread t (R+2, for a kill in R+1) it holds the number of the
@@ -863,6 +977,13 @@ source can be woken twice without a cancel between, so ORing the new mask
 into the kept one would leave slot bits that a later cancel of the reused
 slot would hit.
 
+Each port keeps two flops per entry for its request gating, one for a
+result slot already reserved at the entry's offset and one for a latency
+held back by the oldest-skipped rule (``slot_busy``, ``held_back``). They
+are set a cycle ahead from the next reservations, the next skip mask and
+the offsets the entries will hold, so select starts from one flop per
+entry and not from the shared reservation register through an AND-OR.
+
 The kill compare of each entry is kept out of that loop:
 
 - The same-cycle wakeup of a one-cycle micro-op is driven by the pick. An
@@ -905,24 +1026,32 @@ a resident source does, and a held wakeup that the cancel of W+1 reaches
 leaves the register not ready. A new destination in DS wins over a held
 wakeup of the same tag.
 
-A source in DS in cycle D takes the first of these that applies:
+The write port hands each source of a DS slot in cycle D the first of
+these that applies:
 
 - not ready, if an older slot of the group writes its tag,
-- ready, with the OR of the matching masks less the close of D, if a
-  wakeup of D names it (the compare that resident entries use, with no
-  cancel check because no producer broadcasts a bit of its cycle's cancel),
 - a held wakeup of D-1 that names it, with the cancel and close of D
   applied,
 - the table, with the cancel and close of D applied.
 
-The masks handed on never hold a bit of the cancel of D, and the queue
-applies the cancel and close of D once more as it writes the entry.
+The masks handed on never hold a bit of the cancel of D. The queue then
+compares the sources of the slot with the wakeups of D, through the same
+tag compare and mask selection as its resident sources. A hit makes the
+source ready with the OR of the matching masks less the close of D, and
+replaces the mask from the write port. Otherwise the queue applies the
+cancel and close of D once more to the state from the write port. The
+compare takes the tags of the slot straight from the DS group, ahead of
+allocation, so only the slot-to-entry AND-OR follows the broadcast and the
+write port is in no wakeup path. The core checker asserts that no wakeup
+of a write cycle names the destination of an entry written in it
+(``a_no_wake_of_new_dst``), which is what lets the older-slot rule stay
+out of the compare.
 
 A wakeup of cycle W reaches a dependent in DS in cycle D in every case:
 
 - D < W: the entry is already in its queue, and its own compare takes the
   wakeup in W.
-- D = W: the write port compares with the buses of W.
+- D = W: the queue compares the written sources with the buses of W.
 - D = W+1: the write port compares with the held wakeups of W.
 - D >= W+2: the table holds the wakeup, with every cancel and close of
   W+1 and later applied by the table itself.
@@ -1105,14 +1234,50 @@ register is awaiting release.
 A head event (exception, memory-order violation, accepted interrupt) is
 raised in the cycle the faulting or interrupted micro-op is at the head
 with everything older committed, and the flush controller recovers in the
-next cycle. The reorder buffer reports its head events unmasked, also for
-a thread in its restore cycle. The flush controller masks them with its
-own kill register, so the kill does not leave the controller and come back
-through the reorder buffer in one cycle, and its checker asserts that no
-head event acts in a restore cycle. A completion with an exception marks
-its entry done one cycle after the writeback, to keep the age compare of
-the exception record off the late writeback inputs, so an interrupt at
-that head is held off in between.
+next cycle. The reorder buffer shows its head events on ``kv_commit_if``
+from registers, which it loads at the end of each cycle with the events of
+the next head. The flush controller masks them with its own kill register
+and takes the decision into its flops, so the crossing has logic on the
+controller's side only. The reorder buffer reports its head events
+unmasked, also for a thread in its restore cycle, and the flush checker
+asserts that no head event acts in a restore cycle.
+
+.. list-table:: Head fields of ``kv_commit_if``
+   :header-rows: 1
+
+   * - field
+     - meaning
+     - source
+   * - ``head_exc``
+     - the head is done with an exception
+     - register
+   * - ``head_refetch``
+     - the head is marked for a memory-order violation
+     - register
+   * - ``head_irq``
+     - the head can take an interrupt (valid, no exception, no violation,
+       no exception pending in the event flops)
+     - register
+   * - ``head_cause``, ``head_tval``
+     - the thread's exception record, zero without ``head_exc``
+     - record register, masked
+   * - ``head_pc``
+     - PC of the head, zero for an empty thread
+     - register
+   * - ``head_rob``
+     - reorder buffer id of the head, the recovery point of a full flush
+     - window register
+
+The flush controller takes an interrupt when ``head_irq``, the thread's
+``irq`` input and ``cfg.active`` are all set. The reorder buffer forms the
+same accept from the same register and inputs to stop the thread's commit
+in that cycle, so both units agree on the cycle without a path through
+either of them. A completion with an exception marks its entry done one
+cycle after the writeback, to keep the age compare of the exception record
+off the late writeback inputs. The interrupt offer of the next head is
+therefore withdrawn when an exception completion of the cycle names that
+head, which the reorder buffer finds by comparing the writeback ids with
+the ids of the next heads.
 
 The reorder buffer drives ``kv_cfg_if.idle`` from a register, one cycle
 after the queues and the released stores became empty. A drained engine
@@ -1123,23 +1288,66 @@ The exception record of each thread is updated from the completions
 flopped in the previous cycle. Every flopped event is compared with every
 other one and with the record at the same time, and only the pick of the
 oldest event that is older than the record drives the record multiplexer.
-The entries named by the event flops are also decoded into a bit per entry
-as the flops are loaded, and each head reads its bit with its flags to hold
-off an interrupt.
+The entries named by the event flops are marked done with a fault in the
+same cycle (``fault_mark``).
 
-The ids of the six entries from each head are registers (``win_q``), so
-the flag reads of the commit window start at flops. An entry of the window
-is valid when neither it nor an earlier one equals the tail, which needs
-no occupancy count. The window registers are not reloaded at a
-repartition. Every thread is empty in the cycle after it, the window is
-held invalid in that cycle, and it follows the cleared head from then on.
-The reorder buffer's checker asserts that the window equals the head in
-every other cycle, and that every thread is empty in that one.
+A micro-op that arrives with an exception enters the record with its
+``tval`` set as the interface specification (Traps and interrupts)
+requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
+(cause 3), zero for every other cause.
 
 The reorder buffer is split into four files: ``kv_rob`` holds the
 pointers, flags, window, pick and take, ``kv_rob_fault`` the exception
 record, ``kv_rob_payload`` the banks and ``kv_rob_report`` the slot
 assembly, store releases and output registers.
+
+Commit window
+~~~~~~~~~~~~~
+
+Each thread keeps in registers the ids of the twelve entries from its head
+(``win_q``) and the flags of the first six (``flag_q``: valid, done,
+fault, violation, mispredict, store, load, integer and FP destination).
+The commit take reads only these registers, so no flag read through an
+index lies in front of the thread pick.
+
+In every cycle the reorder buffer forms the flags that head + 0 to 11 will
+have in the next cycle:
+
+- the flags of head + 0 to 5 from the window registers, and those of
+  head + 6 to 11 from the entry flags,
+- the completions, the mispredict flags of the branch ports, the
+  memory-order violation and the exception marks of the cycle, found by
+  comparing their ids with the ids of these entries,
+- a dispatch write, which replaces every flag of its entry.
+
+The entries are named from the head register and the partition, because
+the window ids are stale for one cycle after a repartition or after a
+reset into another mode. The take then selects six of these twelve as the
+next window, with the same one-hot take that moves the head.
+
+The store gates of a window (which entries have fewer than one or two
+stores ahead of them, and where its first and second stores are) depend on
+the store flags alone. They are worked out for each of the seven next
+windows and registered with it (``gates_q``), so no store count lies in
+front of the thread pick. The done flags are kept out of them, because the
+completions arrive late in the cycle.
+
+An entry is valid in the next cycle when it is before the present tail and
+not younger than the entry that a kill of the cycle names, or when
+dispatch writes it in the cycle. A full flush leaves no entry valid. This
+keeps the dispatch count and the tail adder out of the take. A mispredicted
+branch can commit before its kill arrives, so a kill that names the entry
+just before the head empties the thread. Nothing is valid in the cycle
+after a repartition. Every thread is empty then, and the window follows
+the cleared head from the next cycle on.
+
+The window registers repeat the entry flags. The reorder buffer checker
+asserts this for the completion, mispredict and store flags of every valid
+window entry, that the valid bits end exactly at the tail, and that the
+first six window ids are the entries from the head except in the cycle
+after a repartition. It also recomputes the head events, the interrupt
+offer and the head PC from the present head every cycle and asserts that
+the registers hold them.
 
 The payload (PC, destination, new and old tags, class, load id) sits in
 eight banks selected by the low three bits of the entry index, each a
@@ -1150,62 +1358,82 @@ hold consecutive ids, so each bank takes at most one write from each of
 the group's two threads. Each bank therefore has two write ports, one for
 the first thread of the group and one for the second, and the slot for
 each port is picked once for the bank ahead of the array. A slot belongs
-to the second thread when its thread differs from that of slot 0. The checker
-asserts that no port takes two slots in a cycle.
+to the second thread when its thread differs from that of slot 0. The
+checker asserts that no port takes two slots in a cycle.
 
 Each bank has one read port per thread. The row each bank reads for a
 thread is a register (``row_q``) loaded beside ``win_q``, so every read
 address is a flop and the reads run beside the commit pick. The window
 order is restored by rotating the eight bank outputs by the head's bank.
 Store ids are held in eight banks of their own, written and read in the
-same way, so a store release does not wait for the payload.
+same way, so a store release does not wait for the payload. The checker
+asserts that every window entry is read by its own bank at the row of that
+entry.
 
-The head PC of each thread is read from the payload bank that holds the
-head, at the window row register, so no PC register follows the commit
-take. The checker asserts that every window entry is read by its own bank
-at the row of that entry.
+The head PC of each thread is a register, loaded with the PC of the next
+head. The take selects it from the bank reads of head + 0 to 6, or from
+the dispatch write of that entry in the cycle.
 
 The entries a thread may commit form a prefix of its window. The take is
-kept as a prefix mask for each number of stores still allowed, and the
-second thread's mask is cut by the first thread's mask reversed, which is
-the limit of six slots. The pick of the two threads is one-hot, and the
-second thread's mask is worked out for every thread that could be first,
-beside the pick, so the pick only selects it. The pointer and window
-registers and the commit counts are selected with the one-hot form of the
-mask, so no adder sits between the flag reads and those registers.
-The commit slots are assembled from the same masks and from the two picked
-threads' window reads, each an AND-OR over the threads.
+kept as a prefix mask for each number of stores still allowed, formed from
+the window flags and the registered store gates, and the second thread's
+mask is cut by the first thread's mask reversed, which is the limit of six
+slots. The pick of the two threads is one-hot, and the second thread's
+mask is worked out for every thread that could be first, beside the pick,
+so the pick only selects it. The pointer and window registers and the
+commit counts are selected with the one-hot form of the mask, so no adder
+sits between the window registers and those registers. The commit slots
+are assembled from the same masks and from the two picked threads' window
+reads, each an AND-OR over the threads.
 
 The store releases are taken from the window, not from the commit slots.
 For every thread, the first and second store of its window are marked from
-the class flags ahead of the pick. The first release is the first store
-of the first thread's take, or else of the second thread's, and the second
-release is the next one in the same order. The releases are worked out for
-every pair of first and second thread from the per-thread prefix limits,
-beside the thread pick, and the pick selects one pair, so the take masks
-are not on the path from the commit window to the release registers.
-
-A micro-op that arrives with an exception enters the record with its
-``tval`` set as the interface specification (Traps and interrupts)
-requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
-(cause 3), zero for every other cause.
+the store flags of the window registers ahead of the pick. The first
+release is the first store of the first thread's take, or else of the
+second thread's, and the second release is the next one in the same
+order. The releases are worked out for every pair of first and second
+thread from the per-thread prefix limits, beside the thread pick, and the
+pick selects one pair, so the take masks are not on the path from the
+commit window to the release registers.
 
 APB block and counters
 ----------------------
 
-The counters of ``kv_perf_counters`` add the stall causes that thread
-select shows, the issues that register read shows from its flops, and the
-commit counts from the commit register in the cycle they are shown,
-without a register of their own. Register read and the commit register
-show an event in the cycle after its own, so the counter register takes it
-at the end of that next cycle. Renamed counts and replays are flopped in
-the counters and added a cycle later. An event shown in the cycle after a
-clear belongs to the clear's cycle and is dropped. Thread select shows its
-renamed counts and stall causes two cycles after their TS cycle, one cycle
-later than this scheme assumes, so an APB read does not see all of them
-that the interface specification (Register map) requires
-(``known_issues.rst``, Design weaknesses). The issue flops show their reset value in the first cycle
-after reset, so that cycle adds no issue and no vertical waste.
+The counters of ``kv_perf_counters`` add the renamed counts of thread
+select, the issues that register read shows from its flops and the commit
+counts from the commit register in the cycle they are shown, without a
+register of their own. Each of these is shown in the cycle after its own,
+so the counter register takes it at the end of that next cycle. Replays
+are flopped in the counters and added a cycle later.
+
+Stall causes are picked in the counters. Beside each take, thread select
+flops the cause for every take that the thread could have ended at
+(``stall_source_t`` in ``kv_pkg``): the solo row per thread, the rows of
+the second position by the first thread's take, the early cause, the
+largest take and the gate. The counters pick the cause by the shown take
+with ``stall_pick`` and flop it one-hot per thread and cause
+(``stall_pending_q``). The stall counter adds the pending bit in the next
+cycle. The pick is too deep to put an adder behind it in the same cycle,
+and with the pick in the counters the crossing from thread select's flops
+has logic on one side only.
+
+A read must still see every event up to the cycle before its setup phase.
+A stall counter is therefore read as the register, plus its pending bit,
+plus one if the cause picked in the setup cycle matches. The counter, its
+pending bit and both increments are selected from the address alone. The
+match of the picked cause only chooses, in front of the read data
+register, between the read data and the stepped stall count.
+
+An event shown in the cycle after a clear belongs to the clear's cycle and
+is dropped. A clear also empties the pending flops, so the stall events of
+the cycle of the write are dropped with the rest. The issue flops show
+their reset value in the first cycle after reset, so that cycle adds no
+issue and no vertical waste. The stall candidates reset to no stall, so
+the first cycle after reset shows none either.
+
+``kv_perf_if.stall`` holds the picked cause per thread for testbenches and
+coverage. The interface computes it with the same function. No unit reads
+it, and synthesis removes it.
 
 The APB transfer is split between the register block (``kv_ctrl_apb``)
 and the counters, so that no path between them has logic on both sides.
