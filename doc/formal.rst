@@ -36,15 +36,20 @@ the recoveries. Assumptions keep them to what the engine can do:
 
 - A group holds up to six slots of at most two different threads, packed
   from slot 0, with ids taken in order from the thread's next id and no
-  more slots than the thread's queue has room for.
+  more slots than the thread's queue has room for. The flops that stand in
+  for thread select hold the first reorder buffer id of each thread and
+  the index of each slot in its thread's part, from which rename forms the
+  id, and the tags of each thread's part, which the free lists take unless
+  a kill of the thread drops them.
 - A group takes no more tags of a class than ``prepick_count`` less the
   grant still in RN1.
 - A thread's part of the group may end at a branch that reserves a
   checkpoint from ``free_id`` below ``offer_count``, skipping the ids
   granted in the previous cycle, only when ``free_count`` covers it. The
-  reservation and its allocation state reach the store from flops one
-  cycle later, as thread select sends them. A slot without registers
-  (``UC_NONE``) takes no checkpoint.
+  reservation reaches the store from flops one cycle later, as thread
+  select sends it. The allocation state goes to dispatch, which is not in
+  the harness, so the harness has no input for it. A slot without
+  registers (``UC_NONE``) takes no checkpoint.
 - A thread in its restore cycle gets no slots and commits nothing.
 - Commits take the oldest micro-ops that have passed DS, at most six a
   cycle, and never a branch whose checkpoint stays held after the cycle's
@@ -61,8 +66,8 @@ limits hold their reset values, so the engine can take registers in the
 first cycle after reset, and the harness lets that group take them too.
 
 Source operands are left invalid, and the program counter, immediate and
-queue fields are tied to zero, because none of them reaches the map, the
-free lists or the checkpoints.
+queue fields and the load and store bases are tied to zero, because none
+of them reaches the map, the free lists or the checkpoints.
 
 Register classes
 ----------------
@@ -206,10 +211,12 @@ The harness reads the registers below inside the units. A rewrite of a unit
 that renames or re-encodes one of them must update the harness.
 
 - ``kv_free_list``: ``avail_q``, ``inflight_q``, ``owner_q``, ``rob_q``,
-  the owner register (``held_count_q``, ``held_tag_q``, ``held_tid_q``,
-  ``held_rob_q``) and the recovery release vector ``recover``
+  the owner register (``held_count_q``, ``held_tag_q``, and ``held_tid``
+  and ``held_rob``, which come from rename's flops), the take count
+  ``take_count`` and the recovery release vector ``recover``
 - ``kv_map_cam``: ``entry_name``
-- ``kv_rename``: ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``, ``rn2_out``
+- ``kv_rename``: ``rn1_rob``, ``rn2_slot``, ``rn2_alloc``, ``rn2_new_tag``,
+  ``rn2_out``
 - ``kv_checkpoint_store``: ``used_q``, ``ckpt_tid_q``, ``ckpt_rob_q``,
   ``snap_valid_q``, ``snap_id_q``, ``snap_tid_q``, ``int_committed_q``,
   ``fp_committed_q`` and the snapshot array ``u_snap_ram.mem``.
@@ -231,8 +238,9 @@ the harness:
   with the kill id of the same thread through ``is_killed``;
 - the checkpoint store does the same with the id of each branch
   (``ckpt_rob_q``), and reads it only for a used entry;
-- rename carries the ids of its slots to the free lists and to DS, and
-  kills its slots by thread alone.
+- rename forms the id of each slot by advancing the thread's base within
+  its queue, which commutes with the relabelling, carries the ids to the
+  free lists and to DS, and kills its slots by thread alone.
 
 The only order test is ``rob_younger``. For two ids of one thread whose
 positions are a and b, it is true exactly when a - b, taken modulo 16, lies
@@ -257,10 +265,13 @@ length: a history longer than the depth is still outside the bounded proof.
 Results
 -------
 
-The runs below are of the harness and RTL before the third timing pass.
-The owner register of the free lists, the
-checkpoint offers and the invariants changed above have not been through
-a recorded run.
+The latest runs are on two commits, e8cd7b0 and c2fd59c, each of which
+holds one of the last two changes to the proof design and not the other.
+The first has the free lists count their take from thread select's grants
+and take the owner and id of each taken tag from rename's flops. The
+second keeps the checkpoint allocation state in dispatch, so the store and
+the harness no longer carry it. No formal run was made on the merged
+commit b80f553.
 
 The register invariants are not proved by induction. ``make formal``, which
 CI runs, holds the bounded tasks, each restricted to its own assertions so
@@ -311,88 +322,99 @@ than with the hold (see First cycle after reset).
      - group size
      - checks
      - depth
-     - result
-     - wall time
    * - ``names``
      - ``make formal``
      - up to 6 slots
      - ``a_name_*``, ``a_release_*``
      - 5
-     - pass
-     - 7 min 34 s
    * - ``classes``
      - ``make formal``
      - up to 6 slots
      - first invariant and harness checks
      - 5
-     - pass
-     - 5 min 48 s
    * - ``names_narrow``
      - ``make formal``
      - up to 2 slots
      - ``a_name_*``, ``a_release_*``
      - 7
-     - pass
-     - 8 min 42 s
    * - ``classes_narrow``
      - ``make formal``
      - up to 2 slots
      - first invariant and harness checks
      - 6
-     - pass
-     - 6 min 3 s
    * - ``names_narrow_quiet``
      - ``make formal``
      - up to 2 slots, none with registers in cycle 1
      - ``a_name_*``, ``a_release_*``
      - 8
-     - pass
-     - 10 min 8 s
    * - ``classes_narrow_deep``
      - ``make formal-deep``
      - up to 2 slots
      - first invariant and harness checks
      - 7
-     - pass
-     - 28 min 59 s
    * - ``reach``
      - ``make formal``
      - up to 6 slots
      - every cover
      - 9
-     - all covers reached by cycle 7
-     - 17 min 18 s
    * - ``reach_narrow``
      - ``make formal``
      - up to 2 slots
      - ``c_wrap_commit``, ``c_wrap_restore``, ``c_wrap_flush``
      - 7
-     - all covers reached by cycle 6
-     - 9 min 19 s
 
-The wall times are from one run of ``make formal
-FORMAL_TASKS="names_narrow classes_narrow names classes reach
-reach_narrow"`` with two tasks at a time, on the harness of commit
-3de78a1. It took 31 min 4 s in all, at a load average of 86 to 116 on
-eight cores from other jobs, which is past the half hour that CI aims at. Each task spent 2.5 to 4 minutes of its time in elaboration. The last
-run with the hold took 23 minutes at a load average of 65 to 94. The
-``names`` tasks hold the two release assertions beside the second
-invariant. ``make formal-deep`` ran on the same commit after those tasks,
-beside the ``names_narrow`` trial of First cycle after reset, at a load
-average of 66 to 95, and passed. Its cycle 6 took 23 min 34 s.
+``make formal`` passed all seven of its tasks on both commits, two tasks
+at a time:
 
-``names_narrow_quiet`` ran alone with ``make formal
-FORMAL_TASKS=names_narrow_quiet FORMAL_JOBS=1`` on commit 650417a,
-before the checkpoint store's table write moved to RN1, and
-passed in 10 min 8 s.
+.. list-table:: Wall times of ``make formal``
+   :header-rows: 1
 
-After the checkpoint store moved its table write to RN1, ``make formal
-FORMAL_TASKS="classes names" FORMAL_JOBS=2`` passed both tasks on commit
-3de5fa3, in 29 minutes (``classes``) and 41 minutes (``names``) at a load
-average of 60 to 116. The other tasks of ``make formal`` were not run on
-that commit, and neither task was run after the free lists stopped
-comparing the reorder buffer id of a tag taken in a kill cycle (commit
-89467dd).
+   * - task
+     - e8cd7b0
+     - c2fd59c
+   * - ``names``
+     - 13 min 46 s
+     - 7 min 29 s
+   * - ``classes``
+     - 9 min 56 s
+     - 5 min 35 s
+   * - ``names_narrow``
+     - 14 min 43 s
+     - 8 min 3 s
+   * - ``classes_narrow``
+     - 7 min 36 s
+     - 5 min 27 s
+   * - ``names_narrow_quiet``
+     - 26 min 20 s
+     - 15 min 43 s
+   * - ``reach``
+     - 25 min 4 s
+     - 14 min 50 s
+   * - ``reach_narrow``
+     - 10 min 29 s
+     - 5 min 28 s
+   * - load average (eight cores)
+     - 90 to 110
+     - 60 to 100, from other jobs
+   * - whole run
+     - not recorded
+     - 32 min 20 s
+
+On c2fd59c ``reach`` reached all its covers by cycle 7 and
+``reach_narrow`` by cycle 6. ``prove`` and ``classes_narrow_deep`` were
+run on neither commit.
+
+On commit 3de78a1, ``make formal`` ran ``names``, ``classes``,
+``names_narrow``, ``classes_narrow``, ``reach`` and ``reach_narrow``, two
+at a time, in 31 min 4 s at a load average of 86 to 116 on eight cores
+from other jobs. Each task spent 2.5 to 4 minutes of its time in
+elaboration. ``make formal-deep`` ran on the same commit after those
+tasks, beside the ``names_narrow`` trial of First cycle after reset, at a
+load average of 66 to 95, and ``classes_narrow_deep`` passed in 28 min
+59 s. Its cycle 6 took 23 min 34 s. That is the last run of
+``classes_narrow_deep``. The last run with the hold took 23 minutes at a
+load average of 65 to 94. The runs on c2fd59c and 3de78a1 are both past
+the half hour that CI aims at.
 
 The covers and the first cycle in which each was reached:
 
