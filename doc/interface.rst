@@ -874,9 +874,9 @@ checks for idle from W+5 onward, switches the partition in the cycle after
 it first finds the engine idle, and the new mode is in force, with busy
 clear, from the cycle after that. Thread counters count only while their
 thread is active. Each counter adds the events of a cycle to its register
-at the end of the next cycle, and a read samples the register together
-with the events it still holds in its setup cycle. A read whose access
-phase is in cycle X therefore returns every event up to and including
+at the end of the next cycle (a stall counter one cycle later), and a read
+samples the register together with the events it still holds in its setup
+cycle. A read whose access phase is in cycle X therefore returns every event up to and including
 cycle X-2 and none of cycles X-1 and X. A write of 1 to COUNTER_CTRL in
 access cycle W zeroes every counter at the end of W+1 and drops the events
 of W and W+1. A read set up in W+1 returns zero, so a read in W+2, the
