@@ -474,8 +474,91 @@ The unit proofs do not cover:
 Results
 -------
 
-Third timing pass
-~~~~~~~~~~~~~~~~~
+Third timing pass, second attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds were synthesized on commit b80f553, whose RTL equals that of
+the present commit but for one comment. The two syntheses ran side by side,
+with four and three threads, beside test runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+   * - worst setup slack, product build
+     - -135.3 ps (total -2,875.9 ps)
+     - ``make synth``
+   * - size, product build
+     - 1,625,002 cells, 154,642 registers, 216,086.2 um2
+     - ``make synth``
+   * - worst setup slack of the layout estimate, product build
+     - +57 ps
+     - ``make synth``
+   * - worst setup slack, reduced build
+     - -120.8 ps (total -2,581.1 ps)
+     - ``make pnr-synth``
+   * - size, reduced build
+     - 765,825 cells, 75,747 registers, 101,425.7 um2
+     - ``make pnr-synth``
+   * - worst setup slack of the layout estimate, reduced build
+     - +17 ps
+     - ``make pnr-synth``
+
+``make synth`` ran in 1,426 s and ``make pnr-synth`` in 1,162 s. The worst
+path into each unit that misses:
+
+.. csv-table:: Misses by unit (commit b80f553)
+   :header: "build", "unit", "start point", "end point", "slack (ps)", "levels"
+
+   "product", "``u_thread_select``", "``u_int_free_list.held_count_q[0]``", "``u_thread_select.u_limits.grant_hold_q[31]``", "-135.3", "40"
+   "product", "``u_thread_select``", "``u_thread_select.u_limits.grant_q[3]``", "``fe_take[0]``", "-114.0", "37"
+   "product", "``u_fp_free_list``", "``u_fp_free_list.avail_q[200]``", "``u_fp_free_list.regain_option_q[14]``", "-44.2", "45"
+   "product", "``u_rob``", "``u_ctrl_apb.part[5]``", "``u_rob.gates_q[41]``", "-38.1", "30"
+   "product", "``u_int_free_list``", "``u_int_free_list.avail_q[0]``", "``u_int_free_list.regain_option_q[14]``", "-2.7", "47"
+   "reduced", "``u_thread_select``", "``u_fp_free_list.held_count_q[2]``", "``u_thread_select.u_limits.grant_hold_q[31]``", "-120.8", "45"
+   "reduced", "``u_rob``", "``u_ctrl_apb.part[1]``", "``u_rob.gates_q[41]``", "-84.4", "28"
+   "reduced", "``u_perf_counters``", "``paddr[9]``", "``u_perf_counters.read_data_q[31]``", "-72.3", "40"
+
+Thread select still misses in its TS cycle. The free lists' regains are
+selected by their flopped take counts, which is a mux with a flopped
+select as the boundary rule allows, but the select decode, the regain OR,
+the offer limit add, the fit and the grant registers behind it make 40 to
+45 levels. From the own limits the fit reaches ``fe_take`` in 37 levels.
+The free lists' regain options, the reorder buffer's registered store
+gates from the partition registers, and in the reduced build the APB
+read path of the counters are the other misses. The scheduler cluster
+meets the clock in both builds.
+
+.. csv-table:: Watched paths (commit b80f553)
+   :header: "path", "product (ps)", "levels", "reduced (ps)", "levels"
+
+   "wakeup-select, integer queues", "+158.3", "34", "+321.2", "18"
+   "wakeup-select, queue A into queue B", "+158.3", "34", "+572.7", "28"
+   "wakeup-select, FP queue", "+205.5", "31", "+365.0", "19"
+   "wakeup-select, memory queue", "+92.5", "27", "+136.8", "22"
+   "FP queue wakeup into the other queues", "+737.2", "26", "+1,006.9", "24"
+   "shadow masks, integer queues", "+55.9", "34", "+91.2", "25"
+   "shadow masks, FP queue", "+122.2", "39", "+246.6", "21"
+   "shadow masks, memory queue", "+26.6", "36", "+183.6", "21"
+   "CAM lookup, integer map", "+1,407.1", "16", "+1,489.2", "15"
+   "CAM lookup, FP map", "+1,392.6", "14", "+1,575.7", "12"
+   "writeback to operand", "+711.0", "6", "+726.8", "4"
+
+Against the first attempt (below) the worst slack of the product build
+moved from -150.2 ps to -135.3 ps and that of the reduced build from
+-196.0 ps to -120.8 ps. The reorder buffer's commit window into the commit
+report and the commit register, thread select's checkpoint offer compare,
+the stall counters, the cluster's port binding and the write port into
+the FP queue no longer miss.
+
+The unit timing before layout (``make pnr-units-timing``), the boundary
+check on the synthesis that keeps the units (``make pnr-boundary``) and
+the budget were not run on this RTL, and no unit of it was laid out.
+
+Third timing pass, first attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The present RTL (commit d299654) was synthesized at full size. The reduced
 build was synthesized on commit 4555fa5, which lacks the counter read

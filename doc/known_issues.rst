@@ -33,8 +33,10 @@ Failing tests
 -------------
 
 - ``tb_tr10_double`` fails under ``make test MODE=smt4 POLICY=icount
-  SEED=11``. Thread 2 loses two rename cycles to the recovery resolved in
-  cycle 701, where the target allows one. Threads 0 and 1 are killed one
+  SEED=11``. On the present RTL thread 3 loses two rename cycles to the
+  recovery resolved in cycle 643, where the target allows one. The case
+  was worked through on commit dc987d9, where thread 2 lost two cycles to
+  the recovery resolved in cycle 701. Threads 0 and 1 are killed one
   cycle apart there (both branches on port 2). In both kill cycles a thread
   is in its restore cycle, so the other threads leave the held tags and
   the integer pre-pick limit is five. In the first cycle the first
@@ -54,6 +56,18 @@ Failing tests
   out of the order left a loss at seed 11 (thread 3, recovery resolved in
   cycle 325). None of these is in the RTL. The test passes with seed 1
   (``make test``) and is listed in ``dv/tests/known_issues.list``.
+- ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` fix two-thread mode and
+  follow the policy of the make call. Under ICOUNT with miss gating
+  (``make test MODE=smt4 POLICY=icount_gate SEED=11``, commits dc987d9
+  and e96064d) neither builds its case, which needs thread 0 to fill
+  nearly every register or checkpoint behind its held miss. Gating puts
+  that thread behind the other, which takes the shared registers and queue
+  entries first, so thread 0 reached 91 to 101 micro-ops in flight (112
+  needed) and 8 to 19 unresolved branches (31 needed). Every recovery of
+  those runs met its target, and only the case count failed. Under ICOUNT
+  without gating both build their case. They pass in CI's pair and are not
+  in ``dv/tests/known_issues.list``, so they fail the three gating pairs of
+  the sweep.
 - No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
   in the runs that ``doc/verification.rst`` records for the present RTL.
 
@@ -61,22 +75,23 @@ Failing tests
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed at full size after the first attempt of the
-  third timing pass. ``make synth`` of commit d299654 gives a worst setup
-  slack of -150.2 ps (-199.9 ps on commit 68e8d29 before the pass). It
-  misses from the reorder buffer's commit window into the commit report
-  and the commit register (-150.2 and -114.2 ps), from thread select's
-  checkpoint offer mask into ``fe_take`` and its deductions (-146.5 and
-  -90.7 ps), from the stall pick into the stall counters (-35.1 ps), in the
-  integer wakeup-select loop (-22.7 ps) and in the memory queue's shadow
-  masks (-8.2 ps). On commit 4555fa5 the same masks missed by -171.5 ps,
-  so the cluster's loops move by more than 150 ps between syntheses of
-  nearly equal RTL (``doc/implementation.rst``, Results).
-- The reduced build misses by -196.0 ps (``make pnr-synth``, commit
-  4555fa5), from the port binding of the scheduler cluster's write port:
-  one queue's bound-entry counts reach another queue's through the shared
-  port field of the written entries (54 levels). The write port into the
-  FP queue's ready bits and masks misses by -66.1 and -50.7 ps.
+- The 360 MHz clock is missed after the second and last attempt of the
+  third timing pass. ``make synth`` of commit b80f553 gives a worst setup
+  slack of -135.3 ps at full size (-150.2 ps after the first attempt,
+  -199.9 ps before the pass), and ``make pnr-synth`` of the same commit
+  -120.8 ps in the reduced build (-196.0 ps after the first attempt).
+  These are the best figures of the pass. Thread select misses in its TS
+  cycle at both sizes, from the free lists' regains, which their flopped
+  take counts select, through the offer limit, the fit and the grant
+  registers (-135.3 and -120.8 ps, 40 and 45 levels), and from its own
+  limits into ``fe_take`` (-114.0 ps). At full size the free lists'
+  regain options miss by -44.2 ps (FP) and -2.7 ps (integer), and the
+  reorder buffer's store gates, registered from the partition registers,
+  by -38.1 ps. In the reduced build the same store gates miss by -84.4 ps
+  and the counters' APB read path by -72.3 ps (``doc/implementation.rst``,
+  Results). The memory queue's shadow masks keep +26.6 ps at full size,
+  and the cluster's loops have moved by more than 150 ps between
+  syntheses of nearly equal RTL before.
 - Each layout unit synthesized in its place with its port delays
   (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
   the RTL of the third timing pass.
@@ -379,13 +394,12 @@ Test gaps
   recovered threads that took nothing in that cycle while the other thread
   of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
   on.
-- No run of the lists on the present RTL is recorded. On the RTL of the
-  second timing pass both lists ran whole at seed 11 under one thread with
-  round robin, and under four threads with ICOUNT on the RTL before the
-  registered APB response. The other seven mode and policy pairs and the
-  other seeds were not run on it. The last sweep over modes, policies and
-  seeds (commit ba18291) left out most long tests and predates the
-  present checks (``doc/verification.rst``, Results and Not run).
+- The lists ran whole on the present RTL under smt1 with round robin
+  (seed 1) and smt4 with ICOUNT (seed 11). On the RTL before the second
+  attempt (commit dc987d9) they also ran whole under smt4 with ICOUNT and
+  miss gating at seed 11, and the unit list under smt1 with round robin
+  at seed 11. The other six mode and policy pairs and the other seeds were
+  not run (``doc/verification.rst``, Results and Not run).
 - Issue timing is checked at the ports in one-thread mode only, on chains
   in which one micro-op is ready at a time. A dependent that loses its port
   to another micro-op is not checked, because the interface specification

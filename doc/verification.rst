@@ -662,6 +662,18 @@ A subset is run under one pair of settings with, for example::
 
    make test ONLY=tb_corner SEED=11 MODE=smt4 POLICY=icount JOBS=2
 
+Mutants
+-------
+
+``make mutants`` applies every row of ``dv/mutants/mutants.tsv`` to a copy
+of the RTL and runs the row's test, and ``dv/mutants/README.rst`` keeps the
+table's history. A mutant that survives its test and is listed in
+``dv/mutants/equivalent.tsv`` is proved equal to the RTL: the mutant copy
+is synthesized with the module of the row as top at the product clock, and
+the equivalence checker compares the netlist with a reference written from
+the product RTL (``tools/README.rst``). Only a pass counts, and a proof
+that cannot run or ends without an answer leaves the row a survivor.
+
 Gate-level runs
 ---------------
 
@@ -831,10 +843,53 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-Third timing pass
-~~~~~~~~~~~~~~~~~
+Third timing pass, second attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs are of the RTL of the third timing pass. Commit d299654 holds
+These runs are of the RTL of commit e96064d, the present RTL, or of
+commit b80f553, whose RTL differs from it by one comment. They ran in a
+work tree of that commit while other runs shared the machine.
+
+.. csv-table:: Runs of the test lists, second attempt
+   :header: "run", "commit", "tests", "passed", "failed"
+
+   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists", "b80f553", "129", "129", "0"
+   "``make test MODE=smt4 POLICY=icount SEED=11``, both lists", "e96064d", "129", "128", "1 (known)"
+   "``make test ONLY=thread_select SEED=11``", "b80f553", "5", "5", "0"
+   "``make test ONLY=tb_tr9 MODE=smt4 POLICY=icount_gate SEED=11``", "b80f553", "3", "1", "2"
+   "``make mutants JOBS=2``", "e96064d", "34 rows", "31 killed, 3 proved equivalent, 0 waived", "0 survived"
+   "``make perf`` (``doc/results.rst``)", "e96064d", "7", "7", "0"
+
+The known failure under smt4 with ICOUNT is ``tb_tr10_double``, in which
+thread 3 lost two rename cycles to the recovery resolved in cycle 643
+(``doc/known_issues.rst``, Failing tests).
+
+The two failures under miss gating are ``tb_tr9_regs_held`` and
+``tb_tr9_ckpt_held``, which do not build their case under that policy
+(``doc/known_issues.rst``, Failing tests).
+
+Before the merge of the second attempt, the lists ran whole under smt4
+with ICOUNT and miss gating at seed 11 on the RTL of commit dc987d9. Of 129
+tests, 123 passed. ``thread_select`` failed on the pre-pick assertion of
+its checker in the first cycle after reset, which counted a grant made
+while reset was held, and passed at seed 11 once the checker dropped that
+grant (row above). ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` failed as
+above. ``tb_intmix_miss`` was stopped by the runner's wall-clock limit of
+1,800 s at a load average near 100, and ``tb_random_int`` and
+``tb_random_fp`` were stopped by the kernel for lack of memory. The three
+passed alone in 332 s, 127 s and 73 s. The unit list under smt1 with round
+robin at seed 11 then passed 68 of 69, with the same ``thread_select``
+failure. The whole run under gating took 129 minutes at that load.
+
+In that sweep, the 69 unit entries take neither the mode nor the policy of
+the make call, and 12 top-level entries fix both, so at one seed they are
+the same run in every pair. 25 top-level entries fix the mode and follow
+the policy, and the other 23 follow both.
+
+Third timing pass, first attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of the first attempt of the third timing pass. Commit d299654 holds
 the present RTL and test lists, and its runs were made on a clean clone.
 Commit 4555fa5 is one step behind it, without the counter read change and
 the reset mask of ``fe_take``, and commit f0b4936 two steps, before thread
@@ -926,17 +981,13 @@ The target measurements are in ``doc/results.rst``, coverage in
 Not run
 -------
 
-- The whole lists under the seven mode and policy pairs other than smt1
-  with rr (CI) and smt4 with icount. The sweep runs above cover part of
-  each pair only.
-- The whole lists at seeds other than 11 and 1 (CI).
-- ``make test MODE=smt4 POLICY=icount`` of both lists on the released RTL
-  (commit 2175791). Only the tests named above ran on it.
-- Both lists under ``MODE=smt4 POLICY=icount SEED=11`` on the present RTL
-  (commit d299654). The run of the top-level list on f0b4936 is the last of
-  that pair.
-- The sweep over the nine mode and policy pairs and the other seeds on the
-  RTL of the third timing pass.
+- The whole lists on the present RTL under the seven mode and policy pairs
+  other than smt1 with round robin and smt4 with ICOUNT. Under smt4 with
+  miss gating they ran on the RTL before the merge of the second attempt
+  only (above).
+- The whole lists at seeds other than 1 and 11.
+- ``make spike-all`` and ``make coverage`` on the present RTL outside
+  ``.ci/run``.
 
 Limits of the testbench
 -----------------------

@@ -120,16 +120,16 @@ the commit-log comparison.
 
 ## Measured results
 
-Measured in the product configuration with seed 1 on commit d299654
+Measured in the product configuration with seed 1 on commit e96064d
 (`doc/results.rst` has the details and the counters behind each figure).
 
 | target | required | measured | run |
 |---|---|---|---|
 | micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.825 at one branch in ten micro-ops, 5.413 at one in five | `make perf`, `perf_rename_rate` and `perf_rename_rate_br5` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 939 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | at most 1 in 1,788 checks (2 checks with one) | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.698 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 235 cycles | `make perf`, `perf_gate_progress` |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 985 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | none lost in 1,878 checks | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.718 | `make perf`, `perf_commit_miss` |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 104 cycles | `make perf`, `perf_gate_progress` |
 
 Under `make test MODE=smt4 POLICY=icount SEED=11`, `tb_tr10_double` sees
 another thread lose two rename cycles when two threads are killed one cycle
@@ -143,13 +143,15 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. Among them: full-size synthesis (`make synth`) of the third timing
-pass misses the 360 MHz clock by 150 ps (commit d299654), from the reorder
-buffer's commit window and thread select's checkpoint offers, and the
-reduced build (`make pnr-synth`, commit 4555fa5) by 196 ps, from the
-scheduler cluster's port binding. Some crossings between
-units still have logic on both sides, the boundary check and the unit
-layouts have not been run on this RTL, the layouts and their proofs are of
-the RTL before the second attempt at the clock, the wires and hold between
-units are in no routed run, and the register invariants are proved only to
-a bounded depth.
+CI. Among them: after the second and last attempt of the third timing
+pass, full-size synthesis (`make synth`, commit b80f553) misses the
+360 MHz clock by 135 ps and the reduced build (`make pnr-synth`, same
+commit) by 121 ps, both in thread select's TS cycle from the free lists'
+regains through the fit. The map restore and thread select's slot mux
+into rename still cross units with logic on both sides, no unit layout
+has been run on this RTL, the layouts and their proofs are of the RTL
+before the second attempt at the clock, the wires and hold between units
+are in no routed run, and the register invariants are proved only to a
+bounded depth. `tb_tr9_regs_held` and `tb_tr9_ckpt_held` do not reach
+their case under ICOUNT with miss gating, and the lists have not been run
+whole in most mode and policy pairs.
