@@ -553,6 +553,30 @@ report and the commit register, thread select's checkpoint offer compare,
 the stall counters, the cluster's port binding and the write port into
 the FP queue no longer miss.
 
+``make boundary-rtl`` on commit b80f553 (57 min at a load average of 15
+to 30) fails with 76 offending port pairs, where commit dc987d9 gave 114.
+Logic stays on both sides of six crossings:
+
+- the checkpoint store's restore value into the map (3 and 10 levels),
+- each free list's regain into thread select (9 and 108 levels), because
+  the select of the flopped regain options by the flopped take count is
+  wider than the allowance of two levels,
+- thread select's checkpoint reservations into the store (3 and 39
+  levels), masked by the kill of the RN1 cycle,
+- thread select's RN1 slots into rename (9 and 54 levels), through the
+  slot mux.
+
+Paths that cross two boundaries remain through the checkpoint store (the
+commit, the flush decision and the map owners into the restore mask and
+value), through the reorder buffer (``irq`` and ``cfg.active`` into the
+commit report that the commit register takes), through thread select (the
+units' regains, counts and offers into ``fe_take``, and the kill into its
+RN1 outputs), through rename (the kill into the snapshot request), through
+the cluster (the kill into the wakeups that register read takes), and
+through register read (the kill mask on the issue valids, an exception of
+the plan that the check lists). The reset masks of the APB response are
+listed too.
+
 The unit timing before layout (``make pnr-units-timing``), the boundary
 check on the synthesis that keeps the units (``make pnr-boundary``) and
 the budget were not run on this RTL, and no unit of it was laid out.

@@ -113,12 +113,16 @@ Timing and layout
   outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
   each crossing bit its own share (``doc/implementation.rst``, Budget
   table). No layout has been run with these shares.
-- The RTL of commit d29fffc breaks the boundary rule on many crossings
-  (``make pnr-boundary``), so ``make pnr-budget`` fails there and those
-  crossings have no share that both sides can meet. The third timing pass
-  moves most of them to one side, but the check has not been run on its
-  RTL, and four crossings keep logic on both sides by design (Design
-  weaknesses).
+- ``make boundary-rtl`` fails on commit b80f553 with 76 offending port
+  pairs (114 on commit dc987d9), so ``make pnr-budget`` would fail too.
+  Six crossings keep logic on both sides: the map restore, both free
+  lists' regains into thread select, thread select's checkpoint
+  reservations into the store, and thread select's RN1 slots into rename.
+  The units' regains and counts also reach ``fe_take`` through thread
+  select's fit, which crosses two boundaries, because thread select adds
+  the regain flops of the units in its TS cycle as the plan asks
+  (``doc/implementation.rst``, Results). ``make pnr-boundary`` and the
+  budget were not run on this RTL.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's

@@ -147,11 +147,12 @@ CI. Among them: after the second and last attempt of the third timing
 pass, full-size synthesis (`make synth`, commit b80f553) misses the
 360 MHz clock by 135 ps and the reduced build (`make pnr-synth`, same
 commit) by 121 ps, both in thread select's TS cycle from the free lists'
-regains through the fit. The map restore and thread select's slot mux
-into rename still cross units with logic on both sides, no unit layout
-has been run on this RTL, the layouts and their proofs are of the RTL
-before the second attempt at the clock, the wires and hold between units
-are in no routed run, and the register invariants are proved only to a
-bounded depth. `tb_tr9_regs_held` and `tb_tr9_ckpt_held` do not reach
+regains through the fit. The boundary check on the RTL (`make
+boundary-rtl`) still fails on 76 port pairs, among them the map restore,
+the free lists' regains into thread select and thread select's outputs to
+rename and the checkpoint store. No unit layout has been run on this
+RTL, and the layouts and their proofs are of the RTL before the second
+attempt at the clock. The wires and hold between units are in no routed
+run, and the register invariants are proved only to a bounded depth. `tb_tr9_regs_held` and `tb_tr9_ckpt_held` do not reach
 their case under ICOUNT with miss gating, and the lists have not been run
 whole in most mode and policy pairs.
