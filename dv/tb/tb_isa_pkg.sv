@@ -1728,7 +1728,10 @@ package tb_isa_pkg;
     scenario_image s;
     s = new(image, tid);
     case (name)
-      "queue_share": begin
+      "queue_share", "queue_share_b": begin
+        // Multiplies fill queue A, divides queue B
+        logic [2:0] fill_op;
+        fill_op = (name == "queue_share_b") ? 3'b100 : 3'b000;
         s.prologue();
         if (tid != 0) begin
           s.alu_stream(STREAM_ALU_LENGTH);
@@ -1738,9 +1741,9 @@ package tb_isa_pkg;
             s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
             s.put_mispredicted(enc_b(13'(4 * (QUEUE_FILL_WRONG + 3)), 5'd0, 5'd5, 3'b001));
             s.put(insn_ld(5'd9, 5'd31, 12'(1024 + 8 * k)));
-            for (int i = 0; i < QUEUE_FILL_WRONG; i++) s.put(insn_muldiv(3'b000, 5'd10, 5'd9, 5'd9));
+            for (int i = 0; i < QUEUE_FILL_WRONG; i++) s.put(insn_muldiv(fill_op, 5'd10, 5'd9, 5'd9));
             s.put(enc_j(21'(QUEUE_FILL_SINK - s.pc), 5'd0));
-            s.put(insn_muldiv(3'b000, 5'd11, 5'd12, 5'd12));  // correct path
+            s.put(insn_muldiv(fill_op, 5'd11, 5'd12, 5'd12));  // correct path
             s.put(insn_addi(5'd13, 5'd11, 12'd1));
           end
           for (int i = 0; i < 256; i++) image.write32(QUEUE_FILL_SINK + 64'(4 * i), 32'h0ff0_000f);

@@ -610,7 +610,7 @@ package tb_perf_pkg;
           add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
           settle_cycles = 40;
         end
-        "queue_share": begin
+        "queue_share", "queue_share_b": begin
           add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
           settle_cycles = 60;
         end
@@ -633,9 +633,18 @@ package tb_perf_pkg;
       endcase
     endfunction
 
+    // Class and port of the micro-ops that fill a queue share
+    function uclass_e fill_class();
+      return (name == "queue_share_b") ? UC_DIV : UC_MUL;
+    endfunction
+
+    function int unsigned fill_port();
+      return (name == "queue_share_b") ? PORT_DIV : PORT_MUL;
+    endfunction
+
     // Recovery scenarios whose rounds are judged at each kill
     function logic judged_scenario();
-      return name inside {"queue_share", "regs_held", "ckpt_held", "double_take"};
+      return name inside {"queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take"};
     endfunction
 
     function logic wake_scenario();
@@ -681,12 +690,12 @@ package tb_perf_pkg;
       take_check_tid.push_back(t);
       seen = 1'b0;
       case (name)
-        "queue_share": begin
+        "queue_share", "queue_share_b": begin
           share = INT_IQ_ENTRIES - IQ_RESERVE * (thread_count - 1);
-          seen = (mul_taken - mul_issued >= int'(INT_IQ_ENTRIES / 2)) && refused(last_view, t, 1'b0, UC_MUL);
-          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d multiplies waiting (share %0d), %s",
-                   round, t, view.cycle, mul_taken - mul_issued, share,
-                   refused(last_view, t, 1'b0, UC_MUL) ? "a multiply refused in R" : "no multiply refused in R");
+          seen = (mul_taken - mul_issued >= int'(INT_IQ_ENTRIES / 2)) && refused(last_view, t, 1'b0, fill_class());
+          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d %s waiting (share %0d), %s",
+                   round, t, view.cycle, mul_taken - mul_issued, fill_class().name(), share,
+                   refused(last_view, t, 1'b0, fill_class()) ? "one refused in R" : "none refused in R");
           mul_taken = 0;
           mul_issued = 0;
         end
@@ -725,13 +734,15 @@ package tb_perf_pkg;
         take_check_tid.delete(i);
       end
       for (int s = 0; s < int'(view.take[0]); s++) begin
-        if (view.uops[0][s].uclass == UC_MUL) mul_taken++;
+        if (view.uops[0][s].uclass == fill_class()) mul_taken++;
         if (view.uops[0][s].needs_ckpt) begin
           if (mispredict_at[0].exists(view.uops[0][s].pc)) ckpt_taken = 0;
           ckpt_taken++;
         end
       end
-      if (view.iss[PORT_MUL].valid && view.iss[PORT_MUL].tid == 0 && view.iss[PORT_MUL].uclass == UC_MUL) mul_issued++;
+      if (view.iss[fill_port()].valid && view.iss[fill_port()].tid == 0 && view.iss[fill_port()].uclass == fill_class()) begin
+        mul_issued++;
+      end
     endfunction
 
     function void add_actor(input int tid, input int unsigned offset0, input int unsigned stride,
@@ -768,7 +779,8 @@ package tb_perf_pkg;
         end
       end
       case (name)
-        "corner_recoveries", "queue_full_recovery", "queue_share", "regs_held", "ckpt_held", "double_take": begin
+        "corner_recoveries", "queue_full_recovery", "queue_share", "queue_share_b", "regs_held", "ckpt_held",
+        "double_take": begin
           watch_recovery(view);
           step_rounds(view);
         end
@@ -1260,7 +1272,7 @@ package tb_perf_pkg;
             if (full_episodes[t] == 0) report_error($sformatf("thread %0d never filled its reorder buffer queue", t));
           end
         end
-        "queue_share", "regs_held", "ckpt_held", "double_take": begin
+        "queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take": begin
           $display("scenario: %0d of %0d rounds run, %0d with the case built for, %0d takes checked two cycles after a resolution, %0d missed",
                    round, scenario_rounds(name), case_rounds, take_checks, take_late);
           if (round < scenario_rounds(name)) report_error($sformatf("scenario stopped in round %0d", round));
