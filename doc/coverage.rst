@@ -134,12 +134,9 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit
-8b6ae57 outside CI, with seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list
-entry sets neither, and reported again by ``scripts/coverage.py
---report-only`` on commit fb07333, whose unhit list no longer holds the three FP
-register stall bins that ``tb_fp_reg_cap`` now hits. Every top-level test
-passed and was merged, and the target passed.
+Measured by ``make coverage JOBS=6`` on commit e9d6e71 outside CI, with
+seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets neither.
+Every top-level test passed and was merged, and the target passed.
 
 .. list-table::
    :header-rows: 1
@@ -148,19 +145,22 @@ passed and was merged, and the target passed.
      - lines
      - branches
      - cover bins
-   * - top level, 60 of 60 tests
-     - 3,250/3,268, 99.4%
-     - 660/682, 96.8%
+   * - top level, 61 of 61 tests
+     - 3,373/3,389, 99.5%
+     - 679/700, 97.0%
      - 127/137 hit, 10 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-The FP register stall cause and an interrupt taken over a mispredict of its
-thread (``combo_cg.combo_cp.interrupt_over_branch``) were no longer reached
-by the other tests after the third timing pass, so ``tb_fp_reg_cap`` and
-``tb_irq_branch`` were added for them.
+The same run of ``.ci/run`` on commit 9aff066 found integer queue B no
+longer filled up to the other threads' reserves
+(``queue_full_cg.queue_x_shared.int_b_x_up_to_reserves``), so
+``tb_tr9_queue_share_b`` was added for it. After the first attempt of the
+third timing pass, ``tb_fp_reg_cap`` and ``tb_irq_branch`` were added for
+the FP register stall cause and an interrupt taken over a mispredict of
+its thread (``combo_cg.combo_cp.interrupt_over_branch``).
 
 Per file, with the four exclusions applied (files without statements are
 left out):
@@ -178,8 +178,8 @@ left out):
      - 3/3, 100.0%
      - 0/0, 100.0%
    * - ``rtl/kv_checkpoint_store.sv``
-     - 244/244, 100.0%
-     - 59/60, 98.3%
+     - 229/229, 100.0%
+     - 57/58, 98.3%
    * - ``rtl/kv_commit_stage.sv``
      - 17/17, 100.0%
      - 2/2, 100.0%
@@ -187,17 +187,17 @@ left out):
      - 75/77, 97.4%
      - 35/36, 97.2%
    * - ``rtl/kv_dispatch_alloc.sv``
-     - 204/206, 99.0%
-     - 14/16, 87.5%
+     - 219/221, 99.1%
+     - 16/18, 88.9%
    * - ``rtl/kv_engine.sv``
      - 18/18, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_flush_ctrl.sv``
-     - 83/83, 100.0%
+     - 84/84, 100.0%
      - 12/12, 100.0%
    * - ``rtl/kv_free_list.sv``
-     - 181/181, 100.0%
-     - 39/41, 95.1%
+     - 184/184, 100.0%
+     - 41/43, 95.3%
    * - ``rtl/kv_map_cam.sv``
      - 41/41, 100.0%
      - 10/10, 100.0%
@@ -205,8 +205,11 @@ left out):
      - 33/33, 100.0%
      - 10/10, 100.0%
    * - ``rtl/kv_perf_counters.sv``
-     - 143/143, 100.0%
-     - 59/59, 100.0%
+     - 158/158, 100.0%
+     - 66/69, 95.7%
+   * - ``rtl/kv_perf_if.sv``
+     - 3/3, 100.0%
+     - 0/0, 100.0%
    * - ``rtl/kv_prf.sv``
      - 5/5, 100.0%
      - 0/0, 100.0%
@@ -217,17 +220,17 @@ left out):
      - 173/173, 100.0%
      - 34/34, 100.0%
    * - ``rtl/kv_rename.sv``
-     - 168/168, 100.0%
-     - 26/26, 100.0%
+     - 195/195, 100.0%
+     - 30/30, 100.0%
    * - ``rtl/kv_replay_ctrl.sv``
      - 72/72, 100.0%
      - 20/20, 100.0%
    * - ``rtl/kv_rob.sv``
-     - 289/289, 100.0%
-     - 49/49, 100.0%
+     - 380/380, 100.0%
+     - 62/62, 100.0%
    * - ``rtl/kv_rob_fault.sv``
-     - 94/94, 100.0%
-     - 22/22, 100.0%
+     - 78/78, 100.0%
+     - 20/20, 100.0%
    * - ``rtl/kv_rob_payload.sv``
      - 41/41, 100.0%
      - 2/2, 100.0%
@@ -241,30 +244,29 @@ left out):
      - 18/18, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_sched_core.sv``
-     - 252/252, 100.0%
-     - 55/55, 100.0%
+     - 269/269, 100.0%
+     - 57/57, 100.0%
    * - ``rtl/kv_sched_count.sv``
      - 59/59, 100.0%
      - 6/6, 100.0%
    * - ``rtl/kv_sched_port.sv``
-     - 67/67, 100.0%
+     - 72/72, 100.0%
      - 14/14, 100.0%
    * - ``rtl/kv_sched_write.sv``
-     - 176/182, 96.7%
-     - 55/60, 91.7%
+     - 167/171, 97.7%
+     - 45/48, 93.8%
    * - ``rtl/kv_thread_select.sv``
-     - 454/462, 98.3%
-     - 75/84, 89.3%
+     - 445/452, 98.5%
+     - 83/91, 91.2%
    * - ``rtl/kv_thread_select_limits.sv``
-     - 151/152, 99.3%
+     - 153/154, 99.4%
      - 25/26, 96.2%
 
 Time
 ~~~~
 
-The run above took 753 s in all, of which 460 s to build the image, at a
-load average of 25 to 50 on 8 cores. In the CI run of commit 84ff60b the
-coverage step took 434 s in all, building the image included.
+The run above took 437 s in all, building the image included. In the CI
+run of commit 9aff066 the coverage step took 485 s.
 
 Gaps
 ----

@@ -414,8 +414,8 @@ RTL was changed.
        R+2 pre-picks, since RN1 takes them in R+3. Dispatch shows the
        same for its counts, which take the commits of R from the commit
        register.
-     - ``tb_tr9_queue_share``, ``tb_tr9_regs_held``,
-       ``tb_tr9_ckpt_held``; the unit tests ``sched_cluster``,
+     - ``tb_tr9_queue_share``, ``tb_tr9_queue_share_b``,
+       ``tb_tr9_regs_held``, ``tb_tr9_ckpt_held``; the unit tests ``sched_cluster``,
        ``free_list``, ``checkpoint_store``, ``dispatch`` and
        ``thread_select``; ``make synth`` for the correction on the path
        to ``fe_take``

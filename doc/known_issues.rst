@@ -194,9 +194,9 @@ Coverage
 --------
 
 - Cover bins that no test hits are listed with their reasons in
-  ``dv/coverage/unhit_bins.list`` (``doc/coverage.rst``). Queue B filled up
-  to the other threads' reserves is no longer reached since steering uses
-  flopped state, and no test aims at it.
+  ``dv/coverage/unhit_bins.list`` (``doc/coverage.rst``). Queue B filled
+  up to the other threads' reserves was reached by no test on the RTL of
+  the second attempt until ``tb_tr9_queue_share_b`` was added for it.
 - The cover points read internal signals in four covergroups, so a renamed
   signal stops the coverage build.
 - The place-and-route configuration has no top-level coverage run.

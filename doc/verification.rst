@@ -493,6 +493,10 @@ register state.
        multiply. Thread 1 runs independent ALU micro-ops. A round counts
        when at least 16 multiplies wait at the kill and a multiply was
        refused in R, and 8 of 12 rounds must count
+   * - ``tb_tr9_queue_share_b``
+     - as ``tb_tr9_queue_share`` with divides, which fill queue B, in
+       place of the multiplies, and a correct path that starts with a
+       divide
    * - ``tb_tr9_regs_held``
      - two threads. Thread 0's wrong path puts 124 independent integer
        destinations behind a held load, and its correct path starts with
@@ -857,12 +861,20 @@ work tree of that commit while other runs shared the machine.
    "``make test MODE=smt4 POLICY=icount SEED=11``, both lists", "e96064d", "129", "128", "1 (known)"
    "``make test ONLY=thread_select SEED=11``", "b80f553", "5", "5", "0"
    "``make test ONLY=tb_tr9 MODE=smt4 POLICY=icount_gate SEED=11``", "b80f553", "3", "1", "2"
+   "``tb_tr9_queue_share_b`` under ``MODE=smt1 POLICY=rr SEED=1``, ``MODE=smt4 POLICY=icount SEED=11`` and ``MODE=smt4 POLICY=icount_gate SEED=11``", "e96064d with the test", "3", "3", "0"
    "``make mutants JOBS=2``", "e96064d", "34 rows", "31 killed, 3 proved equivalent, 0 waived", "0 survived"
    "``make perf`` (``doc/results.rst``)", "e96064d", "7", "7", "0"
+   "``.ci/run`` on a clean clone with an empty HOME: ``make lint``, ``make test`` (129 tests), ``make spike-all`` (7 threads), ``make elab``, ``make formal`` (7 tasks), ``make mutants`` (34 rows)", "9aff066", "all six steps", "all six", "0"
+   "``make coverage`` in the same ``.ci/run``", "9aff066", "lines, branches and 137 bins", "99.5% lines, 97.0% branches, 126 bins", "1 bin unhit and not listed"
 
 The known failure under smt4 with ICOUNT is ``tb_tr10_double``, in which
 thread 3 lost two rename cycles to the recovery resolved in cycle 643
 (``doc/known_issues.rst``, Failing tests).
+
+``tb_tr9_queue_share_b`` was added after these runs, because the
+coverage run of ``.ci/run`` on commit 9aff066 found queue B no longer
+filled up to the other threads' reserves by any test. The lists now hold
+130 tests.
 
 The two failures under miss gating are ``tb_tr9_regs_held`` and
 ``tb_tr9_ckpt_held``, which do not build their case under that policy
