@@ -866,6 +866,7 @@ work tree of that commit while other runs shared the machine.
    "``make perf`` (``doc/results.rst``)", "e96064d", "7", "7", "0"
    "``.ci/run`` on a clean clone with an empty HOME: ``make lint``, ``make test`` (129 tests), ``make spike-all`` (7 threads), ``make elab``, ``make formal`` (7 tasks), ``make mutants`` (34 rows)", "9aff066", "all six steps", "all six", "0"
    "``make coverage`` in the same ``.ci/run``", "9aff066", "lines, branches and 137 bins", "99.5% lines, 97.0% branches, 126 bins", "1 bin unhit and not listed"
+   "``.ci/run`` on a clean clone with an empty HOME, every step (``make test`` with 130 tests)", "a2f068b", "all seven steps", "all seven, in 35 min 44 s", "0"
 
 The known failure under smt4 with ICOUNT is ``tb_tr10_double``, in which
 thread 3 lost two rename cycles to the recovery resolved in cycle 643
