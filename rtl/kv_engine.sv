@@ -45,12 +45,8 @@ module kv_engine
   kv_cfg_if u_cfg_if ();
   kv_flush_if u_flush_if ();
   kv_wb_if u_wb_if ();
-  kv_ts_if u_ts_if ();
   kv_ds_if u_ds_if ();
-  kv_fl_if u_int_fl_if ();
-  kv_fl_if u_fp_fl_if ();
   kv_ckpt_if u_ckpt_if ();
-  kv_map_if u_map_if ();
   kv_credit_if u_credit_if ();
   kv_iq_if u_iq_a_if ();
   kv_iq_if u_iq_b_if ();
@@ -81,9 +77,8 @@ module kv_engine
   assign u_wb_if.st_drained = st_drained;
   assign u_wb_if.miss_pending = miss_pending;
 
-
-  // RENAME PATH
-  kv_thread_select u_thread_select (
+  // RENAME CLUSTER
+  kv_rename_cluster u_rename_cluster (
       .clk(clk),
       .rst_n(rst_n),
       .fe_uop(fe_uop),
@@ -92,63 +87,20 @@ module kv_engine
       .cfg(u_cfg_if.unit),
       .flush(u_flush_if.unit),
       .wbus(u_wb_if.unit),
-      .int_fl(u_int_fl_if.ts),
-      .fp_fl(u_fp_fl_if.ts),
-      .ckpt(u_ckpt_if.ts),
       .credit(u_credit_if.ts),
       .iq_a(u_iq_a_if.ts),
       .iq_b(u_iq_b_if.ts),
       .iq_mem(u_iq_mem_if.ts),
       .iq_fp(u_iq_fp_if.ts),
-      .ts_out(u_ts_if.ts),
+      .ckpt_ts(u_ckpt_if.ts),
+      .ckpt_rn(u_ckpt_if.rn),
+      .ckpt_store(u_ckpt_if.store),
+      .commit(u_release_if.unit),
+      .ds_out(u_ds_if.rn),
       .perf(u_perf_if.ts)
   );
 
-  kv_rename u_rename (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .ts_in(u_ts_if.rn),
-      .int_fl(u_int_fl_if.rn),
-      .fp_fl(u_fp_fl_if.rn),
-      .ckpt(u_ckpt_if.rn),
-      .map(u_map_if.map),
-      .ds_out(u_ds_if.rn)
-  );
-
-  kv_checkpoint_store u_checkpoint_store (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(u_cfg_if.unit),
-      .flush(u_flush_if.unit),
-      .ckpt(u_ckpt_if.store),
-      .map(u_map_if.store),
-      .commit(u_release_if.unit)
-  );
-
-  kv_free_list #(
-      .RCLASS  (RC_INT),
-      .NUM_REGS(INT_PREGS)
-  ) u_int_free_list (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(u_flush_if.unit),
-      .fl(u_int_fl_if.fl),
-      .commit(u_release_if.unit)
-  );
-
-  kv_free_list #(
-      .RCLASS  (RC_FP),
-      .NUM_REGS(FP_PREGS)
-  ) u_fp_free_list (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(u_flush_if.unit),
-      .fl(u_fp_fl_if.fl),
-      .commit(u_release_if.unit)
-  );
-
+  // DISPATCH
   kv_dispatch u_dispatch (
       .clk(clk),
       .rst_n(rst_n),
