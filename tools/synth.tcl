@@ -139,8 +139,8 @@ set watched [dict create \
   mask_int [list -to [unit_cells u_int_sched_*.u_core.mask_q*]] \
   mask_fp [list -to [unit_cells u_fp_sched.u_core.mask_q*]] \
   mask_mem [list -to [unit_cells u_mem_sched.u_core.mask_q*]] \
-  cam_int [list -from [unit_cells u_rename.u_int_cam.*]] \
-  cam_fp [list -from [unit_cells u_rename.u_fp_cam.*]] \
+  cam_int [list -from [unit_cells u_rename_cluster.u_rename.u_int_cam.*]] \
+  cam_fp [list -from [unit_cells u_rename_cluster.u_rename.u_fp_cam.*]] \
   wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
 dict for {name options} $watched {
   set found 1
