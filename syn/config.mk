@@ -32,8 +32,6 @@ export DIE_AREA  = 0 0 70 70
 export CORE_AREA = 2 2 68 68
 else ifneq ($(filter $(UNIT),u_dispatch),)
 export CORE_UTILIZATION = 30
-else ifneq ($(filter $(UNIT),u_thread_select),)
-export CORE_UTILIZATION = 40
 else
 export CORE_UTILIZATION = 50
 endif
