@@ -1,0 +1,1 @@
+tb_rename_cluster.sv
