@@ -125,9 +125,13 @@ parameters, and each instance is its own module and its own layout. The
 two integer queues, the memory queue with its replay controller and the
 FP queue are one module, ``kv_sched_cluster`` (``u_sched_cluster``), and
 one layout, so the wakeup-select loop, the cancel and the tag broadcast
-between queues are timed inside it with their real wires. Register read
-is a layout unit like the others. The units are taken from the engine's
-text, so no file of the flow names a queue.
+between queues are timed inside it with their real wires. Thread select,
+rename, the two free lists and the checkpoint store are likewise one
+module, ``kv_rename_cluster`` (``u_rename_cluster``), and one layout, so
+the map restore, the regains and the checkpoint reservations stay inside
+it. Register read is a layout unit like the others. The units are taken
+from the engine's text, so no file of the flow names a queue or a unit of
+a cluster.
 
 - ``syn/config.mk`` serves every unit. ``UNIT`` names the instance, and the
   make include passes the kept module and its netlist.
@@ -135,8 +139,10 @@ text, so no file of the flow names a queue.
   top and bottom, because several units have more port bits than one layer
   of their core's edge can hold.
 - Core utilization is 50% and placement density 0.60. Dispatch (10,906
-  port bits) is placed at 30% and thread select (6,215) at 40% so that
-  their edges hold their pins. The control registers get a fixed die of
+  port bits) is placed at 30% so that its edge holds its pins. Thread
+  select was placed at 40% for its 6,215 port bits while it was a unit of
+  its own. Inside the rename cluster its front-end ports are shared with
+  far more cells, so the cluster takes the default. The control registers get a fixed die of
   40 um, and the flush controller and the commit register (1,970 pins)
   one of 70 um.
 - Global placement is neither timing- nor routability-driven, to keep
@@ -324,7 +330,8 @@ Two paths are exempt (``syn/boundary_exceptions.json``):
 
    * - path
      - reason
-   * - ``fe_uop`` and ``fe_count`` through thread select to ``fe_take``
+   * - ``fe_uop`` and ``fe_count`` through thread select in the rename
+       cluster to ``fe_take``
      - the one input-to-output path of the engine
    * - ``flush.kill`` of the flush controller through a queue to the valid
        bit of each issued micro-op into register read
@@ -1120,3 +1127,6 @@ Not run
   pnr-units-timing UNITS_SYNTH=apart``.
 - The boundary check, the budget and the unit timing on RTL with the
   scheduler cluster.
+- Any synthesis that keeps the units, unit timing, layout or proof of the
+  rename cluster. The rows of thread select, rename, the free lists and
+  the checkpoint store in the tables above are of the RTL before it.

@@ -113,18 +113,78 @@ cycle. Two paths are exempt:
 - the kill mask on the valid bit of each issued micro-op, which clears a
   pick killed in its select cycle on its way into register read.
 
-The layout units are thread select, rename, the checkpoint store, the two
-free lists, dispatch, the scheduler cluster, register read, the reorder
-buffer, the commit register, the flush controller, the APB block and the
-counters. The two integer queues, the memory queue with its replay
-controller and the FP queue are one module, ``kv_sched_cluster``, which
-``kv_engine`` instantiates once and which is laid out as one unit. The
-wakeup-select loop, the cancel and the tag broadcast between the queues
-therefore stay inside one layout and are timed with their real wires. The
-checks of the rule and their exemptions are described in
-``implementation.rst`` (Constraints, Boundary rule).
+The layout units are the rename cluster, dispatch, the scheduler cluster,
+register read, the reorder buffer, the commit register, the flush
+controller, the APB block and the counters. The two integer queues, the
+memory queue with its replay controller and the FP queue are one module,
+``kv_sched_cluster``, which ``kv_engine`` instantiates once and which is
+laid out as one unit. The wakeup-select loop, the cancel and the tag
+broadcast between the queues therefore stay inside one layout and are
+timed with their real wires. The rename path is grouped the same way
+(Rename cluster). The checks of the rule and their exemptions are
+described in ``implementation.rst`` (Constraints, Boundary rule).
 
 An output that no unit reads is removed rather than passed through a unit.
+
+Rename cluster
+~~~~~~~~~~~~~~
+
+Thread select, rename with both map CAMs, the two free lists and the
+checkpoint store sit in one module, ``kv_rename_cluster``
+(``u_rename_cluster``), which ``kv_engine`` instantiates once and which is
+laid out as one unit. Each of these units keeps its own module, interfaces,
+bound checker and unit testbench. The map restore, the regains of the free
+lists and the checkpoint store, the checkpoint reservations, the RN1 slots
+and the kill inside rename are paths inside that layout, so the boundary
+rule applies at the cluster's ports only.
+
+The interfaces that join only these units (``kv_ts_if``, the two
+``kv_fl_if`` and ``kv_map_if``) are instantiated inside the cluster. Every
+other interface stays in ``kv_engine`` and enters by its modport. Dispatch
+reads the allocation state of each reservation on ``kv_ckpt_if``, so that
+interface stays in the engine and enters three times, once for each unit
+of the cluster that uses it.
+
+.. list-table:: Ports of ``kv_rename_cluster``
+   :header-rows: 1
+
+   * - port
+     - type
+     - carries
+   * - ``fe_uop``, ``fe_count``, ``fe_take``
+     - flat
+     - the offer and the take of the front end
+   * - ``cfg``
+     - ``kv_cfg_if.unit``
+     - mode, partitions, policy, caps, drain
+   * - ``flush``
+     - ``kv_flush_if.unit``
+     - kill, restore and checkpoint frees of the flush controller
+   * - ``wbus``
+     - ``kv_wb_if.unit``
+     - outstanding load misses for gating
+   * - ``credit``
+     - ``kv_credit_if.ts``
+     - dispatch's counts and regains in, thread select's grants out
+   * - ``iq_a``, ``iq_b``, ``iq_mem``, ``iq_fp``
+     - ``kv_iq_if.ts``
+     - queue occupancies, free counts and regains
+   * - ``ckpt_ts``, ``ckpt_rn``, ``ckpt_store``
+     - ``kv_ckpt_if.ts``, ``.rn``, ``.store``
+     - reservations, snapshots and offers inside, allocation state to
+       dispatch
+   * - ``commit``
+     - ``kv_commit_if.unit``
+     - releases and committed-vector updates from the commit register
+   * - ``ds_out``
+     - ``kv_ds_if.rn``
+     - the renamed group into DS
+   * - ``perf``
+     - ``kv_perf_if.ts``
+     - renamed micro-ops and stall causes
+
+The reset mask of ``fe_take`` stays in ``kv_engine`` with the masks of the
+other outputs.
 
 Groups
 ------

@@ -621,6 +621,42 @@ before the wakeup to three after it, a load that hits with the dependent
 around its speculative wakeup, and a load that misses with the dependent
 around the late bus.
 
+The rename cluster testbench (``rename_cluster``) drives the ports of
+``kv_rename_cluster`` with the real dispatch beside it, because thread
+select's reorder buffer and register checks read dispatch's counts and
+regains. Its own interfaces replace the common include, whose interfaces
+of the rename path are inside the cluster here. A model of the map, kept
+from the renamed destinations on ``kv_ds_if``, checks every renamed source
+and old destination tag, and every cycle the map must hold exactly the
+model's entry for each thread and register. Each branch group stores the
+model's map and its count of live tags, and a restore reloads them. Nothing
+commits, so a tag is live from its rename until a restore discards it. The
+cases are these:
+
+- Restore, three times with every thread active (four, or two in the
+  reduced build). Every thread renames while thread 0 runs down a wrong path of branch
+  groups behind its branch, and the kill falls on a branch group of thread
+  0 in RN1. No killed micro-op may leave rename after the kill cycle, and
+  after idle cycles the free counts of both classes must equal the free
+  registers less the live tags, and every checkpoint must be free.
+- Regain of the pool, in one-thread mode. Thread 0 takes integer tags
+  behind its branch until its takes stop, which must leave it holding the
+  whole free pool less the two tags (``REG_HOLD``) that thread select
+  keeps back outside a restore cycle. The restore must let its first
+  correct-path micro-op, which needs a tag, be taken at R+2.
+- Regain of the cap, with every thread active, an integer cap of 24 and
+  thread 0 gated by an outstanding miss under ICOUNT with gating. The
+  other threads offer again from the kill cycle, and thread 0 must still
+  take at R+2.
+
+A copy of the RTL with the kill mask removed from thread select's RN1
+slots and from rename's RN1 stage fails the restore case, and so does one
+with the mask removed from both the reservation flops of thread select and
+the store, one whose FP restore mask is zero, and one whose dispatch
+regain of integer registers is zero (the cap case). A copy whose free list
+regain is zero passes, because the two tags held back for a recovering
+thread already let its first micro-op through.
+
 ``ctrl_apb_wrap`` loads every counter of the register block a few events
 short of 2^32 with ``force`` and ``release`` after reset, and runs random
 events through the wrap of each. It then reads every counter with its setup
