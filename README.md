@@ -69,6 +69,8 @@ of `doc/implementation.rst` (Results, Layout).
   and a committed vector for precise traps.
 - Free lists with a twelve-tag pre-pick queue refilled from eight banks,
   release at commit and recovery release.
+- Thread select, the map, both free lists and the checkpoint store form
+  one rename cluster, laid out as one unit.
 - Two 32-entry integer queues, a 40-entry memory queue and a 32-entry FP
   queue with age-matrix select on nine ports, single-cycle wakeup and
   select for back-to-back ALU dependents. The four queues, the replay
