@@ -15,6 +15,77 @@ package kv_rob_pkg;
 
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROB_IDX_W-1:0] rob_idx_t;
+  typedef logic [ROB_COUNT_W-1:0] rob_count_t;
+  typedef logic [TAKE_W-1:0] take_t;
+
+  // COMMIT WINDOW
+  // Each thread keeps the ids of the twelve entries from its head and the
+  // flags of the first six. The next window starts up to six entries on.
+  localparam int unsigned AHEAD = 2 * WIDTH;  // window ids kept
+  localparam int unsigned REACH = AHEAD + WIDTH;  // ids the next window can start from
+  localparam int unsigned STORES_PER_CYCLE = 2;
+
+  typedef logic [1:0] store_count_t;
+  typedef logic [WIDTH-1:0] prefix_t;
+
+  typedef struct packed {
+    logic valid;  // before the tail
+    logic done;
+    logic fault;
+    logic viol;
+    logic mispredict;
+    logic store;
+    logic load;
+    logic int_dst;
+    logic fp_dst;
+  } flags_t;
+
+  // Store gates of a window, registered with it
+  typedef struct packed {
+    prefix_t [STORES_PER_CYCLE:0] gate;    // entries with fewer than a stores ahead
+    prefix_t                      first;   // first store of the window
+    prefix_t                      second;
+  } gates_t;
+
+  // PARTITION DECODE
+  typedef struct packed {
+    rob_count_t                 size;
+    rob_idx_t                   mask;  // offset bits inside a queue
+    logic [ROB_IDX_W:0]         back;  // distance from an entry to the one before it
+    rob_idx_t [NUM_THREADS-1:0] base;
+  } rob_part_t;
+
+  // Queue sizes are powers of two, so the offset mask is every bit below the
+  // single bit set in the size. Stepping back one entry is stepping forward
+  // by twice the size less one, which keeps the wrap bit right.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic rob_part_t rob_decode(input part_t part);
+    rob_part_t decode;
+    decode.size = part.rob_size;
+    for (int i = 0; i < ROB_IDX_W; i++) begin
+      decode.mask[i] = |(part.rob_size >> (i + 1));
+    end
+    decode.back = (ROB_IDX_W + 1)'({part.rob_size, 1'b0} - 1'b1);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      decode.base[t] = part.rob_base[t][ROB_IDX_W-1:0];
+    end
+    return decode;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Entry j lies j places past ptr. The sum can pass the end of the queue
+  // twice in the smallest partitions, so the wrap bit flips with the parity
+  // of the passes, which is the size bit of the sum.
+  function automatic rob_id_t id_ahead(input rob_id_t ptr, input logic [ROB_IDX_W:0] amount,
+                                       input rob_idx_t mask, input rob_count_t size,
+                                       input rob_idx_t base);
+    logic [ROB_IDX_W:0] sum;
+    logic               wrap;
+    sum  = {1'b0, ptr[ROB_IDX_W-1:0] & mask} + amount;
+    wrap = ptr[ROB_IDX_W] ^ (|(sum & size));
+    return {wrap, base | (sum[ROB_IDX_W-1:0] & mask)};
+  endfunction
 
   typedef struct packed {
     logic [XLEN-1:0] pc;

@@ -7,6 +7,11 @@ module kv_rob_chk
     input logic                                                      rst_n,
     input kill_t       [      NUM_THREADS-1:0]                       kill,
     input logic                                                      repartition,
+    input part_t                                                     part,
+    input rob_part_t                                                 decode,
+    input logic                                                      settle,
+    input tmask_t                                                    irq,
+    input tmask_t                                                    active,
     input rn_slot_t    [            WIDTH-1:0]                       ds_slot,
     input logic        [            WIDTH-1:0]                       ds_write,
     input wb_t         [           NUM_WB-1:0]                       wb,
@@ -19,9 +24,6 @@ module kv_rob_chk
     input logic        [      NUM_THREADS-1:0]                       head_exc,
     input logic        [      NUM_THREADS-1:0]                       head_refetch,
     input logic        [      NUM_THREADS-1:0]                       head_irq,
-    input logic        [        ROB_IDX_W-1:0]                       part_mask,
-    input logic        [      ROB_COUNT_W-1:0]                       part_size,
-    input logic        [      NUM_THREADS-1:0][  ROB_IDX_W-1:0]      part_base,
     input rob_id_t     [      NUM_THREADS-1:0]                       head_q,
     input rob_id_t     [      NUM_THREADS-1:0]                       tail_q,
     input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0]      occupancy,
@@ -33,18 +35,47 @@ module kv_rob_chk
     input logic        [      ROB_ENTRIES-1:0]                       mispredict_q,
     input logic        [      ROB_ENTRIES-1:0]                       store_q,
     input logic        [      NUM_THREADS-1:0][      WIDTH-1:0][8:0] flag_q,
-    input logic        [      NUM_THREADS-1:0]                       head_open,
     input logic        [      NUM_THREADS-1:0][       XLEN-1:0]      head_pc,
     input payload_t    [      NUM_THREADS-1:0][      BANKS-1:0]      view
 );
 
-  rob_id_t [NUM_THREADS-1:0] head_id;
+  logic    [  ROB_IDX_W-1:0]                part_mask;
+  logic    [ROB_COUNT_W-1:0]                part_size;
+  logic    [NUM_THREADS-1:0][ROB_IDX_W-1:0] part_base;
+  rob_id_t [NUM_THREADS-1:0]                head_id;
+
+  assign part_mask = decode.mask;
+  assign part_size = decode.size;
+  assign part_base = decode.base;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_id[t] = {head_q[t][ROB_IDX_W], part_base[t] | head_q[t][ROB_IDX_W-1:0]};
     end
   end
+
+  // PARTITION DECODE
+  // The partition registers change only at the end of a repartition cycle,
+  // and the decode registers follow them a cycle later. The queues are held
+  // empty until the window ids are built from the new decode, so dispatch
+  // writes nothing then.
+  a_part_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      part
+  ) |-> $past(
+      repartition
+  ))
+  else $error("the partition changed outside a repartition");
+
+  a_part_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) !settle |-> decode == rob_decode(part))
+  else $error("the partition decode registers differ from the partition");
+
+  a_settle_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) settle |-> ds_write == '0)
+  else $error("dispatch writes while the partition settles");
 
   // ENTRY LIVENESS
   // Every signal is an argument, so the assertions see sampled values.
@@ -226,8 +257,8 @@ module kv_rob_chk
 
   // COMMIT WINDOW
   // The window registers hold the ids of the six entries from each head. In
-  // the cycle after a repartition they still hold the old window, and every
-  // thread must be empty then.
+  // the cycles after a repartition they may still hold the old window, and
+  // every thread must be empty then.
   rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] win_expected;
 
   always_comb begin
@@ -245,13 +276,13 @@ module kv_rob_chk
     for (genvar k = 0; k < WIDTH; k++) begin : g_slot
       a_win_head :
       assert property (@(posedge clk) disable iff (!rst_n) !$past(
-          repartition
+          settle
       ) |-> win_q[t][k] == win_expected[t][k])
       else $error("window slot %0d of thread %0d is not at head + %0d", k, t, k);
     end
 
     a_win_stale_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(repartition) |-> occupancy[t] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(settle) |-> occupancy[t] == '0)
     else $error("thread %0d is not empty in the cycle after a repartition", t);
   end
 
@@ -286,7 +317,7 @@ module kv_rob_chk
     for (genvar k = 0; k < WIDTH; k++) begin : g_entry
       a_window_row :
       assert property (@(posedge clk) disable iff (!rst_n) !$past(
-          repartition
+          settle
       ) |-> row_q[t][win_q[t][k][BANK_W-1:0]] == win_q[t][k][ROB_IDX_W-1:BANK_W])
       else $error("bank of window slot %0d of thread %0d reads another row", k, t);
 
@@ -341,7 +372,7 @@ module kv_rob_chk
 
       a_flag_valid :
       assert property (@(posedge clk) disable iff (!rst_n) flag_q[t][k][FLAG_VALID] == (!$past(
-          repartition
+          settle
       ) && occupancy[t] > k))
       else $error("window flag %0d of thread %0d has the wrong valid bit", k, t);
 
@@ -358,15 +389,18 @@ module kv_rob_chk
   // HEAD EVENT REGISTERS
   // The registered head events equal the events formed from this cycle's
   // head flags. An exception reported in the last cycle holds off an
-  // interrupt at its entry.
+  // interrupt at its entry. The interrupt offer carries the request and the
+  // active mask of the last cycle.
   localparam int unsigned COMPLETIONS = NUM_WB + 1;
 
   logic    [COMPLETIONS-1:0] exc_valid_q;
   rob_id_t [COMPLETIONS-1:0] exc_rob_q;
-  logic                      repartition_q;
+  logic                      settle_q;
+  tmask_t                    irq_q;
 
   always_ff @(posedge clk) begin
-    repartition_q <= repartition;
+    settle_q <= settle;
+    irq_q <= irq & active;
     for (int b = 0; b < NUM_WB; b++) begin
       exc_valid_q[b] <= wb[b].valid && wb[b].exc_valid;
       exc_rob_q[b]   <= wb[b].rob;
@@ -383,7 +417,7 @@ module kv_rob_chk
     logic                 pending;
 
     always_comb begin
-      valid = !repartition_q && occupancy[t] != '0;
+      valid = !settle_q && occupancy[t] != '0;
       idx = head_id[t][ROB_IDX_W-1:0];
       exc = valid && done_q[idx] && fault_q[idx] && !viol_q[idx];
       refetch = valid && viol_q[idx];
@@ -403,10 +437,10 @@ module kv_rob_chk
     ) |-> head_refetch[t] == refetch)
     else $error("registered refetch event of thread %0d is wrong", t);
 
-    a_head_open_reg :
+    a_head_irq_reg :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
-    ) |-> head_open[t] == (valid && !exc && !refetch && !pending))
+    ) |-> head_irq[t] == (valid && !exc && !refetch && !pending && irq_q[t]))
     else $error("registered interrupt offer of thread %0d is wrong", t);
 
     a_head_pc_reg :
@@ -423,6 +457,11 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .rst_n(rst_n),
     .kill(flush.kill),
     .repartition(cfg.repartition),
+    .part(cfg.part),
+    .decode(decode),
+    .settle(settle),
+    .irq(irq),
+    .active(cfg.active),
     .ds_slot(ds_in.slot),
     .ds_write(ds_write),
     .wb(wbus.wb),
@@ -434,22 +473,18 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .st_release_out(st_release),
     .head_exc(head_exc_q),
     .head_refetch(head_refetch_q),
-    .head_irq(head_irq),
-    .part_mask(part_mask),
-    .part_size(part_size),
-    .part_base(part_base),
+    .head_irq(head_irq_q),
     .head_q(head_q),
     .tail_q(tail_q),
     .occupancy(occupancy),
     .win_q(win_id),
     .row_q(row_q),
-    .done_q(done_q),
-    .fault_q(fault_q),
-    .viol_q(viol_q),
-    .mispredict_q(mispredict_q),
-    .store_q(store_q),
+    .done_q(u_flags.done_q),
+    .fault_q(u_flags.fault_q),
+    .viol_q(u_flags.viol_q),
+    .mispredict_q(u_flags.mispredict_q),
+    .store_q(u_flags.store_q),
     .flag_q(flag_q),
-    .head_open(head_open_q),
     .head_pc(head_pc_q),
     .view(view)
 );

@@ -51,8 +51,9 @@ package rob_model_pkg;
     logic [NUM_THREADS-1:0][1:0]         store_count;
     logic [NUM_THREADS-1:0]              head_exc;
     logic [NUM_THREADS-1:0]              head_refetch;
-    logic [NUM_THREADS-1:0]              head_irq;  // interrupt accepted
+    logic [NUM_THREADS-1:0]              head_irq;  // offer with last cycle's request, stops commit
     logic [NUM_THREADS-1:0]              head_open;  // head can take an interrupt
+    logic [NUM_THREADS-1:0]              irq_taken;  // by the flush controller
     logic [NUM_THREADS-1:0][CAUSE_W-1:0] head_cause;
     xdata_t [NUM_THREADS-1:0]            head_tval;
     logic [NUM_THREADS-1:0][XLEN-1:0]    head_pc;
@@ -67,6 +68,7 @@ package rob_model_pkg;
     int rr;
     int released[NUM_THREADS];  // stores released and not drained
     mode_e mode;
+    tmask_t irq_seen;  // request and active mask of the last cycle
 
     // Events seen, for the tests' coverage checks
     int cov_six;
@@ -136,6 +138,7 @@ package rob_model_pkg;
       end
       repoint();
       rr = 0;
+      irq_seen = '0;
     endfunction
 
     function void repoint();
@@ -248,8 +251,9 @@ package rob_model_pkg;
           out.head_refetch[t] = h.viol;
           out.head_exc[t] = h.done && h.fault && !h.viol;
           out.head_open[t] = !out.head_exc[t] && !out.head_refetch[t] && !h.pending;
-          out.head_irq[t] = in.irq[t] && in.active[t] && out.head_open[t];
-          if (in.irq[t] && in.active[t] && !out.head_exc[t] && !out.head_refetch[t] && h.pending)
+          out.head_irq[t] = irq_seen[t] && out.head_open[t];
+          out.irq_taken[t] = out.head_irq[t] && in.irq[t] && in.active[t];
+          if (irq_seen[t] && !out.head_exc[t] && !out.head_refetch[t] && h.pending)
             cov_irq_pending++;
           if (out.head_exc[t]) begin
             out.head_cause[t] = h.cause;
@@ -259,7 +263,7 @@ package rob_model_pkg;
         if (q[t].size() != 0) out.head_pc[t] = q[t][0].slot.uop.pc;
         cov_head_exc += out.head_exc[t];
         cov_head_refetch += out.head_refetch[t];
-        cov_head_irq += out.head_irq[t];
+        cov_head_irq += out.irq_taken[t];
       end
 
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -347,6 +351,8 @@ package rob_model_pkg;
 
     // STATE UPDATE AT THE END OF THE CYCLE
     function void update(input cycle_in_t in, input cycle_out_t out);
+      irq_seen = in.irq & in.active;
+
       // commits
       for (int i = 0; i < WIDTH; i++) begin
         if (out.cm[i].valid) begin

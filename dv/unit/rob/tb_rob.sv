@@ -169,8 +169,8 @@ module tb_rob;
     if (commit_if.head_refetch !== exp.head_refetch) begin
       fail($sformatf("head_refetch is %b, expected %b", commit_if.head_refetch, exp.head_refetch));
     end
-    if (commit_if.head_irq !== exp.head_open) begin
-      fail($sformatf("head_irq is %b, expected %b", commit_if.head_irq, exp.head_open));
+    if (commit_if.head_irq !== exp.head_irq) begin
+      fail($sformatf("head_irq is %b, expected %b", commit_if.head_irq, exp.head_irq));
     end
     if (commit_if.head_cause !== exp.head_cause) fail("head cause");
     if (commit_if.head_tval !== exp.head_tval) fail("head tval");
@@ -412,7 +412,7 @@ module tb_rob;
   function automatic void plan_kills(input cycle_in_t in, input cycle_out_t exp);
     for (int t = 0; t < NUM_THREADS; t++) begin
       kill_next[t] = '0;
-      if (exp.head_exc[t] || exp.head_refetch[t] || exp.head_irq[t]) begin
+      if (exp.head_exc[t] || exp.head_refetch[t] || exp.irq_taken[t]) begin
         kill_next[t].valid = 1'b1;
         kill_next[t].all   = 1'b1;
       end else begin
@@ -429,7 +429,7 @@ module tb_rob;
           end
         end
       end
-      if (exp.head_irq[t]) irq_level[t] = 1'b0;
+      if (exp.irq_taken[t]) irq_level[t] = 1'b0;
     end
   endfunction
 
@@ -530,10 +530,13 @@ module tb_rob;
     repartition_now = 1'b1;
     step();
     repartition_now = 1'b0;
-    random_on = saved;
     mode = next;
     model.mode = next;
     model.repoint();
+    // Dispatch writes nothing while the partition decode settles, as in the
+    // engine, where the first group after a drain is written later still.
+    run(2);
+    random_on = saved;
   endtask
 
   task automatic do_reset(input int length);
@@ -704,14 +707,15 @@ module tb_rob;
     run(4);
     settle();
 
-    // interrupt with done micro-ops at the head
+    // interrupt with done micro-ops at the head, requested while they
+    // complete, because the request reaches the take a cycle later
     stage(0, UC_ALU);
     stage(0, UC_ALU);
     step();
     void'(stage_any(0, 0, 0, 0));
     void'(stage_any(0, 1, 0, 0));
-    step();
     irq_level[0] = 1'b1;
+    step();
     run(4);
     settle();
 
