@@ -578,8 +578,16 @@ come in C+1. A restore of the thread for a younger mispredicted branch
 holds the trap back by one cycle when it falls in C, and by one more for
 each restore of the thread in the cycles right after. An interrupt
 request on ``irq[t]`` is taken when thread t has a micro-op at its head and
-no exception is pending there. The head micro-op is not committed, and the
-trap record names its PC.
+no exception is pending there. The engine samples ``irq[t]`` into a
+register at the end of each cycle. A request is taken in cycle C when
+``irq[t]`` is high in C-1 and in C and the head can take it in C, and the
+kill, redirect and trap record come in C+1. The head micro-op is not
+committed, and the trap record names its PC. A request held for one cycle
+only is never taken. The thread commits nothing in a cycle C whose head
+can take an interrupt while ``irq[t]`` was high in C-1, so a request that
+falls in C costs the thread that cycle's commit and raises no trap. A
+requester holds ``irq[t]`` high until a trap record with ``is_irq`` shows
+the interrupt.
 
 .. list-table:: ``trap_t``
    :header-rows: 1

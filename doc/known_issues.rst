@@ -123,6 +123,13 @@ Timing and layout
   the regain flops of the units in its TS cycle as the plan asks
   (``doc/implementation.rst``, Results). ``make pnr-boundary`` and the
   budget were not run on this RTL.
+- The kill of the restore cycle holds the thread in the reorder buffer's
+  commit pick, so a path runs from the flush controller's kill register
+  through the pick and the commit slots into the commit register, across
+  two boundaries in one cycle. A restore forecast registered in the
+  reorder buffer from the flush controller's own inputs was tried. It
+  breaks the unit bench's held-back kill, and it would copy the flush
+  decision into a second unit, so it was taken back.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's
@@ -332,10 +339,16 @@ Design weaknesses
   so a killed load or store can take its port's pick in the kill cycle and
   the next ready micro-op on that port waits a cycle.
 - The reorder buffer's commit window registers are not reloaded at a
-  repartition, and the window is held invalid in the cycle after it. This
-  relies on every thread being empty in that cycle. The reorder buffer's
-  checker asserts it, and asserts that the window equals the head in every
-  other cycle.
+  repartition. The queues are held empty from the repartition cycle until
+  the window ids are built from the new partition decode, two cycles
+  later. This relies on dispatch writing nothing in those cycles, which
+  holds because thread select takes nothing before the cycle after the
+  repartition. The reorder buffer's checker asserts it, and asserts that
+  the window equals the head in every other cycle.
+- ``irq`` is sampled into a register of the reorder buffer, and the flush
+  controller still reads it unregistered. An interrupt is therefore taken
+  only when the request is high in two cycles in a row, and a request that
+  falls in the second cycle costs its thread that cycle's commit.
 - The flush controller picks the older of two mispredicts of one thread
   before filtering them by the kill of the cycle. This relies on a killed
   resolution being younger than every surviving one of its thread, which

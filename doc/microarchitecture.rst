@@ -1256,7 +1256,8 @@ asserts that no head event acts in a restore cycle.
      - register
    * - ``head_irq``
      - the head can take an interrupt (valid, no exception, no violation,
-       no exception pending in the event flops)
+       no exception pending in the event flops), and the thread's ``irq``
+       and ``cfg.active`` were set in the previous cycle
      - register
    * - ``head_cause``, ``head_tval``
      - the thread's exception record, zero without ``head_exc``
@@ -1268,11 +1269,18 @@ asserts that no head event acts in a restore cycle.
      - reorder buffer id of the head, the recovery point of a full flush
      - window register
 
-The flush controller takes an interrupt when ``head_irq``, the thread's
-``irq`` input and ``cfg.active`` are all set. The reorder buffer forms the
-same accept from the same register and inputs to stop the thread's commit
-in that cycle, so both units agree on the cycle without a path through
-either of them. A completion with an exception marks its entry done one
+The reorder buffer loads ``head_irq`` with the interrupt offer of the next
+head ANDed with the thread's ``irq`` and ``cfg.active``, so the request and
+the active mask reach the commit take, and through it the commit register,
+from a register of the reorder buffer. A thread whose ``head_irq`` is set
+commits nothing. The flush controller takes the interrupt when
+``head_irq``, ``irq`` and ``cfg.active`` are all set in the same cycle, so
+every interrupt it takes falls in a cycle in which the thread commits
+nothing. A request that falls in that cycle costs the thread one commit
+cycle and no interrupt, and a request high for one cycle only is not
+taken.
+
+A completion with an exception marks its entry done one
 cycle after the writeback, to keep the age compare of the exception record
 off the late writeback inputs. The interrupt offer of the next head is
 therefore withdrawn when an exception completion of the cycle names that
@@ -1296,10 +1304,73 @@ A micro-op that arrives with an exception enters the record with its
 requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
 (cause 3), zero for every other cause.
 
-The reorder buffer is split into four files: ``kv_rob`` holds the
-pointers, flags, window, pick and take, ``kv_rob_fault`` the exception
-record, ``kv_rob_payload`` the banks and ``kv_rob_report`` the slot
-assembly, store releases and output registers.
+The reorder buffer is split by function. ``kv_rob`` is the unit top and
+holds the commit hold, the head report and the idle count.
+
+.. list-table:: Modules of the reorder buffer
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``kv_rob_part``
+     - partition decode registers and the settle hold
+   * - ``kv_rob_flags``
+     - entry flags, dispatch and completion decode, window flags of the
+       next cycle
+   * - ``kv_rob_window``
+     - head and tail, window ids, flags, store gates and bank rows, head
+       event registers
+   * - ``kv_rob_take``
+     - thread pick, commit take and commit counts
+   * - ``kv_rob_fault``
+     - exception record
+   * - ``kv_rob_payload``
+     - payload and store id banks
+   * - ``kv_rob_report``
+     - slot assembly, store releases and output registers
+
+Outputs at the boundary
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The kill reaches the reorder buffer from the flush controller's register
+and is applied inside the reorder buffer. No output leaves a register with
+the kill mask behind it.
+
+.. list-table:: Outputs of the reorder buffer
+   :header-rows: 1
+
+   * - output
+     - source
+     - kill
+     - loading unit
+   * - ``cm_report``, ``st_release``
+     - register
+     - none behind the register
+     - engine ports, through the reset mask
+   * - ``idle``
+     - register
+     - none
+     - APB block, into its drain state register
+   * - ``head_exc``, ``head_refetch``, ``head_irq``, ``head_pc``,
+       ``head_rob``
+     - register
+     - none
+     - flush controller, which masks them with its own kill register into
+       its decision registers
+   * - ``head_cause``, ``head_tval``
+     - record register masked by ``head_exc``
+     - none
+     - flush controller, into its trap register
+   * - ``cm``, ``old_tag`` and the counts of ``kv_commit_if``
+     - window registers through the pick, take and slot assembly
+     - the kill of the restore cycle holds the thread in the pick
+     - commit register, which takes them with no logic in front
+
+The commit slots and counts are the one output with logic behind the
+registers, and the commit register takes them straight into flops. The
+restore hold in the pick is the one path that still runs from another
+unit's register (the flush controller's kill) through the reorder buffer
+into the commit register, across two boundaries in one cycle.
 
 Commit window
 ~~~~~~~~~~~~~
@@ -1320,10 +1391,11 @@ have in the next cycle:
   comparing their ids with the ids of these entries,
 - a dispatch write, which replaces every flag of its entry.
 
-The entries are named from the head register and the partition, because
-the window ids are stale for one cycle after a repartition or after a
-reset into another mode. The take then selects six of these twelve as the
-next window, with the same one-hot take that moves the head.
+The entries are named by the window id registers, so no adder lies in
+front of the compares or the entry flag reads. The take then selects six
+of these twelve as the next window, with the same one-hot take that moves
+the head. The next window ids themselves are formed from the head register
+and the partition decode, beside the take.
 
 The store gates of a window (which entries have fewer than one or two
 stores ahead of them, and where its first and second stores are) depend on
@@ -1337,15 +1409,15 @@ not younger than the entry that a kill of the cycle names, or when
 dispatch writes it in the cycle. A full flush leaves no entry valid. This
 keeps the dispatch count and the tail adder out of the take. A mispredicted
 branch can commit before its kill arrives, so a kill that names the entry
-just before the head empties the thread. Nothing is valid in the cycle
-after a repartition. Every thread is empty then, and the window follows
-the cleared head from the next cycle on.
+just before the head empties the thread. Nothing is valid
+while the partition settles (below). Every thread is empty then, and the
+window follows the cleared head.
 
 The window registers repeat the entry flags. The reorder buffer checker
 asserts this for the completion, mispredict and store flags of every valid
 window entry, that the valid bits end exactly at the tail, and that the
 first six window ids are the entries from the head except in the cycle
-after a repartition. It also recomputes the head events, the interrupt
+after the partition settles. It also recomputes the head events, the interrupt
 offer and the head PC from the present head every cycle and asserts that
 the registers hold them.
 
@@ -1395,6 +1467,31 @@ order. The releases are worked out for every pair of first and second
 thread from the per-thread prefix limits, beside the thread pick, and the
 pick selects one pair, so the take masks are not on the path from the
 commit window to the release registers.
+
+Partition decode
+~~~~~~~~~~~~~~~~
+
+The reorder buffer reads the partition registers (``cfg.part``) only
+through its own decode registers in ``kv_rob_part``: the queue size, the
+offset mask, the step back to the entry before the head, and the base of
+each thread's queue. They are loaded from ``cfg.part`` every cycle and
+reset to the decode of the one-thread mode, which is the partition's own
+reset value. No per-cycle path starts at the partition registers.
+
+The APB block rewrites the partition at the end of the repartition cycle
+(X, ``cfg.repartition`` set). The decode is stale in X+1, and the window
+ids formed from it in X+1 are stale in X+2. The reorder buffer therefore
+holds every queue empty from X to X+2 (``settle``). Head and tail stay
+clear and no window flag is valid, so nothing reads the stale decode or
+the stale ids. From X+3 the decode and the window ids are those of the new
+partition. Thread select takes nothing before X+1 and a group reaches
+dispatch three cycles after its take, so the first write comes at X+4 at
+the earliest and the hold costs no cycle.
+
+The checker asserts that the partition changes only at the end of a
+repartition cycle, that the decode registers equal the decode of
+``cfg.part`` whenever the reorder buffer does not settle, and that
+dispatch writes nothing while it settles.
 
 APB block and counters
 ----------------------
