@@ -1482,8 +1482,9 @@ The APB block rewrites the partition at the end of the repartition cycle
 (X, ``cfg.repartition`` set). The decode is stale in X+1, and the window
 ids formed from it in X+1 are stale in X+2. The reorder buffer therefore
 holds every queue empty from X to X+2 (``settle``). Head and tail stay
-clear and no window flag is valid, so nothing reads the stale decode or
-the stale ids. From X+3 the decode and the window ids are those of the new
+clear and no window flag is valid, so nothing formed from the stale decode
+or the stale ids reaches a flag, a pointer, a head event or the commit.
+From X+3 the decode and the window ids are those of the new
 partition. Thread select takes nothing before X+1 and a group reaches
 dispatch three cycles after its take, so the first write comes at X+4 at
 the earliest and the hold costs no cycle.
