@@ -41,13 +41,13 @@ module kv_ctrl_apb
   logic         [ CKPT_COUNT_W-1:0] cap_ckpt_q;
 
   // ACCESS DECODE
-  logic                             access;
   logic                             decode;
+  logic                             decoded_q;  // the transfer on the bus is decoded
+  logic                             wait_q;  // counter read in its wait state
+  logic                             complete;
   logic                             reg_writable;
   logic                             write_illegal;
   logic                             error;
-  logic                             error_next;
-  logic                             write_accept_next;
   logic                             error_q;
   logic                             write_accept_q;
   logic                             write_ok;
@@ -56,16 +56,25 @@ module kv_ctrl_apb
   // decode cycle, since only an accepted MODE write starts one.
   logic                             busy_at_access;
 
-  // No transfer completes while the block is in reset.
-  assign pready = rst_n;
-  assign access = psel && penable && rst_n;
+  // The decode is loaded in any selected cycle that has none, whatever
+  // penable shows. The flag clears in reset, so a setup phase in reset, or
+  // an access phase held through it, is decoded again in the first cycle
+  // after reset and completes from there.
+  assign decode   = psel && !decoded_q;
+  assign pready   = rst_n && decoded_q && !wait_q;
+  assign complete = psel && penable && pready;
 
-  // A transfer is decoded in every cycle before its access phase: the setup
-  // phase, and any reset cycle, since an access phase held through reset
-  // completes in the first cycle after it.
-  assign decode = psel && (!penable || !rst_n);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoded_q <= 1'b0;
+      wait_q    <= 1'b0;
+    end else begin
+      decoded_q <= psel && !complete;
+      wait_q    <= decode && counter_wait(pwrite, paddr);
+    end
+  end
 
-  assign busy_at_access = rst_n && drain_state == DRAIN_WAIT;
+  assign busy_at_access = drain_state == DRAIN_WAIT;
 
   // Write data above the widest field is ignored.
   // verilator lint_off UNUSEDSIGNAL
@@ -108,17 +117,15 @@ module kv_ctrl_apb
   ));
 
   // RESPONSE REGISTERS
-  assign error_next = decode && error;
-  assign write_accept_next = decode && pwrite && !error;
-
-  // Loaded in reset as well, for an access phase in the first cycle after it.
   always_ff @(posedge clk) begin
-    error_q        <= error_next;
-    write_accept_q <= write_accept_next;
+    if (decode) begin
+      error_q        <= error;
+      write_accept_q <= pwrite && !error;
+    end
   end
 
-  assign pslverr  = rst_n && error_q;
-  assign write_ok = access && pwrite && write_accept_q;
+  assign pslverr  = pready && error_q;
+  assign write_ok = complete && write_accept_q;
 
   // WRITES
   // A cap wider than its consumer saturates rather than wrapping to a small

@@ -21,6 +21,7 @@ package kv_ctrl_regs_pkg;
   localparam apb_addr_t ADDR_CAP_CKPT = 12'h038;
 
   // ENGINE COUNTERS
+  localparam apb_addr_t ADDR_COUNTER_BASE = 12'h100;  // reads from here on wait a cycle
   localparam apb_addr_t ADDR_CYCLES_LO = 12'h100;
   localparam apb_addr_t ADDR_CYCLES_HI = 12'h104;
   localparam apb_addr_t ADDR_ISSUE_USED = 12'h108;
@@ -106,6 +107,12 @@ package kv_ctrl_regs_pkg;
       ADDR_CAP_IQ_FP,
       ADDR_CAP_CKPT
     };
+  endfunction
+
+  // A read in the counter half of the map takes one wait state, whether or
+  // not its address is mapped.
+  function automatic logic counter_wait(input logic write, input apb_addr_t addr);
+    return !write && addr >= ADDR_COUNTER_BASE;
   endfunction
 
   function automatic logic counter_hit(input apb_addr_t addr);

@@ -109,14 +109,107 @@ module kv_perf_counters
     end
   end
 
-  // READ DECODE
-  // A read is decoded in every cycle before its access phase: the setup
-  // phase, and any reset cycle, since an access phase held through reset
-  // completes in the first cycle after it. CYCLES_HI is latched in the same
-  // cycles, with the sample of CYCLES_LO.
-  logic read_decode;
+  // READ PHASES
+  // The same decode flag as the register block's, which drives pready. A
+  // counter read is decoded in its setup phase and sampled in its wait
+  // state, so no path runs from paddr through the counter mux.
+  logic decode;
+  logic decoded_q;
+  logic wait_q;  // counter read in its wait state
+  logic complete;
 
-  assign read_decode = psel && (!penable || !rst_n) && !pwrite;
+  assign decode   = psel && !decoded_q;
+  assign complete = psel && penable && decoded_q && !wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decoded_q <= 1'b0;
+      wait_q    <= 1'b0;
+    end else begin
+      decoded_q <= psel && !complete;
+      wait_q    <= decode && counter_wait(pwrite, paddr);
+    end
+  end
+
+  // COUNTER SELECT
+  // Registered in the setup phase as one-hot selects. An address off the
+  // counter map selects nothing and reads zero.
+  localparam int unsigned ENGINE_CYCLES_LO = 0;
+  localparam int unsigned ENGINE_CYCLES_HI = 1;
+  localparam int unsigned ENGINE_ISSUE_USED = 2;
+  localparam int unsigned ENGINE_HORIZONTAL = 3;
+  localparam int unsigned ENGINE_VERTICAL = 4;
+  localparam int unsigned NUM_ENGINE_COUNTERS = 5;
+  localparam int unsigned FIELD_RENAMED = 0;
+  localparam int unsigned FIELD_ISSUED = 1;
+  localparam int unsigned FIELD_COMMITTED = 2;
+  localparam int unsigned FIELD_REPLAY_MISS = 3;
+  localparam int unsigned FIELD_REPLAY_BANK = 4;
+  localparam int unsigned FIELD_STALL = 5;
+  localparam int unsigned NUM_FIELDS = 6;
+
+  logic [            BLOCK_W-1:0] block;
+  logic [           OFFSET_W-1:0] offset;
+  logic [      STALL_INDEX_W-1:0] stall_index;
+  logic [            BLOCK_W-1:0] thread_block;
+  logic                           hit;
+  logic [        NUM_THREADS-1:0] thread_select;
+  logic [         NUM_FIELDS-1:0] field_select;
+  logic [   NUM_STALL_CAUSES-1:0] cause_select;
+  logic [NUM_ENGINE_COUNTERS-1:0] engine_select;
+
+  assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
+  assign offset = paddr[OFFSET_W-1:0];
+  assign thread_block = block - FIRST_BLOCK;
+  assign stall_index = offset[OFFSET_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
+  assign hit = counter_hit(paddr);
+
+  always_comb begin
+    thread_select = '0;
+    field_select  = '0;
+    cause_select  = '0;
+    engine_select = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_select[t] = hit && (block >= FIRST_BLOCK) && (thread_block == BLOCK_W'(t));
+    end
+    unique case (offset)
+      OFFSET_W'(OFFSET_RENAMED): field_select[FIELD_RENAMED] = 1'b1;
+      OFFSET_W'(OFFSET_ISSUED): field_select[FIELD_ISSUED] = 1'b1;
+      OFFSET_W'(OFFSET_COMMITTED): field_select[FIELD_COMMITTED] = 1'b1;
+      OFFSET_W'(OFFSET_REPLAY_MISS): field_select[FIELD_REPLAY_MISS] = 1'b1;
+      OFFSET_W'(OFFSET_REPLAY_BANK): field_select[FIELD_REPLAY_BANK] = 1'b1;
+      default: field_select[FIELD_STALL] = 1'b1;
+    endcase
+    for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+      cause_select[c] = stall_index == STALL_INDEX_W'(c);
+    end
+    if (hit) begin
+      unique case (paddr)
+        ADDR_CYCLES_LO: engine_select[ENGINE_CYCLES_LO] = 1'b1;
+        ADDR_CYCLES_HI: engine_select[ENGINE_CYCLES_HI] = 1'b1;
+        ADDR_ISSUE_USED: engine_select[ENGINE_ISSUE_USED] = 1'b1;
+        ADDR_HORIZONTAL_WASTE: engine_select[ENGINE_HORIZONTAL] = 1'b1;
+        ADDR_VERTICAL_WASTE: engine_select[ENGINE_VERTICAL] = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  logic   [        NUM_THREADS-1:0] read_thread_q;
+  logic   [         NUM_FIELDS-1:0] read_field_q;
+  logic   [   NUM_STALL_CAUSES-1:0] read_cause_q;
+  stall_e                           read_stall_cause_q;
+  logic   [NUM_ENGINE_COUNTERS-1:0] read_engine_q;
+
+  always_ff @(posedge clk) begin
+    if (decode) begin
+      read_thread_q      <= thread_select;
+      read_field_q       <= field_select;
+      read_cause_q       <= cause_select;
+      read_stall_cause_q <= stall_e'(stall_index);
+      read_engine_q      <= engine_select;
+    end
+  end
 
   // COUNTERS
   logic   [   CYCLES_W-1:0]                       cycles;
@@ -141,7 +234,7 @@ module kv_perf_counters
 
   // NEXT VALUES
   // The read port shows these, so a read sees every event up to the cycle
-  // before its setup phase although the registers trail by one cycle.
+  // before its wait state although the registers trail by one cycle.
   count_t                                         issue_used_next;
   count_t                                         horizontal_waste_next;
   count_t                                         vertical_waste_next;
@@ -187,7 +280,7 @@ module kv_perf_counters
       cycles[COUNT_W-1:0] <= cycles[COUNT_W-1:0] + 1'b1;
       cycles[CYCLES_W-1:COUNT_W] <= cycles_hi_next;
       cycles_carry_q <= &cycles[COUNT_W-1:0];
-      if (read_decode && paddr == ADDR_CYCLES_LO) begin
+      if (wait_q && read_engine_q[ENGINE_CYCLES_LO]) begin
         cycles_hi_latched <= cycles_hi_next;
       end
       issue_used       <= issue_used_next;
@@ -203,34 +296,23 @@ module kv_perf_counters
   end
 
   // COUNTER READ
-  // Thread and cause are matched by comparison, so no index can pass the
-  // end of an array of eleven causes. The shown stall cause comes late from
-  // the pick, so it only selects the stepped stall count in front of the
-  // read data register.
-  logic   [      BLOCK_W-1:0] block;
-  logic   [     OFFSET_W-1:0] offset;
-  logic   [STALL_INDEX_W-1:0] stall_index;
-  logic   [      BLOCK_W-1:0] thread_block;
-  logic                       thread_hit;
-  count_t                     thread_renamed;
-  count_t                     thread_issued;
-  count_t                     thread_committed;
-  count_t                     thread_replay_miss;
-  count_t                     thread_replay_bank;
-  count_t                     thread_stall;
-  count_t                     stall_count;
-  count_t                     stall_count_one;
-  count_t                     stall_count_two;
-  count_t                     stall_stepped;  // with the shown event
-  logic                       stall_pending;
-  logic                       stall_now;
-  count_t                     counter_rdata;
-
-  assign block = paddr[APB_ADDR_W-1:THREAD_STRIDE_W];
-  assign offset = paddr[OFFSET_W-1:0];
-  assign thread_block = block - FIRST_BLOCK;
-  assign thread_hit = (block >= FIRST_BLOCK) && (thread_block < BLOCK_W'(NUM_THREADS));
-  assign stall_index = offset[OFFSET_W-1:2] - STALL_INDEX_W'(OFFSET_STALL >> 2);
+  // And-or muxes over the one-hot selects. The shown stall cause comes late
+  // from the pick, so it only selects the stepped stall count in front of
+  // the read data register.
+  count_t thread_renamed;
+  count_t thread_issued;
+  count_t thread_committed;
+  count_t thread_replay_miss;
+  count_t thread_replay_bank;
+  count_t stall_count;
+  count_t thread_stall;
+  count_t stall_count_one;
+  count_t stall_count_two;
+  count_t stall_stepped;  // with the shown event
+  logic   stall_pending;
+  logic   stall_now;
+  count_t counter_early;  // without the shown stall event
+  count_t counter_rdata;
 
   always_comb begin
     thread_renamed     = '0;
@@ -242,74 +324,62 @@ module kv_perf_counters
     stall_pending      = 1'b0;
     stall_now          = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (thread_block == BLOCK_W'(t)) begin
-        thread_renamed     = renamed_next[t];
-        thread_issued      = issued_next[t];
-        thread_committed   = committed_next[t];
-        thread_replay_miss = replay_miss_next[t];
-        thread_replay_bank = replay_bank_next[t];
-        for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
-          if (stall_index == STALL_INDEX_W'(c)) begin
-            stall_count   = stall_cycles[t][c];
-            stall_pending = stall_pending_q[t][c];
-          end
-        end
-        stall_now = (stall_index < STALL_INDEX_W'(NUM_STALL_CAUSES))
-                    && (stall_shown[t] == stall_e'(stall_index));
+      thread_renamed |= read_thread_q[t] ? renamed_next[t] : '0;
+      thread_issued |= read_thread_q[t] ? issued_next[t] : '0;
+      thread_committed |= read_thread_q[t] ? committed_next[t] : '0;
+      thread_replay_miss |= read_thread_q[t] ? replay_miss_next[t] : '0;
+      thread_replay_bank |= read_thread_q[t] ? replay_bank_next[t] : '0;
+      for (int c = 0; c < NUM_STALL_CAUSES; c++) begin
+        stall_count |= (read_thread_q[t] && read_cause_q[c]) ? stall_cycles[t][c] : '0;
+        stall_pending |= read_thread_q[t] && read_cause_q[c] && stall_pending_q[t][c];
       end
+      stall_now |= read_thread_q[t] && read_field_q[FIELD_STALL]
+                   && (stall_shown[t] == read_stall_cause_q);
     end
 
     stall_count_one = stall_count + COUNT_W'(1);
     stall_count_two = stall_count + COUNT_W'(2);
     thread_stall    = stall_pending ? stall_count_one : stall_count;
     stall_stepped   = stall_pending ? stall_count_two : stall_count_one;
-  end
 
-  always_comb begin
-    counter_rdata = '0;
-    if (thread_hit) begin
-      unique case (offset)
-        OFFSET_W'(OFFSET_RENAMED): counter_rdata = thread_renamed;
-        OFFSET_W'(OFFSET_ISSUED): counter_rdata = thread_issued;
-        OFFSET_W'(OFFSET_COMMITTED): counter_rdata = thread_committed;
-        OFFSET_W'(OFFSET_REPLAY_MISS): counter_rdata = thread_replay_miss;
-        OFFSET_W'(OFFSET_REPLAY_BANK): counter_rdata = thread_replay_bank;
-        default: counter_rdata = thread_stall;
-      endcase
-    end else begin
-      unique case (paddr)
-        ADDR_CYCLES_LO: counter_rdata = cycles[COUNT_W-1:0];
-        ADDR_CYCLES_HI: counter_rdata = cycles_hi_latched;
-        ADDR_ISSUE_USED: counter_rdata = issue_used_next;
-        ADDR_HORIZONTAL_WASTE: counter_rdata = horizontal_waste_next;
-        ADDR_VERTICAL_WASTE: counter_rdata = vertical_waste_next;
-        default: counter_rdata = '0;
-      endcase
-    end
+    counter_early   = '0;
+    counter_early |= read_field_q[FIELD_RENAMED] ? thread_renamed : '0;
+    counter_early |= read_field_q[FIELD_ISSUED] ? thread_issued : '0;
+    counter_early |= read_field_q[FIELD_COMMITTED] ? thread_committed : '0;
+    counter_early |= read_field_q[FIELD_REPLAY_MISS] ? thread_replay_miss : '0;
+    counter_early |= read_field_q[FIELD_REPLAY_BANK] ? thread_replay_bank : '0;
+    counter_early |= read_field_q[FIELD_STALL] ? thread_stall : '0;
+    counter_early |= read_engine_q[ENGINE_CYCLES_LO] ? cycles[COUNT_W-1:0] : '0;
+    counter_early |= read_engine_q[ENGINE_CYCLES_HI] ? cycles_hi_latched : '0;
+    counter_early |= read_engine_q[ENGINE_ISSUE_USED] ? issue_used_next : '0;
+    counter_early |= read_engine_q[ENGINE_HORIZONTAL] ? horizontal_waste_next : '0;
+    counter_early |= read_engine_q[ENGINE_VERTICAL] ? vertical_waste_next : '0;
+
+    // A matching stall cause implies a stall offset of a thread block.
+    counter_rdata = stall_now ? stall_stepped : counter_early;
   end
 
   // REGISTER READ
   // The register block writes nothing in a cycle that decodes, so its
-  // registers already hold the values of the access cycle. A reset cycle
-  // reads the reset values, which the registers take only at its end, and a
-  // drain that switches now is over by the access cycle, so STATUS shows the
-  // written mode then. STATUS.idle is sampled in the decode cycle.
-  ctrl_regs_t                  regs_at_access;
+  // registers already hold the values of the access cycle, and a drain that
+  // switches now is over by the access cycle, so STATUS shows the written
+  // mode then. STATUS.idle is sampled in the decode cycle.
+  ctrl_regs_t                  regs;
   logic                        busy_at_access;
   mode_e                       mode_at_access;
   logic       [APB_DATA_W-1:0] reg_rdata;
 
-  assign regs_at_access = rst_n ? perf.regs : CTRL_REGS_RESET;
-  assign busy_at_access = rst_n && cfg.drain && !cfg.repartition;
-  assign mode_at_access = (rst_n && !cfg.repartition) ? cfg.mode : regs_at_access.mode;
+  assign regs = perf.regs;
+  assign busy_at_access = cfg.drain && !cfg.repartition;
+  assign mode_at_access = cfg.repartition ? regs.mode : cfg.mode;
 
   always_comb begin
     reg_rdata = '0;
     unique case (paddr)
       ADDR_ID: reg_rdata = ID_VALUE;
       ADDR_CONFIG: reg_rdata = CONFIG_VALUE;
-      ADDR_MODE: reg_rdata = APB_DATA_W'(regs_at_access.mode);
-      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs_at_access.policy);
+      ADDR_MODE: reg_rdata = APB_DATA_W'(regs.mode);
+      ADDR_POLICY: reg_rdata = APB_DATA_W'(regs.policy);
       ADDR_STATUS: begin
         reg_rdata[STATUS_BUSY] = busy_at_access;
         reg_rdata[STATUS_MODE_LSB+:MODE_W] = mode_at_access;
@@ -317,46 +387,33 @@ module kv_perf_counters
             STATUS_ACTIVE_W'(mode_active(mode_at_access));
         reg_rdata[STATUS_IDLE] = cfg.idle;
       end
-      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_int_reg);
-      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs_at_access.cap_fp_reg);
-      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_a);
-      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_b);
-      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_mem);
-      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs_at_access.cap_iq_fp);
-      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs_at_access.cap_ckpt);
+      ADDR_CAP_INT_REG: reg_rdata = APB_DATA_W'(regs.cap_int_reg);
+      ADDR_CAP_FP_REG: reg_rdata = APB_DATA_W'(regs.cap_fp_reg);
+      ADDR_CAP_IQ_A: reg_rdata = APB_DATA_W'(regs.cap_iq_a);
+      ADDR_CAP_IQ_B: reg_rdata = APB_DATA_W'(regs.cap_iq_b);
+      ADDR_CAP_IQ_MEM: reg_rdata = APB_DATA_W'(regs.cap_iq_mem);
+      ADDR_CAP_IQ_FP: reg_rdata = APB_DATA_W'(regs.cap_iq_fp);
+      ADDR_CAP_CKPT: reg_rdata = APB_DATA_W'(regs.cap_ckpt);
       default: reg_rdata = '0;
     endcase
   end
 
   // READ DATA REGISTER
-  // The counters read zero in reset and while a clear is applied, because
-  // they hold those values in the access cycle. An address off the map reads
-  // zero, which is what the register block's error needs.
-  logic [APB_DATA_W-1:0] read_data_early;  // without the shown stall event
-  logic                  stall_late;
+  // A register read loads in its decode cycle and a counter read in its
+  // wait state. Otherwise the register holds zero, which is also what a
+  // refused read returns.
   logic [APB_DATA_W-1:0] read_data_next;
   logic [APB_DATA_W-1:0] read_data_q;
 
   always_comb begin
-    read_data_early = '0;
-    if (read_decode) begin
-      if (ctrl_reg_hit(paddr)) begin
-        read_data_early = reg_rdata;
-      end else if (counter_hit(paddr) && rst_n && !perf.clear) begin
-        read_data_early = counter_rdata;
-      end
+    read_data_next = '0;
+    if (wait_q) begin
+      read_data_next = counter_rdata;
+    end else if (decode && !pwrite && ctrl_reg_hit(paddr)) begin
+      read_data_next = reg_rdata;
     end
   end
 
-  // A matching stall cause implies a stall offset of a thread block.
-  assign stall_late = read_decode && !ctrl_reg_hit(
-      paddr
-  ) && counter_hit(
-      paddr
-  ) && rst_n && !perf.clear && stall_now;
-  assign read_data_next = stall_late ? stall_stepped : read_data_early;
-
-  // Loaded in reset as well, for an access phase in the first cycle after it.
   always_ff @(posedge clk) begin
     read_data_q <= read_data_next;
   end

@@ -1,20 +1,22 @@
 // Assertions bound to kv_ctrl_apb.
 module kv_ctrl_apb_chk
   import kv_pkg::*;
+  import kv_ctrl_regs_pkg::*;
 (
-    input logic   clk,
-    input logic   rst_n,
-    input logic   psel,
-    input logic   penable,
-    input logic   pwrite,
-    input logic   pready,
-    input logic   pslverr,
-    input logic   error_next,
-    input mode_e  mode,
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic pready,
+    input logic pslverr,
+    input logic decoded,
+    input mode_e mode,
     input tmask_t active,
-    input logic   drain,
-    input logic   repartition,
-    input logic   idle
+    input logic drain,
+    input logic repartition,
+    input logic idle
 );
 
   // APB
@@ -24,15 +26,26 @@ module kv_ctrl_apb_chk
   a_enable_with_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
-  a_ready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) pready);
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
-  a_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  // A counter read waits one cycle, every other transfer none.
+  a_register_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && !counter_wait(
+      pwrite, paddr
+  ) |=> pready);
 
-  // The error leaves a register decoded in the cycle before.
-  a_pslverr_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr == $past(error_next));
+  a_counter_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && counter_wait(
+      pwrite, paddr
+  ) |=> !pready ##1 pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // Nothing decoded before reset survives it.
+  a_decode_cleared_by_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !decoded);
 
   // MODE DRAIN
   a_repartition_in_drain :
@@ -75,9 +88,10 @@ bind kv_ctrl_apb kv_ctrl_apb_chk u_kv_ctrl_apb_chk (
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .paddr(paddr),
     .pready(pready),
     .pslverr(pslverr),
-    .error_next(error_next),
+    .decoded(decoded_q),
     .mode(cfg.mode),
     .active(cfg.active),
     .drain(cfg.drain),
