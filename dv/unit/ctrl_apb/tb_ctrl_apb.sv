@@ -225,13 +225,26 @@ module tb_ctrl_apb;
   logic                                               m_preset_pending = 1'b0;
   logic                                               m_preset_shown = 1'b0;
 
-  // Counter reads are sampled in the setup cycle, with STATUS.idle, and the
-  // rest of the register map is judged in the access cycle
+  // A counter read (a read at 0x100 or above) is sampled in its wait state.
+  // STATUS.idle is sampled in the decode cycle of a register read, and the
+  // rest of the register map is judged in the access cycle.
   data_t       setup_data;
   logic        setup_idle;
 
+  // Transfer phases. A transfer is decoded in the first selected cycle out
+  // of reset, and a counter read then waits one cycle.
+  logic        m_decoded = 1'b0;
+  logic        m_wait = 1'b0;
+  int unsigned m_transfers = 0;
+  int unsigned m_waits = 0;
+  int unsigned m_last_decode;  // cycle of the last decode
+
+  function automatic logic model_counter_wait(input logic write, input addr_t addr);
+    return !write && addr >= 12'h100;
+  endfunction
+
   // Reads sampled in the cycle at the end of which the register wraps, found
-  // from the model value of the cycle before the setup cycle
+  // from the model value of the cycle before the sample
   addr_t       prior_addr;
   data_t       prior_data;
   logic        prior_valid = 1'b0;
@@ -518,7 +531,7 @@ module tb_ctrl_apb;
     if (clearing && (counter_kind(paddr) >= 0 || paddr == 12'h104)) begin
       setup_data = '0;
     end
-    if (!err && prior_valid && prior_addr == paddr && counter_kind(paddr) >= 0) begin
+    if (!err && !clearing && prior_valid && prior_addr == paddr && counter_kind(paddr) >= 0) begin
       setup_wraps = setup_data < prior_data;
     end
     if (paddr == 12'h100) begin
@@ -532,14 +545,17 @@ module tb_ctrl_apb;
     logic   exp_err;
     logic   clear_now;
     logic   write_done;
+    logic   exp_ready;
+    logic   complete;
     tmask_t active;
     active = m_active();
     if (!rst_n) begin
       check(pready === 1'b0, "pready high in reset");
       model_reset();
 
-      // A transfer held or set up in reset completes after it
-      if (psel === 1'b1) model_setup(1'b0);
+      // A transfer held or set up in reset is decoded after it
+      m_decoded   = 1'b0;
+      m_wait      = 1'b0;
       prior_valid = 1'b0;
     end else begin
       check(!$isunknown({pready, pslverr, prdata}), "APB output unknown");
@@ -557,7 +573,9 @@ module tb_ctrl_apb;
               perf_if.clear
             }
             ), "cfg output unknown");
-      check(pready === 1'b1, "pready low out of reset");
+      exp_ready = m_decoded && !m_wait;
+      check(pready === exp_ready, $sformatf("pready %b, expected %b", pready, exp_ready));
+      check(!pslverr || pready, "pslverr without pready");
       check_outputs();
 
       if (m_preset_shown) model_apply_preset(1'b1);
@@ -572,7 +590,9 @@ module tb_ctrl_apb;
 
       // Transfer completing in this cycle, judged on the state before it
       write_done = 1'b0;
-      if (psel && penable) begin
+      complete   = psel && penable && exp_ready;
+      if (complete) begin
+        m_transfers++;
         if (pwrite) begin
           exp_err = model_write_err(paddr, pwdata);
           check(pslverr == exp_err, $sformatf(
@@ -597,9 +617,16 @@ module tb_ctrl_apb;
         end
       end
 
-      // Setup phase, before this cycle's events count
-      if (psel && !penable) model_setup(clear_now);
-      prior_valid = !psel;
+      // Decode and wait state, before this cycle's events count
+      if (psel && !m_decoded && !model_counter_wait(pwrite, paddr)) model_setup(clear_now);
+      if (m_wait) begin
+        model_setup(clear_now);
+        m_waits++;
+      end
+      if (psel && !m_decoded) m_last_decode = cycle;
+      m_wait = psel && !m_decoded && model_counter_wait(pwrite, paddr);
+      m_decoded = psel && !complete;
+      prior_valid = !clear_now;
       prior_addr = paddr;
       model_read(paddr, prior_data, exp_err);
       prior_valid = prior_valid && !exp_err;
@@ -763,28 +790,76 @@ module tb_ctrl_apb;
     rst_n = 1'b1;
   endtask
 
-  // Setup phase in the last reset cycle, access phase in the first cycle after.
-  task automatic read_across_reset(input int unsigned count, input addr_t addr,
-                                   output data_t rdata, output logic completed);
+  // Waits for pready in an access phase, from a rising edge, and gives the
+  // number of access cycles, the completing one included.
+  task automatic wait_ready(output data_t rdata, output logic err, output int unsigned cycles);
+    cycles = 1;
+    while (!pready && cycles < 8) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(pready, "no pready within eight access cycles");
+    rdata = prdata;
+    err   = pslverr;
+  endtask
+
+  // Setup phase in the last reset cycle, access phase from the first cycle
+  // after. The decode is loaded in that first cycle, so a register transfer
+  // completes in the second cycle after reset and a counter read in the third.
+  task automatic transfer_across_reset(input int unsigned count, input logic write, input addr_t addr,
+                                       input data_t wdata, output data_t rdata, output logic err);
+    int unsigned cycles;
     rst_n = 1'b0;
     apb_idle_bus();
     wait_cycles(count);
-    apb_setup(1'b0, addr);
+    pwdata = wdata;
+    apb_setup(write, addr);
     rst_n   = 1'b1;
     penable = 1'b1;
     @(posedge clk);
-    rdata = prdata;
-    completed = pready && !pslverr;
+    wait_ready(rdata, err, cycles);
+    check(cycles == (model_counter_wait(write, addr) ? 3 : 2), $sformatf(
+          "%s %h set up in reset: %0d access cycles after reset", write ? "write" : "read", addr,
+          cycles));
     @(negedge clk);
     apb_idle_bus();
+  endtask
+
+  task automatic read_across_reset(input int unsigned count, input addr_t addr, output data_t rdata,
+                                   output logic completed);
+    logic err;
+    transfer_across_reset(count, 1'b0, addr, '0, rdata, err);
+    completed = !err;
   endtask
 
   task automatic seq_first_access();
     data_t data;
     logic  completed;
+    logic  err;
     read_across_reset(2, 12'h000, data, completed);
     check(completed && data == 32'h4B56_0100, "ID read in first cycle after reset");
     apb_read(12'h004, data, 1'b0);
+
+    // A counter read, a write and refused transfers set up in the last reset
+    // cycle, with events running
+    events_on = 1'b1;
+    wait_cycles(20);
+    read_across_reset(1, 12'h200, data, completed);
+    check(completed, "RENAMED read set up in reset");
+    wait_cycles(20);
+    read_across_reset(3, 12'h100, data, completed);
+    check(completed && data == 32'd1, $sformatf("CYCLES_LO read set up in reset: %h", data));
+    transfer_across_reset(1, 1'b1, 12'h00C, 32'(POLICY_ICOUNT), data, err);
+    check(!err, "POLICY write set up in reset refused");
+    apb_read(12'h00C, data, 1'b0);
+    check(data == 32'(POLICY_ICOUNT), "POLICY write set up in reset lost");
+    transfer_across_reset(1, 1'b0, 12'h114, '0, data, err);
+    check(err, "unmapped counter read set up in reset accepted");
+    transfer_across_reset(1, 1'b1, 12'h100, 32'h1, data, err);
+    check(err, "CYCLES_LO write set up in reset accepted");
+    transfer_across_reset(2, 1'b0, 12'h018, '0, data, err);
+    check(err, "unmapped register read set up in reset accepted");
+    events_on = 1'b0;
   endtask
 
   task automatic seq_registers();
@@ -958,6 +1033,10 @@ module tb_ctrl_apb;
 
   task automatic seq_reset_in_transfer();
     data_t data;
+    logic err;
+    int unsigned cycles;
+    addr_t targets[$];
+    targets = '{12'h100, 12'h108, 12'h110, 12'h200, 12'h208, 12'h220, 12'h000, 12'h010, 12'h114};
     apb_write(12'h00C, 32'(POLICY_ICOUNT), 1'b0);
 
     // Reset during the access phase, master gives up in reset
@@ -980,11 +1059,38 @@ module tb_ctrl_apb;
     wait_cycles(3);
     rst_n = 1'b1;
     @(posedge clk);
-    check(pready && !pslverr, "held write not completed after reset");
+    wait_ready(data, err, cycles);
+    check(!err && cycles == 2, $sformatf("held write: pslverr %b, %0d access cycles after reset", err,
+                                         cycles));
     @(negedge clk);
     apb_idle_bus();
     apb_read(12'h020, data, 1'b0);
     check(data == 32'h55, "held write lost");
+
+    // Counter reads held through reset, set up before it and in its access
+    // phase or wait state when it comes. The data is that of the counters
+    // after reset.
+    events_on = 1'b1;
+    for (int hold = 0; hold < 2; hold++) begin
+      foreach (targets[i]) begin
+        wait_cycles(4 + i);
+        apb_setup(1'b0, targets[i]);
+        penable = 1'b1;
+        if (hold == 1) wait_cycles(1);
+        rst_n = 1'b0;
+        wait_cycles(1 + i % 3);
+        rst_n = 1'b1;
+        @(posedge clk);
+        wait_ready(data, err, cycles);
+        check(err == (targets[i] == 12'h114) && cycles == (targets[i] >= 12'h100 ? 3 : 2), $sformatf(
+              "read %h held through reset: pslverr %b, %0d access cycles after reset", targets[i],
+              err, cycles));
+        @(negedge clk);
+        apb_idle_bus();
+      end
+    end
+    events_on = 1'b0;
+    wait_cycles(4);
   endtask
 
   // Setup phases left without an access phase, which breaks the protocol
@@ -1199,9 +1305,9 @@ module tb_ctrl_apb;
     return kind inside {P_RENAMED, P_ISSUED, P_COMMITTED, P_STALL, P_ISSUE_USED, P_HORIZONTAL};
   endfunction
 
-  // Places the event that wraps a counter two cycles before the access phase
-  // of its read (a shown event in the setup cycle), so that the read samples
-  // the wrapped sum while the register still holds the old value.
+  // Places the event that wraps a counter in the wait state of its read (a
+  // shown event) or in its setup cycle (a flopped event), so that the read
+  // samples the wrapped sum while the register still holds the old value.
   task automatic wrap_in_read(input addr_t addr, input int t, input int c);
     data_t data;
     int kind;
@@ -1238,7 +1344,7 @@ module tb_ctrl_apb;
     release_presets();
     if (kind == P_CYCLES) @(negedge clk);
     if (!shown_kind(kind)) drive_one_event(kind, t, c);
-    psel = 1'b0;
+    psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = addr;
@@ -1246,13 +1352,13 @@ module tb_ctrl_apb;
     @(negedge clk);
     zero_events();
     if (shown_kind(kind)) drive_one_event(kind, t, c);
-    psel = 1'b1;
-
-    @(negedge clk);
     penable = 1'b1;
 
     @(negedge clk);
     zero_events();
+    check(pready, "counter read not ready after one wait state");
+
+    @(negedge clk);
     apb_idle_bus();
     check(wrap_reads[kind] == wraps_before + 1, $sformatf("read of %h did not fall in its wrap cycle", addr));
     apb_read(addr, data, 1'b0);
