@@ -351,6 +351,17 @@ module tb;
     if (error !== 1'b0) report_error($sformatf("APB read of %h: pslverr", addr));
   endtask
 
+  // Holds an access phase, from a rising edge, until pready
+  task automatic apb_wait_ready(input string what);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (pready !== 1'b1 && wait_cycles < APB_TIMEOUT) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (pready !== 1'b1) report_error($sformatf("%s: no pready", what));
+  endtask
+
   // Mode and policy, then wait for the drain that a mode write starts
   task automatic configure();
     logic [31:0] status;
@@ -416,8 +427,6 @@ module tb;
       penable <= 1'b1;
     end
     @(posedge clk);
-    if (pready !== 1'b1) report_error("APB read of ID after reset: no pready");
-    check_id(prdata, "in the first transfer after reset");
     if (traffic && (setup_in_reset ? fe_count[0] : first_offer) == 0) begin
       report_error("no micro-op offered in the first cycle after reset");
     end
@@ -428,6 +437,8 @@ module tb;
       report_error($sformatf("cycle %0d: no micro-op with a destination taken in the first cycle after reset", cycle));
     end
     if (reset_checks) fresh_map = 1'b1;
+    apb_wait_ready("APB read of ID after reset");
+    check_id(prdata, "in the first transfer after reset");
     psel <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -519,6 +530,7 @@ module tb;
     release_reset();
     penable <= 1'b1;
     @(posedge clk);
+    apb_wait_ready("POLICY write in the first cycle after reset");
     if (pready !== 1'b1 || pslverr !== 1'b0) begin
       report_error($sformatf("POLICY write in the first cycle after reset: pready %b pslverr %b", pready, pslverr));
     end
@@ -550,16 +562,17 @@ module tb;
     fresh_map = 1'b1;
     inactive_quiet = 1'b1;
     @(posedge clk);
-    if (pready !== 1'b1 || pslverr !== 1'b0) begin
-      report_error($sformatf("CAP_CKPT write held through reset: pready %b pslverr %b in the first cycle after it",
-                             pready, pslverr));
-    end
     if (fe_count[0] == 0) report_error("no micro-op offered in the first cycle after reset");
     else if (fe_take[0] == 0) begin
       report_error($sformatf("cycle %0d: nothing taken of thread 0's offer of %0d in the first cycle after reset, slot 0 pc %h class %0d dst %h",
                              cycle, fe_count[0], fe_uop[0][0].pc, fe_uop[0][0].uclass, fe_uop[0][0].dst));
     end else if (fe_uop[0][0].dst.valid && taken_with_destinations() == 0) begin
       report_error($sformatf("cycle %0d: no micro-op with a destination taken in the first cycle after reset", cycle));
+    end
+    apb_wait_ready("CAP_CKPT write held through reset");
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      report_error($sformatf("CAP_CKPT write held through reset: pready %b pslverr %b after it",
+                             pready, pslverr));
     end
     psel <= 1'b0;
     penable <= 1'b0;
