@@ -155,9 +155,62 @@ module tb_ctrl_apb;
 
   logic events_manual = 1'b0;  // a sequence drives the events itself
 
+  // ENGINE AROUND THE DRAIN
+  // Thread select takes a group in any cycle in which the drain is low and
+  // a thread offers. The group is in the reorder buffer from four cycles
+  // later (RN1, RN2 and DS in between) until it commits, and idle leaves a
+  // flop one cycle after the reorder buffer state it shows.
+  localparam int unsigned TS_TO_ROB = 4;
+
+  typedef struct {
+    int unsigned taken;
+    int unsigned leaves;
+  } group_t;
+
+  logic        engine_model = 1'b0;
+  int unsigned offer_permille = 0;
+  group_t      groups[$];
+  logic        engine_idle_q = 1'b1;
+  int unsigned lone_groups = 0;  // taken in a MODE write's completion cycle, nothing else in flight
+
+  always @(posedge clk) begin
+    logic offer;
+    logic mode_write;
+    logic in_flight;
+    int unsigned occupancy;
+    if (!rst_n || !engine_model) begin
+      groups.delete();
+      engine_idle_q <= 1'b1;
+    end else begin
+      if (cfg_if.repartition) begin
+        foreach (groups[i]) begin
+          check(groups[i].leaves <= cycle, $sformatf(
+                "repartition with the group taken in cycle %0d still in flight", groups[i].taken));
+        end
+      end
+
+      mode_write = psel && penable && pready && pwrite && paddr == 12'h008 && !pslverr;
+      offer = mode_write || ($urandom_range(0, 999) < offer_permille);
+      if (offer && !cfg_if.drain) begin
+        in_flight = 1'b0;
+        foreach (groups[i]) in_flight |= groups[i].leaves > cycle;
+        if (mode_write && !in_flight) lone_groups++;
+        groups.push_back('{taken: cycle, leaves: cycle + TS_TO_ROB + $urandom_range(1, 3)});
+      end
+
+      occupancy = 0;
+      foreach (groups[i]) begin
+        if (groups[i].taken + TS_TO_ROB <= cycle && cycle < groups[i].leaves) occupancy++;
+      end
+      engine_idle_q <= occupancy == 0;
+      while (groups.size() > 0 && groups[0].leaves + 1 < cycle) void'(groups.pop_front());
+    end
+  end
+
   always @(negedge clk) begin
     if (!events_manual) drive_events();
-    cfg_if.idle = idle_random ? ($urandom_range(0, 3) != 0) : idle_level;
+    if (engine_model) cfg_if.idle = engine_idle_q;
+    else cfg_if.idle = idle_random ? ($urandom_range(0, 3) != 0) : idle_level;
   end
 
   // REFERENCE MODEL
@@ -685,14 +738,18 @@ module tb_ctrl_apb;
     @(negedge clk);
   endtask
 
+  int unsigned xfer_cycles;  // of the last transfer, setup phase included
+
   task automatic apb_xfer(input logic write, input addr_t addr, input data_t wdata,
                           output data_t rdata, output logic err);
     pwdata = write ? wdata : $urandom;
     apb_setup(write, addr);
     penable = 1'b1;
+    xfer_cycles = 2;
     @(posedge clk);
     while (!pready) begin
       @(posedge clk);
+      xfer_cycles++;
     end
     rdata = prdata;
     err   = pslverr;
@@ -1209,6 +1266,74 @@ module tb_ctrl_apb;
     read_all();
   endtask
 
+  // BACK-TO-BACK TRANSFERS
+  // Every transfer starts in the cycle after the last one completed. A read
+  // at 0x100 or above takes three cycles and every other transfer two,
+  // refused ones included.
+  task automatic seq_back_to_back();
+    data_t data;
+    logic err;
+    addr_t addr;
+    logic write;
+    int unsigned waits_before;
+    int unsigned counter_reads;
+    events_on = 1'b1;
+    waits_before = m_waits;
+    counter_reads = 0;
+    for (int n = 0; n < 400; n++) begin
+      unique case ($urandom_range(0, 5))
+        0, 1: addr = read_only[$urandom_range(0, read_only.size() - 1)];
+        2: addr = writable[$urandom_range(0, writable.size() - 1)];
+        3: addr = unmapped[$urandom_range(0, unmapped.size() - 1)];
+        default: addr = mapped[$urandom_range(0, mapped.size() - 1)];
+      endcase
+      write = $urandom_range(0, 3) == 0;
+      if (write && addr == 12'h008) addr = 12'h00C;
+      data = $urandom & 32'h0000_0003;
+      apb_xfer(write, addr, data, data, err);
+      check(xfer_cycles == (model_counter_wait(write, addr) ? 3 : 2), $sformatf(
+            "%s %h took %0d cycles", write ? "write" : "read", addr, xfer_cycles));
+      if (model_counter_wait(write, addr)) counter_reads++;
+    end
+    check(m_waits - waits_before == counter_reads, $sformatf(
+          "%0d wait states seen, %0d counter reads", m_waits - waits_before, counter_reads));
+    events_on = 1'b0;
+  endtask
+
+  // Every counter of every thread, back to back with events running
+  task automatic seq_every_counter();
+    data_t data;
+    events_on = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      foreach (read_only[i]) begin
+        if (read_only[i] >= 12'h100) apb_read(read_only[i], data, 1'b0);
+      end
+    end
+    events_on = 1'b0;
+  endtask
+
+  // MODE WRITE WITH A TAKE IN ITS COMPLETION CYCLE
+  // The engine model takes a group in the cycle a MODE write completes,
+  // which the drain must wait for although the reorder buffer was empty.
+  task automatic seq_mode_take();
+    data_t data;
+    int unsigned lone_before;
+    lone_before = lone_groups;
+    engine_model = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      offer_permille = (n % 2 == 0) ? 0 : 200;
+      wait_cycles($urandom_range(1, 12));
+      apb_write(12'h008, 32'((n % 2 == 0) ? MODE_SMT2 : MODE_SMT1), 1'b0);
+      wait_drain_done();
+      apb_read(12'h010, data, 1'b0);
+    end
+    offer_permille = 0;
+    wait_cycles(12);
+    engine_model = 1'b0;
+    check(lone_groups - lone_before >= 12, $sformatf(
+          "%0d MODE writes with a lone group taken in their last cycle", lone_groups - lone_before));
+  endtask
+
   // COUNTER WRAP
   task automatic zero_events();
     stall_e cause[NUM_THREADS];
@@ -1484,7 +1609,12 @@ module tb_ctrl_apb;
     seq_reset_in_drain();
     seq_random();
     seq_read_in_one_reset_cycle();
+    seq_back_to_back();
+    seq_every_counter();
+    seq_mode_take();
     check(m_repartitions > 4, "too few mode changes");
+    $display("ctrl_apb: %0d transfers, %0d wait states, %0d mode changes, %0d lone groups at a MODE write",
+             m_transfers, m_waits, m_repartitions, lone_groups);
     wait_cycles(4);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
