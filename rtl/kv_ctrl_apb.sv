@@ -16,7 +16,7 @@ module kv_ctrl_apb
     kv_perf_if.ctrl perf
 );
 
-  localparam int unsigned DRAIN_CYCLES = 4;  // TS to the reorder buffer
+  localparam int unsigned DRAIN_CYCLES = 4;  // TS to the reorder buffer's idle flop
   localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef enum logic [1:0] {
@@ -175,9 +175,12 @@ module kv_ctrl_apb
   end
 
   // MODE DRAIN
-  // The reorder buffer shows a group four cycles after thread select took
-  // it, so idle is only trusted from the fifth drain cycle on. The drain and
-  // repartition outputs are flopped from the next state.
+  // Thread select stops from W+1, one cycle after the MODE write completes.
+  // The group it took in W is in the reorder buffer from W+4 and shows in
+  // the idle flop from W+5, the fourth drain cycle after entry, so idle is
+  // trusted only from then on. A stage added between thread select and the
+  // reorder buffer must raise DRAIN_CYCLES. The drain and repartition
+  // outputs are flopped from the next state.
   always_comb begin
     drain_state_next = drain_state;
     unique case (drain_state)
