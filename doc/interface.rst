@@ -37,7 +37,8 @@ a register before reading it (the test programs zero every register first).
 
 The first cycle after ``rst_n`` rises is a normal cycle for every port: the
 engine can accept micro-ops, including micro-ops with destination
-registers, and APB transfers in it.
+registers, and decodes an APB transfer in it, also one set up in reset
+(see `Transfer timing`_).
 
 Every output leaves the engine from a register, with at most the reset mask
 behind it. There are two exceptions. ``fe_take`` answers the offer of its
@@ -683,26 +684,78 @@ Requests that meet
      - both, in slot order
    * - APB mode write during a drain
      - PSLVERR, no state change
-   * - APB access in the first cycle after reset
-     - completes normally
+   * - APB transfer set up in the last reset cycle, or held through reset
+     - decoded in the first cycle after reset, completes one cycle later
+       (two for a counter read) with the values after reset
 
 Register map
 ------------
 
 The register block is an AMBA APB slave with 32-bit data and a 12-bit
-byte address, clocked by ``clk``. Every transfer completes in its first
-access cycle (``pready`` high) with ``prdata`` and ``pslverr`` valid there.
-Addresses must be word aligned. ``pready`` is low during reset.
+byte address, clocked by ``clk``. Addresses must be word aligned. The
+register map is below, and the timing of a transfer depends only on its
+direction and address.
 
-The block decodes each transfer in the cycle before its access phase and
-drives ``prdata`` and ``pslverr`` from registers. That cycle is the setup
-phase, or the last reset cycle for a transfer set up or held in reset,
-which then completes in the first cycle after reset. No write takes effect
-in a setup cycle, so the block already knows the register values and the
-drain state of the access cycle, and reads and error decisions use those.
-Two values are sampled in the setup cycle instead: STATUS.idle and the
-counters. A write takes effect at the end of its access cycle. A setup
-phase that is not followed by an access phase changes nothing.
+Transfer timing
+~~~~~~~~~~~~~~~
+
+A read at an address of 0x100 or above (the counter half of the map) has
+exactly one wait state. Every other transfer, a write anywhere or a read
+below 0x100, completes in its first access cycle. The rule holds for
+refused transfers as well, so an unmapped read at 0x114 waits and one at
+0x018 does not. ``pslverr`` is asserted only together with ``pready``.
+
+The block decodes a transfer in the first cycle in which ``psel`` is high
+and it holds no decode, whatever ``penable`` shows. In normal operation
+that is the setup phase. The decode is held until the transfer completes
+or ``psel`` falls, and reset clears it.
+
+.. list-table:: Transfer set up in cycle S
+   :header-rows: 1
+
+   * - cycle
+     - bus
+     - register transfer or write
+     - read at 0x100 or above
+   * - S
+     - setup phase
+     - decoded, read data and error registered
+     - decoded, counter select and error registered
+   * - S+1
+     - access phase
+     - ``pready`` high, ``prdata`` and ``pslverr`` valid, a write takes
+       effect at the end of the cycle
+     - wait state, ``pready`` low, the counter is sampled into the read
+       data register
+   * - S+2
+     - access phase (counter read only)
+     -
+     - ``pready`` high, ``prdata`` and ``pslverr`` valid
+
+Transfers may follow each other back to back. The setup phase of the next
+transfer can be in the cycle after ``pready``, because the decode is
+dropped when a transfer completes, so a run of register transfers takes
+two cycles each and a run of counter reads three.
+
+``pready`` is low in every reset cycle, so no transfer completes in reset,
+and a transfer decoded before or during reset is forgotten. A transfer
+whose setup phase falls in the last reset cycle, or whose access phase the
+master holds through reset, is decoded in the first cycle after reset. A
+register transfer or write then completes in the second cycle after reset
+and a counter read in the third, with the data or error of the block after
+reset (MODE reads 0, a counter holds only events since reset). A transfer
+that the master abandons in reset has no effect. Apart from the decode,
+the first cycle after reset is a normal cycle.
+
+A register read and every error are decided in the decode cycle. No write
+takes effect in a decode cycle, so the block already knows the register
+values and the drain state of the access cycle and uses those, except
+STATUS.idle, which is the decode cycle's. A counter read is sampled in its
+wait state. A setup phase that is not followed by an access phase changes
+nothing.
+
+Registers
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -855,8 +908,8 @@ the 64-bit cycle count.
   cycle.
 
 A legal MODE write, even of the current mode, starts a drain. The engine
-takes no new micro-ops, sets STATUS.busy, waits until every reorder buffer
-queue is empty and every released store has drained, switches to the new
+takes no new micro-ops, sets STATUS.busy, waits until it holds no
+micro-op and every released store has drained, switches to the new
 partition and clears busy. The threads of each mode are 0 (one thread),
 0 and 1 (two threads) and 0 to 3 (four threads). An inactive thread keeps
 its architectural registers, so it resumes where it stopped when it is
@@ -869,19 +922,38 @@ force. MODE and POLICY legality is judged on bits [1:0]. ``prdata`` is zero
 whenever ``pslverr`` is set. A cap wider than the configuration can use
 saturates to the largest value the engine holds.
 
-A MODE write accepted in cycle W raises the drain from W+1. The engine
-checks for idle from W+5 onward, switches the partition in the cycle after
-it first finds the engine idle, and the new mode is in force, with busy
-clear, from the cycle after that. Thread counters count only while their
-thread is active. Each counter adds the events of a cycle to its register
-at the end of the next cycle (a stall counter one cycle later), and a read
-samples the register together with the events it still holds in its setup
-cycle. A read whose access phase is in cycle X therefore returns every event up to and including
-cycle X-2 and none of cycles X-1 and X. A write of 1 to COUNTER_CTRL in
-access cycle W zeroes every counter at the end of W+1 and drops the events
-of W and W+1. A read set up in W+1 returns zero, so a read in W+2, the
-earliest an APB master can make, returns zero.
-Reading CYCLES_LO latches the upper half for CYCLES_HI in the same setup
-cycle in which the lower half is sampled.
+Mode drain
+~~~~~~~~~~
+
+A MODE write that completes in cycle W raises the drain in W+1, and
+thread select takes nothing from W+1 until the new mode is in force. A
+group that thread select took in W is still on its way. It is in RN1,
+RN2 and DS in W+1 to W+3 and in the reorder buffer from W+4. The
+engine's idle flag is registered, so it shows the state of the cycle
+before, and the drain trusts it only from W+5, the first cycle in which
+it covers that group. Idle means that every reorder buffer queue is empty
+and that every store released on ``st_release`` has been reported on
+``st_drained``. From W+5 on, the engine switches the partition in the
+cycle after the first cycle in which it finds idle, and the new mode is in
+force, with busy clear, from the cycle after that. For an engine that is
+already empty the switch is in W+6 and busy is clear from W+7. The drain
+has no time-out and lasts as long as micro-ops or undrained stores remain.
+
+Counters
+~~~~~~~~
+
+Thread counters count only while their thread is active. Each counter
+adds the events of a cycle to its register at the end of the next cycle
+(a stall counter one cycle later), and a read samples the register
+together with the events it still holds in its wait state. A counter read
+whose access phase completes in cycle X therefore returns every event up
+to and including cycle X-2 and none of cycles X-1 and X. CYCLES counts
+clock cycles. It is zero in the first cycle after reset and in W+2 after
+a clear (below), and a read returns its value in the wait state. Reading CYCLES_LO
+latches the upper half for CYCLES_HI in the same wait state.
+
+A write of 1 to COUNTER_CTRL in access cycle W zeroes every counter at
+the end of W+1 and drops the events of W and W+1. The earliest counter
+read after it is set up in W+1 and sampled in W+2, and returns zero.
 
 The C header ``include/kv_regs.h`` gives the same map for software.
