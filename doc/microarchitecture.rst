@@ -1417,10 +1417,10 @@ cycle. The pick is too deep to put an adder behind it in the same cycle,
 and with the pick in the counters the crossing from thread select's flops
 has logic on one side only.
 
-A read must still see every event up to the cycle before its setup phase.
+A read must still see every event up to the cycle before its wait state.
 A stall counter is therefore read as the register, plus its pending bit,
-plus one if the cause picked in the setup cycle matches. The counter, its
-pending bit and both increments are selected from the address alone. The
+plus one if the cause picked in the wait state matches. The counter, its
+pending bit and both increments are selected by the registered decode. The
 match of the picked cause only chooses, in front of the read data
 register, between the read data and the stepped stall count.
 
@@ -1437,14 +1437,25 @@ it, and synthesis removes it.
 
 The APB transfer is split between the register block (``kv_ctrl_apb``)
 and the counters, so that no path between them has logic on both sides.
-The register block decodes each transfer in the cycle before its access
-phase (the setup phase, or any reset cycle), flops the error and the write
+Each keeps the same decode-valid flag and wait flag, computed from the APB
+inputs. The decode is loaded in any selected cycle without one and held
+until the transfer completes. The flag resets to zero, so a transfer set
+up in reset or held through it is decoded again after reset from the
+values of that cycle. The register block flops the error and the write
 acceptance, holds the writable registers and the drain, and drives
-``pready`` and ``pslverr``. The counters decode the same cycles from the
-APB inputs, read their map and flop the read data, which drives
-``prdata``. Both take the address map from ``kv_ctrl_regs_pkg``
-(``ctrl_reg_hit``, ``counter_hit``), so a read of an address off the map
-is refused by the register block and reads zero from the counters.
+``pready`` and ``pslverr``. A read at 0x100 or above sets the wait flag for
+the cycle after its decode. The counters register the counter select there
+as one-hot thread, field, cause and engine-counter selects, and sample the
+counter through and-or muxes into the read data register in the wait
+state, so no path runs from ``paddr`` through the counter mux. Register
+reads still load the read data register in their decode cycle. Both take
+the address map from ``kv_ctrl_regs_pkg`` (``ctrl_reg_hit``,
+``counter_hit``, ``counter_wait``), so a read of an address off the map is
+refused by the register block and reads zero from the counters.
+
+We kept register transfers without a wait state. Their read mux is small
+and it met the clock, and MODE writes, STATUS polls and the drain then keep
+their timing.
 
 .. list-table:: Signals between the register block and the counters
    :header-rows: 1
@@ -1460,7 +1471,7 @@ is refused by the register block and reads zero from the counters.
    * - ``kv_perf_if.clear``
      - register block, flop
      - counters
-     - clear, and reads of zero while it is applied
+     - clear of every counter
    * - ``kv_cfg_if`` mode, drain, repartition
      - register block, flops
      - counters
@@ -1470,23 +1481,31 @@ is refused by the register block and reads zero from the counters.
      - register block, counters
      - drain switch, STATUS.idle
 
-The decode reads the state that the access cycle will have:
+A register transfer is decided in its decode cycle, which is always the
+cycle before it completes and never a reset cycle, so the decode reads the
+state that the access cycle will have:
 
-- In reset, every register reads its reset value and the counters read
-  zero. The writable registers are held as one structure, and in reset the
-  read multiplexer takes its reset constant in their place.
 - A drain is busy in the access cycle exactly when it is waiting in the
   decode cycle (drain set, repartition clear), because only an accepted
   MODE write starts one and a switching drain ends. The STATUS mode and
   active fields take the written mode while switching for the same reason.
-- The counters read zero while a clear is applied, since they hold zero in
-  the access cycle.
-- CYCLES_HI is latched in the decode cycles of reads of CYCLES_LO, with the
+- A counter read is sampled in its wait state. A clear is applied in the
+  cycle after the COUNTER_CTRL write completes, and the wait state of the
+  next counter read comes a cycle later, so a read never meets a clear.
+- CYCLES_HI is latched in the wait state of a read of CYCLES_LO, with the
   sample of CYCLES_LO.
 
 A write takes effect in its access phase only if its registered acceptance
 is set, so the refusal and the write come from the same decision. The
 saturated caps are written beside the caps themselves, and drain and
 repartition are flopped from the next drain state, so every configuration
-output leaves a flop. The checkers assert that ``pslverr`` and ``prdata``
-equal the decodes of the previous cycle.
+output leaves a flop. The checkers assert that ``prdata`` equals the read
+data chosen in the previous cycle, that ``pslverr`` comes only with
+``pready``, that a counter read waits exactly one cycle and any other
+transfer none, and that no decode survives reset.
+
+The drain trusts idle from the fifth cycle after the MODE write completes
+(W+5). Thread select takes nothing from W+1, so the last group it can take
+is that of W, which is in the reorder buffer from W+4 and in the idle flop
+from W+5. The count of four follows the depth from thread select to the
+reorder buffer. A stage added between them must raise it.

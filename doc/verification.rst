@@ -623,20 +623,38 @@ around the late bus.
 
 ``ctrl_apb_wrap`` loads every counter of the register block a few events
 short of 2^32 with ``force`` and ``release`` after reset, and runs random
-events through the wrap of each. It then reads every counter with its setup
-cycle in the cycle at the end of which its register wraps, so that the read
+events through the wrap of each. It then reads every counter with its wait
+state in the cycle at the end of which its register wraps, so that the read
 returns the wrapped sum of the register and the events it still holds. The
 cycle count is taken through the wrap of its low half, and CYCLES_HI must
 show the carry.
 
-``ctrl_apb`` ends with reads set up in a reset of one cycle. In that cycle
-the registers still hold written values, two threads are in force and a
-drain is waiting, and each read must return the reset values. This
-sequence fails when the reset override of the MODE and cap registers, of
-STATUS.busy or of the STATUS mode in force is removed from
-``kv_ctrl_apb``, each on its own. The earlier sequences pass without any
-of them, because their reads across reset are set up in the last of
-several reset cycles.
+``ctrl_apb`` predicts ``pready`` in every cycle from the decode flag, which
+reset clears, and from the direction and address of the transfer, so every
+counter read must take exactly one wait state and every other transfer
+none. It sets up reads, writes and refused transfers in the last reset
+cycle, and holds writes and counter reads through resets of one to three
+cycles, in their access phase or their wait state. Each must complete one
+cycle after its decode in the first cycle after reset, or two for a counter
+read, with the data or error of the block after reset. Other sequences run
+back-to-back transfers of every kind and read every counter of every
+thread with events running. In the last one a small model of the engine
+drives idle. It takes a group in the cycle in which a MODE write
+completes, holds it in the reorder buffer from four cycles later, and
+drives idle from a flop. The testbench fails any repartition while a group
+is in flight.
+
+Both checks were shown to fail on copies of the RTL outside the
+repository (``make test ONLY=ctrl_apb JOBS=1`` in the copy):
+
+- With the decode loaded only in cycles with ``penable`` low and no
+  decode-valid flag, a read set up in reset completes in the first cycle
+  after it. The first error is ``read 000 set up in reset: 1 access cycles
+  after reset``, and a CYCLES_LO read set up in reset returns zero with no
+  error (``CYCLES_LO read set up in reset: 00000000``).
+- With ``DRAIN_CYCLES`` at 3, so that idle is trusted from W+4, the drain
+  repartitions while the group of W is in the reorder buffer
+  (``repartition with the group taken in cycle 23233 still in flight``).
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
