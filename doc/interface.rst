@@ -715,7 +715,7 @@ or ``psel`` falls, and reset clears it.
 
    * - cycle
      - bus
-     - register transfer or write
+     - any other transfer
      - read at 0x100 or above
    * - S
      - setup phase
@@ -740,10 +740,10 @@ two cycles each and a run of counter reads three.
 ``pready`` is low in every reset cycle, so no transfer completes in reset,
 and a transfer decoded before or during reset is forgotten. A transfer
 whose setup phase falls in the last reset cycle, or whose access phase the
-master holds through reset, is decoded in the first cycle after reset. A
-register transfer or write then completes in the second cycle after reset
-and a counter read in the third, with the data or error of the block after
-reset (MODE reads 0, a counter holds only events since reset). A transfer
+master holds through reset, is decoded in the first cycle after reset. It
+then completes in the second cycle after reset, or in the third for a
+counter read, with the data or error of the block after reset (MODE reads
+0, a counter holds only events since reset). A transfer
 that the master abandons in reset has no effect. Apart from the decode,
 the first cycle after reset is a normal cycle.
 
