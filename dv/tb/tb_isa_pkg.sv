@@ -1515,6 +1515,10 @@ package tb_isa_pkg;
   localparam int unsigned CKPT_HELD_WRONG = 40;  // wrong-path branches, more than a thread may hold
   localparam int unsigned WAKE_EPISODES = 40;
   localparam logic [63:0] WRONG_PATH_AREA = MEM_BASE + 64'h1_0000;
+  localparam int unsigned POOL_HELD_STREAM = 40;  // destinations between the blocking load and the branch, one thread
+  localparam int unsigned CAP_HELD_STREAM = 16;  // the same under a cap of 48
+  localparam int unsigned HELD_WRONG = 240;  // wrong-path destinations, more than the free pool
+  localparam int unsigned FENCE_STREAM_LENGTH = 6000;  // threads beside the capped thread
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
@@ -1706,6 +1710,30 @@ package tb_isa_pkg;
       pc = resume_pc;
     endfunction
 
+    // A load that blocks commit, a stream of integer destinations, then a branch on a second
+    // held load that is mispredicted into a block of destinations. The correct path starts with
+    // an integer destination, so that it needs a tag that only the restore gives back.
+    function void branch_behind_stream(input int unsigned k, input int unsigned stream);
+      data(16 * k, 64'd1);
+      data(16 * k + 8, 64'(k));
+      put(insn_ld(5'd9, 5'd31, 12'(16 * k + 8)));
+      for (int unsigned i = 0; i < stream; i++) put(insn_addi(5'(10 + i % 16), 5'd0, 12'(i)));
+      put(insn_ld(5'd5, 5'd31, 12'(16 * k)));
+      put_mispredicted(enc_b(13'd8, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +8
+      put(enc_j(21'(WRONG_PATH_AREA - pc), 5'd0));
+      for (int r = 20; r < 26; r++) put(insn_addi(5'(r), 5'd0, 12'(k)));
+    endfunction
+
+    // Independent integer destinations that only the kill ends
+    function void wrong_destinations();
+      logic [63:0] resume_pc;
+      resume_pc = pc;
+      pc = WRONG_PATH_AREA;
+      for (int unsigned i = 0; i < HELD_WRONG; i++) put(insn_addi(5'(6 + i % 24), 5'd0, 12'(i)));
+      repeat (16) put(32'h0ff0_000f);
+      pc = resume_pc;
+    endfunction
+
     // Held load, then a consumer of it, optionally through an ALU producer
     function void wake_episode(input int unsigned k, input logic producer);
       data(8 * k, 64'(100 + k));
@@ -1802,6 +1830,18 @@ package tb_isa_pkg;
           end
           default: s.int_stream(STREAM_ALU_LENGTH);
         endcase
+      end
+      "pool_held", "cap_held": begin
+        // Beside the capped thread, the other threads run fences, which take no register
+        s.prologue();
+        if (tid != 0) begin
+          repeat (FENCE_STREAM_LENGTH) s.put(32'h0ff0_000f);
+        end else begin
+          for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+            s.branch_behind_stream(k, (name == "pool_held") ? POOL_HELD_STREAM : CAP_HELD_STREAM);
+          end
+          s.wrong_destinations();
+        end
       end
       "write_wake", "spec_cancel", "late_wake": begin
         s.prologue();

@@ -456,6 +456,7 @@ package tb_perf_pkg;
     longint      event_at;
   } actor_t;
 
+  localparam int unsigned HELD_REFUSALS = 8;
   localparam int ROUND_WAIT = 0;
   localparam int ROUND_SETTLE = 1;
   localparam int ROUND_LIVE = 2;
@@ -542,6 +543,14 @@ package tb_perf_pkg;
     int unsigned ckpt_groups;  // new groups renamed after the middle branch resolved
     int unsigned ckpt_restores;
 
+    // Integer destinations held behind a long miss
+    int unsigned int_before[NUM_THREADS];
+    int unsigned int_now[NUM_THREADS];
+    int unsigned int_limit;  // the free pool, or the thread's cap
+    int unsigned int_refusals[NUM_THREADS];  // cycles in a row cut short at an integer destination
+    int unsigned int_most;  // most integer destinations thread 0 held in R of a round
+    longint others_took;  // rounds in which another thread took an integer destination in R or R+1
+
     // Flush with commits in the event cycle
     logic [63:0] last_commits[$];
     longint last_commit_cycle;
@@ -596,7 +605,13 @@ package tb_perf_pkg;
         over_limit[t] = 0;
         inflight_before[t] = 0;
         inflight_now[t] = 0;
+        int_before[t] = 0;
+        int_now[t] = 0;
+        int_refusals[t] = 0;
       end
+      int_most = 0;
+      int_limit = 0;
+      others_took = 0;
       case (name)
         "corner_recoveries": begin
           add_actor(0, 0, 8, 1'b0, 1, 0, 1'b0, 5);
@@ -629,6 +644,15 @@ package tb_perf_pkg;
           add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
           settle_cycles = 40;
         end
+        "pool_held", "cap_held": begin
+          // The load that blocks commit is released four cycles after the kill
+          add_actor(0, 0, 16, 1'b0, 1, 0, 1'b0, 5);
+          add_actor(0, 8, 16, 1'b0, 0, 4, 1'b1, 0);
+          actors[1].fill = 1'b1;
+          settle_cycles = 80;
+          int_limit = INT_PREGS - ARCH_REGS * NUM_THREADS;
+          if (name == "cap_held" && !$value$plusargs("CAP_INT_REG=%d", int_limit)) int_limit = INT_PREGS;
+        end
         default: ;
       endcase
     endfunction
@@ -644,7 +668,7 @@ package tb_perf_pkg;
 
     // Recovery scenarios whose rounds are judged at each kill
     function logic judged_scenario();
-      return name inside {"queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take"};
+      return name inside {"queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take", "pool_held", "cap_held"};
     endfunction
 
     function logic wake_scenario();
@@ -666,6 +690,27 @@ package tb_perf_pkg;
       return branch ? view.uops[t][0].needs_ckpt : view.uops[t][0].uclass == uclass;
     endfunction
 
+    // Thread t offered and was cut short at an integer destination
+    function logic int_refused(input port_view_t view, input int t);
+      if (view.count[t] <= view.take[t]) return 1'b0;
+      return view.uops[t][view.take[t]].dst.valid && view.uops[t][view.take[t]].dst.rclass == RC_INT &&
+             view.uops[t][view.take[t]].dst.areg != 0;
+    endfunction
+
+    // Integer destinations of each thread taken and neither committed nor killed
+    function void count_int_held(input port_view_t view);
+      uop_t uop;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        int_refusals[t] = int_refused(view, t) ? int_refusals[t] + 1 : 0;
+        int_before[t] = int_now[t];
+        int_now[t] = 0;
+        foreach (tracker.entries[t][i]) begin
+          uop = tracker.uop_of[t][tracker.entries[t][i].seq[15:0]];
+          if (uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.areg != 0) int_now[t]++;
+        end
+      end
+    endfunction
+
     // Some thread was cut short at an integer destination while fewer than six were taken
     function logic integer_short(input port_view_t view);
       int unsigned sum;
@@ -685,6 +730,7 @@ package tb_perf_pkg;
       int t;
       int unsigned share;
       logic seen;
+      logic quiet;
       t = actors[i].tid;
       take_check_at.push_back(view.cycle + 1);
       take_check_tid.push_back(t);
@@ -705,6 +751,21 @@ package tb_perf_pkg;
                    round, t, view.cycle, inflight_before[t],
                    integer_short(last_view) ? "integer destinations refused in R" : "none refused in R",
                    inflight_before[1], int_destinations(view, 1));
+        end
+        "pool_held", "cap_held": begin
+          quiet = 1'b1;
+          for (int o = 1; o < NUM_THREADS; o++) begin
+            if (int_destinations(last_view, o) != 0 || int_destinations(view, o) != 0) quiet = 1'b0;
+          end
+          if (!quiet) others_took++;
+          // The pool or cap is taken as used up when the thread was refused integer destinations for
+          // eight cycles up to R with room left in its reorder buffer queue
+          seen = int_refusals[t] >= HELD_REFUSALS && inflight_before[t] < tracker.queue_size && quiet &&
+                 (name != "cap_held" || int_before[t] >= int_limit);
+          if (int_before[t] > int_most) int_most = int_before[t];
+          $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d integer destinations and %0d micro-ops in flight in R (limit %0d, queue %0d), refused integer destinations for %0d cycles up to R, %s",
+                   round, t, view.cycle, int_before[t], inflight_before[t], int_limit, tracker.queue_size,
+                   int_refusals[t], quiet ? "no other thread took one in R or R+1" : "another thread took one in R or R+1");
         end
         "ckpt_held": begin
           share = CHECKPOINTS - CKPT_RESERVE * (thread_count - 1);
@@ -781,6 +842,11 @@ package tb_perf_pkg;
       case (name)
         "corner_recoveries", "queue_full_recovery", "queue_share", "queue_share_b", "regs_held", "ckpt_held",
         "double_take": begin
+          watch_recovery(view);
+          step_rounds(view);
+        end
+        "pool_held", "cap_held": begin
+          count_int_held(view);
           watch_recovery(view);
           step_rounds(view);
         end
@@ -1277,6 +1343,15 @@ package tb_perf_pkg;
                    round, scenario_rounds(name), case_rounds, take_checks, take_late);
           if (round < scenario_rounds(name)) report_error($sformatf("scenario stopped in round %0d", round));
           if (name == "double_take" && paired_rounds == 0) report_error("no round recovered both threads in one cycle");
+          if (case_rounds < required_cases()) begin
+            report_error($sformatf("%s: the case occurred in %0d rounds, at least %0d required", name, case_rounds,
+                                   required_cases()));
+          end
+        end
+        "pool_held", "cap_held": begin
+          $display("scenario: %0d of %0d rounds run, %0d with the case built for, %0d takes checked two cycles after a resolution, %0d missed, %0d rounds with an integer destination taken by another thread, at most %0d integer destinations held in R (limit %0d)",
+                   round, scenario_rounds(name), case_rounds, take_checks, take_late, others_took, int_most, int_limit);
+          if (round < scenario_rounds(name)) report_error($sformatf("scenario stopped in round %0d", round));
           if (case_rounds < required_cases()) begin
             report_error($sformatf("%s: the case occurred in %0d rounds, at least %0d required", name, case_rounds,
                                    required_cases()));
