@@ -1141,6 +1141,352 @@ module tb;
     expect_read(REG_MODE, 32'h0);
   endtask
 
+  // APB ACROSS RESET
+  // With +APB_RESET_CHECKS the register block is read and written around resets before
+  // traffic starts, and a monitor checks that the bus keeps every transfer until pready.
+  // Data and pslverr are judged only in the cycle with pready, so any number of wait states
+  // passes.
+  localparam logic [11:0] REG_CAP_IQ_A = 12'h028;
+  localparam logic [11:0] REG_CAP_IQ_B = 12'h02C;
+  localparam logic [11:0] REG_CAP_IQ_MEM = 12'h030;
+  logic apb_monitor = 1'b0;
+  longint apb_wait_states = 0;
+  longint apb_completions = 0;
+  longint apb_back_to_back = 0;
+  longint apb_bus_faults = 0;
+  longint apb_reset_transfers = 0;  // completed in the first cycle after a reset, or later with waits
+  logic bus_open = 1'b0;  // a transfer is on the bus and has not completed
+  logic bus_done_last = 1'b0;  // a transfer completed at the end of the previous cycle
+  logic [APB_ADDR_W-1:0] bus_addr;
+  logic bus_write;
+  logic [APB_DATA_W-1:0] bus_wdata;
+  longint normal_cycles = 0;  // cycles since the last reset
+  longint quiet_cycles = 0;  // of them, cycles that issued nothing
+  longint cycles_through[longint];
+  longint quiet_through[longint];
+  logic [31:0] model_caps[7];
+  logic [1:0] model_mode;
+  logic [1:0] model_policy;
+
+  function automatic void bus_fault(input string reason);
+    apb_bus_faults++;
+    if (apb_bus_faults <= 8) report_error(reason);
+  endfunction
+
+  always @(posedge clk) begin
+    logic issued;
+    issued = 1'b0;
+    for (int p = 0; p < NUM_ISSUE_PORTS; p++) if (iss[p].valid === 1'b1) issued = 1'b1;
+    if (rst_n !== 1'b1) begin
+      normal_cycles = 0;
+      quiet_cycles = 0;
+    end else begin
+      normal_cycles++;
+      if (!issued) quiet_cycles++;
+    end
+    if (apb_monitor) begin
+      if (rst_n !== 1'b1 && pready !== 1'b0) bus_fault($sformatf("cycle %0d: pready high in a reset cycle", cycle));
+      cycles_through[cycle] = normal_cycles;
+      quiet_through[cycle] = quiet_cycles;
+
+      // The master holds a transfer, unchanged, from its setup to the cycle with pready
+      if (bus_open && (psel !== 1'b1 || penable !== 1'b1 || paddr !== bus_addr || pwrite !== bus_write ||
+                       (bus_write && pwdata !== bus_wdata))) begin
+        bus_fault($sformatf("cycle %0d: the APB master dropped or changed a transfer of %h before pready", cycle, bus_addr));
+      end
+      if (!bus_open && psel === 1'b1 && penable === 1'b1) begin
+        bus_fault($sformatf("cycle %0d: APB access phase of %h without a setup phase", cycle, paddr));
+      end
+      if (!bus_open && psel === 1'b1 && penable === 1'b0 && bus_done_last) apb_back_to_back++;
+      bus_done_last = 1'b0;
+      if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && rst_n === 1'b1) begin
+        apb_completions++;
+        bus_open = 1'b0;
+        bus_done_last = 1'b1;
+      end else if (psel === 1'b1) begin
+        if (penable === 1'b1 && pready !== 1'b1 && rst_n === 1'b1) apb_wait_states++;
+        bus_open = 1'b1;
+        bus_addr = paddr;
+        bus_write = pwrite;
+        bus_wdata = pwdata;
+      end
+    end
+  end
+
+  function automatic void model_reset();
+    model_caps = '{192, 128, 32, 32, 40, 32, 32};
+    model_mode = 2'd0;
+    model_policy = 2'd0;
+  endfunction
+
+  // Counter registers of the block, by offset, that count nothing before traffic
+  function automatic logic silent_counter(input logic [11:0] addr);
+    if (addr == REG_ISSUE_USED || addr == REG_HORIZONTAL) return 1'b1;
+    if (addr < REG_THREAD || addr >= REG_THREAD + THREAD_STRIDE * NUM_THREADS) return 1'b0;
+    return (addr[6:0] <= 7'h10) || (addr[6:0] >= 7'h20 && addr[6:0] < 7'h20 + 7'(4 * NUM_STALL_CAUSES));
+  endfunction
+
+  // Expected answer to a transfer of an idle engine in one-thread mode that has had no traffic
+  // since its last reset. The counters are sampled in the decode cycle, the setup cycle or the
+  // last reset cycle, and hold the events up to the cycle before it.
+  function automatic void expected_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                                            input longint decode_cycle, output logic error,
+                                            output logic [31:0] value);
+    longint counted;
+    longint quiet;
+    counted = cycles_through.exists(decode_cycle - 1) ? cycles_through[decode_cycle - 1] : 0;
+    quiet = quiet_through.exists(decode_cycle - 1) ? quiet_through[decode_cycle - 1] : 0;
+    error = 1'b0;
+    value = '0;
+    if (addr[1:0] != 2'b00) begin
+      error = 1'b1;
+    end else if (addr >= REG_CAP_INT && addr <= REG_CAP_CKPT) begin
+      value = model_caps[(addr - REG_CAP_INT) >> 2];
+    end else if (write) begin
+      case (addr)
+        REG_MODE: error = (data[1:0] == 2'd3);
+        REG_POLICY: error = (data[1:0] == 2'd3);
+        REG_COUNTER_CTRL: error = 1'b0;
+        default: error = 1'b1;
+      endcase
+    end else begin
+      case (addr)
+        REG_ID: value = ID_VALUE;
+        REG_CONFIG: value = 32'h0100_2064;
+        REG_MODE: value = 32'(model_mode);
+        REG_POLICY: value = 32'(model_policy);
+        REG_STATUS: value = 32'h0000_0110;  // idle, one active thread, one-thread mode, not busy
+        REG_COUNTER_CTRL: value = '0;
+        REG_CYCLES_LO: value = counted[31:0];
+        REG_CYCLES_HI: value = '0;
+        REG_VERTICAL: value = quiet[31:0];
+        default: begin
+          if (silent_counter(addr)) value = '0;
+          else error = 1'b1;
+        end
+      endcase
+    end
+    if (error) value = '0;
+  endfunction
+
+  // Writes that complete change the model as the block must
+  function automatic void model_write(input logic [11:0] addr, input logic [31:0] data);
+    if (addr >= REG_CAP_INT && addr <= REG_CAP_CKPT && addr[1:0] == 2'b00) begin
+      model_caps[(addr - REG_CAP_INT) >> 2] = (addr == REG_CAP_INT || addr == REG_CAP_FP) ? {22'd0, data[9:0]} : {26'd0, data[5:0]};
+    end
+    if (addr == REG_POLICY) model_policy = data[1:0];
+    if (addr == REG_MODE) model_mode = data[1:0];
+  endfunction
+
+  // Waits in the access phase until pready, then samples prdata and pslverr
+  task automatic apb_complete(input logic [11:0] addr, output logic [31:0] rdata, output logic error);
+    int unsigned wait_cycles;
+    @(posedge clk);
+    wait_cycles = 0;
+    while (pready !== 1'b1 && wait_cycles < APB_TIMEOUT) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (pready !== 1'b1) report_error($sformatf("cycle %0d: APB transfer of %h never completed", cycle, addr));
+    rdata = prdata;
+    error = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+  endtask
+
+  task automatic judge_transfer(input string when, input logic write, input logic [11:0] addr, input logic [31:0] data,
+                                input longint decode_cycle, input logic [31:0] rdata, input logic error);
+    logic error_expected;
+    logic [31:0] value;
+    expected_transfer(write, addr, data, decode_cycle, error_expected, value);
+    if (error !== error_expected) begin
+      report_error($sformatf("%s: APB %s of %h: pslverr %b, %b expected", when, write ? "write" : "read", addr, error, error_expected));
+    end else if ((!write || error) && rdata !== value) begin
+      report_error($sformatf("%s: APB %s of %h: prdata %h, %h expected (decoded in cycle %0d)", when, write ? "write" : "read",
+                             addr, rdata, value, decode_cycle));
+    end
+    if (write && !error_expected) model_write(addr, data);
+  endtask
+
+  // One transfer right behind the one before, set up at a falling edge as apb_access does
+  task automatic checked_transfer(input string when, input logic write, input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic error;
+    longint setup_cycle;
+    @(negedge clk);
+    setup_cycle = cycle;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    @(posedge clk);
+    penable <= 1'b1;
+    apb_complete(addr, rdata, error);
+    judge_transfer(when, write, addr, data, setup_cycle, rdata, error);
+  endtask
+
+  // Setup phase in the last cycle of a reset, access phase from the first cycle after it
+  task automatic setup_in_reset(input int unsigned cycles, input logic write, input logic [11:0] addr,
+                                input logic [31:0] data);
+    logic [31:0] rdata;
+    logic error;
+    longint last_reset;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles - 1) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    last_reset = cycle + 1;
+    @(posedge clk);
+    release_reset();
+    penable <= 1'b1;
+    model_reset();
+    apb_complete(addr, rdata, error);
+    apb_reset_transfers++;
+    judge_transfer($sformatf("setup in the last cycle of a %0d-cycle reset", cycles), write, addr, data, last_reset,
+                   rdata, error);
+  endtask
+
+  // A transfer held through a reset, which starts in its setup cycle or in its access phase
+  task automatic held_through_reset(input int unsigned cycles, input logic from_setup, input logic write,
+                                    input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic error;
+    longint last_reset;
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= data;
+    if (from_setup) rst_n <= 1'b0;
+    last_reset = cycle + cycles - 1;
+    @(posedge clk);
+    penable <= 1'b1;
+    if (!from_setup) begin
+      rst_n <= 1'b0;
+      last_reset++;
+    end
+    repeat (from_setup ? cycles - 1 : cycles) @(posedge clk);
+    release_reset();
+    model_reset();
+    apb_complete(addr, rdata, error);
+    apb_reset_transfers++;
+    judge_transfer($sformatf("held through a %0d-cycle reset from its %s phase", cycles, from_setup ? "setup" : "access"),
+                   write, addr, data, last_reset, rdata, error);
+  endtask
+
+  // Every word of the map and some past it
+  task automatic sweep_registers(input string when);
+    logic [11:0] beyond[$];
+    for (int a = 0; a < 12'h400; a += 4) checked_transfer(when, 1'b0, 12'(a), '0);
+    beyond = '{12'h400, 12'h47C, 12'h480, 12'h800, 12'hFFC, 12'h001, 12'h00A, 12'h103, 12'h202, 12'h3C9};
+    foreach (beyond[i]) checked_transfer(when, 1'b0, beyond[i], '0);
+  endtask
+
+  // Values that differ from the reset values, so that a stale decode shows
+  task automatic dirty_registers();
+    checked_transfer("before a reset", 1'b1, REG_CAP_INT, 32'd77);
+    checked_transfer("before a reset", 1'b1, REG_POLICY, 32'd2);
+    checked_transfer("before a reset", 1'b1, REG_CAP_CKPT, 32'd9);
+  endtask
+
+  task automatic apb_reset_checks();
+    logic [11:0] targets[$];
+    logic [11:0] read_only[$];
+    @(negedge clk);
+    apb_monitor = 1'b1;
+    model_reset();
+
+    // Every register and counter after the power-up reset
+    sweep_registers("after reset");
+
+    // Back-to-back transfers, each read right behind the write to its register
+    checked_transfer("back to back", 1'b1, REG_CAP_INT, 32'hFFFF_FC00 | 32'd77);
+    checked_transfer("back to back", 1'b0, REG_CAP_INT, '0);
+    checked_transfer("back to back", 1'b1, REG_CAP_FP, 32'd60);
+    checked_transfer("back to back", 1'b0, REG_CAP_FP, '0);
+    checked_transfer("back to back", 1'b1, REG_POLICY, 32'hFFFF_FFF2);
+    checked_transfer("back to back", 1'b0, REG_POLICY, '0);
+    checked_transfer("back to back", 1'b1, REG_POLICY, 32'h3);
+    checked_transfer("back to back", 1'b0, REG_POLICY, '0);
+    checked_transfer("back to back", 1'b1, REG_MODE, 32'h3);
+    checked_transfer("back to back", 1'b0, REG_MODE, '0);
+    checked_transfer("back to back", 1'b0, 12'h214, '0);
+    checked_transfer("back to back", 1'b0, REG_ID, '0);
+    checked_transfer("back to back", 1'b1, REG_ID, 32'h1);
+    checked_transfer("back to back", 1'b0, REG_CYCLES_LO, '0);
+    checked_transfer("back to back", 1'b0, REG_CYCLES_HI, '0);
+    checked_transfer("back to back", 1'b0, REG_VERTICAL, '0);
+    checked_transfer("back to back", 1'b1, REG_COUNTER_CTRL, 32'h0);
+    checked_transfer("back to back", 1'b0, REG_COUNTER_CTRL, '0);
+    checked_transfer("back to back", 1'b1, REG_CAP_IQ_A, 32'hFFFF_FFD4);
+    checked_transfer("back to back", 1'b0, REG_CAP_IQ_A, '0);
+
+    // Setup phase in the last reset cycle. A one-cycle reset leaves out the counters, whose
+    // registers are cleared only at the end of that cycle.
+    targets = '{REG_CAP_INT, REG_POLICY, REG_CAP_CKPT, REG_STATUS, REG_MODE, REG_ID, REG_CONFIG, 12'h018, 12'h404, 12'h002,
+                REG_CYCLES_LO, REG_CYCLES_HI, REG_VERTICAL, REG_ISSUE_USED, 12'h288, 12'h3C8};
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      foreach (targets[i]) begin
+        if (cycles == 1 && (targets[i] >= REG_CYCLES_LO && targets[i] <= REG_VERTICAL || targets[i] >= REG_THREAD)) continue;
+        dirty_registers();
+        setup_in_reset(cycles, 1'b0, targets[i], '0);
+      end
+      read_only = '{REG_ID, REG_STATUS, REG_CYCLES_LO, 12'h208};
+      foreach (read_only[i]) begin
+        dirty_registers();
+        setup_in_reset(cycles, 1'b1, read_only[i], 32'h5);
+      end
+      dirty_registers();
+      setup_in_reset(cycles, 1'b1, REG_MODE, 32'h3);
+      dirty_registers();
+      setup_in_reset(cycles, 1'b1, 12'h01C, 32'h5);
+      dirty_registers();
+      setup_in_reset(cycles, 1'b1, REG_CAP_IQ_B, 32'd21);
+      checked_transfer("after a write completed in the first cycle after reset", 1'b0, REG_CAP_IQ_B, '0);
+      dirty_registers();
+      setup_in_reset(cycles, 1'b1, REG_POLICY, 32'h1);
+      checked_transfer("after a write completed in the first cycle after reset", 1'b0, REG_POLICY, '0);
+    end
+
+    // Transfers held through a reset
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      for (int from_setup = 0; from_setup < 2; from_setup++) begin
+        dirty_registers();
+        held_through_reset(cycles, from_setup[0], 1'b0, REG_CAP_INT, '0);
+        dirty_registers();
+        held_through_reset(cycles, from_setup[0], 1'b0, REG_POLICY, '0);
+        dirty_registers();
+        held_through_reset(cycles, from_setup[0], 1'b1, REG_CAP_IQ_MEM, 32'd17);
+        checked_transfer("after a write held through reset", 1'b0, REG_CAP_IQ_MEM, '0);
+        dirty_registers();
+        held_through_reset(cycles, from_setup[0], 1'b1, REG_CONFIG, 32'd1);
+        if (cycles > 1) begin
+          held_through_reset(cycles, from_setup[0], 1'b0, REG_CYCLES_LO, '0);
+          held_through_reset(cycles, from_setup[0], 1'b0, REG_VERTICAL, '0);
+        end
+      end
+    end
+
+    // Every register and counter again, then the reset values back for the test
+    sweep_registers("after the resets");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    release_reset();
+    model_reset();
+    sweep_registers("after a plain reset");
+    $display("events: %0d APB transfers completed, %0d back to back, %0d completed after a reset they were set up or held in, %0d wait states, %0d bus faults",
+             apb_completions, apb_back_to_back, apb_reset_transfers, apb_wait_states, apb_bus_faults);
+    if (apb_back_to_back == 0 || apb_reset_transfers == 0) report_error("no back-to-back transfer or none across a reset");
+  endtask
+
   // TARGETS
   function automatic void require_count(input string name, input longint seen, input string what);
     int unsigned needed;
@@ -1315,6 +1661,7 @@ module tb;
     else reset_engine(4, 1'b0);
     apb_read(REG_ID, rdata);
     check_id(rdata, "after reset");
+    if ($test$plusargs("APB_RESET_CHECKS")) apb_reset_checks();
     if ($test$plusargs("APB_CHECKS")) apb_checks();
     configure();
     traffic <= 1'b1;
