@@ -1141,6 +1141,179 @@ module tb;
     expect_read(REG_MODE, 32'h0);
   endtask
 
+  // MODE WRITES WHILE EVERY THREAD OFFERS
+  // With +MODE_STEPS (thread counts, such as 4,1,2,4) the modes are written in turn while all
+  // four front ends offer. The first write completes +EARLY_OFFSET cycles into the first offers
+  // after reset, from +MODE_START, and the others +SWITCH_HOLD cycles apart in mid-traffic.
+  // Takes before the write's access cycle W belong to the old mode and those after it to the
+  // new one. The drain empties every queue before the switch, so a commit is of the new mode
+  // once a take after W was seen in an earlier cycle. Each commit must name an index in its
+  // thread's queue of that mode.
+  logic offers_monitor = 1'b0;
+  mode_e offers_mode;  // mode of takes up to next_from - 1
+  mode_e offers_next;
+  longint offers_next_from = 64'h7FFF_FFFF_FFFF_FFFF;
+  logic offers_new_taken = 1'b0;
+  longint offers_faults = 0;
+  longint offers_commits_checked = 0;
+  int unsigned offers_takes_at[longint];
+  logic [NUM_THREADS-1:0] offers_at[longint];
+
+  function automatic logic thread_in_mode(input mode_e m, input int t);
+    return t < ((m == MODE_SMT4) ? 4 : (m == MODE_SMT2) ? 2 : 1);
+  endfunction
+
+  function automatic void offers_fault(input string reason);
+    offers_faults++;
+    if (offers_faults <= 8) report_error(reason);
+  endfunction
+
+  always @(posedge clk) begin
+    mode_e take_mode;
+    mode_e commit_mode;
+    int unsigned queue;
+    int unsigned index;
+    int unsigned takes;
+    if (offers_monitor && rst_n === 1'b1) begin
+      take_mode = (cycle >= offers_next_from) ? offers_next : offers_mode;
+      commit_mode = offers_new_taken ? offers_next : offers_mode;
+      takes = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        offers_at[cycle][t] = (fe_count[t] != 0);
+        takes += fe_take[t];
+        if (fe_take[t] != 0 && !thread_in_mode(take_mode, t)) begin
+          offers_fault($sformatf("cycle %0d: thread %0d taken, not active with %0d threads", cycle, t, 1 << mode_shift(take_mode)));
+        end
+      end
+      offers_takes_at[cycle] = takes;
+      queue = ROB_ENTRIES >> mode_shift(commit_mode);
+      for (int i = 0; i < WIDTH; i++) begin
+        if (cm[i].valid !== 1'b1) continue;
+        offers_commits_checked++;
+        index = cm[i].rob[ROB_IDX_W-1:0];
+        if (!thread_in_mode(commit_mode, cm[i].tid) || index < cm[i].tid * queue || index >= (cm[i].tid + 1) * queue) begin
+          offers_fault($sformatf("cycle %0d: thread %0d commits reorder buffer index %0d, outside its queue of %0d entries with %0d threads",
+                                 cycle, cm[i].tid, index, queue, 1 << mode_shift(commit_mode)));
+        end
+      end
+      if (cycle >= offers_next_from && takes != 0) offers_new_taken = 1'b1;
+    end
+  end
+
+  function automatic mode_e mode_of_count(input int count);
+    return (count == 4) ? MODE_SMT4 : (count == 2) ? MODE_SMT2 : MODE_SMT1;
+  endfunction
+
+  // A MODE write, a refused write during its drain, and the mode in force once busy clears
+  task automatic offers_switch(input mode_e next, input string when, output longint takes_in_write);
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic error;
+    longint write_cycle;
+    longint last_busy;
+    longint first_take;
+    longint takes;
+    int unsigned polls;
+    mode_e previous;
+    previous = mode;
+    offers_next = next;
+    offers_new_taken = 1'b0;
+    apb_write(REG_MODE, 32'(next));
+    write_cycle = apb_cycle;
+    offers_next_from = write_cycle + 1;
+    apb_access(1'b1, REG_MODE, 32'(previous), rdata, error);
+    if (error !== 1'b1) report_error("MODE write during a drain completed without pslverr");
+    last_busy = write_cycle;
+    polls = 0;
+    do begin
+      apb_read(REG_STATUS, status);
+      if (status[0] === 1'b1) last_busy = apb_cycle;
+      polls++;
+    end while (status[0] !== 1'b0 && polls < DRAIN_TIMEOUT);
+    if (status[0] !== 1'b0 || status[2:1] !== next) begin
+      report_error($sformatf("STATUS %h after the drain: busy or mode %0d not in force", status, next));
+    end
+    tracker.set_mode(next);
+    perf.active = '0;
+    for (int t = 0; t < NUM_THREADS; t++) perf.active[t] = thread_in_mode(next, t) && t < thread_count;
+    mode = next;
+
+    // Takes in the drain, and the offers of the write cycle
+    repeat (8) @(posedge clk);
+    takes = 0;
+    first_take = -1;
+    for (longint c = write_cycle + 1; c <= last_busy; c++) takes += offers_takes_at[c];
+    for (longint c = write_cycle + 1; c <= cycle - 2 && first_take < 0; c++) if (offers_takes_at[c] != 0) first_take = c;
+    takes_in_write = offers_takes_at[write_cycle];
+    $display("offers: %0d to %0d threads %s, written in cycle %0d with offers from threads %b and %0d micro-ops taken in it, busy seen until cycle %0d, first take in cycle %0d, %0d taken in the drain",
+             1 << mode_shift(previous), 1 << mode_shift(next), when, write_cycle, offers_at[write_cycle], takes_in_write, last_busy, first_take, takes);
+    if (takes != 0) report_error($sformatf("%0d micro-ops taken during the drain", takes));
+    if (offers_at[write_cycle] !== '1) report_error($sformatf("not every thread offered in the write cycle %0d", write_cycle));
+    offers_mode = next;
+    offers_next_from = 64'h7FFF_FFFF_FFFF_FFFF;
+    offers_new_taken = 1'b0;
+  endtask
+
+  task automatic mode_offers();
+    string text;
+    string start_name;
+    int steps[$];
+    int value;
+    longint taken_early;
+    longint taken_other;
+    mode_e target;
+
+    if (!$value$plusargs("MODE_STEPS=%s", text)) text = "";
+    value = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] >= "0" && text[i] <= "9") begin
+        value = value * 10 + (text[i] - "0");
+      end else if (value != 0) begin
+        steps.push_back(value);
+        value = 0;
+      end
+    end
+    if (steps.size() == 0 || mode_of_count(steps[$]) != mode) begin
+      report_error($sformatf("+MODE_STEPS=%s must end in the mode of +MODE", text));
+      return;
+    end
+    target = mode;
+    if (!$value$plusargs("MODE_START=%s", start_name)) start_name = "smt1";
+    mode = (start_name == "smt4") ? MODE_SMT4 : (start_name == "smt2") ? MODE_SMT2 : MODE_SMT1;
+    tracker.check_ids = 1'b0;
+
+    // From reset the engine is in one-thread mode, so only the policy is written then
+    if (mode != MODE_SMT1) begin
+      configure();
+    end else begin
+      apb_write(REG_POLICY, 32'(policy));
+      tracker.set_mode(mode);
+    end
+    perf.active = '0;
+    for (int t = 0; t < NUM_THREADS; t++) perf.active[t] = thread_in_mode(mode, t) && t < thread_count;
+    offers_mode = mode;
+    offers_monitor = 1'b1;
+
+    // First write in the first cycles of offers, while every reorder buffer queue is empty
+    @(posedge clk);
+    traffic <= 1'b1;
+    repeat (plusarg_int("EARLY_OFFSET", 0)) @(posedge clk);
+    offers_switch(mode_of_count(steps[0]), "in the first cycles of offers", taken_early);
+    if (taken_early == 0) report_error("nothing taken in the cycle of the first MODE write");
+    for (int i = 1; i < steps.size(); i++) begin
+      repeat (switch_hold) @(posedge clk);
+      offers_switch(mode_of_count(steps[i]), "in mid-traffic", taken_other);
+    end
+    mode = target;
+  endtask
+
+  task automatic finish_offers();
+    if (!offers_monitor) return;
+    $display("events: %0d commits checked against their thread's queue in the mode of their take, %0d outside it or from an inactive thread",
+             offers_commits_checked, offers_faults);
+    if (offers_commits_checked == 0) report_error("no commit checked against the queues of its mode");
+  endtask
+
   // APB ACROSS RESET
   // With +APB_RESET_CHECKS the register block is read and written around resets before
   // traffic starts, and a monitor checks that the bus keeps every transfer until pready.
@@ -1663,7 +1836,8 @@ module tb;
     check_id(rdata, "after reset");
     if ($test$plusargs("APB_RESET_CHECKS")) apb_reset_checks();
     if ($test$plusargs("APB_CHECKS")) apb_checks();
-    configure();
+    if ($test$plusargs("MODE_STEPS")) mode_offers();
+    else configure();
     traffic <= 1'b1;
     start_cycle = cycle;
     perf.start_threads(cycle + 1);
@@ -1716,6 +1890,7 @@ module tb;
     report_counters();
     if (counters_on) read_counters();
     if (scenario != null) scenario.finish();
+    finish_offers();
     check_targets();
     if (output_checks) $display("events: %0d cycles with an output changing away from the clock edge", output_faults);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
