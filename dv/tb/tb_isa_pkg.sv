@@ -1518,7 +1518,8 @@ package tb_isa_pkg;
   localparam int unsigned POOL_HELD_STREAM = 40;  // destinations between the blocking load and the branch, one thread
   localparam int unsigned CAP_HELD_STREAM = 16;  // the same under a cap of 48
   localparam int unsigned HELD_WRONG = 240;  // wrong-path destinations, more than the free pool
-  localparam int unsigned FENCE_STREAM_LENGTH = 6000;  // threads beside the capped thread
+  localparam int unsigned FENCE_GROUPS = 40;  // FP square roots of each thread beside the capped thread
+  localparam int unsigned FENCE_GROUP_LENGTH = 60;  // fences behind each
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
@@ -1832,10 +1833,15 @@ package tb_isa_pkg;
         endcase
       end
       "pool_held", "cap_held": begin
-        // Beside the capped thread, the other threads run fences, which take no register
+        // Beside the capped thread, the other threads take no integer register. Each of their
+        // FP square roots holds a queue of fences behind it, so that they keep more micro-ops in
+        // flight than the capped thread and do not starve it under ICOUNT.
         s.prologue();
         if (tid != 0) begin
-          repeat (FENCE_STREAM_LENGTH) s.put(32'h0ff0_000f);
+          repeat (FENCE_GROUPS) begin
+            s.put(enc_r(7'b0101101, 5'd0, 5'd2, 3'b000, 5'd3, 7'b1010011));  // fsqrt.d f3, f2
+            repeat (FENCE_GROUP_LENGTH) s.put(32'h0ff0_000f);
+          end
         end else begin
           for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
             s.branch_behind_stream(k, (name == "pool_held") ? POOL_HELD_STREAM : CAP_HELD_STREAM);

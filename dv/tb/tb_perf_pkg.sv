@@ -704,7 +704,7 @@ package tb_perf_pkg;
         int_refusals[t] = int_refused(view, t) ? int_refusals[t] + 1 : 0;
         int_before[t] = int_now[t];
         int_now[t] = 0;
-        foreach (tracker.entries[t][i]) begin
+        for (int i = 0; i < tracker.entries[t].size(); i++) begin
           uop = tracker.uop_of[t][tracker.entries[t][i].seq[15:0]];
           if (uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.areg != 0) int_now[t]++;
         end
