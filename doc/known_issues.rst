@@ -252,6 +252,12 @@ Design weaknesses
   lasts past the cycle (``kill_reuse`` in the integer queue testbench).
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
+- In one-thread mode the thread is refused integer destinations while it
+  holds 190 of the 192 free integer registers (``tb_tr12_pool_held``, every
+  round at seeds 1 and 11). The cap is 192, and no reserve is kept in
+  that mode, so two registers of the pool cannot be taken. The cause is
+  not seen at the ports. Under a cap of 48 in four-thread mode the thread
+  reaches exactly its cap (``tb_tr13_cap_held``).
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),

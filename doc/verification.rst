@@ -536,6 +536,42 @@ register state.
      - one thread. A consumer of a held fill has its DS cycle swept from X
        to X+4 of the fill, with at least 4 consumers at each of X+1, X+2
        and X+3
+   * - ``tb_tr12_pool_held``
+     - one thread. In each round a held load blocks commit, 40 integer
+       destinations follow it, and then a branch on a second held load is
+       mispredicted into a block of integer destinations, which runs the
+       thread out of free integer registers. The correct path starts with
+       an integer destination, and the thread must be taken in R+2. The
+       blocking load is released four cycles after the kill. A round
+       counts when the thread was refused integer destinations in the
+       eight cycles up to R with room in its reorder buffer queue, and 8
+       of 12 rounds must count
+   * - ``tb_tr13_cap_held``
+     - four threads with CAP_INT_REG at 48. Thread 0 runs the rounds of
+       ``tb_tr12_pool_held`` with 16 destinations ahead of the branch, so
+       that it sits at its cap. Threads 1 to 3 run FP square roots, each
+       with 60 fences behind it, and take no integer register. A round
+       counts when thread 0 held 48 integer destinations in R and was
+       refused them in the eight cycles up to R, and no other thread took
+       one in R or R+1. 8 of 12 rounds must count
+   * - ``tb_tr14_mode_offers``, ``_2to4``, ``_4to1``
+     - MODE written while all four front ends offer, first in the first
+       cycles of offers and then in mid-traffic: from one thread after
+       reset to four, then to one, two and four threads; from two to four,
+       one and four; from four to one, two and four. Something must be
+       taken in the access cycle W of the first write, every thread must
+       offer in each W, nothing may be taken in the drain, and every commit
+       must name an index in its thread's queue of the mode in which it
+       was taken
+   * - ``tb_tr16_apb_reset``
+     - every word of the register map and some past it read after reset,
+       back-to-back transfers with each read right behind its write,
+       transfers set up in the last cycle of resets of one, two and three
+       cycles, and transfers held through such resets from their setup or
+       access phase, each against the register values of
+       ``doc/interface.rst`` and with written values in the registers
+       before each reset. The bus monitor must see no transfer dropped or
+       changed before ``pready``
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -572,6 +608,29 @@ the traffic, writes MODE again while STATUS.busy is set and expects
 cycle after the first write to the last STATUS read that showed busy. After
 ``+SWITCH_HOLD`` cycles it switches back. Inactive threads keep offering,
 and must not be taken.
+
+With ``+MODE_STEPS`` (thread counts, such as ``4,1,2,4``) the testbench
+writes each mode in turn while all four front ends offer. The engine starts
+in ``+MODE_START``, written before traffic, or in one-thread mode from reset,
+where only POLICY is written. The first write completes ``+EARLY_OFFSET``
+cycles into the first offers, and the others ``+SWITCH_HOLD`` cycles apart.
+Takes up to the write's access cycle W are of the old mode and later takes
+of the new one, and a take of a thread that the mode does not run fails.
+The drain empties every queue before the switch, so a commit is of the new
+mode once a take after W has been seen in an earlier cycle, and its index
+must lie in its thread's queue of that mode.
+
+With ``+APB_RESET_CHECKS`` the register block is checked before traffic
+starts (``tb_tr16_apb_reset``). The expected value of every transfer comes
+from a model of the registers, reset with the engine, and from the
+testbench's own count of cycles and of cycles without an issue since the
+last reset, sampled in the transfer's decode cycle (its setup cycle, or the
+last reset cycle for a transfer set up or held in reset). Data and
+``pslverr`` are judged only in the cycle with ``pready``, so any number of
+wait states passes. A bus monitor fails a transfer that the master drops or
+changes before ``pready``, an access phase without a setup phase, and
+``pready`` high in a reset cycle, and it counts wait states and
+back-to-back transfers.
 
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
@@ -1016,16 +1075,28 @@ The testbench does not check:
 - the place-and-route configuration at the top level, beyond the
   gate-level run of ``tb_qsort``
 - how many tags or checkpoint ids are pre-picked or offered, because
-  they are internal. The scenarios of TR-9 and TR-10 count the port events
-  that lead to their case (a thread refused at its queue share or its
-  checkpoints, a reorder buffer queue full of destinations, six tags taken
-  in R+1)
+  they are internal. The scenarios of TR-9, TR-10, TR-12 and TR-13 count
+  the port events that lead to their case (a thread refused at its queue
+  share or its checkpoints, a reorder buffer queue full of destinations,
+  six tags taken in R+1, integer destinations refused for eight cycles)
 - which of two threads recovering in one cycle goes first in R+2, which
   ``doc/interface.rst`` leaves open beyond giving both slots in R+2, so
   ``tb_tr10_double`` checks only that both are taken
 - cancels other than load misses in ``tb_tr11_spec_cancel``, and late
   wakeups other than fills in ``tb_tr11_late_wake``. Bank conflicts and
   divides are left to ``tb_corner_cancel`` and ``tb_issue_timing``
+- the lost rename cycles of the other threads in ``tb_tr13_cap_held``,
+  because they stall on their own reorder buffer queues behind their
+  square roots, which the loss count of ``+TARGET_RECOVERY`` cannot tell
+  from a loss
+- a counter read set up in a reset of one cycle, because the
+  specification does not say whether the registers still hold their
+  counts in that cycle. ``tb_tr16_apb_reset`` reads the counters across
+  resets of two and three cycles only
+- APB wait states. The present register block answers every transfer in
+  its first access cycle, so no run has driven the wait-state path of the
+  testbench's APB master, which is only checked by reading and by the
+  bus monitor's rule
 
 ``doc/interface.rst`` does not give the cycles from take to DS, to select
 or to issue. The wakeup scenarios take them from the pipeline that the
