@@ -733,6 +733,7 @@ module tb;
             if (fe[t] != null) begin
               fe[t].hold_valid = scenario.hold_valid[t];
               fe[t].hold_pc = scenario.hold_pc[t];
+              fe[t].offer_limit = scenario.offer_limit[t];
             end
           end
         end

@@ -55,6 +55,7 @@ package tb_fe_pkg;
     logic [63:0] vector;  // trap handler, folded into a return to the trapped or next pc
     logic hold_valid;  // offer nothing from hold_pc on
     logic [63:0] hold_pc;
+    int unsigned offer_limit;  // most micro-ops offered a cycle
 
     logic running;
     fe_entry_t buffer[$];
@@ -88,6 +89,7 @@ package tb_fe_pkg;
       vector = '0;
       hold_valid = 1'b0;
       hold_pc = '0;
+      offer_limit = WIDTH;
       recoveries = 0;
       recovery_sum = 0;
       recovery_max = 0;
@@ -328,6 +330,7 @@ package tb_fe_pkg;
       fill();
       count = (buffer.size() < WIDTH) ? buffer.size() : WIDTH;
       if (throttle_pct != 0 && $urandom_range(99) < throttle_pct) count = $urandom_range(count);
+      if (count > offer_limit) count = offer_limit;
       if (hold_valid) begin
         for (int i = 0; i < int'(count); i++) begin
           if (buffer[i].uop.pc == hold_pc) begin

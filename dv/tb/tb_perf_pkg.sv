@@ -460,6 +460,8 @@ package tb_perf_pkg;
   localparam int ROUND_SETTLE = 1;
   localparam int ROUND_LIVE = 2;
 
+  localparam int unsigned REFILL_REFUSED = 8;  // cycles refused in a row that end a refill
+
   class scenario_driver;
     string name;
     lsu_model lsu;
@@ -505,6 +507,7 @@ package tb_perf_pkg;
     // Offer gates, read by the front end
     logic hold_valid[NUM_THREADS];
     logic [63:0] hold_pc[NUM_THREADS];
+    int unsigned offer_limit[NUM_THREADS];
 
     // Correct path taken two cycles after each resolution, and the case each round is built for
     port_view_t last_view;
@@ -516,6 +519,8 @@ package tb_perf_pkg;
     int mul_taken;
     int mul_issued;
     int unsigned ckpt_taken;
+    logic refilling;
+    int unsigned refused_run;
 
     // Consumers written around a wakeup
     int unsigned wake_index;
@@ -572,6 +577,7 @@ package tb_perf_pkg;
         force_pc[t] = '0;
         hold_valid[t] = 1'b0;
         hold_pc[t] = '0;
+        offer_limit[t] = WIDTH;
       end
       last_view = '{default: 0};
       take_checks = 0;
@@ -580,6 +586,8 @@ package tb_perf_pkg;
       mul_taken = 0;
       mul_issued = 0;
       ckpt_taken = 0;
+      refilling = 1'b1;
+      refused_run = 0;
       wake_index = 0;
       wake_exact = 0;
       wake_bounded = 0;
@@ -783,6 +791,7 @@ package tb_perf_pkg;
         "double_take": begin
           watch_recovery(view);
           step_rounds(view);
+          if (name inside {"regs_held", "ckpt_held"}) pace_refill(view);
         end
         "write_wake", "spec_cancel", "late_wake": step_wake(view);
         "rob_fill": step_rob_fill(view);
@@ -877,6 +886,21 @@ package tb_perf_pkg;
     endfunction
 
     // RECOVERY ROUNDS
+    // Thread 1 offers one micro-op a cycle while thread 0 refills behind its next held load, from
+    // thread 0's kill until thread 0 has been refused for several cycles in a row or the round is
+    // planned. Under miss gating thread 0 comes second, and thread 1 would otherwise take the
+    // registers, queue entries and checkpoints that the case needs thread 0 to hold.
+    function void pace_refill(input port_view_t view);
+      if (view.kill[0].valid && !view.kill[0].all) begin
+        refilling = 1'b1;
+        refused_run = 0;
+      end else if (refilling) begin
+        refused_run = (view.count[0] != 0 && view.take[0] == 0) ? refused_run + 1 : 0;
+        if (refused_run >= REFILL_REFUSED || state == ROUND_LIVE) refilling = 1'b0;
+      end
+      offer_limit[1] = refilling ? 1 : WIDTH;
+    endfunction
+
     function void plan(input longint now);
       longint latest;
       logic clash;
