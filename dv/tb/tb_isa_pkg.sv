@@ -1514,6 +1514,9 @@ package tb_isa_pkg;
   localparam int unsigned REGS_HELD_WRONG = 124;  // wrong-path destinations, with the load and branch a full queue of 128
   localparam int unsigned CKPT_HELD_WRONG = 40;  // wrong-path branches, more than a thread may hold
   localparam int unsigned WAKE_EPISODES = 40;
+  localparam int unsigned MEM_FILL_EPISODES = 8;
+  localparam int unsigned MEM_FILL_DEPENDENTS = 44;  // loads and stores on one held load, more than the memory queue
+  localparam int unsigned MEM_FILL_POINTER = 12'h400;  // data offset that the held load returns
   localparam logic [63:0] WRONG_PATH_AREA = MEM_BASE + 64'h1_0000;
 
   // Marks left by the builders for the scenario driver
@@ -1802,6 +1805,24 @@ package tb_isa_pkg;
           end
           default: s.int_stream(STREAM_ALU_LENGTH);
         endcase
+      end
+      "mem_fill": begin
+        // Loads and stores in turn take their base from one held load, so that they wait in the
+        // memory queue until its fill. Stores write above the bytes that the loads read.
+        s.prologue();
+        if (tid != 0) begin
+          s.alu_stream(STREAM_ALU_LENGTH);
+        end else begin
+          for (int unsigned k = 0; k < MEM_FILL_EPISODES; k++) begin
+            s.data(8 * k, RANDOM_DATA + 64'(MEM_FILL_POINTER));
+            s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+            for (int unsigned i = 0; i < MEM_FILL_DEPENDENTS; i++) begin
+              if (i % 2 == 0) s.put(insn_ld(5'(6 + (i / 2) % 8), 5'd5, 12'(8 * (i / 2))));
+              else s.put(insn_sd(5'd5, 5'd5, 12'(12'h200 + 8 * (i / 2))));
+            end
+          end
+          for (int unsigned i = 0; i < MEM_FILL_DEPENDENTS / 2; i++) s.data(MEM_FILL_POINTER + 8 * i, 64'(1000 + i));
+        end
       end
       "write_wake", "spec_cancel", "late_wake": begin
         s.prologue();

@@ -547,6 +547,14 @@ package tb_perf_pkg;
     int unsigned ckpt_groups;  // new groups renamed after the middle branch resolved
     int unsigned ckpt_restores;
 
+    // Memory queue fill
+    int unsigned mem_episode;
+    int mem_state;
+    longint mem_since;
+    int unsigned mem_full_cycles;
+    int unsigned mem_most;
+    logic mem_refused;
+
     // Flush with commits in the event cycle
     logic [63:0] last_commits[$];
     longint last_commit_cycle;
@@ -572,6 +580,12 @@ package tb_perf_pkg;
       ckpt_since = 0;
       ckpt_groups = 0;
       ckpt_restores = 0;
+      mem_episode = 0;
+      mem_state = 0;
+      mem_since = 0;
+      mem_full_cycles = 0;
+      mem_most = 0;
+      mem_refused = 1'b0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         force_valid[t] = 1'b0;
         force_pc[t] = '0;
@@ -798,6 +812,7 @@ package tb_perf_pkg;
         "issue_timing": record_timing(view);
         "flush_commit": watch_flush(view);
         "ckpt_full": step_ckpt_full(view);
+        "mem_fill": step_mem_fill(view);
         default: ;
       endcase
       last_view = view;
@@ -880,6 +895,75 @@ package tb_perf_pkg;
             ckpt_episode++;
             ckpt_state = 0;
             ckpt_since = view.cycle;
+          end
+        end
+      endcase
+    endfunction
+
+    // MEMORY QUEUE FILL
+    // Thread 0's loads and stores wait on one held load per episode. Those taken and not yet
+    // issued are in the memory queue once no take or issue of them has come for a few cycles.
+    // The load is released when they have held the thread's share for eight cycles with one
+    // refused, or after 400 cycles. Every other held fill is released at once, because a late
+    // load of the last episode would keep that episode's stores from committing.
+    function int unsigned memory_waiting(input int t);
+      int unsigned count;
+      count = 0;
+      foreach (tracker.entries[t][i]) begin
+        if (tracker.entries[t][i].issues != 0) continue;
+        if (tracker.uop_of[t][tracker.entries[t][i].seq[15:0]].uclass inside {UC_LOAD, UC_STORE}) count++;
+      end
+      return count;
+    endfunction
+
+    function logic [63:0] mem_fill_load(input int unsigned e);
+      return RANDOM_DATA + 64'(8 * e);
+    endfunction
+
+    function void step_mem_fill(input port_view_t view);
+      int unsigned share;
+      int unsigned waiting;
+      int index;
+      logic moved;
+      logic [63:0] kept;
+      share = MEM_IQ_ENTRIES - IQ_RESERVE * (thread_count - 1);
+      waiting = memory_waiting(0);
+      moved = view.take[0] != 0;
+      for (int p = PORT_LD0; p <= PORT_ST; p++) if (view.iss[p].valid && view.iss[p].tid == 0) moved = 1'b1;
+      kept = mem_fill_load(mem_episode + mem_state);
+      for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+        if (lsu.held[i].fill.wb.tid == 0 && lsu.held[i].addr == kept && mem_episode + mem_state < MEM_FILL_EPISODES) continue;
+        lsu.release_fill(i, view.cycle + 1);
+      end
+      case (mem_state)
+        0: begin
+          if (mem_episode >= MEM_FILL_EPISODES) return;
+          index = lsu.find_held(0, mem_fill_load(mem_episode));
+          if (index < 0) begin
+            mem_since = view.cycle;
+            return;
+          end
+          if (waiting > mem_most) mem_most = waiting;
+          mem_full_cycles = (!moved && waiting >= share) ? mem_full_cycles + 1 : 0;
+          if (mem_full_cycles >= 8 && !moved && waiting > share) begin
+            report_error($sformatf("episode %0d: %0d loads and stores of thread 0 waiting in cycle %0d, more than its share of %0d memory queue entries",
+                                   mem_episode, waiting, view.cycle, share));
+          end
+          mem_refused = refused(view, 0, 1'b0, UC_LOAD) || refused(view, 0, 1'b0, UC_STORE);
+          if ((mem_full_cycles >= 8 && mem_refused) || view.cycle - mem_since >= 400) begin
+            $display("scenario: episode %0d, %0d loads and stores waiting in cycle %0d (share %0d), %s",
+                     mem_episode, waiting, view.cycle, share, mem_refused ? "one refused" : "none refused");
+            if (mem_full_cycles >= 8 && mem_refused) case_rounds++;
+            lsu.release_fill(index, view.cycle + 1);
+            mem_state = 1;
+          end
+        end
+        default: begin
+          if (mem_episode + 1 >= MEM_FILL_EPISODES || lsu.find_held(0, mem_fill_load(mem_episode + 1)) >= 0) begin
+            mem_episode++;
+            mem_full_cycles = 0;
+            mem_since = view.cycle;
+            mem_state = 0;
           end
         end
       endcase
@@ -1287,6 +1371,15 @@ package tb_perf_pkg;
             $display("scenario: %0d rounds with both recoveries in one cycle, %0d threads without a take in R+2",
                      paired_rounds, paired_late);
             if (paired_rounds == 0) report_error("no round recovered both threads in one cycle");
+          end
+        end
+        "mem_fill": begin
+          $display("scenario: %0d of %0d episodes, %0d with the memory queue share held and a load or store refused, at most %0d waiting",
+                   mem_episode, MEM_FILL_EPISODES, case_rounds, mem_most);
+          if (mem_episode < MEM_FILL_EPISODES) report_error($sformatf("scenario stopped in episode %0d", mem_episode));
+          if (case_rounds < required_cases()) begin
+            report_error($sformatf("%s: the case occurred in %0d episodes, at least %0d required", name, case_rounds,
+                                   required_cases()));
           end
         end
         "rob_fill": begin
