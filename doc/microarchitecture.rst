@@ -874,8 +874,9 @@ allocation counters and the allocation state of the checkpoints
 (``kv_dispatch`` wraps ``kv_dispatch_alloc``). Inside
 the cluster the write port and each queue sit on the two sides of an
 internal ``kv_iq_if``, and the queues share an internal ``kv_wake_if``, so
-``wr_valid``, ``wr_entry`` and ``port_occ`` never leave the cluster. Its
-own ports take the queue counts and the wakeup buses through modports.
+``wr_valid``, ``wr_entry``, ``port_occ`` and the wakeup buses never leave
+the cluster. Its own ports carry the queue counts, the bus schedule and the
+shadow masks through modports.
 
 .. list-table:: Ports of the scheduler cluster
    :header-rows: 1
@@ -901,11 +902,11 @@ own ports take the queue counts and the wakeup buses through modports.
      - out
      - flops
      - thread select
-   * - ``kv_wake_if.wake``
+   * - ``kv_bypass_if`` ``next_valid``, ``next_class``, ``next_tag``
      - out
-     - select and delay lines (integer, FP), flops (memory, late)
+     - bus schedule flops
      - register read's bypass schedule flops
-   * - ``kv_wake_if`` ``close_mask``, ``cancel_mask``
+   * - ``kv_bypass_if`` ``close_mask``, ``cancel_mask``
      - out
      - replay controller flops
      - register read's RR flops (mask before) and drop (logic after)
@@ -1098,11 +1099,19 @@ inside the cluster, so the kill filter and the tag compare stay in one
 unit. Register read no longer forms a late wakeup.
 
 Register read picks the bypass of every operand from flops. Each wakeup
-names the tag that its bus carries two cycles later. The wakeups are
-flopped twice and compared with the source tags at the start of register
-read, so only the AND-OR data multiplexer follows the late writeback
-inputs. The register files are written from the flopped buses a cycle
-later, and those flopped buses are bypassed by their flopped tags.
+names the tag that its bus carries two cycles later. The cluster flops the
+wakeups of buses 0 to 7 once, after the kill and cancel of their cycle, and
+drives these flops on ``kv_bypass_if`` as the bus schedule of the next
+cycle. Register read flops the schedule again and compares it with the
+source tags at the start of register read, so only the AND-OR data
+multiplexer follows the late writeback inputs. The first flop sits in the
+cluster because the kill of the wakeup cycle would otherwise cross the
+cluster and reach register read in the same cycle, which is a path across
+two boundaries. The timing is the one of two flops in register read, so an
+ALU dependent selected in the cycle after its producer still takes its
+operand off the bus of its RR cycle. The register files are written from
+the flopped buses a cycle later, and those flopped buses are bypassed by
+their flopped tags.
 
 Register read takes every input into a register of its own or through a
 mask, and drives every output from a register:
@@ -1110,8 +1119,8 @@ mask, and drives every output from a register:
 - The select interfaces are flopped into the RR stage. The shadow bits
   pass the close mask of the cycle, which comes from the replay
   controller's flops.
-- The wakeups of buses 0 to 7 go straight into the first schedule
-  register.
+- The bus schedule goes straight from the cluster's flops into the
+  schedule register.
 - The kill, the cancel mask and the writeback buses end at the issue flops
   and the writeback flops.
 - The issue ports leave the issue flops behind the kill mask, which is the

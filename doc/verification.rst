@@ -809,7 +809,7 @@ show, and read the signals named in the table.
      - a load cancel with a dependent's dependent in flight; a cancel in
        the cycle in which a ready entry of an integer queue would be
        selected; a cancel that returns a selected entry to waiting
-     - the replay tracker for the first; ``u_wake_if.cancel_mask`` and
+     - the replay tracker for the first; ``u_bypass_if.cancel_mask`` and
        ``valid_q``, ``issued_q``, ``all_ready``, ``cancel_hit`` and
        ``issued_cancel`` of both integer queues for the others, because
        select is not seen at the ports

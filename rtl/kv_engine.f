@@ -12,6 +12,7 @@ kv_map_if.sv
 kv_credit_if.sv
 kv_iq_if.sv
 kv_wake_if.sv
+kv_bypass_if.sv
 kv_sel_if.sv
 kv_commit_if.sv
 kv_perf_if.sv

@@ -56,7 +56,7 @@ module kv_engine
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();
   kv_iq_if u_iq_fp_if ();
-  kv_wake_if u_wake_if ();
+  kv_bypass_if u_bypass_if ();
   kv_sel_if #(.PORTS(2)) u_sel_a_if ();
   kv_sel_if #(.PORTS(2)) u_sel_b_if ();
   kv_sel_if #(.PORTS(3)) u_sel_mem_if ();
@@ -172,7 +172,7 @@ module kv_engine
       .iq_b(u_iq_b_if.counts),
       .iq_mem(u_iq_mem_if.counts),
       .iq_fp(u_iq_fp_if.counts),
-      .wake(u_wake_if.cluster),
+      .bypass(u_bypass_if.cluster),
       .sel_a(u_sel_a_if.sched),
       .sel_b(u_sel_b_if.sched),
       .sel_mem(u_sel_mem_if.sched),
@@ -190,7 +190,7 @@ module kv_engine
       .sel_mem(u_sel_mem_if.rr),
       .sel_fp(u_sel_fp_if.rr),
       .wbus(u_wb_if.unit),
-      .wake(u_wake_if.sink),
+      .bypass(u_bypass_if.rr),
       .iss(unit_iss),
       .perf(u_perf_if.rr)
   );

@@ -10,7 +10,7 @@ module kv_regread
     kv_sel_if.rr sel_mem,
     kv_sel_if.rr sel_fp,
     kv_wb_if.unit wbus,
-    kv_wake_if.sink wake,
+    kv_bypass_if.rr bypass,
     output issue_t [NUM_ISSUE_PORTS-1:0] iss,
     kv_perf_if.rr perf
 );
@@ -64,7 +64,7 @@ module kv_regread
     sel_all[PORT_FP0]  = sel_fp.uop[0];
     sel_all[PORT_FP1]  = sel_fp.uop[1];
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      sel_all[p].shadow = sel_all[p].shadow & ~wake.close_mask;
+      sel_all[p].shadow = sel_all[p].shadow & ~bypass.close_mask;
     end
   end
 
@@ -85,7 +85,7 @@ module kv_regread
   always_comb begin
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       rr_live[p] = rr_q[p].valid && !is_killed(flush.kill[rr_q[p].tid], rr_q[p].rob) &&
-          ((rr_q[p].shadow & wake.cancel_mask) == '0);
+          ((rr_q[p].shadow & bypass.cancel_mask) == '0);
     end
   end
 
@@ -211,26 +211,22 @@ module kv_regread
   );
 
   // BYPASS SCHEDULE
-  // A wakeup names the tag that its bus carries two cycles later. Flopped
-  // twice, the wakeups pick the bus of every operand before the bus arrives.
-  // A late bus has no wakeup ahead of it, and its dependents are woken only
-  // once the result has reached the writeback flops.
-  source_t [NUM_SCHED_WB-1:0] wake_ahead_q;
+  // A wakeup names the tag that its bus carries two cycles later. The
+  // cluster flops it once and this flop takes it again, so the bus of every
+  // operand is picked before the bus arrives. A late bus has no wakeup ahead
+  // of it, and its dependents are woken only once the result has reached
+  // the writeback flops.
   source_t [NUM_SCHED_WB-1:0] wake_due_q;  // on the buses this cycle
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_SCHED_WB; b++) begin
       if (!rst_n) begin
-        wake_ahead_q[b].valid <= 1'b0;
-        wake_due_q[b].valid   <= 1'b0;
+        wake_due_q[b].valid <= 1'b0;
       end else begin
-        wake_ahead_q[b].valid <= wake.wake[b].valid;
-        wake_due_q[b].valid   <= wake_ahead_q[b].valid;
+        wake_due_q[b].valid <= bypass.next_valid[b];
       end
-      wake_ahead_q[b].rclass <= wake.wake[b].rclass;
-      wake_ahead_q[b].tag    <= wake.wake[b].tag;
-      wake_due_q[b].rclass   <= wake_ahead_q[b].rclass;
-      wake_due_q[b].tag      <= wake_ahead_q[b].tag;
+      wake_due_q[b].rclass <= bypass.next_class[b];
+      wake_due_q[b].tag    <= bypass.next_tag[b];
     end
   end
 

@@ -12,7 +12,7 @@ module kv_sched_cluster
     kv_iq_if.counts iq_b,
     kv_iq_if.counts iq_mem,
     kv_iq_if.counts iq_fp,
-    kv_wake_if.cluster wake,
+    kv_bypass_if.cluster bypass,
     kv_sel_if.sched sel_a,
     kv_sel_if.sched sel_b,
     kv_sel_if.sched sel_mem,
@@ -22,8 +22,8 @@ module kv_sched_cluster
 
   // INTERNAL INTERFACES
   // The write port and each queue sit on the two sides of one queue
-  // interface, and the queues share one wakeup interface. Only the counts
-  // and the buses leave the cluster.
+  // interface, and the queues share one wakeup interface. Only the counts,
+  // the bus schedule and the shadow masks leave the cluster.
   kv_iq_if u_iq_a_if ();
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();
@@ -155,26 +155,45 @@ module kv_sched_cluster
   assign u_wake_if.close_mask  = close_mask;
   assign u_wake_if.cancel_mask = cancel_mask;
 
-  assign wake.wake_int_a       = wake_int_a;
-  assign wake.wake_int_b       = wake_int_b;
-  assign wake.wake_mem         = wake_mem;
-  assign wake.wake_fp          = wake_fp;
-  assign wake.wake_late        = wake_late;
-  assign wake.close_mask       = close_mask;
-  assign wake.cancel_mask      = cancel_mask;
+  // BUS SCHEDULE
+  // A wakeup names the tag that its bus carries two cycles later. Register
+  // read picks its bypass from the wakeups of two cycles back, and the first
+  // of those two registers is kept here, after the kill and cancel of the
+  // wakeup cycle, so the kill crosses into register read only from a flop.
+  logic    [WB_LATE_INT-1:0] next_valid_q;
+  rclass_e [WB_LATE_INT-1:0] next_class_q;
+  ptag_t   [WB_LATE_INT-1:0] next_tag_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < WB_LATE_INT; b++) begin
+      if (!rst_n) begin
+        next_valid_q[b] <= 1'b0;
+      end else begin
+        next_valid_q[b] <= u_wake_if.wake[b].valid;
+      end
+      next_class_q[b] <= u_wake_if.wake[b].rclass;
+      next_tag_q[b]   <= u_wake_if.wake[b].tag;
+    end
+  end
+
+  assign bypass.next_valid  = next_valid_q;
+  assign bypass.next_class  = next_class_q;
+  assign bypass.next_tag    = next_tag_q;
+  assign bypass.close_mask  = close_mask;
+  assign bypass.cancel_mask = cancel_mask;
 
   // COUNTS
-  assign iq_a.occ              = u_iq_a_if.occ;
-  assign iq_a.free_count       = u_iq_a_if.free_count;
-  assign iq_a.regain           = u_iq_a_if.regain;
-  assign iq_b.occ              = u_iq_b_if.occ;
-  assign iq_b.free_count       = u_iq_b_if.free_count;
-  assign iq_b.regain           = u_iq_b_if.regain;
-  assign iq_mem.occ            = u_iq_mem_if.occ;
-  assign iq_mem.free_count     = u_iq_mem_if.free_count;
-  assign iq_mem.regain         = u_iq_mem_if.regain;
-  assign iq_fp.occ             = u_iq_fp_if.occ;
-  assign iq_fp.free_count      = u_iq_fp_if.free_count;
-  assign iq_fp.regain          = u_iq_fp_if.regain;
+  assign iq_a.occ           = u_iq_a_if.occ;
+  assign iq_a.free_count    = u_iq_a_if.free_count;
+  assign iq_a.regain        = u_iq_a_if.regain;
+  assign iq_b.occ           = u_iq_b_if.occ;
+  assign iq_b.free_count    = u_iq_b_if.free_count;
+  assign iq_b.regain        = u_iq_b_if.regain;
+  assign iq_mem.occ         = u_iq_mem_if.occ;
+  assign iq_mem.free_count  = u_iq_mem_if.free_count;
+  assign iq_mem.regain      = u_iq_mem_if.regain;
+  assign iq_fp.occ          = u_iq_fp_if.occ;
+  assign iq_fp.free_count   = u_iq_fp_if.free_count;
+  assign iq_fp.regain       = u_iq_fp_if.regain;
 
 endmodule

@@ -19,16 +19,6 @@ interface kv_wake_if;
   modport fp(output wake_fp, input wake, input close_mask, input cancel_mask);
   modport late(output wake_late, input close_mask, input cancel_mask);
   modport replay(output close_mask, output cancel_mask, input wake);
-  modport cluster(
-      output wake_int_a,
-      output wake_int_b,
-      output wake_mem,
-      output wake_fp,
-      output wake_late,
-      output close_mask,
-      output cancel_mask
-  );
-
   modport sink(input wake, input close_mask, input cancel_mask);
 
 endinterface

@@ -289,7 +289,7 @@ module tb_cover
       if (tb.tracker != null && tb.tracker.grandchild_near_cancel > grandchild_before) begin
         cancel.sample(CANCEL_GRANDCHILD_IN_FLIGHT);
       end
-      if (tb.dut.u_wake_if.cancel_mask != '0) begin
+      if (tb.dut.u_bypass_if.cancel_mask != '0) begin
         if (|(tb.dut.u_sched_cluster.u_int_sched_a.u_core.valid_q &
               ~tb.dut.u_sched_cluster.u_int_sched_a.u_core.issued_q &
               tb.dut.u_sched_cluster.u_int_sched_a.u_core.all_ready &

@@ -10,6 +10,7 @@ kv_sched_core_chk.sv
 kv_mem_sched_chk.sv
 kv_replay_ctrl_chk.sv
 kv_fp_sched_chk.sv
+kv_sched_cluster_chk.sv
 kv_regread_chk.sv
 kv_rob_chk.sv
 kv_flush_ctrl_chk.sv

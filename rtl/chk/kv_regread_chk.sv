@@ -11,7 +11,7 @@ module kv_regread_chk
     input logic     [NUM_ISSUE_PORTS-1:0]                           rr_live,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] due_sel,
     input logic     [NUM_ISSUE_PORTS-1:0][NUM_SRCS-1:0][NUM_WB-1:0] held_sel,
-    input wakeup_t  [       NUM_WAKE-1:0]                           wake,
+    input logic     [    WB_LATE_INT-1:0]                           next_valid,
     input logic     [    WB_LATE_INT-1:0]                           due_valid,
     input logic     [NUM_ISSUE_PORTS-1:0]                           issued
 );
@@ -89,28 +89,23 @@ module kv_regread_chk
   end
 
   // SCHEDULE PIPELINE
-  // The schedule of a cycle is the wakeups of two cycles back, and it is
-  // empty for the two cycles after reset.
+  // The schedule of a cycle is the cluster's flopped wakeups of the cycle
+  // before, and it is empty in the cycle after reset.
   logic                   reset_seen_q;
-  logic [WB_LATE_INT-1:0] wake_once_q;
-  logic [WB_LATE_INT-1:0] wake_twice_q;
+  logic [WB_LATE_INT-1:0] next_once_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_q <= 1'b1;
-      wake_once_q  <= '0;
-      wake_twice_q <= '0;
+      next_once_q  <= '0;
     end else begin
-      for (int b = 0; b < WB_LATE_INT; b++) begin
-        wake_once_q[b] <= wake[b].valid;
-      end
-      wake_twice_q <= wake_once_q;
+      next_once_q <= next_valid;
     end
   end
 
   a_schedule_delay :
-  assert property (@(posedge clk) (rst_n && reset_seen_q === 1'b1) |-> due_valid == wake_twice_q)
-  else $error("bypass schedule is not the wakeups of two cycles back");
+  assert property (@(posedge clk) (rst_n && reset_seen_q === 1'b1) |-> due_valid == next_once_q)
+  else $error("bypass schedule is not the cluster's wakeups of one cycle back");
 
   // BYPASS SCHEDULE
   // The bus picked from the wakeups two cycles back must be the bus that
@@ -209,7 +204,7 @@ bind kv_regread kv_regread_chk u_kv_regread_chk (
     .rr_live(rr_live),
     .due_sel(due_sel),
     .held_sel(held_sel),
-    .wake(wake.wake),
+    .next_valid(bypass.next_valid),
     .issued(perf.issued),
     .due_valid({
       wake_due_q[7].valid,

@@ -224,8 +224,8 @@ bind kv_engine kv_select_chk u_select_chk (
     .clk(clk),
     .rst_n(rst_n),
     .sel_uop({u_sel_fp_if.uop, u_sel_mem_if.uop, u_sel_b_if.uop, u_sel_a_if.uop}),
-    .close_mask(u_wake_if.close_mask),
-    .cancel_mask(u_wake_if.cancel_mask),
+    .close_mask(u_bypass_if.close_mask),
+    .cancel_mask(u_bypass_if.cancel_mask),
     .kill(u_flush_if.kill),
     .commit(u_commit_if.cm),
     .ld_status(u_wb_if.ld_status)

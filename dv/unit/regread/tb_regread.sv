@@ -19,7 +19,7 @@ module tb_regread;
   kv_sel_if #(.PORTS(3)) sel_mem_if ();
   kv_sel_if #(.PORTS(2)) sel_fp_if ();
   kv_wb_if wb_if ();
-  kv_wake_if wake_if ();
+  kv_bypass_if bypass_if ();
   kv_perf_if perf_if ();
 
   issue_t  [NUM_ISSUE_PORTS-1:0] iss;
@@ -33,7 +33,7 @@ module tb_regread;
       .sel_mem(sel_mem_if.rr),
       .sel_fp(sel_fp_if.rr),
       .wbus(wb_if.unit),
-      .wake(wake_if.sink),
+      .bypass(bypass_if.rr),
       .iss(iss),
       .perf(perf_if.rr)
   );
@@ -227,26 +227,12 @@ module tb_regread;
     flush_if.ckpt = '0;
     flush_if.ckpt_free = '0;
     flush_if.ckpt_free_id = '0;
-    wake_if.close_mask = close_mask;
-    wake_if.cancel_mask = cancel_mask;
-    wake_if.wake_int_a = '0;
-    wake_if.wake_int_b = '0;
-    wake_if.wake_mem = '0;
-    wake_if.wake_fp = '0;
-    wake_if.wake_late = '0;
+    bypass_if.close_mask = close_mask;
+    bypass_if.cancel_mask = cancel_mask;
     for (int b = 0; b < WB_LATE_INT; b++) begin
-      wakeup_t w;
-      w = '0;
-      w.valid = plan[2][b].valid && plan[2][b].dst_valid;
-      w.rclass = plan[2][b].dst_class;
-      w.tag = plan[2][b].dst_tag;
-      w.tid = plan[2][b].tid;
-      case (b)
-        WB_P0, WB_P1: wake_if.wake_int_a[b-WB_P0] = w;
-        WB_P2, WB_P3: wake_if.wake_int_b[b-WB_P2] = w;
-        WB_LD0, WB_LD1: wake_if.wake_mem[b-WB_LD0] = w;
-        default: wake_if.wake_fp[b-WB_FP0] = w;
-      endcase
+      bypass_if.next_valid[b] = plan[1][b].valid && plan[1][b].dst_valid;
+      bypass_if.next_class[b] = plan[1][b].dst_class;
+      bypass_if.next_tag[b]   = plan[1][b].dst_tag;
     end
   endtask
 

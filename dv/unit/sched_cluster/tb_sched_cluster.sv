@@ -37,7 +37,7 @@ module tb_sched_cluster;
   kv_iq_if u_iq_b_if ();
   kv_iq_if u_iq_mem_if ();
   kv_iq_if u_iq_fp_if ();
-  kv_wake_if u_wake_if ();
+  kv_bypass_if u_bypass_if ();
   kv_sel_if #(.PORTS(2)) u_sel_a_if ();
   kv_sel_if #(.PORTS(2)) u_sel_b_if ();
   kv_sel_if #(.PORTS(3)) u_sel_mem_if ();
@@ -55,7 +55,7 @@ module tb_sched_cluster;
       .iq_b(u_iq_b_if),
       .iq_mem(u_iq_mem_if),
       .iq_fp(u_iq_fp_if),
-      .wake(u_wake_if),
+      .bypass(u_bypass_if),
       .sel_a(u_sel_a_if.sched),
       .sel_b(u_sel_b_if.sched),
       .sel_mem(u_sel_mem_if.sched),
