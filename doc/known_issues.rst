@@ -300,10 +300,6 @@ Design weaknesses
   thread select to rename with logic on both sides. Sending the flopped
   per-position payload and prefix rows and aligning them in rename would
   leave thread select only flops on that port.
-- ``kv_perf_if.stall`` holds the picked stall cause per thread for the
-  testbenches and coverage. It is computed in the interface with the
-  counters' function, no unit reads it, and synthesis removes it. The rule
-  that an output no unit reads is removed is not met there.
 - Thread select takes nothing in the cycle after a repartition, because
   dispatch shows the new partitions only a cycle later.
 - The room checker of thread select (``kv_thread_select_room_chk``,

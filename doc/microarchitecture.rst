@@ -1440,9 +1440,9 @@ their reset value in the first cycle after reset, so that cycle adds no
 issue and no vertical waste. The stall candidates reset to no stall, so
 the first cycle after reset shows none either.
 
-``kv_perf_if.stall`` holds the picked cause per thread for testbenches and
-coverage. The interface computes it with the same function. No unit reads
-it, and synthesis removes it.
+Testbenches and coverage that need the picked cause per thread call
+``kv_pkg::stall_pick`` on ``stall_source`` and ``renamed`` themselves, as
+the counters do. The interface carries no copy of it.
 
 The APB transfer is split between the register block (``kv_ctrl_apb``)
 and the counters, so that no path between them has logic on both sides.

@@ -789,8 +789,9 @@ show, and read the signals named in the table.
        ``fe_take``
    * - ``stall_cg``
      - each of the eleven stall causes crossed with each thread
-     - ``u_perf_if.stall``, the counters' event input, because the ports
-       show only the sums read at the end of a test
+     - ``stall_pick`` of ``u_perf_if.stall_source`` and ``renamed``, the
+       counters' event input, because the ports show only the sums read at
+       the end of a test
    * - ``recovery_cg``
      - each redirect cause (mispredict, exception, memory-order violation,
        interrupt) crossed with the number of threads redirected in the same

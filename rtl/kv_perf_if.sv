@@ -12,19 +12,6 @@ interface kv_perf_if;
   ctrl_regs_t                                      regs;  // as last written
   logic                                            clear;  // clears every counter
 
-  // Picked cause per thread, STALL_NONE when nothing was lost. The counters
-  // pick it themselves, so this copy only serves testbenches and coverage
-  // and is removed by synthesis.
-  // verilator lint_off UNUSEDSIGNAL
-  stall_e        [    NUM_THREADS-1:0]             stall;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      stall[t] = stall_pick(stall_source, t, renamed[t]);
-    end
-  end
-
   modport ts(output renamed, output stall_source);
   modport rr(output issued, output issued_tid);
   modport replay(output replay_miss, output replay_bank);

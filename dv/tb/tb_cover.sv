@@ -226,9 +226,11 @@ module tb_cover
       // Mode and policy of every cycle that takes a micro-op
       if (tb.traffic && |tb.fe_take) mode_policy.sample(tb.mode, tb.policy);
 
-      // Stall cause per thread, from the counters' event input
+      // Stall cause per thread, picked from the counters' event input
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (tb.dut.u_perf_if.stall[t] != STALL_NONE) stall.sample(t, tb.dut.u_perf_if.stall[t]);
+        stall_e cause;
+        cause = stall_pick(tb.dut.u_perf_if.stall_source, t, tb.dut.u_perf_if.renamed[t]);
+        if (cause != STALL_NONE) stall.sample(t, cause);
       end
 
       // Redirects of the cycle, by cause and by how many threads recover together

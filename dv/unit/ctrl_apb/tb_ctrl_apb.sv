@@ -494,9 +494,10 @@ module tb_ctrl_apb;
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      check(perf_if.stall[t] == stall_meant[t], $sformatf(
-            "thread %0d: stall candidates pick %0d, built for %0d", t, perf_if.stall[t],
-            stall_meant[t]));
+      stall_e picked;
+      picked = stall_pick(perf_if.stall_source, t, perf_if.renamed[t]);
+      check(picked == stall_meant[t], $sformatf(
+            "thread %0d: stall candidates pick %0d, built for %0d", t, picked, stall_meant[t]));
       if (stall_meant[t] != STALL_NONE) begin
         m_stall[t][stall_meant[t]] += 1;
       end

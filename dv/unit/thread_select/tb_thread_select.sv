@@ -721,9 +721,11 @@ module tb_thread_select;
         errors++;
       end
       if (int'(u_perf_if.renamed[t]) != m_take_prev[t]
-          || int'(u_perf_if.stall[t]) != m_stall_prev[t]) begin
+          || int'(stall_pick(u_perf_if.stall_source, t, u_perf_if.renamed[t]))
+             != m_stall_prev[t]) begin
         $error("cycle %0d: thread %0d perf renamed %0d stall %0d, model %0d %0d", cycle, t,
-               u_perf_if.renamed[t], u_perf_if.stall[t], m_take_prev[t], m_stall_prev[t]);
+               u_perf_if.renamed[t], stall_pick(u_perf_if.stall_source, t, u_perf_if.renamed[t]),
+               m_take_prev[t], m_stall_prev[t]);
         errors++;
       end
     end
@@ -1320,7 +1322,7 @@ module tb_thread_select;
     if (fe_take[victim] == 0) begin
       $error("cycle %0d: recovering thread %0d took nothing in R+2 (own %p pool %p stall %0d)",
              cycle, victim, u_thread_select.lim_own[victim], u_thread_select.lim_pool[victim],
-             u_perf_if.stall[victim]);
+             stall_pick(u_perf_if.stall_source, victim, u_perf_if.renamed[victim]));
       errors++;
     end
     if (two && fe_take[other] == 0) begin
@@ -1814,7 +1816,8 @@ module tb_thread_select;
     #2;
     if (fe_take[second] == 0) begin
       $error("cycle %0d: thread %0d took nothing in R+2 with queue %0d freed by thread %0d (stall %0d)",
-             cycle, second, queue, first, u_perf_if.stall[second]);
+             cycle, second, queue, first,
+             stall_pick(u_perf_if.stall_source, second, u_perf_if.renamed[second]));
       errors++;
     end else begin
       rec_queue_seen++;
