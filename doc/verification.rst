@@ -902,8 +902,9 @@ show, and read the signals named in the table.
        ``fe_take``
    * - ``stall_cg``
      - each of the eleven stall causes crossed with each thread
-     - ``u_perf_if.stall``, the counters' event input, because the ports
-       show only the sums read at the end of a test
+     - ``stall_pick`` of ``u_perf_if.stall_source`` and ``renamed``, the
+       counters' event input, because the ports show only the sums read at
+       the end of a test
    * - ``recovery_cg``
      - each redirect cause (mispredict, exception, memory-order violation,
        interrupt) crossed with the number of threads redirected in the same
@@ -922,7 +923,7 @@ show, and read the signals named in the table.
      - a load cancel with a dependent's dependent in flight; a cancel in
        the cycle in which a ready entry of an integer queue would be
        selected; a cancel that returns a selected entry to waiting
-     - the replay tracker for the first; ``u_wake_if.cancel_mask`` and
+     - the replay tracker for the first; ``u_bypass_if.cancel_mask`` and
        ``valid_q``, ``issued_q``, ``all_ready``, ``cancel_hit`` and
        ``issued_cancel`` of both integer queues for the others, because
        select is not seen at the ports
