@@ -177,10 +177,12 @@ first, and a unit of more than 150,000 cells is laid out alone after them
 (``LAYOUT_LARGE``). Register read is such a unit. The scheduler cluster
 holds the cells of the four queues (144,390 in the synthesis of commit
 511b3fe) and the ready table, so it lies near that limit, and the sizes of
-the synthesis decide where it runs. Both take the default utilization of
-50%, so their die follows their area. Each layout runs under a cap of 8 GB on the sum of its
-processes (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past
-it.
+the synthesis decide where it runs. The units of the rename cluster held
+168,966 cells together in that synthesis, so the cluster is laid out
+alone as well. All three take the default utilization of 50%, so their
+die follows their area. Each layout runs under a cap of 8 GB on the sum
+of its processes (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is
+stopped past it.
 
 Constraints
 -----------
