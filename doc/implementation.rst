@@ -960,11 +960,26 @@ commit register flat beside it.
    "7ff7986", "reduced", "113,017", "``win_q[74]`` to ``head_pc_q[84]``", "-376.1, 44"
    "511b3fe", "product", "286,273", "``win_q[109]`` to ``u_report.st_release[11]``", "-407.3, 55"
    "3ce3881", "product", "246,134", "``win_q[69]`` to ``u_report.st_release[33]``", "-98.2, 41"
+   "84d78b9", "product", "265,639", "``wb[909]`` to ``u_window.head_irq_q[0]``", "+30.3, 19"
 
 Two write ports per bank remove 25,334 cells (18%) of the reduced reorder
 buffer. In the flat synthesis of commit e3dcc4c the reorder buffer meets
 the clock with 85.5 ps to spare. The unit layout table below is of the
 reorder buffer before both changes.
+
+The run of commit 84d78b9 has the partition decode registers, the window
+flags named by the window id registers and the registered interrupt
+request (``microarchitecture.rst``, Partition decode). It ran with four
+threads at a load average near 90, in 894 s, with the commit register
+boxed like every other unit. Its worst setup slack is +30.3 ps (total
+0 ps), from the writeback input through the window flags to the interrupt
+register, and the layout estimate of the run meets the clock with 54 ps to
+spare. No path of the reorder buffer starts at the partition registers,
+and no store gate (``gates_q``) is among the ten worst endpoints, the last
+of which has +157.0 ps. The estimate of the module alone, whose ports get
+guessed shares, misses by up to -178.8 ps from ``flush.kill`` to
+``commit.cm``, by -161.2 ps from the writeback input to the interrupt
+register and by -155.1 ps from the dispatch slots to ``gates_q``.
 
 Layout
 ~~~~~~

@@ -89,7 +89,10 @@ Timing and layout
   reorder buffer's store gates, registered from the partition registers,
   by -38.1 ps. In the reduced build the same store gates miss by -84.4 ps
   and the counters' APB read path by -72.3 ps (``doc/implementation.rst``,
-  Results). The memory queue's shadow masks keep +26.6 ps at full size,
+  Results). The reorder buffer now reads the partition only through its
+  own decode registers. Its unit synthesis at full size (commit 84d78b9)
+  meets the clock by +30.3 ps with the store gates at +157.0 ps or more,
+  but neither build has been synthesized flat on that RTL. The memory queue's shadow masks keep +26.6 ps at full size,
   and the cluster's loops have moved by more than 150 ps between
   syntheses of nearly equal RTL before.
 - Each layout unit synthesized in its place with its port delays
