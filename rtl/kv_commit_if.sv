@@ -13,7 +13,7 @@ interface kv_commit_if;
   // Head events, one per thread; the flush controller acts in the next cycle
   logic    [NUM_THREADS-1:0]              head_exc;
   logic    [NUM_THREADS-1:0]              head_refetch;  // memory-order violation
-  logic    [NUM_THREADS-1:0]              head_irq;  // head can take an interrupt
+  logic    [NUM_THREADS-1:0]              head_irq;  // open head, irq set a cycle before
   logic    [NUM_THREADS-1:0][CAUSE_W-1:0] head_cause;
   xdata_t  [NUM_THREADS-1:0]              head_tval;
   logic    [NUM_THREADS-1:0][   XLEN-1:0] head_pc;
