@@ -89,7 +89,13 @@ Timing and layout
   reorder buffer's store gates, registered from the partition registers,
   by -38.1 ps. In the reduced build the same store gates miss by -84.4 ps
   and the counters' APB read path by -72.3 ps (``doc/implementation.rst``,
-  Results). The memory queue's shadow masks keep +26.6 ps at full size,
+  Results). The counter read has since been given a wait state. Only the
+  register block and the counters were synthesized again, alone in a
+  wrapper with flat ports at the reduced size and under
+  ``syn/kv_engine.sdc``. Their worst path, from the issue events to the
+  read data register, met the clock with 371.9 ps to spare, and the worst
+  path from ``paddr`` with 1,364.5 ps. ``make synth`` and ``make
+  pnr-synth`` have not been run on this RTL. The memory queue's shadow masks keep +26.6 ps at full size,
   and the cluster's loops have moved by more than 150 ps between
   syntheses of nearly equal RTL before.
 - Each layout unit synthesized in its place with its port delays
@@ -419,11 +425,14 @@ Test gaps
   0xFFFFFFFE and lets the low half wrap by counting. Whether the second
   carry comes only from the force is not known, because the testbench does
   not read the counter logic.
-- A read decoded in a reset of one cycle, while the registers still hold
-  written values and a drain is waiting, is checked only by the last
-  sequence of the ``ctrl_apb`` unit test. The top-level testbench holds
-  every reset for three cycles, so its reads across reset are decoded
-  after the registers have taken their reset values.
+- The mode drain trusts the idle flag from the fifth cycle after the MODE
+  write completes. That count is a constant of ``kv_ctrl_apb`` that
+  matches the four stages from thread select to the reorder buffer's idle
+  flop, and nothing derives it from the rename path, so a stage added
+  there must raise it. The case of a group taken in the write's own cycle
+  while the reorder buffer is empty is checked only against the engine
+  model of the ``ctrl_apb`` unit test. No top-level test builds it, and
+  ``tb_mode_switch`` still passes with the count lowered to three.
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.
