@@ -926,8 +926,8 @@ Mode drain
 ~~~~~~~~~~
 
 A MODE write that completes in cycle W raises the drain in W+1, and
-thread select takes nothing from W+1 until the new mode is in force. A
-group that thread select took in W is still on its way. It is in RN1,
+thread select takes nothing from W+1 through the first cycle in which the
+new mode is in force. A group that thread select took in W is still on its way. It is in RN1,
 RN2 and DS in W+1 to W+3 and in the reorder buffer from W+4. The
 engine's idle flag is registered, so it shows the state of the cycle
 before, and the drain trusts it only from W+5, the first cycle in which
