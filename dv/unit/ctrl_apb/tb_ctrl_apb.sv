@@ -1586,7 +1586,8 @@ module tb_ctrl_apb;
     @(negedge clk);
     @(negedge clk);
     build_lists();
-    if ($value$plusargs("TEST=%s", test_name) && test_name == "wrap") begin
+    void'($value$plusargs("TEST=%s", test_name));
+    if (test_name == "wrap") begin
       apb_idle_bus();
       reset_for(2);
       seq_counter_wrap();
@@ -1595,6 +1596,32 @@ module tb_ctrl_apb;
         $fatal(1, "%0d errors", errors);
       end
       $display("TEST PASSED ctrl_apb_wrap");
+      $finish;
+    end
+    if (test_name inside {"reset", "back_to_back", "mode_take"}) begin
+      apb_idle_bus();
+      reset_for(2);
+      unique case (test_name)
+        "reset": begin
+          seq_first_access();
+          seq_reset_in_transfer();
+          seq_reset_in_drain();
+          seq_read_in_one_reset_cycle();
+        end
+        "back_to_back": begin
+          seq_back_to_back();
+          seq_every_counter();
+          seq_errors();
+        end
+        default: seq_mode_take();
+      endcase
+      wait_cycles(4);
+      $display("ctrl_apb: %0d transfers, %0d wait states, %0d mode changes, %0d lone groups at a MODE write",
+               m_transfers, m_waits, m_repartitions, lone_groups);
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED ctrl_apb_%s", test_name);
       $finish;
     end
     seq_first_access();
