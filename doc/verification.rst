@@ -642,7 +642,9 @@ thread with events running. In the last one a small model of the engine
 drives idle. It takes a group in the cycle in which a MODE write
 completes, holds it in the reorder buffer from four cycles later, and
 drives idle from a flop. The testbench fails any repartition while a group
-is in flight.
+is in flight. ``ctrl_apb_reset``, ``ctrl_apb_back_to_back`` and
+``ctrl_apb_mode_take`` run the reset, back-to-back and mode-write sequences
+alone after a plain reset.
 
 Both checks were shown to fail on copies of the RTL outside the
 repository (``make test ONLY=ctrl_apb JOBS=1`` in the copy):
