@@ -554,15 +554,18 @@ register state.
        counts when thread 0 held 48 integer destinations in R and was
        refused them in the eight cycles up to R, and no other thread took
        one in R or R+1. 8 of 12 rounds must count
-   * - ``tb_tr14_mode_offers``, ``_2to4``, ``_4to1``
+   * - ``tb_tr14_mode_offers``, ``_2to4``, ``_4to1``, ``_chain``
      - MODE written while all four front ends offer, first in the first
        cycles of offers and then in mid-traffic: from one thread after
        reset to four, then to one, two and four threads; from two to four,
-       one and four; from four to one, two and four. Something must be
-       taken in the access cycle W of the first write, every thread must
-       offer in each W, nothing may be taken in the drain, and every commit
-       must name an index in its thread's queue of the mode in which it
-       was taken
+       one and four; from four to one, two and four. In ``_chain`` (one to
+       four, two, four, one and four threads) each later write follows the
+       STATUS read that ends the drain before it, so that its access cycle
+       meets the first takes into empty queues, and at least one must.
+       Something must be taken in the access cycle W of the first write,
+       every thread must offer in each W, nothing may be taken in the
+       drain, and every commit must name an index in its thread's queue of
+       the mode in which it was taken
    * - ``tb_tr16_apb_reset``
      - every word of the register map and some past it read after reset,
        back-to-back transfers with each read right behind its write,
@@ -613,7 +616,8 @@ With ``+MODE_STEPS`` (thread counts, such as ``4,1,2,4``) the testbench
 writes each mode in turn while all four front ends offer. The engine starts
 in ``+MODE_START``, written before traffic, or in one-thread mode from reset,
 where only POLICY is written. The first write completes ``+EARLY_OFFSET``
-cycles into the first offers, and the others ``+SWITCH_HOLD`` cycles apart.
+cycles into the first offers, and the others ``+SWITCH_HOLD`` cycles apart
+(0 writes each one right after the STATUS read that ends the drain before).
 Takes up to the write's access cycle W are of the old mode and later takes
 of the new one, and a take of a thread that the mode does not run fails.
 The drain empties every queue before the switch, so a commit is of the new

@@ -1204,15 +1204,19 @@ module tb;
     return (count == 4) ? MODE_SMT4 : (count == 2) ? MODE_SMT2 : MODE_SMT1;
   endfunction
 
-  // A MODE write, a refused write during its drain, and the mode in force once busy clears
-  task automatic offers_switch(input mode_e next, input string when, output longint takes_in_write);
+  // A MODE write, a refused write during its drain, and the mode in force once busy clears.
+  // The takes around it are judged at the end, so that the next write can follow at once.
+  longint switch_write[$];
+  longint switch_busy[$];
+  int switch_from[$];
+  int switch_to[$];
+
+  task automatic offers_switch(input mode_e next);
     logic [31:0] rdata;
     logic [31:0] status;
     logic error;
     longint write_cycle;
     longint last_busy;
-    longint first_take;
-    longint takes;
     int unsigned polls;
     mode_e previous;
     previous = mode;
@@ -1237,30 +1241,49 @@ module tb;
     perf.active = '0;
     for (int t = 0; t < NUM_THREADS; t++) perf.active[t] = thread_in_mode(next, t) && t < thread_count;
     mode = next;
-
-    // Takes in the drain, and the offers of the write cycle
-    repeat (8) @(posedge clk);
-    takes = 0;
-    first_take = -1;
-    for (longint c = write_cycle + 1; c <= last_busy; c++) takes += offers_takes_at[c];
-    for (longint c = write_cycle + 1; c <= cycle - 2 && first_take < 0; c++) if (offers_takes_at[c] != 0) first_take = c;
-    takes_in_write = offers_takes_at[write_cycle];
-    $display("offers: %0d to %0d threads %s, written in cycle %0d with offers from threads %b and %0d micro-ops taken in it, busy seen until cycle %0d, first take in cycle %0d, %0d taken in the drain",
-             1 << mode_shift(previous), 1 << mode_shift(next), when, write_cycle, offers_at[write_cycle], takes_in_write, last_busy, first_take, takes);
-    if (takes != 0) report_error($sformatf("%0d micro-ops taken during the drain", takes));
-    if (offers_at[write_cycle] !== '1) report_error($sformatf("not every thread offered in the write cycle %0d", write_cycle));
     offers_mode = next;
     offers_next_from = 64'h7FFF_FFFF_FFFF_FFFF;
     offers_new_taken = 1'b0;
+    switch_write.push_back(write_cycle);
+    switch_busy.push_back(last_busy);
+    switch_from.push_back(1 << mode_shift(previous));
+    switch_to.push_back(1 << mode_shift(next));
   endtask
 
+  // Offers of each write cycle, what was taken in it, and nothing taken in the drain
+  task automatic offers_report();
+    longint takes;
+    longint first_take;
+    int unsigned chained_takes;
+    chained_takes = 0;
+    repeat (8) @(posedge clk);
+    foreach (switch_write[i]) begin
+      takes = 0;
+      first_take = -1;
+      for (longint c = switch_write[i] + 1; c <= switch_busy[i]; c++) takes += offers_takes_at[c];
+      for (longint c = switch_busy[i] + 1; c <= cycle - 2 && first_take < 0; c++) if (offers_takes_at[c] != 0) first_take = c;
+      $display("offers: %0d to %0d threads %s, written in cycle %0d with offers from threads %b and %0d micro-ops taken in it, busy seen until cycle %0d, first take in cycle %0d, %0d taken in the drain",
+               switch_from[i], switch_to[i],
+               (i == 0) ? "in the first cycles of offers" : (switch_hold == 0) ? "right after the drain before" : "in mid-traffic",
+               switch_write[i],
+               offers_at[switch_write[i]], offers_takes_at[switch_write[i]], switch_busy[i], first_take, takes);
+      if (takes != 0) report_error($sformatf("%0d micro-ops taken during the drain of the write in cycle %0d", takes, switch_write[i]));
+      if (offers_at[switch_write[i]] !== '1) report_error($sformatf("not every thread offered in the write cycle %0d", switch_write[i]));
+      if (i == 0 && offers_takes_at[switch_write[i]] == 0) report_error("nothing taken in the cycle of the first MODE write");
+      if (i > 0 && offers_takes_at[switch_write[i]] != 0) chained_takes++;
+    end
+    if (switch_hold == 0 && switch_write.size() > 1 && chained_takes == 0) begin
+      report_error("no MODE write right after a drain met a take in its access cycle");
+    end
+  endtask
+
+  // With +SWITCH_HOLD=0 each write follows the STATUS read that ends the drain before it, so
+  // that its access cycle meets the first takes into empty queues.
   task automatic mode_offers();
     string text;
     string start_name;
     int steps[$];
     int value;
-    longint taken_early;
-    longint taken_other;
     mode_e target;
 
     if (!$value$plusargs("MODE_STEPS=%s", text)) text = "";
@@ -1298,12 +1321,11 @@ module tb;
     @(posedge clk);
     traffic <= 1'b1;
     repeat (plusarg_int("EARLY_OFFSET", 0)) @(posedge clk);
-    offers_switch(mode_of_count(steps[0]), "in the first cycles of offers", taken_early);
-    if (taken_early == 0) report_error("nothing taken in the cycle of the first MODE write");
-    for (int i = 1; i < steps.size(); i++) begin
-      repeat (switch_hold) @(posedge clk);
-      offers_switch(mode_of_count(steps[i]), "in mid-traffic", taken_other);
+    foreach (steps[i]) begin
+      if (i > 0) repeat (switch_hold) @(posedge clk);
+      offers_switch(mode_of_count(steps[i]));
     end
+    offers_report();
     mode = target;
   endtask
 
