@@ -123,6 +123,22 @@ Timing and layout
   the regain flops of the units in its TS cycle as the plan asks
   (``doc/implementation.rst``, Results). ``make pnr-boundary`` and the
   budget were not run on this RTL.
+- The kill mask on the issue-port valids is the plan's exception to the
+  rule of registered outputs. ``syn/boundary_exceptions.json`` exempts
+  its first part, from the kill through a queue into register read, but
+  not the second, from the kill through register read's mask to the
+  ``iss`` valids of the engine. The boundary check therefore lists that
+  second part as a path across two boundaries (nine bits, 12 two-input
+  levels in the RTL estimate). The exemption list was left as it is.
+- The exempt valid of the memory queue's picks is much deeper than a
+  mask. An elaboration of the scheduler cluster and register read alone,
+  weighed by the depth analysis of ``syn/boundary.py``, gives 49
+  two-input levels from the kill to ``sel_mem.uop`` valid, against 17 for
+  the integer and FP queues, because the read budget and the store turn
+  take the grant, which is the pick less the kill. Taking the budget from
+  the pick and masking the kill last would bring it near the other
+  queues, at the cost of one select of a live port in a cycle where a
+  killed pick uses up the budget. It has not been changed.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's
