@@ -520,6 +520,7 @@ package tb_perf_pkg;
     int mul_issued;
     int unsigned ckpt_taken;
     logic refilling;
+    longint refill_from;
     int unsigned refused_run;
 
     // Consumers written around a wakeup
@@ -601,6 +602,7 @@ package tb_perf_pkg;
       mul_issued = 0;
       ckpt_taken = 0;
       refilling = 1'b1;
+      refill_from = 0;
       refused_run = 0;
       wake_index = 0;
       wake_exact = 0;
@@ -971,18 +973,20 @@ package tb_perf_pkg;
 
     // RECOVERY ROUNDS
     // Thread 1 offers one micro-op a cycle while thread 0 refills behind its next held load, from
-    // thread 0's kill until thread 0 has been refused for several cycles in a row or the round is
-    // planned. Under miss gating thread 0 comes second, and thread 1 would otherwise take the
-    // registers, queue entries and checkpoints that the case needs thread 0 to hold.
+    // R+5 of thread 0's recovery until thread 0 has been refused for several cycles in a row or
+    // the round is planned. Under miss gating thread 0 comes second, and thread 1 would otherwise
+    // take the registers, queue entries and checkpoints that the case needs thread 0 to hold.
+    // Thread 1 offers in full from R+1 to R+4, where the recovery is judged.
     function void pace_refill(input port_view_t view);
       if (view.kill[0].valid && !view.kill[0].all) begin
         refilling = 1'b1;
+        refill_from = view.cycle + 3;
         refused_run = 0;
-      end else if (refilling) begin
+      end else if (refilling && view.cycle >= refill_from) begin
         refused_run = (view.count[0] != 0 && view.take[0] == 0) ? refused_run + 1 : 0;
         if (refused_run >= REFILL_REFUSED || state == ROUND_LIVE) refilling = 1'b0;
       end
-      offer_limit[1] = refilling ? 1 : WIDTH;
+      offer_limit[1] = (refilling && view.cycle >= refill_from) ? 1 : WIDTH;
     endfunction
 
     function void plan(input longint now);
