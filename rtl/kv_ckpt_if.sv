@@ -60,4 +60,7 @@ interface kv_ckpt_if;
 
   modport ds(input alloc_state_valid, input alloc_state_id, input alloc_state);
 
+  // Allocation state leaving the rename cluster for dispatch
+  modport state(output alloc_state_valid, output alloc_state_id, output alloc_state);
+
 endinterface

@@ -92,9 +92,7 @@ module kv_engine
       .iq_b(u_iq_b_if.ts),
       .iq_mem(u_iq_mem_if.ts),
       .iq_fp(u_iq_fp_if.ts),
-      .ckpt_ts(u_ckpt_if.ts),
-      .ckpt_rn(u_ckpt_if.rn),
-      .ckpt_store(u_ckpt_if.store),
+      .ckpt_state(u_ckpt_if.state),
       .commit(u_release_if.unit),
       .ds_out(u_ds_if.rn),
       .perf(u_perf_if.ts)

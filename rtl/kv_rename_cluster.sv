@@ -19,21 +19,25 @@ module kv_rename_cluster
     kv_iq_if.ts iq_b,
     kv_iq_if.ts iq_mem,
     kv_iq_if.ts iq_fp,
-    kv_ckpt_if.ts ckpt_ts,
-    kv_ckpt_if.rn ckpt_rn,
-    kv_ckpt_if.store ckpt_store,
+    kv_ckpt_if.state ckpt_state,
     kv_commit_if.unit commit,
     kv_ds_if.rn ds_out,
     kv_perf_if.ts perf
 );
 
   // INTERNAL INTERFACES
-  // The checkpoint interface stays in the engine because dispatch reads the
-  // allocation state on it, so the cluster takes its three modports.
+  // Dispatch reads the allocation state of each reservation, which leaves
+  // on the engine's checkpoint interface. Reservations, snapshots and
+  // offers stay on the cluster's own, so they never leave the layout.
   kv_ts_if u_ts_if ();
   kv_fl_if u_int_fl_if ();
   kv_fl_if u_fp_fl_if ();
   kv_map_if u_map_if ();
+  kv_ckpt_if u_ckpt_if ();
+
+  assign ckpt_state.alloc_state_valid = u_ckpt_if.alloc_state_valid;
+  assign ckpt_state.alloc_state_id    = u_ckpt_if.alloc_state_id;
+  assign ckpt_state.alloc_state       = u_ckpt_if.alloc_state;
 
   // THREAD SELECT
   kv_thread_select u_thread_select (
@@ -47,7 +51,7 @@ module kv_rename_cluster
       .wbus    (wbus),
       .int_fl  (u_int_fl_if.ts),
       .fp_fl   (u_fp_fl_if.ts),
-      .ckpt    (ckpt_ts),
+      .ckpt    (u_ckpt_if.ts),
       .credit  (credit),
       .iq_a    (iq_a),
       .iq_b    (iq_b),
@@ -66,7 +70,7 @@ module kv_rename_cluster
       .ts_in (u_ts_if.rn),
       .int_fl(u_int_fl_if.rn),
       .fp_fl (u_fp_fl_if.rn),
-      .ckpt  (ckpt_rn),
+      .ckpt  (u_ckpt_if.rn),
       .map   (u_map_if.map),
       .ds_out(ds_out)
   );
@@ -77,7 +81,7 @@ module kv_rename_cluster
       .rst_n (rst_n),
       .cfg   (cfg),
       .flush (flush),
-      .ckpt  (ckpt_store),
+      .ckpt  (u_ckpt_if.store),
       .map   (u_map_if.store),
       .commit(commit)
   );

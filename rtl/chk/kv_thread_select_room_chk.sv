@@ -218,12 +218,12 @@ bind kv_engine kv_thread_select_room_chk u_thread_select_room_chk (
     .fp_prepick(u_rename_cluster.u_fp_fl_if.prepick_count),
     .iq_occ(u_rename_cluster.u_thread_select.iq_occ),
     .iq_free(u_rename_cluster.u_thread_select.iq_free),
-    .ckpt_free(u_ckpt_if.free_count),
-    .ckpt_used(u_ckpt_if.used),
-    .alloc_valid(u_ckpt_if.alloc_valid),
-    .alloc_id(u_ckpt_if.alloc_id),
-    .free_id(u_ckpt_if.free_id),
-    .offer_count(u_ckpt_if.offer_count),
+    .ckpt_free(u_rename_cluster.u_ckpt_if.free_count),
+    .ckpt_used(u_rename_cluster.u_ckpt_if.used),
+    .alloc_valid(u_rename_cluster.u_ckpt_if.alloc_valid),
+    .alloc_id(u_rename_cluster.u_ckpt_if.alloc_id),
+    .free_id(u_rename_cluster.u_ckpt_if.free_id),
+    .offer_count(u_rename_cluster.u_ckpt_if.offer_count),
     .regain_rob(u_credit_if.regain_rob),
     .regain_lq(u_credit_if.regain_lq),
     .regain_sq(u_credit_if.regain_sq),
@@ -232,5 +232,5 @@ bind kv_engine kv_thread_select_room_chk u_thread_select_room_chk (
     .int_regain(u_rename_cluster.u_int_fl_if.regain),
     .fp_regain(u_rename_cluster.u_fp_fl_if.regain),
     .iq_regain(u_rename_cluster.u_thread_select.iq_regain),
-    .ckpt_regain(u_ckpt_if.regain)
+    .ckpt_regain(u_rename_cluster.u_ckpt_if.regain)
 );

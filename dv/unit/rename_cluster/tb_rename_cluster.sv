@@ -67,9 +67,7 @@ module tb_rename_cluster;
       .iq_b(u_iq_b_if.ts),
       .iq_mem(u_iq_mem_if.ts),
       .iq_fp(u_iq_fp_if.ts),
-      .ckpt_ts(u_ckpt_if.ts),
-      .ckpt_rn(u_ckpt_if.rn),
-      .ckpt_store(u_ckpt_if.store),
+      .ckpt_state(u_ckpt_if.state),
       .commit(u_release_if.unit),
       .ds_out(u_ds_if.rn),
       .perf(u_perf_if.ts)
@@ -437,12 +435,12 @@ module tb_rename_cluster;
     if (fp_free != FREE_FP - fp_live) begin
       fail($sformatf("%s: %0d FP tags free, not %0d", name, fp_free, FREE_FP - fp_live));
     end
-    if (int'(u_ckpt_if.free_count) != CHECKPOINTS) begin
-      fail($sformatf("%s: %0d checkpoints free", name, u_ckpt_if.free_count));
+    if (int'(u_dut.u_ckpt_if.free_count) != CHECKPOINTS) begin
+      fail($sformatf("%s: %0d checkpoints free", name, u_dut.u_ckpt_if.free_count));
     end
     for (int t = 0; t < NT; t++) begin
-      if (u_ckpt_if.used[t] != '0) begin
-        fail($sformatf("%s: thread %0d holds %0d checkpoints", name, t, u_ckpt_if.used[t]));
+      if (u_dut.u_ckpt_if.used[t] != '0) begin
+        fail($sformatf("%s: thread %0d holds %0d checkpoints", name, t, u_dut.u_ckpt_if.used[t]));
       end
     end
   endtask
