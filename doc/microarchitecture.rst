@@ -139,11 +139,12 @@ and the kill inside rename are paths inside that layout, so the boundary
 rule applies at the cluster's ports only.
 
 The interfaces that join only these units (``kv_ts_if``, the two
-``kv_fl_if`` and ``kv_map_if``) are instantiated inside the cluster. Every
-other interface stays in ``kv_engine`` and enters by its modport. Dispatch
-reads the allocation state of each reservation on ``kv_ckpt_if``, so that
-interface stays in the engine and enters three times, once for each unit
-of the cluster that uses it.
+``kv_fl_if``, ``kv_map_if`` and ``kv_ckpt_if``) are instantiated inside the
+cluster. Every other interface stays in ``kv_engine`` and enters by its
+modport. Dispatch reads the allocation state of each reservation, so the
+engine keeps a ``kv_ckpt_if`` of its own, which the cluster drives through
+its ``state`` modport and dispatch reads through ``ds``. Reservations,
+snapshot commands and offers never leave the cluster.
 
 .. list-table:: Ports of ``kv_rename_cluster``
    :header-rows: 1
@@ -169,10 +170,9 @@ of the cluster that uses it.
    * - ``iq_a``, ``iq_b``, ``iq_mem``, ``iq_fp``
      - ``kv_iq_if.ts``
      - queue occupancies, free counts and regains
-   * - ``ckpt_ts``, ``ckpt_rn``, ``ckpt_store``
-     - ``kv_ckpt_if.ts``, ``.rn``, ``.store``
-     - reservations, snapshots and offers inside, allocation state to
-       dispatch
+   * - ``ckpt_state``
+     - ``kv_ckpt_if.state``
+     - the allocation state of each reservation, to dispatch
    * - ``commit``
      - ``kv_commit_if.unit``
      - releases and committed-vector updates from the commit register
