@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_wb_if.sv" -match "*order_viol*"
 // The mode in force is carried for the bound checkers and testbenches; every
 // unit reads the registered partitions instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_cfg_if.sv" -match "*'mode'*"
+
+// The pre-pick count is carried for the bound checkers and testbenches; thread
+// select reads the free lists' flopped differences instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_fl_if.sv" -match "*'prepick_count'*"

@@ -14,21 +14,33 @@ interface kv_fl_if;
   // cycle before, in take order.
   tid_t [WIDTH-1:0] taken_tid;
   rob_id_t [WIDTH-1:0] taken_rob;
-  // Registered, nonzero only at R+2: tags freed for the thread by its
-  // recovery of R+1 that the refill of R+2 adds to the pre-pick queue.
-  logic [NUM_THREADS-1:0][TAKE_W-1:0] regain;
+  // Registered. The pre-pick count of this cycle less x, for x = 0 to
+  // 2 * WIDTH, in two's complement. Thread select picks one by its own
+  // flopped grant total.
+  logic [2*WIDTH:0][$clog2(PREPICK_DEPTH+1):0] offer_option;
+  // Registered, nonzero only at R+2: for each take k of R+1, a lower bound
+  // on the tags freed by the recoveries of R+1 that the refill of R+2 adds
+  // to the pre-pick queue, ORed over the recovering threads.
+  logic [WIDTH:0][TAKE_W-1:0] regain_option;
 
   modport fl(
       output free_count,
       output prepick_count,
       output prepick_tag,
-      output regain,
+      output offer_option,
+      output regain_option,
       input grant,
       input taken_tid,
       input taken_rob
   );
 
-  modport ts(input free_count, input prepick_count, input regain, output grant);
+  modport ts(
+      input free_count,
+      input prepick_count,
+      input offer_option,
+      input regain_option,
+      output grant
+  );
 
   modport rn(input prepick_tag, input prepick_count, output taken_tid, output taken_rob);
 

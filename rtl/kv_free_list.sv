@@ -358,23 +358,44 @@ module kv_free_list
   assign fl.prepick_count = queue_count_q;
   assign fl.prepick_tag   = queue_q;
 
+  // PRE-PICK OPTIONS
+  // Thread select reads the pre-pick count less its grant total of the
+  // previous cycle. Every difference is flopped here, so its limit waits
+  // only for a mux.
+  localparam int unsigned OFFER_W = QCOUNT_W + 1;
+
+  logic [2*WIDTH:0][OFFER_W-1:0] offer_option_q;
+
+  always_ff @(posedge clk) begin
+    for (int x = 0; x <= 2 * WIDTH; x++) begin
+      if (!rst_n) begin
+        offer_option_q[x] <= OFFER_W'(RESET_QUEUED) - OFFER_W'(x);
+      end else begin
+        offer_option_q[x] <= OFFER_W'(queue_count_next) - OFFER_W'(x);
+      end
+    end
+  end
+
   // RECOVERY REGAIN
   // Each bank that receives a tag freed by this cycle's recovery is not empty
-  // at the next refill, and that refill takes one tag from each such bank up
-  // to its room, which is at least what the queue lacks after this cycle. A
-  // thread's regain is its number of freed banks, limited by that room. A
-  // bank freed for two threads counts for the lower one only, and with
-  // several recovering threads the room is shared out equally, so the sum of
-  // the regains never exceeds what the refill adds. The regain is flopped
-  // for every take count and the held take picks it in the next cycle, so
-  // the take count never reaches this logic.
+  // at the next refill, and that refill takes one tag from each nonempty
+  // bank up to the queue's room. The room after a take of k is bounded below
+  // as if every bank had refilled this cycle, which keeps the available
+  // vector off this path. In the case that matters, an empty queue behind a
+  // pool used up, the bound is still PREPICK_DEPTH - FREE_BANKS + k. A bank
+  // freed for two threads counts for the lower one only, and with several
+  // recovering threads the room is shared out equally, so the sum of the
+  // regains never exceeds what the refill adds. The exact amount shows in
+  // the pre-pick count a cycle later.
+  localparam int unsigned ROOM_W = QCOUNT_W + 1;
+
   logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_hit;
   logic [          NUM_THREADS-1:0][ FREE_BANKS-1:0]             freed_bank;
   logic [          NUM_THREADS-1:0][     RANK_W-1:0]             freed_banks;
   logic [$clog2(NUM_THREADS+1)-1:0]                              recovering;
   logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option;
-  logic [                  WIDTH:0][NUM_THREADS-1:0][TAKE_W-1:0] regain_option_q;
-  logic [          NUM_THREADS-1:0][     TAKE_W-1:0]             regain;
+  logic [                  WIDTH:0][     TAKE_W-1:0]             regain_any;
+  logic [                  WIDTH:0][     TAKE_W-1:0]             regain_any_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -411,9 +432,12 @@ module kv_free_list
 
   always_comb begin
     for (int k = 0; k <= WIDTH; k++) begin
+      logic signed [ROOM_W:0] room_bound;
       qcount_t room;
       qcount_t share;
-      room = qcount_t'(PREPICK_DEPTH) - count_option[k];
+      room_bound = (ROOM_W + 1)'(PREPICK_DEPTH + k) - (ROOM_W + 1)'(queue_count_q)
+          - (ROOM_W + 1)'(FREE_BANKS);
+      room = (room_bound < 0) ? '0 : qcount_t'(room_bound);
       if (recovering > ($clog2(NUM_THREADS + 1))'(2)) begin
         share = room >> 2;
       end else if (recovering == ($clog2(NUM_THREADS + 1))'(2)) begin
@@ -424,30 +448,24 @@ module kv_free_list
       if (share > qcount_t'(WIDTH)) begin
         share = qcount_t'(WIDTH);
       end
+      regain_any[k] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         regain_option[k][t] = (qcount_t'(freed_banks[t]) < share) ? TAKE_W'(freed_banks[t]) :
             TAKE_W'(share);
+        regain_any[k] |= regain_option[k][t];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      regain_option_q <= '0;
+      regain_any_q <= '0;
     end else begin
-      regain_option_q <= regain_option;
+      regain_any_q <= regain_any;
     end
   end
 
-  always_comb begin
-    regain = '0;
-    for (int k = 0; k <= WIDTH; k++) begin
-      if (held_count_q == TAKE_W'(k)) begin
-        regain = regain_option_q[k];
-      end
-    end
-  end
-
-  assign fl.regain = regain;
+  assign fl.offer_option  = offer_option_q;
+  assign fl.regain_option = regain_any_q;
 
 endmodule

@@ -5,37 +5,17 @@ module kv_thread_select_limits
 (
     input logic clk,
     input logic rst_n,
-
-    // CONFIGURATION AND RECOVERY
-    input tmask_t                                     active,
-    input policy_e                                    policy,
-    input tmask_t                                     miss_pending,
-    input logic    [    PCOUNT_W-1:0]                 cap_int_reg,
-    input logic    [    PCOUNT_W-1:0]                 cap_fp_reg,
-    input logic    [     NUM_IQS-1:0][IQ_COUNT_W-1:0] cap_iq,
-    input logic    [CKPT_COUNT_W-1:0]                 cap_ckpt,
-    input tmask_t                                     kill_valid,
-    input tmask_t                                     kill_all,
-
-    // COUNTS OF THE OTHER UNITS
-    input logic [            NUM_THREADS-1:0][ ROB_COUNT_W-1:0]                 rob_free,
-    input logic [            NUM_THREADS-1:0][     LQ_ID_W-1:0]                 lq_free,
-    input logic [            NUM_THREADS-1:0][     SQ_ID_W-1:0]                 sq_free,
-    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 int_inflight,
-    input logic [            NUM_THREADS-1:0][    PCOUNT_W-1:0]                 fp_inflight,
-    input logic [               PCOUNT_W-1:0]                                   int_free,
-    input logic [               PCOUNT_W-1:0]                                   fp_free,
-    input logic [$clog2(PREPICK_DEPTH+1)-1:0]                                   int_prepick,
-    input logic [$clog2(PREPICK_DEPTH+1)-1:0]                                   fp_prepick,
-    input logic [           CKPT_COUNT_W-1:0]                                   ckpt_free,
-    input logic [            NUM_THREADS-1:0][CKPT_COUNT_W-1:0]                 ckpt_used,
-    input logic [                NUM_IQS-1:0][ NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ,
-    input logic [                NUM_IQS-1:0][  IQ_COUNT_W-1:0]                 iq_free,
-
-    // RECOVERY REGAINS, NONZERO AT R+2 ONLY
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_own,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_pool,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_offer,
+    kv_cfg_if.unit cfg,
+    kv_flush_if.unit flush,
+    kv_wb_if.unit wbus,
+    kv_fl_if.ts int_fl,
+    kv_fl_if.ts fp_fl,
+    kv_ckpt_if.ts ckpt,
+    kv_credit_if.ts credit,
+    kv_iq_if.ts iq_a,
+    kv_iq_if.ts iq_b,
+    kv_iq_if.ts iq_mem,
+    kv_iq_if.ts iq_fp,
 
     // GRANT OF THIS CYCLE
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
@@ -61,6 +41,49 @@ module kv_thread_select_limits
   localparam rank_class_t CLASS_NORMAL = 2'd2;
   localparam rank_class_t CLASS_GATED = 2'd3;
 
+  // COUNTS OF THE OTHER UNITS
+  tmask_t kill_valid;
+  tmask_t kill_all;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][IQ_COUNT_W-1:0] iq_occ;
+  logic [NUM_IQS-1:0][IQ_COUNT_W-1:0] iq_free;
+  logic [NUM_IQS-1:0][NUM_THREADS-1:0][TAKE_W-1:0] iq_regain;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_own;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] regain_pool;
+
+  assign iq_occ = {iq_fp.occ, iq_mem.occ, iq_b.occ, iq_a.occ};
+  assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
+  assign iq_regain = {iq_fp.regain, iq_mem.regain, iq_b.regain, iq_a.regain};
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_valid[t] = flush.kill[t].valid;
+      kill_all[t]   = flush.kill[t].all;
+    end
+  end
+
+  // Regains of the units, one per limit and resource. The pool of a
+  // register class regains what the allocation counters show freed, which
+  // needs no scan of the free list's banks.
+  always_comb begin
+    regain_own  = '0;
+    regain_pool = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      regain_own[t][RES_ROB]   = credit.regain_rob[t];
+      regain_own[t][RES_LQ]    = credit.regain_lq[t];
+      regain_own[t][RES_SQ]    = credit.regain_sq[t];
+      regain_own[t][RES_INT]   = credit.regain_int[t];
+      regain_own[t][RES_FP]    = credit.regain_fp[t];
+      regain_own[t][RES_CKPT]  = take_t'(ckpt.regain[t]);
+      regain_pool[t][RES_INT]  = credit.regain_int[t];
+      regain_pool[t][RES_FP]   = credit.regain_fp[t];
+      regain_pool[t][RES_CKPT] = take_t'(ckpt.regain[t]);
+      for (int q = 0; q < NUM_IQS; q++) begin
+        regain_own[t][RES_IQ0+q]  = iq_regain[q][t];
+        regain_pool[t][RES_IQ0+q] = iq_regain[q][t];
+      end
+    end
+  end
+
   // GRANT PIPELINE
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant_q;  // group in RN1
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] rn2_q;
@@ -68,14 +91,13 @@ module kv_thread_select_limits
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] flight_q;  // groups in RN2 and DS
   deduct_t [NUM_RES-1:0] flight_total_q;
   deduct_t [NUM_RES-1:0] grant_total_q;
-  deduct_t [NUM_RES-1:0] grant_hold_q;  // with the tags held beside a restore
+  take_t [NUM_RES-1:0] take_kept_q;  // tags RN1 took in the previous cycle
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct_q;
 
   // RESERVES AND EARLY LIMITS
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
   calc_t [NUM_RES-1:0] reserve_total_q;
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_q;
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_early_q;
 
   // ORDER
   tmask_t recover_q;
@@ -90,6 +112,20 @@ module kv_thread_select_limits
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] flight_kept;
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] flight_d;
   deduct_t [NUM_RES-1:0] flight_total_d;
+
+  // RN1 takes the tags of the grants in it, less a killed thread's, which is
+  // the take count of the free lists
+  take_t [NUM_RES-1:0] take_kept_d;
+
+  always_comb begin
+    take_kept_d = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!kill_valid[t]) begin
+        take_kept_d[RES_INT] = take_kept_d[RES_INT] + grant_q[t][RES_INT];
+        take_kept_d[RES_FP]  = take_kept_d[RES_FP] + grant_q[t][RES_FP];
+      end
+    end
+  end
 
   always_comb begin
     flight_total_d = '0;
@@ -123,20 +159,22 @@ module kv_thread_select_limits
     reserve_total_d = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       held[t] = '0;
-      held[t][RES_INT] = calc_t'(int_inflight[t]) + calc_t'(grant_kept[t][RES_INT]);
-      held[t][RES_FP] = calc_t'(fp_inflight[t]) + calc_t'(grant_kept[t][RES_FP]);
-      held[t][RES_CKPT] = calc_t'(ckpt_used[t]) + calc_t'(grant_kept[t][RES_CKPT]);
+      held[t][RES_INT] = calc_t'(credit.int_inflight[t]) + calc_t'(grant_kept[t][RES_INT]);
+      held[t][RES_FP] = calc_t'(credit.fp_inflight[t]) + calc_t'(grant_kept[t][RES_FP]);
+      held[t][RES_CKPT] = calc_t'(ckpt.used[t]) + calc_t'(grant_kept[t][RES_CKPT]);
       for (int q = 0; q < NUM_IQS; q++) begin
         held[t][RES_IQ0+q] = calc_t'(iq_occ[q][t]) + calc_t'(grant_kept[t][RES_IQ0+q])
             + calc_t'(flight_kept[t][RES_IQ0+q]);
       end
 
       reserve_d[t] = '0;
-      reserve_d[t][RES_INT] = reserve_left(active[t], calc_t'(REG_RESERVE), held[t][RES_INT]);
-      reserve_d[t][RES_FP] = reserve_left(active[t], calc_t'(REG_RESERVE), held[t][RES_FP]);
-      reserve_d[t][RES_CKPT] = reserve_left(active[t], calc_t'(CKPT_RESERVE), held[t][RES_CKPT]);
+      reserve_d[t][RES_INT] = reserve_left(cfg.active[t], calc_t'(REG_RESERVE), held[t][RES_INT]);
+      reserve_d[t][RES_FP] = reserve_left(cfg.active[t], calc_t'(REG_RESERVE), held[t][RES_FP]);
+      reserve_d[t][RES_CKPT] =
+          reserve_left(cfg.active[t], calc_t'(CKPT_RESERVE), held[t][RES_CKPT]);
       for (int q = 0; q < NUM_IQS; q++) begin
-        reserve_d[t][RES_IQ0+q] = reserve_left(active[t], calc_t'(IQ_RESERVE), held[t][RES_IQ0+q]);
+        reserve_d[t][RES_IQ0+q] =
+            reserve_left(cfg.active[t], calc_t'(IQ_RESERVE), held[t][RES_IQ0+q]);
       end
       for (int r = 0; r < NUM_RES; r++) begin
         reserve_total_d[r] += calc_t'(reserve_d[t][r]);
@@ -161,19 +199,19 @@ module kv_thread_select_limits
       own_room = '0;
       pool_room = '0;
 
-      own_room[RES_ROB] = calc_t'(rob_free[t]);
-      own_room[RES_LQ] = calc_t'(lq_free[t]);
-      own_room[RES_SQ] = calc_t'(sq_free[t]);
-      own_room[RES_INT] = calc_t'(cap_int_reg) - calc_t'(int_inflight[t]);
-      own_room[RES_FP] = calc_t'(cap_fp_reg) - calc_t'(fp_inflight[t]);
-      own_room[RES_CKPT] = calc_t'(cap_ckpt) - calc_t'(ckpt_used[t]);
+      own_room[RES_ROB] = calc_t'(credit.rob_free[t]);
+      own_room[RES_LQ] = calc_t'(credit.lq_free[t]);
+      own_room[RES_SQ] = calc_t'(credit.sq_free[t]);
+      own_room[RES_INT] = calc_t'(cfg.cap_int_reg) - calc_t'(credit.int_inflight[t]);
+      own_room[RES_FP] = calc_t'(cfg.cap_fp_reg) - calc_t'(credit.fp_inflight[t]);
+      own_room[RES_CKPT] = calc_t'(cfg.cap_ckpt) - calc_t'(ckpt.used[t]);
       for (int q = 0; q < NUM_IQS; q++) begin
-        own_room[RES_IQ0+q] = calc_t'(cap_iq[q]) - calc_t'(iq_occ[q][t]);
+        own_room[RES_IQ0+q] = calc_t'(cfg.cap_iq[q]) - calc_t'(iq_occ[q][t]);
       end
 
-      pool_room[RES_INT]  = calc_t'(int_free) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
-      pool_room[RES_FP]   = calc_t'(fp_free) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
-      pool_room[RES_CKPT] = calc_t'(ckpt_free);
+      pool_room[RES_INT]  = calc_t'(int_fl.free_count) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
+      pool_room[RES_FP]   = calc_t'(fp_fl.free_count) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
+      pool_room[RES_CKPT] = calc_t'(ckpt.free_count);
       for (int q = 0; q < NUM_IQS; q++) begin
         pool_room[RES_IQ0+q] = calc_t'(iq_free[q]) - calc_t'(flight_total_q[RES_IQ0+q]);
       end
@@ -190,56 +228,115 @@ module kv_thread_select_limits
     end
   end
 
-  // LIMITS OF THIS CYCLE
-  // Pre-picked tags are read in TS itself, because their refill of the
-  // previous cycle is needed at full rate. While any thread is in its
-  // restore cycle the others leave REG_HOLD of them for it, which selects
-  // between two limits so the kill stays off the adder. What a recovery
-  // freed in a shared pool is free for every thread. The pool and pre-pick
-  // limits add the OR of every thread's regain, which is at least each
-  // regain and at most their sum, so the second of two recovering threads
-  // finds what the first one's recovery freed. An adder over the threads
-  // here would sit on the path to fe_take.
-  logic restoring;
-  calc_t [NUM_RES-1:0] offered_now;
-  take_t [NUM_RES-1:0] offer_left;
-  take_t [NUM_RES-1:0] offer_held;  // with the held tags left beside a restore
-  take_t [NUM_RES-1:0] pool_regained;
-  take_t [NUM_RES-1:0] offer_regained;
+  // LIMIT OPTIONS
+  // The deduction of the next cycle is known only after this cycle's fit,
+  // so every limit that it can select is formed now and flopped. The own
+  // limit has an option for each own grant, and the pool limit one for each
+  // deduction.
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_option_d;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_option_q;
+  option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_option_d;
+  option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_option_q;
 
   always_comb begin
-    restoring = (kill_valid & active) != '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int g = 0; g <= WIDTH; g++) begin
+          own_option_d[t][r][g] = sat_take(calc_t'(own_early_d[t][r]) - calc_t'(g));
+        end
+        for (int d = 0; d <= DEDUCT_MAX; d++) begin
+          pool_option_d[t][r][d] = option_t'(WIDTH);
+          if (SHARED_RES[r]) begin
+            pool_option_d[t][r][d] = sat_option(calc_t'(pool_early_d[t][r]) - calc_t'(d));
+          end
+        end
+      end
+    end
+  end
+
+  // LIMITS OF THIS CYCLE
+  // Each limit is a flopped option picked by a flopped grant, and a regain
+  // is added beside the fit. A recovering thread took nothing in its restore
+  // cycle, so its own limit is its early value plus its regain, and every
+  // other thread has no own regain. What a recovery freed in a shared pool is
+  // free for every thread. The pool and pre-pick limits add the OR of every
+  // thread's regain, which is at least each regain and at most their sum, so
+  // the second of two recovering threads finds what the first one's recovery
+  // freed. The pre-pick limit is the free list's count less the total grant
+  // of the previous cycle, and while a thread is in its restore cycle less
+  // REG_HOLD as well, so the others leave the held tags for it. The kill
+  // flops pick between the two.
+  logic restoring;
+  take_t [NUM_RES-1:0] pool_regained;
+  take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
+  take_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_regained_at;
+  take_t [NUM_RES-1:0] offer_picked;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_regained_at;
+
+  always_comb begin
+    restoring = (kill_valid & cfg.active) != '0;
     pool_regained = '0;
-    offer_regained = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         pool_regained[r] |= take_t'(regain_pool[t][r]);
-        offer_regained[r] |= take_t'(regain_offer[t][r]);
       end
     end
-    offered_now = '0;
-    offered_now[RES_INT] = calc_t'(int_prepick);
-    offered_now[RES_FP] = calc_t'(fp_prepick);
-    for (int r = 0; r < NUM_RES; r++) begin
-      offer_left[r] =
-          sat_take(offered_now[r] - calc_t'(grant_total_q[r]) + calc_t'(offer_regained[r]));
-      offer_held[r] =
-          sat_take(offered_now[r] - calc_t'(grant_hold_q[r]) + calc_t'(offer_regained[r]));
+
+    // Every option takes its regain first, so the adds run beside the
+    // decode of the flopped select
+    offer_regain = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (take_kept_q[RES_INT] == take_t'(k)) offer_regain[RES_INT] = int_fl.regain_option[k];
+      if (take_kept_q[RES_FP] == take_t'(k)) offer_regain[RES_FP] = fp_fl.regain_option[k];
+    end
+    offer_regained_at = '0;
+    for (int x = 0; x <= DEDUCT_MAX; x++) begin
+      offer_regained_at[RES_INT][x] =
+          sat_regain(calc_t'(signed'(int_fl.offer_option[x])), offer_regain[RES_INT]);
+      offer_regained_at[RES_FP][x] =
+          sat_regain(calc_t'(signed'(fp_fl.offer_option[x])), offer_regain[RES_FP]);
+    end
+    offer_picked = '0;
+    for (int r = RES_INT; r <= RES_FP; r++) begin
+      for (int k = 0; k <= WIDTH; k++) begin
+        if (grant_total_q[r] == deduct_t'(k)) begin
+          offer_picked[r] = restoring ? offer_regained_at[r][k+REG_HOLD] : offer_regained_at[r][k];
+        end
+      end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        lim_own[t][r] =
-            sat_limit(own_early_q[t][r], deduct_t'(grant_q[t][r]), take_t'(regain_own[t][r]));
+        for (int d = 0; d <= DEDUCT_MAX; d++) begin
+          pool_regained_at[t][r][d] = sat_regain(calc_t'(pool_option_q[t][r][d]), pool_regained[r]);
+        end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        take_t own_picked;
+        take_t pool_picked;
+        own_picked = '0;
+        for (int g = 0; g <= WIDTH; g++) begin
+          if (grant_q[t][r] == take_t'(g)) own_picked = own_option_q[t][r][g];
+        end
+        pool_picked = '0;
+        for (int d = 0; d <= DEDUCT_MAX; d++) begin
+          if (pool_deduct_q[t][r] == deduct_t'(d)) pool_picked = pool_regained_at[t][r][d];
+        end
+
+        lim_own[t][r] = recover_q[t] ? sat_regain(calc_t'(own_early_q[t][r]), regain_own[t][r]) :
+            own_picked;
         lim_pool[t][r] = take_t'(WIDTH);
         lim_offer[t][r] = take_t'(WIDTH);
         if (SHARED_RES[r]) begin
-          lim_pool[t][r] = sat_limit(pool_early_q[t][r], pool_deduct_q[t][r], pool_regained[r]);
+          lim_pool[t][r] = pool_picked;
         end
         if (r == RES_CKPT) begin
           lim_offer[t][r] = offer_limit[r];
         end else if (OFFERED_RES[r]) begin
-          lim_offer[t][r] = restoring ? offer_held[r] : offer_left[r];
+          lim_offer[t][r] = offer_picked[r];
         end
       end
     end
@@ -264,7 +361,7 @@ module kv_thread_select_limits
     for (int step = NUM_THREADS - 1; step >= 1; step--) begin
       tid_t candidate;
       candidate = tid_t'(rr_q + tid_t'(step));
-      if (active[candidate]) rr_d = candidate;
+      if (cfg.active[candidate]) rr_d = candidate;
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -278,7 +375,7 @@ module kv_thread_select_limits
       for (int u = 0; u < NUM_THREADS; u++) begin
         logic rr_ahead;
         rr_ahead = tid_t'(tid_t'(t) - rr_d) < tid_t'(tid_t'(u) - rr_d);
-        if (policy == POLICY_RR) begin
+        if (cfg.policy == POLICY_RR) begin
           policy_before_d[t][u] = rr_ahead;
         end else begin
           policy_before_d[t][u] = (icount[t] < icount[u]) || ((icount[t] == icount[u]) && rr_ahead);
@@ -287,11 +384,11 @@ module kv_thread_select_limits
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (kill_valid[t] && active[t] && !kill_all[t]) begin
+      if (kill_valid[t] && cfg.active[t] && !kill_all[t]) begin
         rank_class_d[t] = CLASS_RECOVER_BRANCH;
-      end else if (kill_valid[t] && active[t]) begin
+      end else if (kill_valid[t] && cfg.active[t]) begin
         rank_class_d[t] = CLASS_RECOVER_FLUSH;
-      end else if ((policy == POLICY_ICOUNT_GATE) && miss_pending[t]) begin
+      end else if ((cfg.policy == POLICY_ICOUNT_GATE) && wbus.miss_pending[t]) begin
         rank_class_d[t] = CLASS_GATED;
       end else begin
         rank_class_d[t] = CLASS_NORMAL;
@@ -315,7 +412,7 @@ module kv_thread_select_limits
       flight_q <= '0;
       flight_total_q <= '0;
       grant_total_q <= '0;
-      grant_hold_q <= '0;
+      take_kept_q <= '0;
       pool_deduct_q <= '0;
       recover_q <= '0;
       rr_q <= '0;
@@ -336,11 +433,9 @@ module kv_thread_select_limits
       flight_q <= flight_d;
       flight_total_q <= flight_total_d;
       grant_total_q <= grant_total;
-      for (int r = 0; r < NUM_RES; r++) begin
-        grant_hold_q[r] <= grant_total[r] + deduct_t'(REG_HOLD);
-      end
+      take_kept_q <= take_kept_d;
       pool_deduct_q <= pool_deduct;
-      recover_q <= kill_valid & active;
+      recover_q <= kill_valid & cfg.active;
       rr_q <= rr_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
         gated_q[t] <= rank_class_d[t] == CLASS_GATED;
@@ -356,7 +451,8 @@ module kv_thread_select_limits
     reserve_q <= reserve_d;
     reserve_total_q <= reserve_total_d;
     own_early_q <= own_early_d;
-    pool_early_q <= pool_early_d;
+    own_option_q <= own_option_d;
+    pool_option_q <= pool_option_d;
   end
 
   assign recover = recover_q;

@@ -26,6 +26,30 @@ package kv_thread_select_pkg;
   // Pre-picked tags per class left for a recovering thread beside its restore cycle
   localparam int unsigned REG_HOLD = 2;
 
+  // GROUPS
+  localparam int unsigned POSITIONS = 2;  // threads per group
+  localparam int unsigned POS_W = $clog2(POSITIONS);
+
+  typedef logic [1:0] queue_t;
+  typedef logic [CKPT_OFFERS-1:0] offer_mask_t;
+
+  // Lookup keys of an RN1 slot
+  typedef struct packed {
+    logic      valid;
+    tid_t      tid;
+    areg_ref_t src1;
+    areg_ref_t src2;
+    areg_ref_t src3;
+    areg_ref_t dst;
+    logic      last;
+  } slot_key_t;
+
+  // Position and offer that fill an RN1 slot
+  typedef struct packed {
+    logic [POS_W-1:0]  pos;
+    logic [SLOT_W-1:0] index;
+  } slot_source_t;
+
   // LIMIT ARITHMETIC
   // A limit is kept a cycle early within EARLY_LOW to EARLY_HIGH. The
   // deduction taken off it in TS reaches two takes (a thread's own grant and
@@ -57,6 +81,27 @@ package kv_thread_select_pkg;
         + (EARLY_W + 2)'(signed'({1'b0, regain}));
     if (value < 0) return '0;
     if (value > (EARLY_W + 2)'(WIDTH)) return take_t'(WIDTH);
+    return take_t'(value);
+  endfunction
+
+  // A limit option is kept within -WIDTH to WIDTH, which loses nothing once
+  // a regain of at most WIDTH is added and the sum clamped to a take
+  localparam int unsigned DEDUCT_MAX = 2 * WIDTH;
+
+  typedef logic signed [TAKE_W:0] option_t;
+
+  function automatic option_t sat_option(input calc_t value);
+    if (value < -calc_t'(WIDTH)) return -option_t'(WIDTH);
+    if (value > calc_t'(WIDTH)) return option_t'(WIDTH);
+    return option_t'(value);
+  endfunction
+
+  // An option or a base count plus a regain, clamped to a take
+  function automatic take_t sat_regain(input calc_t base, input take_t regain);
+    calc_t value;
+    value = base + calc_t'(regain);
+    if (value < 0) return '0;
+    if (value > calc_t'(WIDTH)) return take_t'(WIDTH);
     return take_t'(value);
   endfunction
 
@@ -118,6 +163,28 @@ package kv_thread_select_pkg;
       end
     end
     return over;
+  endfunction
+
+  // TAKES
+  // Fits only shrink as a prefix grows, so a take is the edge of its fit
+  // vector, kept one-hot
+  function automatic logic [WIDTH:0] take_edge(input logic [WIDTH:1] fits);
+    logic [WIDTH+1:0] padded;
+    logic [  WIDTH:0] edge_at;
+    padded = {1'b0, fits, 1'b1};
+    for (int k = 0; k <= WIDTH; k++) begin
+      edge_at[k] = padded[k] && !padded[k+1];
+    end
+    return edge_at;
+  endfunction
+
+  function automatic take_t take_count(input logic [WIDTH:0] edge_at);
+    take_t count;
+    count = '0;
+    for (int k = 1; k <= WIDTH; k++) begin
+      if (edge_at[k]) count |= take_t'(k);
+    end
+    return count;
   endfunction
 
   // MICRO-OP NEEDS

@@ -16,8 +16,8 @@ module kv_thread_select_chk
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_rob,
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_lq,
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_sq,
-    input logic [NUM_THREADS-1:0][TAKE_W-1:0] int_regain,
-    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fp_regain,
+    input logic [TAKE_W-1:0] int_regain,  // tags the refill of this cycle adds for recovering threads
+    input logic [TAKE_W-1:0] fp_regain,
     input logic [$clog2(PREPICK_DEPTH+1)-1:0] int_prepick,
     input logic [$clog2(PREPICK_DEPTH+1)-1:0] fp_prepick,
     input logic [1:0] alloc_valid,
@@ -59,7 +59,7 @@ module kv_thread_select_chk
   int unsigned takers;
   int unsigned int_total;
   int unsigned fp_total;
-  int unsigned int_regained;  // tags the refill of this cycle adds for recovering threads
+  int unsigned int_regained;
   int unsigned fp_regained;
 
   always_comb begin
@@ -67,11 +67,9 @@ module kv_thread_select_chk
     takers = 0;
     int_total = 0;
     fp_total = 0;
-    int_regained = 0;
-    fp_regained = 0;
+    int_regained = int'(int_regain);
+    fp_regained = int'(fp_regain);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      int_regained += int'(int_regain[t]);
-      fp_regained += int'(fp_regain[t]);
       take_total += int'(fe_take[t]);
       int_total += int'(grant_int[t]);
       fp_total += int'(grant_fp[t]);
@@ -306,22 +304,22 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .regain_rob(credit.regain_rob),
     .regain_lq(credit.regain_lq),
     .regain_sq(credit.regain_sq),
-    .int_regain(int_fl.regain),
-    .fp_regain(fp_fl.regain),
+    .int_regain(u_limits.offer_regain[kv_thread_select_pkg::RES_INT]),
+    .fp_regain(u_limits.offer_regain[kv_thread_select_pkg::RES_FP]),
     .int_prepick(int_fl.prepick_count),
     .fp_prepick(fp_fl.prepick_count),
     .alloc_valid(ckpt.alloc_valid),
     .alloc_id(ckpt.alloc_id),
     .free_id(ckpt.free_id),
     .offer_count(ckpt.offer_count),
-    .pos_ckpt(pos_ckpt_q),
-    .pos_ckpt_id(pos_ckpt_id_q),
-    .pos_place(pos_place_q),
+    .pos_ckpt(u_rn1.pos_ckpt_q),
+    .pos_ckpt_id(u_rn1.pos_ckpt_id_q),
+    .pos_place(u_rn1.pos_place_q),
     .state_valid(ckpt.alloc_state_valid),
     .state_id(ckpt.alloc_state_id),
     .slot(ts_out.slot),
     .recover(recover),
-    .eligible(eligible),
+    .eligible(u_fit.eligible),
     .has_first(has[0]),
     .first_tid(pos_tid[0]),
     .ahead_of(ahead_of)

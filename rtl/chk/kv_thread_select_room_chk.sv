@@ -36,8 +36,6 @@ module kv_thread_select_room_chk
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] regain_sq,
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] int_inflight_regain,
     input logic [NUM_THREADS-1:0][TAKE_W-1:0] fp_inflight_regain,
-    input logic [NUM_THREADS-1:0][TAKE_W-1:0] int_regain,
-    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fp_regain,
     input logic [NUM_IQS-1:0][NUM_THREADS-1:0][TAKE_W-1:0] iq_regain,
     input logic [NUM_THREADS-1:0] ckpt_regain
 );
@@ -103,8 +101,8 @@ module kv_thread_select_room_chk
         own_room[t][IQ0+q] = int'(cap_iq[q]) - int'(iq_occ[q][t]) + int'(iq_regain[q][t]);
         pool_room[IQ0+q] += int'(iq_regain[q][t]);
       end
-      pool_room[INT] += int'(int_regain[t]);
-      pool_room[FP] += int'(fp_regain[t]);
+      pool_room[INT] += int'(int_inflight_regain[t]);
+      pool_room[FP] += int'(fp_inflight_regain[t]);
       pool_room[CKPT] += int'(ckpt_regain[t]);
       for (int r = 0; r < RES; r++) begin
         own_fits[t][r] = int'(grant[t][r]) + int'(unseen(t, r)) <= own_room[t][r];
@@ -216,8 +214,8 @@ bind kv_engine kv_thread_select_room_chk u_thread_select_room_chk (
     .fp_free(u_fp_fl_if.free_count),
     .int_prepick(u_int_fl_if.prepick_count),
     .fp_prepick(u_fp_fl_if.prepick_count),
-    .iq_occ(u_thread_select.iq_occ),
-    .iq_free(u_thread_select.iq_free),
+    .iq_occ(u_thread_select.u_limits.iq_occ),
+    .iq_free(u_thread_select.u_limits.iq_free),
     .ckpt_free(u_ckpt_if.free_count),
     .ckpt_used(u_ckpt_if.used),
     .alloc_valid(u_ckpt_if.alloc_valid),
@@ -229,8 +227,6 @@ bind kv_engine kv_thread_select_room_chk u_thread_select_room_chk (
     .regain_sq(u_credit_if.regain_sq),
     .int_inflight_regain(u_credit_if.regain_int),
     .fp_inflight_regain(u_credit_if.regain_fp),
-    .int_regain(u_int_fl_if.regain),
-    .fp_regain(u_fp_fl_if.regain),
-    .iq_regain(u_thread_select.iq_regain),
+    .iq_regain(u_thread_select.u_limits.iq_regain),
     .ckpt_regain(u_ckpt_if.regain)
 );

@@ -94,17 +94,16 @@ module tb_free_list;
   int       killed_last[NUM_THREADS];  // thread was killed in the last cycle
   int       freed_now[NUM_THREADS][NUM_CLASSES];  // tags the kill frees in this cycle
   int       freed_last[NUM_THREADS][NUM_CLASSES];
-  int       regain_s[NUM_CLASSES][NUM_THREADS];
+  int       regain_s[NUM_CLASSES];  // OR over the threads, for the take of the last cycle
+  int       taken_last[NUM_CLASSES];  // tags RN1 took in the last cycle
   int       refill_floor[NUM_CLASSES];  // pre-picked tags promised to the next RN1
   int       regain_cycles[NUM_CLASSES];
   int       regain_total[NUM_CLASSES];
   int       regain_cases;
 
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      regain_s[0][t] = int'(u_int_fl_if.regain[t]);
-      regain_s[1][t] = int'(u_fp_fl_if.regain[t]);
-    end
+    regain_s[0] = int'(u_int_fl_if.regain_option[taken_last[0]]);
+    regain_s[1] = int'(u_fp_fl_if.regain_option[taken_last[1]]);
   end
 
   function automatic rob_id_t rob_base(int t);
@@ -133,6 +132,7 @@ module tb_free_list;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       model_free[c]    = 0;
       released_last[c] = 0;
+      taken_last[c]    = 0;
       for (int p = 0; p < MAX_REGS; p++) begin
         if (p >= num_regs[c]) begin
           tag_state[c][p] = ST_MAPPED;
@@ -272,15 +272,19 @@ module tb_free_list;
         fail($sformatf("class %0d: %0d tags pre-picked, %0d promised by the last regain", c,
                        prepick_count_s[c], refill_floor[c]));
       end
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (regain_s[c][t] > WIDTH || (killed_last[t] == 0 && regain_s[c][t] != 0) ||
-            regain_s[c][t] > freed_last[t][c]) begin
-          fail($sformatf("class %0d: regain %0d of thread %0d, killed %0d, %0d tags freed", c,
-                         regain_s[c][t], t, killed_last[t], freed_last[t][c]));
+      begin
+        int freed_any;
+        freed_any = 0;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (killed_last[t] != 0) freed_any += freed_last[t][c];
         end
-        if (regain_s[c][t] != 0) begin
+        if (regain_s[c] > WIDTH || regain_s[c] > freed_any) begin
+          fail($sformatf("class %0d: regain %0d with %0d tags freed for killed threads", c,
+                         regain_s[c], freed_any));
+        end
+        if (regain_s[c] != 0) begin
           regain_cycles[c]++;
-          regain_total[c] += regain_s[c][t];
+          regain_total[c] += regain_s[c];
         end
       end
       for (int p = 0; p < num_regs[c]; p++) begin
@@ -445,12 +449,8 @@ module tb_free_list;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      int regained;
-      regained = 0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        regained += regain_s[c][t];
-      end
-      refill_floor[c] = prepick_count_s[c] - pop_slot[c] + regained;
+      refill_floor[c] = prepick_count_s[c] - pop_slot[c] + regain_s[c];
+      taken_last[c] = pop_slot[c];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       killed_last[t] = killed_now[t];
@@ -853,15 +853,17 @@ module tb_free_list;
     run_cycle();
 
     // R+2: the regain shows, and nothing is left in the queue to take
+    // The regain takes the queue's room after the refill of R+1 as at least
+    // PREPICK_DEPTH - FREE_BANKS, whatever the banks held
     expected = $countones(banks);
-    if (expected > PREPICK_DEPTH) expected = PREPICK_DEPTH;
+    if (expected > PREPICK_DEPTH - FREE_BANKS) expected = PREPICK_DEPTH - FREE_BANKS;
     if (expected > WIDTH) expected = WIDTH;
-    if (regain_s[0][0] != expected || prepick_count_s[0] != 0) begin
+    if (regain_s[0] != expected || prepick_count_s[0] != 0) begin
       fail($sformatf("regain: %0d for %0d tags freed in %0d banks with %0d pre-picked, expected %0d",
-                     regain_s[0][0], freed, $countones(banks), prepick_count_s[0], expected));
+                     regain_s[0], freed, $countones(banks), prepick_count_s[0], expected));
     end
     $display("regain: %0d tags freed in %0d banks, regain %0d at R+2", freed, $countones(banks),
-             regain_s[0][0]);
+             regain_s[0]);
     run_cycle();
 
     // R+3: thread 0 takes what thread select granted against the regain

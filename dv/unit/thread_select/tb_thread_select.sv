@@ -54,6 +54,29 @@ module tb_thread_select;
   `include "tb_rename_path_units.svh"
   `undef TB_THREAD_SELECT
 
+  // The free lists' options follow the driven counts. A pre-pick regain is
+  // driven per thread and shown as their OR for every take.
+  int fl_regain[2][NT];  // integer and FP
+
+  always_comb begin
+    for (int x = 0; x <= 2 * WIDTH; x++) begin
+      u_int_fl_if.offer_option[x] = 5'(int'(u_int_fl_if.prepick_count) - x);
+      u_fp_fl_if.offer_option[x]  = 5'(int'(u_fp_fl_if.prepick_count) - x);
+    end
+    for (int k = 0; k <= WIDTH; k++) begin
+      int int_any;
+      int fp_any;
+      int_any = 0;
+      fp_any  = 0;
+      for (int t = 0; t < NT; t++) begin
+        int_any |= fl_regain[0][t];
+        fp_any |= fl_regain[1][t];
+      end
+      u_int_fl_if.regain_option[k] = TAKE_W'(int_any);
+      u_fp_fl_if.regain_option[k]  = TAKE_W'(fp_any);
+    end
+  end
+
   int errors;
 
   // Grants of the TS cycle, which the unit registers before dispatch sees them
@@ -290,8 +313,8 @@ module tb_thread_select;
       R_ROB: return kind == 0 ? int'(u_credit_if.regain_rob[t]) : 0;
       R_LQ: return kind == 0 ? int'(u_credit_if.regain_lq[t]) : 0;
       R_SQ: return kind == 0 ? int'(u_credit_if.regain_sq[t]) : 0;
-      R_INT: return kind == 0 ? int'(u_credit_if.regain_int[t]) : int'(u_int_fl_if.regain[t]);
-      R_FP: return kind == 0 ? int'(u_credit_if.regain_fp[t]) : int'(u_fp_fl_if.regain[t]);
+      R_INT: return kind == 2 ? fl_regain[0][t] : int'(u_credit_if.regain_int[t]);
+      R_FP: return kind == 2 ? fl_regain[1][t] : int'(u_credit_if.regain_fp[t]);
       R_CK: return kind == 2 ? 0 : int'(u_ckpt_if.regain[t]);
       R_IQ + IQ_A: return kind == 2 ? 0 : int'(u_iq_a_if.regain[t]);
       R_IQ + IQ_B: return kind == 2 ? 0 : int'(u_iq_b_if.regain[t]);
@@ -396,7 +419,7 @@ module tb_thread_select;
         for (int u = 0; u < NT; u++) total += hist[0][u][r];
         if (restoring) total += HOLD;
         room = (r == R_INT) ? int'(u_int_fl_if.prepick_count) : int'(u_fp_fl_if.prepick_count);
-        offer[r] = sat6(room - total + regain_of(t, r, 1));
+        offer[r] = sat6(room - total + regain_of(t, r, 2));
       end else if (r == R_CK) begin
         offer[r] = sat6(open_offers(ids));
       end
@@ -491,14 +514,12 @@ module tb_thread_select;
       if (m_has[p]) limits(m_pos_tid[p], own[p], pool[p], offer[p]);
     end
 
-    // Two recovering threads: the first leaves a slot, and the room of the
-    // second's first micro-op when that one fits
+    // A recovering first thread leaves a slot, and the room of the second's
+    // first micro-op when that one fits, beyond its own first micro-op
     first_cap = WIDTH;
     keep_room = 0;
     for (int r = 0; r < NR; r++) second_first[r] = 0;
-    if (m_has[1] && prev.valid && prev.kill_valid[m_pos_tid[0]] && prev.active[m_pos_tid[0]]
-        && prev.kill_valid[m_pos_tid[1]] && prev.active[m_pos_tid[1]]) begin
-      first_cap = WIDTH - 1;
+    if (m_has[1] && prev.valid && prev.kill_valid[m_pos_tid[0]] && prev.active[m_pos_tid[0]]) begin
       uop_need(fe_uop[m_pos_tid[1]][0], m_queue[m_pos_tid[1]][0], second_first);
       keep_room = 1;
       for (int r = 0; r < NR; r++) begin
@@ -507,6 +528,7 @@ module tb_thread_select;
           keep_room = 0;
         end
       end
+      if (keep_room) first_cap = WIDTH - 1;
     end
     if (m_has[0]) begin
       int t;
@@ -520,7 +542,7 @@ module tb_thread_select;
               || used[0][r] + need[r] > offer[0][r]) begin
             fits = 0;
           end
-          if (keep_room && is_shared(r)
+          if (keep_room && i > 0 && is_shared(r)
               && (used[0][r] + need[r] + second_first[r] > pool[1][r]
                   || used[0][r] + need[r] + second_first[r] > offer[1][r])) begin
             fits = 0;
@@ -1088,8 +1110,8 @@ module tb_thread_select;
         u_credit_if.regain_sq[t] = TAKE_W'(rand_range(0, WIDTH));
         u_credit_if.regain_int[t] = TAKE_W'(rand_range(0, WIDTH));
         u_credit_if.regain_fp[t] = TAKE_W'(rand_range(0, WIDTH));
-        u_int_fl_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
-        u_fp_fl_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
+        fl_regain[0][t] = rand_range(0, WIDTH);
+        fl_regain[1][t] = rand_range(0, WIDTH);
         u_ckpt_if.regain[t] = 1'(rand_range(0, 1));
         u_iq_a_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
         u_iq_b_if.regain[t] = TAKE_W'(rand_range(0, WIDTH));
@@ -1105,8 +1127,7 @@ module tb_thread_select;
     u_credit_if.regain_sq = '0;
     u_credit_if.regain_int = '0;
     u_credit_if.regain_fp = '0;
-    u_int_fl_if.regain = '0;
-    u_fp_fl_if.regain = '0;
+    fl_regain = '{default: 0};
     u_ckpt_if.regain = '0;
     u_iq_a_if.regain = '0;
     u_iq_b_if.regain = '0;
@@ -1314,8 +1335,12 @@ module tb_thread_select;
       u_iq_a_if.regain[victim] = TAKE_W'(WIDTH);
       u_iq_b_if.regain[victim] = TAKE_W'(WIDTH);
     end
-    u_int_fl_if.regain[victim] = TAKE_W'(two ? WIDTH / 2 : WIDTH);
-    if (two) u_int_fl_if.regain[other] = TAKE_W'(WIDTH / 2);
+    fl_regain[0][victim] = two ? WIDTH / 2 : WIDTH;
+    u_credit_if.regain_int[victim] = TAKE_W'(two ? WIDTH / 2 : WIDTH);
+    if (two) begin
+      fl_regain[0][other] = WIDTH / 2;
+      u_credit_if.regain_int[other] = TAKE_W'(WIDTH / 2);
+    end
     #2;
     if (fe_take[victim] == 0) begin
       $error("cycle %0d: recovering thread %0d took nothing in R+2 (own %p pool %p stall %0d)",

@@ -1,0 +1,416 @@
+// Thread select fit: offers, thread choice, fit and grants of the TS cycle.
+module kv_thread_select_fit
+  import kv_pkg::*;
+  import kv_thread_select_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input uop_t [NUM_THREADS-1:0][WIDTH-1:0] fe_uop,
+    input logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_count,
+    output logic [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
+    kv_cfg_if.unit cfg,
+    kv_flush_if.unit flush,
+    kv_iq_if.ts iq_a,
+    kv_iq_if.ts iq_b,
+
+    // LIMITS AND ORDER
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve,
+    input tmask_t recover,
+    input logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of,
+
+    // GRANTS, FLOPPED BY THE LIMITS
+    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
+    output deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct,  // own grant plus the others' excess
+    output deduct_t [NUM_RES-1:0] grant_total,
+
+    // OFFERS, ORDER AND FIT
+    output queue_t [NUM_THREADS-1:0][WIDTH-1:0] steer,
+    output res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs,
+    output take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of each thread's first k offers
+    output take_t [NUM_THREADS-1:0] max_take,  // up to the first checkpoint
+    output take_t [NUM_THREADS-1:0] take_q,
+    output logic repartition_q,  // nothing is taken in the cycle after a repartition
+    output tmask_t second,  // thread in the second position
+    output logic [POSITIONS-1:0] has,
+    output tid_t [POSITIONS-1:0] pos_tid,
+    output take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix,
+    output take_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
+    output take_t [NUM_RES-1:0] second_pool,
+    output take_t [NUM_RES-1:0] second_offer,
+    output logic [WIDTH:1] first_fits,
+    output logic [WIDTH:0][WIDTH:1] second_fits,
+    output logic [WIDTH:0] first_at,  // first thread takes k, one-hot
+    output take_t [POSITIONS-1:0] pos_take,
+    output take_t [POSITIONS-1:0][NUM_RES-1:0] pos_grant
+);
+
+  tmask_t kill_valid;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      kill_valid[t] = flush.kill[t].valid;
+    end
+  end
+
+  take_t [NUM_THREADS-1:0] take;
+  tmask_t eligible;
+  tmask_t [POSITIONS-1:0] pos_sel;
+
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_offer;
+
+  assign second = pos_sel[1];
+  assign second_own = pos_own[1];
+  assign second_pool = pos_pool[1];
+  assign second_offer = pos_offer[1];
+  take_t [WIDTH:0] second_take;  // for each take of the first thread
+
+  // STEERING
+  // ALU and branch micro-ops alternate between the integer queues by slot,
+  // in a phase kept per thread, unless the previous cycle's free counts lean
+  // to one queue by a whole group. Every input is a flop.
+  localparam int unsigned STEER_LEAN = WIDTH;
+
+  logic   lean_a_q;
+  logic   lean_b_q;
+  tmask_t phase_q;  // XOR of the thread's takes up to two cycles back
+  tmask_t phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lean_a_q <= 1'b0;
+      lean_b_q <= 1'b0;
+      phase_q  <= '0;
+    end else begin
+      lean_a_q <= calc_t'(iq_a.free_count) >= calc_t'(iq_b.free_count) + calc_t'(STEER_LEAN);
+      lean_b_q <= calc_t'(iq_b.free_count) >= calc_t'(iq_a.free_count) + calc_t'(STEER_LEAN);
+      phase_q  <= phase;
+    end
+  end
+
+  // OFFERS
+  take_t  [NUM_THREADS-1:0]                       offered;
+  logic   [NUM_THREADS-1:0][    WIDTH:1]          allowed;
+  level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level;  // prefix counts as levels
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic ended;
+      phase[t] = phase_q[t] ^ take_q[t][0];
+      offered[t] = (fe_count[t] > take_t'(WIDTH)) ? take_t'(WIDTH) : fe_count[t];
+      max_take[t] = offered[t];
+      ended = 1'b0;
+      for (int i = 0; i < WIDTH; i++) begin
+        queue_t balanced;
+        if (lean_a_q) balanced = queue_t'(IQ_A);
+        else if (lean_b_q) balanced = queue_t'(IQ_B);
+        else if ((i % 2 == 1) != phase[t]) balanced = queue_t'(IQ_B);
+        else balanced = queue_t'(IQ_A);
+
+        unique case (fe_uop[t][i].uclass)
+          UC_ALU, UC_BR: steer[t][i] = balanced;
+          UC_MUL, UC_I2F: steer[t][i] = queue_t'(IQ_A);
+          UC_DIV: steer[t][i] = queue_t'(IQ_B);
+          UC_LOAD, UC_STORE: steer[t][i] = queue_t'(IQ_MEM);
+          UC_FP, UC_FDIV: steer[t][i] = queue_t'(IQ_FP);
+          default: steer[t][i] = queue_t'(IQ_A);
+        endcase
+        needs[t][i] = uop_needs(fe_uop[t][i], steer[t][i]);
+
+        // Group ends after the first micro-op that needs a checkpoint
+        if (!ended && (take_t'(i) < offered[t]) && fe_uop[t][i].needs_ckpt) begin
+          max_take[t] = take_t'(i + 1);
+          ended = 1'b1;
+        end
+      end
+
+      // Offers past the count are left in the sums, because no take reaches
+      // them
+      for (int r = 0; r < NUM_RES; r++) begin
+        level[t][r][0] = level_t'(1);
+        for (int i = 0; i < WIDTH; i++) begin
+          level[t][r][i+1] = level_add(level[t][r][i], needs[t][i][r]);
+        end
+        for (int i = 0; i <= WIDTH; i++) begin
+          prefix[t][r][i] = level_count(level[t][r][i]);
+        end
+      end
+
+      // Offers up to i that the count and the first checkpoint allow
+      for (int i = 1; i <= WIDTH; i++) begin
+        allowed[t][i] = fe_count[t] >= take_t'(i);
+        for (int j = 0; j < i - 1; j++) begin
+          if (fe_uop[t][j].needs_ckpt) allowed[t][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // REPARTITION HOLD
+  // Dispatch shows the new partitions two cycles after the repartition, with
+  // zero free entries and the old tails in the cycle between, so nothing is
+  // taken in that cycle.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repartition_q <= 1'b0;
+    end else begin
+      repartition_q <= cfg.repartition;
+    end
+  end
+
+  // THREAD ORDER
+  // The order comes registered. The first two eligible threads in it take
+  // part, each position selected one-hot. Reset is left out of eligibility,
+  // to keep it off the fit. A take in a reset cycle reaches only registers
+  // that the same edge resets, and fe_take is masked at the output.
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
+                    && (fe_count[t] != '0);
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic any_ahead;
+      logic two_ahead;
+      any_ahead = 1'b0;
+      two_ahead = 1'b0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if ((u != t) && eligible[u] && ahead_of[u][t]) begin
+          two_ahead = two_ahead || any_ahead;
+          any_ahead = 1'b1;
+        end
+      end
+      pos_sel[0][t] = eligible[t] && !any_ahead;
+      pos_sel[1][t] = eligible[t] && any_ahead && !two_ahead;
+    end
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      has[p] = pos_sel[p] != '0;
+      pos_tid[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) pos_tid[p] = tid_t'(t);
+      end
+    end
+  end
+
+  // OWN FITS
+  // Whether the first i offers of a thread fit its own limits does not
+  // depend on its position, so it is found for every thread.
+  logic [NUM_THREADS-1:0][WIDTH:1] own_fits;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 1; i <= WIDTH; i++) begin
+        own_fits[t][i] = allowed[t][i];
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (level_over(level[t][r][i], lim_own[t][r])) own_fits[t][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // FIT
+  // The first thread takes the longest prefix within its limits. The second
+  // thread's take is found for each of the seven takes of the first, against
+  // what that take uses of every shared limit, and the first take picks one
+  // at the end. Each take is read off the edge of its fit vector.
+  level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level;
+  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
+  logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
+  logic first_recover;
+  logic leave_room;  // recovering first thread keeps room for the second
+  logic second_alone;  // second's first micro-op fits on its own
+  logic [WIDTH:0][WIDTH:0] second_at;  // second takes j after a first take of k
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      pos_prefix[p] = '0;
+      pos_level[p] = '0;
+      pos_own[p] = '0;
+      pos_pool[p] = '0;
+      pos_offer[p] = '0;
+      pos_reserve[p] = '0;
+      pos_own_fits[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pos_sel[p][t]) begin
+          pos_prefix[p] = pos_prefix[p] | prefix[t];
+          pos_level[p] = pos_level[p] | level[t];
+          pos_own[p] = pos_own[p] | lim_own[t];
+          pos_pool[p] = pos_pool[p] | lim_pool[t];
+          pos_offer[p] = pos_offer[p] | lim_offer[t];
+          pos_reserve[p] = pos_reserve[p] | reserve[t];
+          pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
+        end
+      end
+    end
+
+    // A recovering thread in the first position leaves a slot, and the room
+    // of the second's first micro-op when that one fits at all, but never
+    // gives up its own first micro-op. Other threads then lose at most one
+    // cycle also when two recoveries fall in adjacent cycles.
+    first_recover = (pos_sel[0] & recover) != '0;
+    leave_room = first_recover && has[1];
+    second_alone = pos_own_fits[1][1];
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (level_over(
+              pos_level[1][r][1], pos_pool[1][r]
+          ) || level_over(
+              pos_level[1][r][1], pos_offer[1][r]
+          )) begin
+        second_alone = 1'b0;
+      end
+    end
+
+    for (int i = 1; i <= WIDTH; i++) begin
+      first_fits[i] = pos_own_fits[0][i] && !(leave_room && second_alone && (i == WIDTH));
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (level_over(
+                pos_level[0][r][i], pos_pool[0][r]
+            ) || level_over(
+                pos_level[0][r][i], pos_offer[0][r]
+            )) begin
+          first_fits[i] = 1'b0;
+        end
+        if (leave_room && second_alone && (i > 1) && (SHARED_RES[r] || OFFERED_RES[r])
+            && (level_sum_over(
+                pos_level[0][r][i], pos_level[1][r][1], pos_pool[1][r]
+            ) || level_sum_over(
+                pos_level[0][r][i], pos_level[1][r][1], pos_offer[1][r]
+            ))) begin
+          first_fits[i] = 1'b0;
+        end
+      end
+    end
+    first_at = take_edge(first_fits);
+    pos_take[0] = take_count(first_at);
+
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int i = 1; i <= WIDTH; i++) begin
+        second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
+        for (int r = 0; r < NUM_RES; r++) begin
+          if ((SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
+                  pos_level[1][r][i], pos_level[0][r][k], pos_pool[1][r]
+              ) || level_sum_over(
+                  pos_level[1][r][i], pos_level[0][r][k], pos_offer[1][r]
+              ))) begin
+            second_fits[k][i] = 1'b0;
+          end
+        end
+      end
+      second_at[k]   = take_edge(second_fits[k]);
+      second_take[k] = take_count(second_at[k]);
+    end
+
+    pos_take[1] = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (first_at[k]) pos_take[1] |= second_take[k];
+    end
+  end
+
+  // GRANTS AND DEDUCTIONS
+  // Another thread's grant shrinks a pool limit only by what it took beyond
+  // the reserve it was owed, because that reserve was set aside already.
+  // Every sum is formed for each pair of takes beside the fit, so the takes
+  // only select the sums into the flops.
+  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] first_deduct_at;  // for the first position's thread
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] second_deduct_at;
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] other_deduct_at;  // for a thread outside the group
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] total_at;
+  logic [WIDTH:0][WIDTH:0] pair_at;  // first takes k and second takes j
+  deduct_t [NUM_RES-1:0] first_deduct;
+  deduct_t [NUM_RES-1:0] second_deduct;
+  deduct_t [NUM_RES-1:0] other_deduct;
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int k = 0; k <= WIDTH; k++) begin
+          pos_excess[p][r][k] = (pos_prefix[p][r][k] > pos_reserve[p][r])
+                                ? pos_prefix[p][r][k] - pos_reserve[p][r] : '0;
+        end
+      end
+    end
+
+    first_deduct_at = '0;
+    second_deduct_at = '0;
+    other_deduct_at = '0;
+    total_at = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      if (SHARED_RES[r]) begin
+        for (int k = 0; k <= WIDTH; k++) begin
+          for (int j = 0; j <= WIDTH; j++) begin
+            first_deduct_at[r][k][j] = deduct_t'(pos_prefix[0][r][k]) + deduct_t'(pos_excess[1][r][j]);
+            second_deduct_at[r][k][j] = deduct_t'(pos_prefix[1][r][j]) + deduct_t'(pos_excess[0][r][k]);
+            other_deduct_at[r][k][j] = deduct_t'(pos_excess[0][r][k]) + deduct_t'(pos_excess[1][r][j]);
+            total_at[r][k][j] = deduct_t'(pos_prefix[0][r][k]) + deduct_t'(pos_prefix[1][r][j]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k <= WIDTH; k++) begin
+      for (int j = 0; j <= WIDTH; j++) begin
+        pair_at[k][j] = first_at[k] && second_at[k][j];
+      end
+    end
+
+    first_deduct = '0;
+    second_deduct = '0;
+    other_deduct = '0;
+    grant_total = '0;
+    pos_grant = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int k = 0; k <= WIDTH; k++) begin
+        if (first_at[k]) pos_grant[0][r] |= pos_prefix[0][r][k];
+        for (int j = 0; j <= WIDTH; j++) begin
+          if (pair_at[k][j]) begin
+            pos_grant[1][r] |= pos_prefix[1][r][j];
+            first_deduct[r] |= first_deduct_at[r][k][j];
+            second_deduct[r] |= second_deduct_at[r][k][j];
+            other_deduct[r] |= other_deduct_at[r][k][j];
+            grant_total[r] |= total_at[r][k][j];
+          end
+        end
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take[t] = '0;
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (pos_sel[p][t]) take[t] = pos_take[p];
+      end
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (pos_sel[0][t]) begin
+          grant[t][r] = pos_grant[0][r];
+          pool_deduct[t][r] = first_deduct[r];
+        end else if (pos_sel[1][t]) begin
+          grant[t][r] = pos_grant[1][r];
+          pool_deduct[t][r] = second_deduct[r];
+        end else begin
+          grant[t][r] = '0;
+          pool_deduct[t][r] = other_deduct[r];
+        end
+      end
+    end
+  end
+
+  assign fe_take = rst_n ? take : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q <= '0;
+    end else begin
+      take_q <= take;
+    end
+  end
+
+endmodule
