@@ -1787,6 +1787,10 @@ package tb_isa_pkg;
             for (int unsigned k = 0; k < DOUBLE_ROUNDS; k++) begin
               s.data(8 * k, 64'd1);
               if (tid == 0) begin
+                // An extra ALU micro-op in every other pair of rounds moves thread 0's branch to
+                // the other queue, so that the two threads' branches meet on different ports in
+                // some rounds whatever the steering phases
+                if ((k / 2) % 2 == 1) s.put(insn_addi(5'd21, 5'd21, 12'd1));
                 s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
               end else begin
                 // An extra ALU micro-op in odd rounds moves thread 1's branch to the other queue

@@ -891,6 +891,9 @@ package tb_perf_pkg;
         if (actors[i].delay - actors[i].offset > latest) latest = actors[i].delay - actors[i].offset;
       end
       target = now + 2 + latest;
+      // Round robin turns with the cycle, so the double rounds start one cycle later in turn to
+      // meet the resolutions in every rotation of the order
+      if (name == "double_take") target += round % NUM_THREADS;
       for (int shift = 0; shift < 16; shift++) begin
         foreach (actors[i]) actors[i].release_at = target + actors[i].offset - actors[i].delay;
         clash = 1'b0;
