@@ -92,6 +92,19 @@ Timing and layout
   Results). The memory queue's shadow masks keep +26.6 ps at full size,
   and the cluster's loops have moved by more than 150 ps between
   syntheses of nearly equal RTL before.
+- The RTL of the fourth pass in thread select has not been through
+  ``make synth`` or ``make pnr-synth``. Thread select alone was
+  synthesized at the product configuration with the project's synthesis
+  script (top ``kv_thread_select``, four tool threads, 2,778 ps with 100 ps
+  of uncertainty, 300 ps on ``fe_uop`` and ``fe_count``, 700 ps on
+  ``fe_take`` and every other port at the clock edge). Its worst slack is
+  -62.3 ps, from ``fe_count`` through the thread choice, whose position
+  selects fan out to about 160 loads, the fit and ``fe_take`` (28 levels).
+  Every register meets the clock, the worst by +41.0 ps (``fe_count`` into
+  ``u_limits.pool_deduct_q``, 29 levels). A run before the regains were
+  added ahead of the option selects gave -57.1 ps from
+  ``u_limits.pool_deduct_q`` to ``fe_take`` (33 levels). The free lists
+  were not in either run, so their regain options are not timed.
 - Each layout unit synthesized in its place with its port delays
   (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
   the RTL of the third timing pass.
@@ -310,9 +323,31 @@ Design weaknesses
   bound in the engine) asserts that every grant fits the room of its
   resource. It builds each room from the units' registered counts and its
   own record of grants not yet shown, takes the regains as the units
-  report them, and leaves reserves and held tags out. It does not compare
-  the counts with the units' entries. It is not bound in the thread select
-  unit bench, whose counts break the cross-cycle relations it uses.
+  report them, and leaves reserves and held tags out. A register pool
+  regains dispatch's in-flight regain, as thread select's pool limit does.
+  It does not compare the counts with the units' entries. It is not bound
+  in the thread select unit bench, whose counts break the cross-cycle
+  relations it uses.
+- The free lists' pre-pick regain is a lower bound. The queue's room after
+  the refill of R+1 is taken as if every bank had refilled, so with an
+  empty queue one recovering thread is granted at most
+  ``PREPICK_DEPTH - FREE_BANKS`` (four) tags of a class against the refill
+  in R+2, two threads two each and more threads one each. The exact count
+  shows in ``prepick_count`` at R+3. The free list unit bench expects the
+  bound.
+- The second thread's lookup keys are not placed in reverse order from the
+  last slot. Rename expects the slots packed in program order, so the key
+  mux after the fit is a one-hot choice among up to seven offers per slot
+  rather than a two-way one.
+- Thread select keeps its limits as flopped options: seven own limits per
+  thread and resource and thirteen pool limits per thread and shared
+  resource, with the deductions and grant totals summed beside the fit for
+  each of the 49 pairs of takes. This costs registers and adders that the
+  fit no longer waits for. Its size has not been measured in a full
+  synthesis.
+- A recovering thread in the first position takes at most five micro-ops
+  in R+2 when the second position's first micro-op fits, so that thread is
+  not held off by the recovery.
 - ``kv_cfg_if.idle`` leaves a register of the reorder buffer, so STATUS.idle
   and the drain see the engine empty one cycle later than before. A drain
   still checks idle first one cycle after the last group of its TS cycle

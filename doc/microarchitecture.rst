@@ -270,15 +270,34 @@ the offered slots against all of them in parallel:
 - the offer limit, within what RN1 can take from flops (the pre-picked tags
   of each class, the checkpoint ids offered by the store).
 
-The TS cycle holds only this. Each own and pool limit is a flopped early
-value less a flopped deduction plus the regain flop of its unit, clamped to
-0 to 6. The offer limit of a class is the free list's ``prepick_count``
-less the flopped total grant of the previous cycle, or less that total
-plus the held tags. Both are formed, and the kill flops select one, so the
-kill stays off the adder. The checkpoint offer limit is the store's
-``offer_count`` less the reservations now in RN1, chosen by a mux that the
-reservation flops select. The prefix fit, the thread choice and ``fe_take`` follow. Every other sum,
-reserve and clamp is formed a cycle earlier from registers.
+The TS cycle holds only this, and every limit is complete at the clock
+edge. Each limit is a flopped option picked by a flopped grant, so the fit
+waits for a mux and never for a sum:
+
+- Own limit: the limits register, for every own grant g of 0 to 6, the
+  early value less g, clamped to 0 to 6, and the thread's grant of the
+  previous cycle picks one. A thread in R+2 took nothing in its restore
+  cycle, so its own limit is instead its early value plus its own regain,
+  a sum of two registers formed beside the fit.
+- Pool limit: the limits register, for every deduction d of 0 to 12, the
+  early value less d, clamped to -6 to 6, and the flopped deduction picks
+  one. The OR of the threads' regains is added beside the fit and the sum
+  clamped to 0 to 6. A clamp at -6 and at 6 loses nothing once a regain of
+  at most 6 is added.
+- Pre-pick limit of a class: each free list flops its pre-pick count of
+  the next cycle less x, for x of 0 to 12 (``kv_fl_if.offer_option``).
+  Thread select's flopped grant total picks one, and while any thread is
+  in its restore cycle the pick moves up by ``REG_HOLD``, so the kill flops
+  select it and no constant is added. The free list's regain option is
+  added beside the fit.
+- Checkpoint offer limit: the store's ``offer_count`` less the reservations
+  now in RN1, picked by the reservation flops.
+
+The prefix fit, the thread choice and ``fe_take`` follow. Nothing after the
+fit but the grant registers, ``fe_take`` and the lookup key alignment. The
+deductions and the grant total of every pair of takes are summed beside the
+fit, from the offers and the reserve registers, and the two takes only
+select them into their flops (see Fit, steering and outputs).
 
 The early value for cycle x is formed in x-1 from the counts of x-1, the
 grant pipeline registers and the reserve registers, and it is clamped to
@@ -321,17 +340,23 @@ first take selects one into the deduction flops.
        group that enters from ``grant_q`` and the group that leaves DS
    * - ``flight_total_q``
      - per queue, the sum of ``flight_q`` over the threads
-   * - ``grant_total_q``, ``grant_hold_q``
-     - per resource, the total grant of the previous cycle, and that total
-       plus ``REG_HOLD``
+   * - ``grant_total_q``
+     - per shared resource, the total grant of the previous cycle
+   * - ``take_kept_q``
+     - per register class, the tags that RN1 took in the previous cycle,
+       which is the grant total less a thread killed in that cycle, the
+       take count of the free list
    * - ``pool_deduct_q``
      - per thread and shared resource, the deduction of the previous
        cycle's grants
    * - ``reserve_q``, ``reserve_total_q``
      - per thread and shared resource, the reserve, and per resource the
        total of the reserves
-   * - ``own_early_q``, ``pool_early_q``
-     - per thread and resource, the early values
+   * - ``own_early_q``
+     - per thread and resource, the own early value, read in R+2
+   * - ``own_option_q``, ``pool_option_q``
+     - per thread and resource, the own limit for each own grant and the
+       pool limit for each deduction
 
 The second thread is checked against what the first thread actually
 takes. Its fit is evaluated for each of the seven takes of the first
@@ -404,9 +429,11 @@ The argument for each resource is as follows:
 - Each register class: RN1 takes the tags in c+1, and the in-flight count
   and the free count show them from c+2. Commit releases and recovery frees
   only raise them.
-- Pre-pick queue: the count shows the takes of c+1 from c+2. It is read in
-  TS itself, less the grant of the previous cycle, so the refill of the
-  previous cycle is used at once. A refill seen late only hides tags.
+- Pre-pick queue: the count shows the takes of c+1 from c+2. Its
+  differences are flopped in the free list in the cycle the count is
+  formed and read in TS less the grant of the previous cycle, so the
+  refill of the previous cycle is used at once. A refill seen late only
+  hides tags.
 - Checkpoints: the store takes the flopped reservation of c in c+1, so its
   free and per-thread counts show it from c+2. Releases only raise them.
 - Checkpoint offers: the store removes a reserved id from its offers in the
@@ -426,10 +453,11 @@ Recovery regain
 A thread whose kill is valid in R+1 goes first in R+2, ahead of every
 policy and of gating, and a checkpoint restore goes ahead of a full flush.
 Its limits for R+2 are built in R+1 like any other, from the registered
-counts of R+1, which do not yet show what the recovery freed. In R+2 each
-unit shows that amount for the thread in a ``regain`` register, clamped to
-``WIDTH``, and the limit adds it with its one subtraction. Every regain is
-zero in other cycles and for other threads.
+counts of R+1, which do not yet show what the recovery freed. The kill is
+in flops only from R+1, so the correction of R+2 is one cycle of logic from
+R+1 registers: each unit registers in R+1 what the recovery frees for the
+thread, clamped to ``WIDTH``, and thread select adds it beside the fit.
+Every regain is zero in other cycles and for other threads.
 
 .. list-table:: Regain registers, valid in R+2
    :header-rows: 1
@@ -446,18 +474,22 @@ zero in other cycles and for other threads.
    * - ``kv_iq_if.regain``
      - each queue
      - the thread's valid entries that the kill cleared
-   * - ``kv_fl_if.regain``
+   * - ``kv_fl_if.regain_option``
      - each free list
-     - freed tags that the refill of R+2 adds to the pre-pick queue
+     - for each take count of R+1, a lower bound on the freed tags that
+       the refill of R+2 adds to the pre-pick queue, ORed over the threads
    * - ``kv_ckpt_if.regain`` (one bit)
      - checkpoint store
      - an offer is left for the thread in R+2
 
-Dispatch's regain holds the entries and registers that the recovery
-discarded and that the count of R+1 still held, and the commits of R.
-Grants still on their way in R+1 are not in it, because dispatch never
-counts them. It is the exact difference of two registers, so the corrected
-limit never exceeds what the count of R+2 allows.
+Dispatch's in-flight regain is the allocation count less the restored
+checkpoint's stored count, or less the commit count on a full flush, with
+the commits of R. It needs no scan of the free list's banks. Grants still
+on their way in R+1 are not in it, because dispatch never counts them. It
+is the exact difference of two registers, so the corrected limit never
+exceeds what the count of R+2 allows. The free list shows the tags that
+this regain names one cycle later in ``free_count``, so the pool may count
+them in R+2.
 
 The correction is applied as follows:
 
@@ -465,20 +497,40 @@ The correction is applied as follows:
   the reorder buffer, the ids and the in-flight registers,
   ``kv_iq_if.regain`` for each queue, ``kv_ckpt_if.regain`` for
   checkpoints).
-- Pool limits add the bitwise OR of the regains of every thread of the
-  pool, because what a recovery freed is free for all.
-- Pre-pick limits add the OR of ``kv_fl_if.regain`` over the threads, so a
-  thread may be granted tags that the refill of R+2 pre-picks. RN1 takes
-  them in R+3.
+- Pool limits add the bitwise OR of the regains of every thread, because
+  what a recovery freed is free for all. A register pool takes dispatch's
+  in-flight regain.
+- Pre-pick limits add the free list's regain option picked by
+  ``take_kept_q``, so a thread may be granted tags that the refill of R+2
+  pre-picks. RN1 takes them in R+3.
 
-The OR is at least each thread's regain and at most their sum, and the sum
-of a free list's regains never exceeds what its refill adds, so the OR is
-safe for two threads recovering together. It also lets the second of two
-recovering threads use what the first one's recovery freed. A sum over the
-threads would put an adder on the path to ``fe_take``. When both positions
-hold recovering threads, the first leaves a slot and the room for the
-second's first micro-op if that micro-op fits at all, so both reach RN1 in
-R+3. While a thread is in its restore cycle, the other threads leave
+The free list counts, for each recovering thread, the banks that receive a
+tag freed for it, and limits that count by the queue's room after the
+refill of R+1. Finding that room exactly would need the available vector
+of R+1 on the path, so the room is taken as if every bank had refilled,
+``PREPICK_DEPTH - FREE_BANKS`` plus the take of R+1 less the queue count,
+and no less than zero. With an empty queue behind a pool used up, the case
+of a long miss, that is still four tags for one recovering thread. When the
+queue held more, the other threads left ``REG_HOLD`` pre-picked tags in
+R+1. The exact amount shows in ``prepick_count`` at R+3. With two
+recovering threads the room is halved, with three or four quartered, and a
+bank freed for two threads counts for the lower one, so the regains never
+sum past what the refill adds.
+
+The OR is at least each thread's regain and at most their sum, so it is
+safe for two threads recovering together and lets the second use what the
+first one's recovery freed. A sum over the threads would put an adder on
+the path to ``fe_take``.
+
+A recovering thread in the first position leaves room for the second
+position's thread. When the second thread's first micro-op fits its own,
+pool and pre-pick limits alone, the first thread takes at most five
+micro-ops, and beyond its own first micro-op it takes only what leaves the
+second's first micro-op room in every shared and offered resource. It
+never gives up its own first micro-op for this. Together with a killed
+thread taking no position, other threads then lose at most one rename
+cycle to each recovery, also when two recoveries fall in adjacent cycles.
+While a thread is in its restore cycle, the other threads leave
 ``REG_HOLD`` pre-picked tags of each class.
 
 Fit, steering and outputs
@@ -489,9 +541,45 @@ vector with bit j set when the count is at least j. A level is compared
 with a limit through a few gates, and the sum of two prefixes (the second
 thread's fit) is compared by an OR over the pairs of levels. Fits only
 shrink as a prefix grows, so each take is the edge of its fit vector, and
-the first take is kept one-hot for the selects that follow. The lookup
-keys of each position's offers are picked while the fit runs, so the takes
-only shift them into slots.
+the first take is kept one-hot for the selects that follow, and each
+second take one-hot for its first take. The lookup keys of each position's
+offers are picked while the fit runs, so the takes only shift them into
+slots. That shift, selected by the per-slot fit bits, is the one mux after
+the fit. The second thread's keys stay packed behind the first thread's in
+program order, as rename expects, so a slot chooses among the first
+thread's offer and up to six offers of the second, one-hot.
+
+The sums that the next cycle needs are formed before the takes are known.
+For every pair of a first take k and a second take j, the deduction of the
+first position's thread (its prefix at k plus the second's excess at j),
+that of the second position's thread, that of any other thread (both
+excesses) and the grant total of each shared resource are added beside the
+fit, and the pair of takes selects them into ``pool_deduct_q`` and
+``grant_total_q``. An excess is a prefix less the thread's reserve
+register, clamped at zero.
+
+Thread select is split into four modules, each with the interfaces of the
+units around it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - holds
+   * - ``kv_thread_select_limits``
+     - thread order, grant pipeline registers, reserves, early values,
+       limit options and the limits of the TS cycle
+   * - ``kv_thread_select_fit``
+     - steering, offers and prefixes, the thread choice, the fit, the
+       grants and deductions, ``fe_take``
+   * - ``kv_thread_select_rn1``
+     - checkpoint offers and reservations, the lookup key alignment, the
+       id bases, the RN1 slots, the grants to dispatch and the free lists,
+       the allocation state of each reservation
+   * - ``kv_thread_select_stall``
+     - the stall candidates of every take, for the counters
+
+``kv_thread_select`` holds only these four and the wires between them.
 
 ``fe_take`` answers in the TS cycle. Everything else that thread select
 drives leaves from flops of the take:
@@ -578,7 +666,8 @@ applies.
      - cap less in-flight plus regain, less the grant of the previous
        cycle
    * - integer and FP registers (pool)
-     - free count plus every regain, less all grants of the previous cycle
+     - free count plus every thread's in-flight regain, less all grants of
+       the previous cycle
    * - pre-pick queue of each class
      - the take of RN1 in each cycle is within ``prepick_count`` of that
        cycle
@@ -680,22 +769,31 @@ term comes from registers:
 - Tags freed from the owner register are counted by slot, like commit
   releases.
 
-``kv_fl_if.regain`` is nonzero only in R+2, for a thread whose recovery
-was in R+1. It counts the tags freed by that recovery that the refill of
-R+2 adds to the pre-pick queue, clamped to ``WIDTH``:
+``kv_fl_if.regain_option`` is nonzero only in R+2, after a recovery in
+R+1. For each take count k of R+1 it holds the tags freed by the
+recoveries of R+1 that the refill of R+2 adds at least, ORed over the
+recovering threads and clamped to ``WIDTH``:
 
 - A bank that receives a freed tag of the thread in R+1 is not empty in
   R+2, so the refill of R+2 takes one tag from it if the queue has room.
 - The room in R+2 is at least ``PREPICK_DEPTH`` less the queue count after
-  the take of R+1. The free list flops the regain for each take count of
-  R+1 (``regain_option_q``), and the take held in the owner register
-  selects one in R+2. The output is a mux of registers with a registered
-  select, and the take count does not reach it.
+  the take of R+1. That count depends on the refill of R+1, so the free
+  list takes the most that refill can add, ``FREE_BANKS``, and the room
+  bound is ``PREPICK_DEPTH - FREE_BANKS + k`` less the queue count of R+1.
+  The bank picks and the available vector stay off this path.
 - A thread's regain is its number of freed banks, limited by that room. A
   bank freed for two threads counts for the lower thread only. With two
   recovering threads each gets at most half the room, and with more than
   two a quarter, so the sum of the regains never exceeds what the refill
   of R+2 adds.
+- Thread select picks the option of R+2 by its own flopped take count of
+  R+1 (``take_kept_q``), so the free list's take count does not reach the
+  output, which is a register.
+
+``kv_fl_if.offer_option`` holds, from flops, the pre-pick count of the
+cycle less x for x of 0 to 2 x ``WIDTH``, in two's complement. The free
+list forms it from the queue count it loads, so it equals
+``prepick_count`` less x.
 
 A full queue in R+1 gives no regain, because the refill of R+2 then adds
 only what R+2 takes. Tags of the owner register freed in R+1 count with the

@@ -518,8 +518,11 @@ register state.
        load and FP ports. Both recovering threads must be taken in R+2. A
        round counts when both are killed in one cycle and threads 2 and 3
        took six integer destinations in it, and 4 of 36 rounds must count.
-       About half the rounds pair up, because steering can put both
-       branches on one port
+       Thread 0 adds an independent ALU micro-op in every other pair of
+       rounds and thread 1 in odd rounds, and each round's target moves by
+       the round number modulo four, so that the branches can meet on
+       different ports and the round robin order turns between rounds.
+       Steering still puts both branches on one port in some rounds
    * - ``tb_tr11_write_wake``
      - one thread. An ALU producer waits for a held fill, and its
        consumer's DS cycle is swept from one cycle before the producer's
