@@ -429,10 +429,11 @@ Test gaps
   write completes. That count is a constant of ``kv_ctrl_apb`` that
   matches the four stages from thread select to the reorder buffer's idle
   flop, and nothing derives it from the rename path, so a stage added
-  there must raise it. The case of a group taken in the write's own cycle
-  while the reorder buffer is empty is checked only against the engine
-  model of the ``ctrl_apb`` unit test. No top-level test builds it, and
-  ``tb_mode_switch`` still passes with the count lowered to three.
+  there must raise it. The ``ctrl_apb`` unit test checks the case of a
+  group taken in the write's own cycle while the reorder buffer is empty
+  against its own model of that depth. ``tb_mode_switch`` still passes
+  with the count lowered to three, because its MODE writes fall in
+  mid-traffic.
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.
