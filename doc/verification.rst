@@ -430,8 +430,8 @@ register state.
        refills it as entries retire, never holding more than its queue
    * - ``tb_reset_ports``
      - outputs low in every reset cycle with random inputs, APB transfers
-       completing in the first cycle after reset and across mid-traffic
-       resets, an offer with destination registers taken in the first cycle
+       set up in the last reset cycle and held through mid-traffic resets,
+       which the testbench holds until ``pready``, an offer with destination registers taken in the first cycle
        after reset, reset values, and registered outputs with the inputs
        moved to the middle of the cycle
    * - ``tb_corner_cancel``
