@@ -59,15 +59,19 @@ Failing tests
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` fix two-thread mode and
   follow the policy of the make call. Under ICOUNT with miss gating
   (``make test MODE=smt4 POLICY=icount_gate SEED=11``, commits dc987d9
-  and e96064d) neither builds its case, which needs thread 0 to fill
-  nearly every register or checkpoint behind its held miss. Gating puts
-  that thread behind the other, which takes the shared registers and queue
+  and e96064d) neither built its case, which needs thread 0 to fill
+  nearly every register or checkpoint behind its held miss. Gating put
+  that thread behind the other, which took the shared registers and queue
   entries first, so thread 0 reached 91 to 101 micro-ops in flight (112
-  needed) and 8 to 19 unresolved branches (31 needed). Every recovery of
-  those runs met its target, and only the case count failed. Under ICOUNT
-  without gating both build their case. They pass in CI's pair and are not
-  in ``dv/tests/known_issues.list``, so they fail the three gating pairs of
-  the sweep.
+  needed) and 8 to 19 unresolved branches (31 needed). The scenarios now
+  limit thread 1 to one offered micro-op a cycle while thread 0 refills,
+  from R+5 of each recovery, and leave the case and its checks as they
+  were. On the RTL of commit e96064d both tests then built the case in 12
+  of 12 rounds and passed under round robin, ICOUNT and ICOUNT with
+  gating at seeds 1 and 11, and under ``make test`` (``doc/verification.rst``,
+  Results). Without the limit, gating keeps thread 0 from filling the pool
+  while the other thread offers in full, as gating intends, so under that
+  policy the case exists only with the other thread held back.
 - No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
   in the runs that ``doc/verification.rst`` records for the present RTL.
 
@@ -404,6 +408,16 @@ Test gaps
   miss gating at seed 11, and the unit list under smt1 with round robin
   at seed 11. The other six mode and policy pairs and the other seeds were
   not run (``doc/verification.rst``, Results and Not run).
+- ``tb_mem_queue_full`` and ``tb_mem_queue_share`` judge the memory
+  queue from the ports, by the loads and stores taken and not yet issued
+  while none of the thread's is taken or issued. That they sit in the
+  queue rests on the testbench's assumption of DS three cycles after the
+  take. Only the cover point reads the queue's own count.
+- The interface specification does not say whether miss gating acts on
+  the only thread of one-thread mode. In ``tb_smt1_gate_random`` at seeds
+  1 and 11 STALL_GATED stayed zero, and ``tb_mem_queue_full`` filled the
+  memory queue behind a held miss under gating, so the engine does not
+  gate a lone thread. No test requires either behaviour.
 - Issue timing is checked at the ports in one-thread mode only, on chains
   in which one micro-op is ready at a time. A dependent that loses its port
   to another micro-op is not checked, because the interface specification

@@ -54,7 +54,8 @@ refetch redirect rolls the oracle back to the oldest uncommitted
 instruction, which the oracle keeps an undo record for.
 
 The front end keeps a 12-entry buffer and offers up to six micro-ops a
-cycle, or a random smaller number with ``+FE_THROTTLE_PCT``. It checks that
+cycle, or a random smaller number with ``+FE_THROTTLE_PCT``. A scenario
+can also set the most that a thread offers in a cycle. It checks that
 the engine takes no more than it offered, no micro-op past one with
 ``needs_ckpt``, and nothing in a redirect cycle.
 
@@ -387,6 +388,10 @@ register state.
    * - ``tb_smt2_*_random``, ``tb_smt4_*_random``
      - random images in two and four threads under each policy, with
        mispredicts, misses and bank conflicts
+   * - ``tb_smt1_gate_random``
+     - a random image in one thread under ICOUNT with miss gating, with 10%
+       misses, mispredicts and bank conflicts, the counters, and no gap of
+       2,000 cycles without a commit
    * - ``tb_smt2_programs``, ``tb_smt4_programs``
      - a different C program in each thread
    * - ``tb_mode_switch``
@@ -428,6 +433,15 @@ register state.
    * - ``tb_rob_fill``
      - each thread fills its reorder buffer queue behind a held load and
        refills it as entries retire, never holding more than its queue
+   * - ``tb_mem_queue_full``
+     - one thread. In each of 8 episodes, 44 loads and stores take their
+       base from one held load. An episode counts when 40 of them, the
+       whole memory queue, have waited unissued for eight cycles with the
+       next one refused, and 6 must count. More than 40 waiting fails
+   * - ``tb_mem_queue_share``
+     - as ``tb_mem_queue_full`` in two threads, with thread 1 running ALU
+       micro-ops. Thread 0's episodes count at 38 waiting, the queue less
+       thread 1's reserve, and more than 38 fails
    * - ``tb_reset_ports``
      - outputs low in every reset cycle with random inputs, APB transfers
        completing in the first cycle after reset and across mid-traffic
@@ -504,13 +518,17 @@ register state.
        of its own, released 4, 12 or 14 cycles before thread 0's kill. A
        round counts when thread 0 held at least 7/8 of its reorder buffer
        queue in R and thread 1 took integer destinations in R+1, and 6 of
-       12 rounds must count
+       12 rounds must count. From the start, and from R+5 of each recovery
+       of thread 0, until thread 0 has been refused for eight cycles in a
+       row or the round's fills are planned, thread 1 offers one micro-op a
+       cycle, so that thread 0 refills first under every policy
    * - ``tb_tr9_ckpt_held``
      - two threads. Thread 0's wrong path holds 40 branches on one held
        load, more than the 31 checkpoints it may hold, and its correct
-       path starts with a branch. A round counts when the thread had 31
-       unresolved branches and was refused a branch in R, and 8 of 12
-       rounds must count
+       path starts with a branch. Thread 1 runs ALU micro-ops, paced as in
+       ``tb_tr9_regs_held`` while thread 0 refills. A round counts when the
+       thread had 31 unresolved branches and was refused a branch in R, and
+       8 of 12 rounds must count
    * - ``tb_tr10_double``
      - four threads. Threads 0 and 1 mispredict on held loads lined up on
        one cycle, with wrong paths of fences that take no register, while
@@ -846,6 +864,31 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 
 Results
 -------
+
+Scenario runs after the second attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of commit e96064d, the present RTL, with the
+testbench of the commit named in each row. They ran in work trees of
+those commits at a load average near 100 from other runs on the machine.
+
+.. csv-table:: Runs of the new and changed scenarios
+   :header: "run", "commit", "tests", "passed", "failed"
+
+   "``make test ONLY=_held MODE=smt4`` with ``POLICY=rr``, ``icount`` and ``icount_gate``, each at ``SEED=1`` and ``SEED=11``, and ``make test ONLY=_held``", "8b657e3", "14", "14", "0"
+   "``make test ONLY=tb_mem_queue``, and the same with ``MODE=smt4 POLICY=icount_gate SEED=1`` and with ``MODE=smt4 POLICY=rr SEED=11``", "8b657e3", "6", "6", "0"
+   "``make test ONLY=tb_mem_queue``, ``MODE=smt4 POLICY=icount SEED=11`` and ``MODE=smt4 POLICY=icount_gate SEED=11``", "47aa4a3", "4", "4", "0"
+   "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1`` and ``SEED=11``", "47aa4a3", "2", "2", "0"
+   "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1``", "8b657e3", "1", "1", "0"
+
+``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` built their case in 12 of
+12 rounds in every run, with every first correct-path take in R+2 and no
+rename cycle lost by the other thread. Before the pacing of thread 1 they
+built it in 0 rounds under gating at seed 11, and ``tb_tr9_regs_held`` in
+8 rounds under ICOUNT at seed 11. ``tb_mem_queue_full`` held 40 waiting
+loads and stores, and ``tb_mem_queue_share`` 38, in 8 of 8 episodes of
+every run, each time with the next one refused. ``tb_smt1_gate_random``
+went at most 53 cycles without a commit and counted no gated stall.
 
 Third timing pass, second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
