@@ -1123,8 +1123,10 @@ mask, and drives every output from a register:
   schedule register.
 - The kill, the cancel mask and the writeback buses end at the issue flops
   and the writeback flops.
-- The issue ports leave the issue flops behind the kill mask, which is the
-  exempt path of the boundary rule.
+- The issue ports leave the issue flops behind the kill mask, which the
+  architecture allows as an exception to the registered outputs of the
+  engine. The boundary check does not exempt this path and lists it as
+  crossing two boundaries.
 - The issue events for the counters (``kv_perf_if.issued`` and
   ``issued_tid``) are flopped after that kill mask, so they show the issues
   of the cycle before.
