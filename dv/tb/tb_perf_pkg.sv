@@ -548,6 +548,7 @@ package tb_perf_pkg;
     int unsigned int_now[NUM_THREADS];
     int unsigned int_limit;  // the free pool, or the thread's cap
     int unsigned int_refusals[NUM_THREADS];  // cycles in a row cut short at an integer destination
+    int unsigned int_refusals_before[NUM_THREADS];
     int unsigned int_most;  // most integer destinations thread 0 held in R of a round
     longint others_took;  // rounds in which another thread took an integer destination in R or R+1
 
@@ -608,6 +609,7 @@ package tb_perf_pkg;
         int_before[t] = 0;
         int_now[t] = 0;
         int_refusals[t] = 0;
+        int_refusals_before[t] = 0;
       end
       int_most = 0;
       int_limit = 0;
@@ -701,6 +703,7 @@ package tb_perf_pkg;
     function void count_int_held(input port_view_t view);
       uop_t uop;
       for (int t = 0; t < NUM_THREADS; t++) begin
+        int_refusals_before[t] = int_refusals[t];
         int_refusals[t] = int_refused(view, t) ? int_refusals[t] + 1 : 0;
         int_before[t] = int_now[t];
         int_now[t] = 0;
@@ -760,12 +763,12 @@ package tb_perf_pkg;
           if (!quiet) others_took++;
           // The pool or cap is taken as used up when the thread was refused integer destinations for
           // eight cycles up to R with room left in its reorder buffer queue
-          seen = int_refusals[t] >= HELD_REFUSALS && inflight_before[t] < tracker.queue_size && quiet &&
+          seen = int_refusals_before[t] >= HELD_REFUSALS && inflight_before[t] < tracker.queue_size && quiet &&
                  (name != "cap_held" || int_before[t] >= int_limit);
           if (int_before[t] > int_most) int_most = int_before[t];
           $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d integer destinations and %0d micro-ops in flight in R (limit %0d, queue %0d), refused integer destinations for %0d cycles up to R, %s",
                    round, t, view.cycle, int_before[t], inflight_before[t], int_limit, tracker.queue_size,
-                   int_refusals[t], quiet ? "no other thread took one in R or R+1" : "another thread took one in R or R+1");
+                   int_refusals_before[t], quiet ? "no other thread took one in R or R+1" : "another thread took one in R or R+1");
         end
         "ckpt_held": begin
           share = CHECKPOINTS - CKPT_RESERVE * (thread_count - 1);
