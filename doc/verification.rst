@@ -910,6 +910,48 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
+Tests of the fourth timing pass review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of commit da60952, the present RTL, with the
+testbench of the commit named in each row or a later one that left the
+test unchanged. Each was a ``make test ONLY=... JOBS=2`` call of one test
+or one group, in a work tree, while other runs loaded the machine. The
+tests that fix their mode were run under every policy, at seeds 1 and 11.
+
+.. csv-table:: Runs of the review-case tests
+   :header: "test", "settings", "testbench", "runs", "passed", "failed"
+
+   "``tb_tr12_pool_held``", "``MODE=smt1``, each policy at seeds 1 and 11", "7471a8b", "6", "6", "0"
+   "``tb_tr13_cap_held``", "``MODE=smt4``, each policy at seeds 1 and 11", "9628832", "6", "6", "0"
+   "``tb_tr14_mode_offers``, ``_2to4``, ``_4to1``", "``MODE=smt4``, ``rr`` and ``icount`` at seeds 1 and 11, ``icount_gate`` at 11", "79878a9", "15", "15", "0"
+   "``tb_tr14_mode_offers_chain``", "``MODE=smt4``, ``rr`` and ``icount`` at seeds 1 and 11, ``icount_gate`` at 11", "07bf8c9", "5", "5", "0"
+   "``tb_tr16_apb_reset``", "``smt1`` with ``rr``, ``smt4`` with ``icount`` and ``smt2`` with ``icount_gate``, each at seeds 1 and 11", "8597b79", "6", "6", "0"
+   "``tb_apb``, ``tb_reset_ports``, ``tb_mode_switch``, ``tb_tr9_regs_held``", "``MODE=smt1 POLICY=rr SEED=1``", "16bc6eb", "4", "4", "0"
+   "``tb_tr12_pool_held`` and ``tb_tr13_cap_held``", "``MODE=smt1 POLICY=rr SEED=1`` and ``MODE=smt4 POLICY=icount SEED=11``", "16bc6eb", "2", "2", "0"
+
+Up to commit 16bc6eb the refusals that a round of ``tb_tr12_pool_held``
+or ``tb_tr13_cap_held`` needs were counted up to the kill cycle instead of
+R. Nothing is taken in the kill cycle, and the rounds of those runs showed
+64 to 93 refused cycles, so no round changed its verdict. The last row
+repeats one run of each with the count ending in R.
+
+In every round of ``tb_tr12_pool_held`` the thread was refused integer
+destinations while it held 190 of the 192 free registers
+(``doc/known_issues.rst``, Design weaknesses), and in every round of
+``tb_tr13_cap_held`` thread 0 held exactly its cap of 48. Every
+recovering thread of both tests was taken in R+2. In ``tb_tr14_mode_offers``
+and its variants something was taken in the access cycle of every first
+write, and in ``_chain`` in the access cycle of every later write as well.
+No commit named an index outside its thread's queue. ``tb_tr16_apb_reset``
+saw no wait state, because the present register block has none.
+
+A first form of ``tb_tr13_cap_held``, whose other threads ran fences
+alone, reached its case in one round of twelve under ICOUNT at seed 11.
+ICOUNT always put thread 0, with its miss held, behind three threads with
+few micro-ops in flight. The other threads now keep a queue of fences
+behind each FP square root, so that they hold more in flight than thread 0.
+
 Third timing pass, second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1062,6 +1104,8 @@ Not run
   miss gating they ran on the RTL before the merge of the second attempt
   only (above).
 - The whole lists at seeds other than 1 and 11.
+- The whole lists with the tests of the fourth timing pass review, which
+  ran one test at a time (above).
 - ``make spike-all`` and ``make coverage`` on the present RTL outside
   ``.ci/run``.
 
