@@ -430,6 +430,13 @@ Test gaps
   sequence of the ``ctrl_apb`` unit test. The top-level testbench holds
   every reset for three cycles, so its reads across reset are decoded
   after the registers have taken their reset values.
+- Every top-level test reads ID across its power-up reset and fails when
+  ``pready`` is not high in the first access cycle, and the transfers
+  across reset of ``tb_reset_ports`` and ``tb_reset_traffic`` are checked
+  the same way, because ``doc/interface.rst`` (Register map) completes
+  every transfer in its first access cycle. A register block with a wait
+  state fails all of them, while ``tb_tr16_apb_reset`` and the APB master
+  used by the other transfers wait for ``pready``.
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.
