@@ -929,12 +929,14 @@ tests that fix their mode were run under every policy, at seeds 1 and 11.
    "``tb_tr16_apb_reset``", "``smt1`` with ``rr``, ``smt4`` with ``icount`` and ``smt2`` with ``icount_gate``, each at seeds 1 and 11", "8597b79", "6", "6", "0"
    "``tb_apb``, ``tb_reset_ports``, ``tb_mode_switch``, ``tb_tr9_regs_held``", "``MODE=smt1 POLICY=rr SEED=1``", "16bc6eb", "4", "4", "0"
    "``tb_tr12_pool_held`` and ``tb_tr13_cap_held``", "``MODE=smt1 POLICY=rr SEED=1`` and ``MODE=smt4 POLICY=icount SEED=11``", "16bc6eb", "2", "2", "0"
+   "``tb_tr12_pool_held``, ``tb_tr13_cap_held``, ``tb_tr16_apb_reset``", "``smt1`` with ``icount_gate`` at seed 11, ``smt4`` with ``rr`` at seed 1, ``smt4`` with ``rr`` at seed 1", "6aaebf1", "3", "3", "0"
+   "``tb_tr14_mode_offers`` and its three variants", "``MODE=smt4 POLICY=icount_gate SEED=1``", "6aaebf1", "4", "4", "0"
 
 Up to commit 16bc6eb the refusals that a round of ``tb_tr12_pool_held``
 or ``tb_tr13_cap_held`` needs were counted up to the kill cycle instead of
 R. Nothing is taken in the kill cycle, and the rounds of those runs showed
-64 to 93 refused cycles, so no round changed its verdict. The last row
-repeats one run of each with the count ending in R.
+64 to 93 refused cycles, so no round changed its verdict. The rows of
+commits 16bc6eb and 6aaebf1 are runs with the count ending in R.
 
 In every round of ``tb_tr12_pool_held`` the thread was refused integer
 destinations while it held 190 of the 192 free registers
