@@ -1436,15 +1436,18 @@ module tb;
   endfunction
 
   // Expected answer to a transfer of an idle engine in one-thread mode that has had no traffic
-  // since its last reset. The counters are sampled in the decode cycle, the setup cycle or the
-  // last reset cycle, and hold the events up to the cycle before it.
+  // since its last reset. A register read holds the counts up to the cycle before its decode
+  // cycle (the setup cycle or the last reset cycle), and a counter read, which has one wait state,
+  // up to the decode cycle itself.
   function automatic void expected_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                                             input longint decode_cycle, output logic error,
                                             output logic [31:0] value);
     longint counted;
     longint quiet;
-    counted = cycles_through.exists(decode_cycle - 1) ? cycles_through[decode_cycle - 1] : 0;
-    quiet = quiet_through.exists(decode_cycle - 1) ? quiet_through[decode_cycle - 1] : 0;
+    longint through;
+    through = (!write && addr >= REG_CYCLES_LO) ? decode_cycle : decode_cycle - 1;
+    counted = cycles_through.exists(through) ? cycles_through[through] : 0;
+    quiet = quiet_through.exists(through) ? quiet_through[through] : 0;
     error = 1'b0;
     value = '0;
     if (addr[1:0] != 2'b00) begin
