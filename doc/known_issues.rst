@@ -73,7 +73,10 @@ Failing tests
   while the other thread offers in full, as gating intends, so under that
   policy the case exists only with the other thread held back.
 - No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
-  in the runs that ``doc/verification.rst`` records for the present RTL.
+  in the runs that ``doc/verification.rst`` records for the present RTL,
+  apart from runs stopped by the runner's wall-clock limit of 1,800 s on
+  a loaded machine. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
+  stopped so under smt2 with miss gating at seed 11 and passed alone.
 
 
 Timing and layout
@@ -403,10 +406,11 @@ Test gaps
   of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
   on.
 - The lists ran whole on the present RTL under smt1 with round robin
-  (seed 1) and smt4 with ICOUNT (seed 11). On the RTL before the second
+  (seed 1), smt4 with ICOUNT (seed 11) and smt2 with ICOUNT and miss
+  gating (seed 11). On the RTL before the second
   attempt (commit dc987d9) they also ran whole under smt4 with ICOUNT and
   miss gating at seed 11, and the unit list under smt1 with round robin
-  at seed 11. The other six mode and policy pairs and the other seeds were
+  at seed 11. The other five mode and policy pairs and the other seeds were
   not run (``doc/verification.rst``, Results and Not run).
 - ``tb_mem_queue_full`` and ``tb_mem_queue_share`` judge the memory
   queue from the ports, by the loads and stores taken and not yet issued

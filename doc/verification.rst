@@ -880,6 +880,8 @@ those commits at a load average near 100 from other runs on the machine.
    "``make test ONLY=tb_mem_queue``, ``MODE=smt4 POLICY=icount SEED=11`` and ``MODE=smt4 POLICY=icount_gate SEED=11``", "47aa4a3", "4", "4", "0"
    "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1`` and ``SEED=11``", "47aa4a3", "2", "2", "0"
    "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1``", "8b657e3", "1", "1", "0"
+   "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=3``, both lists", "da60952", "130", "126", "4"
+   "``tb_intmix_miss`` and ``tb_smt2_programs`` alone, ``MODE=smt2 POLICY=icount_gate SEED=11``", "da60952", "2", "2", "0"
 
 ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` built their case in 12 of
 12 rounds in every run, with every first correct-path take in R+2 and no
@@ -889,6 +891,16 @@ built it in 0 rounds under gating at seed 11, and ``tb_tr9_regs_held`` in
 loads and stores, and ``tb_mem_queue_share`` 38, in 8 of 8 episodes of
 every run, each time with the next one refused. ``tb_smt1_gate_random``
 went at most 53 cycles without a commit and counted no gated stall.
+
+The run of both lists under smt2 with miss gating is of the testbench
+before these changes. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
+stopped by the runner's wall-clock limit of 1,800 s and passed alone in
+474 s and 422 s. ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` built
+their case in none of 12 rounds (thread 0 reached 91 to 101 micro-ops in
+flight and 8 to 17 unresolved branches), as they did under smt4 with
+gating before the pacing of thread 1.
+``tb_tr10_double`` passed, and every other test passed. The run took
+about 90 minutes.
 
 Third timing pass, second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1037,10 +1049,12 @@ The target measurements are in ``doc/results.rst``, coverage in
 Not run
 -------
 
-- The whole lists on the present RTL under the seven mode and policy pairs
-  other than smt1 with round robin and smt4 with ICOUNT. Under smt4 with
-  miss gating they ran on the RTL before the merge of the second attempt
-  only (above).
+- The whole lists on the present RTL under the six mode and policy pairs
+  other than smt1 with round robin, smt4 with ICOUNT and smt2 with ICOUNT
+  and miss gating. Under smt4 with miss gating they ran on the RTL before
+  the merge of the second attempt only (above).
+- The whole lists with the testbench of the scenario runs above (commit
+  8b657e3). Only the rows of that table ran on it.
 - The whole lists at seeds other than 1 and 11.
 - ``make spike-all`` and ``make coverage`` on the present RTL outside
   ``.ci/run``.
