@@ -1428,6 +1428,8 @@ module tb;
     model_policy = 2'd0;
   endfunction
 
+  int unsigned apb_wait_cycles;  // wait states of the last checked transfer
+
   // Counter registers of the block, by offset, that count nothing before traffic
   function automatic logic silent_counter(input logic [11:0] addr);
     if (addr == REG_ISSUE_USED || addr == REG_HORIZONTAL) return 1'b1;
@@ -1436,16 +1438,15 @@ module tb;
   endfunction
 
   // Expected answer to a transfer of an idle engine in one-thread mode that has had no traffic
-  // since its last reset. A register read holds the counts up to the cycle before its decode
-  // cycle (the setup cycle or the last reset cycle), and a counter read, which has one wait state,
-  // up to the decode cycle itself.
+  // since its last reset. A read that completes in cycle X holds the counts up to X-2, and X is
+  // the cycle after the setup cycle (or the last reset cycle) plus the wait states seen.
   function automatic void expected_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                                             input longint decode_cycle, output logic error,
                                             output logic [31:0] value);
     longint counted;
     longint quiet;
     longint through;
-    through = (!write && addr >= REG_CYCLES_LO) ? decode_cycle : decode_cycle - 1;
+    through = decode_cycle - 1 + apb_wait_cycles;
     counted = cycles_through.exists(through) ? cycles_through[through] : 0;
     quiet = quiet_through.exists(through) ? quiet_through[through] : 0;
     error = 1'b0;
@@ -1499,6 +1500,7 @@ module tb;
       @(posedge clk);
       wait_cycles++;
     end
+    apb_wait_cycles = wait_cycles;
     if (pready !== 1'b1) report_error($sformatf("cycle %0d: APB transfer of %h never completed", cycle, addr));
     rdata = prdata;
     error = pslverr;
