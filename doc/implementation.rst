@@ -483,6 +483,19 @@ The unit proofs do not cover:
 Results
 -------
 
+Rename cluster
+~~~~~~~~~~~~~~
+
+``make boundary-rtl`` was run on the RTL with the rename cluster. It
+elaborated in 2,733 s at a load average of 30 to 130 on eight cores and
+fails with 43 offending port pairs, against 76 on commit b80f553. No
+crossing keeps logic on both sides, and every pair is a path across two
+boundaries (``known_issues.rst``, Timing and layout). A first run, with
+the engine's checkpoint interface passed into the cluster as three
+modports, gave 50 pairs, among them thread select's reservations leaving
+the cluster and coming back into the store. No synthesis, layout or proof
+was run on this RTL.
+
 Third timing pass, second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -113,16 +113,26 @@ Timing and layout
   outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
   each crossing bit its own share (``doc/implementation.rst``, Budget
   table). No layout has been run with these shares.
-- ``make boundary-rtl`` fails on commit b80f553 with 76 offending port
-  pairs (114 on commit dc987d9), so ``make pnr-budget`` would fail too.
-  Six crossings keep logic on both sides: the map restore, both free
-  lists' regains into thread select, thread select's checkpoint
-  reservations into the store, and thread select's RN1 slots into rename.
-  The units' regains and counts also reach ``fe_take`` through thread
-  select's fit, which crosses two boundaries, because thread select adds
-  the regain flops of the units in its TS cycle as the plan asks
-  (``doc/implementation.rst``, Results). ``make pnr-boundary`` and the
-  budget were not run on this RTL.
+- ``make boundary-rtl`` fails on the RTL with the rename cluster with 43
+  offending port pairs (76 on commit b80f553, before the cluster), so
+  ``make pnr-boundary`` and ``make pnr-budget`` would fail too. No crossing
+  keeps logic on both sides, and every offending pair is a path across two
+  boundaries:
+
+  - 13 pairs end at ``fe_take`` through the rename cluster, from
+    ``rst_n``, the mode's active mask and drain, dispatch's five regains,
+    the four queues' regains and the kill. Thread select adds the regain
+    flops of the other units in its TS cycle as the plan asks.
+  - The kill passes through the rename cluster to dispatch, on the mask of
+    ``kv_ckpt_if.alloc_state_valid``.
+  - The interrupt inputs, the active mask and the kill pass through the
+    reorder buffer to the commit register (21 pairs).
+  - The kill passes through the scheduler cluster to register read on the
+    wakeup buses (4 pairs) and through register read to the issue ports.
+  - ``rst_n`` passes through the APB block to ``pready`` and ``pslverr``,
+    and through the counters to ``prdata``.
+
+  ``make pnr-boundary`` and the budget were not run on this RTL.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's
@@ -267,8 +277,10 @@ Design weaknesses
 - Dispatch keeps a copy of each checkpoint's allocation state, which
   roughly doubles its size (one-unit synthesis, 5,861 cells before and
   13,089 after). The store's copy had no other reader and was removed.
-- The map restore has logic on both sides of the boundary, and its path
-  crosses two boundaries. In the restore cycle the store compares the
+- The map restore has logic on both sides of the port between the store
+  and the map. Both units sit in the rename cluster, so the path lies
+  inside one layout, but it runs through two modules. In the restore
+  cycle the store compares the
   map's owner registers with the kill, reads the snapshot array or forms
   the next committed vector, and the map applies the result through its
   restore mux below the RN2 set and clear. Registering the restore mask
@@ -297,7 +309,8 @@ Design weaknesses
   check's allowance of two. The payload bits that rename decodes in RN1
   (micro-op class, exception flag, valid) and the slot's load and store
   counts, which rename adds to the bases, therefore still cross from
-  thread select to rename with logic on both sides. Sending the flopped
+  thread select to rename with logic on both sides, inside the rename
+  cluster. Sending the flopped
   per-position payload and prefix rows and aligning them in rename would
   leave thread select only flops on that port.
 - ``kv_perf_if.stall`` holds the picked stall cause per thread for the

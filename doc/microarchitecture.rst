@@ -885,10 +885,11 @@ tag is not.
      - flush controller registers
      - recovery compare, releases, restore
 
-One of these ports still has logic on both sides, the map restore, and
-its path crosses two boundaries, from the map's owner registers through
-the store's compare and back into the map (``known_issues.rst``, Design
-weaknesses).
+Every port of this table but ``kv_ckpt_if.alloc_state*``, ``kv_commit_if``
+and ``kv_flush_if`` lies inside the rename cluster. One of them has logic
+on both sides, the map restore, whose path runs from the map's owner
+registers through the store's compare and back into the map, inside the
+cluster's layout (``known_issues.rst``, Design weaknesses).
 
 Schedulers and wakeup
 ---------------------
