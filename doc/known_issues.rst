@@ -32,30 +32,6 @@ Checks not in CI
 Failing tests
 -------------
 
-- ``tb_tr10_double`` fails under ``make test MODE=smt4 POLICY=icount
-  SEED=11``. On the present RTL thread 3 loses two rename cycles to the
-  recovery resolved in cycle 643, where the target allows one. The case
-  was worked through on commit dc987d9, where thread 2 lost two cycles to
-  the recovery resolved in cycle 701. Threads 0 and 1 are killed one
-  cycle apart there (both branches on port 2). In both kill cycles a thread
-  is in its restore cycle, so the other threads leave the held tags and
-  the integer pre-pick limit is five. In the first cycle the first
-  position goes to a killed thread whose own reorder buffer limit is zero.
-  In the second the recovering thread takes all five offered tags, and the
-  second position gets none when it is checked against that take. Four
-  rules were tried in thread select, each only in a cycle with a kill and
-  with the first thread in R+2. Letting the first thread leave room for the
-  second's first micro-op, always or only when a thread other than the
-  first that is not being killed took nothing in the previous cycle,
-  removed the loss under ICOUNT with seed 11, but the case then occurred in
-  only three rounds at seed 1 under round robin, where the test needs four.
-  Applied only when the second position's thread took nothing in the
-  previous cycle, the rule kept six cases at seed 1, but thread 2 still
-  lost two cycles at seed 11, because in cycle 703 it is third in order.
-  A flopped bit that keeps a thread whose own reorder buffer limit is zero
-  out of the order left a loss at seed 11 (thread 3, recovery resolved in
-  cycle 325). None of these is in the RTL. The test passes with seed 1
-  (``make test``) and is listed in ``dv/tests/known_issues.list``.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` fix two-thread mode and
   follow the policy of the make call. Under ICOUNT with miss gating
   (``make test MODE=smt4 POLICY=icount_gate SEED=11``, commits dc987d9

@@ -131,10 +131,6 @@ Measured in the product configuration with seed 1 on commit e96064d
 | committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.718 | `make perf`, `perf_commit_miss` |
 | longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 104 cycles | `make perf`, `perf_gate_progress` |
 
-Under `make test MODE=smt4 POLICY=icount SEED=11`, `tb_tr10_double` sees
-another thread lose two rename cycles when two threads are killed one cycle
-apart (`doc/known_issues.rst`, Failing tests).
-
 Timing, area and layout figures are in `doc/implementation.rst` (Results),
 test runs in `doc/verification.rst` (Results), coverage in
 `doc/coverage.rst` and proofs in `doc/formal.rst`.
