@@ -979,6 +979,8 @@ made on the merges of the verification branch:
 
    "511b3fe", "seven pairs, less smt1 with rr and smt4 with icount, and smt1 with rr for two tests", "the 8 directed fault, ECALL and tval tests, ``tb_random_all``, ``tb_random_ctrl`` and ``tb_random_mem`` in the seven pairs, ``tb_random_int`` in two of them, ``tb_fpmix`` and ``tb_qsort`` under smt1 with rr", "81", "81", "0"
    "67ff3e6", "every pair for the directed tests, icount for the others", "the 8 directed tests in all nine pairs, ``tb_kill_load_reuse`` under each policy, six kill, cancel, recovery and issue timing tests, the six ``tb_smt*_random`` tests and ``tb_random_mem`` in four pairs", "91", "91", "0"
+   "7419c8e", "smt4 with rr, icount and icount_gate at seeds 11, 1 and 5 (the list line fixes the mode)", "``tb_tr10_double``", "9", "9", "0"
+   "7419c8e", "smt4 with icount, seed 11", "the 8 ``tb_tr`` tests", "8", "8", "0"
    "e3dcc4c", "own mode, each policy where the test follows it", "``tb_kill_load_reuse`` under each policy, eight kill, recovery, issue timing and reset tests, the six ``tb_smt*_random`` tests, ``tb_apb``, ``tb_fault_load`` in all nine pairs, ``tb_misaligned_load`` in three", "29", "29", "0"
 
 ``tb_kill_load_reuse`` on commit e3dcc4c counted 91 to 128 kills that met
