@@ -447,3 +447,84 @@ RTL was changed.
        flops with their masks, that cycle's cancel and close applied.
      - ``tb_tr11_write_wake``, ``tb_tr11_spec_cancel``,
        ``tb_tr11_late_wake``, ``sched_cluster``
+
+Fourth timing pass review
+-------------------------
+
+The fourth pass lays the rename path out as one unit, builds thread
+select's fit from limits that are complete at the clock edge, and corrects
+the limits of R+2 with one cycle of logic from registers of R+1. Its rules
+were worked through by cases once, and the five findings below were fixed
+in the plan before the RTL was changed. The tests of TR-12, TR-13, TR-14
+and TR-16 were each run once on a copy of the RTL without the fix, where
+they fail (``doc/verification.rst``, Tests of the fourth timing pass
+review).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR-12
+     - One thread has taken the whole integer pool behind a missing load,
+       so the pre-picked queue is empty. A younger branch mispredicts in
+       R and the restore frees about 150 tags in R+1. A regain built over
+       two cycles is in a register only in R+3, so the first correct-path
+       micro-op is taken in R+3 and renamed in R+4.
+     - missed target (R+3)
+     - Every correction of the R+2 limits is one cycle of logic from
+       registers of R+1. The pre-picked term takes a lower bound of the
+       refill, which lets the first micro-op through, and the exact
+       amount follows in R+3.
+     - ``tb_tr12_pool_held``, ``rename_cluster``, ``tb_tr9_regs_held``;
+       ``make perf`` (``perf_recovery_smt4``, ``perf_recovery_smt2``)
+   * - TR-13
+     - Four threads, integer cap 48. Thread 0 sits at its cap through a
+       long miss while the twelve pre-picked tags stay queued, because no
+       other thread takes an integer tag in R+1. A regain taken from the
+       refill is then zero, and thread 0's cap headroom stays zero in R+2.
+     - missed target (R+3)
+     - The cap and pool reserve terms are corrected by the freed count
+       from the allocation counters (dispatch's in-flight regain), clamped
+       to six. Only the pre-picked term uses the refill.
+     - ``tb_tr13_cap_held``, ``rename_cluster`` (cap exhausted while
+       gated)
+   * - TR-14
+     - The MODE write completes in W while thread select takes a group for
+       a thread whose reorder buffer queue is empty. If the drain trusted
+       idle in W+1, the partitions would be rewritten and dispatch would
+       write the group in W+3 outside the thread's new queue.
+     - data corruption
+     - Thread select takes nothing from W+1. The drain trusts idle only
+       from W+5, when a group taken in W is in the reorder buffer and shows
+       in its registered idle flag, so no group is in RN1, RN2 or DS when
+       the partitions change.
+     - ``ctrl_apb_mode_take``, ``tb_tr14_mode_offers``,
+       ``tb_tr14_mode_offers_2to4``, ``tb_tr14_mode_offers_4to1``,
+       ``tb_tr14_mode_offers_chain``
+   * - TR-15
+     - When the first thread takes two, RN1 positions 2 to 5 take the
+       second thread's slots 0 to 3. About 200 key bits are muxed by the
+       fit result, which the rule that nothing follows the fit forbids,
+       and moving the mux into RN1 puts it in front of the CAM.
+     - missed clock
+     - The key alignment is the one mux allowed after the fit, selected by
+       the per-slot fit bits, and is budgeted with its fanout. The second
+       thread's slots stay packed in program order, so the mux is one-hot
+       over up to seven offers (``doc/known_issues.rst``).
+     - ``thread_select``, ``rename_cluster``; ``make synth`` and ``make
+       pnr-synth`` for the timing
+   * - TR-16
+     - The master drives the setup phase in the last reset cycle and the
+       access phase in the first cycle after reset. A decode registered in
+       the setup phase still holds its reset value, so the read returns
+       the wrong counter with no error, or never completes.
+     - wrong data, hang
+     - A decode-valid flag, reset to zero, loads the decode in any
+       selected cycle that has none, whatever ``penable`` shows.
+     - ``ctrl_apb_reset``, ``ctrl_apb_back_to_back``,
+       ``tb_tr16_apb_reset``, ``tb_reset_ports``
