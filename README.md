@@ -122,16 +122,17 @@ the commit-log comparison.
 
 ## Measured results
 
-Measured in the product configuration with seed 1 on commit e96064d
-(`doc/results.rst` has the details and the counters behind each figure).
+Measured in the product configuration with seed 1 on the RTL of commit
+7f71b2f (`doc/results.rst` has the details and the counters behind each
+figure).
 
 | target | required | measured | run |
 |---|---|---|---|
-| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.825 at one branch in ten micro-ops, 5.413 at one in five | `make perf`, `perf_rename_rate` and `perf_rename_rate_br5` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 985 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | none lost in 1,878 checks | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.718 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 104 cycles | `make perf`, `perf_gate_progress` |
+| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.812 at one branch in ten micro-ops, 5.411 at one in five | `make perf`, `perf_rename_rate` and `perf_rename_rate_br5` |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 1,021 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | at most 1 in 1,971 checks (two checks lost one) | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.706 | `make perf`, `perf_commit_miss` |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 161 cycles | `make perf`, `perf_gate_progress` |
 
 Timing, area and layout figures are in `doc/implementation.rst` (Results),
 test runs in `doc/verification.rst` (Results), coverage in
@@ -141,16 +142,17 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 This is not release 1.0: the clock and a clean layout are still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. Among them: after the second and last attempt of the third timing
-pass, full-size synthesis (`make synth`, commit b80f553) misses the
-360 MHz clock by 135 ps and the reduced build (`make pnr-synth`, same
-commit) by 121 ps, both in thread select's TS cycle from the free lists'
-regains through the fit. The boundary check on the RTL (`make
-boundary-rtl`) still fails on 76 port pairs, among them the map restore,
-the free lists' regains into thread select and thread select's outputs to
-rename and the checkpoint store. No unit layout has been run on this
-RTL, and the layouts and their proofs are of the RTL before the second
-attempt at the clock. The wires and hold between units are in no routed
-run, and the register invariants are proved only to a bounded depth. `tb_tr9_regs_held` and `tb_tr9_ckpt_held` do not reach
-their case under ICOUNT with miss gating, and the lists have not been run
-whole in most mode and policy pairs.
+CI. Among them: after the first attempt of the fourth timing pass,
+full-size synthesis (`make synth`, commit 7f71b2f) misses the 360 MHz
+clock by 268 ps and the reduced build (`make pnr-synth`, same commit) by
+40 ps, both in the rename cluster, from the checkpoint store's regain
+register through thread select's limit options and fit. The best
+full-size figure so far is 135 ps short (commit b80f553). The boundary
+check on the RTL (`make boundary-rtl`, same commit) still fails on 24
+port pairs, all paths that cross two unit boundaries, though no crossing
+keeps logic on both sides. No unit
+layout has been run on this RTL, and the layouts and their proofs are of
+the RTL before the second attempt at the clock of the third pass. The
+wires and hold between units are in no routed run, and the register
+invariants are proved only to a bounded depth. The lists have not been
+run whole in most mode and policy pairs.
