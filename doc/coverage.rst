@@ -134,9 +134,15 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage JOBS=6`` on commit e9d6e71 outside CI, with
-seed 1 and ``+MODE=smt1 +POLICY=rr`` where a list entry sets neither.
-Every top-level test passed and was merged, and the target passed.
+Measured by ``make coverage`` in a clean clone of commit 0c4331c with an
+empty HOME, after the rest of ``.ci/run`` had passed on the same RTL
+(``doc/verification.rst``, Results), with seed 1 and ``+MODE=smt1
++POLICY=rr`` where a list entry sets neither. Every top-level test passed
+and was merged. The target failed only because five bins that the new
+tests hit were still listed as unhit (the memory queue filled whole and
+up to the other threads' reserves, one thread under ICOUNT with gating,
+and a switch from one thread to two). Commit 81cbef9 took them off the
+list.
 
 .. list-table::
    :header-rows: 1
@@ -145,22 +151,14 @@ Every top-level test passed and was merged, and the target passed.
      - lines
      - branches
      - cover bins
-   * - top level, 61 of 61 tests
-     - 3,373/3,389, 99.5%
-     - 679/700, 97.0%
-     - 127/137 hit, 10 listed as unhit
+   * - top level, 71 of 71 tests
+     - 3,447/3,463, 99.5%
+     - 709/728, 97.4%
+     - 132/137 hit, 5 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
-
-The same run of ``.ci/run`` on commit 9aff066 found integer queue B no
-longer filled up to the other threads' reserves
-(``queue_full_cg.queue_x_shared.int_b_x_up_to_reserves``), so
-``tb_tr9_queue_share_b`` was added for it. After the first attempt of the
-third timing pass, ``tb_fp_reg_cap`` and ``tb_irq_branch`` were added for
-the FP register stall cause and an interrupt taken over a mispredict of
-its thread (``combo_cg.combo_cp.interrupt_over_branch``).
 
 Per file, with the four exclusions applied (files without statements are
 left out):
@@ -184,8 +182,8 @@ left out):
      - 17/17, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_ctrl_apb.sv``
-     - 75/77, 97.4%
-     - 35/36, 97.2%
+     - 83/85, 97.6%
+     - 39/40, 97.5%
    * - ``rtl/kv_dispatch_alloc.sv``
      - 219/221, 99.1%
      - 16/18, 88.9%
@@ -196,8 +194,8 @@ left out):
      - 84/84, 100.0%
      - 12/12, 100.0%
    * - ``rtl/kv_free_list.sv``
-     - 184/184, 100.0%
-     - 41/43, 95.3%
+     - 190/190, 100.0%
+     - 43/45, 95.6%
    * - ``rtl/kv_map_cam.sv``
      - 41/41, 100.0%
      - 10/10, 100.0%
@@ -205,11 +203,8 @@ left out):
      - 33/33, 100.0%
      - 10/10, 100.0%
    * - ``rtl/kv_perf_counters.sv``
-     - 158/158, 100.0%
-     - 66/69, 95.7%
-   * - ``rtl/kv_perf_if.sv``
-     - 3/3, 100.0%
-     - 0/0, 100.0%
+     - 185/185, 100.0%
+     - 64/65, 98.5%
    * - ``rtl/kv_prf.sv``
      - 5/5, 100.0%
      - 0/0, 100.0%
@@ -217,7 +212,7 @@ left out):
      - 10/10, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_regread.sv``
-     - 173/173, 100.0%
+     - 169/169, 100.0%
      - 34/34, 100.0%
    * - ``rtl/kv_rename.sv``
      - 195/195, 100.0%
@@ -226,23 +221,35 @@ left out):
      - 72/72, 100.0%
      - 20/20, 100.0%
    * - ``rtl/kv_rob.sv``
-     - 380/380, 100.0%
-     - 62/62, 100.0%
+     - 46/46, 100.0%
+     - 8/8, 100.0%
    * - ``rtl/kv_rob_fault.sv``
      - 78/78, 100.0%
      - 20/20, 100.0%
+   * - ``rtl/kv_rob_flags.sv``
+     - 121/121, 100.0%
+     - 38/38, 100.0%
+   * - ``rtl/kv_rob_part.sv``
+     - 7/7, 100.0%
+     - 2/2, 100.0%
    * - ``rtl/kv_rob_payload.sv``
      - 41/41, 100.0%
      - 2/2, 100.0%
    * - ``rtl/kv_rob_report.sv``
      - 125/125, 100.0%
      - 18/18, 100.0%
+   * - ``rtl/kv_rob_take.sv``
+     - 90/90, 100.0%
+     - 4/4, 100.0%
+   * - ``rtl/kv_rob_window.sv``
+     - 104/104, 100.0%
+     - 12/12, 100.0%
    * - ``rtl/kv_sched_alloc.sv``
      - 35/35, 100.0%
      - 4/4, 100.0%
    * - ``rtl/kv_sched_cluster.sv``
-     - 18/18, 100.0%
-     - 2/2, 100.0%
+     - 26/26, 100.0%
+     - 4/4, 100.0%
    * - ``rtl/kv_sched_core.sv``
      - 269/269, 100.0%
      - 57/57, 100.0%
@@ -255,12 +262,18 @@ left out):
    * - ``rtl/kv_sched_write.sv``
      - 167/171, 97.7%
      - 45/48, 93.8%
-   * - ``rtl/kv_thread_select.sv``
-     - 445/452, 98.5%
-     - 83/91, 91.2%
+   * - ``rtl/kv_thread_select_fit.sv``
+     - 182/182, 100.0%
+     - 47/48, 97.9%
    * - ``rtl/kv_thread_select_limits.sv``
-     - 153/154, 99.4%
-     - 25/26, 96.2%
+     - 207/208, 99.5%
+     - 41/42, 97.6%
+   * - ``rtl/kv_thread_select_rn1.sv``
+     - 201/201, 100.0%
+     - 33/33, 100.0%
+   * - ``rtl/kv_thread_select_stall.sv``
+     - 52/59, 88.1%
+     - 9/16, 56.2%
 
 Time
 ~~~~
@@ -274,17 +287,17 @@ Gaps
 The missed points are listed with their source lines in
 ``build/cov/missed.txt``. They fall into these groups:
 
-- fourteen ``if`` arms that return early from a function (the stall cause
-  order in ``kv_thread_select``, the reserve share in
+- twelve ``if`` arms that return early from a function (the stall cause
+  order in ``kv_thread_select_stall``, the reserve share in
   ``kv_thread_select_limits``, the regain clamp in ``kv_dispatch_alloc``,
   the source readiness and the port balance clamp in ``kv_sched_write``),
   which Verilator 5.052 does not count even when the arm is taken;
 - the saturation arm of the cap outputs in ``kv_ctrl_apb``, reached only
   by a cap wider than the engine holds;
-- the clamps in ``kv_thread_select`` of an offer above six, which the front
-  end never makes, and of an open checkpoint count above six;
-- the drain stall arm of ``kv_thread_select``, which only
-  ``tb_mode_switch`` reaches;
+- the clamp in ``kv_thread_select_fit`` of an offer above six, which the
+  front end never makes;
+- the arm of the counter read in ``kv_perf_counters`` that takes a stall
+  counter's stepped value in the wait state;
 - the reset fill arms of the checkpoint offers and of the free list's
   pre-pick queue for slots past the reset count;
 - a guard for a short last group in the free list's recovery count, which

@@ -483,18 +483,114 @@ The unit proofs do not cover:
 Results
 -------
 
-Rename cluster
-~~~~~~~~~~~~~~
+Fourth timing pass, first attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make boundary-rtl`` was run on the RTL with the rename cluster. It
-elaborated in 2,733 s at a load average of 30 to 130 on eight cores and
-fails with 43 offending port pairs, against 76 on commit b80f553. No
-crossing keeps logic on both sides, and every pair is a path across two
-boundaries (``known_issues.rst``, Timing and layout). A first run, with
-the engine's checkpoint interface passed into the cluster as three
-modports, gave 50 pairs, among them thread select's reservations leaving
-the cluster and coming back into the store. No synthesis, layout or proof
-was run on this RTL.
+Both builds were synthesized on commit 7f71b2f, whose RTL equals that of
+the present commit. It holds the rename cluster, thread select split into
+its limits, fit, RN1 and stall modules with limits built from flopped
+options, the reorder buffer's registered partition decode and interrupt
+request, the counters' read with one wait state, and the scheduler
+cluster's bus schedule flopped after the kill. The full-size run took
+four tool threads beside the CI run, and the reduced one followed it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+   * - worst setup slack, product build
+     - -267.6 ps (total -25,432.0 ps)
+     - ``make synth``
+   * - size, product build
+     - 1,656,578 cells, 156,960 registers, 219,902.5 um2
+     - ``make synth``
+   * - worst setup slack of the layout estimate, product build
+     - +49 ps
+     - ``make synth``
+   * - worst setup slack, reduced build
+     - -40.2 ps (total -153.7 ps)
+     - ``make pnr-synth``
+   * - size, reduced build
+     - 777,530 cells, 76,954 registers, 102,818.4 um2
+     - ``make pnr-synth``
+   * - worst setup slack of the layout estimate, reduced build
+     - +29 ps
+     - ``make pnr-synth``
+
+``make synth`` ran in 1,204 s and ``make pnr-synth`` in 332 s. Only the
+rename cluster misses, in both builds. Its worst paths start at the
+checkpoint store's regain register, pass the recovering thread's limit
+option, the fit and the thread choice, and end at the deduction registers
+of the next cycle or at ``fe_take``:
+
+.. csv-table:: Worst path of each unit (commit 7f71b2f)
+   :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
+
+   "``u_rename_cluster``", "-267.6", "30", "-40.2", "37"
+   "``u_sched_cluster``", "+28.7", "39", "+138.8", "21"
+   "``u_rob``", "+96.0", "12", "+122.0", "16"
+   "``u_flush_ctrl``", "+122.0", "13", "+269.9", "12"
+   "``u_dispatch``", "+294.6", "31", "+390.4", "31"
+   "``u_perf_counters``", "+340.9", "41", "+419.5", "45"
+   "``u_regread``", "+506.1", "30", "+683.7", "22"
+   "``u_commit_stage``", "+556.4", "23", "+810.7", "26"
+   "``u_ctrl_apb``", "+1,486.0", "13", "+1,531.6", "12"
+
+At full size the path from the checkpoint store's ``regain_q`` to
+``fe_take`` has -244.3 ps (28 levels), and from dispatch's integer regain
+to ``fe_take`` -0.8 ps in the reduced build. The reorder buffer's store
+gates, the free lists' regain options and the counters' APB read path,
+which missed after the third pass, no longer appear among the misses.
+Against the third pass the reduced build moved from -120.8 ps to -40.2 ps,
+and the product build from -135.3 ps to -267.6 ps, because the regains of
+the recovery cycle now enter each limit option ahead of the fit at full
+width.
+
+.. csv-table:: Watched paths (commit 7f71b2f)
+   :header: "path", "product (ps)", "levels", "reduced (ps)", "levels"
+
+   "wakeup-select, integer queues", "+111.0", "34", "+341.5", "20"
+   "wakeup-select, queue A into queue B", "+228.8", "32", "+519.3", "30"
+   "wakeup-select, FP queue", "+109.9", "35", "+156.5", "21"
+   "wakeup-select, memory queue", "+113.0", "37", "+435.9", "22"
+   "FP queue wakeup into the other queues", "+766.5", "29", "+1,140.7", "26"
+   "shadow masks, integer queues", "+28.7", "39", "+156.1", "26"
+   "shadow masks, FP queue", "+32.0", "39", "+138.8", "21"
+   "shadow masks, memory queue", "+60.4", "37", "+287.7", "32"
+   "CAM lookup, integer map", "+1,359.3", "17", "+1,498.5", "15"
+   "CAM lookup, FP map", "+1,336.9", "20", "+1,529.3", "13"
+   "writeback to operand", "+741.3", "6", "+708.3", "5"
+
+The RN1 key alignment behind the fit (design review row TR-15) is not
+among the ten worst paths of either build. The unit timing before layout
+(``make pnr-units-timing``), ``make pnr-boundary``, the budget and the
+layouts were not run on this RTL.
+
+``make boundary-rtl`` on the same RTL elaborated in 3,208 s beside the
+syntheses and the CI run, and fails with 24 offending port pairs, against
+76 on commit b80f553 after the third pass. No crossing keeps logic on
+both sides. Every pair is a path across two boundaries:
+
+.. csv-table:: Paths across two boundaries (commit 7f71b2f)
+   :header: "through", "from", "to", "pairs", "levels through"
+
+   "``u_rename_cluster``", "``rst_n``, ``cfg.active``, ``cfg.drain``, dispatch's five regains, the four queues' regains, the kill", "``fe_take``", "13", "107"
+   "``u_rob``", "the kill", "the commit register (``commit.cm``, the counts and ``old_tag``)", "7", "18 to 27"
+   "``u_regread``", "the kill", "``iss`` valids", "1", "12"
+   "``u_ctrl_apb``", "``rst_n``", "``pready``, ``pslverr``", "2", "2 to 3"
+   "``u_perf_counters``", "``rst_n``", "``prdata``", "1", "1"
+
+The regains, the kill and the mode's masks reach ``fe_take`` through
+thread select's fit, which adds the other units' regain registers in its
+TS cycle. The kill reaches the commit register through the reorder
+buffer's commit pick, which holds a thread in its restore cycle. The kill
+mask on the issue valids is the plan's exception, which
+``syn/boundary_exceptions.json`` lists for its first part only. The
+interrupt request and the active mask no longer pass through the reorder
+buffer in one cycle, and the map restore, the regains, the checkpoint
+reservations and the RN1 slots lie inside the rename cluster.
 
 Third timing pass, second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,75 +32,61 @@ Checks not in CI
 Failing tests
 -------------
 
-- ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` fix two-thread mode and
-  follow the policy of the make call. Under ICOUNT with miss gating
-  (``make test MODE=smt4 POLICY=icount_gate SEED=11``, commits dc987d9
-  and e96064d) neither built its case, which needs thread 0 to fill
-  nearly every register or checkpoint behind its held miss. Gating put
-  that thread behind the other, which took the shared registers and queue
-  entries first, so thread 0 reached 91 to 101 micro-ops in flight (112
-  needed) and 8 to 19 unresolved branches (31 needed). The scenarios now
-  limit thread 1 to one offered micro-op a cycle while thread 0 refills,
-  from R+5 of each recovery, and leave the case and its checks as they
-  were. On the RTL of commit e96064d both tests then built the case in 12
-  of 12 rounds and passed under round robin, ICOUNT and ICOUNT with
-  gating at seeds 1 and 11, and under ``make test`` (``doc/verification.rst``,
-  Results). Without the limit, gating keeps thread 0 from filling the pool
-  while the other thread offers in full, as gating intends, so under that
-  policy the case exists only with the other thread held back.
-- No other test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed
-  in the runs that ``doc/verification.rst`` records for the present RTL,
+- No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
+  the runs that ``doc/verification.rst`` records for the present RTL,
   apart from runs stopped by the runner's wall-clock limit of 1,800 s on
   a loaded machine. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
-  stopped so under smt2 with miss gating at seed 11 and passed alone.
+  stopped so under smt2 with miss gating at seed 11 on commit da60952 and
+  passed alone. ``dv/tests/known_issues.list`` is empty.
+- ``tb_tr10_double`` passes in every policy at seeds 1, 5 and 11 since
+  thread select leaves room for the second position's first micro-op
+  behind a recovering thread. The test now moves each double round by the
+  round number, so that the two branches reach different ports and the
+  round robin order turns, because under round robin the rounds otherwise
+  repeated without both threads being killed in one cycle.
+- ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
+  ICOUNT with miss gating only because their scenarios limit thread 1 to
+  one offered micro-op a cycle while thread 0 refills, from R+5 of each
+  recovery. Without the limit, gating keeps thread 0 from filling the pool
+  while the other thread offers in full, as gating intends.
 
 
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed after the second and last attempt of the
-  third timing pass. ``make synth`` of commit b80f553 gives a worst setup
-  slack of -135.3 ps at full size (-150.2 ps after the first attempt,
-  -199.9 ps before the pass), and ``make pnr-synth`` of the same commit
-  -120.8 ps in the reduced build (-196.0 ps after the first attempt).
-  These are the best figures of the pass. Thread select misses in its TS
-  cycle at both sizes, from the free lists' regains, which their flopped
-  take counts select, through the offer limit, the fit and the grant
-  registers (-135.3 and -120.8 ps, 40 and 45 levels), and from its own
-  limits into ``fe_take`` (-114.0 ps). At full size the free lists'
-  regain options miss by -44.2 ps (FP) and -2.7 ps (integer), and the
-  reorder buffer's store gates, registered from the partition registers,
-  by -38.1 ps. In the reduced build the same store gates miss by -84.4 ps
-  and the counters' APB read path by -72.3 ps (``doc/implementation.rst``,
-  Results). The reorder buffer now reads the partition only through its
-  own decode registers. Its unit synthesis at full size (commit 84d78b9)
-  meets the clock by +30.3 ps with the store gates at +157.0 ps or more,
-  but neither build has been synthesized flat on that RTL. The memory queue's shadow masks keep +26.6 ps at full size,
-  Results). The counter read has since been given a wait state. Only the
-  register block and the counters were synthesized again, alone in a
-  wrapper with flat ports at the reduced size and under
-  ``syn/kv_engine.sdc``. Their worst path, from the issue events to the
-  read data register, met the clock with 371.9 ps to spare, and the worst
-  path from ``paddr`` with 1,364.5 ps. ``make synth`` and ``make
-  pnr-synth`` have not been run on this RTL. The memory queue's shadow masks keep +26.6 ps at full size,
-  and the cluster's loops have moved by more than 150 ps between
-  syntheses of nearly equal RTL before.
-- The RTL of the fourth pass in thread select has not been through
-  ``make synth`` or ``make pnr-synth``. Thread select alone was
-  synthesized at the product configuration with the project's synthesis
-  script (top ``kv_thread_select``, four tool threads, 2,778 ps with 100 ps
-  of uncertainty, 300 ps on ``fe_uop`` and ``fe_count``, 700 ps on
-  ``fe_take`` and every other port at the clock edge). Its worst slack is
-  -62.3 ps, from ``fe_count`` through the thread choice, whose position
-  selects fan out to about 160 loads, the fit and ``fe_take`` (28 levels).
-  Every register meets the clock, the worst by +41.0 ps (``fe_count`` into
-  ``u_limits.pool_deduct_q``, 29 levels). A run before the regains were
-  added ahead of the option selects gave -57.1 ps from
-  ``u_limits.pool_deduct_q`` to ``fe_take`` (33 levels). The free lists
-  were not in either run, so their regain options are not timed.
+- The 360 MHz clock is missed after the first attempt of the fourth timing
+  pass. ``make synth`` of commit 7f71b2f gives a worst setup slack of
+  -267.6 ps at full size, and ``make pnr-synth`` of the same commit
+  -40.2 ps in the reduced build (``doc/implementation.rst``, Results). The
+  best figures so far are -135.3 ps at full size (third pass, commit
+  b80f553) and -40.2 ps in the reduced build (this attempt). Every miss is
+  in the rename cluster, from the checkpoint store's regain register
+  through the recovering thread's limit option, the fit and the thread
+  choice into thread select's deduction registers (30 to 37 levels) or
+  ``fe_take`` (-244.3 ps at full size, 28 levels). The regains of the
+  recovery cycle enter each limit option at full width ahead of the fit.
+  Adding them beside the prefix instead, as the plan's form of two sums and
+  one compare allows, has not been tried. The reorder buffer's store
+  gates, the free lists' regain options and the counters' APB read path
+  meet the clock in both builds.
+- Thread select alone was synthesized at the product configuration with
+  the project's synthesis script before the flat runs (top
+  ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and
+  ``fe_count``, 700 ps on ``fe_take`` and every other port at the clock
+  edge). Its worst slack was -62.3 ps, from ``fe_count`` through the
+  thread choice, whose position selects fan out to about 160 loads, the
+  fit and ``fe_take`` (28 levels). With the other units' regain registers
+  at the clock edge that run did not show the regain path that the flat
+  runs find.
+- The second thread's slots are not placed in reverse order from the last
+  position. Rename expects a group packed in program order, so the RN1 key
+  mux after the fit stays one-hot over up to seven offers per slot.
+- The pre-picked term of a recovering thread's R+2 limit is a lower bound
+  of the refill. With an empty pre-pick queue a recovering thread alone
+  gets at most four tags in R+2, and the exact amount shows in R+3.
 - Each layout unit synthesized in its place with its port delays
   (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
-  the RTL of the third timing pass.
+  the RTL of the third or fourth timing pass.
 - ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
@@ -119,16 +105,6 @@ Timing and layout
   outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
   each crossing bit its own share (``doc/implementation.rst``, Budget
   table). No layout has been run with these shares.
-- ``make boundary-rtl`` fails on commit b80f553 with 76 offending port
-  pairs (114 on commit dc987d9), so ``make pnr-budget`` would fail too.
-  Six crossings keep logic on both sides: the map restore, both free
-  lists' regains into thread select, thread select's checkpoint
-  reservations into the store, and thread select's RN1 slots into rename.
-  The units' regains and counts also reach ``fe_take`` through thread
-  select's fit, which crosses two boundaries, because thread select adds
-  the regain flops of the units in its TS cycle as the plan asks
-  (``doc/implementation.rst``, Results). ``make pnr-boundary`` and the
-  budget were not run on this RTL.
 - The kill of the restore cycle holds the thread in the reorder buffer's
   commit pick, so a path runs from the flush controller's kill register
   through the pick and the commit slots into the commit register, across
@@ -152,26 +128,16 @@ Timing and layout
   the pick and masking the kill last would bring it near the other
   queues, at the cost of one select of a live port in a cycle where a
   killed pick uses up the budget. It has not been changed.
-- ``make boundary-rtl`` fails on the RTL with the rename cluster with 43
-  offending port pairs (76 on commit b80f553, before the cluster), so
-  ``make pnr-boundary`` and ``make pnr-budget`` would fail too. No crossing
-  keeps logic on both sides, and every offending pair is a path across two
-  boundaries:
-
-  - 13 pairs end at ``fe_take`` through the rename cluster, from
-    ``rst_n``, the mode's active mask and drain, dispatch's five regains,
-    the four queues' regains and the kill. Thread select adds the regain
-    flops of the other units in its TS cycle as the plan asks.
-  - The kill passes through the rename cluster to dispatch, on the mask of
-    ``kv_ckpt_if.alloc_state_valid``.
-  - The interrupt inputs, the active mask and the kill pass through the
-    reorder buffer to the commit register (21 pairs).
-  - The kill passes through the scheduler cluster to register read on the
-    wakeup buses (4 pairs) and through register read to the issue ports.
-  - ``rst_n`` passes through the APB block to ``pready`` and ``pslverr``,
-    and through the counters to ``prdata``.
-
-  ``make pnr-boundary`` and the budget were not run on this RTL.
+- ``make boundary-rtl`` fails on commit 7f71b2f with 24 offending port
+  pairs (76 on commit b80f553), so ``make pnr-boundary`` and ``make
+  pnr-budget`` would fail too. No crossing keeps logic on both sides, and
+  every pair is a path across two boundaries (``doc/implementation.rst``,
+  Results): 13 into ``fe_take`` through thread select's fit, from the
+  other units' regains, the kill, ``rst_n`` and the mode's masks, 7 from
+  the kill through the reorder buffer's commit pick into the commit
+  register, the kill through register read's mask to the issue valids,
+  and ``rst_n`` through the APB response masks (3). ``make pnr-boundary``
+  and the budget were not run on this RTL.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's
@@ -282,6 +248,19 @@ Mutants
 Design weaknesses
 -----------------
 
+- The kill on thread select's RN1 slots and on its checkpoint
+  reservations is applied twice, in thread select and again in rename or
+  the checkpoint store. Planted copies with one of the two masks removed
+  still passed the rename cluster's bench, which fails only when both are
+  removed, so a fault in one mask alone is hidden.
+- The rename cluster's bench reads the map vectors, the CAM names and the
+  free tag and checkpoint counts inside the cluster by hierarchical
+  reference, so a renamed register stops its build.
+- An early version of the rename cluster bench's gated cap case never
+  built its case in 400 cycles. The other threads were stalled on FP tags
+  with nothing committing, and the gated thread got no slots. The bench
+  was changed to build the case another way, and whether the engine can
+  stall like this under miss gating was not looked into further.
 - Miss gating takes effect one cycle after a miss is reported, because
   thread select flops the thread order.
 - After a mode switch the per-thread reserves follow the new mode one

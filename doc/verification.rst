@@ -988,6 +988,46 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
+Runs of the fourth timing pass, first attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of commit 7f71b2f, which merges the rename
+cluster, the new thread select, the reorder buffer's registered decode,
+the counters' wait state and the scheduler cluster's flopped bus schedule
+with the new tests. ``.ci/run`` ran on a clean clone with an empty HOME.
+It passed lint, ``make test`` (147 tests, smt1, round robin, seed 1),
+``make spike-all``, ``make elab`` and ``make formal`` (7 of 7), and
+stopped at ``make mutants``, where four rows no longer stood on their
+lines (M17, M36, M45 and M58). Commit 0c4331c placed them
+(``dv/mutants/README.rst``), and ``make mutants coverage`` then ran on a
+clean clone of that commit with an empty HOME. Commit 81cbef9 took the
+five bins off the unhit list, and ``make coverage`` ran again on a clean
+clone of it.
+
+.. csv-table:: Runs on the merged RTL
+   :header: "run", "commit", "result"
+
+   "``.ci/run``, clean clone, empty HOME", "7f71b2f", "lint, test (147 passed, 0 failed), spike-all, elab and formal passed; mutants stopped with 4 rows not run"
+   "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
+   "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
+   "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
+   "``make coverage``, clean clone, empty HOME", "81cbef9", "COV_RERUN"
+   "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
+   "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
+   "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with only the integer regains of R+2 zeroed", "7f71b2f copy", "passed, because the two held tags let the first micro-op through"
+   "``make test ONLY=tb_tr13_cap_held MODE=smt4 POLICY=icount SEED=1`` on a copy with the integer regains of R+2 zeroed", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 267"
+
+``tb_tr16_apb_reset`` was written while the counters still answered
+without a wait state, and expected a counter read to hold the counts up to
+the cycle before its decode. The specification now gives a counter read
+one wait state and the counts up to two cycles before its completion, so
+the test takes its counts from the completion cycle. The planted copies
+of thread select are deliberate test bugs, made outside the repository.
+The tests of TR-14 and TR-16 were run on planted copies of the register
+block and counters, where they fail (``ctrl_apb_reset`` with the decode
+loaded only while ``penable`` is low, ``ctrl_apb_mode_take`` and
+``tb_tr14_mode_offers`` with the drain trusting idle one cycle early).
+
 Scenario runs after the second attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1217,17 +1257,15 @@ The target measurements are in ``doc/results.rst``, coverage in
 Not run
 -------
 
-- The whole lists on the present RTL under the six mode and policy pairs
-  other than smt1 with round robin, smt4 with ICOUNT and smt2 with ICOUNT
-  and miss gating. Under smt4 with miss gating they ran on the RTL before
-  the merge of the second attempt only (above).
-- The whole lists with the testbench of the scenario runs above (commit
-  8b657e3). Only the rows of that table ran on it.
+- The whole lists on the RTL of the fourth pass under any pair but smt1
+  with round robin at seed 1 (``.ci/run``) and smt4 with ICOUNT at seed 11
+  (above). The other seven mode and policy pairs at seed 11, and other
+  seeds, were not run on it. Under smt2 with miss
+  gating the lists ran on the RTL of commit da60952 only (above).
+- ``tb_tr10_double`` ran in all three policies at seeds 1, 5 and 11 on the
+  thread select branch before the merge, and not on the merged RTL beyond
+  ``.ci/run``. Its list row fixes four-thread mode.
 - The whole lists at seeds other than 1 and 11.
-- The whole lists with the tests of the fourth timing pass review, which
-  ran one test at a time (above).
-- ``make spike-all`` and ``make coverage`` on the present RTL outside
-  ``.ci/run``.
 
 Limits of the testbench
 -----------------------
@@ -1261,10 +1299,8 @@ The testbench does not check:
   specification does not say whether the registers still hold their
   counts in that cycle. ``tb_tr16_apb_reset`` reads the counters across
   resets of two and three cycles only
-- APB wait states. The present register block answers every transfer in
-  its first access cycle, so no run has driven the wait-state path of the
-  testbench's APB master, which is only checked by reading and by the
-  bus monitor's rule
+- APB wait states other than the one of a counter read, which is the only
+  one the register block gives
 
 ``doc/interface.rst`` does not give the cycles from take to DS, to select
 or to issue. The wakeup scenarios take them from the pipeline that the
