@@ -142,7 +142,7 @@ and was merged. The target failed only because five bins that the new
 tests hit were still listed as unhit (the memory queue filled whole and
 up to the other threads' reserves, one thread under ICOUNT with gating,
 and a switch from one thread to two). Commit 81cbef9 took them off the
-list.
+list, and the target passed on it with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +278,10 @@ left out):
 Time
 ~~~~
 
-The run above took 437 s in all, building the image included. In the CI
-run of commit 9aff066 the coverage step took 485 s.
+The run above took 1,066 s to build the image alone, beside a synthesis
+and a boundary check. ``make coverage`` in a clean clone of commit 81cbef9,
+with the five bins off the list, gave the same figures, passed, and took
+447 s in all.
 
 Gaps
 ----

@@ -1011,7 +1011,7 @@ clone of it.
    "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
    "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
-   "``make coverage``, clean clone, empty HOME", "81cbef9", "COV_RERUN"
+   "``make coverage``, clean clone, empty HOME", "81cbef9", "passed: 71 of 71 tests merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 447 s"
    "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with only the integer regains of R+2 zeroed", "7f71b2f copy", "passed, because the two held tags let the first micro-op through"
