@@ -1011,6 +1011,7 @@ clone of it.
    "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
    "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
+   "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
    "``make coverage``, clean clone, empty HOME", "81cbef9", "passed: 71 of 71 tests merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 447 s"
    "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
@@ -1258,9 +1259,9 @@ Not run
 -------
 
 - The whole lists on the RTL of the fourth pass under any pair but smt1
-  with round robin at seed 1 (``.ci/run``) and smt4 with ICOUNT at seed 11
-  (above). The other seven mode and policy pairs at seed 11, and other
-  seeds, were not run on it. Under smt2 with miss
+  with round robin at seed 1 (``.ci/run``), and smt4 with ICOUNT and smt2
+  with ICOUNT and miss gating at seed 11 (above). The other six mode and
+  policy pairs at seed 11, and other seeds, were not run on it. Under smt2 with miss
   gating the lists ran on the RTL of commit da60952 only (above).
 - ``tb_tr10_double`` ran in all three policies at seeds 1, 5 and 11 on the
   thread select branch before the merge, and not on the merged RTL beyond
