@@ -49,11 +49,7 @@ module kv_thread_select_fit
 
   tmask_t kill_valid;
 
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      kill_valid[t] = flush.kill[t].valid;
-    end
-  end
+  assign kill_valid = kill_mask(flush.kill);
 
   take_t [NUM_THREADS-1:0] take;
   tmask_t eligible;

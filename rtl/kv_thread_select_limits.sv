@@ -54,11 +54,10 @@ module kv_thread_select_limits
   assign iq_free = {iq_fp.free_count, iq_mem.free_count, iq_b.free_count, iq_a.free_count};
   assign iq_regain = {iq_fp.regain, iq_mem.regain, iq_b.regain, iq_a.regain};
 
+  assign kill_valid = kill_mask(flush.kill);
+
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      kill_valid[t] = flush.kill[t].valid;
-      kill_all[t]   = flush.kill[t].all;
-    end
+    for (int t = 0; t < NUM_THREADS; t++) kill_all[t] = flush.kill[t].all;
   end
 
   // Regains of the units, one per limit and resource. The pool of a

@@ -72,18 +72,6 @@ package kv_thread_select_pkg;
     return early_t'(value);
   endfunction
 
-  // The limit of a TS cycle: the early value less the flopped deduction,
-  // plus what a recovery freed, clamped to a take
-  function automatic take_t sat_limit(input early_t early, input deduct_t deduct,
-                                      input take_t regain);
-    logic signed [EARLY_W+1:0] value;
-    value = (EARLY_W + 2)'(early) - (EARLY_W + 2)'(signed'({1'b0, deduct}))
-        + (EARLY_W + 2)'(signed'({1'b0, regain}));
-    if (value < 0) return '0;
-    if (value > (EARLY_W + 2)'(WIDTH)) return take_t'(WIDTH);
-    return take_t'(value);
-  endfunction
-
   // A limit option is kept within -WIDTH to WIDTH, which loses nothing once
   // a regain of at most WIDTH is added and the sum clamped to a take
   localparam int unsigned DEDUCT_MAX = 2 * WIDTH;
@@ -103,6 +91,13 @@ package kv_thread_select_pkg;
     if (value < 0) return '0;
     if (value > calc_t'(WIDTH)) return take_t'(WIDTH);
     return take_t'(value);
+  endfunction
+
+  // Threads whose kill is valid this cycle
+  function automatic tmask_t kill_mask(input kill_t [NUM_THREADS-1:0] kill);
+    tmask_t mask;
+    for (int t = 0; t < NUM_THREADS; t++) mask[t] = kill[t].valid;
+    return mask;
   endfunction
 
   function automatic take_t sat_take(input calc_t value);

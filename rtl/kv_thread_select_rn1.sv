@@ -31,11 +31,7 @@ module kv_thread_select_rn1
 
   tmask_t kill_valid;
 
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      kill_valid[t] = flush.kill[t].valid;
-    end
-  end
+  assign kill_valid = kill_mask(flush.kill);
 
   // CHECKPOINT OFFERS
   // The store drops a reserved id from its offers only when the reservation

@@ -29,11 +29,7 @@ module kv_thread_select_stall
 
   tmask_t kill_valid;
 
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      kill_valid[t] = flush.kill[t].valid;
-    end
-  end
+  assign kill_valid = kill_mask(flush.kill);
 
   // STALL CAUSES
   // The resource that stops a thread is found for every take it could end
