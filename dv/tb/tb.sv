@@ -1030,6 +1030,22 @@ module tb;
   // MODE SWITCH
   // A MODE write in mid-traffic, a second write refused during the drain, and no take from
   // the cycle after the write to the last busy STATUS read.
+  // Polls STATUS until the drain of a MODE write ends, and checks that the
+  // new mode is in force. last_busy is the last cycle that showed busy.
+  task automatic wait_drain(input mode_e next, inout longint last_busy);
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      apb_read(REG_STATUS, status);
+      if (status[0] === 1'b1) last_busy = apb_cycle;
+      polls++;
+    end while (status[0] !== 1'b0 && polls < DRAIN_TIMEOUT);
+    if (status[0] !== 1'b0 || status[2:1] !== next) begin
+      report_error($sformatf("STATUS %h after the drain: busy or mode %0d not in force", status, next));
+    end
+  endtask
+
   task automatic switch_mode(input mode_e next);
     logic [31:0] rdata;
     logic [31:0] status;
@@ -1037,7 +1053,6 @@ module tb;
     longint write_cycle;
     longint last_busy;
     longint takes;
-    int unsigned polls;
 
     apb_write(REG_MODE, 32'(next));
     write_cycle = apb_cycle;
@@ -1048,15 +1063,7 @@ module tb;
     last_busy = apb_cycle;
     apb_read(REG_MODE, rdata);
     if (rdata[1:0] !== next) report_error($sformatf("MODE reads %h after a refused write, %0d expected", rdata, next));
-    polls = 0;
-    do begin
-      apb_read(REG_STATUS, status);
-      if (status[0] === 1'b1) last_busy = apb_cycle;
-      polls++;
-    end while (status[0] !== 1'b0 && polls < DRAIN_TIMEOUT);
-    if (status[0] !== 1'b0 || status[2:1] !== next) begin
-      report_error($sformatf("STATUS %h after the drain: busy or mode %0d not in force", status, next));
-    end
+    wait_drain(next, last_busy);
     repeat (2) @(posedge clk);
     takes = 0;
     for (longint c = write_cycle + 1; c <= last_busy; c++) begin
@@ -1227,11 +1234,9 @@ module tb;
 
   task automatic offers_switch(input mode_e next);
     logic [31:0] rdata;
-    logic [31:0] status;
     logic error;
     longint write_cycle;
     longint last_busy;
-    int unsigned polls;
     mode_e previous;
     previous = mode;
     offers_next = next;
@@ -1242,15 +1247,7 @@ module tb;
     apb_access(1'b1, REG_MODE, 32'(previous), rdata, error);
     if (error !== 1'b1) report_error("MODE write during a drain completed without pslverr");
     last_busy = write_cycle;
-    polls = 0;
-    do begin
-      apb_read(REG_STATUS, status);
-      if (status[0] === 1'b1) last_busy = apb_cycle;
-      polls++;
-    end while (status[0] !== 1'b0 && polls < DRAIN_TIMEOUT);
-    if (status[0] !== 1'b0 || status[2:1] !== next) begin
-      report_error($sformatf("STATUS %h after the drain: busy or mode %0d not in force", status, next));
-    end
+    wait_drain(next, last_busy);
     tracker.set_mode(next);
     perf.active = '0;
     for (int t = 0; t < NUM_THREADS; t++) perf.active[t] = thread_in_mode(next, t) && t < thread_count;
