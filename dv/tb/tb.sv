@@ -147,6 +147,8 @@ module tb;
   perf_monitor perf;
   scenario_driver scenario;
   kill_monitor kills_seen;
+  commit_monitor commits;
+  logic commit_checks;
 
   // STATE
   longint cycle = 0;
@@ -248,6 +250,8 @@ module tb;
     tracker.check_ids = (switch_at == 0);
     tracker.measure_select = $test$plusargs("MEASURE_SELECT");
     kills_seen = new();
+    commits = new(tracker);
+    commit_checks = $test$plusargs("KILL_COMMIT_CHECKS");
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
 
@@ -725,14 +729,18 @@ module tb;
         sb.reset();
         tracker.reset();
         tracker.set_mode(MODE_SMT1);
+        commits.reset();
       end else begin
         sb.observe(view);
+        if (commit_checks) commits.check_ports(view);
         tracker.observe(view);
+        if (commit_checks) commits.follow(view);
         perf.observe(view, traffic);
         kills_seen.observe(view);
         for (int t = 0; t < thread_count; t++) begin
           fe[t].observe(view, taken);
           tracker.take(t, taken);
+          if (commit_checks) commits.taken(t, taken.size(), cycle);
         end
         foreach (tracker.stale[p]) lsu.stale_port[p] = tracker.stale[p];
         lsu.observe(view, kill_list);
@@ -1818,6 +1826,30 @@ module tb;
       for (int t = 0; t < thread_count; t++) begin
         if (sb.interrupts[t] == 0) report_error($sformatf("thread %0d took no interrupt", t));
       end
+    end
+    if (commit_checks) begin
+      $display("events: %0d branch kills, %0d with an older micro-op ready at the head (%0d after a cycle that committed six with the thread, %0d reported after the quiet kill cycle), %0d older commits and %0d redirect targets checked after them",
+               commits.branch_kills, commits.older_ready, commits.older_ready_after_six, commits.older_held,
+               commits.owed_checked, commits.targets_checked);
+      $display("events: kills while another thread committed six: %0d branch, %0d exception, %0d interrupt, %0d refetch; %0d branch kills of two threads in adjacent cycles with ready heads",
+               commits.other_six[KILL_BRANCH], commits.other_six[KILL_TRAP], commits.other_six[KILL_IRQ],
+               commits.other_six[KILL_REFETCH], commits.adjacent);
+      $display("events: %0d kills with killed micro-ops due on a port in the kill cycle: %0d ALU or branch, %0d load, %0d store, %0d on port 1, %0d FP; %0d commit and issue faults",
+               commits.kills_with_due, commits.due_in_kill[0], commits.due_in_kill[1], commits.due_in_kill[2],
+               commits.due_in_kill[3], commits.due_in_kill[4], commits.faults);
+      require_count("REQUIRE_OLDER_READY", commits.older_ready, "branch kills with an older micro-op ready at the head");
+      require_count("REQUIRE_OLDER_AFTER_SIX", commits.older_ready_after_six,
+                    "branch kills with an older micro-op ready after a six-wide commit with the thread");
+      require_count("REQUIRE_OTHER_SIX_BRANCH", commits.other_six[KILL_BRANCH], "branch kills while another thread committed six");
+      require_count("REQUIRE_OTHER_SIX_FLUSH", commits.other_six[KILL_TRAP] + commits.other_six[KILL_IRQ],
+                    "exception or interrupt flushes while another thread committed six");
+      require_count("REQUIRE_OTHER_SIX_IRQ", commits.other_six[KILL_IRQ], "interrupt flushes while another thread committed six");
+      require_count("REQUIRE_OTHER_SIX_TRAP", commits.other_six[KILL_TRAP], "exception flushes while another thread committed six");
+      require_count("REQUIRE_ADJACENT", commits.adjacent, "branch kills of two threads in adjacent cycles with ready heads");
+      for (int g = 0; g < 4; g++) begin
+        require_count("REQUIRE_DUE_IN_KILL", commits.due_in_kill[g], $sformatf("killed micro-ops of port group %0d due in their kill cycle", g));
+      end
+      require_count("REQUIRE_DUE_FP", commits.due_in_kill[4], "killed FP micro-ops due in their kill cycle");
     end
     if ($test$plusargs("REQUIRE_GRANDCHILD") && tracker.grandchild_near_cancel == 0) begin
       report_error("no dependent's dependent issued around a load cancel");

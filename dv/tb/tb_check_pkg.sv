@@ -770,4 +770,305 @@ package tb_check_pkg;
 
   endclass
 
+  // COMMITS AROUND KILLS
+  // Completion of every micro-op in flight, followed at the ports, against the commits of each
+  // kill cycle and the cycles after it. A micro-op counts as ready at the head only from two
+  // cycles after its completion, because the specification gives no earlier commit cycle.
+  typedef enum int {KILL_BRANCH, KILL_TRAP, KILL_IRQ, KILL_REFETCH} kill_kind_e;
+
+  class commit_monitor;
+    replay_tracker tracker;
+    longint done_at[NUM_THREADS][int];
+    logic faulted[NUM_THREADS][int];
+    longint take_at[NUM_THREADS][longint];  // by fetch sequence
+
+    // Older micro-ops that must be the thread's next commits after a branch kill, then the
+    // redirect target that the first commit after them must carry
+    rob_id_t owed[NUM_THREADS][$];
+    logic [63:0] owed_target[NUM_THREADS];
+    logic target_open[NUM_THREADS];
+
+    // The cycle before
+    logic killed_before[NUM_THREADS];
+    kill_kind_e kind_before[NUM_THREADS];
+    logic ready_before[NUM_THREADS];
+
+    int unsigned faults;
+
+    // Cases
+    longint branch_kills;
+    longint older_ready;  // branch kills with an older micro-op ready at the head
+    longint older_ready_after_six;  // of them, after a cycle that committed six with the thread among them
+    longint older_held;  // of them, with the thread's commits reported after a quiet cycle
+    longint other_six[4];  // kills of one thread while another commits six, by kill kind
+    longint adjacent;  // branch kills of two threads in adjacent cycles, both with a ready head
+    longint due_in_kill[5];  // killed micro-ops due on a port in their kill cycle: ALU, load, store, port 1, FP
+    longint kills_with_due;
+    longint owed_checked;
+    longint targets_checked;
+
+    function new(input replay_tracker ids);
+      tracker = ids;
+      faults = 0;
+      branch_kills = 0;
+      older_ready = 0;
+      older_ready_after_six = 0;
+      older_held = 0;
+      foreach (other_six[i]) other_six[i] = 0;
+      adjacent = 0;
+      foreach (due_in_kill[i]) due_in_kill[i] = 0;
+      kills_with_due = 0;
+      owed_checked = 0;
+      targets_checked = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        done_at[t].delete();
+        faulted[t].delete();
+        take_at[t].delete();
+        owed[t].delete();
+        target_open[t] = 1'b0;
+        killed_before[t] = 1'b0;
+        ready_before[t] = 1'b0;
+      end
+    endfunction
+
+    function void fault(input string reason);
+      faults++;
+      if (faults <= 8) report_error(reason);
+      else error_count++;
+    endfunction
+
+    function logic ready_head(input int t, input longint cycle);
+      int key;
+      if (tracker.entries[t].size() == 0) return 1'b0;
+      key = int'(tracker.entries[t][0].rob);
+      if (!done_at[t].exists(key) || faulted[t].exists(key)) return 1'b0;
+      return done_at[t][key] <= cycle - 2;
+    endfunction
+
+    // Issue cycle that the issues of a micro-op's producers in flight give, or NEVER
+    function longint issue_due(input int t, input int index);
+      longint latest;
+      int p;
+      latest = -1;
+      for (int k = 0; k < 3; k++) begin
+        if (tracker.entries[t][index].producer[k] < 0) continue;
+        p = tracker.find_seq(t, tracker.entries[t][index].producer[k]);
+        if (p < 0) continue;
+        if (tracker.entries[t][p].wake_at == NEVER) return NEVER;
+        if (tracker.entries[t][p].wake_at > latest) latest = tracker.entries[t][p].wake_at;
+      end
+      if (latest < 0 || tracker.entries[t][index].issued_at >= 0) return NEVER;
+      if (!take_at[t].exists(tracker.entries[t][index].seq) || take_at[t][tracker.entries[t][index].seq] + 6 > latest) return NEVER;
+      return latest;
+    endfunction
+
+    function int port_group(input uclass_e uclass);
+      case (uclass)
+        UC_ALU, UC_BR: return 0;
+        UC_LOAD: return 1;
+        UC_STORE: return 2;
+        UC_MUL, UC_I2F: return 3;
+        UC_FP: return 4;
+        default: return -1;
+      endcase
+    endfunction
+
+    function kill_kind_e kind_of(input port_view_t view, input int t);
+      if (!view.kill[t].all) return KILL_BRANCH;
+      if (view.trap[t].valid && view.trap[t].is_irq) return KILL_IRQ;
+      if (view.trap[t].valid) return KILL_TRAP;
+      return KILL_REFETCH;
+    endfunction
+
+    // Ahead of the tracker, which still holds the ids that this cycle's reports and kills remove
+    function void check_ports(input port_view_t view);
+      int tids[$];
+      int count[NUM_THREADS];
+      int index;
+      int group;
+      int t;
+      logic ended;
+      logic due_seen;
+      rob_id_t expected;
+
+      // The report is packed from slot 0, from at most two threads, each in one run of slots
+      ended = 1'b0;
+      foreach (count[i]) count[i] = 0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (view.cm[i].valid !== 1'b1) begin
+          ended = 1'b1;
+          continue;
+        end
+        t = view.cm[i].tid;
+        if (ended) fault($sformatf("cycle %0d: commit slot %0d valid after an empty slot", view.cycle, i));
+        if (tids.size() == 0 || tids[$] != t) begin
+          foreach (tids[k]) begin
+            if (tids[k] == t) fault($sformatf("cycle %0d: thread %0d reported in two runs of commit slots", view.cycle, t));
+          end
+          tids.push_back(t);
+        end
+
+        // Each thread's commits name its oldest micro-ops in flight, in order
+        if (count[t] < tracker.entries[t].size() && !tracker.resync[t]) begin
+          expected = tracker.entries[t][count[t]].rob;
+          if (view.cm[i].rob != expected) begin
+            fault($sformatf("cycle %0d: thread %0d commits id %h in slot %0d, its oldest micro-op still in flight is %h",
+                            view.cycle, t, view.cm[i].rob, i, expected));
+          end
+        end
+        count[t]++;
+
+        // After a branch kill, the older micro-ops first and then the redirect target
+        if (owed[t].size() > 0) begin
+          owed_checked++;
+          if (view.cm[i].rob != owed[t][0]) begin
+            fault($sformatf("cycle %0d: thread %0d commits id %h, the micro-op %h older than its killed branch is due first",
+                            view.cycle, t, view.cm[i].rob, owed[t][0]));
+          end
+          void'(owed[t].pop_front());
+        end else if (target_open[t]) begin
+          targets_checked++;
+          if (view.cm[i].pc != owed_target[t]) begin
+            fault($sformatf("cycle %0d: thread %0d commits pc %h right after its mispredicted branch, the redirect named %h",
+                            view.cycle, t, view.cm[i].pc, owed_target[t]));
+          end
+          target_open[t] = 1'b0;
+        end
+        done_at[t].delete(int'(view.cm[i].rob));
+        faulted[t].delete(int'(view.cm[i].rob));
+      end
+      if (tids.size() > 2) fault($sformatf("cycle %0d: commits of %0d threads reported", view.cycle, tids.size()));
+
+      // A kill of the cycle before while another thread committed six
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (!killed_before[t]) continue;
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if (u != t && count[u] == WIDTH) other_six[kind_before[t]]++;
+        end
+        if (kind_before[t] == KILL_BRANCH && ready_before[t] && count[t] == 0) older_held++;
+      end
+
+      // No issue of a micro-op that the kill of its own cycle names
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        if (view.iss[p].valid !== 1'b1) continue;
+        t = view.iss[p].tid;
+        if (tb_kill_pkg::bench_killed(view.kill[t], view.iss[p].rob)) begin
+          fault($sformatf("cycle %0d: port %0d drives id %h of thread %0d, which the kill of the same cycle names (all %b, id %h)",
+                          view.cycle, p, view.iss[p].rob, t, view.kill[t].all, view.kill[t].rob));
+        end
+      end
+
+      // Killed micro-ops that the issue timing puts on a port in the kill cycle
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (view.kill[t].valid !== 1'b1) continue;
+        due_seen = 1'b0;
+        for (int i = 0; i < tracker.entries[t].size(); i++) begin
+          if (!tb_kill_pkg::bench_killed(view.kill[t], tracker.entries[t][i].rob)) continue;
+          group = port_group(tracker.uop_of[t][tracker.entries[t][i].seq[15:0]].uclass);
+          if (group < 0 || issue_due(t, i) != view.cycle) continue;
+          due_in_kill[group]++;
+          due_seen = 1'b1;
+        end
+        if (due_seen) kills_with_due++;
+      end
+    endfunction
+
+    // Behind the tracker, whose head is now the oldest micro-op that can commit in this cycle
+    function void follow(input port_view_t view);
+      int key;
+      int killed[$];
+      logic ready_now[NUM_THREADS];
+      logic six_before;
+      int t;
+
+      // Completions, those in the killed range of this cycle ignored
+      for (int b = 0; b < NUM_WB; b++) begin
+        if (view.wb[b].valid !== 1'b1) continue;
+        t = view.wb[b].tid;
+        if (tb_kill_pkg::bench_killed(view.kill[t], view.wb[b].rob)) continue;
+        key = int'(view.wb[b].rob);
+        if (!done_at[t].exists(key)) done_at[t][key] = view.cycle;
+        if (view.wb[b].exc_valid) faulted[t][key] = 1'b1;
+      end
+      if (view.st_done.valid === 1'b1) begin
+        t = view.st_done.tid;
+        if (!tb_kill_pkg::bench_killed(view.kill[t], view.st_done.rob)) begin
+          key = int'(view.st_done.rob);
+          if (!done_at[t].exists(key)) done_at[t][key] = view.cycle;
+          if (view.st_done.exc_valid) faulted[t][key] = 1'b1;
+        end
+      end
+
+      // Killed ids forget their completion, since a later micro-op reuses them
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (view.kill[t].valid !== 1'b1) continue;
+        if (view.kill[t].all) begin
+          done_at[t].delete();
+          faulted[t].delete();
+        end else begin
+          killed.delete();
+          foreach (done_at[t][k]) begin
+            if (tb_kill_pkg::bench_younger(rob_id_t'(k), view.kill[t].rob)) killed.push_back(k);
+          end
+          foreach (killed[i]) begin
+            done_at[t].delete(killed[i]);
+            faulted[t].delete(killed[i]);
+          end
+        end
+      end
+
+      six_before = 1'b1;
+      for (int i = 0; i < WIDTH; i++) if (view.cm[i].valid !== 1'b1) six_before = 1'b0;
+      for (t = 0; t < NUM_THREADS; t++) ready_now[t] = ready_head(t, view.cycle);
+
+      for (t = 0; t < NUM_THREADS; t++) begin
+        if (view.kill[t].valid !== 1'b1) continue;
+        owed[t].delete();
+        target_open[t] = 1'b0;
+        if (view.kill[t].all) continue;
+
+        // Everything still in flight is older than the branch or the branch itself
+        branch_kills++;
+        foreach (tracker.entries[t][i]) owed[t].push_back(tracker.entries[t][i].rob);
+        owed_target[t] = view.redirect[t].pc;
+        target_open[t] = 1'b1;
+        if (ready_now[t]) begin
+          older_ready++;
+          for (int i = 0; i < WIDTH; i++) begin
+            if (six_before && view.cm[i].valid && view.cm[i].tid == t) begin
+              older_ready_after_six++;
+              break;
+            end
+          end
+        end
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if (u != t && killed_before[u] && kind_before[u] == KILL_BRANCH && ready_before[u] && ready_now[t]) adjacent++;
+        end
+      end
+
+      for (t = 0; t < NUM_THREADS; t++) begin
+        killed_before[t] = (view.kill[t].valid === 1'b1);
+        kind_before[t] = killed_before[t] ? kind_of(view, t) : KILL_BRANCH;
+        ready_before[t] = ready_now[t];
+      end
+    endfunction
+
+    // Micro-ops done at dispatch, and the take cycle that bounds every issue
+    function void taken(input int t, input int unsigned count, input longint cycle);
+      int first;
+      uop_t uop;
+      first = tracker.entries[t].size() - int'(count);
+      for (int i = (first < 0) ? 0 : first; i < tracker.entries[t].size(); i++) begin
+        take_at[t][tracker.entries[t][i].seq] = cycle;
+        uop = tracker.uop_of[t][tracker.entries[t][i].seq[15:0]];
+        if (uop.uclass == UC_NONE || uop.exc_valid) done_at[t][int'(tracker.entries[t][i].rob)] = cycle + 4;
+        if (uop.exc_valid) faulted[t][int'(tracker.entries[t][i].rob)] = 1'b1;
+      end
+    endfunction
+  endclass
+
 endpackage

@@ -1523,6 +1523,9 @@ package tb_isa_pkg;
   localparam int unsigned HELD_WRONG = 240;  // wrong-path destinations, more than the free pool
   localparam int unsigned FENCE_GROUPS = 40;  // FP square roots of each thread beside the capped thread
   localparam int unsigned FENCE_GROUP_LENGTH = 60;  // fences behind each
+  localparam int unsigned COMMIT_KILL_EPISODES = 24;
+  localparam int unsigned COMMIT_KILL_RUN = 30;  // completed micro-ops between the load and its branch
+  localparam int unsigned COMMIT_KILL_POINTER = 12'h800;  // data offset that each episode's load returns
 
   // Marks left by the builders for the scenario driver
   logic [63:0] timing_alu_first;
@@ -1566,7 +1569,7 @@ package tb_isa_pkg;
     return enc_r(7'b1110001, 5'd0, rs1, 3'b000, rd, 7'b1010011);
   endfunction
 
-  typedef enum {WRONG_DESTINATIONS, WRONG_BRANCHES, WRONG_FENCES} wrong_kind_e;
+  typedef enum {WRONG_DESTINATIONS, WRONG_BRANCHES, WRONG_FENCES, WRONG_KILL_CHAIN} wrong_kind_e;
 
   class scenario_image;
     tb_memory image;
@@ -1708,6 +1711,16 @@ package tb_isa_pkg;
           put(insn_ld(5'd9, 5'd31, 12'd2048));
           for (int unsigned i = 0; i < CKPT_HELD_WRONG; i++) put(enc_b(13'd4, 5'd0, 5'd9, 3'b001));  // bne x9, x0, +4
         end
+        // Dependents of the branch's load, due on ports 0 to 6 and 1 from the cycle after the
+        // branch resolves, which is the kill cycle
+        WRONG_KILL_CHAIN: begin
+          put(insn_addi(5'd6, 5'd5, 12'd8));
+          put(insn_addi(5'd7, 5'd6, 12'd8));
+          put(insn_ld(5'd10, 5'd6, 12'd0));
+          put(insn_sd(5'd6, 5'd6, 12'd0));
+          put(insn_muldiv(3'b000, 5'd8, 5'd6, 5'd6));
+          repeat (ROB_ENTRIES) put(32'h0ff0_000f);
+        end
         default: repeat (ROB_ENTRIES) put(32'h0ff0_000f);
       endcase
       repeat (16) put(32'h0ff0_000f);
@@ -1736,6 +1749,23 @@ package tb_isa_pkg;
       for (int unsigned i = 0; i < HELD_WRONG; i++) put(insn_addi(5'(6 + i % 24), 5'd0, 12'(i)));
       repeat (16) put(32'h0ff0_000f);
       pc = resume_pc;
+    endfunction
+
+    // Odd threads wait for a divide of random latency ahead of each load, so that the
+    // threads' episodes slide past each other
+    function void commit_kill_episode(input int unsigned k, input logic held, input int ecall_at);
+      data(8 * k, RANDOM_DATA + 64'(COMMIT_KILL_POINTER + 8 * (k % 16)));
+      if (tid % 2 == 1 && !held) begin
+        put(insn_muldiv(3'b100, 5'd9, 5'd1, 5'd2));  // div x9, x1, x2, which is zero
+        put(enc_r(7'b0, 5'd9, 5'd31, 3'b000, 5'd31, 7'b0110011));  // add x31, x31, x9
+      end
+      put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
+      for (int unsigned i = 0; i < COMMIT_KILL_RUN; i++) begin
+        if (i == ecall_at) put(32'h0000_0073);
+        put(insn_addi(5'(18 + i % 13), 5'(18 + i % 13), 12'd1));
+      end
+      put_mispredicted(enc_b(13'd8, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +8
+      put(enc_j(21'(WRONG_PATH_AREA - pc), 5'd0));
     endfunction
 
     // Held load, then a consumer of it, optionally through an ALU producer
@@ -1923,6 +1953,24 @@ package tb_isa_pkg;
           s.put(insn_ld(5'd8, 5'd31, 12'(8 * k)));
           s.put(enc_r(7'b0, 5'd8, 5'd3, 3'b000, 5'd9, 7'b0110011));
         end
+      end
+      "commit_kill", "commit_kill_pair", "commit_kill_flush": begin
+        // A missing load holds commit while a run of ALU micro-ops completes behind it. The
+        // mispredicted branch on the load resolves while the run commits from the head, and
+        // every third episode stops the run with a resumed ECALL. The other two scenarios
+        // release the held loads of threads 0 and 1 in rounds. Their episodes have no ECALL,
+        // except thread 1's of the flush scenario, which traps right behind its load.
+        s.prologue();
+        if (name == "commit_kill" || tid >= 2) begin
+          for (int unsigned k = 0; k < COMMIT_KILL_EPISODES; k++) begin
+            s.commit_kill_episode(k, 1'b0, (k % 3 == 2) ? COMMIT_KILL_RUN / 2 : -1);
+          end
+        end else begin
+          for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
+            s.commit_kill_episode(k, 1'b1, (name == "commit_kill_flush" && tid == 1) ? 0 : -1);
+          end
+        end
+        s.wrong_block(WRONG_KILL_CHAIN);
       end
       "ckpt_full": begin
         // Each branch waits for its own held load and goes on to the next word either way, so

@@ -669,6 +669,17 @@ package tb_perf_pkg;
           add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
           settle_cycles = 40;
         end
+        "commit_kill_pair": begin
+          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 1, 1'b0, 5);
+          settle_cycles = 24;
+        end
+        "commit_kill_flush": begin
+          // Thread 1 traps at its head while thread 0 commits the run behind its own load
+          add_actor(1, 0, 8, 1'b1, 0, 0, 1'b0, 4);
+          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 2, 1'b0, 5);
+          settle_cycles = 24;
+        end
         "pool_held", "cap_held": begin
           // The load that blocks commit is released four cycles after the kill
           add_actor(0, 0, 16, 1'b0, 1, 0, 1'b0, 5);
@@ -867,7 +878,7 @@ package tb_perf_pkg;
       end
       case (name)
         "corner_recoveries", "queue_full_recovery", "queue_share", "queue_share_b", "regs_held", "ckpt_held",
-        "double_take": begin
+        "double_take", "commit_kill_pair", "commit_kill_flush": begin
           watch_recovery(view);
           step_rounds(view);
           if (name inside {"regs_held", "ckpt_held"}) pace_refill(view);
@@ -1065,6 +1076,11 @@ package tb_perf_pkg;
       // Thread 1's fill lands 4, 12 or 14 cycles ahead of thread 0's kill, so that the pool is
       // still empty in R and thread 1 takes what little its first commits free in R+1
       if (name == "regs_held") actors[1].offset = (round % 3 == 0) ? -4 : (round % 3 == 1) ? -12 : -14;
+      // The two kills a cycle apart, each thread first in turn
+      if (name == "commit_kill_pair") begin
+        actors[0].offset = round % 2;
+        actors[1].offset = 1 - round % 2;
+      end
       foreach (actors[i]) begin
         index = lsu.find_held(actors[i].tid, actor_addr(i));
         actors[i].cls = (index >= 0) ? lsu.held[index].cls : 0;
@@ -1489,6 +1505,10 @@ package tb_perf_pkg;
           $display("scenario: %0d of %0d episodes, %0d groups renamed on a freed checkpoint, %0d restores of the oldest branch",
                    ckpt_episode, CKPT_EPISODES, ckpt_groups, ckpt_restores);
           if (ckpt_groups != CKPT_EPISODES || ckpt_restores != CKPT_EPISODES) report_error("checkpoint episodes incomplete");
+        end
+        "commit_kill_pair", "commit_kill_flush": begin
+          $display("scenario: %0d of %0d rounds run", round, SCENARIO_ROUNDS);
+          if (round < SCENARIO_ROUNDS) report_error($sformatf("scenario stopped in round %0d", round));
         end
         "flush_commit": begin
           $display("scenario: %0d traps within two cycles of the two addi committing, %0d other traps", flush_exact, flush_other);
