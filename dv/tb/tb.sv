@@ -1706,6 +1706,158 @@ module tb;
     if (apb_back_to_back == 0 || apb_reset_transfers == 0) report_error("no back-to-back transfer or none across a reset");
   endtask
 
+  // APB PORTS ACROSS RESET
+  // With +APB_RESET_PORTS every cycle of the APB outputs is judged from the transfer on the bus:
+  // pready and pslverr low in every reset cycle and in the decode cycle, pready exactly in the
+  // cycle after the decode (two after it for a counter read) and pslverr never without pready.
+  // The sequences hold reads of a counter, of MODE and of unmapped addresses across resets.
+  logic apb_ports_on = 1'b0;
+  logic port_decoded = 1'b0;
+  logic port_after_reset = 1'b0;
+  longint port_decode_cycle;
+  logic [11:0] port_addr;
+  logic port_write;
+  longint port_reset_cycles = 0;
+  longint port_first_decodes = 0;  // transfers decoded in the first cycle after a reset
+  longint port_completions = 0;
+  longint port_reset_prdata = 0;  // reset cycles with prdata other than zero
+  longint port_masked = 0;  // transfers due to complete in a reset cycle
+  int unsigned port_faults = 0;
+
+  function automatic void port_fault(input string reason);
+    port_faults++;
+    if (port_faults <= 8) report_error(reason);
+    else error_count++;
+  endfunction
+
+  always @(posedge clk) begin
+    longint due;
+    if (apb_ports_on) begin
+      if (pready !== 1'b1 && pslverr !== 1'b0) port_fault($sformatf("cycle %0d: pslverr %b without pready", cycle, pslverr));
+      if (rst_n !== 1'b1) begin
+        port_reset_cycles++;
+        if (pready !== 1'b0 || pslverr !== 1'b0) begin
+          port_fault($sformatf("cycle %0d: reset cycle with pready %b and pslverr %b", cycle, pready, pslverr));
+        end
+        if (prdata !== '0) port_reset_prdata++;
+        if (port_decoded) begin
+          due = port_decode_cycle + ((!port_write && port_addr >= 12'h100) ? 2 : 1);
+          if (due == cycle) port_masked++;
+        end
+        port_decoded = 1'b0;
+        port_after_reset = 1'b1;
+      end else begin
+        if (port_decoded) begin
+          due = port_decode_cycle + ((!port_write && port_addr >= 12'h100) ? 2 : 1);
+          if (cycle == due) begin
+            if (pready !== 1'b1) port_fault($sformatf("cycle %0d: no pready for the transfer of %h decoded in cycle %0d", cycle, port_addr, port_decode_cycle));
+            port_completions++;
+            port_decoded = 1'b0;
+          end else if (pready !== 1'b0 || pslverr !== 1'b0) begin
+            port_fault($sformatf("cycle %0d: pready %b and pslverr %b for the transfer of %h decoded in cycle %0d",
+                                 cycle, pready, pslverr, port_addr, port_decode_cycle));
+          end
+        end else if (psel === 1'b1) begin
+          port_decoded = 1'b1;
+          port_decode_cycle = cycle;
+          port_addr = paddr;
+          port_write = pwrite;
+          if (port_after_reset) port_first_decodes++;
+          if (pready !== 1'b0 || pslverr !== 1'b0) begin
+            port_fault($sformatf("cycle %0d: pready %b and pslverr %b in the decode cycle of %h%s", cycle, pready, pslverr, paddr,
+                                 port_after_reset ? ", the first after reset" : ""));
+          end
+        end
+        if (port_decoded && psel !== 1'b1) port_decoded = 1'b0;
+        port_after_reset = 1'b0;
+      end
+    end
+  end
+
+  // Setup phase in the first cycle after a reset
+  task automatic setup_after_reset(input int unsigned cycles, input logic [11:0] addr);
+    logic [31:0] rdata;
+    logic error;
+    longint setup_cycle;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    model_reset();
+    setup_cycle = cycle;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    @(posedge clk);
+    penable <= 1'b1;
+    apb_complete(addr, rdata, error);
+    apb_reset_transfers++;
+    judge_transfer($sformatf("set up in the first cycle after a %0d-cycle reset", cycles), 1'b0, addr, '0, setup_cycle,
+                   rdata, error);
+  endtask
+
+  // A counter read whose reset starts in the cycle after its wait state, when it would complete
+  task automatic reset_after_wait(input int unsigned cycles, input logic [11:0] addr);
+    logic [31:0] rdata;
+    logic error;
+    longint last_reset;
+    @(negedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    last_reset = cycle + 1 + cycles;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    release_reset();
+    model_reset();
+    apb_complete(addr, rdata, error);
+    apb_reset_transfers++;
+    judge_transfer($sformatf("read due in the first cycle of a %0d-cycle reset", cycles), 1'b0, addr, '0, last_reset,
+                   rdata, error);
+  endtask
+
+  // MODE other than its reset value and counters running, so that a reset that leaks shows
+  task automatic dirty_ports();
+    checked_transfer("before a reset", 1'b1, REG_MODE, 32'h1);
+    repeat (10) @(posedge clk);
+    checked_transfer("before a reset", 1'b0, REG_MODE, '0);
+  endtask
+
+  task automatic apb_reset_ports();
+    logic [11:0] targets[$];
+    @(negedge clk);
+    apb_monitor = 1'b1;
+    apb_ports_on = 1'b1;
+    model_reset();
+    targets = '{REG_MODE, 12'h018, REG_CYCLES_LO, REG_THREAD + 12'h008, 12'h114, REG_VERTICAL};
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      foreach (targets[i]) begin
+        dirty_ports();
+        setup_in_reset(cycles, 1'b0, targets[i], '0);
+        dirty_ports();
+        setup_after_reset(cycles, targets[i]);
+        dirty_ports();
+        held_through_reset(cycles, 1'b1, 1'b0, targets[i], '0);
+        dirty_ports();
+        held_through_reset(cycles, 1'b0, 1'b0, targets[i], '0);
+        if (targets[i] >= 12'h100) begin
+          dirty_ports();
+          reset_after_wait(cycles, targets[i]);
+        end
+      end
+    end
+    $display("events: %0d reset cycles judged at the APB ports, %0d with prdata other than zero, %0d transfers due in a reset cycle, %0d decoded in the first cycle after a reset, %0d completions, %0d faults",
+             port_reset_cycles, port_reset_prdata, port_masked, port_first_decodes, port_completions, port_faults);
+    if (port_masked == 0 || port_first_decodes == 0) report_error("no transfer due in a reset cycle or decoded right after one");
+    apb_ports_on = 1'b0;
+  endtask
+
   // TARGETS
   function automatic void require_count(input string name, input longint seen, input string what);
     int unsigned needed;
@@ -1905,6 +2057,7 @@ module tb;
     apb_read(REG_ID, rdata);
     check_id(rdata, "after reset");
     if ($test$plusargs("APB_RESET_CHECKS")) apb_reset_checks();
+    if ($test$plusargs("APB_RESET_PORTS")) apb_reset_ports();
     if ($test$plusargs("APB_CHECKS")) apb_checks();
     if ($test$plusargs("MODE_STEPS")) mode_offers();
     else configure();
