@@ -512,6 +512,27 @@ Test gaps
   every transfer in its first access cycle. A register block with a wait
   state fails all of them, while ``tb_tr16_apb_reset`` and the APB master
   used by the other transfers wait for ``pready``.
+- The interface specification gives ``prdata`` no value in reset or
+  outside a transfer's completion cycle. ``tb_apb_reset_ports`` therefore
+  only counts reset cycles with ``prdata`` other than zero, and a lost
+  reset mask on ``prdata`` fails no test. A lost mask on ``pready`` or
+  ``pslverr`` fails it in the first cycle of a reset that falls on a
+  transfer's completion cycle.
+- The interface specification gives neither the earliest cycle in which a
+  completed micro-op can commit nor which threads commit in a cycle when
+  more than two have a ready head. The commit-kill tests count a micro-op
+  as ready at the head from two cycles after its completion, and they
+  check that another thread's commits in a kill cycle are its oldest
+  micro-ops, in order and complete, but not how many it commits. A commit
+  stage that let a killed thread take one of the two commit places would
+  lose commit bandwidth in the kill cycle and fail no test.
+- The killed micro-ops that ``tb_kill_issue_port`` counts as due on a port
+  in their kill cycle are due by the issue timing of their producers, which
+  holds only when the port is free, so the counts are upper bounds on the
+  micro-ops that the kill mask on the issue valids really dropped.
+- The commit-kill tests were not shown to fail on a copy of the engine
+  with a fault inside it, because their writer did not read the RTL. One
+  fault at the ports was run instead (``doc/verification.rst``).
 - The only fetch fault the testbench raises is an access fault (cause 1)
   on a correct-path fetch outside memory. Page faults and misaligned
   fetches are not produced.

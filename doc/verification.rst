@@ -596,6 +596,46 @@ register state.
        ``doc/interface.rst`` and with written values in the registers
        before each reset. The bus monitor must see no transfer dropped or
        changed before ``pready``
+   * - ``tb_commit_kill_older``
+     - the commit-kill image in the mode and policy of the make call: each
+       mispredicted branch on a missing load resolves while the 30
+       micro-ops between them commit from the head. At least 10 branch
+       kills must find an older micro-op ready at the head, 8 of them after
+       a cycle that committed six with the thread, and each kill's older
+       micro-ops must be the thread's next commits, in order and once
+       each, followed by the redirect target
+   * - ``tb_commit_kill_other``
+     - the same image in four threads with interrupts, the odd threads
+       slid by a divide before each load. At least 10 branch kills and 4
+       exception or interrupt flushes must fall in a cycle in which
+       another thread commits six
+   * - ``tb_commit_kill_flush``
+     - two threads in held rounds. Thread 1 traps on an ECALL at its head
+       while thread 0 commits the run behind its own load, in at least 10
+       of 12 rounds
+   * - ``tb_commit_kill_adjacent``, ``_smt4``
+     - held rounds of threads 0 and 1 (in four threads beside two threads
+       of the commit-kill image) whose mispredicts are killed a cycle
+       apart, each thread first in turn, both with an older micro-op ready
+       at the head, in at least 10 of 12 rounds
+   * - ``tb_kill_issue_port``
+     - the commit-kill image in the mode and policy of the make call. Its
+       wrong path holds an ALU micro-op, a load, a store and a multiply on
+       the branch's load, which the issue timing puts on their ports in
+       the kill cycle. At least 10 of each must be counted, and no port may
+       show a micro-op that the kill of the same cycle names
+   * - ``tb_kill_issue_port_random``
+     - the same port check on a random image of every class with 30%
+       mispredicts, with at least 3 killed FP micro-ops due in their kill
+       cycle
+   * - ``tb_apb_reset_ports``
+     - reads of MODE (written to two threads before each reset), of
+       CYCLES_LO, VERTICAL_WASTE and thread 0's COMMITTED, and of the
+       unmapped 0x018 and 0x114, set up in the last reset cycle or the
+       first cycle after it, held through resets of one to three cycles
+       from the setup phase, and reset in the cycle in which they would
+       complete. ``pready`` and ``pslverr`` are judged in every cycle and
+       the data at completion
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -612,6 +652,13 @@ takes is in the table below.
    "``+REQUIRE_IRQ_REPORT``", "an interrupt whose kill cycle, or the cycle before it, reports micro-ops of its thread"
    "``+REQUIRE_REFETCH_RELEASE``", "a refetch whose thread released a store in its kill cycle or in one of the two cycles before it"
    "``+REQUIRE_CASES``", "a round, or in the wakeup scenarios a consumer at a named offset, in which the case of the scenario was reached, as the test table gives it"
+   "``+REQUIRE_OLDER_READY``", "a mispredict kill of a thread whose oldest micro-op in flight completed at least two cycles before the kill cycle"
+   "``+REQUIRE_OLDER_AFTER_SIX``", "as ``+REQUIRE_OLDER_READY``, with the kill cycle's ``cm`` holding six micro-ops, the thread's among them"
+   "``+REQUIRE_OTHER_SIX_BRANCH``", "a mispredict kill of one thread with six micro-ops of another thread on ``cm`` in the cycle after it"
+   "``+REQUIRE_OTHER_SIX_FLUSH``, ``_TRAP``, ``_IRQ``", "as ``+REQUIRE_OTHER_SIX_BRANCH`` for a full-flush kill with an exception or interrupt trap record, an exception alone, or an interrupt alone"
+   "``+REQUIRE_ADJACENT``", "mispredict kills of two threads in adjacent cycles, each with an older micro-op ready at the head in its kill cycle"
+   "``+REQUIRE_DUE_IN_KILL``", "killed micro-ops taken at least six cycles before and due on their port in the kill cycle by the issue timing of their producers, counted for ALU and branch, load, store and port 1 each (an upper bound, as for ``+REQUIRE_KILL_SELECT``)"
+   "``+REQUIRE_DUE_FP``", "as ``+REQUIRE_DUE_IN_KILL`` for FP micro-ops"
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
@@ -656,6 +703,41 @@ wait states passes. A bus monitor fails a transfer that the master drops or
 changes before ``pready``, an access phase without a setup phase, and
 ``pready`` high in a reset cycle, and it counts wait states and
 back-to-back transfers.
+
+With ``+KILL_COMMIT_CHECKS`` a monitor follows every micro-op in flight
+from its take to its commit or kill. It takes completions from the
+writeback buses and ``st_done``, and treats a micro-op that needs no port,
+or that came with a front-end exception, as complete four cycles after its
+take. A micro-op counts as ready at the head only from two cycles after it
+completed, because the specification gives no earlier commit cycle. The
+monitor fails a ``cm`` report with a valid slot after an empty one, with
+more than two threads, or with a thread in two runs of slots, and a report
+whose ids are not the thread's oldest in flight in order. After a
+mispredict kill the micro-ops still in flight, all older than the branch or
+the branch itself, must be the thread's next commits, and the commit after
+them must carry the redirect PC. It also fails an issue port whose valid
+micro-op the kill of the same cycle names.
+
+The commit-kill image (``+SCENARIO=commit_kill``) repeats 24 episodes per
+thread: a load that misses, 30 independent ALU micro-ops, and a branch on
+the load that the front end always mispredicts. Every third episode puts a
+resumed ECALL in the middle of the run. The wrong path starts with an ALU
+micro-op, an ALU micro-op, a load, a store and a multiply on the branch's
+load, and ends in fences. The scenarios ``commit_kill_pair`` and
+``commit_kill_flush`` hold the fills of threads 0 and 1 and release them
+in 12 rounds, the first so that their branch kills land a cycle apart and
+the second so that thread 1 traps at the head of its episode while thread
+0 commits its run.
+
+With ``+APB_RESET_PORTS`` (``tb_apb_reset_ports``) a second monitor judges
+the APB outputs in every cycle from the transfer on the bus. ``pready`` and
+``pslverr`` must be low in every reset cycle and in a transfer's decode
+cycle, ``pready`` must be high exactly one cycle after the decode (two for
+a read at 0x100 or above), and ``pslverr`` must never be high without
+``pready``. The data of each transfer is judged at completion as in
+``tb_tr16_apb_reset``. The specification gives no value for ``prdata``
+outside the completion cycle, so reset cycles with ``prdata`` other than
+zero are counted and printed, not failed.
 
 The commit-log comparison of ``make spike`` runs each program through the
 engine with ``+COMMITLOG=<prefix>``, one log per thread, and compares every
@@ -797,9 +879,9 @@ passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
-mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 51
-top-level tests, 23 follow both settings, 16 fix the mode and follow the
-policy, and 12 fix both. Tests named in ``dv/tests/known_issues.list`` run
+mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 79
+top-level tests, 28 follow both settings, 38 fix the mode and follow the
+policy, and 13 fix both. Tests named in ``dv/tests/known_issues.list`` run
 and are reported without failing the target.
 
 A subset is run under one pair of settings with, for example::
