@@ -1751,11 +1751,11 @@ package tb_isa_pkg;
       pc = resume_pc;
     endfunction
 
-    // Odd threads wait for a divide of random latency ahead of each load, so that the
-    // threads' episodes slide past each other
-    function void commit_kill_episode(input int unsigned k, input logic held, input int ecall_at);
+    // With slide set, odd threads wait for a divide of random latency ahead of each load, so
+    // that the threads' episodes slide past each other
+    function void commit_kill_episode(input int unsigned k, input logic slide, input int ecall_at);
       data(8 * k, RANDOM_DATA + 64'(COMMIT_KILL_POINTER + 8 * (k % 16)));
-      if (tid % 2 == 1 && !held) begin
+      if (tid % 2 == 1 && slide) begin
         put(insn_muldiv(3'b100, 5'd9, 5'd1, 5'd2));  // div x9, x1, x2, which is zero
         put(enc_r(7'b0, 5'd9, 5'd31, 3'b000, 5'd31, 7'b0110011));  // add x31, x31, x9
       end
@@ -1959,15 +1959,16 @@ package tb_isa_pkg;
         // mispredicted branch on the load resolves while the run commits from the head, and
         // every third episode stops the run with a resumed ECALL. The other two scenarios
         // release the held loads of threads 0 and 1 in rounds. Their episodes have no ECALL,
-        // except thread 1's of the flush scenario, which traps right behind its load.
+        // except thread 1's of the flush scenario, which traps right behind its load. Threads
+        // 2 and 3 beside them run without the divides, which would hold the late bus.
         s.prologue();
         if (name == "commit_kill" || tid >= 2) begin
           for (int unsigned k = 0; k < COMMIT_KILL_EPISODES; k++) begin
-            s.commit_kill_episode(k, 1'b0, (k % 3 == 2) ? COMMIT_KILL_RUN / 2 : -1);
+            s.commit_kill_episode(k, name == "commit_kill", (k % 3 == 2) ? COMMIT_KILL_RUN / 2 : -1);
           end
         end else begin
           for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
-            s.commit_kill_episode(k, 1'b1, (name == "commit_kill_flush" && tid == 1) ? 0 : -1);
+            s.commit_kill_episode(k, 1'b0, (name == "commit_kill_flush" && tid == 1) ? 0 : -1);
           end
         end
         s.wrong_block(WRONG_KILL_CHAIN);
