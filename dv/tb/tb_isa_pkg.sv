@@ -1525,6 +1525,7 @@ package tb_isa_pkg;
   localparam int unsigned FENCE_GROUP_LENGTH = 60;  // fences behind each
   localparam int unsigned COMMIT_KILL_EPISODES = 24;
   localparam int unsigned COMMIT_KILL_RUN = 30;  // completed micro-ops between the load and its branch
+  localparam int unsigned COMMIT_KILL_PAIR_RUN = 40;  // the same in the held rounds, where two threads share commit
   localparam int unsigned COMMIT_KILL_POINTER = 12'h800;  // data offset that each episode's load returns
 
   // Marks left by the builders for the scenario driver
@@ -1753,14 +1754,15 @@ package tb_isa_pkg;
 
     // With slide set, odd threads wait for a divide of random latency ahead of each load, so
     // that the threads' episodes slide past each other
-    function void commit_kill_episode(input int unsigned k, input logic slide, input int ecall_at);
+    function void commit_kill_episode(input int unsigned k, input logic slide, input int unsigned run,
+                                     input int ecall_at);
       data(8 * k, RANDOM_DATA + 64'(COMMIT_KILL_POINTER + 8 * (k % 16)));
       if (tid % 2 == 1 && slide) begin
         put(insn_muldiv(3'b100, 5'd9, 5'd1, 5'd2));  // div x9, x1, x2, which is zero
         put(enc_r(7'b0, 5'd9, 5'd31, 3'b000, 5'd31, 7'b0110011));  // add x31, x31, x9
       end
       put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
-      for (int unsigned i = 0; i < COMMIT_KILL_RUN; i++) begin
+      for (int unsigned i = 0; i < run; i++) begin
         if (i == ecall_at) put(32'h0000_0073);
         put(insn_addi(5'(18 + i % 13), 5'(18 + i % 13), 12'd1));
       end
@@ -1964,11 +1966,11 @@ package tb_isa_pkg;
         s.prologue();
         if (name == "commit_kill" || tid >= 2) begin
           for (int unsigned k = 0; k < COMMIT_KILL_EPISODES; k++) begin
-            s.commit_kill_episode(k, name == "commit_kill", (k % 3 == 2) ? COMMIT_KILL_RUN / 2 : -1);
+            s.commit_kill_episode(k, name == "commit_kill", COMMIT_KILL_RUN, (k % 3 == 2) ? COMMIT_KILL_RUN / 2 : -1);
           end
         end else begin
           for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
-            s.commit_kill_episode(k, 1'b0, (name == "commit_kill_flush" && tid == 1) ? 0 : -1);
+            s.commit_kill_episode(k, 1'b0, COMMIT_KILL_PAIR_RUN, (name == "commit_kill_flush" && tid == 1) ? 0 : -1);
           end
         end
         s.wrong_block(WRONG_KILL_CHAIN);

@@ -670,8 +670,8 @@ package tb_perf_pkg;
           settle_cycles = 40;
         end
         "commit_kill_pair": begin
-          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 0, 1'b0, 5);
-          add_actor(1, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 1, 1'b0, 5);
+          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_PAIR_RUN + 1, 0, 1'b0, 5);
+          add_actor(1, 0, 8, 1'b0, COMMIT_KILL_PAIR_RUN + 1, 1, 1'b0, 5);
 
           // Under miss gating threads 2 and 3 take the rename slots until their queues fill,
           // so the rounds wait long enough for the actors' branches to be renamed
@@ -680,7 +680,7 @@ package tb_perf_pkg;
         "commit_kill_flush": begin
           // Thread 1 traps at its head while thread 0 commits the run behind its own load
           add_actor(1, 0, 8, 1'b1, 0, 0, 1'b0, 4);
-          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_RUN + 1, 2, 1'b0, 5);
+          add_actor(0, 0, 8, 1'b0, COMMIT_KILL_PAIR_RUN + 1, 2, 1'b0, 5);
           settle_cycles = 80;
         end
         "pool_held", "cap_held": begin
