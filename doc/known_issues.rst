@@ -37,7 +37,10 @@ Failing tests
   apart from runs stopped by the runner's wall-clock limit of 1,800 s on
   a loaded machine. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
   stopped so under smt2 with miss gating at seed 11 on commit da60952 and
-  passed alone. ``dv/tests/known_issues.list`` is empty.
+  passed alone. Two earlier forms of ``tb_commit_kill_adjacent_smt4``
+  failed for too few adjacent kills, and the present form passed every run
+  (``doc/verification.rst``, Results). ``dv/tests/known_issues.list`` is
+  empty.
 - ``tb_tr10_double`` passes in every policy at seeds 1, 5 and 11 since
   thread select leaves room for the second position's first micro-op
   behind a recovering thread. The test now moves each double round by the
