@@ -83,9 +83,9 @@ spike: sw
 	  python3 scripts/commitlog.py $(SPIKE_DIR)/engine_$$t.log $(SPIKE_DIR)/emulator.log || exit 1; \
 	done
 
-# Every program on one thread, and qsort on four, as the CI runs them
+# Every program on one thread and on four, as the CI runs them
 spike-all: sw
-	$(MAKE) -j $(JOBS) spike-qsort-1 spike-intmix-1 spike-fpmix-1 spike-qsort-4
+	$(MAKE) -j $(JOBS) spike-qsort-1 spike-intmix-1 spike-fpmix-1 spike-qsort-4 spike-intmix-4 spike-fpmix-4
 
 spike-%: sw
 	$(MAKE) spike PROG=sw/$(word 1,$(subst -, ,$*)).elf THREADS=$(word 2,$(subst -, ,$*))

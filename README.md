@@ -102,7 +102,7 @@ The CI runs `make ci`, which is
 | `make formal-induction` | the induction proof of the same invariants, which has not closed yet (outside CI) |
 | `make mutants` | every one-line fault of `dv/mutants/mutants.tsv` against its test, with the survivors of `dv/mutants/equivalent.tsv` proved equal to the RTL by synthesis and the equivalence checker |
 | `make spike PROG=sw/qsort.elf THREADS=4` | runs a program per thread through the engine and compares each thread's commit log with the reference simulator |
-| `make spike-all` | every program of `sw/` on one thread and `qsort` on four, each compared with the reference simulator |
+| `make spike-all` | every program of `sw/` on one thread and on four, each compared with the reference simulator |
 | `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
 | `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
