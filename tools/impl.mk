@@ -28,7 +28,7 @@ define GATESYN_CHECK
 	  grep -q "^$$key " $(1)/summary.txt || { echo "synthesis: no $$key in $(1)/summary.txt"; exit 1; }; \
 	done
 	@test "$$(grep -c '^path ' $(1)/summary.txt)" -eq 10 || { echo "synthesis: not ten paths in $(1)/summary.txt"; exit 1; }
-	@for watch in select_int select_int_cross select_fp select_mem fp_wake mask_int mask_fp mask_mem cam_int cam_fp wb_operand; do \
+	@for watch in select_int select_int_cross select_fp select_mem fp_wake mask_int mask_fp mask_mem cam_int cam_fp wb_operand rn1_keys; do \
 	  grep -q "^watch_$$watch -\?[0-9]" $(1)/summary.txt || { echo "synthesis: no $$watch path in $(1)/summary.txt"; exit 1; }; \
 	done
 	@grep -q 'FLOW-040' $(1)/synth.log || { echo "synthesis: no FLOW-040 figures in $(1)/synth.log"; exit 1; }

@@ -106,8 +106,11 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $opt(out)
 # inputs to the issue flops. Only the integer queues wake from their own
 # pick, so their loop is watched from their registers, within a queue and
 # from queue A into queue B. The FP queue wakes the others from flops
-# only, and fp_wake shows that path. A pattern that finds no register would
-# report the worst path of the whole design, so it is reported as missing.
+# only, and fp_wake shows that path. rn1_keys runs from the front end's
+# offers and thread select's flops through the fit into the RN1 lookup
+# keys, whose alignment is the one mux allowed after the fit. A pattern
+# that finds no register would report the worst path of the whole design,
+# so it is reported as missing.
 # Below a kept unit the first level is joined by a slash, not a dot. The
 # queues may also sit one level down, in the scheduler cluster.
 proc unit_cells {pattern} {
@@ -129,6 +132,7 @@ proc unit_registers {pattern} {
 }
 set int_ready [unit_cells u_int_sched_*.u_core.ready_q*]
 set mem_ready [unit_cells u_mem_sched.u_core.ready_q*]
+set front_offers [get_ports -quiet {fe_uop* fe_count*}]
 set watched [dict create \
   select_int [list -from [unit_registers u_int_sched_*.u_core.*] -to $int_ready] \
   select_int_cross [list -from [unit_registers u_int_sched_a.u_core.*] \
@@ -141,7 +145,9 @@ set watched [dict create \
   mask_mem [list -to [unit_cells u_mem_sched.u_core.mask_q*]] \
   cam_int [list -from [unit_cells u_rename_cluster.u_rename.u_int_cam.*]] \
   cam_fp [list -from [unit_cells u_rename_cluster.u_rename.u_fp_cam.*]] \
-  wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]]]
+  wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]] \
+  rn1_keys [list -from [concat $front_offers [unit_registers u_rename_cluster.u_thread_select.*]] \
+    -to [unit_registers u_rename_cluster.u_thread_select.u_rn1.key_q*]]]
 dict for {name options} $watched {
   set found 1
   foreach {option objects} $options {
