@@ -83,6 +83,42 @@ A target passes only on a complete result:
   It keeps an earlier synthesis only if that copy equals ``rtl/`` and the
   netlist is newer than the engine's constraints and the synthesis script.
 
+Both flat syntheses report the worst path of each watched path in their
+``summary.txt`` (``watch_<name>``). A pattern that matches nothing leaves
+the path missing, which fails the target.
+
+.. list-table:: Watched paths
+   :header-rows: 1
+
+   * - name
+     - from
+     - to
+   * - ``select_int``
+     - registers of the integer queues
+     - their ready bits
+   * - ``select_int_cross``
+     - registers of integer queue A
+     - the ready bits of queue B
+   * - ``select_fp``, ``select_mem``
+     - any start point
+     - the ready bits of the FP and memory queues
+   * - ``fp_wake``
+     - registers of the FP queue
+     - the ready bits of the integer and memory queues
+   * - ``mask_int``, ``mask_fp``, ``mask_mem``
+     - any start point
+     - the shadow masks of each queue
+   * - ``cam_int``, ``cam_fp``
+     - the CAM entries of the integer and FP maps
+     - any end point
+   * - ``wb_operand``
+     - the writeback inputs (``wb*``)
+     - the issue flops of register read
+   * - ``rn1_keys``
+     - the front end's offers (``fe_uop``, ``fe_count``) and the registers
+       of thread select
+     - the RN1 lookup keys of thread select (``u_rn1.key_q``)
+
 We no longer lay out the reduced build as one block, and no longer check
 its routed netlist flat. The block layout ran for hours in most of the
 machine's memory and missed hold at every input flop by about the clock
@@ -564,7 +600,10 @@ width.
    "writeback to operand", "+741.3", "6", "+708.3", "5"
 
 The RN1 key alignment behind the fit (design review row TR-15) is not
-among the ten worst paths of either build. The unit timing before layout
+among the ten worst paths of either build. Its watched path ``rn1_keys`` was
+added after these runs and has no figures yet. Its patterns were tried
+only on a small design with the same instance names, flat and with the
+rename cluster kept. The unit timing before layout
 (``make pnr-units-timing``), ``make pnr-boundary``, the budget and the
 layouts were not run on this RTL.
 
