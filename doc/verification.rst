@@ -1012,6 +1012,11 @@ clone of it.
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
    "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
    "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
+   "``make spike-intmix-4``", "27101f9", "passed, all four commit logs of 20,341 instructions matched QEMU's, 419 s"
+   "``make spike-fpmix-4``", "27101f9", "passed, all four commit logs of 5,066 instructions matched, 114 s"
+   "``make spike-all JOBS=2``, every program on one and four threads", "eaf8064", "failed: five of six targets matched, and ``spike-intmix-4`` was killed by the kernel when the machine ran out of memory"
+   "``make spike-intmix-4``, alone after that run", "eaf8064", "passed, four logs matched, 488 s"
+   "``make spike-all JOBS=1``", "eaf8064", "passed, all 15 commit logs of the six targets matched, 1,930 s"
    "``make coverage``, clean clone, empty HOME", "81cbef9", "passed: 71 of 71 tests merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 447 s"
    "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
