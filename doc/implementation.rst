@@ -621,6 +621,17 @@ both sides. Every pair is a path across two boundaries:
    "``u_ctrl_apb``", "``rst_n``", "``pready``, ``pslverr``", "2", "2 to 3"
    "``u_perf_counters``", "``rst_n``", "``prdata``", "1", "1"
 
+``make boundary-rtl`` ran again on commit eaf8064, whose RTL differs only
+in the kill mask of thread select's modules, now formed by one package
+function. It elaborated in 2,972 s (50 minutes in all, at a load average
+near 100) and fails with the same 24 pairs and depths. Of the 1,417 s of
+processor time of the elaboration, read_slang's process lowering took
+886 s in proc_prune and 425 s in proc_mux. The largest process, in thread
+select's fit, drives 37,802 signals. Lowering the processes without
+proc_prune was tried as a speed-up and is not used. proc_mux then slowed
+down on that process, and both runs without proc_prune were stopped in
+proc_mux, so there is no report to compare.
+
 The regains, the kill and the mode's masks reach ``fe_take`` through
 thread select's fit, which adds the other units' regain registers in its
 TS cycle. The kill reaches the commit register through the reorder
@@ -1295,3 +1306,5 @@ Not run
 - Any synthesis that keeps the units, unit timing, layout or proof of the
   rename cluster. The rows of thread select, rename, the free lists and
   the checkpoint store in the tables above are of the RTL before it.
+- ``make synth`` and ``make pnr-synth`` with the watched path
+  ``rn1_keys``.
