@@ -83,6 +83,42 @@ A target passes only on a complete result:
   It keeps an earlier synthesis only if that copy equals ``rtl/`` and the
   netlist is newer than the engine's constraints and the synthesis script.
 
+Both flat syntheses report the worst path of each watched path in their
+``summary.txt`` (``watch_<name>``). A pattern that matches nothing leaves
+the path missing, which fails the target.
+
+.. list-table:: Watched paths
+   :header-rows: 1
+
+   * - name
+     - from
+     - to
+   * - ``select_int``
+     - registers of the integer queues
+     - their ready bits
+   * - ``select_int_cross``
+     - registers of integer queue A
+     - the ready bits of queue B
+   * - ``select_fp``, ``select_mem``
+     - any start point
+     - the ready bits of the FP and memory queues
+   * - ``fp_wake``
+     - registers of the FP queue
+     - the ready bits of the integer and memory queues
+   * - ``mask_int``, ``mask_fp``, ``mask_mem``
+     - any start point
+     - the shadow masks of each queue
+   * - ``cam_int``, ``cam_fp``
+     - the CAM entries of the integer and FP maps
+     - any end point
+   * - ``wb_operand``
+     - the writeback inputs (``wb*``)
+     - the issue flops of register read
+   * - ``rn1_keys``
+     - the front end's offers (``fe_uop``, ``fe_count``) and the registers
+       of thread select
+     - the RN1 lookup keys of thread select (``u_rn1.key_q``)
+
 We no longer lay out the reduced build as one block, and no longer check
 its routed netlist flat. The block layout ran for hours in most of the
 machine's memory and missed hold at every input flop by about the clock
@@ -564,7 +600,10 @@ width.
    "writeback to operand", "+741.3", "6", "+708.3", "5"
 
 The RN1 key alignment behind the fit (design review row TR-15) is not
-among the ten worst paths of either build. The unit timing before layout
+among the ten worst paths of either build. Its watched path ``rn1_keys`` was
+added after these runs and has no figures yet. Its patterns were tried
+only on a small design with the same instance names, flat and with the
+rename cluster kept. The unit timing before layout
 (``make pnr-units-timing``), ``make pnr-boundary``, the budget and the
 layouts were not run on this RTL.
 
@@ -581,6 +620,17 @@ both sides. Every pair is a path across two boundaries:
    "``u_regread``", "the kill", "``iss`` valids", "1", "12"
    "``u_ctrl_apb``", "``rst_n``", "``pready``, ``pslverr``", "2", "2 to 3"
    "``u_perf_counters``", "``rst_n``", "``prdata``", "1", "1"
+
+``make boundary-rtl`` ran again on commit eaf8064, whose RTL differs only
+in the kill mask of thread select's modules, now formed by one package
+function. It elaborated in 2,972 s (50 minutes in all, at a load average
+near 100) and fails with the same 24 pairs and depths. Of the 1,417 s of
+processor time of the elaboration, read_slang's process lowering took
+886 s in proc_prune and 425 s in proc_mux. The largest process, in thread
+select's fit, drives 37,802 signals. Lowering the processes without
+proc_prune was tried as a speed-up and is not used. proc_mux then slowed
+down on that process, and both runs without proc_prune were stopped in
+proc_mux, so there is no report to compare.
 
 The regains, the kill and the mode's masks reach ``fe_take`` through
 thread select's fit, which adds the other units' regain registers in its
@@ -1256,3 +1306,5 @@ Not run
 - Any synthesis that keeps the units, unit timing, layout or proof of the
   rename cluster. The rows of thread select, rename, the free lists and
   the checkpoint store in the tables above are of the RTL before it.
+- ``make synth`` and ``make pnr-synth`` with the watched path
+  ``rn1_keys``.
