@@ -26,6 +26,11 @@ module tb;
   localparam logic [11:0] REG_COUNTER_CTRL = 12'h014;
   localparam logic [11:0] REG_CAP_INT = 12'h020;
   localparam logic [11:0] REG_CAP_FP = 12'h024;
+  localparam logic [11:0] REG_CAP_IQ_A = 12'h028;
+  localparam logic [11:0] REG_CAP_IQ_B = 12'h02C;
+  localparam logic [11:0] REG_CAP_IQ_MEM = 12'h030;
+  localparam logic [11:0] REG_CAP_IQ_FP = 12'h034;
+  localparam logic [11:0] REG_CAP_CKPT = 12'h038;
   localparam logic [11:0] REG_CYCLES_LO = 12'h100;
   localparam logic [11:0] REG_CYCLES_HI = 12'h104;
   localparam logic [11:0] REG_ISSUE_USED = 12'h108;
@@ -147,6 +152,7 @@ module tb;
   perf_monitor perf;
   scenario_driver scenario;
   kill_monitor kills_seen;
+  limit_monitor limits;
 
   // STATE
   longint cycle = 0;
@@ -299,9 +305,14 @@ module tb;
       inject_at[t] = -10;
       if (fe[t] != null) fe[t].vector = trap_vector[t];
     end
+    if ($test$plusargs("CHECK_LIMITS") || scenario_name == "limit_held") begin
+      limits = new(tracker, lsu, thread_count);
+      limits.checking = $test$plusargs("CHECK_LIMITS");
+    end
     if (scenario_name != "") begin
       scenario = new(scenario_name, lsu, tracker, thread_count);
       scenario.check_rob_limit = $test$plusargs("CHECK_ROB_LIMIT");
+      scenario.limits = limits;
     end
     sb.reset();
     lsu.reset();
@@ -370,6 +381,11 @@ module tb;
     apb_write(REG_POLICY, 32'(policy));
     if (plusarg_int("CAP_INT_REG", 0) != 0) apb_write(REG_CAP_INT, plusarg_int("CAP_INT_REG", 0));
     if (plusarg_int("CAP_FP_REG", 0) != 0) apb_write(REG_CAP_FP, plusarg_int("CAP_FP_REG", 0));
+    if (plusarg_int("CAP_IQ_A", 0) != 0) apb_write(REG_CAP_IQ_A, plusarg_int("CAP_IQ_A", 0));
+    if (plusarg_int("CAP_IQ_B", 0) != 0) apb_write(REG_CAP_IQ_B, plusarg_int("CAP_IQ_B", 0));
+    if (plusarg_int("CAP_IQ_MEM", 0) != 0) apb_write(REG_CAP_IQ_MEM, plusarg_int("CAP_IQ_MEM", 0));
+    if (plusarg_int("CAP_IQ_FP", 0) != 0) apb_write(REG_CAP_IQ_FP, plusarg_int("CAP_IQ_FP", 0));
+    if (plusarg_int("CAP_CKPT", 0) != 0) apb_write(REG_CAP_CKPT, plusarg_int("CAP_CKPT", 0));
     polls = 0;
     do begin
       apb_read(REG_STATUS, status);
@@ -444,7 +460,6 @@ module tb;
   endtask
 
   // RESET AT THE PORTS
-  localparam logic [11:0] REG_CAP_CKPT = 12'h038;
   logic reset_checks = 1'b0;  // outputs low in every reset cycle, inputs then ignored
   int unsigned garbage_left = 0;
   int unsigned reset_faults = 0;
@@ -733,11 +748,13 @@ module tb;
         for (int t = 0; t < thread_count; t++) begin
           fe[t].observe(view, taken);
           tracker.take(t, taken);
+          if (limits != null) limits.take(t, taken, cycle);
         end
         foreach (tracker.stale[p]) lsu.stale_port[p] = tracker.stale[p];
         lsu.observe(view, kill_list);
         exec.observe(view, kill_list);
         late.drop(kill_list);
+        if (limits != null && traffic) limits.observe(view);
         if (scenario != null) begin
           scenario.step(view);
           for (int t = 0; t < NUM_THREADS; t++) begin
@@ -1352,9 +1369,6 @@ module tb;
   // traffic starts, and a monitor checks that the bus keeps every transfer until pready.
   // Data and pslverr are judged only in the cycle with pready, so any number of wait states
   // passes.
-  localparam logic [11:0] REG_CAP_IQ_A = 12'h028;
-  localparam logic [11:0] REG_CAP_IQ_B = 12'h02C;
-  localparam logic [11:0] REG_CAP_IQ_MEM = 12'h030;
   logic apb_monitor = 1'b0;
   longint apb_wait_states = 0;
   longint apb_completions = 0;
@@ -1762,6 +1776,20 @@ module tb;
       end
     end
 
+    // Threads outside the bound ones of a limit scenario lose at most one rename cycle to each recovery
+    if ($test$plusargs("TARGET_LOSS")) begin
+      $display("target: %0d checks of other threads, at most %0d rename cycles lost (target 1), histogram %0d %0d %0d %0d",
+               perf.loss_events, perf.loss_max, perf.loss_histogram[0], perf.loss_histogram[1],
+               perf.loss_histogram[2], perf.loss_histogram[3]);
+      if (perf.loss_max > 1) begin
+        report_error($sformatf("target missed: thread %0d lost %0d rename cycles to the recovery resolved in cycle %0d",
+                               perf.loss_worst_tid, perf.loss_max, perf.loss_worst_cycle));
+      end
+      if (perf.loss_events == 0 && $countones(plusarg_bound() & ((1 << thread_count) - 1)) < thread_count) begin
+        report_error("no rename loss of another thread measured");
+      end
+    end
+
     target = plusarg_real("TARGET_GAP", 0.0);
     if (target > 0.0) begin
       for (int t = 0; t < thread_count; t++) begin
@@ -1928,6 +1956,7 @@ module tb;
     report_counters();
     if (counters_on) read_counters();
     if (scenario != null) scenario.finish();
+    if (limits != null) limits.report();
     finish_offers();
     check_targets();
     if (output_checks) $display("events: %0d cycles with an output changing away from the clock edge", output_faults);

@@ -1566,6 +1566,145 @@ package tb_isa_pkg;
     return enc_r(7'b1110001, 5'd0, rs1, 3'b000, rd, 7'b1010011);
   endfunction
 
+  // LIMIT ROUNDS
+  // Each round of the limit scenarios holds one resource of the bound threads at its limit
+  // behind a mispredicted branch. The kinds come from +LIMITS in turn, +LIMIT_ROUNDS rounds each.
+  typedef enum int {
+    LIMIT_ROB,
+    LIMIT_LQ,
+    LIMIT_SQ,
+    LIMIT_IQ_A,
+    LIMIT_IQ_B,
+    LIMIT_IQ_MEM,
+    LIMIT_IQ_FP,
+    LIMIT_INT,
+    LIMIT_FP,
+    LIMIT_CKPT
+  } limit_e;
+  localparam int unsigned LIMIT_KINDS = 10;
+  localparam int unsigned LIMIT_WRONG = 300;  // wrong-path micro-ops of a kind, past every limit
+  localparam int unsigned LIMIT_CORRECT = 6;
+  localparam int unsigned LIMIT_STREAM_PER_ROUND = 250;  // ALU micro-ops of the other threads
+  localparam logic [63:0] LIMIT_POINTER = RANDOM_DATA + 64'h400;  // loads from here on are not held
+  localparam logic [63:0] LIMIT_AREA_STRIDE = 64'h800;
+
+  limit_e limit_order[$];
+  int unsigned limit_rounds = 0;
+
+  function automatic logic limit_named(input string name, output limit_e kind);
+    case (name)
+      "rob": kind = LIMIT_ROB;
+      "lq": kind = LIMIT_LQ;
+      "sq": kind = LIMIT_SQ;
+      "iq_a": kind = LIMIT_IQ_A;
+      "iq_b": kind = LIMIT_IQ_B;
+      "iq_mem": kind = LIMIT_IQ_MEM;
+      "iq_fp": kind = LIMIT_IQ_FP;
+      "int": kind = LIMIT_INT;
+      "fp": kind = LIMIT_FP;
+      "ckpt": kind = LIMIT_CKPT;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic void limit_setup();
+    string list;
+    string word;
+    limit_e kind;
+    int unsigned per_kind;
+    int start;
+    if (limit_order.size() != 0) return;
+    if (!$value$plusargs("LIMITS=%s", list)) $fatal(1, "the limit scenario needs +LIMITS");
+    if (!$value$plusargs("LIMIT_ROUNDS=%d", per_kind)) per_kind = 3;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i < list.len() && list[i] != ",") continue;
+      word = list.substr(start, i - 1);
+      if (!limit_named(word, kind)) $fatal(1, "unknown limit %s in +LIMITS", word);
+      limit_order.push_back(kind);
+      start = i + 1;
+    end
+    limit_rounds = per_kind * limit_order.size();
+    if (limit_rounds > 60) $fatal(1, "%0d limit rounds, at most 60 fit the data area", limit_rounds);
+  endfunction
+
+  function automatic limit_e limit_of_round(input int unsigned round);
+    return limit_order[round % limit_order.size()];
+  endfunction
+
+  function automatic int unsigned limit_threads();
+    string name;
+    if (!$value$plusargs("MODE=%s", name)) name = "smt1";
+    if (name == "smt4" && NUM_THREADS >= 4) return 4;
+    if (name == "smt4" || name == "smt2") return 2;
+    return 1;
+  endfunction
+
+  // Reset values of the caps are the whole resource
+  function automatic int unsigned limit_cap(input limit_e kind);
+    int unsigned value;
+    string name;
+    case (kind)
+      LIMIT_IQ_A: name = "CAP_IQ_A";
+      LIMIT_IQ_B: name = "CAP_IQ_B";
+      LIMIT_IQ_MEM: name = "CAP_IQ_MEM";
+      LIMIT_IQ_FP: name = "CAP_IQ_FP";
+      LIMIT_INT: name = "CAP_INT_REG";
+      LIMIT_FP: name = "CAP_FP_REG";
+      LIMIT_CKPT: name = "CAP_CKPT";
+      default: return 1 << 16;
+    endcase
+    if (!$value$plusargs({name, "=%d"}, value) || value == 0) value = 1 << 16;
+    return value;
+  endfunction
+
+  // Entries, ids or registers that the threads share or split
+  function automatic int unsigned limit_total(input limit_e kind);
+    case (kind)
+      LIMIT_ROB: return ROB_ENTRIES;
+      LIMIT_LQ: return LQ_IDS;
+      LIMIT_SQ: return SQ_IDS;
+      LIMIT_IQ_A, LIMIT_IQ_B: return INT_IQ_ENTRIES;
+      LIMIT_IQ_MEM: return MEM_IQ_ENTRIES;
+      LIMIT_IQ_FP: return FP_IQ_ENTRIES;
+      LIMIT_INT: return INT_PREGS - ARCH_REGS * NUM_THREADS;
+      LIMIT_FP: return FP_PREGS - ARCH_REGS * NUM_THREADS;
+      default: return CHECKPOINTS;
+    endcase
+  endfunction
+
+  // Split by mode rather than shared
+  function automatic logic limit_split(input limit_e kind);
+    return kind inside {LIMIT_ROB, LIMIT_LQ, LIMIT_SQ};
+  endfunction
+
+  function automatic int unsigned limit_reserve(input limit_e kind);
+    case (kind)
+      LIMIT_INT, LIMIT_FP: return REG_RESERVE;
+      LIMIT_CKPT: return CKPT_RESERVE;
+      default: return IQ_RESERVE;
+    endcase
+  endfunction
+
+  // What one thread may hold while every other active thread holds at most its reserve
+  function automatic int unsigned limit_static(input limit_e kind, input int unsigned threads);
+    int unsigned share;
+    if (limit_split(kind)) return limit_total(kind) / threads;
+    share = limit_total(kind) - limit_reserve(kind) * (threads - 1);
+    return (limit_cap(kind) < share) ? limit_cap(kind) : share;
+  endfunction
+
+  // Of the kind, what the two loads and the branch of a round hold themselves
+  function automatic int unsigned limit_own_use(input limit_e kind);
+    case (kind)
+      LIMIT_ROB: return 3;
+      LIMIT_LQ, LIMIT_INT: return 2;
+      LIMIT_CKPT: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   typedef enum {WRONG_DESTINATIONS, WRONG_BRANCHES, WRONG_FENCES} wrong_kind_e;
 
   class scenario_image;
@@ -1738,6 +1877,49 @@ package tb_isa_pkg;
       pc = resume_pc;
     endfunction
 
+    // One micro-op of the kind. Queue kinds wait on x9 or f9, the round's blocking load.
+    function logic [31:0] limit_insn(input limit_e kind, input int unsigned i);
+      case (kind)
+        LIMIT_ROB: return 32'h0ff0_000f;
+        LIMIT_LQ: return insn_ld(5'(10 + i % 16), 5'd31, 12'(12'h400 + 8 * (i % 64)));
+        LIMIT_SQ: return insn_sd(5'd1, 5'd31, 12'(12'h600 + 8 * (i % 32)));
+        LIMIT_IQ_A: return insn_muldiv(3'b000, 5'(10 + i % 16), 5'd9, 5'd9);
+        LIMIT_IQ_B: return insn_muldiv(3'b100, 5'(10 + i % 16), 5'd9, 5'd9);
+        LIMIT_IQ_MEM: return insn_ld(5'(10 + i % 16), 5'd9, 12'(8 * (i % 64)));
+        LIMIT_IQ_FP: return enc_r(7'b0000001, 5'd9, 5'd9, 3'b000, 5'(10 + i % 16), 7'b1010011);  // fadd.d
+        LIMIT_INT: return insn_addi(5'(10 + i % 16), 5'd0, 12'(i));
+        LIMIT_FP: return enc_r(7'b0000001, 5'd1, 5'd1, 3'b000, 5'(10 + i % 16), 7'b1010011);
+        default: return enc_b(13'd4, 5'd0, 5'd9, 3'b001);  // bne x9, x0, +4
+      endcase
+    endfunction
+
+    function logic [63:0] limit_area(input limit_e kind);
+      return WRONG_PATH_AREA + LIMIT_AREA_STRIDE * 64'(int'(kind));
+    endfunction
+
+    // A blocking load, the branch's load, an optional filler of the kind, and the mispredicted
+    // branch into the kind's wrong-path block. The correct path starts with the kind.
+    function void limit_round(input int unsigned k, input limit_e kind, input int unsigned filler);
+      data(16 * k, 64'd1);
+      data(16 * k + 8, LIMIT_POINTER);
+      if (kind == LIMIT_IQ_FP) put(insn_fld(5'd9, 5'd31, 12'(16 * k + 8)));
+      else put(insn_ld(5'd9, 5'd31, 12'(16 * k + 8)));
+      put(insn_ld(5'd5, 5'd31, 12'(16 * k)));
+      for (int unsigned i = 0; i < filler; i++) put(limit_insn(kind, i));
+      put_mispredicted(enc_b(13'd8, 5'd0, 5'd5, 3'b001));  // bne x5, x0, +8
+      put(enc_j(21'(limit_area(kind) - pc), 5'd0));
+      for (int unsigned i = 0; i < LIMIT_CORRECT; i++) put(limit_insn(kind, i));
+    endfunction
+
+    function void limit_wrong_block(input limit_e kind);
+      logic [63:0] resume_pc;
+      resume_pc = pc;
+      pc = limit_area(kind);
+      for (int unsigned i = 0; i < LIMIT_WRONG; i++) put(limit_insn(kind, i));
+      repeat (16) put(32'h0ff0_000f);
+      pc = resume_pc;
+    endfunction
+
     // Held load, then a consumer of it, optionally through an ALU producer
     function void wake_episode(input int unsigned k, input logic producer);
       data(8 * k, 64'(100 + k));
@@ -1750,7 +1932,15 @@ package tb_isa_pkg;
     endfunction
   endclass
 
+  // Threads that run the rounds of the limit scenarios
+  function automatic int unsigned plusarg_bound();
+    int unsigned mask;
+    if (!$value$plusargs("BOUND_THREADS=%d", mask)) mask = 1;
+    return mask;
+  endfunction
+
   function automatic int unsigned scenario_rounds(input string name);
+    if (name == "limit_held") return limit_rounds;
     return (name == "double_take") ? DOUBLE_ROUNDS : SCENARIO_ROUNDS;
   endfunction
 
@@ -1854,6 +2044,23 @@ package tb_isa_pkg;
             s.branch_behind_stream(k, (name == "pool_held") ? POOL_HELD_STREAM : CAP_HELD_STREAM);
           end
           s.wrong_destinations();
+        end
+      end
+      "limit_held": begin
+        // Threads outside +BOUND_THREADS run ALU micro-ops. With +LIMIT_LAST the filler takes
+        // the bound thread to its limit ahead of the branch, so the wrong path frees nothing.
+        int unsigned filler;
+        limit_setup();
+        s.prologue();
+        if (((plusarg_bound() >> tid) & 1) == 0) begin
+          s.alu_stream(LIMIT_STREAM_PER_ROUND * limit_rounds);
+        end else begin
+          for (int unsigned k = 0; k < limit_rounds; k++) begin
+            filler = 0;
+            if ($test$plusargs("LIMIT_LAST")) filler = limit_static(limit_of_round(k), limit_threads()) - limit_own_use(limit_of_round(k));
+            s.limit_round(k, limit_of_round(k), filler);
+          end
+          foreach (limit_order[i]) s.limit_wrong_block(limit_order[i]);
         end
       end
       "mem_fill": begin

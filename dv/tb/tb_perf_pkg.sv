@@ -432,6 +432,175 @@ package tb_perf_pkg;
     return total + q * WIDTH;
   endfunction
 
+  // LIMITS AT THE PORTS
+  // What each thread holds of every limited resource, counted from the ports, and with
+  // +CHECK_LIMITS a check that no take went past a cap, a mode's split, the reserves of the other
+  // threads or the whole resource. Every count is a lower bound of the engine's own. A commit,
+  // drain, kill or branch resolution leaves it in the cycle it shows at the ports, which is no
+  // later than the engine can see it, and a queue entry counts only when it was taken two cycles
+  // before and has not issued, so that it cannot have been selected yet.
+  function automatic logic limit_needs(input uop_t uop, input limit_e kind);
+    case (kind)
+      LIMIT_ROB: return 1'b1;
+      LIMIT_LQ: return uop.uclass == UC_LOAD;
+      LIMIT_SQ: return uop.uclass == UC_STORE;
+      LIMIT_IQ_A: return uop.uclass inside {UC_MUL, UC_I2F};
+      LIMIT_IQ_B: return uop.uclass == UC_DIV;
+      LIMIT_IQ_MEM: return uop.uclass inside {UC_LOAD, UC_STORE};
+      LIMIT_IQ_FP: return uop.uclass inside {UC_FP, UC_FDIV};
+      LIMIT_INT: return uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.areg != 0;
+      LIMIT_FP: return uop.dst.valid && uop.dst.rclass == RC_FP;
+      default: return uop.needs_ckpt;
+    endcase
+  endfunction
+
+  function automatic logic limit_queue(input limit_e kind);
+    return kind inside {LIMIT_IQ_A, LIMIT_IQ_B, LIMIT_IQ_MEM, LIMIT_IQ_FP};
+  endfunction
+
+  class limit_monitor;
+    replay_tracker tracker;
+    lsu_model lsu;
+    int unsigned threads;
+    logic checking;
+    longint taken_at[NUM_THREADS][65536];  // by the low bits of the fetch sequence
+    logic took[3][NUM_THREADS][LIMIT_KINDS];  // this cycle first
+    int unsigned held[NUM_THREADS][LIMIT_KINDS];
+    int unsigned reserved[NUM_THREADS][LIMIT_KINDS];  // held, with queue entries taken since and checkpoints resolving now
+    int unsigned most[LIMIT_KINDS];
+    longint checks;
+    longint faults;
+
+    function new(input replay_tracker ids, input lsu_model lsu_unit, input int unsigned active);
+      tracker = ids;
+      lsu = lsu_unit;
+      threads = active;
+      checking = 1'b0;
+      checks = 0;
+      faults = 0;
+      foreach (most[k]) most[k] = 0;
+      foreach (took[h, t, k]) took[h][t][k] = 1'b0;
+      foreach (held[t, k]) held[t][k] = 0;
+    endfunction
+
+    function void take(input int t, input fe_entry_t taken[$], input longint cycle);
+      foreach (taken[i]) begin
+        taken_at[t][taken[i].seq[15:0]] = cycle;
+        for (int k = 0; k < LIMIT_KINDS; k++) if (limit_needs(taken[i].uop, limit_e'(k))) took[0][t][k] = 1'b1;
+      end
+    endfunction
+
+    function void count(input longint now);
+      uop_t uop;
+      tracked_t e;
+      foreach (held[t, k]) held[t][k] = 0;
+      foreach (reserved[t, k]) reserved[t][k] = 0;
+      for (int t = 0; t < int'(threads); t++) begin
+        foreach (tracker.entries[t][i]) begin
+          e = tracker.entries[t][i];
+          uop = tracker.uop_of[t][e.seq[15:0]];
+          for (int k = 0; k < LIMIT_KINDS; k++) begin
+            if (!limit_needs(uop, limit_e'(k))) continue;
+            if (e.issues == 0 || !limit_queue(limit_e'(k)) && k != LIMIT_CKPT ||
+                k == LIMIT_CKPT && e.issued_at == now) begin
+              reserved[t][k]++;
+            end
+            if ((limit_queue(limit_e'(k)) || k == LIMIT_CKPT) && e.issues != 0) continue;
+            if (limit_queue(limit_e'(k)) && taken_at[t][e.seq[15:0]] > now - 2) continue;
+            held[t][k]++;
+          end
+        end
+        held[t][LIMIT_SQ] += lsu.released[t].size();
+        reserved[t][LIMIT_SQ] += lsu.released[t].size();
+        for (int k = 0; k < LIMIT_KINDS; k++) if (held[t][k] > most[k]) most[k] = held[t][k];
+      end
+    endfunction
+
+    // The most thread t may hold while the others hold what they do
+    function int unsigned limit_for(input int t, input limit_e kind);
+      int unsigned others;
+      if (limit_split(kind)) return limit_total(kind) / threads;
+      others = 0;
+      for (int u = 0; u < int'(threads); u++) begin
+        if (u != t) others += (held[u][kind] > limit_reserve(kind)) ? held[u][kind] : limit_reserve(kind);
+      end
+      if (others >= limit_total(kind)) return 0;
+      return (limit_cap(kind) < limit_total(kind) - others) ? limit_cap(kind) : limit_total(kind) - others;
+    endfunction
+
+    function void fault(input string reason);
+      faults++;
+      if (faults <= 8) report_error(reason);
+      else error_count++;
+    endfunction
+
+    function void observe(input port_view_t view);
+      int unsigned sum;
+      int unsigned need;
+      int takers;
+      int taker;
+      int h;
+      count(view.cycle);
+      if (checking) begin
+        checks++;
+        for (int k = 0; k < LIMIT_KINDS; k++) begin
+          sum = 0;
+          for (int t = 0; t < int'(threads); t++) begin
+            sum += held[t][k];
+            if (limit_split(limit_e'(k)) && held[t][k] > limit_total(limit_e'(k)) / threads) begin
+              fault($sformatf("cycle %0d: thread %0d holds %0d of %s, its split of %0d", view.cycle, t, held[t][k],
+                              limit_e'(k).name(), limit_total(limit_e'(k)) / threads));
+            end
+            if (!limit_split(limit_e'(k)) && held[t][k] > limit_cap(limit_e'(k))) begin
+              fault($sformatf("cycle %0d: thread %0d holds %0d of %s, past its cap of %0d", view.cycle, t, held[t][k],
+                              limit_e'(k).name(), limit_cap(limit_e'(k))));
+            end
+          end
+          if (limit_split(limit_e'(k))) continue;
+          if (sum > limit_total(limit_e'(k))) begin
+            fault($sformatf("cycle %0d: the threads hold %0d of %s, which has %0d", view.cycle, sum,
+                            limit_e'(k).name(), limit_total(limit_e'(k))));
+          end
+
+          // Reserves, after a cycle in which one thread alone took the kind
+          h = limit_queue(limit_e'(k)) ? 2 : 0;
+          takers = 0;
+          taker = -1;
+          for (int t = 0; t < int'(threads); t++) begin
+            if (took[h][t][k]) begin
+              takers++;
+              taker = t;
+            end
+          end
+          if (takers != 1) continue;
+          need = held[taker][k];
+          for (int u = 0; u < int'(threads); u++) begin
+            if (u != taker) need += (held[u][k] > limit_reserve(limit_e'(k))) ? held[u][k] : limit_reserve(limit_e'(k));
+          end
+          if (need > limit_total(limit_e'(k))) begin
+            fault($sformatf("cycle %0d: thread %0d took %s %0d cycles before and holds %0d, leaving less than the other threads' reserves of %0d",
+                            view.cycle, taker, limit_e'(k).name(), h, held[taker][k], limit_total(limit_e'(k))));
+          end
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < LIMIT_KINDS; k++) begin
+          took[2][t][k] = took[1][t][k];
+          took[1][t][k] = took[0][t][k];
+          took[0][t][k] = 1'b0;
+        end
+      end
+    endfunction
+
+    function void report();
+      string line;
+      line = "limits: most held by one thread:";
+      for (int k = 0; k < LIMIT_KINDS; k++) line = {line, $sformatf(" %s %0d", limit_e'(k).name(), most[k])};
+      $display("%s", line);
+      if (checking) $display("limits: %0d cycles checked, %0d takes past a limit", checks, faults);
+    endfunction
+  endclass
+
   // SCENARIO DRIVER
   // Releases the held fills of the directed scenarios and checks what each one is built for.
   // Rounds of the recovery scenarios line their events up on a target cycle. Each actor's
@@ -557,6 +726,17 @@ package tb_perf_pkg;
     int unsigned int_refusals_before[NUM_THREADS];
     int unsigned int_most;  // most integer destinations thread 0 held in R of a round
     longint others_took;  // rounds in which another thread took an integer destination in R or R+1
+
+    // Limit rounds
+    limit_monitor limits;
+    int unsigned bound;  // threads that run the rounds
+    logic limit_last;
+    int unsigned limit_before[3][NUM_THREADS][LIMIT_KINDS];  // R first, then R-1 and R-2
+    int unsigned wrong_now[$];  // of the round's kind, younger than each actor's branch
+    int unsigned wrong_before[$];
+    logic limit_seen[$];
+    int unsigned limit_cases[LIMIT_KINDS];
+    int unsigned limit_tried[LIMIT_KINDS];
     // Memory queue fill
     int unsigned mem_episode;
     int mem_state;
@@ -669,6 +849,28 @@ package tb_perf_pkg;
           add_actor(1, 0, 8, 1'b0, 2, 0, 1'b0, 9);
           settle_cycles = 40;
         end
+        "limit_held": begin
+          // A second bound thread's branch resolves a cycle after the first one's
+          limit_setup();
+          bound = plusarg_bound() & ((1 << threads) - 1);
+          limit_last = $test$plusargs("LIMIT_LAST");
+          for (int t = 0; t < int'(threads); t++) begin
+            if (((bound >> t) & 1) == 0) continue;
+            add_actor(t, 0, 16, 1'b0, 1, (actors.size() == 0) ? 0 : 1, 1'b0, 5);
+            add_actor(t, 8, 16, 1'b0, 0, (actors.size() == 1) ? 4 : 5, 1'b1, 0);
+            actors[$].fill = 1'b1;
+          end
+          foreach (actors[i]) begin
+            wrong_now.push_back(0);
+            wrong_before.push_back(0);
+            limit_seen.push_back(1'b0);
+          end
+          foreach (limit_cases[k]) begin
+            limit_cases[k] = 0;
+            limit_tried[k] = 0;
+          end
+          settle_cycles = 150;
+        end
         "pool_held", "cap_held": begin
           // The load that blocks commit is released four cycles after the kill
           add_actor(0, 0, 16, 1'b0, 1, 0, 1'b0, 5);
@@ -693,7 +895,8 @@ package tb_perf_pkg;
 
     // Recovery scenarios whose rounds are judged at each kill
     function logic judged_scenario();
-      return name inside {"queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take", "pool_held", "cap_held"};
+      return name inside {"queue_share", "queue_share_b", "regs_held", "ckpt_held", "double_take", "pool_held", "cap_held",
+                          "limit_held"};
     endfunction
 
     function logic wake_scenario();
@@ -758,10 +961,17 @@ package tb_perf_pkg;
       logic seen;
       logic quiet;
       t = actors[i].tid;
-      take_check_at.push_back(view.cycle + 1);
-      take_check_tid.push_back(t);
+      // The last renamed branch frees nothing, so its thread may wait past R+2
+      if (!(name == "limit_held" && limit_last)) begin
+        take_check_at.push_back(view.cycle + 1);
+        take_check_tid.push_back(t);
+      end
       seen = 1'b0;
       case (name)
+        "limit_held": begin
+          judge_limit(view, i);
+          return;
+        end
         "queue_share", "queue_share_b": begin
           share = INT_IQ_ENTRIES - IQ_RESERVE * (thread_count - 1);
           seen = (mul_taken - mul_issued >= int'(INT_IQ_ENTRIES / 2)) && refused(last_view, t, 1'b0, fill_class());
@@ -804,6 +1014,79 @@ package tb_perf_pkg;
         default: ;
       endcase
       if (seen) case_rounds++;
+    endfunction
+
+    // The actor's thread held the round's kind at its limit in R and was refused one more, and
+    // with +LIMIT_LAST its wrong path held none of it
+    function void judge_limit(input port_view_t view, input int i);
+      int t;
+      limit_e kind;
+      int unsigned limit;
+      int unsigned others;
+      int unsigned other;
+      logic refused_kind;
+      t = actors[i].tid;
+      kind = limit_of_round(round);
+      if (limit_split(kind)) begin
+        limit = limit_total(kind) / thread_count;
+      end else begin
+        // Thread select may see another thread's releases up to two cycles late, so each other
+        // thread counts with the most it held in R-2 to R
+        others = 0;
+        for (int u = 0; u < int'(thread_count); u++) begin
+          if (u == t) continue;
+          other = limit_reserve(kind);
+          for (int h = 0; h < 3; h++) if (limit_before[h][u][kind] > other) other = limit_before[h][u][kind];
+          others += other;
+        end
+        limit = limit_total(kind) - others;
+        if (limit_cap(kind) < limit) limit = limit_cap(kind);
+      end
+      refused_kind = last_view.count[t] > last_view.take[t] && limit_needs(last_view.uops[t][last_view.take[t]], kind);
+      limit_seen[i] = limit_before[0][t][kind] == limit && refused_kind && (!limit_last || wrong_before[i] == 0);
+      $display("scenario: round %0d, thread %0d killed in cycle %0d holding %0d of %s in R (limit %0d), %0d of it on the wrong path, %s",
+               round, t, view.cycle, limit_before[0][t][kind], kind.name(), limit, wrong_before[i],
+               refused_kind ? "one more refused in R" : "none refused in R");
+    endfunction
+
+    // Of the round's kind, the micro-ops younger than each released branch
+    function void count_wrong_path();
+      limit_e kind;
+      rob_id_t branch;
+      int t;
+      kind = limit_of_round(round);
+      foreach (actors[i]) begin
+        wrong_before[i] = wrong_now[i];
+        wrong_now[i] = 0;
+        if (actors[i].fill || !actors[i].released) continue;
+        t = actors[i].tid;
+        branch = branch_rob(i);
+        foreach (tracker.entries[t][j]) begin
+          if (!tb_kill_pkg::bench_younger(tracker.entries[t][j].rob, branch)) continue;
+          if (limit_needs(tracker.uop_of[t][tracker.entries[t][j].seq[15:0]], kind)) wrong_now[i]++;
+        end
+      end
+    endfunction
+
+    // Other threads offer one micro-op a cycle between them while rounds run, and loads of the
+    // bound threads outside the round's two are filled at once
+    function void step_limits(input port_view_t view);
+      int free_threads[$];
+      for (int t = 0; t < int'(thread_count); t++) begin
+        for (int k = 0; k < LIMIT_KINDS; k++) begin
+          limit_before[2][t][k] = limit_before[1][t][k];
+          limit_before[1][t][k] = limit_before[0][t][k];
+          limit_before[0][t][k] = limits.reserved[t][k];
+        end
+        if (((bound >> t) & 1) == 0) free_threads.push_back(t);
+      end
+      for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+        if (lsu.held[i].addr >= LIMIT_POINTER) lsu.release_fill(i, view.cycle + 1);
+      end
+      foreach (free_threads[j]) begin
+        if (round >= scenario_rounds(name)) offer_limit[free_threads[j]] = WIDTH;
+        else offer_limit[free_threads[j]] = ((view.cycle + 1) % free_threads.size() == j) ? 1 : 0;
+      end
     endfunction
 
     // Counts behind the cases, and the take checks due in this cycle
@@ -876,6 +1159,12 @@ package tb_perf_pkg;
           count_int_held(view);
           watch_recovery(view);
           step_rounds(view);
+        end
+        "limit_held": begin
+          count_wrong_path();
+          watch_recovery(view);
+          step_rounds(view);
+          step_limits(view);
         end
         "write_wake", "spec_cancel", "late_wake": step_wake(view);
         "rob_fill": step_rob_fill(view);
@@ -1111,6 +1400,7 @@ package tb_perf_pkg;
         end
       end
       $display("%s", line);
+      if (name == "limit_held") finish_limit_round();
       foreach (actors[i]) begin
         if (actors[i].flexible && !actors[i].measured && flexible_delay >= 0) actors[i].delay = flexible_delay;
         actors[i].released = 1'b0;
@@ -1120,10 +1410,38 @@ package tb_perf_pkg;
       state = ROUND_WAIT;
     endfunction
 
+    // A round counts when every bound thread was at its limit, and two bound threads were killed
+    // in adjacent cycles
+    function void finish_limit_round();
+      logic all;
+      longint kills[$];
+      limit_e kind;
+      kind = limit_of_round(round);
+      all = 1'b1;
+      foreach (actors[i]) begin
+        if (actors[i].fill) continue;
+        if (!limit_seen[i] || actors[i].event_at < 0) all = 1'b0;
+        kills.push_back(actors[i].event_at);
+        limit_seen[i] = 1'b0;
+      end
+      if (kills.size() == 2 && kills[1] - kills[0] != 1 && kills[0] - kills[1] != 1) all = 1'b0;
+      limit_tried[kind]++;
+      if (all) limit_cases[kind]++;
+      if (kills.size() == 2) begin
+        $display("scenario: round %0d, %s, kills in cycles %0d and %0d, %s", round, kind.name(), kills[0], kills[1],
+                 all ? "both at their limits in adjacent cycles" : "case not built");
+      end
+    endfunction
+
     function rob_id_t branch_rob(input int i);
       rob_id_t rob;
+      int distance;
       rob = actors[i].load_rob;
-      repeat (actors[i].distance) rob = tracker.increment(actors[i].tid, rob);
+      distance = actors[i].distance;
+      if (name == "limit_held" && limit_last) begin
+        distance += limit_static(limit_of_round(round), thread_count) - limit_own_use(limit_of_round(round));
+      end
+      repeat (distance) rob = tracker.increment(actors[i].tid, rob);
       return rob;
     endfunction
 
@@ -1438,6 +1756,8 @@ package tb_perf_pkg;
     endfunction
 
     function void finish();
+      logic reported[LIMIT_KINDS];
+      foreach (reported[k]) reported[k] = 1'b0;
       case (name)
         "corner_recoveries", "queue_full_recovery": begin
           $display("scenario: %0d of %0d rounds run", round, SCENARIO_ROUNDS);
@@ -1481,6 +1801,21 @@ package tb_perf_pkg;
           if (case_rounds < required_cases()) begin
             report_error($sformatf("%s: the case occurred in %0d rounds, at least %0d required", name, case_rounds,
                                    required_cases()));
+          end
+        end
+        "limit_held": begin
+          $display("scenario: %0d of %0d rounds run, %0d takes checked two cycles after a resolution, %0d missed",
+                   round, scenario_rounds(name), take_checks, take_late);
+          if (round < scenario_rounds(name)) report_error($sformatf("scenario stopped in round %0d", round));
+          foreach (limit_order[j]) begin
+            if (reported[limit_order[j]]) continue;
+            reported[limit_order[j]] = 1'b1;
+            $display("scenario: %s at its limit in %0d of %0d rounds", limit_order[j].name(),
+                     limit_cases[limit_order[j]], limit_tried[limit_order[j]]);
+            if (limit_cases[limit_order[j]] < required_cases()) begin
+              report_error($sformatf("limit_held: the case of %s occurred in %0d rounds, at least %0d required",
+                                     limit_order[j].name(), limit_cases[limit_order[j]], required_cases()));
+            end
           end
         end
         "write_wake", "spec_cancel", "late_wake": finish_wake();
