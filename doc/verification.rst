@@ -196,6 +196,91 @@ must issue no earlier than that cycle and no later than six cycles after
 its take. The cycle watchdog and a limit of 400 cycles per episode catch a
 consumer that never wakes, and the scoreboard checks its value.
 
+Limit rounds
+~~~~~~~~~~~~
+
+The scenario ``limit_held`` holds one resource of a thread at its limit
+behind a mispredicted branch and then recovers the thread. The threads of
+``+BOUND_THREADS`` (a mask, thread 0 by default) run rounds of a blocking
+load, the branch's load and the branch, which is mispredicted into a
+wrong-path block of one kind of micro-op. The block is longer than any
+limit, so the thread's takes stop at the limit of that kind. The correct
+path starts with six micro-ops of the same kind. The driver releases the
+branch's load so that the kill lands on a target cycle, and the blocking
+load four cycles after the kill, so nothing younger than it commits before
+the correct path is taken. Every other load of a bound thread is filled at
+once. ``+LIMITS`` lists the kinds, which the rounds take in turn,
+``+LIMIT_ROUNDS`` rounds each.
+
+.. csv-table::
+   :header: "kind", "micro-ops of the block", "limit of one thread"
+
+   "``rob``", "fences", "its reorder buffer queue"
+   "``lq``", "loads", "its load ids"
+   "``sq``", "stores", "its store ids, which a store holds until it drains"
+   "``iq_a``", "multiplies on the blocking load", "``CAP_IQ_A``, or queue A less the other threads' holdings"
+   "``iq_b``", "divides on the blocking load", "``CAP_IQ_B``, or queue B less the other threads' holdings"
+   "``iq_mem``", "loads based on the blocking load", "``CAP_IQ_MEM``, or the memory queue less the other threads' holdings"
+   "``iq_fp``", "FP adds on an FP blocking load", "``CAP_IQ_FP``, or the FP queue less the other threads' holdings"
+   "``int``", "integer destinations", "``CAP_INT_REG``, or the 192 free registers less the other threads' holdings"
+   "``fp``", "FP destinations", "``CAP_FP_REG``, or the 128 free registers less the other threads' holdings"
+   "``ckpt``", "branches on the blocking load", "``CAP_CKPT``, or the 32 checkpoints less the other threads' holdings"
+
+Another thread's holding counts as at least its reserve (two queue
+entries, six registers, one checkpoint). The caps are written through APB
+with the mode when their plusargs are given. A round counts when the
+thread held exactly its limit in R, as the ports show it, and was refused
+the next micro-op of the kind in R. With two bound threads the second
+one's branch is planned a cycle after the first one's, and the round
+counts only when both threads count and their kills fall in adjacent
+cycles. The driver checks the take in R+2 at every kill, and
+``+REQUIRE_CASES=n`` fails a run in which any kind counts in fewer than n
+rounds.
+
+With ``+LIMIT_LAST`` a filler of the kind stands between the branch's load
+and the branch. Its length comes from the mode and the caps, so that the
+branch is the last micro-op of the kind's resource that the thread can
+take. The wrong path then holds nothing of the kind (its first jump may
+still be taken), the recovery frees none of it, and the correct path must
+wait until the blocking load lets the round commit. A round also needs no
+micro-op of the kind younger than the branch in R, and the take in R+2 is
+not required. Queues A and B are left out of this form, because steering
+may put the branch itself in either integer queue.
+
+Threads outside ``+BOUND_THREADS`` run independent ALU micro-ops. While
+rounds run they offer one micro-op a cycle between them, in turn, so that
+the bound threads still fill under ICOUNT and miss gating.
+``+TARGET_LOSS`` checks the rename cycles that those threads lose, as
+``+TARGET_RECOVERY`` does, and requires at least one measurement when such
+a thread is active. It does not check the take after the resolution, which
+the driver does.
+
+Limits at the ports
+~~~~~~~~~~~~~~~~~~~
+
+With ``+CHECK_LIMITS`` the testbench counts in every cycle what each
+thread holds of each kind of the table above, and fails a cycle in which:
+
+- a thread holds more than its cap, or more than its mode's split of the
+  reorder buffer, load ids or store ids
+- the threads together hold more than the resource has
+- a thread that alone took the kind in the cycle holds more than the
+  resource less, for every other active thread, the larger of its reserve
+  and its holding.
+
+Each count is a lower bound of the engine's own, so the check cannot fail
+a correct engine. A micro-op leaves a count in the cycle that its commit
+report, drain, kill or (for a checkpoint) its branch's issue shows at the
+ports, which the engine cannot act on earlier. A queue entry counts only
+when its micro-op was taken at least two cycles before and has not issued,
+because select comes two cycles before the issue port, and the reserve
+check of a queue looks at the takes of that earlier cycle. Store ids count
+stores taken and not killed, and released stores not yet drained. Queue A
+counts multiplies and integer-to-FP moves only and queue B divides only,
+because the ports show where an ALU micro-op or branch was steered only when
+it issues. The check can therefore see an over-grant a few cycles late, or
+not at all when releases hide it.
+
 Forced corners
 ~~~~~~~~~~~~~~
 
@@ -596,6 +681,32 @@ register state.
        ``doc/interface.rst`` and with written values in the registers
        before each reset. The bus monitor must see no transfer dropped or
        changed before ``pready``
+   * - ``tb_limit_ids``
+     - limit rounds of thread 0 in the mode of the make call, three each at
+       its reorder buffer queue, load ids, store ids and checkpoints, with
+       the limits checked at the ports. Two rounds of each kind must count,
+       and every other thread may lose one rename cycle to each recovery
+   * - ``tb_limit_queues``
+     - as ``tb_limit_ids`` at the caps of queue A (12), queue B (12), the
+       memory queue (8) and the FP queue (12)
+   * - ``tb_limit_reg_caps``
+     - as ``tb_limit_ids`` at CAP_INT_REG of 48 and CAP_FP_REG of 40, four
+       rounds each and three counted
+   * - ``tb_limit_int_pool``, ``tb_limit_fp_pool``
+     - one thread, six rounds at the whole free pool of integer (192) or FP
+       (128) registers, four of which must count
+   * - ``tb_limit_last``
+     - as ``tb_limit_ids`` with ``+LIMIT_LAST``, two rounds each at the
+       reorder buffer queue, load ids, store ids, checkpoints, both
+       register caps and the caps of the memory and FP queues. The
+       mispredicted branch is the last micro-op taken, so the recovery frees
+       nothing of the kind and no take may pass the limit
+   * - ``tb_limit_double_smt2``, ``tb_limit_double_smt4``
+     - threads 0 and 1 both run the rounds, at the register caps, the caps
+       of queue A and the memory queue, their reorder buffer queues and the
+       checkpoints, and their branches resolve in adjacent cycles. In four
+       threads, threads 2 and 3 may lose one rename cycle to each recovery.
+       Two rounds of each kind must count
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -797,9 +908,9 @@ passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
-mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 51
-top-level tests, 23 follow both settings, 16 fix the mode and follow the
-policy, and 12 fix both. Tests named in ``dv/tests/known_issues.list`` run
+mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 79
+top-level tests, 28 follow both settings, 38 fix the mode and follow the
+policy, and 13 fix both. Tests named in ``dv/tests/known_issues.list`` run
 and are reported without failing the target.
 
 A subset is run under one pair of settings with, for example::
@@ -884,6 +995,7 @@ The targets are checked by plusargs, and a missed target fails the test.
    "``+TARGET_COMMIT``", "commits per cycle while every active thread is running"
    "``+TARGET_REPLAY``", "no replay outside a missing load's chain"
    "``+TARGET_GAP``", "the longest run of cycles without a commit, per thread"
+   "``+TARGET_LOSS``", "at most one lost rename cycle in R+1 to R+4 for every thread outside ``+BOUND_THREADS``"
 
 Another thread loses a rename cycle when it offers micro-ops, gets none,
 and fewer than two threads or six micro-ops are taken in that cycle. Threads
@@ -1274,7 +1386,8 @@ Limits of the testbench
 The testbench does not check:
 
 - the cause that each stall counter names, beyond their sum
-- the cap limits at the ports, and cap saturation
+- cap saturation, and the cap limits at the ports in tests without
+  ``+CHECK_LIMITS``
 - the STATUS field of active threads, which can be read as a count or as a
   mask
 - more than one violation per store, because only the oldest violating

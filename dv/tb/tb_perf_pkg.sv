@@ -454,6 +454,22 @@ package tb_perf_pkg;
     endcase
   endfunction
 
+  function automatic logic [LIMIT_KINDS-1:0] limit_mask(input uop_t uop);
+    logic [LIMIT_KINDS-1:0] mask;
+    mask = '0;
+    mask[LIMIT_ROB] = 1'b1;
+    mask[LIMIT_LQ] = uop.uclass == UC_LOAD;
+    mask[LIMIT_SQ] = uop.uclass == UC_STORE;
+    mask[LIMIT_IQ_A] = uop.uclass inside {UC_MUL, UC_I2F};
+    mask[LIMIT_IQ_B] = uop.uclass == UC_DIV;
+    mask[LIMIT_IQ_MEM] = mask[LIMIT_LQ] || mask[LIMIT_SQ];
+    mask[LIMIT_IQ_FP] = uop.uclass inside {UC_FP, UC_FDIV};
+    mask[LIMIT_INT] = uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.areg != 0;
+    mask[LIMIT_FP] = uop.dst.valid && uop.dst.rclass == RC_FP;
+    mask[LIMIT_CKPT] = uop.needs_ckpt;
+    return mask;
+  endfunction
+
   function automatic logic limit_queue(input limit_e kind);
     return kind inside {LIMIT_IQ_A, LIMIT_IQ_B, LIMIT_IQ_MEM, LIMIT_IQ_FP};
   endfunction
@@ -491,22 +507,24 @@ package tb_perf_pkg;
     endfunction
 
     function void count(input longint now);
-      uop_t uop;
-      tracked_t e;
+      logic [LIMIT_KINDS-1:0] needs;
+      logic issued;
+      logic settled;
       foreach (held[t, k]) held[t][k] = 0;
       foreach (reserved[t, k]) reserved[t][k] = 0;
       for (int t = 0; t < int'(threads); t++) begin
-        foreach (tracker.entries[t][i]) begin
-          e = tracker.entries[t][i];
-          uop = tracker.uop_of[t][e.seq[15:0]];
+        for (int i = 0; i < tracker.entries[t].size(); i++) begin
+          needs = limit_mask(tracker.uop_of[t][tracker.entries[t][i].seq[15:0]]);
+          issued = tracker.entries[t][i].issues != 0;
+          settled = taken_at[t][tracker.entries[t][i].seq[15:0]] <= now - 2;
           for (int k = 0; k < LIMIT_KINDS; k++) begin
-            if (!limit_needs(uop, limit_e'(k))) continue;
-            if (e.issues == 0 || !limit_queue(limit_e'(k)) && k != LIMIT_CKPT ||
-                k == LIMIT_CKPT && e.issued_at == now) begin
+            if (!needs[k]) continue;
+            if (!issued || !limit_queue(limit_e'(k)) && k != LIMIT_CKPT ||
+                k == LIMIT_CKPT && tracker.entries[t][i].issued_at == now) begin
               reserved[t][k]++;
             end
-            if ((limit_queue(limit_e'(k)) || k == LIMIT_CKPT) && e.issues != 0) continue;
-            if (limit_queue(limit_e'(k)) && taken_at[t][e.seq[15:0]] > now - 2) continue;
+            if ((limit_queue(limit_e'(k)) || k == LIMIT_CKPT) && issued) continue;
+            if (limit_queue(limit_e'(k)) && !settled) continue;
             held[t][k]++;
           end
         end
