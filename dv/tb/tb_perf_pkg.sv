@@ -470,6 +470,11 @@ package tb_perf_pkg;
     return mask;
   endfunction
 
+  // The coverage simulator takes name() of a variable, not of a cast
+  function automatic string limit_label(input limit_e kind);
+    return kind.name();
+  endfunction
+
   function automatic logic limit_queue(input limit_e kind);
     return kind inside {LIMIT_IQ_A, LIMIT_IQ_B, LIMIT_IQ_MEM, LIMIT_IQ_FP};
   endfunction
@@ -567,17 +572,17 @@ package tb_perf_pkg;
             sum += held[t][k];
             if (limit_split(limit_e'(k)) && held[t][k] > limit_total(limit_e'(k)) / threads) begin
               fault($sformatf("cycle %0d: thread %0d holds %0d of %s, its split of %0d", view.cycle, t, held[t][k],
-                              limit_e'(k).name(), limit_total(limit_e'(k)) / threads));
+                              limit_label(limit_e'(k)), limit_total(limit_e'(k)) / threads));
             end
             if (!limit_split(limit_e'(k)) && held[t][k] > limit_cap(limit_e'(k))) begin
               fault($sformatf("cycle %0d: thread %0d holds %0d of %s, past its cap of %0d", view.cycle, t, held[t][k],
-                              limit_e'(k).name(), limit_cap(limit_e'(k))));
+                              limit_label(limit_e'(k)), limit_cap(limit_e'(k))));
             end
           end
           if (limit_split(limit_e'(k))) continue;
           if (sum > limit_total(limit_e'(k))) begin
             fault($sformatf("cycle %0d: the threads hold %0d of %s, which has %0d", view.cycle, sum,
-                            limit_e'(k).name(), limit_total(limit_e'(k))));
+                            limit_label(limit_e'(k)), limit_total(limit_e'(k))));
           end
 
           // Reserves, after a cycle in which one thread alone took the kind
@@ -597,7 +602,7 @@ package tb_perf_pkg;
           end
           if (need > limit_total(limit_e'(k))) begin
             fault($sformatf("cycle %0d: thread %0d took %s %0d cycles before and holds %0d, leaving less than the other threads' reserves of %0d",
-                            view.cycle, taker, limit_e'(k).name(), h, held[taker][k], limit_total(limit_e'(k))));
+                            view.cycle, taker, limit_label(limit_e'(k)), h, held[taker][k], limit_total(limit_e'(k))));
           end
         end
       end
@@ -613,7 +618,7 @@ package tb_perf_pkg;
     function void report();
       string line;
       line = "limits: most held by one thread:";
-      for (int k = 0; k < LIMIT_KINDS; k++) line = {line, $sformatf(" %s %0d", limit_e'(k).name(), most[k])};
+      for (int k = 0; k < LIMIT_KINDS; k++) line = {line, $sformatf(" %s %0d", limit_label(limit_e'(k)), most[k])};
       $display("%s", line);
       if (checking) $display("limits: %0d cycles checked, %0d takes past a limit", checks, faults);
     endfunction
@@ -649,6 +654,7 @@ package tb_perf_pkg;
   localparam int ROUND_LIVE = 2;
 
   localparam int unsigned REFILL_REFUSED = 8;  // cycles refused in a row that end a refill
+  localparam int unsigned LIMIT_SETTLE = 400;
 
   class scenario_driver;
     string name;
@@ -754,6 +760,7 @@ package tb_perf_pkg;
     int unsigned wrong_before[$];
     logic limit_seen[$];
     int unsigned limit_cases[LIMIT_KINDS];
+    int unsigned full_run;  // cycles in a row with every bound thread refused at its limit
     int unsigned limit_tried[LIMIT_KINDS];
     // Memory queue fill
     int unsigned mem_episode;
@@ -887,7 +894,8 @@ package tb_perf_pkg;
             limit_cases[k] = 0;
             limit_tried[k] = 0;
           end
-          settle_cycles = 150;
+          settle_cycles = 40;
+          full_run = 0;
         end
         "pool_held", "cap_held": begin
           // The load that blocks commit is released four cycles after the kill
@@ -1036,35 +1044,53 @@ package tb_perf_pkg;
 
     // The actor's thread held the round's kind at its limit in R and was refused one more, and
     // with +LIMIT_LAST its wrong path held none of it
+    // Thread select may see another thread's releases up to two cycles late, so each other
+    // thread counts with the most it held in the last three cycles
+    function int unsigned thread_limit(input int t, input limit_e kind);
+      int unsigned limit;
+      int unsigned others;
+      int unsigned other;
+      if (limit_split(kind)) return limit_total(kind) / thread_count;
+      others = 0;
+      for (int u = 0; u < int'(thread_count); u++) begin
+        if (u == t) continue;
+        other = limit_reserve(kind);
+        for (int h = 0; h < 3; h++) if (limit_before[h][u][kind] > other) other = limit_before[h][u][kind];
+        others += other;
+      end
+      limit = (others < limit_total(kind)) ? limit_total(kind) - others : 0;
+      return (limit_cap(kind) < limit) ? limit_cap(kind) : limit;
+    endfunction
+
     function void judge_limit(input port_view_t view, input int i);
       int t;
       limit_e kind;
       int unsigned limit;
-      int unsigned others;
-      int unsigned other;
       logic refused_kind;
       t = actors[i].tid;
       kind = limit_of_round(round);
-      if (limit_split(kind)) begin
-        limit = limit_total(kind) / thread_count;
-      end else begin
-        // Thread select may see another thread's releases up to two cycles late, so each other
-        // thread counts with the most it held in R-2 to R
-        others = 0;
-        for (int u = 0; u < int'(thread_count); u++) begin
-          if (u == t) continue;
-          other = limit_reserve(kind);
-          for (int h = 0; h < 3; h++) if (limit_before[h][u][kind] > other) other = limit_before[h][u][kind];
-          others += other;
-        end
-        limit = limit_total(kind) - others;
-        if (limit_cap(kind) < limit) limit = limit_cap(kind);
-      end
+      limit = thread_limit(t, kind);
       refused_kind = last_view.count[t] > last_view.take[t] && limit_needs(last_view.uops[t][last_view.take[t]], kind);
       limit_seen[i] = limit_before[0][t][kind] == limit && refused_kind && (!limit_last || wrong_before[i] == 0);
       $display("scenario: round %0d, thread %0d killed in cycle %0d holding %0d of %s in R (limit %0d), %0d of it on the wrong path, %s",
                round, t, view.cycle, limit_before[0][t][kind], kind.name(), limit, wrong_before[i],
                refused_kind ? "one more refused in R" : "none refused in R");
+    endfunction
+
+    // Every bound thread offers, holds its limit of the round's kind and is refused one more
+    function void count_full(input port_view_t view);
+      limit_e kind;
+      logic full;
+      kind = limit_of_round(round);
+      full = 1'b1;
+      for (int t = 0; t < int'(thread_count); t++) begin
+        if (((bound >> t) & 1) == 0) continue;
+        if (limits.reserved[t][kind] != thread_limit(t, kind) || view.count[t] <= view.take[t] ||
+            !limit_needs(view.uops[t][view.take[t]], kind)) begin
+          full = 1'b0;
+        end
+      end
+      full_run = full ? full_run + 1 : 0;
     endfunction
 
     // Of the round's kind, the micro-ops younger than each released branch
@@ -1180,6 +1206,7 @@ package tb_perf_pkg;
         end
         "limit_held": begin
           count_wrong_path();
+          count_full(view);
           watch_recovery(view);
           step_rounds(view);
           step_limits(view);
@@ -1491,8 +1518,13 @@ package tb_perf_pkg;
           end
         end
         ROUND_SETTLE: begin
+          // Limit rounds also wait until the bound threads have been refused at their limits
+          // for a few cycles, or for LIMIT_SETTLE cycles at most
           settle--;
-          if (settle == 0) plan(view.cycle);
+          if (name != "limit_held" && settle == 0) plan(view.cycle);
+          if (name == "limit_held" && settle <= 0 && (full_run >= HELD_REFUSALS || settle <= -int'(LIMIT_SETTLE))) begin
+            plan(view.cycle);
+          end
         end
         default: begin
           all = 1'b1;
