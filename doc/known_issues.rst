@@ -35,15 +35,26 @@ Failing tests
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
   the runs that ``doc/verification.rst`` records for the present RTL,
   apart from runs stopped by the runner's wall-clock limit of 1,800 s on
-  a loaded machine. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
-  stopped so under smt2 with miss gating at seed 11 on commit da60952 and
-  passed alone. ``dv/tests/known_issues.list`` is empty.
+  a loaded machine and the limit tests below. ``tb_intmix_miss`` and
+  ``tb_smt2_programs`` were stopped so under smt2 with miss gating at seed
+  11 on commit da60952 and passed alone. ``dv/tests/known_issues.list``
+  holds the two pool tests below.
 - ``tb_tr10_double`` passes in every policy at seeds 1, 5 and 11 since
   thread select leaves room for the second position's first micro-op
   behind a recovering thread. The test now moves each double round by the
   round number, so that the two branches reach different ports and the
   round robin order turns, because under round robin the rounds otherwise
   repeated without both threads being killed in one cycle.
+- ``tb_limit_int_pool`` fails in every run (``MODE=smt1`` from its list
+  line, ``POLICY=icount``, ``SEED=1``). In every round the thread is
+  refused integer destinations while it holds 190 of the 192 free
+  registers (round 0 is killed in cycle 197), where the test expects it to
+  hold all 192 in R. The case counts in none of 6 rounds, and 4 are
+  required. Each recovery still takes its first micro-op in R+2.
+- ``tb_limit_fp_pool`` fails the same way on FP registers (``MODE=smt1``,
+  ``POLICY=icount``, ``SEED=1``). The thread is refused FP destinations
+  while it holds 126 of the 128 free FP registers (round 0 is killed in
+  cycle 197), none of 6 rounds counts, and 4 are required.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
@@ -285,7 +296,9 @@ Design weaknesses
   round at seeds 1 and 11). The cap is 192, and no reserve is kept in
   that mode, so two registers of the pool cannot be taken. The cause is
   not seen at the ports. Under a cap of 48 in four-thread mode the thread
-  reaches exactly its cap (``tb_tr13_cap_held``).
+  reaches exactly its cap (``tb_tr13_cap_held``). The FP pool stops the
+  same way, at 126 of 128 (``tb_limit_fp_pool``), while a cap of 40 is
+  reached exactly (``tb_limit_reg_caps``).
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),

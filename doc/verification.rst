@@ -205,10 +205,12 @@ behind a mispredicted branch and then recovers the thread. The threads of
 load, the branch's load and the branch, which is mispredicted into a
 wrong-path block of one kind of micro-op. The block is longer than any
 limit, so the thread's takes stop at the limit of that kind. The correct
-path starts with six micro-ops of the same kind. The driver releases the
-branch's load so that the kill lands on a target cycle, and the blocking
-load four cycles after the kill, so nothing younger than it commits before
-the correct path is taken. Every other load of a bound thread is filled at
+path starts with six micro-ops of the same kind. Once every bound thread
+has been refused at its limit for eight cycles in a row, or 400 cycles
+after the round's loads were held, the driver releases the branch's load
+so that the kill lands on a target cycle, and the blocking load four
+cycles after the kill, so nothing younger than it commits before the
+correct path is taken. Every other load of a bound thread is filled at
 once. ``+LIMITS`` lists the kinds, which the rounds take in turn,
 ``+LIMIT_ROUNDS`` rounds each.
 
@@ -697,10 +699,13 @@ register state.
        (128) registers, four of which must count
    * - ``tb_limit_last``
      - as ``tb_limit_ids`` with ``+LIMIT_LAST``, two rounds each at the
-       reorder buffer queue, load ids, store ids, checkpoints, both
-       register caps and the caps of the memory and FP queues. The
-       mispredicted branch is the last micro-op taken, so the recovery frees
-       nothing of the kind and no take may pass the limit
+       reorder buffer queue, load ids, store ids, checkpoints and both
+       register caps. The mispredicted branch is the last micro-op taken,
+       so the recovery frees nothing of the kind and no take may pass the
+       limit
+   * - ``tb_limit_last_queues``
+     - as ``tb_limit_last``, three rounds each at the caps of the memory
+       queue (8) and the FP queue (12)
    * - ``tb_limit_double_smt2``, ``tb_limit_double_smt4``
      - threads 0 and 1 both run the rounds, at the register caps, the caps
        of queue A and the memory queue, their reorder buffer queues and the
@@ -908,8 +913,8 @@ passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
-mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 79
-top-level tests, 28 follow both settings, 38 fix the mode and follow the
+mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 80
+top-level tests, 29 follow both settings, 38 fix the mode and follow the
 policy, and 13 fix both. Tests named in ``dv/tests/known_issues.list`` run
 and are reported without failing the target.
 
@@ -1099,6 +1104,36 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 
 Results
 -------
+
+Limit round tests
+~~~~~~~~~~~~~~~~~
+
+These runs are of the RTL of commit 5e0e52a, the present RTL, with the
+testbench of commit 23b2708. Each row is one ``make test ONLY=tb_limit_
+JOBS=3`` with the row's settings, and runs the nine limit tests.
+``tb_limit_int_pool`` and ``tb_limit_fp_pool`` fix one-thread mode and
+the two double tests fix their own mode, so in every row they run in that
+mode under the row's policy.
+
+.. csv-table:: Runs of the limit tests
+   :header: "settings", "tests", "passed", "failed"
+
+RESULTS_ROWS
+
+RESULTS_NOTES
+
+A copy of the testbench outside the repository, whose limit check allows
+one less of every kind than the engine may hold, ran the rounds of every
+kind once (four threads, ICOUNT, seed 1, the caps of ``tb_limit_queues``
+and ``tb_limit_reg_caps``). It failed 1,207 cycles: at the split of the
+reorder buffer queue, the load ids and the store ids, at both register
+caps, and at the caps of queue A, the memory queue and the FP queue. It
+did not fail at queue B, where thread 0 held at most 11 divides, which
+fits a round whose branch took the twelfth entry where the check counts
+divides only, nor at the checkpoints, where the caps of queues A and B
+held the waiting branches to 24. The total and reserve checks were not shown to fail. No
+planted RTL fault was run, because these tests were written without
+reading the RTL.
 
 Runs of the fourth timing pass, first attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,6 +1450,17 @@ The testbench does not check:
   resets of two and three cycles only
 - APB wait states other than the one of a counter read, which is the only
   one the register block gives
+- in the limit rounds, how many micro-ops the recovering thread takes in
+  R+2 or R+3. A round checks only that the first one is taken in R+2, and
+  the plan lets R+2 use a lower bound of the regain
+- the integer and FP pools in two and four threads, where the reorder
+  buffer queue binds first unless other threads hold registers, and
+  checkpoints under a CAP_CKPT below their share
+- queues A and B under ``+LIMIT_LAST``, and the ALU micro-ops and branches
+  in their port counts (``+CHECK_LIMITS``)
+- the reserve check of ``+CHECK_LIMITS`` in a cycle in which two threads
+  take the same kind, and the reserves of the other threads under a cap,
+  which no limit round reaches because every cap lies below the share
 
 ``doc/interface.rst`` does not give the cycles from take to DS, to select
 or to issue. The wakeup scenarios take them from the pipeline that the

@@ -1881,7 +1881,7 @@ package tb_isa_pkg;
     function logic [31:0] limit_insn(input limit_e kind, input int unsigned i);
       case (kind)
         LIMIT_ROB: return 32'h0ff0_000f;
-        LIMIT_LQ: return insn_ld(5'(10 + i % 16), 5'd31, 12'(12'h400 + 8 * (i % 64)));
+        LIMIT_LQ: return insn_ld(5'd0, 5'd31, 12'(12'h400 + 8 * (i % 64)));  // no register, so that no cap binds first
         LIMIT_SQ: return insn_sd(5'd1, 5'd31, 12'(12'h600 + 8 * (i % 32)));
         LIMIT_IQ_A: return insn_muldiv(3'b000, 5'(10 + i % 16), 5'd9, 5'd9);
         LIMIT_IQ_B: return insn_muldiv(3'b100, 5'(10 + i % 16), 5'd9, 5'd9);

@@ -1077,7 +1077,8 @@ package tb_perf_pkg;
                refused_kind ? "one more refused in R" : "none refused in R");
     endfunction
 
-    // Every bound thread offers, holds its limit of the round's kind and is refused one more
+    // Every bound thread offers, holds its limit of the round's kind and is refused one more, and
+    // the late buses are idle
     function void count_full(input port_view_t view);
       limit_e kind;
       logic full;
@@ -1090,6 +1091,8 @@ package tb_perf_pkg;
           full = 1'b0;
         end
       end
+      // Fills released at once must have left the late buses, or they would delay the round's own
+      if (lsu.late.waiting[0].size() != 0 || lsu.late.waiting[1].size() != 0) full = 1'b0;
       full_run = full ? full_run + 1 : 0;
     endfunction
 
