@@ -206,8 +206,9 @@ load, the branch's load and the branch, which is mispredicted into a
 wrong-path block of one kind of micro-op. The block is longer than any
 limit, so the thread's takes stop at the limit of that kind. The correct
 path starts with six micro-ops of the same kind. Once every bound thread
-has been refused at its limit for eight cycles in a row, or 400 cycles
-after the round's loads were held, the driver releases the branch's load
+has been refused at its limit for eight cycles in a row with the late
+buses idle, or 400 cycles after the round's loads were held, the driver
+releases the branch's load
 so that the kill lands on a target cycle, and the blocking load four
 cycles after the kill, so nothing younger than it commits before the
 correct path is taken. Every other load of a bound thread is filled at
@@ -218,7 +219,7 @@ once. ``+LIMITS`` lists the kinds, which the rounds take in turn,
    :header: "kind", "micro-ops of the block", "limit of one thread"
 
    "``rob``", "fences", "its reorder buffer queue"
-   "``lq``", "loads", "its load ids"
+   "``lq``", "loads to x0, which take no register", "its load ids"
    "``sq``", "stores", "its store ids, which a store holds until it drains"
    "``iq_a``", "multiplies on the blocking load", "``CAP_IQ_A``, or queue A less the other threads' holdings"
    "``iq_b``", "divides on the blocking load", "``CAP_IQ_B``, or queue B less the other threads' holdings"
@@ -1109,7 +1110,7 @@ Limit round tests
 ~~~~~~~~~~~~~~~~~
 
 These runs are of the RTL of commit 5e0e52a, the present RTL, with the
-testbench of commit 23b2708. Each row is one ``make test ONLY=tb_limit_
+testbench of commit 460dc57. Each row is one ``make test ONLY=tb_limit_
 JOBS=3`` with the row's settings, and runs the nine limit tests.
 ``tb_limit_int_pool`` and ``tb_limit_fp_pool`` fix one-thread mode and
 the two double tests fix their own mode, so in every row they run in that
