@@ -45,16 +45,18 @@ Failing tests
   round number, so that the two branches reach different ports and the
   round robin order turns, because under round robin the rounds otherwise
   repeated without both threads being killed in one cycle.
-- ``tb_limit_int_pool`` fails in every run (``MODE=smt1`` from its list
-  line, ``POLICY=icount``, ``SEED=1``). In every round the thread is
-  refused integer destinations while it holds 190 of the 192 free
-  registers (round 0 is killed in cycle 197), where the test expects it to
-  hold all 192 in R. The case counts in none of 6 rounds, and 4 are
+- ``tb_limit_int_pool`` fails in every run of the limit tests
+  (``doc/verification.rst``, Results), for example with ``MODE=smt1``
+  from its list line, ``POLICY=icount`` and ``SEED=1``. In every round the
+  thread is refused integer destinations while it holds 190 of the 192
+  free registers (round 0 is killed in cycle 487), where the test expects
+  it to hold all 192 in R. The case counts in none of 6 rounds, and 4 are
   required. Each recovery still takes its first micro-op in R+2.
-- ``tb_limit_fp_pool`` fails the same way on FP registers (``MODE=smt1``,
-  ``POLICY=icount``, ``SEED=1``). The thread is refused FP destinations
-  while it holds 126 of the 128 free FP registers (round 0 is killed in
-  cycle 197), none of 6 rounds counts, and 4 are required.
+- ``tb_limit_fp_pool`` fails the same way on FP registers, for example
+  with ``MODE=smt1``, ``POLICY=icount`` and ``SEED=1``. The thread is
+  refused FP destinations while it holds 126 of the 128 free FP registers
+  (round 0 is killed in cycle 487), none of 6 rounds counts, and 4 are
+  required. Each recovery still takes its first micro-op in R+2.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
