@@ -1119,22 +1119,42 @@ mode under the row's policy.
 .. csv-table:: Runs of the limit tests
    :header: "settings", "tests", "passed", "failed"
 
-RESULTS_ROWS
+   "``MODE=smt4 POLICY=icount SEED=1``", "9", "7", "2 (known)"
+   "``MODE=smt1 POLICY=rr SEED=1``", "9", "7", "2 (known)"
+   "``MODE=smt2 POLICY=icount_gate SEED=1``", "9", "7", "2 (known)"
+   "``MODE=smt4 POLICY=icount SEED=11``", "9", "7", "2 (known)"
+   "``MODE=smt1 POLICY=rr SEED=11``", "9", "7", "2 (known)"
+   "``MODE=smt2 POLICY=icount_gate SEED=11``", "9", "7", "2 (known)"
 
-RESULTS_NOTES
+The two failures of every row are ``tb_limit_int_pool`` and
+``tb_limit_fp_pool``, whose thread stops at 190 of 192 integer and 126 of
+128 FP registers, so that no round holds the whole pool
+(``doc/known_issues.rst``, Failing tests). Their recoveries were all taken
+in R+2.
 
-A copy of the testbench outside the repository, whose limit check allows
-one less of every kind than the engine may hold, ran the rounds of every
-kind once (four threads, ICOUNT, seed 1, the caps of ``tb_limit_queues``
-and ``tb_limit_reg_caps``). It failed 1,207 cycles: at the split of the
-reorder buffer queue, the load ids and the store ids, at both register
-caps, and at the caps of queue A, the memory queue and the FP queue. It
-did not fail at queue B, where thread 0 held at most 11 divides, which
-fits a round whose branch took the twelfth entry where the check counts
-divides only, nor at the checkpoints, where the caps of queues A and B
-held the waiting branches to 24. The total and reserve checks were not shown to fail. No
-planted RTL fault was run, because these tests were written without
-reading the RTL.
+In every row each of the 116 recoveries that the driver checks (all but
+those of ``+LIMIT_LAST``) took its first micro-op in R+2, and
+``+CHECK_LIMITS`` found no take past a limit. Threads outside the bound
+ones lost at most one rename cycle to a recovery, and one only in
+``tb_limit_double_smt4`` under miss gating. Every
+round of the seven passing tests was at its limit, except one round of
+queue A in ``tb_limit_double_smt4`` under round robin at both seeds, where
+thread 0 held 11 multiplies and was refused the twelfth. Its branch
+probably took the twelfth entry, which the ports do not show. The runs at
+seeds 1 and 11 counted the same rounds.
+
+A copy of the testbench of commit 4f5bee8 outside the repository, whose
+limit check allows one less of every kind than the engine may hold, ran
+the rounds of every kind once (four threads, ICOUNT, seed 1, the caps of
+``tb_limit_queues`` and ``tb_limit_reg_caps``). It failed 1,207 checks:
+at the split of the reorder buffer queue, the load ids and the store ids,
+at both register caps, and at the caps of queue A, the memory queue and
+the FP queue. It did not fail at queue B, where thread 0 held at most 11
+divides, which fits a round whose branch took the twelfth entry where the
+check counts divides only, nor at the checkpoints, where the caps of
+queues A and B held the waiting branches to 24. The total and reserve checks were not
+shown to fail. No planted RTL fault was run, because these tests were
+written without reading the RTL.
 
 Runs of the fourth timing pass, first attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,6 +1435,9 @@ Not run
   thread select branch before the merge, and not on the merged RTL beyond
   ``.ci/run``. Its list row fixes four-thread mode.
 - The whole lists at seeds other than 1 and 11.
+- The limit tests under the six other mode and policy pairs, and the whole
+  lists with the testbench of the limit tests. Of the older tests, only
+  the scenario tests named in Results (Limit round tests) ran with it.
 
 Limits of the testbench
 -----------------------
