@@ -1143,6 +1143,14 @@ thread 0 held 11 multiplies and was refused the twelfth. Its branch
 probably took the twelfth entry, which the ports do not show. The runs at
 seeds 1 and 11 counted the same rounds.
 
+The scenario tests that share the driver with the limit rounds ran with
+the testbench of commit 460dc57 in one ``make test`` under ``MODE=smt1
+POLICY=rr SEED=1`` (``JOBS=3``), and all 11 passed: ``tb_rob_fill``,
+``tb_queue_full_recovery``, ``tb_corner_rounds``, ``tb_ckpt_full_restore``,
+``tb_tr9_queue_share``, ``tb_tr9_ckpt_held``, ``tb_tr10_double``,
+``tb_tr11_write_wake``, ``tb_tr12_pool_held``, ``tb_tr13_cap_held`` and
+``tb_mem_queue_full``.
+
 A copy of the testbench of commit 4f5bee8 outside the repository, whose
 limit check allows one less of every kind than the engine may hold, ran
 the rounds of every kind once (four threads, ICOUNT, seed 1, the caps of
