@@ -1012,11 +1012,18 @@ clone of it.
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
    "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
    "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
+   "``make test MODE=smt1 POLICY=rr SEED=11 JOBS=2``, both lists", "5e0e52a", "147 passed, 0 failed, 81 min"
    "``make coverage``, clean clone, empty HOME", "81cbef9", "passed: 71 of 71 tests merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 447 s"
    "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
    "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with only the integer regains of R+2 zeroed", "7f71b2f copy", "passed, because the two held tags let the first micro-op through"
    "``make test ONLY=tb_tr13_cap_held MODE=smt4 POLICY=icount SEED=1`` on a copy with the integer regains of R+2 zeroed", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 267"
+
+Commit 5e0e52a holds the RTL of 7f71b2f with one change, in which the
+four modules of thread select form their kill mask with one package
+function and the unused ``sat_limit`` is dropped. Its run under one thread
+with round robin shared the machine at a load average of 60 to 135, so
+``tb_smt2_programs`` and ``tb_intmix_miss`` took 1,021 s and 964 s.
 
 ``tb_tr16_apb_reset`` was written while the counters still answered
 without a wait state, and expected a counter read to hold the counts up to
@@ -1259,9 +1266,9 @@ Not run
 -------
 
 - The whole lists on the RTL of the fourth pass under any pair but smt1
-  with round robin at seed 1 (``.ci/run``), and smt4 with ICOUNT and smt2
-  with ICOUNT and miss gating at seed 11 (above). The other six mode and
-  policy pairs at seed 11, and other seeds, were not run on it. Under smt2 with miss
+  with round robin at seeds 1 (``.ci/run``) and 11, and smt4 with ICOUNT
+  and smt2 with ICOUNT and miss gating at seed 11 (above). The other six
+  mode and policy pairs at seed 11, and other seeds, were not run on it. Under smt2 with miss
   gating the lists ran on the RTL of commit da60952 only (above).
 - ``tb_tr10_double`` ran in all three policies at seeds 1, 5 and 11 on the
   thread select branch before the merge, and not on the merged RTL beyond
