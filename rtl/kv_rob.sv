@@ -105,9 +105,44 @@ module kv_rob
       .sq_view(win_sq)
   );
 
+  // RESTORE CYCLE
+  // A thread commits nothing in its restore cycle. That cycle is taken from
+  // a register here, loaded by the same rule with which the flush controller
+  // loads its kill, so the kill of the cycle stays off the commit take and
+  // the commit outputs.
+  logic [NUM_THREADS-1:0] restore_d;
+  logic [NUM_THREADS-1:0] restore_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic head_event;
+      logic branch_event;
+      head_event = !flush.kill[t].valid
+                   && (head_exc_q[t] || head_refetch_q[t] || (head_irq_q[t] && irq[t]));
+      branch_event = 1'b0;
+      for (int b = 0; b < NUM_WB; b++) begin
+        if ((b == WB_P0 || b == WB_P2) && wbus.wb[b].valid && wbus.wb[b].br_valid
+            && wbus.wb[b].br_mispredict && wbus.wb[b].tid == tid_t'(t)
+            && !is_killed(
+                flush.kill[t], wbus.wb[b].rob
+            )) begin
+          branch_event = 1'b1;
+        end
+      end
+      restore_d[t] = cfg.active[t] && (head_event || branch_event);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore_q <= '0;
+    end else begin
+      restore_q <= restore_d;
+    end
+  end
+
   // COMMIT TAKE
-  // A thread commits nothing in its restore cycle, nor while the head can
-  // take an interrupt.
+  // Nor does a thread commit while its head can take an interrupt.
   logic    [NUM_THREADS-1:0]                  hold;
   logic    [NUM_THREADS-1:0]                  is_first;
   logic    [NUM_THREADS-1:0]                  is_second;
@@ -120,7 +155,7 @@ module kv_rob
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      hold[t] = flush.kill[t].valid || head_irq_q[t];
+      hold[t] = restore_q[t] || head_irq_q[t];
     end
   end
 

@@ -24,6 +24,7 @@ module kv_rob_chk
     input logic        [      NUM_THREADS-1:0]                       head_exc,
     input logic        [      NUM_THREADS-1:0]                       head_refetch,
     input logic        [      NUM_THREADS-1:0]                       head_irq,
+    input logic        [      NUM_THREADS-1:0]                       restore,
     input rob_id_t     [      NUM_THREADS-1:0]                       head_q,
     input rob_id_t     [      NUM_THREADS-1:0]                       tail_q,
     input logic        [      NUM_THREADS-1:0][ROB_COUNT_W-1:0]      occupancy,
@@ -216,8 +217,14 @@ module kv_rob_chk
 
     a_cm_restore :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cm[i].valid |-> !kill[cm[i].tid].valid && !head_irq[cm[i].tid])
+        cm[i].valid |-> !restore[cm[i].tid] && !head_irq[cm[i].tid])
     else $error("slot %0d commits in a restore or interrupt cycle", i);
+
+    a_cm_not_killed :
+    assert property (@(posedge clk) disable iff (!rst_n) cm[i].valid |-> !is_killed(
+        kill[cm[i].tid], cm[i].rob
+    ))
+    else $error("slot %0d commits an entry that the kill of the cycle removes", i);
 
     if (i > 0) begin : g_order
       a_cm_packed :
@@ -474,6 +481,7 @@ bind kv_rob kv_rob_chk u_kv_rob_chk (
     .head_exc(head_exc_q),
     .head_refetch(head_refetch_q),
     .head_irq(head_irq_q),
+    .restore(restore_q),
     .head_q(head_q),
     .tail_q(tail_q),
     .occupancy(occupancy),

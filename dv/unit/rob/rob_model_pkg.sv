@@ -69,6 +69,7 @@ package rob_model_pkg;
     int released[NUM_THREADS];  // stores released and not drained
     mode_e mode;
     tmask_t irq_seen;  // request and active mask of the last cycle
+    tmask_t restore;  // restore cycle, from the events of the last cycle
 
     // Events seen, for the tests' coverage checks
     int cov_six;
@@ -139,6 +140,7 @@ package rob_model_pkg;
       repoint();
       rr = 0;
       irq_seen = '0;
+      restore = '0;
     endfunction
 
     function void repoint();
@@ -229,7 +231,6 @@ package rob_model_pkg;
 
     // EXPECTED OUTPUTS
     function void evaluate(input cycle_in_t in, output cycle_out_t out);
-      bit    restore[NUM_THREADS];
       bit    eligible[NUM_THREADS];
       int    first;
       int    second;
@@ -244,7 +245,6 @@ package rob_model_pkg;
       out = '{default: '0};
 
       for (int t = 0; t < NUM_THREADS; t++) begin
-        restore[t] = in.kill[t].valid;
         if (q[t].size() != 0) begin
           entry_t h;
           h = q[t][0];
@@ -352,6 +352,25 @@ package rob_model_pkg;
     // STATE UPDATE AT THE END OF THE CYCLE
     function void update(input cycle_in_t in, input cycle_out_t out);
       irq_seen = in.irq & in.active;
+
+      // The next cycle is a restore cycle when the flush controller's rule
+      // kills the thread in it: a head event outside a restore cycle, or a
+      // mispredict that this cycle's kill leaves.
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        bit head_event;
+        bit branch_event;
+        head_event = !in.kill[t].valid
+                     && (out.head_exc[t] || out.head_refetch[t] || (out.head_irq[t] && in.irq[t]));
+        branch_event = 0;
+        for (int b = 0; b < NUM_WB; b++) begin
+          if ((b == WB_P0 || b == WB_P2) && in.wb[b].valid && in.wb[b].br_valid
+              && in.wb[b].br_mispredict && in.wb[b].tid == tid_t'(t)
+              && !killed(in.kill[t], in.wb[b].rob)) begin
+            branch_event = 1;
+          end
+        end
+        restore[t] = in.active[t] && (head_event || branch_event);
+      end
 
       // commits
       for (int i = 0; i < WIDTH; i++) begin
