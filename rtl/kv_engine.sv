@@ -232,8 +232,11 @@ module kv_engine
       kill[t].valid = rst_n && u_flush_if.kill[t].valid;
       trap[t].valid = rst_n && unit_trap[t].valid;
     end
+    // An issue that the kill of its cycle reaches is dropped here, between
+    // the flush controller's register and register read's.
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      iss[p].valid = rst_n && unit_iss[p].valid;
+      iss[p].valid = rst_n && unit_iss[p].valid &&
+          !is_killed(u_flush_if.kill[unit_iss[p].tid], unit_iss[p].rob);
     end
     for (int i = 0; i < WIDTH; i++) begin
       cm[i].valid = rst_n && unit_cm[i].valid;

@@ -377,12 +377,10 @@ module kv_regread
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      iss[p] = iss_q[p];
-      iss[p].valid = iss_q[p].valid && !is_killed(flush.kill[iss_q[p].tid], iss_q[p].rob);
-    end
-  end
+  // The kill of the issue cycle is applied to these valids in the engine,
+  // next to the reset mask, so no path runs from the kill through this unit
+  // to the ports.
+  assign iss = iss_q;
 
   // ISSUE EVENTS
   // The counters add these without a register of their own, so the kill
@@ -395,7 +393,7 @@ module kv_regread
       if (!rst_n) begin
         issued_q[p] <= 1'b0;
       end else begin
-        issued_q[p] <= iss[p].valid;
+        issued_q[p] <= iss_q[p].valid && !is_killed(flush.kill[iss_q[p].tid], iss_q[p].rob);
       end
       issued_tid_q[p] <= iss_q[p].tid;
     end

@@ -2,9 +2,10 @@
 module kv_engine_chk
   import kv_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input kill_t [NUM_THREADS-1:0] kill,
+    input logic                         clk,
+    input logic                         rst_n,
+    input kill_t  [    NUM_THREADS-1:0] kill,
+    input issue_t [NUM_ISSUE_PORTS-1:0] iss,
 
     // FREE LISTS
     input logic  [              INT_PREGS-1:0] int_avail,
@@ -383,6 +384,15 @@ module kv_engine_chk
     end
   end
 
+  // ISSUE PORTS
+  for (genvar p = 0; p < NUM_ISSUE_PORTS; p++) begin : g_issue
+    a_no_killed_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) iss[p].valid |-> !is_killed(
+        kill[iss[p].tid], iss[p].rob
+    ))
+    else $error("engine: port %0d issues a killed micro-op", p);
+  end
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_isolation
     a_flush_map :
     assert property (@(posedge clk) disable iff (!rst_n) !(spared[t] && map_changed[t]))
@@ -403,6 +413,11 @@ module kv_engine_chk
     a_flush_checkpoints :
     assert property (@(posedge clk) disable iff (!rst_n) !(spared[t] && ckpt_changed[t]))
     else $error("engine: a flush of another thread changed thread %0d's checkpoints", t);
+
+    // The reorder buffer holds the restore cycle from its own copy of the kill
+    a_restore_no_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) kill[t].valid |-> cm_count[t] == '0)
+    else $error("engine: thread %0d commits in its restore cycle", t);
   end
 
 endmodule
@@ -411,6 +426,7 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .clk(clk),
     .rst_n(rst_n),
     .kill(u_flush_if.kill),
+    .iss(iss),
     .int_avail(u_rename_cluster.u_int_free_list.avail_q),
     .int_prepick_count(u_rename_cluster.u_int_fl_if.prepick_count),
     .int_prepick_tag(u_rename_cluster.u_int_fl_if.prepick_tag),

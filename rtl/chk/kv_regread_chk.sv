@@ -46,12 +46,6 @@ module kv_regread_chk
                             && (!rr_q[p].src3_valid || rr_q[p].src3_class == RC_FP))
       else $error("FP port %0d reads an integer source", p);
     end
-
-    a_no_killed_issue :
-    assert property (@(posedge clk) disable iff (!rst_n) iss[p].valid |-> !is_killed(
-        kill[iss[p].tid], iss[p].rob
-    ))
-    else $error("port %0d issues a killed micro-op", p);
   end
 
   // SHARED READ PORTS
@@ -179,12 +173,13 @@ module kv_regread_chk
   end
 
   // ISSUE EVENTS
-  // The counters see each port's issue, after its kill mask, one cycle late.
+  // The counters see each port's issue, after the kill mask that the engine
+  // applies at the port, one cycle late.
   logic [NUM_ISSUE_PORTS-1:0] iss_valid;
 
   always_comb begin
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
-      iss_valid[p] = iss[p].valid;
+      iss_valid[p] = iss[p].valid && !is_killed(kill[iss[p].tid], iss[p].rob);
     end
   end
 

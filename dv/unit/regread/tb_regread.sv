@@ -293,12 +293,16 @@ module tb_regread;
     end
     #1;
 
-    // issue ports and late wakeups from the flops, less this cycle's kill
+    // issue ports and late wakeups from the flops. The engine drops an
+    // issue that this cycle's kill reaches at its own port, so the unit
+    // still shows it, and only the issue events leave it out.
     for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
       issue_t e;
+      logic   live;
       e = issue_next[p];
+      live = e.valid;
       if (e.valid && bench_killed(kill[e.tid], e.rob)) begin
-        e.valid = 1'b0;
+        live = 1'b0;
         kill_drops++;
       end
       if (e.valid !== iss[p].valid || (e.valid && e !== iss[p])) begin
@@ -309,7 +313,7 @@ module tb_regread;
       if (perf_valid_next[p] && perf_if.issued_tid[p] !== perf_tid_next[p]) begin
         fail($sformatf("perf issued_tid[%0d]", p));
       end
-      perf_valid_next[p] = e.valid;
+      perf_valid_next[p] = live;
       perf_tid_next[p]   = e.tid;
     end
     // register read of this cycle
