@@ -60,8 +60,11 @@ module kv_ctrl_apb
   // penable shows. The flag clears in reset, so a setup phase in reset, or
   // an access phase held through it, is decoded again in the first cycle
   // after reset and completes from there.
+  // The engine masks pready and pslverr with rst_n at its ports, so the
+  // reset does not pass through this unit. A completion in reset loads
+  // nothing, because every register that it loads is reset.
   assign decode   = psel && !decoded_q;
-  assign pready   = rst_n && decoded_q && !wait_q;
+  assign pready   = decoded_q && !wait_q;
   assign complete = psel && penable && pready;
 
   always_ff @(posedge clk) begin

@@ -63,6 +63,9 @@ module kv_engine
 
   // UNIT OUTPUTS BEFORE THE RESET MASK
   logic        [      NUM_THREADS-1:0][TAKE_W-1:0] unit_fe_take;
+  logic        [       APB_DATA_W-1:0]             unit_prdata;
+  logic                                            unit_pready;
+  logic                                            unit_pslverr;
   redirect_t   [      NUM_THREADS-1:0]             unit_fe_redirect;
   issue_t      [  NUM_ISSUE_PORTS-1:0]             unit_iss;
   commit_t     [            WIDTH-1:0]             unit_cm;
@@ -196,8 +199,8 @@ module kv_engine
       .pwrite(pwrite),
       .paddr(paddr),
       .pwdata(pwdata),
-      .pready(pready),
-      .pslverr(pslverr),
+      .pready(unit_pready),
+      .pslverr(unit_pslverr),
       .cfg(u_cfg_if.ctrl),
       .perf(u_perf_if.ctrl)
   );
@@ -209,7 +212,7 @@ module kv_engine
       .penable(penable),
       .pwrite(pwrite),
       .paddr(paddr),
-      .prdata(prdata),
+      .prdata(unit_prdata),
       .cfg(u_cfg_if.counters),
       .commit(u_release_if.unit),
       .perf(u_perf_if.counters)
@@ -217,8 +220,14 @@ module kv_engine
 
   // OUTPUTS IN RESET
   // Reset is synchronous, so the units' own state only clears at the first
-  // edge with rst_n low. Every valid leaving the engine is masked by rst_n to
-  // keep the ports quiet from the first reset cycle on.
+  // edge with rst_n low. Every valid leaving the engine, and the APB
+  // response, is masked by rst_n to keep the ports quiet from the first
+  // reset cycle on. The masks sit here rather than in the units, so the
+  // reset does not pass through a unit to a port.
+  assign prdata  = rst_n ? unit_prdata : '0;
+  assign pready  = rst_n && unit_pready;
+  assign pslverr = rst_n && unit_pslverr;
+
   always_comb begin
     fe_take = rst_n ? unit_fe_take : '0;
     fe_redirect = unit_fe_redirect;

@@ -418,6 +418,7 @@ module kv_perf_counters
     read_data_q <= read_data_next;
   end
 
-  assign prdata = rst_n ? read_data_q : '0;
+  // The engine clears prdata in reset at its port.
+  assign prdata = read_data_q;
 
 endmodule

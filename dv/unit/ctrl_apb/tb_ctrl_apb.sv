@@ -32,6 +32,9 @@ module tb_ctrl_apb;
   data_t prdata;
   logic  pready;
   logic  pslverr;
+  data_t unit_prdata;
+  logic  unit_pready;
+  logic  unit_pslverr;
 
   kv_cfg_if cfg_if ();
   kv_perf_if perf_if ();
@@ -45,8 +48,8 @@ module tb_ctrl_apb;
       .pwrite(pwrite),
       .paddr(paddr),
       .pwdata(pwdata),
-      .pready(pready),
-      .pslverr(pslverr),
+      .pready(unit_pready),
+      .pslverr(unit_pslverr),
       .cfg(cfg_if.ctrl),
       .perf(perf_if.ctrl)
   );
@@ -58,11 +61,16 @@ module tb_ctrl_apb;
       .penable(penable),
       .pwrite(pwrite),
       .paddr(paddr),
-      .prdata(prdata),
+      .prdata(unit_prdata),
       .cfg(cfg_if.counters),
       .commit(commit_if.unit),
       .perf(perf_if.counters)
   );
+
+  // The engine masks the response with rst_n at its ports, as here.
+  assign prdata  = rst_n ? unit_prdata : '0;
+  assign pready  = rst_n && unit_pready;
+  assign pslverr = rst_n && unit_pslverr;
 
   // STALL CANDIDATES
   // Thread select shows the stall candidates of every take, and the counters
