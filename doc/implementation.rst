@@ -423,8 +423,8 @@ and each unit module is proved in its place in the engine:
   cells, and a module with two instances is proved once both are routed,
   with both routed modules.
 - One more check, ``glue``, takes the engine's own logic with every unit
-  boxed. That logic is the wiring of the interfaces and the reset masks of
-  the outputs.
+  boxed. That logic is the wiring of the interfaces, the reset masks of
+  the outputs and the kill mask of the issue valids.
 
 A unit is proved inside the engine and not alone, because the width of an
 interface at its ports can depend on a parameter set where the interface is

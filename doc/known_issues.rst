@@ -105,20 +105,19 @@ Timing and layout
   outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
   each crossing bit its own share (``doc/implementation.rst``, Budget
   table). No layout has been run with these shares.
-- The kill of the restore cycle holds the thread in the reorder buffer's
-  commit pick, so a path runs from the flush controller's kill register
-  through the pick and the commit slots into the commit register, across
-  two boundaries in one cycle. A restore forecast registered in the
-  reorder buffer from the flush controller's own inputs was tried. It
-  breaks the unit bench's held-back kill, and it would copy the flush
-  decision into a second unit, so it was taken back.
-- The kill mask on the issue-port valids is the plan's exception to the
-  rule of registered outputs. ``syn/boundary_exceptions.json`` exempts
-  its first part, from the kill through a queue into register read, but
-  not the second, from the kill through register read's mask to the
-  ``iss`` valids of the engine. The boundary check therefore lists that
-  second part as a path across two boundaries (nine bits, 12 two-input
-  levels in the RTL estimate). The exemption list was left as it is.
+- The reorder buffer holds a thread's commit in its restore cycle from a
+  register of its own (``restore_q``), loaded by the rule with which the
+  flush controller loads its kill, so that decision is made in two units.
+  A change to one rule that is not made to the other breaks the hold.
+  ``kv_engine_chk`` asserts in every top-level test that the register
+  equals the kill (``a_restore_copy``) and that no thread commits in its
+  restore cycle.
+- The kill mask on the issue-port valids and the reset masks of the
+  outputs, the APB response among them, are logic of ``kv_engine`` between
+  the units. The issue mask compares the kill's reorder buffer id with that
+  of each issued micro-op, so the engine's own logic holds nine age
+  compares that no unit layout contains. Only the flat synthesis of both
+  builds times them, as it does the wires between units.
 - The exempt valid of the memory queue's picks is much deeper than a
   mask. An elaboration of the scheduler cluster and register read alone,
   weighed by the depth analysis of ``syn/boundary.py``, gives 49

@@ -1282,13 +1282,15 @@ mask, and drives every output from a register:
   schedule register.
 - The kill, the cancel mask and the writeback buses end at the issue flops
   and the writeback flops.
-- The issue ports leave the issue flops behind the kill mask, which the
-  architecture allows as an exception to the registered outputs of the
-  engine. The boundary check does not exempt this path and lists it as
-  crossing two boundaries.
+- The issue ports leave the issue flops with no logic behind them. The kill
+  mask of the issue cycle, which the architecture allows as an exception
+  to the registered outputs of the engine, is applied in ``kv_engine`` at
+  the issue ports beside the reset mask. It compares the flush
+  controller's kill register with the issue flops and passes through no
+  unit.
 - The issue events for the counters (``kv_perf_if.issued`` and
-  ``issued_tid``) are flopped after that kill mask, so they show the issues
-  of the cycle before.
+  ``issued_tid``) are flopped after the same kill compare, made inside
+  register read, so they show the issues of the cycle before.
 
 Shadow slots and replay
 -----------------------
@@ -1337,6 +1339,12 @@ redirect and trap ports. Every unit then:
 
 TS takes nothing from a thread in its restore cycle and puts it first in
 R+2. The reorder buffer does not commit the thread in the restore cycle.
+It knows that cycle from a register of its own (``restore_q``), loaded in
+R by the rule that loads the flush controller's kill: a head event of a
+thread that is not in its restore cycle, or a mispredict on a branch port
+that the kill of R does not remove, for an active thread. The register
+therefore equals ``kill[t].valid`` in every cycle, and the kill itself
+does not reach the commit take.
 Its head events of that cycle are masked in the flush controller by the
 controller's own kill register (see Commit).
 
@@ -1475,7 +1483,8 @@ requires: the PC for a fetch fault (cause 0, 1 or 12) and for EBREAK
 (cause 3), zero for every other cause.
 
 The reorder buffer is split by function. ``kv_rob`` is the unit top and
-holds the commit hold, the head report and the idle count.
+holds the restore register, the commit hold, the head report and the idle
+count.
 
 .. list-table:: Modules of the reorder buffer
    :header-rows: 1
@@ -1533,14 +1542,15 @@ the kill mask behind it.
      - flush controller, into its trap register
    * - ``cm``, ``old_tag`` and the counts of ``kv_commit_if``
      - window registers through the pick, take and slot assembly
-     - the kill of the restore cycle holds the thread in the pick
+     - none, the restore register holds the thread in the pick
      - commit register, which takes them with no logic in front
 
 The commit slots and counts are the one output with logic behind the
-registers, and the commit register takes them straight into flops. The
-restore hold in the pick is the one path that still runs from another
-unit's register (the flush controller's kill) through the reorder buffer
-into the commit register, across two boundaries in one cycle.
+registers, and the commit register takes them straight into flops. Every
+input of that logic is a register of the reorder buffer, so no path runs
+from another unit through the reorder buffer into the commit register.
+The kill still reaches the tail, the entry flags and the exception record,
+which are registers.
 
 Commit window
 ~~~~~~~~~~~~~
@@ -1711,7 +1721,9 @@ until the transfer completes. The flag resets to zero, so a transfer set
 up in reset or held through it is decoded again after reset from the
 values of that cycle. The register block flops the error and the write
 acceptance, holds the writable registers and the drain, and drives
-``pready`` and ``pslverr``. A read at 0x100 or above sets the wait flag for
+``pready`` and ``pslverr``. The reset masks of ``pready``, ``pslverr`` and
+``prdata`` are applied in ``kv_engine`` at the ports, so the reset does
+not pass through either unit to a port. A read at 0x100 or above sets the wait flag for
 the cycle after its decode. The counters register the counter select there
 as one-hot thread, field, cause and engine-counter selects, and sample the
 counter through and-or muxes into the read data register in the wait

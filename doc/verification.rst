@@ -696,6 +696,20 @@ A directed case fills every checkpoint, restores one of thread 0 and
 expects the regain and that checkpoint as the only offer in R+2, then a
 grant that reaches the table.
 
+The reorder buffer testbench stands in for the flush controller. Its
+model holds a thread's commit in the cycle after a head event or a
+mispredict that the kill of that cycle leaves, which is the rule of the
+reorder buffer's restore register, and not in the cycle of the kill that
+the testbench drives. Where a directed case holds a kill back by a cycle,
+the thread commits up to the branch in the kill cycle. The register read
+testbench expects the issue ports without the kill mask of the issue
+cycle, which ``kv_engine`` applies, and the issue events with it. The
+register block testbench masks ``pready``, ``pslverr`` and ``prdata``
+with the reset as ``kv_engine`` does, so its checks in reset are those of
+the engine's ports. ``kv_engine_chk`` checks the engine's own masks at the
+top level: no issue port shows a killed micro-op, no thread commits in its
+restore cycle, and the reorder buffer's restore register equals the kill.
+
 The scheduler cluster testbench (``sched_cluster``) writes a dependent
 into queue A around its producer's wakeup and checks the cycle in which it
 is selected against a model of the queue timing, for the cases of the

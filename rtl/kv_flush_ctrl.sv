@@ -96,6 +96,9 @@ module kv_flush_ctrl
   end
 
   // NEXT BROADCAST
+  // The reorder buffer loads its restore register by the same rule to hold
+  // the thread's commit in the restore cycle, so a change to the valid of
+  // the kill must be made there too.
   kill_t     [NUM_THREADS-1:0] kill_d;
   logic      [NUM_THREADS-1:0] restore_d;
   ckpt_id_t  [NUM_THREADS-1:0] ckpt_d;

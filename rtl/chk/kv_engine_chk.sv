@@ -6,6 +6,7 @@ module kv_engine_chk
     input logic                         rst_n,
     input kill_t  [    NUM_THREADS-1:0] kill,
     input issue_t [NUM_ISSUE_PORTS-1:0] iss,
+    input tmask_t                       rob_restore,
 
     // FREE LISTS
     input logic  [              INT_PREGS-1:0] int_avail,
@@ -415,6 +416,10 @@ module kv_engine_chk
     else $error("engine: a flush of another thread changed thread %0d's checkpoints", t);
 
     // The reorder buffer holds the restore cycle from its own copy of the kill
+    a_restore_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) rob_restore[t] == kill[t].valid)
+    else $error("engine: restore register of thread %0d differs from the kill", t);
+
     a_restore_no_commit :
     assert property (@(posedge clk) disable iff (!rst_n) kill[t].valid |-> cm_count[t] == '0)
     else $error("engine: thread %0d commits in its restore cycle", t);
@@ -427,6 +432,7 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .rst_n(rst_n),
     .kill(u_flush_if.kill),
     .iss(iss),
+    .rob_restore(u_rob.restore_q),
     .int_avail(u_rename_cluster.u_int_free_list.avail_q),
     .int_prepick_count(u_rename_cluster.u_int_fl_if.prepick_count),
     .int_prepick_tag(u_rename_cluster.u_int_fl_if.prepick_tag),
