@@ -1339,14 +1339,14 @@ redirect and trap ports. Every unit then:
 
 TS takes nothing from a thread in its restore cycle and puts it first in
 R+2. The reorder buffer does not commit the thread in the restore cycle.
-It knows that cycle from a register of its own (``restore_q``), loaded in
-R by the rule that loads the flush controller's kill: a head event of a
-thread that is not in its restore cycle, or a mispredict on a branch port
-that the kill of R does not remove, for an active thread. The register
+Its head events of that cycle are masked in the flush controller by the
+controller's own kill register (see Commit). The reorder buffer knows the
+restore cycle from a register of its own (``restore_q``), loaded in R by
+the rule that loads the flush controller's kill: a head event of a thread
+that is not in its restore cycle, or a mispredict on a branch port that
+the kill of R does not remove, for an active thread. The register
 therefore equals ``kill[t].valid`` in every cycle, and the kill itself
 does not reach the commit take.
-Its head events of that cycle are masked in the flush controller by the
-controller's own kill register (see Commit).
 
 A full flush names the recovery point in ``kill.rob``: the reorder buffer
 id of the head that raised the event (``kv_commit_if.head_rob``), which is
