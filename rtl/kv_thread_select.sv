@@ -24,9 +24,9 @@ module kv_thread_select
 );
 
   // LIMITS AND ORDER
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer;
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant_prev;
   take_t [NUM_RES-1:0] offer_limit;
@@ -50,9 +50,9 @@ module kv_thread_select
   logic [POSITIONS-1:0] has;
   tid_t [POSITIONS-1:0] pos_tid;
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
-  take_t [NUM_RES-1:0] second_own;
-  take_t [NUM_RES-1:0] second_pool;
-  take_t [NUM_RES-1:0] second_offer;
+  room_t [NUM_RES-1:0] second_own;
+  room_t [NUM_RES-1:0] second_pool;
+  room_t [NUM_RES-1:0] second_offer;
   logic [WIDTH:1] first_fits;
   logic [WIDTH:0][WIDTH:1] second_fits;
   logic [WIDTH:0] first_at;

@@ -14,9 +14,9 @@ module kv_thread_select_fit
     kv_iq_if.ts iq_b,
 
     // LIMITS AND ORDER
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve,
     input tmask_t recover,
     input logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of,
@@ -37,9 +37,9 @@ module kv_thread_select_fit
     output logic [POSITIONS-1:0] has,
     output tid_t [POSITIONS-1:0] pos_tid,
     output take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix,
-    output take_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
-    output take_t [NUM_RES-1:0] second_pool,
-    output take_t [NUM_RES-1:0] second_offer,
+    output room_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
+    output room_t [NUM_RES-1:0] second_pool,
+    output room_t [NUM_RES-1:0] second_offer,
     output logic [WIDTH:1] first_fits,
     output logic [WIDTH:0][WIDTH:1] second_fits,
     output logic [WIDTH:0] first_at,  // first thread takes k, one-hot
@@ -55,9 +55,9 @@ module kv_thread_select_fit
   tmask_t eligible;
   tmask_t [POSITIONS-1:0] pos_sel;
 
-  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
-  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
-  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_offer;
+  room_t [POSITIONS-1:0][NUM_RES-1:0] pos_own;
+  room_t [POSITIONS-1:0][NUM_RES-1:0] pos_pool;
+  room_t [POSITIONS-1:0][NUM_RES-1:0] pos_offer;
 
   assign second = pos_sel[1];
   assign second_own = pos_own[1];

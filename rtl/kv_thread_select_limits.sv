@@ -24,9 +24,9 @@ module kv_thread_select_limits
 
     // LIMITS AND ORDER FOR THIS CYCLE
     input take_t [NUM_RES-1:0] offer_limit,  // checkpoint ids left to grant
-    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,  // thread's own cap or partition
-    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,  // shared pool less the others' reserves
-    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,  // pre-picked tags and offered ids
+    output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,  // thread's own cap or partition
+    output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,  // shared pool less the others' reserves
+    output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,  // pre-picked tags and offered ids
     output take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve,  // pool reserve each thread is owed
     output take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant_prev,  // grant of the previous cycle
     output tmask_t recover,  // cycle after the restore cycle
@@ -255,22 +255,24 @@ module kv_thread_select_limits
 
   // LIMITS OF THIS CYCLE
   // Each limit is a flopped option picked by a flopped grant, and a regain
-  // is added beside the fit. A recovering thread took nothing in its restore
-  // cycle, so its own limit is its early value plus its regain, and every
-  // other thread has no own regain. What a recovery freed in a shared pool is
-  // free for every thread. The pool and pre-pick limits add the OR of every
-  // thread's regain, which is at least each regain and at most their sum, so
-  // the second of two recovering threads finds what the first one's recovery
-  // freed. The pre-pick limit is the free list's count less the total grant
-  // of the previous cycle, and while a thread is in its restore cycle less
-  // REG_HOLD as well, so the others leave the held tags for it. The kill
-  // flops pick between the two.
+  // shifts its reach into a room beside the fit. A recovering thread took
+  // nothing in its restore cycle, so its own limit is its early value plus
+  // its regain, and every other thread has no own regain. What a recovery
+  // freed in a shared pool is free for every thread. The pool and pre-pick
+  // limits take the OR of every thread's regain, which is at least each
+  // regain and at most their sum, so the second of two recovering threads
+  // finds what the first one's recovery freed. The pre-pick limit is the
+  // free list's count less the total grant of the previous cycle, and while
+  // a thread is in its restore cycle less REG_HOLD as well, so the others
+  // leave the held tags for it. The kill flops pick between the two.
   logic restoring;
   take_t [NUM_RES-1:0] pool_regained;
   take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
-  take_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_regained_at;
-  take_t [NUM_RES-1:0] offer_picked;
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_regained_at;
+  reach_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_reach;
+  reach_t [NUM_RES-1:0] offer_picked;
+  reach_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_reach;
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_room;
+  reach_t [NUM_THREADS-1:0][NUM_RES-1:0] own_reach;  // early value of a recovering thread
 
   always_comb begin
     restoring = (kill_valid & cfg.active) != '0;
@@ -281,61 +283,62 @@ module kv_thread_select_limits
       end
     end
 
-    // Every option takes its regain first, so the adds run beside the
-    // decode of the flopped select
+    // Reaches of every option, straight from the flops
     offer_regain = '0;
     for (int k = 0; k <= WIDTH; k++) begin
       if (take_kept_q[RES_INT] == take_t'(k)) offer_regain[RES_INT] = int_fl.regain_option[k];
       if (take_kept_q[RES_FP] == take_t'(k)) offer_regain[RES_FP] = fp_fl.regain_option[k];
     end
-    offer_regained_at = '0;
+    offer_reach = '0;
     for (int x = 0; x <= DEDUCT_MAX; x++) begin
-      offer_regained_at[RES_INT][x] =
-          sat_regain(calc_t'(signed'(int_fl.offer_option[x])), offer_regain[RES_INT]);
-      offer_regained_at[RES_FP][x] =
-          sat_regain(calc_t'(signed'(fp_fl.offer_option[x])), offer_regain[RES_FP]);
+      offer_reach[RES_INT][x] = reach_of(calc_t'(signed'(int_fl.offer_option[x])));
+      offer_reach[RES_FP][x]  = reach_of(calc_t'(signed'(fp_fl.offer_option[x])));
     end
     offer_picked = '0;
     for (int r = RES_INT; r <= RES_FP; r++) begin
       for (int k = 0; k <= WIDTH; k++) begin
         if (grant_total_q[r] == deduct_t'(k)) begin
-          offer_picked[r] = restoring ? offer_regained_at[r][k+REG_HOLD] : offer_regained_at[r][k];
+          offer_picked[r] = restoring ? offer_reach[r][k+REG_HOLD] : offer_reach[r][k];
         end
       end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
+        own_reach[t][r] = reach_of(calc_t'(own_early_q[t][r]));
+        for (int g = 0; g <= WIDTH; g++) begin
+          own_room[t][r][g] = room_of(own_option_q[t][r][g]);
+        end
         for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          pool_regained_at[t][r][d] = sat_regain(calc_t'(pool_option_q[t][r][d]), pool_regained[r]);
+          pool_reach[t][r][d] = reach_of(calc_t'(pool_option_q[t][r][d]));
         end
       end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        take_t own_picked;
-        take_t pool_picked;
+        room_t  own_picked;
+        reach_t pool_picked;
         own_picked = '0;
         for (int g = 0; g <= WIDTH; g++) begin
-          if (grant_q[t][r] == take_t'(g)) own_picked = own_option_q[t][r][g];
+          if (grant_q[t][r] == take_t'(g)) own_picked = own_room[t][r][g];
         end
         pool_picked = '0;
         for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          if (pool_deduct_q[t][r] == deduct_t'(d)) pool_picked = pool_regained_at[t][r][d];
+          if (pool_deduct_q[t][r] == deduct_t'(d)) pool_picked = pool_reach[t][r][d];
         end
 
-        lim_own[t][r] = recover_q[t] ? sat_regain(calc_t'(own_early_q[t][r]), regain_own[t][r]) :
+        lim_own[t][r] = recover_q[t] ? room_regained(own_reach[t][r], regain_own[t][r]) :
             own_picked;
-        lim_pool[t][r] = take_t'(WIDTH);
-        lim_offer[t][r] = take_t'(WIDTH);
+        lim_pool[t][r] = '1;
+        lim_offer[t][r] = '1;
         if (SHARED_RES[r]) begin
-          lim_pool[t][r] = pool_picked;
+          lim_pool[t][r] = room_regained(pool_picked, pool_regained[r]);
         end
         if (r == RES_CKPT) begin
-          lim_offer[t][r] = offer_limit[r];
+          lim_offer[t][r] = room_of(offer_limit[r]);
         end else if (OFFERED_RES[r]) begin
-          lim_offer[t][r] = offer_picked[r];
+          lim_offer[t][r] = room_regained(offer_picked[r], offer_regain[r]);
         end
       end
     end

@@ -135,25 +135,75 @@ package kv_thread_select_pkg;
     return count;
   endfunction
 
+  // LIMIT ROOMS
+  // A limit reaches the fit as its room, bit j set when the limit is at
+  // least j, so the compare with a prefix level is a plain AND-OR.
+  typedef logic [WIDTH:1] room_t;
+
+  // An option before its regain is kept as a reach over -WIDTH to WIDTH,
+  // bit i set when the option is at least i - WIDTH. A regain of g then
+  // shifts the reach into a room with no adder and no clamp.
+  localparam int unsigned REACH_W = 2 * WIDTH + 1;
+
+  typedef logic [REACH_W-1:0] reach_t;
+
+  function automatic room_t room_of(input take_t limit);
+    room_t room;
+    for (int j = 1; j <= WIDTH; j++) room[j] = limit >= take_t'(j);
+    return room;
+  endfunction
+
+  function automatic reach_t reach_of(input calc_t value);
+    reach_t reach;
+    for (int i = 0; i < REACH_W; i++) reach[i] = value >= calc_t'(i - int'(WIDTH));
+    return reach;
+  endfunction
+
+  // Room of the option plus the regain, the same as the sum clamped to a take
+  function automatic room_t room_regained(input reach_t reach, input take_t regain);
+    room_t room;
+    room = '0;
+    for (int g = 0; g < 2 ** TAKE_W; g++) begin
+      for (int j = 1; j <= WIDTH; j++) begin
+        if (j - g + int'(WIDTH) >= 0) begin
+          if (regain == take_t'(g) && reach[j-g+int'(WIDTH)]) room[j] = 1'b1;
+        end
+      end
+    end
+    return room;
+  endfunction
+
+  // Largest j whose room bit is set, for the stall causes
+  function automatic take_t room_count(input room_t room);
+    take_t count;
+    count = '0;
+    for (int j = 1; j <= WIDTH; j++) begin
+      if (room[j]) count = take_t'(j);
+    end
+    return count;
+  endfunction
+
   // The count is above the limit
-  function automatic logic level_over(input level_t level, input take_t limit);
+  function automatic logic level_over(input level_t level, input room_t room);
     logic over;
     over = 1'b0;
-    for (int v = 0; v < WIDTH; v++) begin
-      if (limit == take_t'(v) && level[v+1]) over = 1'b1;
+    for (int j = 1; j <= WIDTH; j++) begin
+      if (level[j] && !room[j]) over = 1'b1;
     end
     return over;
   endfunction
 
-  // The sum of two counts is above the limit
+  // The sum of two counts is above the limit. A sum past WIDTH is above
+  // every limit.
   function automatic logic level_sum_over(input level_t first, input level_t second,
-                                          input take_t limit);
+                                          input room_t room);
     logic over;
     over = 1'b0;
-    for (int v = 0; v < 2 ** TAKE_W; v++) begin
-      for (int x = 0; x <= WIDTH; x++) begin
-        if (v + 1 - x >= 0 && v + 1 - x <= WIDTH) begin
-          if (limit == take_t'(v) && first[x] && second[v+1-x]) over = 1'b1;
+    for (int x = 0; x <= WIDTH; x++) begin
+      for (int y = 0; y <= WIDTH; y++) begin
+        if (x + y >= 1 && first[x] && second[y]) begin
+          if (x + y > WIDTH) over = 1'b1;
+          else if (!room[x+y]) over = 1'b1;
         end
       end
     end

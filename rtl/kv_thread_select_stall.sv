@@ -11,14 +11,14 @@ module kv_thread_select_stall
     kv_perf_if.ts perf,
 
     // LIMITS AND FIT OF THE TS CYCLE
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
+    input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,
     input take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix,
-    input take_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
-    input take_t [NUM_RES-1:0] second_pool,
-    input take_t [NUM_RES-1:0] second_offer,
+    input room_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
+    input room_t [NUM_RES-1:0] second_pool,
+    input room_t [NUM_RES-1:0] second_offer,
     input logic repartition_q,
     input take_t [NUM_THREADS-1:0] max_take,
     input take_t first_take,
@@ -55,8 +55,9 @@ module kv_thread_select_stall
       for (int n = 1; n <= WIDTH; n++) begin
         res_mask_t lacking;
         for (int r = 0; r < NUM_RES; r++) begin
-          lacking[r] = (prefix[t][r][n] > lim_own[t][r]) || (prefix[t][r][n] > lim_pool[t][r])
-                       || (prefix[t][r][n] > lim_offer[t][r]);
+          lacking[r] = (prefix[t][r][n] > room_count(lim_own[t][r])) ||
+              (prefix[t][r][n] > room_count(lim_pool[t][r])) ||
+              (prefix[t][r][n] > room_count(lim_offer[t][r]));
         end
         solo_cause[t][n] = lack_cause(lacking);
       end
@@ -68,9 +69,9 @@ module kv_thread_select_stall
         for (int r = 0; r < NUM_RES; r++) begin
           logic [TAKE_W:0] both;
           both = {1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]};
-          lacking[r] = (pos_prefix[1][r][n] > second_own[r])
-                       || ((SHARED_RES[r] || OFFERED_RES[r])
-                           && ((both > {1'b0, second_pool[r]}) || (both > {1'b0, second_offer[r]})));
+          lacking[r] = (pos_prefix[1][r][n] > room_count(second_own[r])) ||
+              ((SHARED_RES[r] || OFFERED_RES[r]) && ((both > {1'b0, room_count(second_pool[r])}) ||
+                                                     (both > {1'b0, room_count(second_offer[r])})));
         end
         second_cause[k][n] = lack_cause(lacking);
       end

@@ -1598,13 +1598,13 @@ module tb_thread_select;
           res_violation($sformatf("thread %0d resource %0d granted", t, r), g[t][r], own[t][r]);
         end
         if (u_cfg_if.active[t] && !killed[t]) begin
-          if (int'(u_thread_select.lim_own[t][r]) > max0(own[t][r])) begin
+          if ($countones(u_thread_select.lim_own[t][r]) > max0(own[t][r])) begin
             res_violation($sformatf("thread %0d own limit of resource %0d", t, r),
-                          int'(u_thread_select.lim_own[t][r]), own[t][r]);
+                          $countones(u_thread_select.lim_own[t][r]), own[t][r]);
           end
-          if (is_shared(r) && int'(u_thread_select.lim_pool[t][r]) > max0(room[r])) begin
+          if (is_shared(r) && $countones(u_thread_select.lim_pool[t][r]) > max0(room[r])) begin
             res_violation($sformatf("thread %0d pool limit of resource %0d", t, r),
-                          int'(u_thread_select.lim_pool[t][r]), room[r]);
+                          $countones(u_thread_select.lim_pool[t][r]), room[r]);
           end
         end
       end

@@ -13,6 +13,17 @@ module tb_thread_select_ckpt;
 
   int errors;
 
+  // FREE LIST OPTIONS
+  // The options follow the driven pre-pick counts, and no recovery frees tags.
+  always_comb begin
+    for (int x = 0; x <= 2 * WIDTH; x++) begin
+      u_int_fl_if.offer_option[x] = 5'(int'(u_int_fl_if.prepick_count) - x);
+      u_fp_fl_if.offer_option[x]  = 5'(int'(u_fp_fl_if.prepick_count) - x);
+    end
+    u_int_fl_if.regain_option = '0;
+    u_fp_fl_if.regain_option  = '0;
+  end
+
   // RN2 STAND-IN
   // A group in RN1 commands its snapshot in the next cycle, as rename does.
   // The map vectors change every cycle, so every snapshot differs.
@@ -92,7 +103,16 @@ module tb_thread_select_ckpt;
       u_credit_if.fp_inflight[t] = '0;
       u_credit_if.int_alloc[t] = '0;
       u_credit_if.fp_alloc[t] = '0;
+      u_credit_if.regain_rob[t] = '0;
+      u_credit_if.regain_lq[t] = '0;
+      u_credit_if.regain_sq[t] = '0;
+      u_credit_if.regain_int[t] = '0;
+      u_credit_if.regain_fp[t] = '0;
     end
+    u_iq_a_if.regain = '0;
+    u_iq_b_if.regain = '0;
+    u_iq_mem_if.regain = '0;
+    u_iq_fp_if.regain = '0;
     u_iq_a_if.occ = '0;
     u_iq_b_if.occ = '0;
     u_iq_mem_if.occ = '0;
