@@ -43,13 +43,14 @@ module kv_thread_select
   // OFFERS, ORDER AND FIT
   queue_t [NUM_THREADS-1:0][WIDTH-1:0] steer;
   res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs;
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;
+  level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level;
   take_t [NUM_THREADS-1:0] max_take;
   logic repartition_q;
   tmask_t second;  // thread in the second position
   logic [POSITIONS-1:0] has;
   tid_t [POSITIONS-1:0] pos_tid;
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix;
+  level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level;
   room_t [NUM_RES-1:0] second_own;
   room_t [NUM_RES-1:0] second_pool;
   room_t [NUM_RES-1:0] second_offer;
@@ -108,7 +109,7 @@ module kv_thread_select
       .grant_total(grant_total),
       .steer(steer),
       .needs(needs),
-      .prefix(prefix),
+      .level(level),
       .max_take(max_take),
       .take_q(take_q),
       .repartition_q(repartition_q),
@@ -116,6 +117,7 @@ module kv_thread_select
       .has(has),
       .pos_tid(pos_tid),
       .pos_prefix(pos_prefix),
+      .pos_level(pos_level),
       .second_own(second_own),
       .second_pool(second_pool),
       .second_offer(second_offer),
@@ -161,8 +163,8 @@ module kv_thread_select
       .lim_own(lim_own),
       .lim_pool(lim_pool),
       .lim_offer(lim_offer),
-      .prefix(prefix),
-      .pos_prefix(pos_prefix),
+      .level(level),
+      .pos_level(pos_level),
       .second_own(second_own),
       .second_pool(second_pool),
       .second_offer(second_offer),

@@ -29,7 +29,7 @@ module kv_thread_select_fit
     // OFFERS, ORDER AND FIT
     output queue_t [NUM_THREADS-1:0][WIDTH-1:0] steer,
     output res_mask_t [NUM_THREADS-1:0][WIDTH-1:0] needs,
-    output take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,  // needs of each thread's first k offers
+    output level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level,  // needs of each thread's first k offers
     output take_t [NUM_THREADS-1:0] max_take,  // up to the first checkpoint
     output take_t [NUM_THREADS-1:0] take_q,
     output logic repartition_q,  // nothing is taken in the cycle after a repartition
@@ -37,6 +37,7 @@ module kv_thread_select_fit
     output logic [POSITIONS-1:0] has,
     output tid_t [POSITIONS-1:0] pos_tid,
     output take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix,
+    output level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level,
     output room_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
     output room_t [NUM_RES-1:0] second_pool,
     output room_t [NUM_RES-1:0] second_offer,
@@ -89,9 +90,9 @@ module kv_thread_select_fit
   end
 
   // OFFERS
-  take_t  [NUM_THREADS-1:0]                       offered;
-  logic   [NUM_THREADS-1:0][    WIDTH:1]          allowed;
-  level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level;  // prefix counts as levels
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix;
+  take_t [NUM_THREADS-1:0]                       offered;
+  logic  [NUM_THREADS-1:0][    WIDTH:1]          allowed;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -161,9 +162,10 @@ module kv_thread_select_fit
 
   // THREAD ORDER
   // The order comes registered. The first two eligible threads in it take
-  // part, each position selected one-hot. Reset is left out of eligibility,
-  // to keep it off the fit. A take in a reset cycle reaches only registers
-  // that the same edge resets, and fe_take is masked at the output.
+  // part, each position selected one-hot. Reset is left out of eligibility
+  // and of fe_take, to keep it off the fit. A take in a reset cycle reaches
+  // only registers that the same edge resets, and the engine masks fe_take
+  // with its reset.
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -216,7 +218,6 @@ module kv_thread_select_fit
   // thread's take is found for each of the seven takes of the first, against
   // what that take uses of every shared limit, and the first take picks one
   // at the end. Each take is read off the edge of its fit vector.
-  level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level;
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
   logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
   logic first_recover;
@@ -399,7 +400,7 @@ module kv_thread_select_fit
     end
   end
 
-  assign fe_take = rst_n ? take : '0;
+  assign fe_take = take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -173,16 +173,6 @@ package kv_thread_select_pkg;
     return room;
   endfunction
 
-  // Largest j whose room bit is set, for the stall causes
-  function automatic take_t room_count(input room_t room);
-    take_t count;
-    count = '0;
-    for (int j = 1; j <= WIDTH; j++) begin
-      if (room[j]) count = take_t'(j);
-    end
-    return count;
-  endfunction
-
   // The count is above the limit
   function automatic logic level_over(input level_t level, input room_t room);
     logic over;

@@ -14,8 +14,8 @@ module kv_thread_select_stall
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
-    input take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] prefix,
-    input take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_prefix,
+    input level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] level,
+    input level_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_level,
     input room_t [NUM_RES-1:0] second_own,  // limits of the second position's thread
     input room_t [NUM_RES-1:0] second_pool,
     input room_t [NUM_RES-1:0] second_offer,
@@ -55,9 +55,8 @@ module kv_thread_select_stall
       for (int n = 1; n <= WIDTH; n++) begin
         res_mask_t lacking;
         for (int r = 0; r < NUM_RES; r++) begin
-          lacking[r] = (prefix[t][r][n] > room_count(lim_own[t][r])) ||
-              (prefix[t][r][n] > room_count(lim_pool[t][r])) ||
-              (prefix[t][r][n] > room_count(lim_offer[t][r]));
+          lacking[r] = level_over(level[t][r][n], lim_own[t][r]) || level_over(
+              level[t][r][n], lim_pool[t][r]) || level_over(level[t][r][n], lim_offer[t][r]);
         end
         solo_cause[t][n] = lack_cause(lacking);
       end
@@ -67,11 +66,10 @@ module kv_thread_select_stall
       for (int n = 1; n <= WIDTH; n++) begin
         res_mask_t lacking;
         for (int r = 0; r < NUM_RES; r++) begin
-          logic [TAKE_W:0] both;
-          both = {1'b0, pos_prefix[1][r][n]} + {1'b0, pos_prefix[0][r][k]};
-          lacking[r] = (pos_prefix[1][r][n] > room_count(second_own[r])) ||
-              ((SHARED_RES[r] || OFFERED_RES[r]) && ((both > {1'b0, room_count(second_pool[r])}) ||
-                                                     (both > {1'b0, room_count(second_offer[r])})));
+          lacking[r] = level_over(pos_level[1][r][n], second_own[r]) ||
+              ((SHARED_RES[r] || OFFERED_RES[r]) &&
+               (level_sum_over(pos_level[1][r][n], pos_level[0][r][k], second_pool[r]) ||
+                level_sum_over(pos_level[1][r][n], pos_level[0][r][k], second_offer[r])));
         end
         second_cause[k][n] = lack_cause(lacking);
       end

@@ -2,9 +2,10 @@
 module kv_engine_chk
   import kv_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input kill_t [NUM_THREADS-1:0] kill,
+    input logic                                clk,
+    input logic                                rst_n,
+    input kill_t [NUM_THREADS-1:0]             kill,
+    input logic  [NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
 
     // FREE LISTS
     input logic  [              INT_PREGS-1:0] int_avail,
@@ -405,12 +406,18 @@ module kv_engine_chk
     else $error("engine: a flush of another thread changed thread %0d's checkpoints", t);
   end
 
+  // Nothing is taken while reset is held
+  a_reset_take :
+  assert property (@(posedge clk) !rst_n |-> fe_take == '0)
+  else $error("engine: micro-ops taken in reset");
+
 endmodule
 
 bind kv_engine kv_engine_chk u_engine_chk (
     .clk(clk),
     .rst_n(rst_n),
     .kill(u_flush_if.kill),
+    .fe_take(fe_take),
     .int_avail(u_rename_cluster.u_int_free_list.avail_q),
     .int_prepick_count(u_rename_cluster.u_int_fl_if.prepick_count),
     .int_prepick_tag(u_rename_cluster.u_int_fl_if.prepick_tag),

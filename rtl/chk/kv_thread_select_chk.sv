@@ -273,11 +273,6 @@ module kv_thread_select_chk
   assert property (@(posedge clk) disable iff (!rst_n) (pos_place[0] & pos_place[1]) == '0)
   else $error("thread select: two reservations at one offer");
 
-  // Nothing is taken while reset is held
-  a_reset_take :
-  assert property (@(posedge clk) !rst_n |-> fe_take == '0)
-  else $error("thread select: micro-ops taken in reset");
-
   for (genvar s = 0; s < WIDTH; s++) begin : g_slot
     a_steer :
     assert property (@(posedge clk) disable iff (!rst_n)
