@@ -337,19 +337,28 @@ waits for a mux and never for a sum:
 - Own limit: the limits register, for every own grant g of 0 to 6, the
   early value less g, clamped to 0 to 6, and the thread's grant of the
   previous cycle picks one. A thread in R+2 took nothing in its restore
-  cycle, so its own limit is instead its early value plus its own regain,
-  a sum of two registers formed beside the fit.
+  cycle, so its own limit is instead its early value plus its own regain.
 - Pool limit: the limits register, for every deduction d of 0 to 12, the
   early value less d, clamped to -6 to 6, and the flopped deduction picks
-  one. The OR of the threads' regains is added beside the fit and the sum
-  clamped to 0 to 6. A clamp at -6 and at 6 loses nothing once a regain of
-  at most 6 is added.
+  one. The OR of the threads' regains is added, and the sum clamped to 0
+  to 6. A clamp at -6 and at 6 loses nothing once a regain of at most 6 is
+  added.
 - Pre-pick limit of a class: each free list flops its pre-pick count of
   the next cycle less x, for x of 0 to 12 (``kv_fl_if.offer_option``).
   Thread select's flopped grant total picks one, and while any thread is
   in its restore cycle the pick moves up by ``REG_HOLD``, so the kill flops
   select it and no constant is added. The free list's regain option is
-  added beside the fit.
+  added.
+
+No regain is added with an adder. A limit reaches the fit as its room,
+bit j set when the limit is at least j (j of 1 to 6), and a prefix is
+over the limit when some bit of its level is set where the room is clear.
+Each option is decoded from its register into a reach over -6 to 6, bit m
+set when the option is at least m, and the flopped select picks a reach.
+A regain g then shifts it, so room bit j is reach bit j - g: a one-hot
+decode of the regain registers and an AND-OR, which also does the clamp.
+The sum of two prefixes is checked the same way against the pairs of
+their level bits.
 - Checkpoint offer limit: the store's ``offer_count`` less the reservations
   now in RN1, picked by the reservation flops.
 
