@@ -65,10 +65,23 @@ Timing and layout
   choice into thread select's deduction registers (30 to 37 levels) or
   ``fe_take`` (-244.3 ps at full size, 28 levels). The regains of the
   recovery cycle enter each limit option at full width ahead of the fit.
-  Adding them beside the prefix instead, as the plan's form of two sums and
-  one compare allows, has not been tried. The reorder buffer's store
+  The limits now reach the fit as room vectors, and each regain shifts a
+  reach decoded from its option register, with no adder or clamp ahead of
+  the compare. No flat synthesis of that change has completed: two runs of
+  ``make pnr-synth`` were stopped by the machine running out of memory,
+  the first after its estimate had met the clock with 22 ps to spare in
+  the reduced build (worst path in the memory queue's replay cancel), and
+  ``make synth`` at full size was not run. The regains made inside the
+  cluster (the checkpoint store's ``regain``, the free lists'
+  ``regain_option``) are still registers of their units shifted in the TS
+  cycle, not folded into thread select's option registers in R+1. The
+  reorder buffer's store
   gates, the free lists' regain options and the counters' APB read path
   meet the clock in both builds.
+- The limit rework was checked for equivalence with thread select of the
+  previous commit (top ``kv_thread_select``, both configurations), and
+  both checks ended without an answer (exit 2) after 25 and 30 minutes
+  with ``fe_take`` among the open compare points. It rests on the tests.
 - Thread select alone was synthesized at the product configuration with
   the project's synthesis script before the flat runs (top
   ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and
