@@ -67,15 +67,18 @@ Timing and layout
   recovery cycle enter each limit option at full width ahead of the fit.
   The limits now reach the fit as room vectors, and each regain shifts a
   reach decoded from its option register, with no adder or clamp ahead of
-  the compare. No flat synthesis of that change has completed: two runs of
-  ``make pnr-synth`` were stopped by the machine running out of memory,
-  the first after its estimate had met the clock with 22 ps to spare in
-  the reduced build (worst path in the memory queue's replay cancel), and
-  ``make synth`` at full size was not run. The regains made inside the
-  cluster (the checkpoint store's ``regain``, the free lists'
-  ``regain_option``) are still registers of their units shifted in the TS
-  cycle, not folded into thread select's option registers in R+1. The
-  reorder buffer's store
+  the compare. ``make pnr-synth`` of the RTL of commit 062e360 (the third run, after
+  two were stopped by the machine running out of memory) gives -203.9 ps,
+  on ``fe_take[0]`` and ``fe_take[3]`` alone, from thread select's
+  ``pool_deduct_q`` through the pool room, the fit and the take (29
+  levels). The other bits of ``fe_take`` meet by 3.7 ps or more, and the
+  worst register path of the rename cluster meets by 20.5 ps (38 levels).
+  The failing path holds a room bit with 25 loads (232 ps) and the take
+  decode with 85 and 72 loads near its end. ``make synth`` at full size
+  was not run on this change. The regains made inside the cluster (the
+  checkpoint store's ``regain``, the free lists' ``regain_option``) are
+  still registers of their units shifted in the TS cycle, not folded into
+  thread select's option registers in R+1. The reorder buffer's store
   gates, the free lists' regain options and the counters' APB read path
   meet the clock in both builds.
 - The limit rework was checked for equivalence with thread select of the
