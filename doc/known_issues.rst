@@ -38,7 +38,8 @@ Failing tests
   a loaded machine. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
   stopped so under smt2 with miss gating at seed 11 on commit da60952 and
   passed alone. ``dv/tests/known_issues.list`` is empty.
-- ``tb_tr10_double`` passes in every policy at seeds 1, 5 and 11 since
+- ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
+  23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
   behind a recovering thread. The test now moves each double round by the
   round number, so that the two branches reach different ports and the
