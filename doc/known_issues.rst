@@ -41,7 +41,8 @@ Failing tests
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
   ``dv/tests/known_issues.list`` holds the two pool tests below.
-- ``tb_tr10_double`` passes in every policy at seeds 1, 5 and 11 since
+- ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
+  23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
   behind a recovering thread. The test now moves each double round by the
   round number, so that the two branches reach different ports and the
@@ -80,10 +81,26 @@ Timing and layout
   choice into thread select's deduction registers (30 to 37 levels) or
   ``fe_take`` (-244.3 ps at full size, 28 levels). The regains of the
   recovery cycle enter each limit option at full width ahead of the fit.
-  Adding them beside the prefix instead, as the plan's form of two sums and
-  one compare allows, has not been tried. The reorder buffer's store
+  The limits now reach the fit as room vectors, and each regain shifts a
+  reach decoded from its option register, with no adder or clamp ahead of
+  the compare. ``make pnr-synth`` of the RTL of commit 062e360 (the third run, after
+  two were stopped by the machine running out of memory) gives -203.9 ps,
+  on ``fe_take[0]`` and ``fe_take[3]`` alone, from thread select's
+  ``pool_deduct_q`` through the pool room, the fit and the take (29
+  levels). The other bits of ``fe_take`` meet by 3.7 ps or more, and the
+  worst register path of the rename cluster meets by 20.5 ps (38 levels).
+  The failing path holds a room bit with 25 loads (232 ps) and the take
+  decode with 85 and 72 loads near its end. ``make synth`` at full size
+  was not run on this change. The regains made inside the cluster (the
+  checkpoint store's ``regain``, the free lists' ``regain_option``) are
+  still registers of their units shifted in the TS cycle, not folded into
+  thread select's option registers in R+1. The reorder buffer's store
   gates, the free lists' regain options and the counters' APB read path
   meet the clock in both builds.
+- The limit rework was checked for equivalence with thread select of the
+  previous commit (top ``kv_thread_select``, both configurations), and
+  both checks ended without an answer (exit 2) after 25 and 30 minutes
+  with ``fe_take`` among the open compare points. It rests on the tests.
 - Thread select alone was synthesized at the product configuration with
   the project's synthesis script before the flat runs (top
   ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and

@@ -7,6 +7,7 @@ module kv_engine_chk
     input kill_t  [    NUM_THREADS-1:0] kill,
     input issue_t [NUM_ISSUE_PORTS-1:0] iss,
     input tmask_t                       rob_restore,
+    input logic   [    NUM_THREADS-1:0][TAKE_W-1:0] fe_take,
 
     // FREE LISTS
     input logic  [              INT_PREGS-1:0] int_avail,
@@ -425,6 +426,11 @@ module kv_engine_chk
     else $error("engine: thread %0d commits in its restore cycle", t);
   end
 
+  // Nothing is taken while reset is held
+  a_reset_take :
+  assert property (@(posedge clk) !rst_n |-> fe_take == '0)
+  else $error("engine: micro-ops taken in reset");
+
 endmodule
 
 bind kv_engine kv_engine_chk u_engine_chk (
@@ -433,6 +439,7 @@ bind kv_engine kv_engine_chk u_engine_chk (
     .kill(u_flush_if.kill),
     .iss(iss),
     .rob_restore(u_rob.restore_q),
+    .fe_take(fe_take),
     .int_avail(u_rename_cluster.u_int_free_list.avail_q),
     .int_prepick_count(u_rename_cluster.u_int_fl_if.prepick_count),
     .int_prepick_tag(u_rename_cluster.u_int_fl_if.prepick_tag),
