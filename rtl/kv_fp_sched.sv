@@ -15,7 +15,7 @@ module kv_fp_sched
 
   // Memory queue outputs, open here
   // verilator lint_off UNUSEDSIGNAL
-  logic     [              1:0][        FP_IQ_ENTRIES-1:0] grant_open;
+  logic     [              1:0][        FP_IQ_ENTRIES-1:0] pick_open;
   logic     [              1:0][$clog2(FP_IQ_ENTRIES)-1:0] index_open;
   sel_uop_t [              1:0]                            uop_open;
   logic     [FP_IQ_ENTRIES-1:0][             NUM_SRCS-1:0] read_open;
@@ -39,7 +39,7 @@ module kv_fp_sched
       .release_entry('0),
       .retry_entry  ('0),
       .wake_out     (wake_out),
-      .grant_out    (grant_open),
+      .pick_out     (pick_open),
       .issue_index  (index_open),
       .issue_uop    (uop_open),
       .int_read     (read_open),

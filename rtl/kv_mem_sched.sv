@@ -34,7 +34,7 @@ module kv_mem_sched
   logic     [  PORTS-1:0]              sel_ok;
   logic     [ENTRIES-1:0]              resolved_free;
   logic     [ENTRIES-1:0]              resolved_retry;
-  logic     [  PORTS-1:0][ENTRIES-1:0] grant;
+  logic     [  PORTS-1:0][ENTRIES-1:0] pick;
   logic     [ENTRIES-1:0][   SRCS-1:0] int_read;
 
   // The replay controller takes only the load ports, and the loads wake
@@ -67,7 +67,7 @@ module kv_mem_sched
       .release_entry(resolved_free),
       .retry_entry  (resolved_retry),
       .wake_out     (core_wake),
-      .grant_out    (grant),
+      .pick_out     (pick),
       .issue_index  (grant_idx),
       .issue_uop    (sel_uop),
       .int_read     (int_read),
@@ -79,10 +79,14 @@ module kv_mem_sched
   // store gives way first, and port 5 gives way while the store has been
   // skipped, so neither side can starve. The reads of each pick are taken
   // as two flopped per-entry bits through an OR tree, and the budget is a
-  // threshold on those six bits, so no adder follows the grant.
+  // threshold on those six bits, so no adder follows the pick.
+  // The budget and the turn take the pick, so the kill compare stays out of
+  // them and is masked last on the issue valid. A pick killed in its select
+  // cycle still uses its reads and its turn, and can hold back a live port
+  // for that cycle.
   logic             over_budget;
   logic             store_skipped_q;
-  logic [PORTS-1:0] granted;
+  logic [PORTS-1:0] picked;
   logic [PORTS-1:0] pick_one_read;
   logic [PORTS-1:0] pick_two_reads;
 
@@ -90,16 +94,16 @@ module kv_mem_sched
     for (int p = 0; p < PORTS; p++) begin
       logic [ENTRIES-1:0] one_read;
       logic [ENTRIES-1:0] two_reads;
-      granted[p] = |grant[p];
+      picked[p] = |pick[p];
       for (int i = 0; i < ENTRIES; i++) begin
         one_read[i]  = |int_read[i];
         two_reads[i] = &int_read[i];
       end
-      pick_one_read[p]  = |(grant[p] & one_read);
-      pick_two_reads[p] = |(grant[p] & two_reads);
+      pick_one_read[p]  = |(pick[p] & one_read);
+      pick_two_reads[p] = |(pick[p] & two_reads);
     end
     over_budget = ($countones({pick_one_read, pick_two_reads}) > INT_READS);
-    sel_ok = granted;
+    sel_ok = picked;
     if (over_budget) begin
       if (store_skipped_q) begin
         sel_ok[1] = 1'b0;
@@ -114,8 +118,17 @@ module kv_mem_sched
       store_skipped_q <= 1'b0;
     end else if (sel_ok[SEL_ST]) begin
       store_skipped_q <= 1'b0;
-    end else if (granted[SEL_ST]) begin
+    end else if (picked[SEL_ST]) begin
       store_skipped_q <= 1'b1;
+    end
+  end
+
+  // Loads that issue, the kill masked
+  logic [NUM_LOAD_PORTS-1:0] load_issued;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LOAD_PORTS; l++) begin
+      load_issued[l] = sel_uop[l].valid;
     end
   end
 
@@ -130,7 +143,7 @@ module kv_mem_sched
       .clk(clk),
       .rst_n(rst_n),
       .kill(flush.kill),
-      .ld_valid(sel_ok[1:0]),
+      .ld_valid(load_issued),
       .ld_uop(sel_uop[1:0]),
       .ld_entry(grant_idx[1:0]),
       .ld_status(wbus.ld_status),

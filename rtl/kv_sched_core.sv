@@ -24,7 +24,7 @@ module kv_sched_core
     input logic [ENTRIES-1:0] release_entry,  // held entry leaves
     input logic [ENTRIES-1:0] retry_entry,  // held entry returns to waiting
     output wakeup_t [PORTS-1:0] wake_out,
-    output logic [PORTS-1:0][ENTRIES-1:0] grant_out,
+    output logic [PORTS-1:0][ENTRIES-1:0] pick_out,  // before the kill
     output logic [PORTS-1:0][$clog2(ENTRIES)-1:0] issue_index,
     output sel_uop_t [PORTS-1:0] issue_uop,
     output logic [ENTRIES-1:0][SRCS-1:0] int_read,  // source reads the integer file
@@ -266,7 +266,7 @@ module kv_sched_core
 
   assign sel.uop = uop;
   assign issue_uop = uop;
-  assign grant_out = grant;
+  assign pick_out = pick;
   assign issue_index = pick_index;
 
   // INTEGER READS

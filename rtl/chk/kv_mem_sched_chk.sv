@@ -13,6 +13,7 @@ module kv_mem_sched_chk
     input logic      [    ENTRIES-1:0]                      killed,
     input logic      [    ENTRIES-1:0]                      alloc,
     input shadow_t   [    ENTRIES-1:0]                      entry_shadow,
+    input logic      [      PORTS-1:0][        ENTRIES-1:0] pick,
     input logic      [      PORTS-1:0][        ENTRIES-1:0] grant,
     input logic      [      PORTS-1:0]                      sel_ok,
     input logic      [    ENTRIES-1:0][                1:0] int_read,
@@ -28,6 +29,7 @@ module kv_mem_sched_chk
 );
 
   // SELECT
+  // The budget holds for the picks that pass it, killed ones included.
   logic [PORTS-1:0][ENTRIES-1:0] sel_grant;
   logic [      2:0]              reads;
 
@@ -36,7 +38,7 @@ module kv_mem_sched_chk
     for (int p = 0; p < PORTS; p++) begin
       sel_grant[p] = sel_ok[p] ? grant[p] : '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (sel_grant[p][i]) begin
+        if (sel_ok[p] && pick[p][i]) begin
           reads = reads + 3'(int_read[i][0]) + 3'(int_read[i][1]);
         end
       end
@@ -119,7 +121,8 @@ bind kv_mem_sched kv_mem_sched_chk #(
     .killed(u_core.killed),
     .alloc(u_core.written),
     .entry_shadow(u_core.held_mask),
-    .grant(grant),
+    .pick(pick),
+    .grant(u_core.grant),
     .sel_ok(sel_ok),
     .int_read(int_read),
     .close_now(close_now),

@@ -66,6 +66,7 @@ module tb_mem_sched;
   int   n_cancel = 0;
   int   n_sel_killed = 0;
   int   n_budget = 0;
+  int   n_budget_killed = 0;  // live pick yields to a budget that a killed pick used
   int   n_kill = 0;
   int   n_ds_slot = 0;
   int   n_release_kill = 0;  // loads resolved in the cycle a kill removes them
@@ -436,25 +437,38 @@ module tb_mem_sched;
     return MEM_IQ_ENTRIES;
   endfunction
 
-  // Expected select of one port: the oldest model-ready entry. The kill of
-  // the cycle is applied after the pick, so a killed oldest entry leaves the
-  // port without a select.
-  function automatic int oldest_ready(int port);
+  // Pick of one port: the oldest model-ready entry, killed or not
+  function automatic int oldest_pick(int port);
     foreach (mem_order[n]) begin
       int id;
       id = mem_order[n];
       if (uops[id].port == port && uops[id].state == U_WAIT && uop_ready(id) &&
           (uop_shadow(id) & exp_cancel) == '0) begin
-        return killed_now(id) ? -1 : id;
+        return id;
       end
     end
     return -1;
   endfunction
 
+  // Expected select of one port before the read budget. The kill of the
+  // cycle is applied after the pick, so a killed oldest entry leaves the
+  // port without a select.
+  function automatic int oldest_ready(int port);
+    int id;
+    id = oldest_pick(port);
+    return (id >= 0 && killed_now(id)) ? -1 : id;
+  endfunction
+
+  // Store turn of the read budget, as the queue keeps it
+  logic store_skipped = 1'b0;
+
   task automatic check_and_update();
+    int      pick_id[3];
     int      expect_id[3];
     int      got_id[3];
     int      reads;
+    int      live_reads;
+    int      yield_port;
     sel_uop_t s;
 
     // Close, cancel and counters
@@ -510,19 +524,37 @@ module tb_mem_sched;
     end
 
     // Select
+    // The read budget counts the picks, killed ones included. Over budget,
+    // the store yields unless it yielded last, and then port 5 yields.
     reads = 0;
+    live_reads = 0;
     for (int p = 0; p < 3; p++) begin
-      expect_id[p] = oldest_ready(p);
+      pick_id[p] = oldest_pick(p);
       s = sel_if.uop[p];
       got_id[p] = s.valid ? int'(s.func) : -1;
-      if (expect_id[p] >= 0) begin
-        reads += int_reads(expect_id[p]);
+      if (pick_id[p] >= 0) begin
+        reads += int_reads(pick_id[p]);
+        if (!killed_now(pick_id[p])) live_reads += int_reads(pick_id[p]);
       end
     end
+    yield_port = (reads <= 3) ? -1 : (store_skipped ? 1 : 2);
     for (int p = 0; p < 3; p++) begin
-      logic may_drop;
-      may_drop = reads > 3 && (p == 1 || p == 2) && got_id[3 - p] == expect_id[3 - p];
-      if (got_id[p] != expect_id[p] && !(got_id[p] == -1 && may_drop)) begin
+      expect_id[p] = pick_id[p];
+      if (p == yield_port || (pick_id[p] >= 0 && killed_now(pick_id[p]))) begin
+        expect_id[p] = -1;
+      end
+    end
+    if (yield_port != 2 && pick_id[2] >= 0) begin
+      store_skipped = 1'b0;
+    end else if (pick_id[2] >= 0) begin
+      store_skipped = 1'b1;
+    end
+    if (yield_port >= 0 && expect_id[yield_port] == -1 && pick_id[yield_port] >= 0 &&
+        !killed_now(pick_id[yield_port]) && live_reads <= 3) begin
+      n_budget_killed++;
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (got_id[p] != expect_id[p]) begin
         fail($sformatf("port %0d selects %0d, model expects %0d", p + 4, got_id[p], expect_id[p]));
       end
       if (got_id[p] >= 0 && got_id[p] == expect_id[p]) begin
@@ -536,10 +568,6 @@ module tb_mem_sched;
         end
       end
     end
-    if (got_id[1] == -1 && got_id[2] == -1 && reads > 3) begin
-      fail("both port 5 and the store port dropped for the read budget");
-    end
-
     // Event counts
     if (exp_close != '0) n_close++;
     if (exp_cancel != '0) n_cancel++;
@@ -1188,8 +1216,9 @@ module tb_mem_sched;
     if (test == "all" || test == "random_kill") random_traffic("random_kill", 1500, 1);
     if (test == "all" || test == "read_starve") read_starve();
 
-    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once",
-             n_select, n_close, n_cancel, n_sel_killed, n_budget, n_kill, n_ds_slot, n_release_kill);
+    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d selects held by a killed pick's reads, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once",
+             n_select, n_close, n_cancel, n_sel_killed, n_budget, n_budget_killed, n_kill, n_ds_slot,
+             n_release_kill);
     if (errors == 0) begin
       $display("TEST PASSED mem_sched_%s", test);
     end else begin
