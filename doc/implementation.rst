@@ -341,10 +341,13 @@ Two paths are exempt (``syn/boundary_exceptions.json``):
        the kill mask
 
 The exemption of the issue ports covers only the valid bit, the top bit of
-each ``sel_uop_t``, whose width the check reads from the RTL. The report
-(``boundary.txt``) lists the crossings with logic on both sides by pair of
-units, with the ports, the depth on each side and the bits, then the paths
-across two boundaries by the unit they pass, then the exempt paths.
+each ``sel_uop_t``, whose width the check reads from the RTL. Every queue
+masks the kill last on that bit. The memory queue's read budget and store
+turn take the pick before the kill, so only the budget's mask follows the
+grant there. The report (``boundary.txt``) lists the crossings with logic
+on both sides by pair of units, with the ports, the depth on each side and
+the bits, then the paths across two boundaries by the unit they pass, then
+the exempt paths.
 
 Budget table
 ~~~~~~~~~~~~

@@ -119,15 +119,17 @@ Timing and layout
   ``iss`` valids of the engine. The boundary check therefore lists that
   second part as a path across two boundaries (nine bits, 12 two-input
   levels in the RTL estimate). The exemption list was left as it is.
-- The exempt valid of the memory queue's picks is much deeper than a
-  mask. An elaboration of the scheduler cluster and register read alone,
-  weighed by the depth analysis of ``syn/boundary.py``, gives 49
-  two-input levels from the kill to ``sel_mem.uop`` valid, against 17 for
-  the integer and FP queues, because the read budget and the store turn
-  take the grant, which is the pick less the kill. Taking the budget from
-  the pick and masking the kill last would bring it near the other
-  queues, at the cost of one select of a live port in a cycle where a
-  killed pick uses up the budget. It has not been changed.
+- The memory queue's read budget and store turn take the pick, and the
+  kill is masked last on the exempt issue valid, as in the integer and FP
+  queues. An elaboration of the scheduler cluster and register read alone
+  in the reduced build, weighed by the depth analysis of
+  ``syn/boundary.py``, gives 18 two-input levels from the kill to
+  ``sel_mem.uop`` valid, against 17 for the integer and FP queues and 49
+  while the budget took the grant (20, 19 and 51 in the full-size build).
+  The extra level is the budget's mask. A pick killed in its select cycle
+  still uses its reads and its turn, so a live load on port 5 or a live
+  store can lose that select. The unit bench meets this two or three
+  times a run.
 - ``make boundary-rtl`` fails on commit 7f71b2f with 24 offending port
   pairs (76 on commit b80f553), so ``make pnr-boundary`` and ``make
   pnr-budget`` would fail too. No crossing keeps logic on both sides, and

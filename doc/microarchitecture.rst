@@ -1159,10 +1159,18 @@ The kill compare of each entry is kept out of that loop:
   kill, and leaves no pending wakeup or busy divider behind.
 - The memory queue follows the same rule. A killed load or store can take
   its port's pick in the kill cycle, which costs that port one select. The
-  read budget, the store turn, the replay controller and the held entry
-  state all take the grant, so a killed pick opens no shadow slot and sends
-  no speculative wakeup. Loads already in the replay controller are
-  dropped from its flops by the kill of the cycle.
+  replay controller and the held entry state take the grant, so a killed
+  pick opens no shadow slot and sends no speculative wakeup. Loads already
+  in the replay controller are dropped from its flops by the kill of the
+  cycle.
+- The memory queue's ports 4 to 6 share three integer reads. When their
+  picks need four, the store yields, or port 5 yields if the store yielded
+  at its last pick (``store_skipped_q``). This read budget and the store
+  turn take the pick, and the kill is masked last on the issue valid, as
+  in the other queues. A pick killed in its select cycle therefore still
+  counts its reads and takes its turn. When that puts the cycle over
+  budget, a live load on port 5 or a live store yields and is picked again
+  later, so the kill can cost one more select in that cycle.
 
 The unit test ``int_sched_kill_reuse`` selects a producer in its kill cycle
 and gives its tag to a new owner in the next cycle, in another thread or in
