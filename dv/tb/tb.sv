@@ -256,8 +256,9 @@ module tb;
     tracker.check_ids = (switch_at == 0);
     tracker.measure_select = $test$plusargs("MEASURE_SELECT");
     kills_seen = new();
-    commits = new(tracker);
+    // Built only where it checks, so the other tests keep their random streams
     commit_checks = $test$plusargs("KILL_COMMIT_CHECKS");
+    if (commit_checks) commits = new(tracker);
     perf = new();
     for (int t = 0; t < thread_count; t++) perf.active[t] = 1'b1;
 
@@ -744,7 +745,7 @@ module tb;
         sb.reset();
         tracker.reset();
         tracker.set_mode(MODE_SMT1);
-        commits.reset();
+        if (commit_checks) commits.reset();
       end else begin
         sb.observe(view);
         if (commit_checks) commits.check_ports(view);
