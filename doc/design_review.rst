@@ -516,8 +516,10 @@ review).
        the per-slot fit bits, and is budgeted with its fanout. The second
        thread's slots stay packed in program order, so the mux is one-hot
        over up to seven offers (``doc/known_issues.rst``).
-     - ``thread_select``, ``rename_cluster``; ``make synth`` and ``make
-       pnr-synth`` for the timing
+     - ``thread_select``, ``rename_cluster``; the watched path
+       ``rn1_keys`` of ``make synth`` (+24.6 ps, 28 levels, the worst
+       path of the product build) and ``make pnr-synth`` (+305.1 ps) on
+       commit 1f993e7
    * - TR-16
      - The master drives the setup phase in the last reset cycle and the
        access phase in the first cycle after reset. A decode registered in

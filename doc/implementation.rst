@@ -522,16 +522,106 @@ The unit proofs do not cover:
 Results
 -------
 
+Fourth timing pass, second attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds were synthesized on commit 1f993e7, whose RTL equals that of
+the present commit. Against the first attempt it carries thread select's
+limits to the fit as room vectors, with each regain shifting a reach
+decoded from its option register instead of an add and a clamp ahead of
+the compare. The reorder buffer holds a restoring thread's commit from a
+register of its own, the kill mask of the issue valids and the reset
+masks of the APB response moved into the engine's glue, the memory
+queue's read budget and store turn take the pick, and ``fe_take`` leaves
+the rename cluster without the reset mask. The full-size run took four
+tool threads beside the boundary check and the reduced one three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+     - target
+   * - worst setup slack, product build
+     - +24.6 ps (total 0.0 ps)
+     - ``make synth``
+   * - size, product build
+     - 1,654,006 cells, 156,964 registers, 220,011.5 um2
+     - ``make synth``
+   * - worst setup slack of the layout estimate, product build
+     - +43 ps
+     - ``make synth``
+   * - worst setup slack, reduced build
+     - +12.7 ps (total 0.0 ps)
+     - ``make pnr-synth``
+   * - size, reduced build
+     - 784,363 cells, 76,957 registers, 103,350.6 um2
+     - ``make pnr-synth``
+   * - worst setup slack of the layout estimate, reduced build
+     - +19 ps
+     - ``make pnr-synth``
+
+``make synth`` ran in 1,235 s and ``make pnr-synth`` in 262 s. Both builds
+meet 2,778 ps. At full size the worst path runs from ``fe_count`` through
+the thread choice and the fit into the RN1 lookup keys (28 levels). In the
+reduced build it runs from the integer free list's queue count through
+the pre-pick room and the fit to ``fe_take`` (+12.7 ps, 26 levels), and the
+worst path between registers of the rename cluster, from one deduction
+register to another, has +35.5 ps (38 levels).
+
+.. csv-table:: Worst path ending in each unit (commit 1f993e7)
+   :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
+
+   "``u_rename_cluster``", "+24.6", "28", "+35.5", "38"
+   "``u_sched_cluster``", "+34.6", "40", "+149.8", "40"
+   "``u_flush_ctrl``", "+37.2", "13", "+195.7", "11"
+   "``u_rob``", "+67.1", "33", "+87.8", "16"
+   "``u_dispatch``", "+260.1", "29", "+478.7", "27"
+   "``u_perf_counters``", "+462.8", "37", "+454.6", "40"
+   "``u_regread``", "+572.3", "26", "+547.4", "21"
+   "``u_commit_stage``", "+594.1", "26", "+837.5", "23"
+   "``u_ctrl_apb``", "+1,537.6", "11", "+1,584.3", "8"
+
+.. csv-table:: Watched paths (commit 1f993e7)
+   :header: "path", "product (ps)", "levels", "reduced (ps)", "levels"
+
+   "wakeup-select, integer queues", "+153.8", "32", "+300.2", "35"
+   "wakeup-select, queue A into queue B", "+235.1", "34", "+300.2", "35"
+   "wakeup-select, FP queue", "+114.8", "36", "+244.3", "33"
+   "wakeup-select, memory queue", "+124.1", "36", "+186.0", "35"
+   "FP queue wakeup into the other queues", "+749.2", "26", "+686.0", "28"
+   "shadow masks, integer queues", "+57.5", "38", "+190.3", "20"
+   "shadow masks, FP queue", "+44.6", "38", "+178.7", "37"
+   "shadow masks, memory queue", "+34.6", "40", "+149.8", "40"
+   "CAM lookup, integer map", "+1,466.1", "18", "+1,430.2", "17"
+   "CAM lookup, FP map", "+1,359.3", "15", "+1,571.1", "12"
+   "writeback to operand", "+723.6", "5", "+738.9", "4"
+   "RN1 key alignment (``rn1_keys``)", "+24.6", "28", "+305.1", "31"
+
+The RN1 key alignment (design review row TR-15) is the worst path of the
+product build, at +24.6 ps from ``fe_count`` through the thread choice and
+the fit's per-slot bits into the key registers.
+
+The margins are small, and the flat synthesis moves by more than 100 ps on
+a small change elsewhere. A variant that counted ``fe_take`` from the fit
+vectors in a cone of its own, with the rest of the RTL unchanged, gave
+-128.9 ps in the reduced build (``make pnr-synth``), all of it in the
+scheduler cluster's shadow masks from the memory queue's cancel flops
+(38 levels), which that change does not touch. It was left out. An
+earlier run of the limit rework alone (commit 062e360, before the other
+units' changes were merged) gave -203.9 ps in the reduced build, on two
+bits of ``fe_take`` behind the take decode with 85 and 72 loads.
+
 Fourth timing pass, first attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both builds were synthesized on commit 7f71b2f, whose RTL equals that of
-the present commit. It holds the rename cluster, thread select split into
-its limits, fit, RN1 and stall modules with limits built from flopped
-options, the reorder buffer's registered partition decode and interrupt
-request, the counters' read with one wait state, and the scheduler
-cluster's bus schedule flopped after the kill. The full-size run took
-four tool threads beside the CI run, and the reduced one followed it.
+Both builds were synthesized on commit 7f71b2f. It holds the rename
+cluster, thread select split into its limits, fit, RN1 and stall modules
+with limits built from flopped options, the reorder buffer's registered
+partition decode and interrupt request, the counters' read with one wait
+state, and the scheduler cluster's bus schedule flopped after the kill.
+The full-size run took four tool threads beside the CI run, and the
+reduced one followed it.
 
 .. list-table::
    :header-rows: 1

@@ -70,33 +70,19 @@ Failing tests
 Timing and layout
 -----------------
 
-- The 360 MHz clock is missed after the first attempt of the fourth timing
-  pass. ``make synth`` of commit 7f71b2f gives a worst setup slack of
-  -267.6 ps at full size, and ``make pnr-synth`` of the same commit
-  -40.2 ps in the reduced build (``doc/implementation.rst``, Results). The
-  best figures so far are -135.3 ps at full size (third pass, commit
-  b80f553) and -40.2 ps in the reduced build (this attempt). Every miss is
-  in the rename cluster, from the checkpoint store's regain register
-  through the recovering thread's limit option, the fit and the thread
-  choice into thread select's deduction registers (30 to 37 levels) or
-  ``fe_take`` (-244.3 ps at full size, 28 levels). The regains of the
-  recovery cycle enter each limit option at full width ahead of the fit.
-  The limits now reach the fit as room vectors, and each regain shifts a
-  reach decoded from its option register, with no adder or clamp ahead of
-  the compare. ``make pnr-synth`` of the RTL of commit 062e360 (the third run, after
-  two were stopped by the machine running out of memory) gives -203.9 ps,
-  on ``fe_take[0]`` and ``fe_take[3]`` alone, from thread select's
-  ``pool_deduct_q`` through the pool room, the fit and the take (29
-  levels). The other bits of ``fe_take`` meet by 3.7 ps or more, and the
-  worst register path of the rename cluster meets by 20.5 ps (38 levels).
-  The failing path holds a room bit with 25 loads (232 ps) and the take
-  decode with 85 and 72 loads near its end. ``make synth`` at full size
-  was not run on this change. The regains made inside the cluster (the
-  checkpoint store's ``regain``, the free lists' ``regain_option``) are
-  still registers of their units shifted in the TS cycle, not folded into
-  thread select's option registers in R+1. The reorder buffer's store
-  gates, the free lists' regain options and the counters' APB read path
-  meet the clock in both builds.
+- Both builds meet 360 MHz on the RTL of commit 1f993e7, by +24.6 ps at
+  full size (``make synth``) and +12.7 ps in the reduced build (``make
+  pnr-synth``), with the RN1 key alignment and ``fe_take`` as the worst
+  paths (``doc/implementation.rst``, Results). The margins are small, and
+  the flat synthesis moves by more than 100 ps on a small change
+  elsewhere: a variant with ``fe_take`` counted in a cone of its own gave
+  -128.9 ps in the reduced build, all in the scheduler cluster's shadow
+  masks. A change to the rename cluster or the scheduler cluster needs
+  both syntheses again.
+- The regains made inside the rename cluster (the checkpoint store's
+  ``regain``, the free lists' ``regain_option``) are registers of their
+  units shifted into the limit rooms in the TS cycle. They are not folded
+  into thread select's option registers in R+1.
 - The limit rework was checked for equivalence with thread select of the
   previous commit (top ``kv_thread_select``, both configurations), and
   both checks ended without an answer (exit 2) after 25 and 30 minutes
@@ -118,7 +104,9 @@ Timing and layout
   gets at most four tags in R+2, and the exact amount shows in R+3.
 - Each layout unit synthesized in its place with its port delays
   (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
-  the RTL of the third or fourth timing pass.
+  the RTL of the third or fourth timing pass. It takes its port delays
+  from ``make pnr-budget``, which refuses to run while the boundary check
+  fails.
 - ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
   Results, Layout). Fourteen of the sixteen units were routed with every
   net and no DRC marker, but only the counters meet setup and hold at both
@@ -281,6 +269,14 @@ Mutants
 Design weaknesses
 -----------------
 
+- A thread can lose two rename cycles to another thread's recovery.
+  ``tb_recovery_short`` (four threads, seed 1) failed on commit 1f993e7
+  with thread 0 losing two rename cycles to the recovery resolved in
+  cycle 206, while the testbench built the new commit monitor in every
+  test, which changed the random stream of the test. The monitor is now
+  built only in the tests that use it, and ``tb_recovery_short`` passes at
+  seeds 1 to 18 on the same RTL, so the case is not in any run of the
+  present suite. Its cause has not been found.
 - The kill on thread select's RN1 slots and on its checkpoint
   reservations is applied twice, in thread select and again in rename or
   the checkpoint store. Planted copies with one of the two masks removed

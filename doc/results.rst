@@ -2,9 +2,10 @@ Results
 =======
 
 These are the figures measured at the top level with seed 1, in the
-product configuration, by ``make perf`` on the RTL of commit 7f71b2f, the
-first attempt of the fourth timing pass. A test's own mode and policy in ``dv/tests/perf.list``
-come before the command's, so only the rename-rate runs take their policy
+product configuration, by ``make perf`` on commit 9963560, whose RTL is
+that of the second attempt of the fourth timing pass (commit 1f993e7). A
+test's own mode and policy in ``dv/tests/perf.list`` come before the
+command's, so only the rename-rate runs take their policy
 (round robin) from the command. Every run reads the counter registers at
 its end and checks them against the counts at the ports, so the figures
 below hold for both.
@@ -21,27 +22,26 @@ Targets
      - run
    * - at least 5.4 micro-ops renamed per cycle in SMT4 over 20,000
        cycles, back end never stalling
-     - 5.812 per cycle at branch share 0.101 (best possible 5.823), and
-       5.411 at branch share 0.201 (best possible 5.410)
+     - 5.824 per cycle at branch share 0.099 (best possible 5.830), and
+       5.407 at branch share 0.201 (best possible 5.410)
      - met
      - ``make perf``, ``perf_rename_rate`` and ``perf_rename_rate_br5``
    * - first correct-path micro-op renamed within 3 cycles of the
        resolution
-     - taken in R+2 after all 685 recoveries in SMT4 and 336 in SMT2
+     - taken in R+2 after all 625 recoveries in SMT4 and 317 in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - every other thread loses at most one rename cycle to a recovery
-     - at most one cycle lost in 1,711 checks in SMT4 (two checks lost
-       one) and none in 260 checks in SMT2
+     - no cycle lost in 1,578 checks in SMT4 and 243 checks in SMT2
      - met
      - ``make perf``, ``perf_recovery_smt4`` and ``perf_recovery_smt2``
    * - at least 3.0 committed micro-ops per cycle in SMT4 on ``intmix``
        and ``qsort`` with 10% load misses, replays only in a missing
        load's chain
-     - 3.706 per cycle over the 14,706 cycles in which all four threads
+     - 3.707 per cycle over the 14,668 cycles in which all four threads
        ran; no micro-op issued twice outside a missing load's chain, and
-       the select check inside the engine saw 1,721 reselects, all in a
-       cancelled chain, over 2,976 miss statuses
+       the select check inside the engine saw 1,711 reselects, all in a
+       cancelled chain, over 3,064 miss statuses
      - met
      - ``make perf``, ``perf_commit_miss``
    * - no active thread 2,000 cycles without a commit under ICOUNT with
@@ -68,28 +68,28 @@ Rename-rate run
      - thread 2
      - thread 3
    * - RENAMED
-     - 32,154
-     - 32,137
-     - 32,152
-     - 32,128
+     - 32,130
+     - 32,145
+     - 32,148
+     - 32,151
    * - COMMITTED
      - 32,094
      - 32,094
      - 32,094
      - 32,094
    * - STALL_IQ
-     - 75
-     - 76
+     - 73
      - 78
-     - 74
+     - 73
+     - 75
    * - STALL_ARB
-     - 15,767
-     - 15,645
-     - 15,765
-     - 15,712
+     - 15,652
+     - 15,775
+     - 15,757
+     - 15,822
 
-Over the whole run of 22,420 cycles, start and drain included, the engine
-renamed 5.73 and committed 5.73 micro-ops per cycle. ISSUE_USED read
+Over the whole run of 22,386 cycles, start and drain included, the engine
+renamed 5.74 and committed 5.73 micro-ops per cycle. ISSUE_USED read
 128,472, equal to the issues seen at the ports.
 
 The commit rate on ``intmix`` and ``qsort`` with 10% misses was 3.72

@@ -1338,6 +1338,11 @@ clone of it.
 .. csv-table:: Runs on the merged RTL
    :header: "run", "commit", "result"
 
+   "``.ci/run``, clean clone, empty HOME", "9963560", "lint, test (162 passed, 0 failed, the two pool tests known), spike-all and elab passed; formal, mutants and coverage were still running when the work was landed"
+   "``.ci/run``, clean clone, empty HOME", "1f993e7", "lint passed; test 161 passed, 1 failed: ``tb_recovery_short`` (thread 0 lost two rename cycles to the recovery resolved in cycle 206), while the commit monitor was built in every test; the later steps did not run"
+   "``make test ONLY=tb_recovery_short SEED=n``, n from 1 to 18", "9963560", "18 passed"
+   "``make perf JOBS=3``", "9963560", "7 passed, 0 failed (figures in ``doc/results.rst``)"
+   "``make test ONLY=thread_select``, ``ONLY=rename_cluster``", "169e928 (``fe_take`` in a cone of its own, not kept)", "5 and 2 passed"
    "``.ci/run``, clean clone, empty HOME", "7f71b2f", "lint, test (147 passed, 0 failed), spike-all, elab and formal passed; mutants stopped with 4 rows not run"
    "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
@@ -1601,18 +1606,23 @@ The target measurements are in ``doc/results.rst``, coverage in
 Not run
 -------
 
-- The whole lists on the RTL of the fourth pass under any pair but smt1
-  with round robin at seeds 1 (``.ci/run``) and 11, and smt4 with ICOUNT
-  and smt2 with ICOUNT and miss gating at seed 11 (above). The other six
-  mode and policy pairs at seed 11, and other seeds, were not run on it. Under smt2 with miss
-  gating the lists ran on the RTL of commit da60952 only (above).
-- ``tb_tr10_double`` ran in all three policies at seeds 1, 5 and 11 on the
-  thread select branch before the merge, and not on the merged RTL beyond
-  ``.ci/run``. Its list row fixes four-thread mode.
-- The whole lists at seeds other than 1 and 11.
-- The limit tests under the six other mode and policy pairs, and the whole
-  lists with the testbench of the limit tests. Of the older tests, only
-  the scenario tests named in Results (Limit round tests) ran with it.
+- The whole lists on the RTL of commit 1f993e7 (the second attempt of the
+  fourth timing pass) under any pair but smt1 with round robin at seed 1
+  (``.ci/run``). On the RTL of the first attempt they ran under smt1 with
+  round robin at seeds 1 and 11, smt4 with ICOUNT at seed 11 and smt2 with
+  ICOUNT and miss gating at seed 11 (above). The other mode and policy
+  pairs at seed 11, and other seeds, were not run whole on either.
+- ``tb_tr10_double`` ran in all nine mode and policy pairs at seeds 5, 11
+  and 23 on the thread select branch (commit 062e360, the limit rooms
+  without the other units' changes of the second attempt), and on the
+  merged RTL only in ``.ci/run``. Its list row fixes four-thread mode, so
+  the mode of those runs changes only the other settings of make.
+- The limit and commit kill tests under mode and policy pairs other than
+  those named in Results, and the whole lists with their testbench beyond
+  ``.ci/run``.
+- ``make spike-all`` with the four-thread runs of ``intmix`` and ``fpmix``
+  ran on commit eaf8064, the RTL of the first attempt, and on the present
+  RTL only through ``.ci/run``.
 
 Limits of the testbench
 -----------------------

@@ -140,19 +140,17 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0: the clock and a clean layout are still missing.
+This is not release 1.0: a clean layout is still missing.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. Among them: after the first attempt of the fourth timing pass,
-full-size synthesis (`make synth`, commit 7f71b2f) misses the 360 MHz
-clock by 268 ps and the reduced build (`make pnr-synth`, same commit) by
-40 ps, both in the rename cluster, from the checkpoint store's regain
-register through thread select's limit options and fit. The best
-full-size figure so far is 135 ps short (commit b80f553). The boundary
-check on the RTL (`make boundary-rtl`, same commit) still fails on 24
-port pairs, all paths that cross two unit boundaries, though no crossing
-keeps logic on both sides. No unit
-layout has been run on this RTL, and the layouts and their proofs are of
-the RTL before the second attempt at the clock of the third pass. The
-wires and hold between units are in no routed run, and the register
-invariants are proved only to a bounded depth. The lists have not been
-run whole in most mode and policy pairs.
+CI. Both builds meet the 360 MHz clock on the RTL of commit 1f993e7, by
+24.6 ps at full size (`make synth`) and 12.7 ps in the reduced build
+(`make pnr-synth`), with small margins that move by more than 100 ps on
+small changes. The boundary check on the RTL (`make boundary-rtl`) still
+fails on paths that cross two unit boundaries, mostly into `fe_take`
+through thread select's fit, so the budget and the unit timing before
+layout (`make pnr-units-timing`) cannot run. No unit layout has been run
+on this RTL, and the layouts and their proofs are of the RTL before the
+second attempt at the clock of the third pass. The wires and hold between
+units are in no routed run, and the register invariants are proved only
+to a bounded depth. The lists have not been run whole on this RTL in most
+mode and policy pairs.
