@@ -153,12 +153,16 @@ Timing and layout
   pairs (76 on commit b80f553), so ``make pnr-boundary`` and ``make
   pnr-budget`` would fail too. No crossing keeps logic on both sides, and
   every pair is a path across two boundaries (``doc/implementation.rst``,
-  Results): 13 into ``fe_take`` through thread select's fit, from the
-  other units' regains, the kill, ``rst_n`` and the mode's masks, 7 from
-  the kill through the reorder buffer's commit pick into the commit
-  register, the kill through register read's mask to the issue valids,
-  and ``rst_n`` through the APB response masks (3). ``make pnr-boundary``
-  and the budget were not run on this RTL.
+  Results). The second attempt removed 11 of them by design: the kill
+  through the reorder buffer's commit pick into the commit register (7),
+  the kill through register read's mask to the issue valids (1) and
+  ``rst_n`` through the APB response masks (3), and ``rst_n`` no longer
+  passes through the rename cluster to ``fe_take``. The other 12 remain by
+  the plan's own structure: the other units' regain registers (dispatch's
+  five and the four queues'), the kill, ``cfg.active`` and ``cfg.drain``
+  reach ``fe_take`` through thread select's fit in the TS cycle. The check
+  on the RTL of commit 1f993e7 was still elaborating when the work was
+  landed, so the count of 12 is not measured.
 - The synthesis that keeps the units misses on chains between units. On
   the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
   -509.8 ps, from the memory queue's cancel flops into integer queue B's

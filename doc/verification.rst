@@ -1342,7 +1342,6 @@ clone of it.
    "``.ci/run``, clean clone, empty HOME", "1f993e7", "lint passed; test 161 passed, 1 failed: ``tb_recovery_short`` (thread 0 lost two rename cycles to the recovery resolved in cycle 206), while the commit monitor was built in every test; the later steps did not run"
    "``make test ONLY=tb_recovery_short SEED=n``, n from 1 to 18", "9963560", "18 passed"
    "``make perf JOBS=3``", "9963560", "7 passed, 0 failed (figures in ``doc/results.rst``)"
-   "``make test ONLY=thread_select``, ``ONLY=rename_cluster``", "169e928 (``fe_take`` in a cone of its own, not kept)", "5 and 2 passed"
    "``.ci/run``, clean clone, empty HOME", "7f71b2f", "lint, test (147 passed, 0 failed), spike-all, elab and formal passed; mutants stopped with 4 rows not run"
    "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
    "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
