@@ -612,6 +612,16 @@ earlier run of the limit rework alone (commit 062e360, before the other
 units' changes were merged) gave -203.9 ps in the reduced build, on two
 bits of ``fe_take`` behind the take decode with 85 and 72 loads.
 
+``make boundary-rtl`` on this RTL had been elaborating for more than 80
+minutes beside the syntheses and the CI run when the work was landed, and
+has no result. By design the paths across two boundaries through the
+reorder buffer, register read, the register block and the counters are
+gone, and ``rst_n`` no longer reaches ``fe_take`` through the rename
+cluster. The regains of the other units, the kill and the mode's masks
+still reach ``fe_take`` through the fit (``doc/known_issues.rst``). The
+unit timing before layout (``make pnr-units-timing``), ``make
+pnr-boundary``, the budget and the layouts were not run on this RTL.
+
 Fourth timing pass, first attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
