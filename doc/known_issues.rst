@@ -454,9 +454,15 @@ Design weaknesses
 Test gaps
 ---------
 
+- The whole lists were not run in the nine mode and policy pairs at seed
+  11 on the RTL of the fourth pass's second attempt. Only smt1 with round
+  robin at seed 1 (``.ci/run``) ran whole on it. On the first attempt's
+  RTL four pairs ran whole and passed (``doc/verification.rst``, Results
+  and Not run).
 - The rename-rate target is recorded on a stream with one branch in ten
   micro-ops (best possible 5.83). ``perf_rename_rate_br5`` runs the stream
-  with one in five (best possible 5.41), and no run of it is recorded.
+  with one in five (best possible 5.41) and gave 5.407 on commit 9963560
+  (``doc/results.rst``), just above the 5.4 target.
 - In the RTL a trap comes one cycle after ``cm`` reports the older
   micro-ops of its thread, never in the same cycle, so no store is released
   in the cycle of a full-flush kill of its thread.
