@@ -457,8 +457,8 @@ Test gaps
 - The whole lists were not run in the nine mode and policy pairs at seed
   11 on the RTL of the fourth pass's second attempt. Only smt1 with round
   robin at seed 1 (``.ci/run``) ran whole on it. On the first attempt's
-  RTL four pairs ran whole and passed (``doc/verification.rst``, Results
-  and Not run).
+  RTL three of the nine pairs ran whole at seed 11 and passed
+  (``doc/verification.rst``, Results and Not run).
 - The rename-rate target is recorded on a stream with one branch in ten
   micro-ops (best possible 5.83). ``perf_rename_rate_br5`` runs the stream
   with one in five (best possible 5.41) and gave 5.407 on commit 9963560
