@@ -1338,9 +1338,11 @@ clone of it.
 .. csv-table:: Runs on the merged RTL
    :header: "run", "commit", "result"
 
-   "``.ci/run``, clean clone, empty HOME", "9963560", "lint, test (162 passed, 0 failed, the two pool tests known), spike-all and elab passed; formal, mutants and coverage were still running when the work was landed"
+   "``.ci/run``, clean clone, empty HOME", "9963560", "lint, test (162 passed, 0 failed, the two pool tests known), spike-all, elab and formal passed; mutants had killed or proved 30 rows with none surviving, and coverage had not started, when the work was landed"
    "``.ci/run``, clean clone, empty HOME", "1f993e7", "lint passed; test 161 passed, 1 failed: ``tb_recovery_short`` (thread 0 lost two rename cycles to the recovery resolved in cycle 206), while the commit monitor was built in every test; the later steps did not run"
    "``make test ONLY=tb_recovery_short SEED=n``, n from 1 to 18", "9963560", "18 passed"
+   "``make formal``", "9963560", "7 of 7 proofs passed"
+   "``make coverage``", "9963560", "passed: 86 runs merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 1,086 s"
    "``make perf JOBS=3``", "9963560", "7 passed, 0 failed (figures in ``doc/results.rst``)"
    "``.ci/run``, clean clone, empty HOME", "7f71b2f", "lint, test (147 passed, 0 failed), spike-all, elab and formal passed; mutants stopped with 4 rows not run"
    "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
