@@ -84,15 +84,6 @@ package kv_thread_select_pkg;
     return option_t'(value);
   endfunction
 
-  // An option or a base count plus a regain, clamped to a take
-  function automatic take_t sat_regain(input calc_t base, input take_t regain);
-    calc_t value;
-    value = base + calc_t'(regain);
-    if (value < 0) return '0;
-    if (value > calc_t'(WIDTH)) return take_t'(WIDTH);
-    return take_t'(value);
-  endfunction
-
   // Threads whose kill is valid this cycle
   function automatic tmask_t kill_mask(input kill_t [NUM_THREADS-1:0] kill);
     tmask_t mask;
