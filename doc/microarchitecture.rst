@@ -259,8 +259,11 @@ Dispatch keeps the allocation state of every checkpoint in an array of
 ``CHECKPOINTS`` entries of ``alloc_state_t`` (``u_state_ram``), with two
 write ports and one read port per thread. Thread select sends the state of
 each reservation (``kv_ckpt_if.alloc_state``, ``alloc_state_valid``,
-``alloc_state_id``) from its flops a cycle after the reservation. Dispatch
-registers it and writes the array in the next cycle. A restore reads the
+``alloc_state_id``, ``alloc_state_tid``) from its flops a cycle after the
+reservation. Dispatch registers it and writes the array in the next cycle.
+The valid leaves thread select unmasked, and dispatch drops the state of a
+thread killed in that cycle before its register, so the kill crosses only
+one unit boundary on its way. A restore reads the
 array at ``flush.ckpt[t]``, a register of the flush controller, so the
 read, the restore mux and the used-count arithmetic all sit in dispatch.
 A branch cannot resolve before the state of its checkpoint is written.

@@ -17,8 +17,9 @@ interface kv_ckpt_if;
   rob_id_t [1:0] alloc_rob;  // first index of the group
 
   // RN1 records the allocation state of the groups it holds, for dispatch
-  logic [1:0] alloc_state_valid;
+  logic [1:0] alloc_state_valid;  // not masked by the kill, which dispatch applies
   ckpt_id_t [1:0] alloc_state_id;
+  tid_t [1:0] alloc_state_tid;
   alloc_state_t [1:0] alloc_state;  // thread's allocation state after the group
 
   // Rename commands the snapshot in RN2, the store copies the map in the next cycle
@@ -53,14 +54,17 @@ interface kv_ckpt_if;
       output alloc_rob,
       output alloc_state_valid,
       output alloc_state_id,
+      output alloc_state_tid,
       output alloc_state
   );
 
   modport rn(output snap_valid, output snap_id, output snap_tid);
 
-  modport ds(input alloc_state_valid, input alloc_state_id, input alloc_state);
+  modport ds(input alloc_state_valid, input alloc_state_id, input alloc_state_tid, input alloc_state);
 
   // Allocation state leaving the rename cluster for dispatch
-  modport state(output alloc_state_valid, output alloc_state_id, output alloc_state);
+  modport state(
+      output alloc_state_valid, output alloc_state_id, output alloc_state_tid, output alloc_state
+  );
 
 endinterface

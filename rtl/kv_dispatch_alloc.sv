@@ -88,6 +88,8 @@ module kv_dispatch_alloc
   // restore reads it by the flush controller's flopped id and the checkpoint
   // store is out of the path. The copy is written a cycle after thread
   // select sends it, from registers, and no branch resolves that early.
+  // The kill drops the state of a killed thread's group on this side, so
+  // it crosses no second unit before a register.
   localparam int unsigned STATE_W = $bits(alloc_state_t);
 
   logic     [            1:0]              state_we_q;
@@ -100,7 +102,9 @@ module kv_dispatch_alloc
     if (!rst_n) begin
       state_we_q <= '0;
     end else begin
-      state_we_q <= ckpt.alloc_state_valid;
+      for (int k = 0; k < 2; k++) begin
+        state_we_q[k] <= ckpt.alloc_state_valid[k] && !flush.kill[ckpt.alloc_state_tid[k]].valid;
+      end
     end
   end
 

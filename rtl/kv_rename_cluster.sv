@@ -37,6 +37,7 @@ module kv_rename_cluster
 
   assign ckpt_state.alloc_state_valid = u_ckpt_if.alloc_state_valid;
   assign ckpt_state.alloc_state_id    = u_ckpt_if.alloc_state_id;
+  assign ckpt_state.alloc_state_tid   = u_ckpt_if.alloc_state_tid;
   assign ckpt_state.alloc_state       = u_ckpt_if.alloc_state;
 
   // THREAD SELECT

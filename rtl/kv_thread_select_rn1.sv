@@ -406,8 +406,9 @@ module kv_thread_select_rn1
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      ckpt.alloc_state_valid[p] = state_valid_q[p] && !kill_valid[state_tid_q[p]];
+      ckpt.alloc_state_valid[p] = state_valid_q[p];
       ckpt.alloc_state_id[p] = state_id_q[p];
+      ckpt.alloc_state_tid[p] = state_tid_q[p];
       ckpt.alloc_state[p] = state_q[p];
     end
   end

@@ -462,9 +462,11 @@ module tb_dispatch;
   count_t       plan_count[NT];
   int           next_ckpt;
 
-  task automatic record_state(input int port, input int id, input alloc_state_t state);
+  task automatic record_state(input int port, input int thread, input int id,
+                              input alloc_state_t state);
     u_ckpt_if.alloc_state_valid[port] = 1'b1;
     u_ckpt_if.alloc_state_id[port] = ckpt_id_t'(id);
+    u_ckpt_if.alloc_state_tid[port] = tid_t'(thread);
     u_ckpt_if.alloc_state[port] = state;
   endtask
 
@@ -715,6 +717,7 @@ module tb_dispatch;
     state_port = 0;
     u_ckpt_if.alloc_state_valid = '0;
     u_ckpt_if.alloc_state_id = ckpt_id_t'($urandom);
+    u_ckpt_if.alloc_state_tid = '0;
     u_ckpt_if.alloc_state = {$urandom, $urandom, $urandom, $urandom};
     for (int t = 0; t < NT; t++) begin
       count_t c;
@@ -797,7 +800,7 @@ module tb_dispatch;
             plan_id[t] = next_ckpt;
             plan_count[t] = keep;
             plan_state[t] = state_of(t, keep);
-            record_state(state_port, plan_id[t], plan_state[t]);
+            record_state(state_port, t, plan_id[t], plan_state[t]);
             state_port++;
             next_ckpt = (next_ckpt + 1) % CHECKPOINTS;
           end
@@ -1303,7 +1306,7 @@ module tb_dispatch;
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
     state.int_alloc = PCOUNT_W'(c.int_commit + 1);
     state.fp_alloc = PCOUNT_W'(c.fp_commit + 1);
-    record_state(0, 3, state);
+    record_state(0, t, 3, state);
     step();
     quiet_inputs();
     step();
@@ -1334,7 +1337,7 @@ module tb_dispatch;
     state.sq_tail = sq_id_t'(id_of(c.sq_alloc, SQ_IDS, SQ_IDX_W, t));
     state.int_alloc = PCOUNT_W'(c.int_alloc - 3);
     state.fp_alloc = PCOUNT_W'(c.fp_alloc);
-    record_state(1, 17, state);
+    record_state(1, t, 17, state);
     step();
     quiet_inputs();
     step();

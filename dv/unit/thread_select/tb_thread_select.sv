@@ -783,12 +783,13 @@ module tb_thread_select;
     // and sent from flops
     for (int p = 0; p < 2; p++) begin
       bit expected;
-      expected = exp_state2_valid[p] && !u_flush_if.kill[exp_state2_tid[p]].valid;
+      expected = exp_state2_valid[p];
       if (u_ckpt_if.alloc_state_valid[p] !== expected) begin
         $error("cycle %0d: checkpoint state %0d valid %0b, model %0b", cycle, p,
                u_ckpt_if.alloc_state_valid[p], expected);
         errors++;
       end else if (expected && (int'(u_ckpt_if.alloc_state_id[p]) != exp_state2_id[p]
+                                || int'(u_ckpt_if.alloc_state_tid[p]) != exp_state2_tid[p]
                                 || (exp_state2_mode_same
                                     && u_ckpt_if.alloc_state[p] !== exp_state2[p]))) begin
         $error("cycle %0d: checkpoint state %0d differs from the model\n  got      %p\n  expected %p",

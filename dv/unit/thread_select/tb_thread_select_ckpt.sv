@@ -51,7 +51,7 @@ module tb_thread_select_ckpt;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      if (u_ckpt_if.alloc_state_valid[k]) begin
+      if (u_ckpt_if.alloc_state_valid[k] && !u_flush_if.kill[u_ckpt_if.alloc_state_tid[k]].valid) begin
         state_copy[u_ckpt_if.alloc_state_id[k]] <= u_ckpt_if.alloc_state[k];
       end
     end
