@@ -1740,9 +1740,7 @@ module tb;
   int unsigned port_faults = 0;
 
   function automatic void port_fault(input string reason);
-    port_faults++;
-    if (port_faults <= 8) report_error(reason);
-    else error_count++;
+    report_capped(port_faults, reason);
   endfunction
 
   always @(posedge clk) begin

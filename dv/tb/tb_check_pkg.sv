@@ -836,9 +836,7 @@ package tb_check_pkg;
     endfunction
 
     function void fault(input string reason);
-      faults++;
-      if (faults <= 8) report_error(reason);
-      else error_count++;
+      report_capped(faults, reason);
     endfunction
 
     function logic ready_head(input int t, input longint cycle);

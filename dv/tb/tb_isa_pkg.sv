@@ -70,6 +70,13 @@ package tb_isa_pkg;
     $error("%s", reason);
   endfunction
 
+  // A check that can fire every cycle counts each fault but prints its first eight only
+  function automatic void report_capped(inout longint faults, input string reason);
+    faults++;
+    if (faults <= 8) report_error(reason);
+    else error_count++;
+  endfunction
+
   // HELPERS
   function automatic logic [63:0] sext32(input logic [31:0] v);
     return {{32{v[31]}}, v};

@@ -552,9 +552,7 @@ package tb_perf_pkg;
     endfunction
 
     function void fault(input string reason);
-      faults++;
-      if (faults <= 8) report_error(reason);
-      else error_count++;
+      report_capped(faults, reason);
     endfunction
 
     function void observe(input port_view_t view);
