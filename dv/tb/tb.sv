@@ -1787,6 +1787,16 @@ module tb;
     end
   end
 
+  // Read setup phase from now, access phase from the next rising edge
+  task automatic read_setup(input logic [11:0] addr);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b0;
+    paddr <= addr;
+    @(posedge clk);
+    penable <= 1'b1;
+  endtask
+
   // Setup phase in the first cycle after a reset
   task automatic setup_after_reset(input int unsigned cycles, input logic [11:0] addr);
     logic [31:0] rdata;
@@ -1799,12 +1809,7 @@ module tb;
     rst_n <= 1'b1;
     model_reset();
     setup_cycle = cycle;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= addr;
-    @(posedge clk);
-    penable <= 1'b1;
+    read_setup(addr);
     apb_complete(addr, rdata, error);
     apb_reset_transfers++;
     judge_transfer($sformatf("set up in the first cycle after a %0d-cycle reset", cycles), 1'b0, addr, '0, setup_cycle,
@@ -1817,13 +1822,8 @@ module tb;
     logic error;
     longint last_reset;
     @(negedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= addr;
     last_reset = cycle + 1 + cycles;
-    @(posedge clk);
-    penable <= 1'b1;
+    read_setup(addr);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
