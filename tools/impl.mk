@@ -150,13 +150,16 @@ pnr-synth-units:
 	$(UNITS_SYNTH_STEPS)
 
 # The largest units start first, so that the last of them does not run alone.
+# A group with no unit is skipped, because make with no target would build
+# the default goal.
 pnr-layout-units:
 	test -s $(UNITS_NETLIST)
 	$(UNIT_NETLIST) sizes $(UNITS_NETLIST) --top $(IMPL_TOP) > $(UNITS_DIR)/sizes.txt
 	@small=$$(sort -rn -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
 	large=$$(sort -n -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
-	$(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; \
-	$(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; \
+	first=0; second=0; \
+	if [ -n "$$small" ]; then $(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; fi; \
+	if [ -n "$$large" ]; then $(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; fi; \
 	[ $$first -eq 0 ] && [ $$second -eq 0 ]
 
 pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
