@@ -17,8 +17,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
 # FLOORPLAN
 # Units have thousands of ports, so pins go on two layers each way. Units
-# whose pins need more edge than their cells give a core get a lower
-# utilization, and the smallest a fixed die.
+# whose pins need more edge than their cells give a core get a fixed die.
+# Register read is mostly read muxes over its register files. At half
+# utilization global routing found 95% of its die over capacity, and at a
+# quarter 39% with peaks of 143%, where detailed routing began with about
+# a million shorts, so it gets a fifth and a lower placement density.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_ASPECT_RATIO = 1
@@ -31,17 +34,25 @@ else ifneq ($(filter $(UNIT),u_flush_ctrl u_commit_stage),)
 export DIE_AREA  = 0 0 70 70
 export CORE_AREA = 2 2 68 68
 else ifneq ($(filter $(UNIT),u_dispatch),)
-export CORE_UTILIZATION = 30
+export DIE_AREA  = 0 0 140 140
+export CORE_AREA = 2 2 138 138
+else ifneq ($(filter $(UNIT),u_regread),)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY    = 0.30
 else
 export CORE_UTILIZATION = 50
 endif
 
 # PLACEMENT
-# Global placement is neither timing- nor routability-driven, to keep the
-# large units (register read, reorder buffer) within their share of memory
-# and time.
+# Global placement is not timing-driven, and routability-driven only for
+# register read, to keep the large units within their share of memory and
+# time.
 export GPL_TIMING_DRIVEN      = 0
+ifneq ($(filter $(UNIT),u_regread),)
+export GPL_ROUTABILITY_DRIVEN = 1
+else
 export GPL_ROUTABILITY_DRIVEN = 0
+endif
 
 # REPAIR
 # Hold is repaired with 20 ps to spare, for the change from estimated to
@@ -60,9 +71,10 @@ export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 # to the layouts. The worst path of every unit is still repaired.
 export TNS_END_PERCENT = 5
 
-# Incremental repair after global routing is skipped, because the router can
-# stop with DRT-9419 after it on a clock that is missed by far.
-export SKIP_INCREMENTAL_REPAIR = 1
+# Hold is repaired again after global routing, on the routed estimate of the
+# wires. With the repair after the clock tree alone, two outputs of the
+# scheduler cluster lost 23 ps of hold at BC to routing and missed by 3.5 ps.
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # SIGNOFF
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
