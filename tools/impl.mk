@@ -106,7 +106,8 @@ LAYOUT_DIR     := $(UNITS_DIR)/layout
 LAYOUT_JOBS    ?= 2
 LAYOUT_THREADS ?= 4
 LAYOUT_CAP_MB  ?= 8192
-LAYOUT_LARGE   ?= 150000
+LAYOUT_LARGE   ?= 200000
+LAYOUT_LARGE_THREADS ?= 2
 UNIT           ?= u_flush_ctrl
 
 # Equivalence of the routed units, in the engine module of the synthesis
@@ -149,17 +150,22 @@ pnr:
 pnr-synth-units:
 	$(UNITS_SYNTH_STEPS)
 
-# The largest units start first, so that the last of them does not run alone.
-# A group with no unit is skipped, because make with no target would build
-# the default goal.
+# Units over LAYOUT_LARGE cells are laid out one at a time with fewer
+# threads, because detailed routing of register read with four threads
+# reached the memory cap. They run beside the others, and within each group
+# the largest units start first, so that the last of them does not run
+# alone. A group with no unit is skipped, because make with no target would
+# build the default goal.
 pnr-layout-units:
 	test -s $(UNITS_NETLIST)
 	$(UNIT_NETLIST) sizes $(UNITS_NETLIST) --top $(IMPL_TOP) > $(UNITS_DIR)/sizes.txt
 	@small=$$(sort -rn -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 <= $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
-	large=$$(sort -n -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
+	large=$$(sort -rn -k 2 $(UNITS_DIR)/sizes.txt | awk '$$2 > $(LAYOUT_LARGE) {print "$(LAYOUT_DIR)/" $$1 "/signoff.txt"}'); \
 	first=0; second=0; \
+	if [ -n "$$large" ]; then \
+	  $(MAKE) --no-print-directory -j 1 -k LAYOUT_THREADS=$(LAYOUT_LARGE_THREADS) $$large & alone=$$!; fi; \
 	if [ -n "$$small" ]; then $(MAKE) --no-print-directory -j $(LAYOUT_JOBS) -k $$small; first=$$?; fi; \
-	if [ -n "$$large" ]; then $(MAKE) --no-print-directory -j 1 -k $$large; second=$$?; fi; \
+	if [ -n "$$large" ]; then wait $$alone; second=$$?; fi; \
 	[ $$first -eq 0 ] && [ $$second -eq 0 ]
 
 pnr-layout-unit: $(LAYOUT_DIR)/$(UNIT)/signoff.txt
