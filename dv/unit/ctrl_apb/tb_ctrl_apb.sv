@@ -1331,7 +1331,10 @@ module tb_ctrl_apb;
     engine_model = 1'b1;
     for (int n = 0; n < 24; n++) begin
       offer_permille = (n % 2 == 0) ? 0 : 200;
-      wait_cycles($urandom_range(1, 12));
+
+      // A write meant to take a lone group waits until the groups taken at
+      // 200 per mille have left, or the case is built only by chance.
+      wait_cycles((n % 2 == 0) ? $urandom_range(TS_TO_ROB + 4, 12) : $urandom_range(1, 12));
       apb_write(12'h008, 32'((n % 2 == 0) ? MODE_SMT2 : MODE_SMT1), 1'b0);
       wait_drain_done();
       apb_read(12'h010, data, 1'b0);
