@@ -29,7 +29,7 @@ rising edge instead of with it. ``+OUTPUT_CHECKS`` then samples every
 output 0.2 ns after the edge and again 2.6 ns after it, just before the next
 edge, and fails a cycle in which anything but ``fe_take`` and the issue
 valids changed in between, unless ``rst_n`` did. A combinational path from
-any input to those outputs shows up this way, because the inputs now move
+any input to those outputs shows up this way, because the inputs then move
 in the middle of the cycle. APB inputs move at the falling edge in every
 test.
 
@@ -171,8 +171,8 @@ others run streams without a mispredict. A scenario can also gate the front
 end at a PC, and nothing from that micro-op on is offered until the driver
 lifts the gate.
 
-In the recovery scenarios of the third timing pass the driver checks every
-kill of an actor's branch. In the cycle after the kill, two cycles after
+In the recovery scenarios the driver checks every kill of an actor's
+branch. In the cycle after the kill, two cycles after
 the resolution, the thread must have micro-ops taken, which puts its first
 correct-path micro-op into rename in R+3. These tests also run with
 ``+CHECK_RECOVERY`` and ``+TARGET_RECOVERY``, which check the same from the
@@ -1011,10 +1011,9 @@ passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
 Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
-mode or policy named in ``dv/tests/top.list`` overrides make's. Of the 88
-top-level tests, 33 follow both settings, 42 fix the mode and follow the
-policy, and 13 fix both. Tests named in ``dv/tests/known_issues.list`` run
-and are reported without failing the target.
+mode or policy named in a list line overrides make's. Results counts the
+entries that do. Tests named in ``dv/tests/known_issues.list`` run and are
+reported without failing the target.
 
 A subset is run under one pair of settings with, for example::
 
@@ -1043,7 +1042,7 @@ redirect valid, ``pready`` and ``pslverr`` are known from the second reset
 cycle on, then reads ID and writes and reads POLICY in the first cycles
 after reset. The netlist then runs ``tb_qsort`` with the reference model.
 ``GLS_TEST`` names another top-level test and ``GLS_NETLIST`` another
-netlist. The figures of the last runs are in ``doc/implementation.rst``
+netlist. Its results are recorded in ``doc/implementation.rst``
 (Results).
 
 Measurements
@@ -1105,8 +1104,9 @@ and fewer than two threads or six micro-ops are taken in that cycle. Threads
 with a redirect of their own near the recovery are left out.
 
 The long runs are in ``dv/tests/perf.list``. ``perf_counters`` takes the
-mode, the policy and ``+MISS_PCT`` from the command line, and the target
-tests fix their own. ``perf_rename_rate_br5`` runs the stream of
+mode, the policy and ``+MISS_PCT`` from the command line. The target tests
+fix their mode and miss rate, and only ``perf_gate_progress`` fixes its
+policy. ``perf_rename_rate_br5`` runs the stream of
 ``perf_rename_rate`` with a branch in five micro-ops (``+BRANCH_PCT=20``)
 against the same target of 5.4. The best possible rate of the testbench's
 formula treats every micro-op as ending its thread's take with the same
@@ -1203,427 +1203,81 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-Commits, issue valids and APB outputs around kills and resets
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+These are the runs on the present RTL, that of commit 1f993e7. Commit
+9963560 holds the same RTL with the testbench of this release, and the
+later commits change no RTL but the removal of ``sat_regain``, a package
+function that no module calls. The mode, policy and seed columns give the
+settings of the make call, and an entry that fixes its own runs in it
+(below).
 
-These runs are of the RTL of commit 83389bd, the present RTL. Each was a
-``make test ONLY=... MODE=... POLICY=... SEED=... JOBS=3`` call of one
-group in a work tree, on a machine loaded by other runs, for
-``ONLY=tb_commit_kill``, ``tb_kill_issue_port`` and
-``tb_apb_reset_ports`` under ``smt1`` with ``rr``, ``smt2`` with
-``icount_gate`` and ``smt4`` with ``icount``, each at seeds 1 and 11. The
-tests that fix their mode ran in it under each of those policies.
+.. csv-table:: Runs on the present RTL
+   :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
-.. csv-table:: Runs of the commit-kill, kill issue port and APB reset port tests
-   :header: "tests", "testbench", "runs", "passed", "failed"
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "9963560", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``)", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "162", "0", "2, ``tb_limit_int_pool`` and ``tb_limit_fp_pool``"
+   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "9963560", "6 targets", "0", "none"
+   "``make elab`` (``.ci/run``)", "-", "-", "-", "9963560", "passed", "0", "none"
+   "``make formal`` (``.ci/run``)", "-", "-", "-", "9963560", "7 of 7 proofs", "0", "none"
+   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "9963560", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
+   "``make coverage``, top-level list", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "86 runs merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 1,086 s", "0", "not recorded"
+   "``make perf JOBS=3``", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "7", "0", "none"
+   "``make test ONLY=tb_recovery_short SEED=n``", "``smt4``, its entry's own", "``rr``", "1 to 18", "9963560", "18", "0", "none"
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "1f993e7", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``), with the commit monitor built in every test", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "1f993e7", "161", "1, ``tb_recovery_short``", "2, the pool tests, and ``tb_recovery_short`` in ``doc/known_issues.rst`` (Design weaknesses)"
 
-   "``tb_commit_kill_older``, ``_other``, ``tb_kill_issue_port``, ``_random``, ``tb_apb_reset_ports``", "b099fa8 and aa861f2", "30", "30", "0"
-   "``tb_commit_kill_adjacent``, ``_smt4``, ``tb_commit_kill_flush``", "b099fa8", "15", "13", "2"
-   "``tb_commit_kill_adjacent``, ``_smt4``, ``tb_commit_kill_flush``", "54911b6", "18", "18", "0"
-   "``tb_commit_kill_adjacent``, ``_smt4``, ``tb_commit_kill_flush``", "ea50e0e", "18", "17", "1"
-   "``tb_commit_kill_adjacent``, ``_smt4``", "the present testbench", "4", "4", "0"
+Many entries of the lists fix their own mode, and some their policy, on
+their list line. They run in those settings whatever the command line
+gives, because the line's plusargs come first:
 
-The later commits change only the held rounds, so the first row stands for
-the present testbench. With b099fa8 ``tb_commit_kill_adjacent_smt4``
-failed under smt2 with miss gating at seeds 1 and 11, with 9 and 3
-adjacent kills where 10 were required. Under miss gating threads 2 and 3
-took every rename cycle while the actors' loads were held, so the actors'
-branches were not yet renamed when the rounds released the fills, and the
-kills drifted by up to 14 cycles. From 54911b6 the rounds wait 80 cycles
-instead of 24 and threads 2 and 3 run without divides, and ea50e0e gives
-the held episodes runs of 40. With ea50e0e the same test under smt4 with ICOUNT at seed 11
-counted 9 adjacent pairs where 10 were required, because the first round,
-whose delays are not yet measured, and one round whose branch came a cycle
-late were two cycles apart. The requirement is now 8, and the last row is
-the reruns of the two groups that had not run with it (smt2 with miss
-gating at seed 1 and smt4 with ICOUNT at seed 11). Across the runs of
-ea50e0e and later, the adjacent tests counted 10 to 12 pairs in two
-threads and 9 to 16 in four, and ``tb_commit_kill_flush`` 12 exception
-flushes while thread 0 committed six in every run. The smallest counts of
-the other tests were:
+- ``dv/tests/top.list`` has 88 entries. 33 follow both settings of make,
+  42 fix the mode and follow the policy (8 in ``smt1``, 14 in ``smt2``,
+  20 in ``smt4``), and 13 fix both (table below).
+- ``dv/tests/perf.list`` has 7 entries. ``perf_counters`` follows both
+  settings, five fix the mode and follow the policy, and
+  ``perf_gate_progress`` fixes ``smt4`` with ``icount_gate``.
+- The 76 entries of ``dv/tests/unit.list`` take neither setting.
 
-- ``tb_commit_kill_older``: 15 branch kills with an older micro-op ready at
-  the head (smt1), all 15 after a cycle that committed six with the thread
-- ``tb_commit_kill_other``: 17 branch kills and 5 exception or interrupt
-  flushes while another thread committed six (round robin, seed 1)
-- ``tb_kill_issue_port``: 24 killed micro-ops due on their port in the kill
-  cycle for each of the ALU, load, store and port-1 groups (smt1), and
-  ``_random`` 12 FP micro-ops (smt1, seed 1)
-- ``tb_apb_reset_ports``: 168 reset cycles, 18 transfers due in a reset
-  cycle and 84 decoded in the first cycle after a reset. No reset cycle
-  showed ``prdata`` other than zero
+.. csv-table:: Top-level entries that fix both mode and policy
+   :header: "mode", "policy", "tests"
 
-No run saw a commit, issue or APB fault. To show that the commit checks
-take effect, a copy of the RTL outside the repository had a wrapper put
-around the engine that clears the ``cm`` valids of a thread in its kill
-cycle. ``tb_commit_kill_older`` (smt1, round robin, seed 1) failed on it
-in cycle 70, with the reference model's ``commit 60 at pc 100f0, reference
-at 100ec`` and the monitor's ``thread 0 commits id 03c in slot 0, its
-oldest micro-op still in flight is 03b``. No fault inside the engine was
-planted, because the tests were written without reading the RTL.
-Limit round tests
-~~~~~~~~~~~~~~~~~
+   "``smt1``", "``rr``", "``tb_ckpt_full_restore``"
+   "``smt1``", "``icount_gate``", "``tb_smt1_gate_random``"
+   "``smt2``", "``rr``", "``tb_smt2_rr_random``"
+   "``smt2``", "``icount``", "``tb_corner_hold_regs``, ``tb_smt2_icount_random``, ``tb_smt2_programs``"
+   "``smt2``", "``icount_gate``", "``tb_smt2_gate_random``"
+   "``smt4``", "``rr``", "``tb_apb``, ``tb_smt4_rr_random``"
+   "``smt4``", "``icount``", "``tb_mode_switch``, ``tb_smt4_icount_random``"
+   "``smt4``", "``icount_gate``", "``tb_smt4_gate_random``, ``tb_smt4_programs``"
 
-These runs are of the RTL of commit 5e0e52a, the present RTL, with the
-testbench of commit 460dc57. Each row is one ``make test ONLY=tb_limit_
-JOBS=3`` with the row's settings, and runs the nine limit tests.
-``tb_limit_int_pool`` and ``tb_limit_fp_pool`` fix one-thread mode and
-the two double tests fix their own mode, so in every row they run in that
-mode under the row's policy.
+The two pool tests fail in every run, because the thread stops at 190 of
+192 integer and 126 of 128 FP registers, so that no round holds the whole
+pool (``doc/known_issues.rst``, Failing tests). The ``.ci/run`` of
+commit 9963560 has no recorded result for its coverage step, and the
+``make coverage`` row is the recorded run of that target on the same
+commit.
 
-.. csv-table:: Runs of the limit tests
-   :header: "settings", "tests", "passed", "failed"
-
-   "``MODE=smt4 POLICY=icount SEED=1``", "9", "7", "2 (known)"
-   "``MODE=smt1 POLICY=rr SEED=1``", "9", "7", "2 (known)"
-   "``MODE=smt2 POLICY=icount_gate SEED=1``", "9", "7", "2 (known)"
-   "``MODE=smt4 POLICY=icount SEED=11``", "9", "7", "2 (known)"
-   "``MODE=smt1 POLICY=rr SEED=11``", "9", "7", "2 (known)"
-   "``MODE=smt2 POLICY=icount_gate SEED=11``", "9", "7", "2 (known)"
-
-The two failures of every row are ``tb_limit_int_pool`` and
-``tb_limit_fp_pool``, whose thread stops at 190 of 192 integer and 126 of
-128 FP registers, so that no round holds the whole pool
-(``doc/known_issues.rst``, Failing tests). Their recoveries were all taken
-in R+2.
-
-In every row each of the 116 recoveries that the driver checks (all but
-those of ``+LIMIT_LAST``) took its first micro-op in R+2, and
-``+CHECK_LIMITS`` found no take past a limit. Threads outside the bound
-ones lost at most one rename cycle to a recovery, and one only in
-``tb_limit_double_smt4`` under miss gating. Every
-round of the seven passing tests was at its limit, except one round of
-queue A in ``tb_limit_double_smt4`` under round robin at both seeds, where
-thread 0 held 11 multiplies and was refused the twelfth. Its branch
-probably took the twelfth entry, which the ports do not show. The runs at
-seeds 1 and 11 counted the same rounds.
-
-The scenario tests that share the driver with the limit rounds ran with
-the testbench of commit 460dc57 in one ``make test`` under ``MODE=smt1
-POLICY=rr SEED=1`` (``JOBS=3``), and all 11 passed: ``tb_rob_fill``,
-``tb_queue_full_recovery``, ``tb_corner_rounds``, ``tb_ckpt_full_restore``,
-``tb_tr9_queue_share``, ``tb_tr9_ckpt_held``, ``tb_tr10_double``,
-``tb_tr11_write_wake``, ``tb_tr12_pool_held``, ``tb_tr13_cap_held`` and
-``tb_mem_queue_full``.
-
-A copy of the testbench of commit 4f5bee8 outside the repository, whose
-limit check allows one less of every kind than the engine may hold, ran
-the rounds of every kind once (four threads, ICOUNT, seed 1, the caps of
-``tb_limit_queues`` and ``tb_limit_reg_caps``). It failed 1,207 checks:
-at the split of the reorder buffer queue, the load ids and the store ids,
-at both register caps, and at the caps of queue A, the memory queue and
-the FP queue. It did not fail at queue B, where thread 0 held at most 11
-divides, which fits a round whose branch took the twelfth entry where the
-check counts divides only, nor at the checkpoints, where the caps of
-queues A and B held the waiting branches to 24. The total and reserve checks were not
-shown to fail. No planted RTL fault was run, because these tests were
-written without reading the RTL.
-
-Runs of the fourth timing pass, first attempt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs are of the RTL of commit 7f71b2f, which merges the rename
-cluster, the new thread select, the reorder buffer's registered decode,
-the counters' wait state and the scheduler cluster's flopped bus schedule
-with the new tests. ``.ci/run`` ran on a clean clone with an empty HOME.
-It passed lint, ``make test`` (147 tests, smt1, round robin, seed 1),
-``make spike-all``, ``make elab`` and ``make formal`` (7 of 7), and
-stopped at ``make mutants``, where four rows no longer stood on their
-lines (M17, M36, M45 and M58). Commit 0c4331c placed them
-(``dv/mutants/README.rst``), and ``make mutants coverage`` then ran on a
-clean clone of that commit with an empty HOME. Commit 81cbef9 took the
-five bins off the unhit list, and ``make coverage`` ran again on a clean
-clone of it.
-
-.. csv-table:: Runs on the merged RTL
-   :header: "run", "commit", "result"
-
-   "``.ci/run``, clean clone, empty HOME", "9963560", "lint, test (162 passed, 0 failed, the two pool tests known), spike-all, elab and formal passed; mutants passed (34 rows, 31 killed, 3 proved equivalent, 0 survived); coverage was still running when the work was landed"
-   "``.ci/run``, clean clone, empty HOME", "1f993e7", "lint passed; test 161 passed, 1 failed: ``tb_recovery_short`` (thread 0 lost two rename cycles to the recovery resolved in cycle 206), while the commit monitor was built in every test; the later steps did not run"
-   "``make test ONLY=tb_recovery_short SEED=n``, n from 1 to 18", "9963560", "18 passed"
-   "``make formal``", "9963560", "7 of 7 proofs passed"
-   "``make coverage``", "9963560", "passed: 86 runs merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 1,086 s"
-   "``make perf JOBS=3``", "9963560", "7 passed, 0 failed (figures in ``doc/results.rst``)"
-   "``.ci/run``, clean clone, empty HOME", "7f71b2f", "lint, test (147 passed, 0 failed), spike-all, elab and formal passed; mutants stopped with 4 rows not run"
-   "``make mutants coverage``, clean clone, empty HOME", "0c4331c", "mutants: 34 rows, 31 killed, 3 proved equivalent, 0 waived, 0 survived; coverage: 71 of 71 tests merged, lines 99.5%, branches 97.4%, failed because five bins that the new tests hit were still listed as unhit"
-   "``make perf JOBS=3``", "7f71b2f", "7 passed, 0 failed (figures in ``doc/results.rst``)"
-   "``make test MODE=smt4 POLICY=icount SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
-   "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=4``, both lists", "7f71b2f", "147 passed, 0 failed"
-   "``make spike-intmix-4``", "27101f9", "passed, all four commit logs of 20,341 instructions matched QEMU's, 419 s"
-   "``make spike-fpmix-4``", "27101f9", "passed, all four commit logs of 5,066 instructions matched, 114 s"
-   "``make spike-all JOBS=2``, every program on one and four threads", "eaf8064", "failed: five of six targets matched, and ``spike-intmix-4`` was killed by the kernel when the machine ran out of memory"
-   "``make spike-intmix-4``, alone after that run", "eaf8064", "passed, four logs matched, 488 s"
-   "``make spike-all JOBS=1``", "eaf8064", "passed, all 15 commit logs of the six targets matched, 1,930 s"
-   "``make test MODE=smt1 POLICY=rr SEED=11 JOBS=2``, both lists", "5e0e52a", "147 passed, 0 failed, 81 min"
-   "``make coverage``, clean clone, empty HOME", "81cbef9", "passed: 71 of 71 tests merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 447 s"
-   "``make test ONLY=tb_tr16`` after its counter expectation was set to the wait state", "6a33171", "1 passed"
-   "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with the held tags and the refill lower bound removed (``REG_HOLD`` 0, integer ``regain_option`` unused)", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 135"
-   "``make test ONLY=tb_tr12_pool_held MODE=smt1 POLICY=rr SEED=1`` on a copy with only the integer regains of R+2 zeroed", "7f71b2f copy", "passed, because the two held tags let the first micro-op through"
-   "``make test ONLY=tb_tr13_cap_held MODE=smt4 POLICY=icount SEED=1`` on a copy with the integer regains of R+2 zeroed", "7f71b2f copy", "failed: thread 0 took nothing in R+2 of the mispredict resolved in cycle 267"
-
-Commit 5e0e52a holds the RTL of 7f71b2f with one change, in which the
-four modules of thread select form their kill mask with one package
-function and the unused ``sat_limit`` is dropped. Its run under one thread
-with round robin shared the machine at a load average of 60 to 135, so
-``tb_smt2_programs`` and ``tb_intmix_miss`` took 1,021 s and 964 s.
-
-``tb_tr16_apb_reset`` was written while the counters still answered
-without a wait state, and expected a counter read to hold the counts up to
-the cycle before its decode. The specification now gives a counter read
-one wait state and the counts up to two cycles before its completion, so
-the test takes its counts from the completion cycle. The planted copies
-of thread select are deliberate test bugs, made outside the repository.
-The tests of TR-14 and TR-16 were run on planted copies of the register
-block and counters, where they fail (``ctrl_apb_reset`` with the decode
-loaded only while ``penable`` is low, ``ctrl_apb_mode_take`` and
-``tb_tr14_mode_offers`` with the drain trusting idle one cycle early).
-
-Scenario runs after the second attempt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs are of the RTL of commit e96064d, the present RTL, with the
-testbench of the commit named in each row. They ran in work trees of
-those commits at a load average near 100 from other runs on the machine.
-
-.. csv-table:: Runs of the new and changed scenarios
-   :header: "run", "commit", "tests", "passed", "failed"
-
-   "``make test ONLY=_held MODE=smt4`` with ``POLICY=rr``, ``icount`` and ``icount_gate``, each at ``SEED=1`` and ``SEED=11``, and ``make test ONLY=_held``", "8b657e3", "14", "14", "0"
-   "``make test ONLY=tb_mem_queue``, and the same with ``MODE=smt4 POLICY=icount_gate SEED=1`` and with ``MODE=smt4 POLICY=rr SEED=11``", "8b657e3", "6", "6", "0"
-   "``make test ONLY=tb_mem_queue``, ``MODE=smt4 POLICY=icount SEED=11`` and ``MODE=smt4 POLICY=icount_gate SEED=11``", "47aa4a3", "4", "4", "0"
-   "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1`` and ``SEED=11``", "47aa4a3", "2", "2", "0"
-   "``make test ONLY=tb_smt1_gate_random`` at ``SEED=1``", "8b657e3", "1", "1", "0"
-   "``make test MODE=smt2 POLICY=icount_gate SEED=11 JOBS=3``, both lists", "da60952", "130", "126", "4"
-   "``tb_intmix_miss`` and ``tb_smt2_programs`` alone, ``MODE=smt2 POLICY=icount_gate SEED=11``", "da60952", "2", "2", "0"
-
-``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` built their case in 12 of
-12 rounds in every run, with every first correct-path take in R+2 and no
-rename cycle lost by the other thread. Before the pacing of thread 1 they
-built it in 0 rounds under gating at seed 11, and ``tb_tr9_regs_held`` in
-8 rounds under ICOUNT at seed 11. ``tb_mem_queue_full`` held 40 waiting
-loads and stores, and ``tb_mem_queue_share`` 38, in 8 of 8 episodes of
-every run, each time with the next one refused. ``tb_smt1_gate_random``
-went at most 53 cycles without a commit and counted no gated stall.
-Tests of the fourth timing pass review
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs are of the RTL of commit da60952, the present RTL, with the
-testbench of the commit named in each row or a later one that left the
-test unchanged. Each was a ``make test ONLY=... JOBS=2`` call of one test
-or one group, in a work tree, while other runs loaded the machine. The
-tests that fix their mode were run under every policy, at seeds 1 and 11.
-
-.. csv-table:: Runs of the review-case tests
-   :header: "test", "settings", "testbench", "runs", "passed", "failed"
-
-   "``tb_tr12_pool_held``", "``MODE=smt1``, each policy at seeds 1 and 11", "7471a8b", "6", "6", "0"
-   "``tb_tr13_cap_held``", "``MODE=smt4``, each policy at seeds 1 and 11", "9628832", "6", "6", "0"
-   "``tb_tr14_mode_offers``, ``_2to4``, ``_4to1``", "``MODE=smt4``, ``rr`` and ``icount`` at seeds 1 and 11, ``icount_gate`` at 11", "79878a9", "15", "15", "0"
-   "``tb_tr14_mode_offers_chain``", "``MODE=smt4``, ``rr`` and ``icount`` at seeds 1 and 11, ``icount_gate`` at 11", "07bf8c9", "5", "5", "0"
-   "``tb_tr16_apb_reset``", "``smt1`` with ``rr``, ``smt4`` with ``icount`` and ``smt2`` with ``icount_gate``, each at seeds 1 and 11", "8597b79", "6", "6", "0"
-   "``tb_apb``, ``tb_reset_ports``, ``tb_mode_switch``, ``tb_tr9_regs_held``", "``MODE=smt1 POLICY=rr SEED=1``", "16bc6eb", "4", "4", "0"
-   "``tb_tr12_pool_held`` and ``tb_tr13_cap_held``", "``MODE=smt1 POLICY=rr SEED=1`` and ``MODE=smt4 POLICY=icount SEED=11``", "16bc6eb", "2", "2", "0"
-   "``tb_tr12_pool_held``, ``tb_tr13_cap_held``, ``tb_tr16_apb_reset``", "``smt1`` with ``icount_gate`` at seed 11, ``smt4`` with ``rr`` at seed 1, ``smt4`` with ``rr`` at seed 1", "6aaebf1", "3", "3", "0"
-   "``tb_tr14_mode_offers`` and its three variants", "``MODE=smt4 POLICY=icount_gate SEED=1``", "6aaebf1", "4", "4", "0"
-
-Up to commit 16bc6eb the refusals that a round of ``tb_tr12_pool_held``
-or ``tb_tr13_cap_held`` needs were counted up to the kill cycle instead of
-R. Nothing is taken in the kill cycle, and the rounds of those runs showed
-64 to 93 refused cycles, so no round changed its verdict. The rows of
-commits 16bc6eb and 6aaebf1 are runs with the count ending in R.
-
-In every round of ``tb_tr12_pool_held`` the thread was refused integer
-destinations while it held 190 of the 192 free registers
-(``doc/known_issues.rst``, Design weaknesses), and in every round of
-``tb_tr13_cap_held`` thread 0 held exactly its cap of 48. Every
-recovering thread of both tests was taken in R+2. In ``tb_tr14_mode_offers``
-and its variants something was taken in the access cycle of every first
-write, and in ``_chain`` in the access cycle of every later write as well.
-No commit named an index outside its thread's queue. ``tb_tr16_apb_reset``
-saw no wait state, because the present register block has none.
-
-A first form of ``tb_tr13_cap_held``, whose other threads ran fences
-alone, reached its case in one round of twelve under ICOUNT at seed 11.
-ICOUNT always put thread 0, with its miss held, behind three threads with
-few micro-ops in flight. The other threads now keep a queue of fences
-behind each FP square root, so that they hold more in flight than thread 0.
-
-The run of both lists under smt2 with miss gating is of the testbench
-before these changes. ``tb_intmix_miss`` and ``tb_smt2_programs`` were
-stopped by the runner's wall-clock limit of 1,800 s and passed alone in
-474 s and 422 s. ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` built
-their case in none of 12 rounds (thread 0 reached 91 to 101 micro-ops in
-flight and 8 to 17 unresolved branches), as they did under smt4 with
-gating before the pacing of thread 1.
-``tb_tr10_double`` passed, and every other test passed. The run took
-about 90 minutes.
-
-Third timing pass, second attempt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs are of the RTL of commit e96064d, the present RTL, or of
-commit b80f553, whose RTL differs from it by one comment. They ran in a
-work tree of that commit while other runs shared the machine.
-
-.. csv-table:: Runs of the test lists, second attempt
-   :header: "run", "commit", "tests", "passed", "failed"
-
-   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists", "b80f553", "129", "129", "0"
-   "``make test MODE=smt4 POLICY=icount SEED=11``, both lists", "e96064d", "129", "128", "1 (known)"
-   "``make test ONLY=thread_select SEED=11``", "b80f553", "5", "5", "0"
-   "``make test ONLY=tb_tr9 MODE=smt4 POLICY=icount_gate SEED=11``", "b80f553", "3", "1", "2"
-   "``tb_tr9_queue_share_b`` under ``MODE=smt1 POLICY=rr SEED=1``, ``MODE=smt4 POLICY=icount SEED=11`` and ``MODE=smt4 POLICY=icount_gate SEED=11``", "e96064d with the test", "3", "3", "0"
-   "``make mutants JOBS=2``", "e96064d", "34 rows", "31 killed, 3 proved equivalent, 0 waived", "0 survived"
-   "``make perf`` (``doc/results.rst``)", "e96064d", "7", "7", "0"
-   "``.ci/run`` on a clean clone with an empty HOME: ``make lint``, ``make test`` (129 tests), ``make spike-all`` (7 threads), ``make elab``, ``make formal`` (7 tasks), ``make mutants`` (34 rows)", "9aff066", "all six steps", "all six", "0"
-   "``make coverage`` in the same ``.ci/run``", "9aff066", "lines, branches and 137 bins", "99.5% lines, 97.0% branches, 126 bins", "1 bin unhit and not listed"
-   "``.ci/run`` on a clean clone with an empty HOME, every step (``make test`` with 130 tests)", "a2f068b", "all seven steps", "all seven, in 35 min 44 s", "0"
-
-The known failure under smt4 with ICOUNT is ``tb_tr10_double``, in which
-thread 3 lost two rename cycles to the recovery resolved in cycle 643
-(``doc/known_issues.rst``, Failing tests).
-
-``tb_tr9_queue_share_b`` was added after these runs, because the
-coverage run of ``.ci/run`` on commit 9aff066 found queue B no longer
-filled up to the other threads' reserves by any test. The lists now hold
-130 tests.
-
-The two failures under miss gating are ``tb_tr9_regs_held`` and
-``tb_tr9_ckpt_held``, which do not build their case under that policy
-(``doc/known_issues.rst``, Failing tests).
-
-Before the merge of the second attempt, the lists ran whole under smt4
-with ICOUNT and miss gating at seed 11 on the RTL of commit dc987d9. Of 129
-tests, 123 passed. ``thread_select`` failed on the pre-pick assertion of
-its checker in the first cycle after reset, which counted a grant made
-while reset was held, and passed at seed 11 once the checker dropped that
-grant (row above). ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` failed as
-above. ``tb_intmix_miss`` was stopped by the runner's wall-clock limit of
-1,800 s at a load average near 100, and ``tb_random_int`` and
-``tb_random_fp`` were stopped by the kernel for lack of memory. The three
-passed alone in 332 s, 127 s and 73 s. The unit list under smt1 with round
-robin at seed 11 then passed 68 of 69, with the same ``thread_select``
-failure. The whole run under gating took 129 minutes at that load.
-
-In that sweep, the 69 unit entries take neither the mode nor the policy of
-the make call, and 12 top-level entries fix both, so at one seed they are
-the same run in every pair. 25 top-level entries fix the mode and follow
-the policy, and the other 23 follow both.
-
-Third timing pass, first attempt
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs are of the RTL of the first attempt of the third timing pass. Commit d299654 holds
-the present RTL and test lists, and its runs were made on a clean clone.
-Commit 4555fa5 is one step behind it, without the counter read change and
-the reset mask of ``fe_take``, and commit f0b4936 two steps, before thread
-select skipped the cycle after a repartition. The runs named by those two
-commits were started in a work tree on them, and the tree moved on towards
-the next commit while they ran, so their later tests compiled some of
-those changes.
-
-.. csv-table:: Runs of the test lists, third timing pass
-   :header: "run", "commit", "tests", "passed", "failed"
-
-   "``make test`` (``MODE=smt1 POLICY=rr SEED=1``), both lists, in ``.ci/run``", "d299654 and e56a2ce", "127", "127", "0"
-   "``make spike-all`` in ``.ci/run``", "d299654 and e56a2ce", "4 programs, 7 threads", "7 matched", "0"
-   "``make formal`` in ``.ci/run``", "e56a2ce", "7 tasks", "7", "0"
-   "``make mutants`` in ``.ci/run``", "e56a2ce", "31 rows", "30 killed, 1 waived", "0 survived"
-   "``tb_fp_reg_cap`` and ``tb_irq_branch``, and ``make coverage`` (``doc/coverage.rst``)", "8b6ae57", "60", "60", "0"
-   "``make test MODE=smt1 POLICY=rr SEED=1``, top-level list", "4555fa5", "58", "58", "0"
-   "``make test MODE=smt4 POLICY=icount SEED=11``, top-level list", "f0b4936", "58", "54", "4"
-   "``tb_reset_ports``, ``tb_reset_traffic`` and ``tb_mode_switch``, ``MODE=smt4 POLICY=icount SEED=11``", "4555fa5", "3", "3", "0"
-   "``make perf`` (``doc/results.rst``)", "d299654", "8", "8", "0"
-
-The two runs of ``.ci/run`` were made on clean clones with an empty HOME.
-Both passed ``make lint`` and ``make elab``. On d299654 ``make formal``
-stopped at elaboration, because the formal harness still connected the
-commit register by the reorder buffer's modport, and commit e56a2ce fixed
-the connection. The run on e56a2ce was stopped in ``make coverage``, which
-would have failed on two cover bins that the restructured engine no longer
-reached. ``tb_fp_reg_cap`` and ``tb_irq_branch`` were added for them
-(``doc/coverage.rst``).
-
-In the run of f0b4936 under four threads, ``tb_reset_ports``,
-``tb_reset_traffic`` and ``tb_mode_switch`` failed on the thread select
-checker, because thread select granted in the cycle after a repartition
-against counts that dispatch had not yet moved to the new partitions. Commit
-4555fa5 holds thread select for that cycle, and the three tests passed on
-it. The fourth failure is ``tb_tr10_double`` (``doc/known_issues.rst``,
-Failing tests).
-
-Second timing pass
-~~~~~~~~~~~~~~~~~~
-
-Every run below is of the RTL of the second timing pass, at the commit
-named in its row, and none of them is of the present RTL.
-
-Commit e3dcc4c holds every RTL change of the second attempt at the clock. Commit 2175791 then took
-back one of them (the OR of a woken source's shadow mask), after the run
-of both lists below failed on it. All runs use seed 11 unless a seed is
-named.
-
-.. csv-table:: Runs of the test lists
-   :header: "run", "commit", "tests", "passed", "failed"
-
-   "``make test MODE=smt4 POLICY=icount SEED=11``, both lists", "e3dcc4c", "116", "114", "2"
-   "``tb_intmix_miss`` alone, ``MODE=smt1 POLICY=rr`` and ``MODE=smt4 POLICY=icount``", "e3dcc4c", "2", "2", "0"
-   "``ONLY=tb_ckpt_full_restore``, ``ONLY=sched`` and ``ONLY=tb_random`` under ``MODE=smt4 POLICY=icount``", "2175791", "36", "36", "0"
-   "``ONLY=rob_irq_pending``", "76a22e9", "1", "1", "0"
-   "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "netlist of e3dcc4c, testbench of 31d5f9b", "2", "2", "0"
-
-In the run of both lists, ``tb_intmix_miss`` was stopped by the runner's
-wall-clock limit of 1,800 s while the machine ran two syntheses and the
-layouts beside it, and passed alone in 470 s and 563 s.
-``tb_ckpt_full_restore`` failed on the core checker assertion that guarded
-the OR of the shadow masks, so that change was taken back.
-
-``tb_kill_load_reuse`` and the id and writer checks of the testbench were
-added in this release. Their runs, and the mode and policy sweep, were
-made on the merges of the verification branch:
-
-.. csv-table:: Sweep runs (``make test`` for one test at a time)
-   :header: "commit", "settings", "tests", "passed", "failed"
-
-   "511b3fe", "seven pairs, less smt1 with rr and smt4 with icount, and smt1 with rr for two tests", "the 8 directed fault, ECALL and tval tests, ``tb_random_all``, ``tb_random_ctrl`` and ``tb_random_mem`` in the seven pairs, ``tb_random_int`` in two of them, ``tb_fpmix`` and ``tb_qsort`` under smt1 with rr", "81", "81", "0"
-   "67ff3e6", "every pair for the directed tests, icount for the others", "the 8 directed tests in all nine pairs, ``tb_kill_load_reuse`` under each policy, six kill, cancel, recovery and issue timing tests, the six ``tb_smt*_random`` tests and ``tb_random_mem`` in four pairs", "91", "91", "0"
-   "7419c8e", "smt4 with rr, icount and icount_gate at seeds 11, 1 and 5 (the list line fixes the mode)", "``tb_tr10_double``", "9", "9", "0"
-   "7419c8e", "smt4 with icount, seed 11", "the 8 ``tb_tr`` tests", "8", "8", "0"
-   "e3dcc4c", "own mode, each policy where the test follows it", "``tb_kill_load_reuse`` under each policy, eight kill, recovery, issue timing and reset tests, the six ``tb_smt*_random`` tests, ``tb_apb``, ``tb_fault_load`` in all nine pairs, ``tb_misaligned_load`` in three", "29", "29", "0"
-
-``tb_kill_load_reuse`` on commit e3dcc4c counted 91 to 128 kills that met
-a load issued the cycle before, 46 to 78 kills that met a load due for
-select in the kill cycle, and 203 to 265 killed tags reused within 32
-cycles, with no stale issue and no stale commit, under the three
-policies.
-
-The unit list ran whole at ``MODE=smt4 POLICY=icount`` on each design
-branch of the second timing pass before its merge, 66 of 66 passed each
-time. That list and its RTL have changed since.
-
-The target measurements are in ``doc/results.rst``, coverage in
-``doc/coverage.rst`` and the proofs in ``doc/formal.rst``.
+The run of commit 1f993e7 built the commit monitor in every test, which
+changed the random stream of the tests that do not check with it. In that
+stream ``tb_recovery_short`` failed with thread 0 losing two rename cycles
+to the recovery resolved in cycle 206, and the later steps of
+``.ci/run`` did not run. Commit 9963560 builds the monitor only in the
+tests that use it. The cause of the lost cycles has not been found.
 
 Not run
--------
+~~~~~~~
 
-- The whole lists on the RTL of commit 1f993e7 (the second attempt of the
-  fourth timing pass) under any pair but smt1 with round robin at seed 1
-  (``.ci/run``). On the RTL of the first attempt they ran under smt1 with
-  round robin at seeds 1 and 11, smt4 with ICOUNT at seed 11 and smt2 with
-  ICOUNT and miss gating at seed 11 (above). The other mode and policy
-  pairs at seed 11, and other seeds, were not run whole on either.
-- ``tb_tr10_double`` ran in all nine mode and policy pairs at seeds 5, 11
-  and 23 on the thread select branch (commit 062e360, the limit rooms
-  without the other units' changes of the second attempt), and on the
-  merged RTL only in ``.ci/run``. Its list row fixes four-thread mode, so
-  the mode of those runs changes only the other settings of make.
-- The limit and commit kill tests under mode and policy pairs other than
-  those named in Results, and the whole lists with their testbench beyond
-  ``.ci/run``.
-- ``make spike-all`` with the four-thread runs of ``intmix`` and ``fpmix``
-  ran on commit eaf8064, the RTL of the first attempt, and on the present
-  RTL only through ``.ci/run``.
+No test has run on the present RTL outside the runs above. In particular
+the two lists have not been run whole on it in any of the nine mode and
+policy pairs at ``SEED=11``:
+
+- ``smt1`` with ``rr``, ``icount`` and ``icount_gate``
+- ``smt2`` with ``rr``, ``icount`` and ``icount_gate``
+- ``smt4`` with ``rr``, ``icount`` and ``icount_gate``
+
+No extra seed has been run whole either. Under ``smt4`` with
+``icount_gate`` the lists have not run at any seed, and under ``smt1``
+with ``rr`` only at seed 1 (``.ci/run``). Apart from ``tb_recovery_short``
+at seeds 1 to 18, no test has run at a seed other than 1.
 
 Limits of the testbench
 -----------------------
