@@ -2,11 +2,12 @@ Results
 =======
 
 These are the figures measured at the top level with seed 1, in the
-product configuration, by ``make perf`` on commit 9963560, whose RTL is
-that of the second attempt of the fourth timing pass (commit 1f993e7). A
+product configuration, by ``make perf`` on commit 9963560, whose RTL
+differs from the present one only by an unused package function. A
 test's own mode and policy in ``dv/tests/perf.list`` come before the
-command's, so only the rename-rate runs take their policy
-(round robin) from the command. Every run reads the counter registers at
+command's. Every target test fixes its mode, and only
+``perf_gate_progress`` fixes its policy, so the other target tests ran
+under round robin from the command. Every run reads the counter registers at
 its end and checks them against the counts at the ports, so the figures
 below hold for both.
 
@@ -91,9 +92,3 @@ Rename-rate run
 Over the whole run of 22,386 cycles, start and drain included, the engine
 renamed 5.74 and committed 5.73 micro-ops per cycle. ISSUE_USED read
 128,472, equal to the issues seen at the ports.
-
-The commit rate on ``intmix`` and ``qsort`` with 10% misses was 3.72
-after the third timing pass and is 3.71 now, and the longest gap under
-miss gating went from 104 to 161 cycles. Both runs take the same programs
-and seed, and the schedules differ with the limits of thread select and
-the reorder buffer's registered interrupt request.
