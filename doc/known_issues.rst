@@ -70,15 +70,15 @@ Failing tests
 Timing and layout
 -----------------
 
-- Both builds meet 360 MHz on the RTL of commit 1f993e7, by +24.6 ps at
+- Both builds meet 360 MHz on the RTL of commit 681f3c0, by +24.6 ps at
   full size (``make synth``) and +12.7 ps in the reduced build (``make
-  pnr-synth``), with the RN1 key alignment and ``fe_take`` as the worst
-  paths (``doc/implementation.rst``, Results). The margins are small, and
-  the flat synthesis moves by more than 100 ps on a small change
-  elsewhere: a variant with ``fe_take`` counted in a cone of its own gave
-  -128.9 ps in the reduced build, all in the scheduler cluster's shadow
-  masks. A change to the rename cluster or the scheduler cluster needs
-  both syntheses again.
+  pnr-synth``, commit 897506e, the same RTL), with the RN1 key alignment
+  and ``fe_take`` as the worst paths (``doc/implementation.rst``,
+  Results). The margins are small, and the flat synthesis moves by more
+  than 100 ps on a small change elsewhere: a variant with ``fe_take``
+  counted in a cone of its own gave -128.9 ps in the reduced build, all in
+  the scheduler cluster's shadow masks. A change to the rename cluster or
+  the scheduler cluster needs both syntheses again.
 - The regains made inside the rename cluster (the checkpoint store's
   ``regain``, the free lists' ``regain_option``) are registers of their
   units shifted into the limit rooms in the TS cycle. They are not folded
@@ -102,29 +102,51 @@ Timing and layout
 - The pre-picked term of a recovering thread's R+2 limit is a lower bound
   of the refill. With an empty pre-pick queue a recovering thread alone
   gets at most four tags in R+2, and the exact amount shows in R+3.
-- Each layout unit synthesized in its place with its port delays
-  (``make pnr-units-timing``, ``UNITS_SYNTH=apart``) has not been run on
-  the RTL of the third or fourth timing pass. It takes its port delays
-  from ``make pnr-budget``, which refuses to run while the boundary check
-  fails.
-- ``make pnr`` fails on commit 15a90e8 (``doc/implementation.rst``,
-  Results, Layout). Fourteen of the sixteen units were routed with every
-  net and no DRC marker, but only the counters meet setup and hold at both
-  corners. Register read was stopped at its start for lack of time, and the
-  commit register stopped in pin placement. It was laid out after the run
-  on a fixed die, and it misses setup by 1,127.1 ps (below).
-- Of the routed units only the commit register is proved. Every other
-  check of ``make pnr`` on commit 15a90e8 ends with exit 3, because that
-  RTL left the commit register's ``release_out.head_rob`` undriven and
-  the synthesized engine drove one net from its sixteen bits and a tie
-  cell. The commit register drives it since commit cdd1f4d, but no layout
-  or proof has run on that RTL.
-- The budget used to give outputs launched from a register shares near
-  250 ps, which left no room for the 100 ps hold share at BC together with
-  setup at WC, and it gave a whole port one share. It now gives such
-  outputs their arrival plus 150 ps of floor and 240 ps of hold room, and
-  each crossing bit its own share (``doc/implementation.rst``, Budget
-  table). No layout has been run with these shares.
+- ``make pnr`` fails on commit 897506e, the second and last layout
+  attempt of the release (``doc/implementation.rst``, Results, Layout).
+  Eight of the nine units are routed with every net and no DRC marker,
+  meet setup and hold at WC and BC and are proved equal to their RTL in
+  the engine. Register read (260,557 cells in synthesis) is not laid out.
+  Its detailed routing was stopped by the 8 GB memory cap of a layout
+  (``LAYOUT_CAP_MB``) at 8,200 MB, in the second pass of its first
+  iteration with two threads, after global routing had left 19.4% of the
+  die above capacity (117% at the worst spot) and the first iteration
+  146,390 violations. In the first attempt (commit a3701ce, at half
+  utilization) global routing stopped with 95% of the die over capacity. Its best figure is therefore a global route, and
+  it has no timing, DRC or proof figures. The release is not made.
+- The boundary check fails on the present RTL (``make pnr-boundary``,
+  commit 897506e) with 12 port pairs, and ``make pnr-budget`` fails with
+  it. Every pair is a path from a register of another unit through the
+  rename cluster's fit to ``fe_take``: dispatch's five regains, the four
+  queues' regains, the kill, ``cfg.active`` and ``cfg.drain``. The plan's
+  TS cycle needs them there, because the recovering thread's limits of
+  R+2 take the regain registers of R+1, a killed thread takes no position
+  in its kill cycle, and ``fe_take`` answers the offer of its own cycle.
+  The check counts the engine output as a second boundary, and only the
+  path from ``fe_uop`` and ``fe_count`` is exempt. These paths are not
+  exempted here, because that would widen the exception list. No crossing
+  keeps logic on both sides.
+- The budget has 27 crossing bits whose early share, with its floor,
+  hold room and wire, does not fit before the time the loading unit needs
+  them (``make pnr-budget``, commit 897506e). Twenty-six are bits of the
+  paths to ``fe_take`` above (the queues' regains, five kill bits and
+  ``cfg.drain``), needed at 601 to 1,442 ps by the rename cluster. The
+  other is a kill bit into the scheduler cluster, needed at 888 ps by the
+  shadow masks, where the share ends at 940 ps. The layouts took these
+  shares as port delays and still met setup, the rename cluster by
+  +31.0 ps on its paths from input to output.
+- The unit timing before layout fails (``make pnr-units-timing``, commit
+  897506e) for three units: the rename cluster (-290.9 ps), the scheduler
+  cluster (-416.7 ps) and the reorder buffer (-71.0 ps). The worst path of
+  the scheduler cluster runs from the kill input through two nets of 77
+  and 95 loads into integer queue A's payload. That run times each unit's
+  netlist from the kept-unit synthesis without buffering its large nets,
+  while the layout repairs them, and the three units meet setup after
+  routing.
+- The synthesis that keeps the units misses on chains between units
+  (``make pnr-synth-units``, commit 897506e): -346.4 ps, 761,155 cells.
+  Its estimate is not a target, and the layouts and the flat syntheses
+  time these chains.
 - The reorder buffer holds a thread's commit in its restore cycle from a
   register of its own (``restore_q``), loaded by the rule with which the
   flush controller loads its kill, so that decision is made in two units.
@@ -149,40 +171,12 @@ Timing and layout
   still uses its reads and its turn, so a live load on port 5 or a live
   store can lose that select. The unit bench meets this two or three
   times a run.
-- ``make boundary-rtl`` fails on commit 7f71b2f with 24 offending port
-  pairs (76 on commit b80f553), so ``make pnr-boundary`` and ``make
-  pnr-budget`` would fail too. No crossing keeps logic on both sides, and
-  every pair is a path across two boundaries (``doc/implementation.rst``,
-  Results). The second attempt removed 11 of them by design: the kill
-  through the reorder buffer's commit pick into the commit register (7),
-  the kill through register read's mask to the issue valids (1) and
-  ``rst_n`` through the APB response masks (3), and ``rst_n`` no longer
-  passes through the rename cluster to ``fe_take``. The other 12 remain by
-  the plan's own structure: the other units' regain registers (dispatch's
-  five and the four queues'), the kill, ``cfg.active`` and ``cfg.drain``
-  reach ``fe_take`` through thread select's fit in the TS cycle. The check
-  on the RTL of commit 1f993e7 was still elaborating when the work was
-  landed, so the count of 12 is not measured.
-- The synthesis that keeps the units misses on chains between units. On
-  the RTL of commit d29fffc (``make pnr-synth-units``) the worst slack is
-  -509.8 ps, from the memory queue's cancel flops into integer queue B's
-  shadow masks. Every such chain breaks the boundary rule, and the budget
-  does not share its shortfall.
-- An output with no other end in the engine has no port delay. The
-  layout of the commit register missed setup by 1,127.1 ps on head events
-  that it passed straight through to such outputs. It carries no head
-  events now, and it has not been laid out again.
-- Three layout settings were changed during the run, so rename, the
-  reorder buffer, dispatch, the FP queue and integer queue B were laid out
-  with older hold or setup repair settings than the other units.
 - The wires between units and hold between units are in no routed run,
   because the units are laid out apart with no common clock tree. Only the
   flat synthesis of both builds, with its wire estimate, and the wire
   allowance of the budget table cover them (design review row TR-8).
 - ``make pnr-equivalence-units`` (the synthesized units of one synthesis)
   was not run on the present RTL.
-- The layouts and proofs are of the RTL of commit 511b3fe, before the
-  second attempt at the clock. No unit of the released RTL is laid out.
 
 Formal
 ------
