@@ -456,9 +456,9 @@ select's fit from limits that are complete at the clock edge, and corrects
 the limits of R+2 with one cycle of logic from registers of R+1. Its rules
 were worked through by cases once, and the five findings below were fixed
 in the plan before the RTL was changed. The tests of TR-12, TR-13, TR-14
-and TR-16 were each run once on a copy of the RTL without the fix, where
-they fail (``doc/verification.rst``, Tests of the fourth timing pass
-review).
+and TR-16 were each run once, when they were written, on a copy of the
+RTL without the fix, where they failed. Their runs on the present RTL are
+part of the whole lists (``doc/verification.rst``, Results).
 
 .. list-table::
    :header-rows: 1
@@ -517,9 +517,9 @@ review).
        thread's slots stay packed in program order, so the mux is one-hot
        over up to seven offers (``doc/known_issues.rst``).
      - ``thread_select``, ``rename_cluster``; the watched path
-       ``rn1_keys`` of ``make synth`` (+24.6 ps, 28 levels, the worst
-       path of the product build) and ``make pnr-synth`` (+305.1 ps) on
-       commit 1f993e7
+       ``rn1_keys`` of ``make synth`` on commit 681f3c0 (+24.6 ps, 28
+       levels, the worst path of the product build) and of ``make
+       pnr-synth`` on commit 897506e, which has the same RTL (+305.1 ps)
    * - TR-16
      - The master drives the setup phase in the last reset cycle and the
        access phase in the first cycle after reset. A decode registered in

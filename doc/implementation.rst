@@ -175,15 +175,20 @@ a cluster.
 - Pins go on M4 and M6 at the left and right edges and on M5 and M7 at the
   top and bottom, because several units have more port bits than one layer
   of their core's edge can hold.
-- Core utilization is 50% and placement density 0.60. Dispatch is placed
-  at 30% so that its edge holds its pins. The rename cluster, whose cells
-  far outnumber the pins of thread select's front-end ports, takes the
-  default. The smallest units get a fixed die, because their pins need
-  more edge than their cells give a core: 40 um for the control registers
-  and 70 um for the flush controller and the commit register.
-- Global placement is neither timing- nor routability-driven, to keep
-  register read and the reorder buffer within their share of time and
-  memory.
+- Core utilization is 50% and placement density 0.60. The rename
+  cluster, whose cells far outnumber the pins of thread select's
+  front-end ports, takes the default. The small units get a fixed die,
+  because their pins need more edge than their cells give a core: 40 um
+  for the control registers, 70 um for the flush controller and the
+  commit register, and 140 um for dispatch, whose 3,860 pins need about
+  494 um of edge.
+- Register read is placed at 20% with a density of 0.30, and its global
+  placement is routability-driven. Its read muxes over the register files
+  need far more wire than its cells suggest, and at 50% global routing
+  found 95% of its die over capacity.
+- Global placement of the other units is neither timing- nor
+  routability-driven, to keep the large units within their share of time
+  and memory.
 - Hold is repaired with a margin of 20 ps, for the change from estimated
   to routed wires. After the clock tree a second hold repair may add up to
   as many buffers as the unit has cells, in up to three passes
@@ -198,23 +203,23 @@ a cluster.
   (``TNS_END_PERCENT``). A repair of all of them after the clock tree
   spends most of that stage on ports whose chains already miss in
   synthesis. The worst path of every unit is repaired.
-- Incremental repair after global routing is skipped, because the router
-  can stop with an error after it on a clock that is missed by far.
+- Hold and setup are repaired again after global routing, on the
+  estimate of the routed wires. Without that repair two outputs of the
+  scheduler cluster lost 23 ps of hold at BC to routing and missed by
+  3.5 ps.
 - ``syn/signoff.tcl`` writes the figures of each unit after the final
   extraction: cells and area without fill and tap cells, utilization,
   worst and total slack for setup and hold at each corner, the signal nets
   with two pins or more and how many of them have a wire, and the router's
   DRC markers.
 
-At most two units are laid out at a time (``LAYOUT_JOBS``), the largest
-first, and a unit of more than 150,000 cells is laid out alone after them
-(``LAYOUT_LARGE``). The cell counts of the synthesis that keeps the units
-decide which units these are. Register read, the scheduler cluster (the
-four queues and the ready table) and the rename cluster are the units
-near or above the limit. All three take the default utilization of 50%,
-so their die follows their area. Each layout runs under a cap of 8 GB on
-the sum of its processes (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and
-is stopped past it.
+Two units are laid out at a time by default (``LAYOUT_JOBS``), the
+largest first. A unit of more than 200,000 cells in the synthesis that
+keeps the units (``LAYOUT_LARGE``) is laid out one at a time beside them
+with two threads (``LAYOUT_LARGE_THREADS``), because detailed routing
+needs less memory with fewer threads. Register read is the only such
+unit. Each layout runs under a cap of 8 GB on the sum of its processes
+(``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past it.
 
 Constraints
 -----------
@@ -518,16 +523,19 @@ The unit proofs do not cover:
 Results
 -------
 
-Every figure below was measured on commit 1f993e7. Its RTL differs from
-the present RTL only by ``sat_regain``, a function of thread select's
-package that no module calls. The two syntheses ran beside a boundary
-check, with four tool threads at full size and three in the reduced
-build. Both builds meet 2,778 ps.
+The present RTL is that of commit 681f3c0. Commits 897506e and 97dcc31
+change only the layout settings, the make include and the testbench, so
+their runs count as runs of this RTL. Full-size synthesis ran on 681f3c0
+with six tool threads, and the reduced build and every layout target on
+897506e, beside simulations. Both builds meet 2,778 ps. Eight of the nine
+layout units meet setup and hold at both corners after routing and are
+proved equal to their RTL, and register read is not laid out, so ``make
+pnr`` fails.
 
 Product build
 ~~~~~~~~~~~~~
 
-.. list-table:: Product build (``make synth``, commit 1f993e7)
+.. list-table:: Product build (``make synth``, commit 681f3c0)
    :header-rows: 1
 
    * - figure
@@ -542,7 +550,7 @@ Product build
      - ``fe_count`` through the thread choice and the fit into the RN1
        lookup keys, 28 levels
    * - run time
-     - 1,235 s
+     - 280 s
 
 The worst path is the RN1 key alignment of design review row TR-15
 (``rn1_keys``), which reaches the key registers through the fit's
@@ -551,7 +559,7 @@ per-slot bits.
 Reduced build
 ~~~~~~~~~~~~~
 
-.. list-table:: Reduced build (``make pnr-synth``, commit 1f993e7)
+.. list-table:: Reduced build (``make pnr-synth``, commit 897506e)
    :header-rows: 1
 
    * - figure
@@ -568,12 +576,12 @@ Reduced build
    * - worst path between registers of the rename cluster
      - +35.5 ps, from one deduction register to another, 38 levels
    * - run time
-     - 262 s
+     - 235 s
 
 Watched paths
 ~~~~~~~~~~~~~
 
-.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit 1f993e7)
+.. csv-table:: Watched paths (``make synth``, commit 681f3c0, and ``make pnr-synth``, commit 897506e)
    :header: "path", "name", "product (ps)", "levels", "reduced (ps)", "levels"
 
    "wakeup-select, integer queues", "``select_int``", "+153.8", "32", "+300.2", "35"
@@ -592,7 +600,7 @@ Watched paths
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit 1f993e7)
+.. csv-table:: Worst path ending in each unit (``make synth``, commit 681f3c0, and ``make pnr-synth``, commit 897506e)
    :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
 
    "``u_rename_cluster``", "+24.6", "28", "+35.5", "38"
@@ -609,26 +617,131 @@ The margins are small. The flat synthesis can move a path by more than
 100 ps when the RTL changes elsewhere, so these figures hold for this RTL
 only.
 
+Units kept
+~~~~~~~~~~
+
+``make pnr-synth-units`` on commit 897506e gave 761,155 cells and 78,948
+registers in 177 s. Its own worst slack, -346.4 ps, is that of chains
+between units, which the flat syntheses and the layouts time, and it is
+not a target.
+
+.. csv-table:: Cells of each layout unit in that synthesis
+   :header: "unit", "cells"
+
+   "``u_regread``", "260,557"
+   "``u_sched_cluster``", "191,871"
+   "``u_rename_cluster``", "181,361"
+   "``u_rob``", "110,632"
+   "``u_perf_counters``", "7,015"
+   "``u_dispatch``", "5,407"
+   "``u_flush_ctrl``", "1,591"
+   "``u_commit_stage``", "1,422"
+   "``u_ctrl_apb``", "497"
+
+Boundary and budget
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr-boundary`` on commit 897506e fails with 12 port pairs, and
+``make pnr-budget`` fails with it. No crossing keeps logic on both sides.
+Every pair runs from a register of another unit into the rename cluster
+and through thread select's fit to ``fe_take``, which the check counts as
+a second boundary:
+
+.. csv-table:: Paths across two boundaries (``make pnr-boundary``, commit 897506e)
+   :header: "from", "input of the rename cluster", "pairs", "depth in the cluster"
+
+   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "26"
+   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "26"
+   "``u_flush_ctrl``", "``flush.kill``", "1", "26"
+   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "26"
+
+The exempt paths (``syn/boundary_exceptions.json``) are those from
+``fe_uop`` and ``fe_count`` to ``fe_take`` and the kill mask on the valid
+bit of each issued micro-op. The budget gives every crossing bit its
+share, but 27 bits do not fit. Twenty-six of them are on the paths above
+(20 bits of the queues' regains, 5 kill bits and ``cfg.drain``), which
+the rename cluster needs by 601 to 1,442 ps. The last is a kill bit into
+the scheduler cluster, needed by its shadow masks at 888 ps, where the
+share with its wire ends at 940 ps. The layouts take these shares as
+their port delays (``doc/known_issues.rst``).
+
+Unit timing before layout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-units-timing`` on commit 897506e fails for three units. It
+times each unit's netlist from the kept-unit synthesis with its port
+delays and does not buffer the large nets that the layout repairs.
+
+.. csv-table:: Unit timing before layout (``make pnr-units-timing``, commit 897506e)
+   :header: "unit", "worst slack (ps)", "total (ps)", "cells"
+
+   "``u_sched_cluster``", "-416.7", "-1,682,085.2", "191,871"
+   "``u_rename_cluster``", "-290.9", "-14,091.8", "182,102"
+   "``u_rob``", "-71.0", "-4,270.4", "110,654"
+   "``u_flush_ctrl``", "+99.1", "0.0", "1,591"
+   "``u_regread``", "+153.3", "0.0", "260,557"
+   "``u_commit_stage``", "+156.1", "0.0", "1,422"
+   "``u_dispatch``", "+230.5", "0.0", "5,412"
+   "``u_ctrl_apb``", "+261.8", "0.0", "497"
+   "``u_perf_counters``", "+269.3", "0.0", "7,015"
+
+The worst path of the scheduler cluster runs from the kill input through
+nets of 77 and 95 loads into integer queue A's payload. All three units
+meet setup after routing (below).
+
 .. _unit layout table:
 
 Layout
 ~~~~~~
 
-The unit layouts of this RTL (``make pnr``) have not been run.
+``make pnr`` on commit 897506e laid out the nine units with three
+layouts at a time and three threads each, and register read alone beside
+them with two threads. Eight units are routed with every net, no DRC
+marker and no negative slack at either corner, and each is proved equal
+to its RTL in its place in the engine, as is the engine's own logic
+(glue, 363 cells). Register read was stopped by the memory cap of 8 GB
+after 1,230 s, at 8,200 MB in the first iteration of detailed routing
+with 146,390 violations to repair. Its global routing had used 51.5% of
+the routing resources, with 19.4% of the die above capacity and 117% at
+the worst spot. ``make pnr`` therefore fails with two misses, register
+read's layout figures and its proof.
+
+.. csv-table:: Unit layouts of the reduced build (``make pnr``, commit 897506e)
+   :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
+
+   "``u_sched_cluster``", "234,426", "29,975.5", "58.1", "+18.4 / +221.8", "+37.3 / +18.3", "0", "236,122 of 236,122", "proved", "929", "4,223"
+   "``u_rename_cluster``", "227,540", "26,718.7", "58.7", "+31.0 / +214.7", "+56.0 / +17.7", "0", "231,360 of 231,360", "proved", "723", "3,498"
+   "``u_rob``", "141,881", "18,059.3", "59.1", "+36.8 / +217.2", "+47.1 / +18.2", "0", "143,620 of 143,620", "proved", "488", "2,200"
+   "``u_perf_counters``", "8,158", "1,017.4", "56.2", "+370.5 / +1,215.9", "+52.6 / +18.6", "0", "8,543 of 8,543", "proved", "61", "314"
+   "``u_dispatch``", "7,435", "929.3", "5.0", "+58.7 / +229.4", "+45.2 / +19.6", "0", "8,001 of 8,001", "proved", "65", "473"
+   "``u_flush_ctrl``", "7,221", "737.7", "17.1", "+95.8 / +252.9", "+46.0 / +18.8", "0", "7,807 of 7,807", "proved", "50", "274"
+   "``u_commit_stage``", "5,113", "552.5", "12.8", "+61.2 / +128.8", "+49.8 / +20.2", "0", "5,809 of 5,809", "proved", "45", "156"
+   "``u_ctrl_apb``", "1,167", "116.8", "9.1", "+75.8 / +242.2", "+51.0 / +16.1", "0", "1,195 of 1,195", "proved", "45", "313"
+   "``u_regread``", "260,557 in synthesis", "-", "-", "-", "-", "-", "stopped in detailed routing", "not run", "1,230", "8,200"
+
+Cells and area are those of the routed unit without fill and tap cells.
+The setup and hold columns give the worst slack of the unit at each
+corner, and the paths from an input to an output of a unit are among
+them. The equivalence column is the check of the routed module in its
+place in the engine (``make pnr-equivalence-routed``, run by ``make
+pnr``). The rename cluster's check took 205 s, the scheduler cluster's
+245 s and the reorder buffer's 29 s, and every other check less than
+5 s.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gls`` on commit 897506e passed ``tb_xstart`` and ``tb_qsort`` on
+the netlist of ``make pnr-synth`` of the same commit, with every flop
+starting unknown. ``tb_qsort`` ran 6,641 cycles and gave the same cycle,
+rename and commit counts as the RTL run of the same test and seed.
 
 Not run
 ~~~~~~~
 
-These targets have not been run on this RTL, and their tables will be
-added from their runs:
-
-- ``make pnr-synth-units``, the synthesis that keeps the units
-- ``make pnr-boundary`` and ``make pnr-budget``
-- ``make pnr-units-timing``
-- ``make pnr``, the unit layouts and the proofs of the routed units
-- ``make pnr-equivalence-units``
-- ``make gls``
-
-``make boundary-rtl`` was started on commit 1f993e7 and had been
-elaborating for more than 80 minutes when these results were recorded, so
-it has no result.
+- ``make pnr-equivalence-units``, the proofs of the synthesized units, was
+  not run on this RTL. The routed units are proved instead (above).
+- ``make boundary-rtl`` was not run on this RTL. ``make pnr-boundary``
+  checks the same rule on the synthesized units.
+- No routed run holds the wires between units, hold between units or a
+  common clock tree (What the unit layouts leave out).

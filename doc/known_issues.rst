@@ -267,14 +267,26 @@ Mutants
 Design weaknesses
 -----------------
 
-- A thread can lose two rename cycles to another thread's recovery.
-  ``tb_recovery_short`` (four threads, seed 1) failed on commit 1f993e7
-  with thread 0 losing two rename cycles to the recovery resolved in
-  cycle 206, while the testbench built the new commit monitor in every
-  test, which changed the random stream of the test. The monitor is now
-  built only in the tests that use it, and ``tb_recovery_short`` passes at
-  seeds 1 to 18 on the same RTL, so the case is not in any run of the
-  present suite. Its cause has not been found.
+- A thread that is over its own limit still takes a position in thread
+  select, because eligibility looks only at its offer. It takes nothing
+  there, and the position is lost to the other threads. ``tb_recovery_short``
+  (four threads, seed 1) failed on commit 1f993e7, with the commit monitor
+  built in every test, with thread 0 losing two rename cycles to the
+  recovery resolved in cycle 206. A trace of thread select in that case,
+  on the RTL of a3701ce with the testbench of 1f993e7
+  (``+KILL_COMMIT_CHECKS``), showed that thread 0's first offer was a load
+  while its load-id split was full, from cycle 207 to about 219, so the two
+  counted cycles were its own stall. In the same cycles thread 2 had no
+  position under round robin, because thread 0 held it. The recovery
+  check cannot tell such a cycle from one lost to the recovery, and under
+  ICOUNT the lost position could make a recovery cost another thread more
+  than one cycle. A testbench change that left such cycles out of the
+  count was tried and not taken, because it narrows the check, and with
+  it ``tb_recovery_short`` still failed at seed 4 under ICOUNT (thread 1
+  lost two cycles to the recovery resolved in cycle 242), which was not
+  traced. The present suite builds the commit monitor only in the tests
+  that use it, and ``tb_recovery_short`` passes in every run of
+  ``doc/verification.rst``.
 - The kill on thread select's RN1 slots and on its checkpoint
   reservations is applied twice, in thread select and again in rename or
   the checkpoint store. Planted copies with one of the two masks removed
@@ -448,11 +460,6 @@ Design weaknesses
 Test gaps
 ---------
 
-- The whole lists were not run in the nine mode and policy pairs at seed
-  11 on the RTL of the fourth pass's second attempt. Only smt1 with round
-  robin at seed 1 (``.ci/run``) ran whole on it. On the first attempt's
-  RTL three of the nine pairs ran whole at seed 11 and passed
-  (``doc/verification.rst``, Results and Not run).
 - The rename-rate target is recorded on a stream with one branch in ten
   micro-ops (best possible 5.83). ``perf_rename_rate_br5`` runs the stream
   with one in five (best possible 5.41) and gave 5.407 on commit 9963560
@@ -494,13 +501,11 @@ Test gaps
   recovered threads that took nothing in that cycle while the other thread
   of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
   on.
-- The lists ran whole on the present RTL under smt1 with round robin
-  (seed 1), smt4 with ICOUNT (seed 11) and smt2 with ICOUNT and miss
-  gating (seed 11). On the RTL before the second
-  attempt (commit dc987d9) they also ran whole under smt4 with ICOUNT and
-  miss gating at seed 11, and the unit list under smt1 with round robin
-  at seed 11. The other five mode and policy pairs and the other seeds were
-  not run (``doc/verification.rst``, Results and Not run).
+- Many entries of the top-level list fix their own mode, and some their
+  policy, so a run of the lists in one pair runs only 33 of the 88
+  top-level tests in that pair's mode and policy
+  (``doc/verification.rst``, Results). The pool tests run in one-thread
+  mode in every pair.
 - ``tb_mem_queue_full`` and ``tb_mem_queue_share`` judge the memory
   queue from the ports, by the loads and stores taken and not yet issued
   while none of the thread's is taken or issued. That they sit in the

@@ -996,7 +996,7 @@ Running the tests
 ~~~~~~~~~~~~~~~~~
 
 ``make test`` runs both lists and ends with ``N passed, N failed``. A test
-passes only with exit status 0 and its ``TEST PASSED`` line. The knobs are:
+passes only with exit status 0 and a ``TEST PASSED`` line (Results). The knobs are:
 
 .. csv-table::
    :header: "variable", "default", "effect"
@@ -1203,27 +1203,51 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-These are the runs on the present RTL, that of commit 1f993e7. Commit
-9963560 holds the same RTL with the testbench of this release, and the
-later commits change no RTL but the removal of ``sat_regain``, a package
-function that no module calls. The mode, policy and seed columns give the
-settings of the make call, and an entry that fixes its own runs in it
-(below).
+These are the runs on the present RTL, that of commit 681f3c0. Commit
+fc7bcd3 holds the same RTL, and commit 97dcc31 changes the testbench of
+the control-register unit tests only (below). The mode, policy and seed
+columns give the settings of the make call, and an entry that fixes its
+own runs in it (below). Every full run of both lists holds 164 tests, of
+which the two pool tests are listed known issues.
 
 .. csv-table:: Runs on the present RTL
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
-   "``make lint`` (``.ci/run``)", "-", "-", "-", "9963560", "passed", "0", "none"
-   "``make test``, both lists (``.ci/run``)", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "162", "0", "2, ``tb_limit_int_pool`` and ``tb_limit_fp_pool``"
-   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "9963560", "6 targets", "0", "none"
-   "``make elab`` (``.ci/run``)", "-", "-", "-", "9963560", "passed", "0", "none"
-   "``make formal`` (``.ci/run``)", "-", "-", "-", "9963560", "7 of 7 proofs", "0", "none"
-   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "9963560", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
-   "``make coverage``, top-level list", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "86 runs merged, lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed, 1,086 s", "0", "not recorded"
-   "``make perf JOBS=3``", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "9963560", "7", "0", "none"
-   "``make test ONLY=tb_recovery_short SEED=n``", "``smt4``, its entry's own", "``rr``", "1 to 18", "9963560", "18", "0", "none"
-   "``make lint`` (``.ci/run``)", "-", "-", "-", "1f993e7", "passed", "0", "none"
-   "``make test``, both lists (``.ci/run``), with the commit monitor built in every test", "``smt1``, or the entry's own", "``rr``, or the entry's own", "1", "1f993e7", "161", "1, ``tb_recovery_short``", "2, the pool tests, and ``tb_recovery_short`` in ``doc/known_issues.rst`` (Design weaknesses)"
+   "``make test``, both lists", "``smt1``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt1``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt1``", "``icount_gate``", "11", "97dcc31", "@SMT1G11@"
+   "``make test``, both lists", "``smt2``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt2``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt2``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt4``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt4``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt4``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt4``", "``icount_gate``", "5", "fc7bcd3", "162", "0", "2"
+   "``make test``, both lists", "``smt4``", "``icount_gate``", "23", "fc7bcd3", "161", "1, ``ctrl_apb_pnr_cfg``", "2"
+   "``make test``, both lists", "``smt1``", "``rr``", "5", "97dcc31", "@SMT1R5@"
+   "``make test``, both lists", "``smt1``", "``rr``", "23", "97dcc31", "@SMT1R23@"
+   "``make test ONLY=ctrl_apb SEED=n``, nine unit entries", "-", "-", "1 to 30", "97dcc31", "270", "0", "none"
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "897506e", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "897506e", "162", "0", "2"
+   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "897506e", "6 targets, every commit log matched", "0", "none"
+   "``make elab`` (``.ci/run``)", "-", "-", "-", "897506e", "passed", "0", "none"
+   "``make formal`` (``.ci/run``)", "-", "-", "-", "897506e", "7 of 7 proofs", "0", "none"
+   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "897506e", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
+   "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "897506e", "lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed", "0", "none"
+   "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "``smt1``", "``rr``", "1", "897506e", "2", "0", "none"
+@CI2@@PERF@
+The ``ctrl_apb_pnr_cfg`` failure at seed 23 was a fault of the
+testbench. Its MODE-write sequence must see at least 12 writes that take
+a lone group in their completion cycle, but it left the even writes only
+one to twelve cycles after the groups of the previous round, which stay in
+flight for up to seven, so the count reached 12 only by chance (11 at seed
+23). Commit 97dcc31 makes those writes wait until the earlier groups have
+left, and the check is unchanged. The nine control-register entries then
+passed at seeds 1 to 30. The mode and policy of ``make`` do not reach the
+unit tests, so the whole run at seed 23 under ``smt4`` with
+``icount_gate`` is the run of commit fc7bcd3 with these entries passing
+on commit 97dcc31. ``make spike PROG=sw/qsort.elf THREADS=4`` is one of the
+six targets of ``make spike-all``.
 
 Many entries of the lists fix their own mode, and some their policy, on
 their list line. They run in those settings whatever the command line
@@ -1251,33 +1275,20 @@ gives, because the line's plusargs come first:
 
 The two pool tests fail in every run, because the thread stops at 190 of
 192 integer and 126 of 128 FP registers, so that no round holds the whole
-pool (``doc/known_issues.rst``, Failing tests). The ``.ci/run`` of
-commit 9963560 has no recorded result for its coverage step, and the
-``make coverage`` row is the recorded run of that target on the same
-commit.
+pool (``doc/known_issues.rst``, Failing tests). Their list lines fix
+``smt1``, so they run in one-thread mode in every pair.
 
-The run of commit 1f993e7 built the commit monitor in every test, which
-changed the random stream of the tests that do not check with it. In that
-stream ``tb_recovery_short`` failed with thread 0 losing two rename cycles
-to the recovery resolved in cycle 206, and the later steps of
-``.ci/run`` did not run. Commit 9963560 builds the monitor only in the
-tests that use it. The cause of the lost cycles has not been found.
+A test passes with exit status 0 and a ``TEST PASSED`` line. Every
+top-level test prints its own name on that line. Most unit benches print
+their own label instead (``ctrl_apb`` for ``ctrl_apb_pnr_cfg``), and the
+runner accepts any ``TEST PASSED`` line from them.
 
 Not run
 ~~~~~~~
 
-No test has run on the present RTL outside the runs above. In particular
-the two lists have not been run whole on it in any of the nine mode and
-policy pairs at ``SEED=11``:
-
-- ``smt1`` with ``rr``, ``icount`` and ``icount_gate``
-- ``smt2`` with ``rr``, ``icount`` and ``icount_gate``
-- ``smt4`` with ``rr``, ``icount`` and ``icount_gate``
-
-No extra seed has been run whole either. Under ``smt4`` with
-``icount_gate`` the lists have not run at any seed, and under ``smt1``
-with ``rr`` only at seed 1 (``.ci/run``). Apart from ``tb_recovery_short``
-at seeds 1 to 18, no test has run at a seed other than 1.
+- ``make perf`` has no run on this RTL other than the one above, and
+  ``doc/results.rst`` gives its figures.
+- The top-level tests have no coverage run in the reduced configuration.
 
 Limits of the testbench
 -----------------------

@@ -140,17 +140,26 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0: a clean layout is still missing.
+This is not release 1.0, and the release is not made: register read has
+no layout, and the boundary check between units fails.
 `doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. Both builds meet the 360 MHz clock on the RTL of commit 1f993e7, by
-24.6 ps at full size (`make synth`) and 12.7 ps in the reduced build
-(`make pnr-synth`), with small margins that move by more than 100 ps on
-small changes. The boundary check on the RTL (`make boundary-rtl`) still
-fails on paths that cross two unit boundaries, mostly into `fe_take`
-through thread select's fit, so the budget and the unit timing before
-layout (`make pnr-units-timing`) cannot run. No unit layout has been run
-on this RTL, and the layouts and their proofs are of the RTL before the
-second attempt at the clock of the third pass. The wires and hold between
-units are in no routed run, and the register invariants are proved only
-to a bounded depth. The lists have not been run whole on this RTL in most
-mode and policy pairs.
+CI. On the present RTL (commit 681f3c0):
+
+- Both builds meet the 360 MHz clock, by 24.6 ps at full size (`make
+  synth`) and 12.7 ps in the reduced build (`make pnr-synth`), with small
+  margins that move by more than 100 ps on small changes.
+- `make pnr` fails. Eight of the nine layout units are routed with no DRC
+  marker, meet setup and hold at WC and BC and are proved equal to their
+  RTL in the engine. Register read was stopped by the 8 GB memory cap of
+  a layout in detailed routing, in both layout attempts of this release.
+- `make pnr-boundary`, and with it `make pnr-budget`, fail on 12 paths
+  from other units' registers through thread select's fit to `fe_take`,
+  which the plan's thread select cycle needs. `make pnr-units-timing`
+  fails for three units whose layouts meet the clock.
+- `make gls` passes on the netlist of `make pnr-synth`.
+- The two lists pass in all nine mode and policy pairs at seed 11, and at
+  two more seeds under smt4 with ICOUNT and miss gating and under smt1
+  with round robin, apart from the two listed pool tests
+  (`doc/verification.rst`, Results).
+- The wires and hold between units are in no routed run, and the
+  register invariants are proved only to a bounded depth.
