@@ -1215,7 +1215,7 @@ which the two pool tests are listed known issues.
 
    "``make test``, both lists", "``smt1``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
    "``make test``, both lists", "``smt1``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt1``", "``icount_gate``", "11", "97dcc31", "@SMT1G11@"
+   "``make test``, both lists", "``smt1``", "``icount_gate``", "11", "97dcc31", "162", "0", "2"
    "``make test``, both lists", "``smt2``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
    "``make test``, both lists", "``smt2``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
    "``make test``, both lists", "``smt2``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
@@ -1224,8 +1224,8 @@ which the two pool tests are listed known issues.
    "``make test``, both lists", "``smt4``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
    "``make test``, both lists", "``smt4``", "``icount_gate``", "5", "fc7bcd3", "162", "0", "2"
    "``make test``, both lists", "``smt4``", "``icount_gate``", "23", "fc7bcd3", "161", "1, ``ctrl_apb_pnr_cfg``", "2"
-   "``make test``, both lists", "``smt1``", "``rr``", "5", "97dcc31", "@SMT1R5@"
-   "``make test``, both lists", "``smt1``", "``rr``", "23", "97dcc31", "@SMT1R23@"
+   "``make test``, both lists", "``smt1``", "``rr``", "5", "97dcc31", "162", "0", "2"
+   "``make test``, both lists", "``smt1``", "``rr``", "23", "97dcc31", "162", "0", "2"
    "``make test ONLY=ctrl_apb SEED=n``, nine unit entries", "-", "-", "1 to 30", "97dcc31", "270", "0", "none"
    "``make lint`` (``.ci/run``)", "-", "-", "-", "897506e", "passed", "0", "none"
    "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "897506e", "162", "0", "2"
@@ -1235,7 +1235,7 @@ which the two pool tests are listed known issues.
    "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "897506e", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
    "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "897506e", "lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed", "0", "none"
    "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "``smt1``", "``rr``", "1", "897506e", "2", "0", "none"
-@CI2@@PERF@
+   "``.ci/run``, every step", "as above", "as above", "1", "97dcc31", "passed", "0", "2"
 The ``ctrl_apb_pnr_cfg`` failure at seed 23 was a fault of the
 testbench. Its MODE-write sequence must see at least 12 writes that take
 a lone group in their completion cycle, but it left the even writes only
@@ -1286,8 +1286,10 @@ runner accepts any ``TEST PASSED`` line from them.
 Not run
 ~~~~~~~
 
-- ``make perf`` has no run on this RTL other than the one above, and
-  ``doc/results.rst`` gives its figures.
+- ``make perf`` ran on this RTL (commit 440ccbf, seven tests, none
+  failed), but its figures were not read into ``doc/results.rst``, which
+  still gives those of commit 9963560, whose RTL differs only in where the
+  kill drops the checkpoint allocation state.
 - The top-level tests have no coverage run in the reduced configuration.
 
 Limits of the testbench
