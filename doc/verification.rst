@@ -1236,6 +1236,7 @@ which the two pool tests are listed known issues.
    "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "897506e", "lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed", "0", "none"
    "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "``smt1``", "``rr``", "1", "897506e", "2", "0", "none"
    "``.ci/run``, every step", "as above", "as above", "1", "97dcc31", "passed", "0", "2"
+
 The ``ctrl_apb_pnr_cfg`` failure at seed 23 was a fault of the
 testbench. Its MODE-write sequence must see at least 12 writes that take
 a lone group in their completion cycle, but it left the even writes only
