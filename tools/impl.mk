@@ -133,7 +133,7 @@ define UNITS_SYNTH_STEPS
 endef
 
 # PLACE AND ROUTE
-# Synthesis keeps the units, every unit is laid out (the large ones alone),
+# Synthesis keeps the units, every unit is laid out (the large ones one at a time),
 # the routed units are proved in the engine, and the report reader fails on
 # any miss, missing figure or unproved unit. A failed step does not stop the
 # others, so that the table shows every unit.
