@@ -921,8 +921,8 @@ micro-op and every released store has drained, switches to the new
 partition and clears busy. The threads of each mode are 0 (one thread),
 0 and 1 (two threads) and 0 to 3 (four threads). An inactive thread keeps
 its architectural registers, so it resumes where it stopped when it is
-activated again. POLICY and the caps take effect in the cycle after the
-write.
+activated again. POLICY and the caps take effect in the second cycle
+after the access cycle W of the write (W+2).
 
 Field bits outside a register's fields are ignored on write and read as
 zero. MODE reads back the value last written and STATUS shows the mode in
@@ -933,19 +933,20 @@ saturates to the largest value the engine holds.
 Mode drain
 ~~~~~~~~~~
 
-A MODE write that completes in cycle W raises the drain in W+1, and
-thread select takes nothing from W+1 through the first cycle in which the
-new mode is in force. A group that thread select took in W is still on its way. It is in RN1,
-RN2 and DS in W+1 to W+3 and in the reorder buffer from W+4. The
-engine's idle flag is registered, so it shows the state of the cycle
-before, and the drain trusts it only from W+5, the first cycle in which
-it covers that group. Idle means that every reorder buffer queue is empty
-and that every store released on ``st_release`` has been reported on
-``st_drained``. From W+5 on, the engine switches the partition in the
-cycle after the first cycle in which it finds idle, and the new mode is in
-force, with busy clear, from the cycle after that. For an engine that is
-already empty the switch is in W+6 and busy is clear from W+7. The drain
-has no time-out and lasts as long as micro-ops or undrained stores remain.
+A MODE write that completes in cycle W raises the drain in W+1, and thread
+select takes nothing from W+1 through the second cycle in which the new
+mode is in force. That second cycle counts as a reorder buffer stall. A
+group that thread select took in W is still on its way. It is in RN1, RN2
+and DS in W+1 to W+3 and in the reorder buffer from W+4. The engine's idle
+flag is registered, so it shows the state of the cycle before, and the
+drain trusts it only from W+5, the first cycle in which it covers that
+group. Idle means that every reorder buffer queue is empty and that every
+store released on ``st_release`` has been reported on ``st_drained``. From
+W+5 on, the engine switches the partition in the cycle after the first
+cycle in which it finds idle, and the new mode is in force, with busy
+clear, from the cycle after that. For an engine that is already empty the
+switch is in W+6 and busy is clear from W+7. The drain has no time-out and
+lasts as long as micro-ops or undrained stores remain.
 
 Counters
 ~~~~~~~~

@@ -378,8 +378,10 @@ Design weaknesses
   cluster. Sending the flopped
   per-position payload and prefix rows and aligning them in rename would
   leave thread select only flops on that port.
-- Thread select takes nothing in the cycle after a repartition, because
-  dispatch shows the new partitions only a cycle later.
+- Thread select takes nothing in the second cycle in which a new mode is
+  in force, one cycle more than the switch needs, because dispatch shows
+  the new partitions a cycle after the switch (``doc/interface.rst``, Mode
+  drain).
 - The room checker of thread select (``kv_thread_select_room_chk``,
   bound in the engine) asserts that every grant fits the room of its
   resource. It builds each room from the units' registered counts and its
