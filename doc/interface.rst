@@ -233,7 +233,8 @@ every class, ``src3`` is the third operand of a three-source FP micro-op.
 A load uses ``src1`` as its base. A store uses ``src1`` as its base and
 ``src2`` as its data, of either class. An integer x0 source reads as zero
 and an integer x0 destination writes nothing. A micro-op with
-``exc_valid`` set, or of class ``UC_NONE``, is not executed: it is
+``exc_valid`` set, or of class ``UC_NONE``, is not executed and takes no
+physical register, queue entry, load or store id or checkpoint: it is
 completed at dispatch and, if it has an exception, faults when it reaches
 the head of its thread.
 
@@ -248,7 +249,11 @@ depend on ``fe_take`` of the same cycle. Slots at or above ``fe_count[t]``
 are ignored.
 
 The engine takes from at most two threads a cycle and at most six micro-ops
-in all. A thread's take ends at its first micro-op with ``needs_ckpt``. It
+in all. ICOUNT ranks the threads by their micro-ops in rename and dispatch
+or holding an issue queue entry, fewest first, ties in round robin order.
+Under ICOUNT with miss gating, a thread with ``miss_pending`` high goes
+behind every other thread and takes only the slots and thread places they
+leave. A thread's take ends at its first micro-op with ``needs_ckpt``. It
 takes nothing from a thread that is not active in the current mode, from a
 thread in the cycle it is redirected, and from any thread while a mode
 change drains the engine.
@@ -573,6 +578,10 @@ A micro-op with an exception traps when it is the oldest in its thread.
 An exception that comes on a writeback bus in cycle X can trap at the head
 from X+2. In the following cycle the engine kills the whole thread,
 redirects it to ``trap_vector[t]`` and presents ``trap[t]`` for one cycle.
+The redirect in cycle K carries ``trap_vector[t]`` of cycle K-1. A
+micro-op with a front-end exception, taken in cycle c, can trap at the head
+from c+4. A load reported on ``order_viol`` in cycle X is refetched as an
+exception that came on a bus in X would trap.
 When ``cm`` reports the last older micro-op of the thread in cycle C, the
 faulting micro-op is oldest from C, and the trap record, kill and redirect
 come in C+1. A restore of the thread for a younger mispredicted branch
@@ -798,7 +807,8 @@ Registers
      - STATUS
      - RO
      -
-     - [0] busy, [2:1] mode in force, [7:4] active threads, [8] idle
+     - [0] busy, [2:1] mode in force, [7:4] active threads, one bit per
+       thread, [8] idle
    * - 0x014
      - COUNTER_CTRL
      - RW
@@ -883,20 +893,24 @@ Registers
      - REPLAY_MISS
      - RO
      - 0
-     - load misses of thread t that cancelled a wakeup
+     - ``LD_MISS`` statuses of thread t's loads, each an event of the cycle
+       after it
    * - 0x210 + 0x80 t
      - REPLAY_BANK
      - RO
      - 0
-     - bank conflicts of thread t that cancelled a wakeup
+     - ``LD_BANK`` statuses of thread t's loads, each an event of the cycle
+       after it
    * - 0x220 + 0x80 t + 4 c
      - STALL_c
      - RO
      - 0
      - cycles in which thread t offered micro-ops, had fewer taken, and
-       cause c came first (c = 0 recovery, 1 drain, 2 reorder buffer,
-       3 load ids, 4 store ids, 5 issue queue, 6 integer registers, 7 FP
-       registers, 8 checkpoint, 9 gated, 10 lost arbitration)
+       cause c refused the first micro-op not taken (the lowest-numbered
+       cause, if several did). The causes are c = 0 recovery, 1 drain,
+       2 reorder buffer, 3 load ids, 4 store ids, 5 issue queue, 6 integer
+       registers, 7 FP registers, 8 checkpoint, 9 gated and 10 lost
+       arbitration.
 
 The reset values of the caps are the product configuration's (the
 place-and-route configuration's are 96, 64, 16, 16, 20, 16 and 16). A cap
@@ -927,8 +941,8 @@ after the access cycle W of the write (W+2).
 Field bits outside a register's fields are ignored on write and read as
 zero. MODE reads back the value last written and STATUS shows the mode in
 force. MODE and POLICY legality is judged on bits [1:0]. ``prdata`` is zero
-whenever ``pslverr`` is set. A cap wider than the configuration can use
-saturates to the largest value the engine holds.
+whenever ``pslverr`` is set. A cap reads back the value written, and one
+above the largest value the engine holds acts as that value.
 
 Mode drain
 ~~~~~~~~~~
@@ -941,12 +955,12 @@ and DS in W+1 to W+3 and in the reorder buffer from W+4. The engine's idle
 flag is registered, so it shows the state of the cycle before, and the
 drain trusts it only from W+5, the first cycle in which it covers that
 group. Idle means that every reorder buffer queue is empty and that every
-store released on ``st_release`` has been reported on ``st_drained``. From
-W+5 on, the engine switches the partition in the cycle after the first
-cycle in which it finds idle, and the new mode is in force, with busy
-clear, from the cycle after that. For an engine that is already empty the
-switch is in W+6 and busy is clear from W+7. The drain has no time-out and
-lasts as long as micro-ops or undrained stores remain.
+store released on ``st_release`` has been reported on ``st_drained`` in an
+earlier cycle. From W+5 on, the engine switches the partition in the cycle
+after the first cycle in which it finds idle, and the new mode is in
+force, with busy clear, from the cycle after that. For an engine that is
+already empty the switch is in W+6 and busy is clear from W+7. The drain
+has no time-out and lasts as long as micro-ops or undrained stores remain.
 
 Counters
 ~~~~~~~~
