@@ -136,6 +136,43 @@ Ports
      - 
      - APB slave, see `Register map`_
 
+Port timing
+-----------
+
+The flops of the outside units share the engine's clock tree, so every
+time below is counted from the rising edge of ``clk`` at the flops, in a
+cycle of 2,778 ps. An input must carry its new value by its latest arrival
+and keep its old value until its earliest change. The engine meets the
+same two times on its outputs, each driving a 2 fF load. Synthesis
+and layout keep 100 ps of clock uncertainty on top of these times, for
+setup and hold alike.
+
+.. list-table:: Port budgets (ps after the rising edge)
+   :header-rows: 1
+
+   * - ports
+     - dir
+     - latest arrival
+     - earliest change
+   * - ``wb[b]``
+     - in
+     - 1,700
+     - 50
+   * - ``rst_n``, ``fe_uop``, ``fe_count`` and every other input
+     - in
+     - 500
+     - 50
+   * - every output
+     - out
+     - 2,078 (700 before the next edge)
+     - 50
+
+The writeback buses arrive late because they carry results computed in
+the same cycle. Two paths cross the engine within a cycle (see `Clock and
+reset`_): ``fe_take`` answers the offer on ``fe_uop`` and ``fe_count``,
+and ``rst_n`` masks the output valids and the APB response. Both must fit
+in the 1,578 ps between an input's latest arrival and an output's.
+
 Front end
 ---------
 
