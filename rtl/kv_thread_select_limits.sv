@@ -95,7 +95,6 @@ module kv_thread_select_limits
 
   // RESERVES AND EARLY LIMITS
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
-  calc_t [NUM_RES-1:0] reserve_total_q;
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_q;
 
   // ORDER
@@ -147,7 +146,6 @@ module kv_thread_select_limits
   // taken off the others' pool limits with the deduction.
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] held;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_d;
-  calc_t [NUM_RES-1:0] reserve_total_d;
 
   function automatic take_t reserve_left(input logic owed, input calc_t share, input calc_t used);
     if (!owed || used >= share) return '0;
@@ -155,7 +153,6 @@ module kv_thread_select_limits
   endfunction
 
   always_comb begin
-    reserve_total_d = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       held[t] = '0;
       held[t][RES_INT] = calc_t'(credit.int_inflight[t]) + calc_t'(grant_kept[t][RES_INT]);
@@ -175,8 +172,49 @@ module kv_thread_select_limits
         reserve_d[t][RES_IQ0+q] =
             reserve_left(cfg.active[t], calc_t'(IQ_RESERVE), held[t][RES_IQ0+q]);
       end
+    end
+  end
+
+  // RESERVES OF THE POOL VALUES
+  // A pool value takes each reserve from the counts it is formed with. The
+  // reserve register still shows a unit that its thread has just released
+  // as held, while the free count already shows it free, so another thread
+  // could take it. The grants in RN1 are left out, because the pool value
+  // takes off their whole total. The reserve is no less than the register,
+  // which the deductions of this cycle's grants were formed with, so a
+  // count that shows a grant early costs room but never overfills the pool.
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_now;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_pool;
+  calc_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_others;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      reserve_now[t] = '0;
+      reserve_now[t][RES_INT] =
+          reserve_left(cfg.active[t], calc_t'(REG_RESERVE), calc_t'(credit.int_inflight[t]));
+      reserve_now[t][RES_FP] =
+          reserve_left(cfg.active[t], calc_t'(REG_RESERVE), calc_t'(credit.fp_inflight[t]));
+      reserve_now[t][RES_CKPT] =
+          reserve_left(cfg.active[t], calc_t'(CKPT_RESERVE), calc_t'(ckpt.used[t]));
+      for (int q = 0; q < NUM_IQS; q++) begin
+        reserve_now[t][RES_IQ0+q] = reserve_left(
+          cfg.active[t],
+          calc_t'(IQ_RESERVE),
+          calc_t'(iq_occ[q][t]) + calc_t'(flight_kept[t][RES_IQ0+q])
+        );
+      end
       for (int r = 0; r < NUM_RES; r++) begin
-        reserve_total_d[r] += calc_t'(reserve_d[t][r]);
+        reserve_pool[t][r] = (reserve_now[t][r] > reserve_q[t][r]) ? reserve_now[t][r] :
+            reserve_q[t][r];
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        reserve_others[t][r] = '0;
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if (u != t) reserve_others[t][r] += calc_t'(reserve_pool[u][r]);
+        end
       end
     end
   end
@@ -185,9 +223,8 @@ module kv_thread_select_limits
   // Each count lacks the grants of the groups ahead of it. Counts kept by
   // dispatch, the free lists and the checkpoint store show a grant from two
   // cycles after TS, the queues from four. The grant of the cycle before TS
-  // is left to the deduction. Every thread but one in its restore cycle
-  // leaves REG_HOLD free registers of each class, which that thread may take
-  // in the next cycle.
+  // is left to the deduction. A pool value of a thread killed in this cycle
+  // leaves out its own groups in RN1, RN2 and DS, which never reach a count.
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_d;
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_early_d;
 
@@ -195,8 +232,10 @@ module kv_thread_select_limits
     for (int t = 0; t < NUM_THREADS; t++) begin
       calc_t [NUM_RES-1:0] own_room;
       calc_t [NUM_RES-1:0] pool_room;
+      calc_t [NUM_RES-1:0] pool_ahead;
       own_room = '0;
       pool_room = '0;
+      pool_ahead = '0;
 
       own_room[RES_ROB] = calc_t'(credit.rob_free[t]);
       own_room[RES_LQ] = calc_t'(credit.lq_free[t]);
@@ -208,11 +247,16 @@ module kv_thread_select_limits
         own_room[RES_IQ0+q] = calc_t'(cfg.cap_iq[q]) - calc_t'(iq_occ[q][t]);
       end
 
-      pool_room[RES_INT]  = calc_t'(int_fl.free_count) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
-      pool_room[RES_FP]   = calc_t'(fp_fl.free_count) - (kill_valid[t] ? '0 : calc_t'(REG_HOLD));
+      pool_room[RES_INT]  = calc_t'(int_fl.free_count);
+      pool_room[RES_FP]   = calc_t'(fp_fl.free_count);
       pool_room[RES_CKPT] = calc_t'(ckpt.free_count);
       for (int q = 0; q < NUM_IQS; q++) begin
         pool_room[RES_IQ0+q] = calc_t'(iq_free[q]) - calc_t'(flight_total_q[RES_IQ0+q]);
+      end
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (kill_valid[t]) begin
+          pool_ahead[r] = calc_t'(grant_q[t][r]) + (QUEUE_RES[r] ? calc_t'(flight_q[t][r]) : '0);
+        end
       end
 
       for (int r = 0; r < NUM_RES; r++) begin
@@ -220,8 +264,8 @@ module kv_thread_select_limits
                                       (QUEUE_RES[r] ? calc_t'(flight_kept[t][r]) : '0));
         pool_early_d[t][r] = early_t'(EARLY_HIGH);
         if (SHARED_RES[r]) begin
-          pool_early_d[t][r] = sat_early(pool_room[r] - calc_t'(grant_total_q[r])
-                                         - (reserve_total_q[r] - calc_t'(reserve_q[t][r])));
+          pool_early_d[t][r] = sat_early(
+              pool_room[r] - calc_t'(grant_total_q[r]) + pool_ahead[r] - reserve_others[t][r]);
         end
       end
     end
@@ -451,7 +495,6 @@ module kv_thread_select_limits
   // after reset has full limits.
   always_ff @(posedge clk) begin
     reserve_q <= reserve_d;
-    reserve_total_q <= reserve_total_d;
     own_early_q <= own_early_d;
     own_option_q <= own_option_d;
     pool_option_q <= pool_option_d;

@@ -8,7 +8,6 @@ module tb_rename_cluster;
   localparam int FREE_INT = INT_PREGS - NT * ARCH_REGS;  // free after reset
   localparam int FREE_FP = FP_PREGS - NT * ARCH_REGS;
   localparam int CAP_TAGS = 24;  // integer cap of the cap case
-  localparam int POOL_HOLD = 2;  // tags that the pool keeps back outside a restore
   localparam int STALL_CYCLES = 4;  // takes of zero that count as held
   localparam int WAIT_CYCLES = 400;  // longest wait for a case to set up
   localparam logic [XLEN-1:0] GOOD_PC = 64'h0000_1000;
@@ -528,7 +527,7 @@ module tb_rename_cluster;
       u_wb_if.miss_pending[0] = 1'b1;
     end
     repeat (2) run_cycle();
-    held_tags = (cap_int < FREE_INT - POOL_HOLD) ? cap_int : FREE_INT - POOL_HOLD;
+    held_tags = (cap_int < FREE_INT) ? cap_int : FREE_INT;
     fe_queue[0].push_back(branch_uop(0, 1'b0));
     branch_pc[0] = fe_queue[0][$].pc;
     for (int k = 0; k < FREE_INT + 2 * WIDTH; k++) fe_queue[0].push_back(int_uop(0, 1'b1));

@@ -257,8 +257,9 @@ module tb_thread_select;
   // cannot show yet, within -WIDTH to 3 WIDTH, then less the deduction of
   // the grant of x-1 and plus the regain of x. Dispatch, the free lists and
   // the checkpoint store show a grant of TS cycle c from c+2, the queues from
-  // c+4. Reserves are those of cycle x-2. Pre-picked tags and checkpoint
-  // offers are read in x itself.
+  // c+4. The pool values take the reserves from the counts of x-1, and the
+  // deductions those of x-2. Pre-picked tags and checkpoint offers are read
+  // in x itself.
   function automatic int clamp_early(input int value);
     if (value < -int'(WIDTH)) return -int'(WIDTH);
     if (value > 3 * int'(WIDTH)) return 3 * int'(WIDTH);
@@ -292,6 +293,36 @@ module tb_thread_select;
         if (r < R_IQ || r >= R_IQ + NQ) return 0;
         held += prev2.occ[r-R_IQ][u];
         if (!prev2.kill_valid[u]) held += prev2.hist[1][u][r] + prev2.hist[2][u][r];
+        share = IQ_RESERVE;
+      end
+    endcase
+    return max0(share - held);
+  endfunction
+
+  // Reserve thread u is owed in the pool values, from the counts of the
+  // previous cycle and its groups in RN2 and DS, and no less than the
+  // reserve register
+  function automatic int owed_now(input int u, input int r);
+    int held;
+    int share;
+    if (!prev.active[u]) return 0;
+    case (r)
+      R_INT: begin
+        held  = prev.int_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_FP: begin
+        held  = prev.fp_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_CK: begin
+        held  = prev.ck_used[u];
+        share = CKPT_RESERVE;
+      end
+      default: begin
+        if (r < R_IQ || r >= R_IQ + NQ) return 0;
+        held = prev.occ[r-R_IQ][u];
+        if (!prev.kill_valid[u]) held += prev.hist[1][u][r] + prev.hist[2][u][r];
         share = IQ_RESERVE;
       end
     endcase
@@ -393,20 +424,23 @@ module tb_thread_select;
 
       pool[r] = WIDTH;
       if (is_shared(r)) begin
+        // A killed thread's own groups never reach a count
         case (r)
-          R_INT: room = prev.int_free - (prev.kill_valid[t] ? 0 : HOLD);
-          R_FP: room = prev.fp_free - (prev.kill_valid[t] ? 0 : HOLD);
+          R_INT: room = prev.int_free;
+          R_FP: room = prev.fp_free;
           R_CK: room = prev.ck_free;
           default: begin
             room = prev.iq_free[r-R_IQ];
-            for (int u = 0; u < NT; u++) room -= prev.hist[1][u][r] + prev.hist[2][u][r];
+            for (int u = 0; u < NT; u++) begin
+              if (u != t || !prev.kill_valid[t]) room -= prev.hist[1][u][r] + prev.hist[2][u][r];
+            end
           end
         endcase
         deduct = hist[0][t][r];
         for (int u = 0; u < NT; u++) begin
-          room -= prev.hist[0][u][r];
+          if (u != t || !prev.kill_valid[t]) room -= prev.hist[0][u][r];
           if (u != t) begin
-            room -= owed(u, r);
+            room -= (owed_now(u, r) > owed(u, r)) ? owed_now(u, r) : owed(u, r);
             deduct += max0(hist[0][u][r] - owed(u, r));
           end
         end
@@ -1273,7 +1307,7 @@ module tb_thread_select;
 
   // Thread `victim` recovers with its reorder buffer queue full, both
   // integer queues full of its own entries up to the other threads' reserves
-  // and the register pool at the hold.
+  // and two free registers in the pool beyond those reserves.
   // In R+2 it must go first and take at least one micro-op. With `two`, thread
   // `other` recovers in the same cycle, both with full reorder buffer queues,
   // and both must take a micro-op in R+2.
@@ -1285,7 +1319,7 @@ module tb_thread_select;
     repeat (4) step();
 
     // Before the restore: the victim is out of reorder buffer entries and
-    // queue entries, and the pool holds only the others' reserves and the hold.
+    // queue entries, and the pool holds the others' reserves and two more.
     drive_plain();
     u_wb_if.miss_pending[victim] = 1'b1;
     u_credit_if.rob_free[victim] = '0;
@@ -1759,7 +1793,7 @@ module tb_thread_select;
     int left;
     set_config(which == 0 ? MODE_SMT4 : MODE_SMT1, POLICY_RR);
     drive_plain();
-    res_start(which == 2 ? 8 : 200, 200);
+    res_start(which == 2 ? 6 : 200, 200);
     left = 6;
     if (which == 0) res_rob_used[0] = part_size(ROB_ENTRIES, knob_mode) - left;
     if (which == 1) res_occ[IQ_A][0] = int'(u_cfg_if.cap_iq[IQ_A]) - left;
