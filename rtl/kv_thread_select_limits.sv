@@ -449,6 +449,126 @@ module kv_thread_select_limits
     end
   end
 
+  // LIMITS OF THE EMPTY ENGINE
+  // The limit registers load these in reset, so the first cycle after a
+  // reset of any length has the limits of the reset mode and caps. The
+  // counts behind them may still hold the traffic before a short reset.
+  typedef calc_t [NUM_RES-1:0] res_calc_t;
+  typedef take_t [NUM_THREADS-1:0][NUM_RES-1:0] res_take_t;
+  typedef early_t [NUM_THREADS-1:0][NUM_RES-1:0] res_early_t;
+  typedef take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_options_t;
+  typedef option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_options_t;
+
+  localparam mode_e RESET_MODE = kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode;
+  localparam part_t RESET_PART = mode_partition(RESET_MODE);
+
+  function automatic calc_t cap_of(input int unsigned value, input int unsigned width);
+    if (value > (2 ** width) - 1) return calc_t'((2 ** width) - 1);
+    return calc_t'(value);
+  endfunction
+
+  function automatic res_calc_t own_room_empty();
+    res_calc_t room;
+    room = '0;
+    room[RES_ROB] = calc_t'(RESET_PART.rob_size);
+    room[RES_LQ] = calc_t'(RESET_PART.lq_size);
+    room[RES_SQ] = calc_t'(RESET_PART.sq_size);
+    room[RES_INT] = cap_of(32'(kv_ctrl_regs_pkg::CAP_INT_REG_RESET), PCOUNT_W);
+    room[RES_FP] = cap_of(32'(kv_ctrl_regs_pkg::CAP_FP_REG_RESET), PCOUNT_W);
+    room[RES_CKPT] = cap_of(32'(kv_ctrl_regs_pkg::CAP_CKPT_RESET), CKPT_COUNT_W);
+    room[RES_IQ0+IQ_A] = calc_t'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET));
+    room[RES_IQ0+IQ_B] = calc_t'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET));
+    room[RES_IQ0+IQ_MEM] = calc_t'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_MEM_RESET));
+    room[RES_IQ0+IQ_FP] = calc_t'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_FP_RESET));
+    return room;
+  endfunction
+
+  function automatic res_take_t reserve_empty();
+    tmask_t active;
+    res_take_t owed;
+    active = mode_active(RESET_MODE);
+    owed   = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (active[t]) begin
+        owed[t][RES_INT]  = take_t'(REG_RESERVE);
+        owed[t][RES_FP]   = take_t'(REG_RESERVE);
+        owed[t][RES_CKPT] = take_t'(CKPT_RESERVE);
+        for (int q = 0; q < NUM_IQS; q++) owed[t][RES_IQ0+q] = take_t'(IQ_RESERVE);
+      end
+    end
+    return owed;
+  endfunction
+
+  function automatic res_early_t pool_early_empty();
+    res_take_t  owed;
+    res_calc_t  room;
+    res_early_t early;
+    owed = reserve_empty();
+    room = '0;
+    room[RES_INT] = calc_t'(INT_PREGS - NUM_THREADS * ARCH_REGS);
+    room[RES_FP] = calc_t'(FP_PREGS - NUM_THREADS * ARCH_REGS);
+    room[RES_CKPT] = calc_t'(CHECKPOINTS);
+    room[RES_IQ0+IQ_A] = calc_t'(INT_IQ_ENTRIES);
+    room[RES_IQ0+IQ_B] = calc_t'(INT_IQ_ENTRIES);
+    room[RES_IQ0+IQ_MEM] = calc_t'(MEM_IQ_ENTRIES);
+    room[RES_IQ0+IQ_FP] = calc_t'(FP_IQ_ENTRIES);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        calc_t value;
+        value = room[r];
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if (u != t) value -= calc_t'(owed[u][r]);
+        end
+        early[t][r] = SHARED_RES[r] ? sat_early(value) : early_t'(EARLY_HIGH);
+      end
+    end
+    return early;
+  endfunction
+
+  function automatic res_early_t own_early_empty();
+    res_calc_t  room;
+    res_early_t early;
+    room = own_room_empty();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) early[t][r] = sat_early(room[r]);
+    end
+    return early;
+  endfunction
+
+  function automatic own_options_t own_option_empty();
+    res_early_t   early;
+    own_options_t option;
+    early = own_early_empty();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int g = 0; g <= WIDTH; g++) begin
+          option[t][r][g] = sat_take(calc_t'(early[t][r]) - calc_t'(g));
+        end
+      end
+    end
+    return option;
+  endfunction
+
+  function automatic pool_options_t pool_option_empty();
+    res_early_t early;
+    pool_options_t option;
+    early = pool_early_empty();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int d = 0; d <= DEDUCT_MAX; d++) begin
+          option[t][r][d] = option_t'(WIDTH);
+          if (SHARED_RES[r]) option[t][r][d] = sat_option(calc_t'(early[t][r]) - calc_t'(d));
+        end
+      end
+    end
+    return option;
+  endfunction
+
+  localparam res_take_t RESERVE_EMPTY = reserve_empty();
+  localparam res_early_t OWN_EARLY_EMPTY = own_early_empty();
+  localparam own_options_t OWN_OPTION_EMPTY = own_option_empty();
+  localparam pool_options_t POOL_OPTION_EMPTY = pool_option_empty();
+
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -490,14 +610,18 @@ module kv_thread_select_limits
     end
   end
 
-  // The early limits and reserves follow the counts in reset too. Every
-  // count is in its reset state by the last reset cycle, so the first cycle
-  // after reset has full limits.
   always_ff @(posedge clk) begin
-    reserve_q <= reserve_d;
-    own_early_q <= own_early_d;
-    own_option_q <= own_option_d;
-    pool_option_q <= pool_option_d;
+    if (!rst_n) begin
+      reserve_q <= RESERVE_EMPTY;
+      own_early_q <= OWN_EARLY_EMPTY;
+      own_option_q <= OWN_OPTION_EMPTY;
+      pool_option_q <= POOL_OPTION_EMPTY;
+    end else begin
+      reserve_q <= reserve_d;
+      own_early_q <= own_early_d;
+      own_option_q <= own_option_d;
+      pool_option_q <= pool_option_d;
+    end
   end
 
   assign recover = recover_q;

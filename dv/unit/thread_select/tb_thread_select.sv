@@ -950,9 +950,40 @@ module tb_thread_select;
     prev.ck_free = int'(u_ckpt_if.free_count);
   endtask
 
-  // The early limits load in reset from the counts as they stand, so the
-  // first cycle after reset sees them like any other. The order and the
-  // steering state start from their reset values.
+  // The limit registers load the limits of the empty engine in reset, in the
+  // reset mode and with the reset caps, whatever the counts and the
+  // configuration show then
+  task automatic capture_empty();
+    mode_e mode;
+    mode = kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode;
+    prev.active = mode_active(mode);
+    prev.cap_int = int'(kv_ctrl_regs_pkg::CAP_INT_REG_RESET);
+    prev.cap_fp = int'(kv_ctrl_regs_pkg::CAP_FP_REG_RESET);
+    prev.cap_ck = int'(kv_ctrl_regs_pkg::CAP_CKPT_RESET);
+    prev.cap_iq[IQ_A] = int'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET);
+    prev.cap_iq[IQ_B] = int'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET);
+    prev.cap_iq[IQ_MEM] = int'(kv_ctrl_regs_pkg::CAP_IQ_MEM_RESET);
+    prev.cap_iq[IQ_FP] = int'(kv_ctrl_regs_pkg::CAP_IQ_FP_RESET);
+    prev.iq_free[IQ_A] = INT_IQ_ENTRIES;
+    prev.iq_free[IQ_B] = INT_IQ_ENTRIES;
+    prev.iq_free[IQ_MEM] = MEM_IQ_ENTRIES;
+    prev.iq_free[IQ_FP] = FP_IQ_ENTRIES;
+    for (int t = 0; t < NT; t++) begin
+      for (int q = 0; q < NQ; q++) prev.occ[q][t] = 0;
+      prev.kill_valid[t] = 1'b0;
+      prev.rob_free[t] = part_size(ROB_ENTRIES, mode);
+      prev.lq_free[t] = part_size(LQ_IDS, mode);
+      prev.sq_free[t] = part_size(SQ_IDS, mode);
+      prev.int_inflight[t] = 0;
+      prev.fp_inflight[t] = 0;
+      prev.ck_used[t] = 0;
+    end
+    prev.int_free = INT_PREGS - NT * ARCH_REGS;
+    prev.fp_free = FP_PREGS - NT * ARCH_REGS;
+    prev.ck_free = CHECKPOINTS;
+  endtask
+
+  // The order and the steering state start from their reset values
   task automatic reset_model();
     prev.valid = 0;
     prev.policy = POLICY_RR;
@@ -964,6 +995,7 @@ module tb_thread_select;
     rr = 0;
     last_active = u_cfg_if.active;
     capture_inputs();
+    capture_empty();
     prev.hist = hist;
     prev2 = prev;
     after_reset = 1;
@@ -1231,6 +1263,52 @@ module tb_thread_select;
     #1;
     rst_n = 1'b1;
     reset_model();
+  endtask
+
+  // A reset of one cycle in mid-traffic. The units' counts take their reset
+  // values at the same edge as thread select, so in the reset cycle they
+  // still show the traffic, with no register or queue entry left. In the
+  // first cycle after it the only thread of the reset mode must take six
+  // micro-ops with integer destinations.
+  task automatic short_reset_case();
+    set_config(MODE_SMT4, POLICY_ICOUNT);
+    repeat (20) begin
+      drive_random();
+      step();
+    end
+    model_on = 0;
+    drive_plain();
+    for (int t = 0; t < NT; t++) begin
+      u_credit_if.rob_free[t] = '0;
+      u_credit_if.int_inflight[t] = PCOUNT_W'(40);
+      for (int q = 0; q < NQ; q++) set_occ(q, t, 0);
+    end
+    u_int_fl_if.free_count = '0;
+    u_fp_fl_if.free_count = '0;
+    u_int_fl_if.prepick_count = '0;
+    u_iq_a_if.free_count = '0;
+    u_iq_b_if.free_count = '0;
+    u_iq_mem_if.free_count = '0;
+    u_iq_fp_if.free_count = '0;
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    set_config(kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode, kv_ctrl_regs_pkg::CTRL_REGS_RESET.policy);
+    drive_plain();
+    for (int t = 0; t < NT; t++) begin
+      u_credit_if.int_inflight[t] = '0;
+      if (!u_cfg_if.active[t]) fe_count[t] = '0;
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(INT_PREGS - NT * ARCH_REGS);
+    #2;
+    if (int'(fe_take[0]) != WIDTH) begin
+      $error("short reset: thread 0 took %0d of %0d in the first cycle after a reset of one cycle",
+             fe_take[0], WIDTH);
+      errors++;
+    end
+    step();
+    do_reset();
+    model_on = 1;
   endtask
 
   task automatic random_phase(input string name, input mode_e mode, input policy_e policy,
@@ -2010,6 +2088,7 @@ module tb_thread_select;
     end
     do_reset();
     random_phase("after reset", MODE_SMT4, POLICY_ICOUNT, 1000);
+    short_reset_case();
 
     $display("stall causes seen %p, two-thread groups %0d, two checkpoints %0d", seen_stall,
              seen_pair, seen_ckpt_pair);
