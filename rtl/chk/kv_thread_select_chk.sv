@@ -193,7 +193,7 @@ module kv_thread_select_chk
 
   always_ff @(posedge clk) begin
     free_id_q <= free_id;
-    offer_count_q <= offer_count;
+    offer_count_q <= rst_n ? offer_count : '0;
   end
 
   always_comb begin

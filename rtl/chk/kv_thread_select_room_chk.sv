@@ -69,6 +69,36 @@ module kv_thread_select_room_chk
     end
   end
 
+  // Thread select forms the own limits of a cycle in the cycle before, so a
+  // grant is judged against the caps of that cycle. Reset loads the reset
+  // caps, which thread select's limit registers take in reset as well.
+  int cap_int_q;
+  int cap_fp_q;
+  int cap_iq_q[NUM_IQS];
+  int cap_ckpt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_int_q <= cap_reset(kv_ctrl_regs_pkg::CAP_INT_REG_RESET, PCOUNT_W);
+      cap_fp_q <= cap_reset(kv_ctrl_regs_pkg::CAP_FP_REG_RESET, PCOUNT_W);
+      cap_ckpt_q <= cap_reset(kv_ctrl_regs_pkg::CAP_CKPT_RESET, CKPT_COUNT_W);
+      cap_iq_q[IQ_A] <= int'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET));
+      cap_iq_q[IQ_B] <= int'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET));
+      cap_iq_q[IQ_MEM] <= int'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_MEM_RESET));
+      cap_iq_q[IQ_FP] <= int'(IQ_COUNT_W'(kv_ctrl_regs_pkg::CAP_IQ_FP_RESET));
+    end else begin
+      cap_int_q  <= int'(cap_int_reg);
+      cap_fp_q   <= int'(cap_fp_reg);
+      cap_ckpt_q <= int'(cap_ckpt);
+      for (int q = 0; q < NUM_IQS; q++) cap_iq_q[q] <= int'(cap_iq[q]);
+    end
+  end
+
+  function automatic int cap_reset(input int unsigned value, input int unsigned width);
+    if (value > (2 ** width) - 1) return (2 ** width) - 1;
+    return int'(value);
+  endfunction
+
   function automatic int unsigned unseen(input int t, input int r);
     if (r >= IQ0 && r < IQ0 + NUM_IQS) return rn1_q[t][r] + rn2_q[t][r] + ds_q[t][r];
     return rn1_q[t][r];
@@ -94,11 +124,11 @@ module kv_thread_select_room_chk
       own_room[t][kv_thread_select_pkg::RES_ROB] = int'(rob_free[t]) + int'(regain_rob[t]);
       own_room[t][kv_thread_select_pkg::RES_LQ] = int'(lq_free[t]) + int'(regain_lq[t]);
       own_room[t][kv_thread_select_pkg::RES_SQ] = int'(sq_free[t]) + int'(regain_sq[t]);
-      own_room[t][INT] = int'(cap_int_reg) - int'(int_inflight[t]) + int'(int_inflight_regain[t]);
-      own_room[t][FP] = int'(cap_fp_reg) - int'(fp_inflight[t]) + int'(fp_inflight_regain[t]);
-      own_room[t][CKPT] = int'(cap_ckpt) - int'(ckpt_used[t]) + int'(ckpt_regain[t]);
+      own_room[t][INT] = cap_int_q - int'(int_inflight[t]) + int'(int_inflight_regain[t]);
+      own_room[t][FP] = cap_fp_q - int'(fp_inflight[t]) + int'(fp_inflight_regain[t]);
+      own_room[t][CKPT] = cap_ckpt_q - int'(ckpt_used[t]) + int'(ckpt_regain[t]);
       for (int q = 0; q < NUM_IQS; q++) begin
-        own_room[t][IQ0+q] = int'(cap_iq[q]) - int'(iq_occ[q][t]) + int'(iq_regain[q][t]);
+        own_room[t][IQ0+q] = cap_iq_q[q] - int'(iq_occ[q][t]) + int'(iq_regain[q][t]);
         pool_room[IQ0+q] += int'(iq_regain[q][t]);
       end
       pool_room[INT] += int'(int_inflight_regain[t]);
