@@ -35,12 +35,13 @@ Failing tests
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
   the runs that ``doc/verification.rst`` records for the present RTL,
   apart from runs stopped by the runner's wall-clock limit of 1,800 s on
-  a loaded machine and the limit tests below. ``tb_intmix_miss`` and
+  a loaded machine and the pool tests ``tb_limit_int_pool`` and
+  ``tb_limit_fp_pool``. Those runs predate the present thread select
+  limits, on which both pool tests pass. ``tb_intmix_miss`` and
   ``tb_smt2_programs`` were stopped so under smt2 with miss gating at seed
   11 on commit da60952 and passed alone. Two earlier forms of
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the two pool tests below.
 - ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
   23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
@@ -48,18 +49,17 @@ Failing tests
   round number, so that the two branches reach different ports and the
   round robin order turns, because under round robin the rounds otherwise
   repeated without both threads being killed in one cycle.
-- ``tb_limit_int_pool`` fails in every run of the limit tests
-  (``doc/verification.rst``, Results), for example with ``MODE=smt1``
-  from its list line, ``POLICY=icount`` and ``SEED=1``. In every round the
-  thread is refused integer destinations while it holds 190 of the 192
-  free registers (round 0 is killed in cycle 487), where the test expects
-  it to hold all 192 in R. The case counts in none of 6 rounds, and 4 are
-  required. Each recovery still takes its first micro-op in R+2.
-- ``tb_limit_fp_pool`` fails the same way on FP registers, for example
-  with ``MODE=smt1``, ``POLICY=icount`` and ``SEED=1``. The thread is
-  refused FP destinations while it holds 126 of the 128 free FP registers
-  (round 0 is killed in cycle 487), none of 6 rounds counts, and 4 are
-  required. Each recovery still takes its first micro-op in R+2.
+- ``tb_tr9_queue_share`` and ``tb_tr9_queue_share_b`` fail with
+  ``make test ONLY=tb_tr9`` (two threads from their list lines, round
+  robin, seed 1). Their case counts in 1 and 0 of 12 rounds, and 8 are
+  required. A round counts only when thread 0 is refused a multiply (a
+  divide) in R. Thread 0 now stops at its share of 30 entries, the queue
+  less thread 1's reserve of two, and the first multiply to issue before
+  R frees an entry that thread 0 takes in R. On the earlier limits it took
+  thread 1's reserve as well and held 31 or 32 entries, so it was still
+  refused in R. No recovery check fails in either test. The scenario needs
+  rounds that keep thread 0 refused in R, and the tests are not on
+  ``dv/tests/known_issues.list``.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
@@ -319,14 +319,19 @@ Design weaknesses
   lasts past the cycle (``kill_reuse`` in the integer queue testbench).
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
-- In one-thread mode the thread is refused integer destinations while it
-  holds 190 of the 192 free integer registers (``tb_tr12_pool_held``, every
-  round at seeds 1 and 11). The cap is 192, and no reserve is kept in
-  that mode, so two registers of the pool cannot be taken. The cause is
-  not seen at the ports. Under a cap of 48 in four-thread mode the thread
-  reaches exactly its cap (``tb_tr13_cap_held``). The FP pool stops the
-  same way, at 126 of 128 (``tb_limit_fp_pool``), while a cap of 40 is
-  reached exactly (``tb_limit_reg_caps``).
+- The register pools keep nothing back for a recovering thread beyond the
+  reserves of the other active threads. A thread whose recovery frees no
+  register of a class, for example after a wrong path of micro-ops
+  without destinations, and which holds at least its reserve while the
+  other threads have used up the pool, cannot take a micro-op that needs
+  that class in R+2 and waits for a release. Keeping two registers back
+  from every thread outside a restore cycle would cover the case, but then
+  no thread could hold the whole pool less the other threads' reserves.
+  Which tests, if any, build the case was not checked.
+- The pool values of thread select take each reserve from the counts of
+  their own cycle, which adds a compare, a maximum and a three-way sum of
+  small values to the cycle that forms the limit options. Neither full
+  synthesis has been run on this form.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),

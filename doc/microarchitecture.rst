@@ -382,9 +382,12 @@ the limit stays at 6 after the largest deduction, which is two takes.
   count.
 - Pool value: the pool count, less the total grant of x-2, for a queue
   less the total of the groups in RN2 and DS, and less the reserves of the
-  other threads. A register pool also keeps ``REG_HOLD`` (2) tags back
-  from every thread that is not in its restore cycle, so that a recovering
-  thread finds them in R+2.
+  other threads. A thread killed in x-1 leaves its own groups out of these
+  totals, because they never reach a count. Each reserve is formed here
+  from the counts of x-1, like the pool count, and is no less than the
+  thread's reserve register. A reserve a cycle older would still show a
+  unit that its thread has just released as held while the pool count
+  shows it free, and another thread could take it.
 - Reserve of a thread: what it still lacks of its share (6 registers per
   class, 1 checkpoint, 2 entries per queue), counting its grants up to the
   previous cycle. An inactive thread is owed nothing.
@@ -421,9 +424,9 @@ first take selects one into the deduction flops.
    * - ``pool_deduct_q``
      - per thread and shared resource, the deduction of the previous
        cycle's grants
-   * - ``reserve_q``, ``reserve_total_q``
-     - per thread and shared resource, the reserve, and per resource the
-       total of the reserves
+   * - ``reserve_q``
+     - per thread and shared resource, the reserve that the deductions
+       take
    * - ``own_early_q``
      - per thread and resource, the own early value, read in R+2
    * - ``own_option_q``, ``pool_option_q``
@@ -576,6 +579,14 @@ The correction is applied as follows:
   ``take_kept_q``, so a thread may be granted tags that the refill of R+2
   pre-picks. RN1 takes them in R+3.
 
+The pools keep nothing back for a recovery beyond the reserves of the
+other active threads, so in every mode a thread can hold the whole pool
+less those reserves. A recovering thread's first correct-path micro-op in
+R+2 takes its registers from what the recovery freed, from the thread's
+own reserve or from what the pool has left. A recovery that frees no
+register of the class, by a thread that holds at least its reserve while
+the pool is used up, leaves that micro-op waiting for a release.
+
 The free list counts, for each recovering thread, the banks that receive a
 tag freed for it, and limits that count by the queue's room after the
 refill of R+1. Finding that room exactly would need the available vector
@@ -686,9 +697,11 @@ cycle's free count of one integer queue exceeds the other's by at least
 entries. Multiply and integer-to-FP micro-ops always go to queue A and
 divides to queue B.
 
-The early limit registers load in reset too, from the counts in their reset
-state, so the first cycle after reset has full limits. While reset is held
-no thread is eligible and nothing is taken.
+In reset, ``reserve_q``, ``own_early_q``, ``own_option_q`` and
+``pool_option_q`` load the limits of the empty engine in the reset mode and
+with the reset caps, so the first cycle after a reset of any length, one
+cycle included, has them whatever the counts showed before. While reset is
+held no thread is eligible and nothing is taken.
 
 The reorder buffer, load ids and store ids are split by mode into one,
 two or four equal queues. Thread t's queue starts at t times the queue
@@ -719,7 +732,9 @@ reaches RN1.
 A second checker, ``kv_thread_select_room_chk``, is bound in the engine,
 where the count of every unit is real. It asserts that every grant fits
 the room of its resource, which bounds every limit that thread select
-applies.
+applies. The own rooms take the caps of the previous cycle, from which
+thread select formed its own limits, so a cap written in access cycle W
+binds the grants from W+2.
 
 .. list-table:: Room checked by ``kv_thread_select_room_chk``
    :header-rows: 1

@@ -939,9 +939,8 @@ cases are these:
   registers less the live tags, and every checkpoint must be free.
 - Regain of the pool, in one-thread mode. Thread 0 takes integer tags
   behind its branch until its takes stop, which must leave it holding the
-  whole free pool less the two tags (``REG_HOLD``) that thread select
-  keeps back outside a restore cycle. The restore must let its first
-  correct-path micro-op, which needs a tag, be taken at R+2.
+  whole free pool. The restore must let its first correct-path micro-op,
+  which needs a tag, be taken at R+2.
 - Regain of the cap, with every thread active, an integer cap of 24 and
   thread 0 gated by an outstanding miss under ICOUNT with gating. The
   other threads offer again from the kill cycle, and thread 0 must still
@@ -952,8 +951,7 @@ slots and from rename's RN1 stage fails the restore case, and so does one
 with the mask removed from both the reservation flops of thread select and
 the store, one whose FP restore mask is zero, and one whose dispatch
 regain of integer registers is zero (the cap case). A copy whose free list
-regain is zero passes, because the two tags held back for a recovering
-thread already let its first micro-op through.
+regain is zero fails the pool case.
 
 ``ctrl_apb_wrap`` loads every counter of the register block a few events
 short of 2^32 with ``force`` and ``release`` after reset, and runs random
