@@ -257,8 +257,9 @@ module tb_thread_select;
   // cannot show yet, within -WIDTH to 3 WIDTH, then less the deduction of
   // the grant of x-1 and plus the regain of x. Dispatch, the free lists and
   // the checkpoint store show a grant of TS cycle c from c+2, the queues from
-  // c+4. Reserves are those of cycle x-2. Pre-picked tags and checkpoint
-  // offers are read in x itself.
+  // c+4. The pool values take the reserves from the counts of x-1, and the
+  // deductions those of x-2. Pre-picked tags and checkpoint offers are read
+  // in x itself.
   function automatic int clamp_early(input int value);
     if (value < -int'(WIDTH)) return -int'(WIDTH);
     if (value > 3 * int'(WIDTH)) return 3 * int'(WIDTH);
@@ -292,6 +293,36 @@ module tb_thread_select;
         if (r < R_IQ || r >= R_IQ + NQ) return 0;
         held += prev2.occ[r-R_IQ][u];
         if (!prev2.kill_valid[u]) held += prev2.hist[1][u][r] + prev2.hist[2][u][r];
+        share = IQ_RESERVE;
+      end
+    endcase
+    return max0(share - held);
+  endfunction
+
+  // Reserve thread u is owed in the pool values, from the counts of the
+  // previous cycle and its groups in RN2 and DS, and no less than the
+  // reserve register
+  function automatic int owed_now(input int u, input int r);
+    int held;
+    int share;
+    if (!prev.active[u]) return 0;
+    case (r)
+      R_INT: begin
+        held  = prev.int_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_FP: begin
+        held  = prev.fp_inflight[u];
+        share = REG_RESERVE;
+      end
+      R_CK: begin
+        held  = prev.ck_used[u];
+        share = CKPT_RESERVE;
+      end
+      default: begin
+        if (r < R_IQ || r >= R_IQ + NQ) return 0;
+        held = prev.occ[r-R_IQ][u];
+        if (!prev.kill_valid[u]) held += prev.hist[1][u][r] + prev.hist[2][u][r];
         share = IQ_RESERVE;
       end
     endcase
@@ -393,20 +424,23 @@ module tb_thread_select;
 
       pool[r] = WIDTH;
       if (is_shared(r)) begin
+        // A killed thread's own groups never reach a count
         case (r)
-          R_INT: room = prev.int_free - (prev.kill_valid[t] ? 0 : HOLD);
-          R_FP: room = prev.fp_free - (prev.kill_valid[t] ? 0 : HOLD);
+          R_INT: room = prev.int_free;
+          R_FP: room = prev.fp_free;
           R_CK: room = prev.ck_free;
           default: begin
             room = prev.iq_free[r-R_IQ];
-            for (int u = 0; u < NT; u++) room -= prev.hist[1][u][r] + prev.hist[2][u][r];
+            for (int u = 0; u < NT; u++) begin
+              if (u != t || !prev.kill_valid[t]) room -= prev.hist[1][u][r] + prev.hist[2][u][r];
+            end
           end
         endcase
         deduct = hist[0][t][r];
         for (int u = 0; u < NT; u++) begin
-          room -= prev.hist[0][u][r];
+          if (u != t || !prev.kill_valid[t]) room -= prev.hist[0][u][r];
           if (u != t) begin
-            room -= owed(u, r);
+            room -= (owed_now(u, r) > owed(u, r)) ? owed_now(u, r) : owed(u, r);
             deduct += max0(hist[0][u][r] - owed(u, r));
           end
         end
@@ -916,9 +950,40 @@ module tb_thread_select;
     prev.ck_free = int'(u_ckpt_if.free_count);
   endtask
 
-  // The early limits load in reset from the counts as they stand, so the
-  // first cycle after reset sees them like any other. The order and the
-  // steering state start from their reset values.
+  // The limit registers load the limits of the empty engine in reset, in the
+  // reset mode and with the reset caps, whatever the counts and the
+  // configuration show then
+  task automatic capture_empty();
+    mode_e mode;
+    mode = kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode;
+    prev.active = mode_active(mode);
+    prev.cap_int = int'(kv_ctrl_regs_pkg::CAP_INT_REG_RESET);
+    prev.cap_fp = int'(kv_ctrl_regs_pkg::CAP_FP_REG_RESET);
+    prev.cap_ck = int'(kv_ctrl_regs_pkg::CAP_CKPT_RESET);
+    prev.cap_iq[IQ_A] = int'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET);
+    prev.cap_iq[IQ_B] = int'(kv_ctrl_regs_pkg::CAP_IQ_INT_RESET);
+    prev.cap_iq[IQ_MEM] = int'(kv_ctrl_regs_pkg::CAP_IQ_MEM_RESET);
+    prev.cap_iq[IQ_FP] = int'(kv_ctrl_regs_pkg::CAP_IQ_FP_RESET);
+    prev.iq_free[IQ_A] = INT_IQ_ENTRIES;
+    prev.iq_free[IQ_B] = INT_IQ_ENTRIES;
+    prev.iq_free[IQ_MEM] = MEM_IQ_ENTRIES;
+    prev.iq_free[IQ_FP] = FP_IQ_ENTRIES;
+    for (int t = 0; t < NT; t++) begin
+      for (int q = 0; q < NQ; q++) prev.occ[q][t] = 0;
+      prev.kill_valid[t] = 1'b0;
+      prev.rob_free[t] = part_size(ROB_ENTRIES, mode);
+      prev.lq_free[t] = part_size(LQ_IDS, mode);
+      prev.sq_free[t] = part_size(SQ_IDS, mode);
+      prev.int_inflight[t] = 0;
+      prev.fp_inflight[t] = 0;
+      prev.ck_used[t] = 0;
+    end
+    prev.int_free = INT_PREGS - NT * ARCH_REGS;
+    prev.fp_free = FP_PREGS - NT * ARCH_REGS;
+    prev.ck_free = CHECKPOINTS;
+  endtask
+
+  // The order and the steering state start from their reset values
   task automatic reset_model();
     prev.valid = 0;
     prev.policy = POLICY_RR;
@@ -930,6 +995,7 @@ module tb_thread_select;
     rr = 0;
     last_active = u_cfg_if.active;
     capture_inputs();
+    capture_empty();
     prev.hist = hist;
     prev2 = prev;
     after_reset = 1;
@@ -1199,6 +1265,52 @@ module tb_thread_select;
     reset_model();
   endtask
 
+  // A reset of one cycle in mid-traffic. The units' counts take their reset
+  // values at the same edge as thread select, so in the reset cycle they
+  // still show the traffic, with no register or queue entry left. In the
+  // first cycle after it the only thread of the reset mode must take six
+  // micro-ops with integer destinations.
+  task automatic short_reset_case();
+    set_config(MODE_SMT4, POLICY_ICOUNT);
+    repeat (20) begin
+      drive_random();
+      step();
+    end
+    model_on = 0;
+    drive_plain();
+    for (int t = 0; t < NT; t++) begin
+      u_credit_if.rob_free[t] = '0;
+      u_credit_if.int_inflight[t] = PCOUNT_W'(40);
+      for (int q = 0; q < NQ; q++) set_occ(q, t, 0);
+    end
+    u_int_fl_if.free_count = '0;
+    u_fp_fl_if.free_count = '0;
+    u_int_fl_if.prepick_count = '0;
+    u_iq_a_if.free_count = '0;
+    u_iq_b_if.free_count = '0;
+    u_iq_mem_if.free_count = '0;
+    u_iq_fp_if.free_count = '0;
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    set_config(kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode, kv_ctrl_regs_pkg::CTRL_REGS_RESET.policy);
+    drive_plain();
+    for (int t = 0; t < NT; t++) begin
+      u_credit_if.int_inflight[t] = '0;
+      if (!u_cfg_if.active[t]) fe_count[t] = '0;
+    end
+    u_int_fl_if.free_count = PCOUNT_W'(INT_PREGS - NT * ARCH_REGS);
+    #2;
+    if (int'(fe_take[0]) != WIDTH) begin
+      $error("short reset: thread 0 took %0d of %0d in the first cycle after a reset of one cycle",
+             fe_take[0], WIDTH);
+      errors++;
+    end
+    step();
+    do_reset();
+    model_on = 1;
+  endtask
+
   task automatic random_phase(input string name, input mode_e mode, input policy_e policy,
                               input int cycles);
     set_config(mode, policy);
@@ -1273,7 +1385,7 @@ module tb_thread_select;
 
   // Thread `victim` recovers with its reorder buffer queue full, both
   // integer queues full of its own entries up to the other threads' reserves
-  // and the register pool at the hold.
+  // and two free registers in the pool beyond those reserves.
   // In R+2 it must go first and take at least one micro-op. With `two`, thread
   // `other` recovers in the same cycle, both with full reorder buffer queues,
   // and both must take a micro-op in R+2.
@@ -1285,7 +1397,7 @@ module tb_thread_select;
     repeat (4) step();
 
     // Before the restore: the victim is out of reorder buffer entries and
-    // queue entries, and the pool holds only the others' reserves and the hold.
+    // queue entries, and the pool holds the others' reserves and two more.
     drive_plain();
     u_wb_if.miss_pending[victim] = 1'b1;
     u_credit_if.rob_free[victim] = '0;
@@ -1759,7 +1871,7 @@ module tb_thread_select;
     int left;
     set_config(which == 0 ? MODE_SMT4 : MODE_SMT1, POLICY_RR);
     drive_plain();
-    res_start(which == 2 ? 8 : 200, 200);
+    res_start(which == 2 ? 6 : 200, 200);
     left = 6;
     if (which == 0) res_rob_used[0] = part_size(ROB_ENTRIES, knob_mode) - left;
     if (which == 1) res_occ[IQ_A][0] = int'(u_cfg_if.cap_iq[IQ_A]) - left;
@@ -1976,6 +2088,7 @@ module tb_thread_select;
     end
     do_reset();
     random_phase("after reset", MODE_SMT4, POLICY_ICOUNT, 1000);
+    short_reset_case();
 
     $display("stall causes seen %p, two-thread groups %0d, two checkpoints %0d", seen_stall,
              seen_pair, seen_ckpt_pair);
