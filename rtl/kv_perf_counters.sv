@@ -32,8 +32,8 @@ module kv_perf_counters
   // counts arrive through the commit register, so each is shown in the cycle
   // after its own. What is shown in the cycle after a clear belongs to the
   // clear's cycle and is dropped.
-  logic   [  NUM_THREADS-1:0]                       replay_miss_q;
-  logic   [  NUM_THREADS-1:0]                       replay_bank_q;
+  logic   [  NUM_THREADS-1:0][    LOAD_COUNT_W-1:0] replay_miss_q;
+  logic   [  NUM_THREADS-1:0][    LOAD_COUNT_W-1:0] replay_bank_q;
   logic                                             clear_q;
   logic                                             issue_shown_q;  // an issue cycle is shown
   logic   [ISSUE_COUNT_W-1:0]                       issue_used_inc;
@@ -91,8 +91,8 @@ module kv_perf_counters
       replay_bank_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
-        replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
+        replay_miss_q[t] <= cfg.active[t] ? perf.replay_miss[t] : '0;
+        replay_bank_q[t] <= cfg.active[t] ? perf.replay_bank[t] : '0;
       end
     end
   end

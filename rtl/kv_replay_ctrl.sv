@@ -17,8 +17,8 @@ module kv_replay_ctrl
     output logic [NUM_LOAD_PORTS-1:0] resolve_valid,
     output logic [NUM_LOAD_PORTS-1:0][ENTRY_W-1:0] resolve_entry,
     output ld_status_e [NUM_LOAD_PORTS-1:0] resolve_status,
-    output logic [NUM_THREADS-1:0] replay_miss,
-    output logic [NUM_THREADS-1:0] replay_bank
+    output logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] replay_miss,
+    output logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] replay_bank
 );
 
   localparam int unsigned STAGES = 5;  // S+1 to S+5
@@ -113,12 +113,12 @@ module kv_replay_ctrl
   // They are decoded a cycle early and driven from flops. A kill in the S+5
   // cycle does not gate them, because every holder of the slot is younger
   // than the load and goes with the same kill.
-  shadow_t                   close_d;
-  shadow_t                   cancel_d;
-  logic    [NUM_THREADS-1:0] miss_d;
-  logic    [NUM_THREADS-1:0] bank_d;
-  logic    [NUM_THREADS-1:0] miss_q;
-  logic    [NUM_THREADS-1:0] bank_q;
+  shadow_t                                     close_d;
+  shadow_t                                     cancel_d;
+  logic    [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] miss_d;  // statuses per thread
+  logic    [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] bank_d;
+  logic    [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] miss_q;
+  logic    [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] bank_q;
 
   always_comb begin
     close_d  = '0;
@@ -133,10 +133,10 @@ module kv_replay_ctrl
           cancel_d[stage_d[p][5].slot] = 1'b1;
         end
         if (stage_d[p][5].status == LD_MISS) begin
-          miss_d[stage_d[p][5].tid] = 1'b1;
+          miss_d[stage_d[p][5].tid] = miss_d[stage_d[p][5].tid] + 1'b1;
         end
         if (stage_d[p][5].status == LD_BANK) begin
-          bank_d[stage_d[p][5].tid] = 1'b1;
+          bank_d[stage_d[p][5].tid] = bank_d[stage_d[p][5].tid] + 1'b1;
         end
       end
     end

@@ -134,13 +134,19 @@ module tb_ctrl_apb;
   // Counted events are drawn at every falling edge while enabled.
   logic events_on = 1'b0;
 
+  // Both load ports can give a status of one thread in one cycle.
+  function automatic logic [LOAD_COUNT_W-1:0] replay_count();
+    if ($urandom_range(0, 3) != 0) return '0;
+    return LOAD_COUNT_W'($urandom_range(1, NUM_LOAD_PORTS));
+  endfunction
+
   task automatic drive_events();
     stall_e cause[NUM_THREADS];
     for (int t = 0; t < NUM_THREADS; t++) begin
       perf_if.renamed[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
       commit_if.count[t] = events_on ? TAKE_W'($urandom_range(0, WIDTH)) : '0;
-      perf_if.replay_miss[t] = events_on && ($urandom_range(0, 3) == 0);
-      perf_if.replay_bank[t] = events_on && ($urandom_range(0, 3) == 0);
+      perf_if.replay_miss[t] = events_on ? replay_count() : '0;
+      perf_if.replay_bank[t] = events_on ? replay_count() : '0;
       if (!events_on || $urandom_range(0, 11) == 0) begin
         cause[t] = STALL_NONE;
       end else begin

@@ -70,6 +70,7 @@ module tb_mem_sched;
   int   n_kill = 0;
   int   n_ds_slot = 0;
   int   n_release_kill = 0;  // loads resolved in the cycle a kill removes them
+  int   n_status_pair = 0;  // two misses or bank conflicts of one thread in a cycle
 
   always #5 clk = ~clk;
 
@@ -262,10 +263,10 @@ module tb_mem_sched;
   shadow_t exp_cancel;
   shadow_t next_close;
   shadow_t next_cancel;
-  logic [NUM_THREADS-1:0] exp_miss;
-  logic [NUM_THREADS-1:0] exp_bank;
-  logic [NUM_THREADS-1:0] next_miss;
-  logic [NUM_THREADS-1:0] next_bank;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] exp_miss;  // statuses per thread
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] exp_bank;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] next_miss;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] next_bank;
   int mem_order[$];  // memory queue micro-ops, oldest first
 
   task automatic drive_cycle_inputs();
@@ -479,7 +480,7 @@ module tb_mem_sched;
       fail($sformatf("cancel_mask %b, model %b", dut_cancel, exp_cancel));
     end
     if (perf_if.replay_miss !== exp_miss || perf_if.replay_bank !== exp_bank) begin
-      fail($sformatf("replay counters %b/%b, model %b/%b", perf_if.replay_miss,
+      fail($sformatf("replay counts %h/%h, model %h/%h", perf_if.replay_miss,
                      perf_if.replay_bank, exp_miss, exp_bank));
     end
 
@@ -615,9 +616,11 @@ module tb_mem_sched;
         end else begin
           next_cancel[uops[id].slot] = 1'b1;
           if (uops[id].status == LD_MISS) begin
-            next_miss[uops[id].tid] = 1'b1;
+            next_miss[uops[id].tid] += 1'b1;
+            if (next_miss[uops[id].tid] > 1) n_status_pair++;
           end else begin
-            next_bank[uops[id].tid] = 1'b1;
+            next_bank[uops[id].tid] += 1'b1;
+            if (next_bank[uops[id].tid] > 1) n_status_pair++;
           end
         end
       end
@@ -1216,9 +1219,9 @@ module tb_mem_sched;
     if (test == "all" || test == "random_kill") random_traffic("random_kill", 1500, 1);
     if (test == "all" || test == "read_starve") read_starve();
 
-    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d selects held by a killed pick's reads, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once",
+    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d selects held by a killed pick's reads, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once, %0d paired replay statuses",
              n_select, n_close, n_cancel, n_sel_killed, n_budget, n_budget_killed, n_kill, n_ds_slot,
-             n_release_kill);
+             n_release_kill, n_status_pair);
     if (errors == 0) begin
       $display("TEST PASSED mem_sched_%s", test);
     end else begin
