@@ -120,8 +120,13 @@ module kv_ctrl_apb
   ));
 
   // RESPONSE REGISTERS
+  // Reset rather than loaded by a decode in reset, whose error still sees
+  // the drain state from before it.
   always_ff @(posedge clk) begin
-    if (decode) begin
+    if (!rst_n) begin
+      error_q        <= 1'b0;
+      write_accept_q <= 1'b0;
+    end else if (decode) begin
       error_q        <= error;
       write_accept_q <= pwrite && !error;
     end

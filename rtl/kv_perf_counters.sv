@@ -202,7 +202,13 @@ module kv_perf_counters
   logic   [NUM_ENGINE_COUNTERS-1:0] read_engine_q;
 
   always_ff @(posedge clk) begin
-    if (decode) begin
+    if (!rst_n) begin
+      read_thread_q      <= '0;
+      read_field_q       <= '0;
+      read_cause_q       <= '0;
+      read_stall_cause_q <= STALL_NONE;
+      read_engine_q      <= '0;
+    end else if (decode) begin
       read_thread_q      <= thread_select;
       read_field_q       <= field_select;
       read_cause_q       <= cause_select;
@@ -414,11 +420,16 @@ module kv_perf_counters
     end
   end
 
+  // A register read decoded in reset would see the registers from before it,
+  // so the data register is reset and the read is decoded again after reset.
   always_ff @(posedge clk) begin
-    read_data_q <= read_data_next;
+    if (!rst_n) begin
+      read_data_q <= '0;
+    end else begin
+      read_data_q <= read_data_next;
+    end
   end
 
-  // The engine clears prdata in reset at its port.
   assign prdata = read_data_q;
 
 endmodule

@@ -37,7 +37,14 @@ module kv_perf_counters_chk
   // The data leaves a register decoded in the cycle before, and an address
   // off the map, which the register block refuses, reads zero.
   a_prdata_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) prdata == $past(read_data_next));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> prdata == $past(
+      read_data_next
+  ));
+
+  a_prdata_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> prdata == '0);
 
   a_no_data_off_map :
   assert property (@(posedge clk) disable iff (!rst_n) !ctrl_reg_hit(

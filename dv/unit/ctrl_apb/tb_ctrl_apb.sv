@@ -1239,6 +1239,31 @@ module tb_ctrl_apb;
     events_on = 1'b0;
   endtask
 
+  // A read set up in a reset of one cycle and dropped in the first cycle
+  // after it. Nothing may show on prdata outside a completion, although the
+  // registers held written values when the setup was seen.
+  task automatic seq_setup_in_one_reset_cycle();
+    data_t data;
+    addr_t targets[$];
+    targets = '{12'h000, 12'h008, 12'h00C, 12'h020};
+    foreach (targets[i]) begin
+      apb_write(12'h00C, 32'(POLICY_ICOUNT), 1'b0);
+      apb_write(12'h020, 32'h5, 1'b0);
+      rst_n = 1'b0;
+      apb_setup(1'b0, targets[i]);
+      rst_n = 1'b1;
+      apb_idle_bus();
+      check(unit_prdata == '0, $sformatf(
+            "prdata %h after a read of %h set up in a one-cycle reset and dropped", unit_prdata,
+            targets[i]));
+      @(negedge clk);
+      check(unit_prdata == '0, $sformatf(
+            "prdata %h in the second cycle after a read of %h was dropped", unit_prdata,
+            targets[i]));
+      apb_read(targets[i], data, 1'b0);
+    end
+  endtask
+
   task automatic seq_random();
     data_t data;
     logic  err;
@@ -1625,6 +1650,7 @@ module tb_ctrl_apb;
           seq_reset_in_transfer();
           seq_reset_in_drain();
           seq_read_in_one_reset_cycle();
+          seq_setup_in_one_reset_cycle();
         end
         "back_to_back": begin
           seq_back_to_back();
