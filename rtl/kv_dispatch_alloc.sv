@@ -357,12 +357,16 @@ module kv_dispatch_alloc
   // The free counts are registers of their own, so the credits leave flops
   // with no subtract behind them. The cycle after a repartition shows no
   // free entries, because the new sizes are in force only from that cycle.
+  // Reset takes the one-thread sizes as constants, because the partition
+  // input still shows the mode from before a reset of one cycle.
+  localparam part_t RESET_PART = mode_partition(MODE_SMT1);
+
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!rst_n) begin
-        rob_free_q[t] <= cfg.part.rob_size;
-        lq_free_q[t]  <= lq_count_t'(cfg.part.lq_size);
-        sq_free_q[t]  <= sq_count_t'(cfg.part.sq_size);
+        rob_free_q[t] <= RESET_PART.rob_size;
+        lq_free_q[t]  <= lq_count_t'(RESET_PART.lq_size);
+        sq_free_q[t]  <= sq_count_t'(RESET_PART.sq_size);
       end else if (cfg.repartition) begin
         rob_free_q[t] <= '0;
         lq_free_q[t]  <= '0;
