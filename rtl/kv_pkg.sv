@@ -48,7 +48,6 @@ package kv_pkg;
   localparam int unsigned NUM_WB = 10;  // ports 0-5, 7, 8, late integer, late FP
   localparam int unsigned NUM_WAKE = 10;  // one wakeup channel per writeback bus
   localparam int unsigned NUM_LOAD_PORTS = 2;
-  localparam int unsigned LOAD_COUNT_W = $clog2(NUM_LOAD_PORTS + 1);  // 0 to 2 loads a cycle
   localparam int unsigned NUM_BRANCH_PORTS = 2;
   localparam int unsigned NUM_STORE_RELEASE = 2;
   localparam int unsigned SHADOW_SLOTS = 6;
@@ -302,6 +301,8 @@ package kv_pkg;
     rob_id_t    rob;
     ld_status_e status;
   } ld_status_t;
+
+  localparam int unsigned LOAD_COUNT_W = $clog2(NUM_LOAD_PORTS + 1);  // per thread and cycle
 
   typedef struct packed {
     logic               valid;
