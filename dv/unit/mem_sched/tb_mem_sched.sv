@@ -71,6 +71,8 @@ module tb_mem_sched;
   int   n_ds_slot = 0;
   int   n_release_kill = 0;  // loads resolved in the cycle a kill removes them
   int   n_status_pair = 0;  // two misses or bank conflicts of one thread in a cycle
+  int   n_replay_miss = 0;  // sums of the replay counts shown
+  int   n_replay_bank = 0;
 
   always #5 clk = ~clk;
 
@@ -482,6 +484,10 @@ module tb_mem_sched;
     if (perf_if.replay_miss !== exp_miss || perf_if.replay_bank !== exp_bank) begin
       fail($sformatf("replay counts %h/%h, model %h/%h", perf_if.replay_miss,
                      perf_if.replay_bank, exp_miss, exp_bank));
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      n_replay_miss += int'(perf_if.replay_miss[t]);
+      n_replay_bank += int'(perf_if.replay_bank[t]);
     end
 
     // Load wakeups at S+3
@@ -973,6 +979,46 @@ module tb_mem_sched;
     force_status = 0;
   endtask
 
+  // Two independent loads of one thread issue together on both load ports
+  // and get the same status, each with a dependent load that its wakeup
+  // woke. Every group must add two to the thread's count.
+  task automatic paired_status(string name, ld_status_e status);
+    localparam int GROUPS = 8;
+    int first;
+    int second;
+    int dep;
+    int pairs_at_start;
+    int miss_at_start;
+    int bank_at_start;
+    int counted;
+    pairs_at_start = n_status_pair;
+    miss_at_start = n_replay_miss;
+    bank_at_start = n_replay_bank;
+    force_status = 1;
+    hit_pct = 100;
+    miss_pct = 0;
+    ds_pct = 100;
+    for (int g = 0; g < GROUPS; g++) begin
+      forced_status.delete();
+      forced_status.push_back(status);
+      forced_status.push_back(status);
+      first = add_uop(K_LOAD, 1, -1, -1);
+      second = add_uop(K_LOAD, 1, -1, -1);
+      dep = add_uop(K_LOAD, 1, first, -1);
+      dep = add_uop(K_LOAD, 1, second, -1);
+      drain(name);
+    end
+    force_status = 0;
+    counted = (status == LD_MISS) ? n_replay_miss - miss_at_start : n_replay_bank - bank_at_start;
+    if (n_status_pair - pairs_at_start != GROUPS) begin
+      fail($sformatf("%s: %0d of %0d groups gave both statuses in one cycle", name,
+                     n_status_pair - pairs_at_start, GROUPS));
+    end
+    if (counted != 2 * GROUPS) begin
+      fail($sformatf("%s: %0d counted for %0d statuses", name, counted, 2 * GROUPS));
+    end
+  endtask
+
   // A wrong-path load acts on its status in the cycle the kill arrives, so
   // its entry is both released and killed and must leave the counts once.
   // The older load of the same thread and a store of another thread stay,
@@ -1211,6 +1257,10 @@ module tb_mem_sched;
     if (test == "all" || test == "ds_cancel") chain("ds_cancel", LD_MISS, 6);
     if (test == "all" || test == "read_budget") read_budget();
     if (test == "all" || test == "kill_at_status") kill_at_status();
+    if (test == "all" || test == "paired_status") begin
+      paired_status("paired_miss", LD_MISS);
+      paired_status("paired_bank", LD_BANK);
+    end
     if (test == "all" || test == "release_kill") begin
       release_kill("release_kill_hit", LD_HIT);
       release_kill("release_kill_miss", LD_MISS);
