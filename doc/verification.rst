@@ -919,6 +919,12 @@ before the wakeup to three after it, a load that hits with the dependent
 around its speculative wakeup, and a load that misses with the dependent
 around the late bus.
 
+The memory queue testbench (``mem_sched``) models the replay controller's
+miss and bank counts per thread and cycle, which reach two when both load
+ports give one thread the same status. ``mem_sched_paired_status`` builds
+that case eight times for each status, with a dependent load on each load,
+and expects two counted per group.
+
 The rename cluster testbench (``rename_cluster``) drives the ports of
 ``kv_rename_cluster`` with the real dispatch beside it, because thread
 select's reorder buffer and register checks read dispatch's counts and
@@ -970,7 +976,9 @@ none. It sets up reads, writes and refused transfers in the last reset
 cycle, and holds writes and counter reads through resets of one to three
 cycles, in their access phase or their wait state. Each must complete one
 cycle after its decode in the first cycle after reset, or two for a counter
-read, with the data or error of the block after reset. Other sequences run
+read, with the data or error of the block after reset. Register reads set
+up in a reset of one cycle and dropped after it must leave ``prdata`` at
+zero. Other sequences run
 back-to-back transfers of every kind and read every counter of every
 thread with events running. In the last one a small model of the engine
 drives idle. It takes a group in the cycle in which a MODE write
