@@ -32,8 +32,8 @@ module kv_perf_counters
   // counts arrive through the commit register, so each is shown in the cycle
   // after its own. What is shown in the cycle after a clear belongs to the
   // clear's cycle and is dropped.
-  logic   [  NUM_THREADS-1:0]                       replay_miss_q;
-  logic   [  NUM_THREADS-1:0]                       replay_bank_q;
+  logic   [  NUM_THREADS-1:0][    LOAD_COUNT_W-1:0] replay_miss_q;
+  logic   [  NUM_THREADS-1:0][    LOAD_COUNT_W-1:0] replay_bank_q;
   logic                                             clear_q;
   logic                                             issue_shown_q;  // an issue cycle is shown
   logic   [ISSUE_COUNT_W-1:0]                       issue_used_inc;
@@ -91,8 +91,8 @@ module kv_perf_counters
       replay_bank_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        replay_miss_q[t] <= cfg.active[t] && perf.replay_miss[t];
-        replay_bank_q[t] <= cfg.active[t] && perf.replay_bank[t];
+        replay_miss_q[t] <= cfg.active[t] ? perf.replay_miss[t] : '0;
+        replay_bank_q[t] <= cfg.active[t] ? perf.replay_bank[t] : '0;
       end
     end
   end
@@ -202,7 +202,13 @@ module kv_perf_counters
   logic   [NUM_ENGINE_COUNTERS-1:0] read_engine_q;
 
   always_ff @(posedge clk) begin
-    if (decode) begin
+    if (!rst_n) begin
+      read_thread_q      <= '0;
+      read_field_q       <= '0;
+      read_cause_q       <= '0;
+      read_stall_cause_q <= STALL_NONE;
+      read_engine_q      <= '0;
+    end else if (decode) begin
       read_thread_q      <= thread_select;
       read_field_q       <= field_select;
       read_cause_q       <= cause_select;
@@ -414,11 +420,16 @@ module kv_perf_counters
     end
   end
 
+  // A register read decoded in reset would see the registers from before it,
+  // so the data register is reset and the read is decoded again after reset.
   always_ff @(posedge clk) begin
-    read_data_q <= read_data_next;
+    if (!rst_n) begin
+      read_data_q <= '0;
+    end else begin
+      read_data_q <= read_data_next;
+    end
   end
 
-  // The engine clears prdata in reset at its port.
   assign prdata = read_data_q;
 
 endmodule

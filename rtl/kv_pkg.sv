@@ -302,6 +302,8 @@ package kv_pkg;
     ld_status_e status;
   } ld_status_t;
 
+  localparam int unsigned LOAD_COUNT_W = $clog2(NUM_LOAD_PORTS + 1);  // per thread and cycle
+
   typedef struct packed {
     logic               valid;
     tid_t               tid;

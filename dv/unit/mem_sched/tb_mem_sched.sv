@@ -70,6 +70,9 @@ module tb_mem_sched;
   int   n_kill = 0;
   int   n_ds_slot = 0;
   int   n_release_kill = 0;  // loads resolved in the cycle a kill removes them
+  int   n_status_pair = 0;  // two misses or bank conflicts of one thread in a cycle
+  int   n_replay_miss = 0;  // sums of the replay counts shown
+  int   n_replay_bank = 0;
 
   always #5 clk = ~clk;
 
@@ -262,10 +265,10 @@ module tb_mem_sched;
   shadow_t exp_cancel;
   shadow_t next_close;
   shadow_t next_cancel;
-  logic [NUM_THREADS-1:0] exp_miss;
-  logic [NUM_THREADS-1:0] exp_bank;
-  logic [NUM_THREADS-1:0] next_miss;
-  logic [NUM_THREADS-1:0] next_bank;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] exp_miss;  // statuses per thread
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] exp_bank;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] next_miss;
+  logic [NUM_THREADS-1:0][LOAD_COUNT_W-1:0] next_bank;
   int mem_order[$];  // memory queue micro-ops, oldest first
 
   task automatic drive_cycle_inputs();
@@ -479,8 +482,12 @@ module tb_mem_sched;
       fail($sformatf("cancel_mask %b, model %b", dut_cancel, exp_cancel));
     end
     if (perf_if.replay_miss !== exp_miss || perf_if.replay_bank !== exp_bank) begin
-      fail($sformatf("replay counters %b/%b, model %b/%b", perf_if.replay_miss,
+      fail($sformatf("replay counts %h/%h, model %h/%h", perf_if.replay_miss,
                      perf_if.replay_bank, exp_miss, exp_bank));
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      n_replay_miss += int'(perf_if.replay_miss[t]);
+      n_replay_bank += int'(perf_if.replay_bank[t]);
     end
 
     // Load wakeups at S+3
@@ -615,9 +622,11 @@ module tb_mem_sched;
         end else begin
           next_cancel[uops[id].slot] = 1'b1;
           if (uops[id].status == LD_MISS) begin
-            next_miss[uops[id].tid] = 1'b1;
+            next_miss[uops[id].tid] += 1'b1;
+            if (next_miss[uops[id].tid] > 1) n_status_pair++;
           end else begin
-            next_bank[uops[id].tid] = 1'b1;
+            next_bank[uops[id].tid] += 1'b1;
+            if (next_bank[uops[id].tid] > 1) n_status_pair++;
           end
         end
       end
@@ -970,6 +979,46 @@ module tb_mem_sched;
     force_status = 0;
   endtask
 
+  // Two independent loads of one thread issue together on both load ports
+  // and get the same status, each with a dependent load that its wakeup
+  // woke. Every group must add two to the thread's count.
+  task automatic paired_status(string name, ld_status_e status);
+    localparam int GROUPS = 8;
+    int first;
+    int second;
+    int dep;
+    int pairs_at_start;
+    int miss_at_start;
+    int bank_at_start;
+    int counted;
+    pairs_at_start = n_status_pair;
+    miss_at_start = n_replay_miss;
+    bank_at_start = n_replay_bank;
+    force_status = 1;
+    hit_pct = 100;
+    miss_pct = 0;
+    ds_pct = 100;
+    for (int g = 0; g < GROUPS; g++) begin
+      forced_status.delete();
+      forced_status.push_back(status);
+      forced_status.push_back(status);
+      first = add_uop(K_LOAD, 1, -1, -1);
+      second = add_uop(K_LOAD, 1, -1, -1);
+      dep = add_uop(K_LOAD, 1, first, -1);
+      dep = add_uop(K_LOAD, 1, second, -1);
+      drain(name);
+    end
+    force_status = 0;
+    counted = (status == LD_MISS) ? n_replay_miss - miss_at_start : n_replay_bank - bank_at_start;
+    if (n_status_pair - pairs_at_start != GROUPS) begin
+      fail($sformatf("%s: %0d of %0d groups gave both statuses in one cycle", name,
+                     n_status_pair - pairs_at_start, GROUPS));
+    end
+    if (counted != 2 * GROUPS) begin
+      fail($sformatf("%s: %0d counted for %0d statuses", name, counted, 2 * GROUPS));
+    end
+  endtask
+
   // A wrong-path load acts on its status in the cycle the kill arrives, so
   // its entry is both released and killed and must leave the counts once.
   // The older load of the same thread and a store of another thread stay,
@@ -1208,6 +1257,10 @@ module tb_mem_sched;
     if (test == "all" || test == "ds_cancel") chain("ds_cancel", LD_MISS, 6);
     if (test == "all" || test == "read_budget") read_budget();
     if (test == "all" || test == "kill_at_status") kill_at_status();
+    if (test == "all" || test == "paired_status") begin
+      paired_status("paired_miss", LD_MISS);
+      paired_status("paired_bank", LD_BANK);
+    end
     if (test == "all" || test == "release_kill") begin
       release_kill("release_kill_hit", LD_HIT);
       release_kill("release_kill_miss", LD_MISS);
@@ -1216,9 +1269,9 @@ module tb_mem_sched;
     if (test == "all" || test == "random_kill") random_traffic("random_kill", 1500, 1);
     if (test == "all" || test == "read_starve") read_starve();
 
-    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d selects held by a killed pick's reads, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once",
+    $display("events: %0d selects, %0d close cycles, %0d cancel cycles, %0d selects held by a cancel, %0d over-budget cycles, %0d selects held by a killed pick's reads, %0d kills, %0d dispatch reads of a resolving slot, %0d loads released and killed at once, %0d paired replay statuses",
              n_select, n_close, n_cancel, n_sel_killed, n_budget, n_budget_killed, n_kill, n_ds_slot,
-             n_release_kill);
+             n_release_kill, n_status_pair);
     if (errors == 0) begin
       $display("TEST PASSED mem_sched_%s", test);
     end else begin
