@@ -463,21 +463,6 @@ Design weaknesses
 - The select checker trusts the shadow mask on the select interface, takes
   bank conflicts from the load status by thread and reorder buffer id, and
   fails a test if a load's status never arrives.
-- Thread select's reserves, early limits and limit options
-  (``kv_thread_select_limits``) are loaded in every cycle, reset included,
-  from the counts of dispatch, the free lists, the queues and the
-  checkpoint store. In the first cycle of a reset those counts still hold
-  their values from before it, so after a reset of one cycle the first
-  normal cycle can take nothing. A local copy of the testbench that held
-  every reset for one cycle showed this in ``tb_reset_ports`` (smt4,
-  ICOUNT, seed 11), where nothing of thread 0's offer was taken in the
-  first cycle after the reset held across a transfer. Seeds 1 and 2
-  passed, and so did the same tests with resets of two cycles. The pool
-  limits also read the reserves of the cycle before, so by reading of the
-  RTL a reset of two cycles can still leave them low in the first normal
-  cycle. No test holds reset for fewer than three cycles, and the
-  gate-level reset check (``tb_xstart``) holds it for four and offers no
-  micro-op.
 
 Test gaps
 ---------
