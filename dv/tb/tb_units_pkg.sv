@@ -95,9 +95,11 @@ package tb_units_pkg;
     logic divider_busy[2];
     tid_t divider_tid[2];
     rob_id_t divider_rob[2];
+    int unsigned div_cycles;  // fixed divide latency, or zero for a random one
 
     function new(input late_arbiter arbiter);
       late = arbiter;
+      div_cycles = 0;
       reset();
     endfunction
 
@@ -171,7 +173,8 @@ package tb_units_pkg;
             divider_busy[cls] = 1'b1;
             divider_tid[cls] = iss.tid;
             divider_rob[cls] = iss.rob;
-            r.due = view.cycle + $urandom_range(DIV_MAX_CYCLES - 1, DIV_MIN_CYCLES - 1);
+            if (div_cycles != 0) r.due = view.cycle + div_cycles - 1;
+            else r.due = view.cycle + $urandom_range(DIV_MAX_CYCLES - 1, DIV_MIN_CYCLES - 1);
             r.bus = cls ? WB_LATE_FP : WB_LATE_INT;
             r.wb = result_wb(iss, cls ? fp_result(iss.func, iss.opnd_a, iss.opnd_b) :
                                         div_result(iss.func, iss.opnd_a, iss.opnd_b));
