@@ -151,6 +151,7 @@ module tb;
   replay_tracker tracker;
   perf_monitor perf;
   scenario_driver scenario;
+  sharing_driver sharing;
   kill_monitor kills_seen;
   commit_monitor commits;
   logic commit_checks;
@@ -247,6 +248,7 @@ module tb;
     lsu = new(late, plusarg_int("MISS_PCT", 0), plusarg_int("BANK_PCT", 0),
               plusarg_int("DRAIN_STALL_PCT", 20));
     lsu.miss_latency = plusarg_int("MISS_LATENCY", MISS_CYCLES);
+    exec.div_cycles = plusarg_int("DIV_CYCLES", 0);
     lsu.miss_threads = NUM_THREADS'(plusarg_int("MISS_THREADS", (1 << NUM_THREADS) - 1));
     sb = new(log_prefix);
     sb.resume = $test$plusargs("RESUME");
@@ -314,8 +316,13 @@ module tb;
       limits = new(tracker, lsu, thread_count);
       limits.checking = $test$plusargs("CHECK_LIMITS");
     end
-    if (scenario_name != "") begin
+    if (sharing_driver::handles(scenario_name)) begin
+      sharing = new(scenario_name, lsu, tracker, thread_count);
+      scenario = sharing;
+    end else if (scenario_name != "") begin
       scenario = new(scenario_name, lsu, tracker, thread_count);
+    end
+    if (scenario_name != "") begin
       scenario.check_rob_limit = $test$plusargs("CHECK_ROB_LIMIT");
       scenario.limits = limits;
     end
@@ -764,6 +771,7 @@ module tb;
         exec.observe(view, kill_list);
         late.drop(kill_list);
         if (limits != null && traffic) limits.observe(view);
+        if (sharing != null) sharing.watch(view);
         if (scenario != null) begin
           scenario.step(view);
           for (int t = 0; t < NUM_THREADS; t++) begin
@@ -2140,6 +2148,7 @@ module tb;
     report_counters();
     if (counters_on) read_counters();
     if (scenario != null) scenario.finish();
+    if (sharing != null) sharing.report();
     if (limits != null) limits.report();
     finish_offers();
     check_targets();

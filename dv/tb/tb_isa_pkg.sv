@@ -1971,6 +1971,111 @@ package tb_isa_pkg;
     endfunction
   endclass
 
+  // SHARING SCENARIOS
+  // Checkpoint ownership across a lap of the reorder buffer, reserves against stalled threads,
+  // and rename positions beside threads that can take nothing
+  localparam int unsigned OWNER_ROUNDS = 8;
+  localparam int unsigned OWNER_BRANCH_STREAM = 3000;  // branches of each thread beside thread 0
+  localparam int unsigned RESERVE_STALLED = 120;  // dependents of the stalled threads' long load
+  localparam int unsigned RESERVE_STREAM = 2000;  // independent micro-ops of the thread that asks
+  localparam logic [63:0] RESERVE_POINTER = RANDOM_DATA + 64'h400;  // what the long load returns
+  localparam int unsigned SOLE_ROOM_FENCES = 300;
+  localparam int unsigned SOLE_ROOM_STREAM = 2400;
+
+  logic [63:0] owner_group_pc[OWNER_ROUNDS];  // A1, first of the five-micro-op group
+  logic [63:0] owner_branch_pc[OWNER_ROUNDS];  // B
+  logic [63:0] owner_younger_pc[OWNER_ROUNDS];  // Y
+  logic [63:0] reserve_stream_pc;  // first independent micro-op of the asking thread
+
+  // Reorder buffer queue of one thread in the mode of +MODE
+  function automatic int unsigned mode_queue_size();
+    return ROB_ENTRIES / limit_threads();
+  endfunction
+
+  function automatic string reserve_kind();
+    string kind;
+    if (!$value$plusargs("RESERVE_KIND=%s", kind)) kind = "alu";
+    return kind;
+  endfunction
+
+  // One micro-op of the reserve scenario's kind. Dependents read x1 or f1, the long load's
+  // result, and independent ones read x0, x31 or f0.
+  function automatic logic [31:0] reserve_insn(input string kind, input logic dependent, input int unsigned i);
+    logic [4:0] source;
+    source = dependent ? 5'd1 : 5'd0;
+    case (kind)
+      "mem": return insn_ld(5'(10 + i % 16), dependent ? 5'd1 : 5'd31, 12'(8 * (i % 64)));
+      "fp": return enc_r(7'b0000001, source, source, 3'b000, 5'(10 + i % 16), 7'b1010011);  // fadd.d
+      "ckpt": return enc_b(13'd4, 5'd0, source, 3'b001);  // bne, either way to the next word
+      default: return insn_addi(5'(10 + i % 16), source, 12'(i));
+    endcase
+  endfunction
+
+  function automatic void build_sharing(input scenario_image s, input string name, input int unsigned tid);
+    int unsigned queue;
+    logic [63:0] rejoin;
+    s.prologue();
+    case (name)
+      "ckpt_owner": begin
+        queue = mode_queue_size();
+        if (tid != 0) begin
+          repeat (OWNER_BRANCH_STREAM) s.put(enc_b(13'd4, 5'd0, 5'd0, 3'b000));  // beq x0, x0, +4
+        end else begin
+          // Each round is A1 to A3, H and B as one group, then M, fences and Y
+          for (int unsigned k = 0; k < OWNER_ROUNDS; k++) begin
+            s.data(16 * k, 64'd1);
+            s.data(16 * k + 8, 64'd1);
+
+            // The branch ahead ends its group, so that A1 opens B's group
+            s.put(enc_b(13'd4, 5'd0, 5'd0, 3'b000));
+            owner_group_pc[k] = s.pc;
+            for (int r = 20; r < 23; r++) s.put(insn_addi(5'(r), 5'(r), 12'd1));
+            s.put(insn_ld(5'd5, 5'd31, 12'(16 * k)));  // H
+            owner_branch_pc[k] = s.pc;
+
+            // B is mispredicted in odd rounds, and M to Y then lie on its wrong path
+            rejoin = s.pc + 64'(4 * (queue + 8));
+            if (k % 2 == 1) s.put_mispredicted(enc_b(13'(rejoin - s.pc), 5'd0, 5'd5, 3'b001));
+            else s.put(enc_b(13'd4, 5'd0, 5'd5, 3'b001));
+            s.put(insn_ld(5'd6, 5'd31, 12'(16 * k + 8)));  // M
+
+            // Y's id is three below B's with the other wrap bit
+            for (int unsigned i = 0; i < queue - 5; i++) begin
+              if (i % 8 == 7) s.put(insn_addi(5'd23, 5'd23, 12'd1));
+              else s.put(32'h0ff0_000f);
+            end
+            owner_younger_pc[k] = s.pc;
+            s.put_mispredicted(enc_b(13'd8, 5'd0, 5'd6, 3'b001));  // bne x6, x0, +8
+            s.put(enc_j(21'(WRONG_PATH_AREA - s.pc), 5'd0));
+            while (s.pc < rejoin) s.put(insn_addi(5'd24, 5'd24, 12'd1));
+          end
+          s.wrong_block(WRONG_FENCES);
+        end
+      end
+      "reserve_share": begin
+        if (tid < 3) begin
+          s.data(0, RESERVE_POINTER);
+          if (reserve_kind() == "fp") s.put(insn_fld(5'd1, 5'd31, 12'd0));
+          else s.put(insn_ld(5'd1, 5'd31, 12'd0));
+          for (int unsigned i = 0; i < RESERVE_STALLED; i++) s.put(reserve_insn(reserve_kind(), 1'b1, i));
+        end else begin
+          reserve_stream_pc = s.pc;
+          for (int unsigned i = 0; i < RESERVE_STREAM; i++) s.put(reserve_insn(reserve_kind(), 1'b0, i));
+        end
+      end
+      "sole_room": begin
+        // Threads 1 and 3 share the integer divider, so thread 3 waits for both divides
+        case (tid)
+          0: for (int unsigned i = 0; i < SOLE_ROOM_STREAM; i++) s.put(insn_addi(5'(1 + i % 28), 5'd0, 12'(i)));
+          2: s.put(enc_r(7'b0001101, 5'd3, 5'd2, 3'b000, 5'd1, 7'b1010011));  // fdiv.d f1, f2, f3
+          default: s.put(insn_muldiv(3'b100, 5'd1, 5'd2, 5'd3));  // div x1, x2, x3
+        endcase
+        if (tid != 0) repeat (SOLE_ROOM_FENCES) s.put(32'h0ff0_000f);
+      end
+      default: $fatal(1, "unknown scenario %s", name);
+    endcase
+  endfunction
+
   // Threads that run the rounds of the limit scenarios
   function automatic int unsigned plusarg_bound();
     int unsigned mask;
@@ -2286,6 +2391,7 @@ package tb_isa_pkg;
         // past the final ECALL compete for the ports of the last chains.
         repeat (TIMING_TAIL_FENCES) s.put(32'h0ff0_000f);
       end
+      "ckpt_owner", "reserve_share", "sole_room": build_sharing(s, name, tid);
       default: $fatal(1, "unknown scenario %s", name);
     endcase
     s.epilogue();

@@ -2109,4 +2109,352 @@ package tb_perf_pkg;
     endfunction
   endclass
 
+  // CHECKPOINT OWNERS
+  // Two branches that are both unresolved must carry different checkpoints. A branch lives from
+  // its take to its resolution or kill, and the check allows OWNER_MARGIN cycles at each end for
+  // the rename stages, so that a checkpoint freed by a resolution may go to a group taken just
+  // before it shows at the ports. A branch's checkpoint is known from its first issue.
+  localparam int OWNER_MARGIN = 4;
+
+  typedef struct {
+    int      tid;
+    rob_id_t rob;
+    longint  taken_at;
+    longint  ended_at;
+    int      ckpt;  // -1 until the branch issues
+  } branch_life_t;
+
+  class checkpoint_owners;
+    branch_life_t lives[$];
+    longint checks;
+    longint faults;
+
+    function new();
+      checks = 0;
+      faults = 0;
+    endfunction
+
+    function void take(input int t, input rob_id_t rob, input longint cycle);
+      lives.push_back('{tid: t, rob: rob, taken_at: cycle, ended_at: NEVER, ckpt: -1});
+    endfunction
+
+    function int find_live(input int t, input rob_id_t rob);
+      foreach (lives[i]) begin
+        if (lives[i].tid == t && lives[i].rob == rob && lives[i].ended_at == NEVER) return i;
+      end
+      return -1;
+    endfunction
+
+    function logic overlap(input branch_life_t a, input branch_life_t b);
+      return b.taken_at + OWNER_MARGIN < a.ended_at && a.taken_at + OWNER_MARGIN < b.ended_at;
+    endfunction
+
+    function void compare(input int i, input longint cycle);
+      foreach (lives[j]) begin
+        if (j == i || lives[j].ckpt != lives[i].ckpt) continue;
+        checks++;
+        if (!overlap(lives[i], lives[j])) continue;
+        report_capped(faults, $sformatf("cycle %0d: checkpoint %0d carried by thread %0d's branch %h (taken in cycle %0d, %s) and thread %0d's branch %h (taken in cycle %0d, %s)",
+                                        cycle, lives[i].ckpt, lives[j].tid, lives[j].rob, lives[j].taken_at,
+                                        (lives[j].ended_at == NEVER) ? "unresolved" : $sformatf("resolved or killed in cycle %0d", lives[j].ended_at),
+                                        lives[i].tid, lives[i].rob, lives[i].taken_at,
+                                        (lives[i].ended_at == NEVER) ? "unresolved" : $sformatf("resolved or killed in cycle %0d", lives[i].ended_at)));
+      end
+    endfunction
+
+    function void observe(input port_view_t view);
+      kill_t kills[NUM_THREADS];
+      int i;
+      longint oldest;
+      for (int t = 0; t < NUM_THREADS; t++) kills[t] = view.kill[t];
+
+      // Checkpoints seen at issue
+      for (int p = 0; p < NUM_ISSUE_PORTS; p++) begin
+        if (!view.iss[p].valid || view.iss[p].uclass != UC_BR || !view.iss[p].ckpt_valid) continue;
+        i = find_live(view.iss[p].tid, view.iss[p].rob);
+        if (i < 0 || lives[i].ckpt >= 0) continue;
+        lives[i].ckpt = view.iss[p].ckpt;
+        compare(i, view.cycle);
+      end
+
+      // Resolutions and kills end a life
+      for (int b = 0; b < NUM_WB; b++) begin
+        if (!view.wb[b].valid || !view.wb[b].br_valid || !view.wb[b].ckpt_valid) continue;
+        i = find_live(view.wb[b].tid, view.wb[b].rob);
+        if (i >= 0) lives[i].ended_at = view.cycle;
+      end
+      foreach (lives[j]) begin
+        if (lives[j].ended_at == NEVER && killed_by(kills, lives[j].tid, lives[j].rob)) lives[j].ended_at = view.cycle;
+      end
+
+      // Lives that no live branch can overlap any more
+      oldest = NEVER;
+      foreach (lives[j]) if (lives[j].ended_at == NEVER && lives[j].taken_at < oldest) oldest = lives[j].taken_at;
+      for (int j = lives.size() - 1; j >= 0; j--) begin
+        if (lives[j].ended_at == NEVER) continue;
+        if (lives[j].ckpt < 0 || lives[j].ended_at <= oldest + OWNER_MARGIN) lives.delete(j);
+      end
+    endfunction
+  endclass
+
+  // SHARING SCENARIOS
+  // In ckpt_owner, M's fill follows Y's take and H's fill comes OWNER_HOLD cycles after Y's
+  // kill, so that a checkpoint freed too early can be granted to another branch meanwhile.
+  localparam int OWNER_HOLD = 40;
+  localparam int RESERVE_SETTLE = 250;
+  localparam int RESERVE_WINDOW = 600;
+  localparam int RESERVE_GAP = 40;  // longest run of offers without a take
+  localparam int RESERVE_MIN_TAKES = 30;
+  localparam int SOLE_ROOM_MARGIN = 12;  // free entries of a thread that has room
+  localparam int SOLE_ROOM_QUEUED = 16;  // queue entries that leave every queue room
+  localparam int SOLE_ROOM_QUIET = 3;  // cycles without a commit report or kill
+
+  class sharing_driver extends scenario_driver;
+    checkpoint_owners owners;
+    longint first_cycle;
+
+    // Checkpoint rounds
+    int unsigned owner_round;
+    int owner_state;
+    longint owner_at;
+    rob_id_t owner_rob;
+    int unsigned whole_groups;
+
+    // Reserve window
+    string kind;
+    longint window_from;
+    longint asked;
+    int unsigned offer_run;
+    int unsigned longest_run;
+    int unsigned stalled_held;
+    int unsigned total;
+
+    // Rename positions
+    longint report_at[NUM_THREADS];
+    longint kill_at[NUM_THREADS];
+    longint sole_checks;
+    longint sole_missed;
+    longint sole_faults;
+
+    function new(input string scenario, input lsu_model lsu_unit, input replay_tracker ids,
+                 input int unsigned threads);
+      super.new(scenario, lsu_unit, ids, threads);
+      owners = new();
+      first_cycle = -1;
+      owner_round = 0;
+      owner_state = 0;
+      whole_groups = 0;
+      kind = reserve_kind();
+      asked = 0;
+      offer_run = 0;
+      longest_run = 0;
+      stalled_held = 0;
+      case (kind)
+        "mem": total = MEM_IQ_ENTRIES;
+        "fp": total = FP_IQ_ENTRIES;
+        "ckpt": total = CHECKPOINTS;
+        default: total = 2 * INT_IQ_ENTRIES;
+      endcase
+      sole_checks = 0;
+      sole_missed = 0;
+      sole_faults = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        report_at[t] = -10;
+        kill_at[t] = -10;
+      end
+    endfunction
+
+    static function logic handles(input string scenario);
+      return scenario inside {"ckpt_owner", "reserve_share", "sole_room"};
+    endfunction
+
+    // Called after the takes of the cycle have reached the tracker
+    function void watch(input port_view_t view);
+      int unsigned size;
+      if (first_cycle < 0) first_cycle = view.cycle;
+      owners.observe(view);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        size = tracker.entries[t].size();
+        for (int s = 0; s < int'(view.take[t]); s++) begin
+          if (view.uops[t][s].needs_ckpt) owners.take(t, tracker.entries[t][size - view.take[t] + s].rob, view.cycle);
+        end
+      end
+      case (name)
+        "ckpt_owner": step_owner(view);
+        "reserve_share": step_reserve(view);
+        "sole_room": step_sole_room(view);
+        default: ;
+      endcase
+    endfunction
+
+    function int rob_of_take(input int t, input int s, input port_view_t view);
+      return tracker.entries[t][tracker.entries[t].size() - view.take[t] + s].rob;
+    endfunction
+
+    function void step_owner(input port_view_t view);
+      int index;
+      if (owner_round >= OWNER_ROUNDS) return;
+      for (int s = 0; s < int'(view.take[0]); s++) begin
+        if (view.uops[0][s].pc == owner_group_pc[owner_round] && s == 0 && view.take[0] == 5) whole_groups++;
+      end
+      case (owner_state)
+        0: begin
+          for (int s = 0; s < int'(view.take[0]); s++) begin
+            if (view.uops[0][s].pc != owner_younger_pc[owner_round]) continue;
+            owner_rob = rob_id_t'(rob_of_take(0, s, view));
+            owner_at = view.cycle;
+            owner_state = 1;
+          end
+        end
+        1: begin
+          index = lsu.find_held(0, RANDOM_DATA + 64'(16 * owner_round + 8));
+          if (view.cycle >= owner_at + 4 && index >= 0) begin
+            lsu.release_fill(index, view.cycle + 1);
+            owner_state = 2;
+          end
+        end
+        2: begin
+          if (view.kill[0].valid && !view.kill[0].all && view.kill[0].rob == owner_rob) begin
+            owner_at = view.cycle;
+            owner_state = 3;
+          end
+        end
+        default: begin
+          index = lsu.find_held(0, RANDOM_DATA + 64'(16 * owner_round));
+          if (view.cycle >= owner_at + OWNER_HOLD && index >= 0) begin
+            lsu.release_fill(index, view.cycle + 1);
+            owner_round++;
+            owner_state = 0;
+          end
+        end
+      endcase
+    endfunction
+
+    // Micro-ops of the kind that the stalled threads keep waiting
+    function int unsigned stalled_count();
+      int unsigned count;
+      uop_t uop;
+      count = 0;
+      for (int t = 0; t < 3; t++) begin
+        foreach (tracker.entries[t][i]) begin
+          if (tracker.entries[t][i].issues != 0) continue;
+          uop = tracker.uop_of[t][tracker.entries[t][i].seq[15:0]];
+          case (kind)
+            "mem": count += (uop.uclass == UC_LOAD);
+            "fp": count += (uop.uclass == UC_FP);
+            "ckpt": count += uop.needs_ckpt;
+            default: count += (uop.uclass == UC_ALU);
+          endcase
+        end
+      end
+      return count;
+    endfunction
+
+    function void step_reserve(input port_view_t view);
+      window_from = first_cycle + RESERVE_SETTLE + 1;
+      hold_valid[3] = view.cycle < window_from - 1;
+      hold_pc[3] = reserve_stream_pc;
+      if (view.cycle == window_from) stalled_held = stalled_count();
+      if (view.cycle >= window_from && view.cycle < window_from + RESERVE_WINDOW) begin
+        offer_limit[3] = 2 + view.cycle % 2;
+        asked += view.take[3];
+        if (view.count[3] != 0 && view.take[3] == 0) offer_run++;
+        else offer_run = 0;
+        if (offer_run > longest_run) longest_run = offer_run;
+      end else if (view.cycle >= window_from + RESERVE_WINDOW) begin
+        offer_limit[3] = WIDTH;
+        while (lsu.held.size() > 0) lsu.release_fill(0, view.cycle + 1);
+      end
+    endfunction
+
+    // Room for the thread's first offer by its own limits: 1 has room, 0 has none, -1 unknown.
+    // The tracker holds this cycle's takes already, and a thread that commits nothing has
+    // exactly the entries that the tracker counts.
+    function int room(input port_view_t view, input int t);
+      int unsigned held;
+      int unsigned queued;
+      int unsigned destinations;
+      uop_t uop;
+      uop_t first;
+      if (view.kill[t].valid || view.redirect[t].valid || kill_at[t] > view.cycle - SOLE_ROOM_QUIET) return -1;
+      held = tracker.entries[t].size() - view.take[t];
+      if (held >= tracker.queue_size) return (report_at[t] <= view.cycle - SOLE_ROOM_QUIET) ? 0 : -1;
+      first = view.uops[t][0];
+      if (first.exc_valid || first.needs_ckpt) return -1;
+      if (first.uclass == UC_NONE && !first.dst.valid) return 1;
+      if (first.uclass != UC_ALU || held + SOLE_ROOM_MARGIN > tracker.queue_size) return -1;
+      queued = 0;
+      destinations = 0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        foreach (tracker.entries[u][i]) begin
+          uop = tracker.uop_of[u][tracker.entries[u][i].seq[15:0]];
+          if (tracker.entries[u][i].issues == 0 && uop.uclass != UC_NONE && !uop.exc_valid) queued++;
+          if (uop.dst.valid && uop.dst.rclass == RC_INT && uop.dst.areg != 0) destinations++;
+        end
+      end
+      if (queued > SOLE_ROOM_QUEUED) return -1;
+      if (destinations + (REG_RESERVE + WIDTH) * NUM_THREADS > INT_PREGS - ARCH_REGS * NUM_THREADS) return -1;
+      return 1;
+    endfunction
+
+    // With at most two offering threads that have room and none unknown, each of them takes a
+    // position, unless the other one took all six slots
+    function void step_sole_room(input port_view_t view);
+      int state;
+      int unknown;
+      int unsigned slots;
+      int roomy[$];
+      offer_limit[0] = 4;
+      for (int i = 0; i < WIDTH; i++) if (view.cm[i].valid) report_at[view.cm[i].tid] = view.cycle;
+      for (int t = 0; t < NUM_THREADS; t++) if (view.kill[t].valid) kill_at[t] = view.cycle;
+      unknown = 0;
+      slots = 0;
+      for (int t = 0; t < int'(thread_count); t++) begin
+        slots += view.take[t];
+        if (view.count[t] == 0) continue;
+        state = room(view, t);
+        if (state < 0) unknown++;
+        if (state == 1) roomy.push_back(t);
+      end
+      if (unknown != 0 || roomy.size() == 0 || roomy.size() > 2) return;
+      sole_checks++;
+      foreach (roomy[i]) begin
+        if (view.take[roomy[i]] != 0 || slots == WIDTH) continue;
+        sole_missed++;
+        report_capped(sole_faults, $sformatf("cycle %0d: thread %0d has room for its offer, %0d of the offering threads have room, and nothing of it is taken",
+                                             view.cycle, roomy[i], roomy.size()));
+      end
+    endfunction
+
+    function void report();
+      int unsigned needed;
+      $display("checkpoints: %0d pairs of branches on one checkpoint compared, %0d carried by two live branches",
+               owners.checks, owners.faults);
+      case (name)
+        "ckpt_owner": begin
+          $display("scenario: %0d of %0d rounds run, %0d with A1 to B taken as one group", owner_round, OWNER_ROUNDS,
+                   whole_groups);
+          if (owner_round < OWNER_ROUNDS) report_error($sformatf("scenario stopped in round %0d", owner_round));
+          if (whole_groups < OWNER_ROUNDS / 2) report_error($sformatf("A1 to B taken as one group in %0d rounds, at least %0d required", whole_groups, OWNER_ROUNDS / 2));
+        end
+        "reserve_share": begin
+          $display("scenario: %s, the stalled threads keep %0d of %0d waiting when thread 3 asks; thread 3 renamed %0d micro-ops in %0d cycles, at most %0d cycles in a row offering without a take",
+                   kind, stalled_held, total, asked, RESERVE_WINDOW, longest_run);
+          if (stalled_held + 4 * IQ_RESERVE < total) report_error($sformatf("the stalled threads keep only %0d of %0d waiting", stalled_held, total));
+          if (asked < RESERVE_MIN_TAKES) report_error($sformatf("thread 3 renamed %0d micro-ops in %0d cycles beside the stalled threads, at least %0d required",
+                                                              asked, RESERVE_WINDOW, RESERVE_MIN_TAKES));
+          if (longest_run > RESERVE_GAP) report_error($sformatf("thread 3 offered for %0d cycles in a row without a take, at most %0d allowed",
+                                                              longest_run, RESERVE_GAP));
+        end
+        "sole_room": begin
+          if (!$value$plusargs("REQUIRE_CASES=%d", needed)) needed = 0;
+          $display("scenario: %0d cycles with one or two offering threads that have room and the others none, %0d takes missing",
+                   sole_checks, sole_missed);
+          if (sole_checks < needed) report_error($sformatf("%0d cycles with one or two threads with room, at least %0d required", sole_checks, needed));
+        end
+        default: ;
+      endcase
+    endfunction
+  endclass
+
 endpackage
