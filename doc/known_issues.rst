@@ -40,7 +40,8 @@ Failing tests
   11 on commit da60952 and passed alone. Two earlier forms of
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the two pool tests below.
+  ``dv/tests/known_issues.list`` holds the two pool tests and the eight
+  sharing tests below.
 - ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
   23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
@@ -60,6 +61,25 @@ Failing tests
   refused FP destinations while it holds 126 of the 128 free FP registers
   (round 0 is killed in cycle 487), none of 6 rounds counts, and 4 are
   required. Each recovery still takes its first micro-op in R+2.
+- ``tb_ckpt_owner`` fails on the present RTL with ``MODE=smt4``,
+  ``POLICY=rr`` and ``SEED=1``. Y's restore frees B's checkpoint, which
+  goes to branches of threads 1 to 3 while B waits for H: checkpoint 24 is
+  carried by thread 0's branch 104 (taken in cycle 153, unresolved) and by
+  thread 2's branch 19a (taken in cycle 207). The checkpoint store's
+  ``a_restore_used`` fires at the restore in the next mispredicted round,
+  thread 0's map then has no valid entry, and the run ends at the
+  watchdog.
+- ``tb_reserve_iq_int``, ``tb_reserve_iq_mem``, ``tb_reserve_iq_fp`` and
+  ``tb_reserve_ckpt`` fail on the present RTL at ``SEED=1``. Thread 3
+  renames 4, 2, 2 and 1 micro-ops in the 600 cycles beside the stalled
+  threads, where 30 are required, and offers without a take for 599
+  cycles in a row. When it starts, the stalled threads keep 59 of 64, 38 of
+  40, 30 of 32 and 31 of 32 waiting, so its reserve was free.
+- ``tb_sole_room_rr``, ``tb_sole_room_icount`` and ``tb_sole_room_gate``
+  fail on the present RTL at ``SEED=1``. In 978, 1,207 and 1,207 judged
+  cycles, 592, 2,034 and 2,034 takes of a thread with room are missing
+  (two can be missing in one cycle). The first is in cycle 184 under round
+  robin, where thread 0 has room and is not taken.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
@@ -269,24 +289,20 @@ Design weaknesses
 
 - A thread that is over its own limit still takes a position in thread
   select, because eligibility looks only at its offer. It takes nothing
-  there, and the position is lost to the other threads. ``tb_recovery_short``
-  (four threads, seed 1) failed on commit 1f993e7, with the commit monitor
-  built in every test, with thread 0 losing two rename cycles to the
-  recovery resolved in cycle 206. A trace of thread select in that case,
-  on the RTL of a3701ce with the testbench of 1f993e7
-  (``+KILL_COMMIT_CHECKS``), showed that thread 0's first offer was a load
-  while its load-id split was full, from cycle 207 to about 219, so the two
-  counted cycles were its own stall. In the same cycles thread 2 had no
-  position under round robin, because thread 0 held it. The recovery
-  check cannot tell such a cycle from one lost to the recovery, and under
-  ICOUNT the lost position could make a recovery cost another thread more
-  than one cycle. A testbench change that left such cycles out of the
-  count was tried and not taken, because it narrows the check, and with
-  it ``tb_recovery_short`` still failed at seed 4 under ICOUNT (thread 1
-  lost two cycles to the recovery resolved in cycle 242), which was not
-  traced. The present suite builds the commit monitor only in the tests
-  that use it, and ``tb_recovery_short`` passes in every run of
-  ``doc/verification.rst``.
+  there, and the position is lost to the other threads
+  (``tb_sole_room_rr``, ``_icount`` and ``_gate``). The recovery check of
+  ``tb_recovery_short`` cannot tell a cycle lost in this way, or one in
+  which the thread is at its own limit, from one lost to the recovery.
+  ``tb_recovery_short`` fails with ``MODE=smt4`` and ``SEED=4`` under
+  ICOUNT and under ICOUNT with miss gating (thread 0 loses three rename
+  cycles to thread 2's recovery resolved in cycle 242) and passes under
+  round robin. A trace of the ports in that run shows thread 0 offering a
+  load from cycle 236 with all 16 of its load ids in flight up to cycle
+  243. In cycles 244 (R+2) and 245 only thread 2 is taken, although
+  threads 1 and 3 offer an FP micro-op and a load with room in their queues
+  and ids by the counts at the ports, so the second position goes to a
+  thread that takes nothing. An earlier trace at seed 1 found thread 0 at
+  its load-id split in every counted cycle.
 - The kill on thread select's RN1 slots and on its checkpoint
   reservations is applied twice, in thread select and again in rename or
   the checkpoint store. Planted copies with one of the two masks removed

@@ -753,6 +753,34 @@ register state.
        checkpoints, and their branches resolve in adjacent cycles. In four
        threads, threads 2 and 3 may lose one rename cycle to each recovery.
        Two rounds of each kind must count
+   * - ``tb_ckpt_owner``
+     - four threads. In each of 8 rounds thread 0 takes three ALU
+       micro-ops, a held load H and a branch B on it as one group, behind a
+       branch that ends the group before. A held load M, fences and a
+       mispredicted branch Y on M follow, with Y's id three below B's and
+       the other wrap bit. M is released four cycles after Y's take and H
+       40 cycles after Y's kill, and B mispredicts in odd rounds. Threads 1
+       to 3 run branches that turn over the checkpoints. Two branches whose
+       lives overlap by more than four cycles must carry different
+       checkpoints (below), and A1 to B must be one group in 4 rounds
+   * - ``tb_reserve_iq_int``, ``_iq_mem``, ``_iq_fp``, ``_ckpt``
+     - four threads, round robin. Threads 0 to 2 wait on a held load with
+       120 dependents each (ALU micro-ops, loads, FP adds or branches),
+       which fill queues A and B, the memory queue, the FP queue or the
+       checkpoints. From cycle 250 thread 3 offers two or three independent
+       micro-ops of the same kind a cycle. In the next 600 cycles it must
+       rename at least 30 and never offer for more than 40 cycles in a row
+       without a take. The stalled threads must keep all but eight of the
+       entries or checkpoints waiting when thread 3 starts
+   * - ``tb_sole_room_rr``, ``_icount``, ``_gate``
+     - four threads under each policy. Threads 1 to 3 fill their reorder
+       buffer queues with fences behind a divide of 1,200 cycles
+       (``+DIV_CYCLES``; thread 2's is an FP divide, and thread 3's waits
+       for thread 1's), while thread 0 offers four independent ALU
+       micro-ops a cycle. In every cycle in which one or two offering
+       threads have room for their first offer and every other offering
+       thread has none, each of them must be taken, unless the other took
+       six. At least 500 such cycles must be seen
 
 The event counts that a test requires are printed on the ``events:`` lines
 of its log, and a run that sees fewer fails. Which port events each count
@@ -776,6 +804,21 @@ takes is in the table below.
    "``+REQUIRE_ADJACENT``", "mispredict kills of two threads in adjacent cycles, each with an older micro-op ready at the head in its kill cycle"
    "``+REQUIRE_DUE_IN_KILL``", "killed micro-ops taken at least six cycles before and due on their port in the kill cycle by the issue timing of their producers, counted for ALU and branch, load, store and port 1 each (an upper bound, as for ``+REQUIRE_KILL_SELECT``)"
    "``+REQUIRE_DUE_FP``", "as ``+REQUIRE_DUE_IN_KILL`` for FP micro-ops"
+
+The sharing scenarios (``ckpt_owner``, ``reserve_share`` and
+``sole_room``) judge two rules at the ports in every cycle. A branch with
+``needs_ckpt`` lives from its take to its resolution on bus 0 or 2 or its
+kill, and its checkpoint is known from its first issue. Two branches of any
+threads whose lives overlap by more than four cycles, which leaves room for
+the rename stages at either end, must carry different checkpoints. For the
+rename positions, a thread has no room when the tracker holds a full
+reorder buffer queue for it and it has had no commit reported or kill for
+three cycles, because its count is then exact. It has room when its first
+offer is a fence and its queue is not full, or when its first offer is an
+ALU micro-op, it has at least 12 free entries, all threads together hold at
+most 16 unissued queue entries, and the integer pool keeps twelve registers
+per thread beside what is in flight. Any other thread is unknown, and a
+cycle with an unknown offering thread is not judged.
 
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
