@@ -68,7 +68,9 @@ Failing tests
   thread 2's branch 19a (taken in cycle 207). The checkpoint store's
   ``a_restore_used`` fires at the restore in the next mispredicted round,
   thread 0's map then has no valid entry, and the run ends at the
-  watchdog.
+  watchdog. With ``POLICY=icount`` and ``SEED=11`` the eight rounds run to
+  the end, and in cycle 475 checkpoint 0 is carried by unresolved branches
+  of threads 1 and 3 at once.
 - ``tb_reserve_iq_int``, ``tb_reserve_iq_mem``, ``tb_reserve_iq_fp`` and
   ``tb_reserve_ckpt`` fail on the present RTL at ``SEED=1``. Thread 3
   renames 4, 2, 2 and 1 micro-ops in the 600 cycles beside the stalled
