@@ -363,6 +363,12 @@ Design weaknesses
   the map with its pending restore applied, which needs an exported valid
   vector that no unit reads, and the map must then skip entries that RN2
   set in R+1 for another thread.
+- The branch index of a checkpoint reservation (``alloc_rob``) is added in
+  RN1 from thread select's flopped base and take, and the store writes it
+  into its table at the reservation's id, so that port has logic on both
+  sides inside the rename cluster. Flopping the index in thread select
+  would write it a cycle after the entry is marked used, and the kill
+  compare would then need a rule of its own for that cycle.
 - The free lists count their take from thread select's flopped grants,
   while rename hands out tags by its own decode of the slots. The two
   agree only while thread select's integer and FP needs of a micro-op

@@ -661,7 +661,8 @@ drives leaves from flops of the take:
   the id bases of each thread,
 - the checkpoint reservations (``kv_ckpt_if.alloc_valid``, ``alloc_id``,
   ``alloc_tid``, ``alloc_rob``), in RN1, masked by a kill of the thread in
-  that cycle,
+  that cycle, with ``alloc_rob`` added up in RN1 from the flopped base and
+  take,
 - the allocation state of each reservation a cycle after it, for
   dispatch,
 - the counters' inputs (``kv_perf_if.renamed`` and ``stall_source``).
@@ -673,9 +674,15 @@ not pick the stall cause itself (see APB block and counters).
 Checkpoint ids are never formed from a base, because checkpoints are freed
 out of order. TS reserves only ids that the checkpoint store offers in
 ``kv_ckpt_if.free_id`` (see Map and checkpoints). The reservation names the
-group's first reorder buffer index (``alloc_rob``). A partial kill always
-names a branch, and a branch ends its group, so this index releases the
-checkpoint exactly as the branch's own index would.
+reorder buffer index of its branch (``alloc_rob``), which is the last
+micro-op of the thread's take: the thread's base advanced by the take less
+one within the thread's queue. The branch stays in the queue until it
+resolves, so its index always lies within a lap of a kill point and
+``rob_younger`` orders the two correctly. The group's first index cannot
+stand in for it. The micro-ops ahead of the branch can commit while the
+branch waits on a miss, and the queue can then fill to a kill point more
+than a lap after the first index, which would compare as younger than the
+kill point and free the checkpoint of a live branch.
 
 TS steers ALU and branch micro-ops between the integer queues from flops
 alone. Slot i of a thread goes to queue A when i plus the thread's phase is
@@ -887,12 +894,12 @@ valid and owner vectors are exported on ``kv_map_if``.
 
 Thread select grants checkpoints in TS and sends each reservation
 (``alloc_valid``, ``alloc_id``, ``alloc_tid``, ``alloc_rob``) from flops of
-the take one cycle later, in RN1. The store writes the thread and index
-into its table and marks the entry used at the end of that cycle. A kill of
-the thread in that cycle drops the reservation, because the group in RN1 is
-younger than any branch that can resolve by then. The free and per-thread
-counts take only the reservations that are kept, so a grant of TS cycle c
-shows in ``free_count`` and ``used`` from c+2. The allocation state of the
+the take one cycle later, in RN1. The store writes the thread and the
+branch's index into its table and marks the entry used at the end of that
+cycle. A kill of the thread in that cycle drops the reservation, because
+the group in RN1 is younger than any branch that can resolve by then. The
+free and per-thread counts take only the reservations that are kept, so a
+grant of TS cycle c shows in ``free_count`` and ``used`` from c+2. The allocation state of the
 thread after the group (``alloc_state``, with ``alloc_state_valid`` and
 ``alloc_state_id``) follows a cycle after the reservation and is kept by
 dispatch (see Resources and counters). The store does not read it.
@@ -969,10 +976,12 @@ tag is not.
    * - ``kv_fl_if`` outputs
      - registers
      - thread select, rename
-   * - ``kv_ckpt_if.alloc_valid``, ``alloc_id``, ``alloc_tid``,
-       ``alloc_rob``
+   * - ``kv_ckpt_if.alloc_valid``, ``alloc_id``, ``alloc_tid``
      - thread select flops
      - table, counts and offers
+   * - ``kv_ckpt_if.alloc_rob``
+     - branch index adder on thread select flops
+     - table write
    * - ``kv_ckpt_if.alloc_state*``
      - thread select flops
      - registers of dispatch
@@ -996,10 +1005,12 @@ tag is not.
      - recovery compare, releases, restore
 
 Every port of this table but ``kv_ckpt_if.alloc_state*``, ``kv_commit_if``
-and ``kv_flush_if`` lies inside the rename cluster. One of them has logic
-on both sides, the map restore, whose path runs from the map's owner
-registers through the store's compare and back into the map, inside the
-cluster's layout (``known_issues.rst``, Design weaknesses).
+and ``kv_flush_if`` lies inside the rename cluster. Two of them have logic
+on both sides, inside the cluster's layout (``known_issues.rst``, Design
+weaknesses). The map restore runs from the map's owner registers through
+the store's compare and back into the map. The branch index of a
+reservation is added in thread select and written into the store's table
+at the reservation's id.
 
 Schedulers and wakeup
 ---------------------

@@ -26,7 +26,7 @@ module kv_checkpoint_store
   // CHECKPOINT TABLE
   logic    [CHECKPOINTS-1:0] used_q;
   tid_t    [CHECKPOINTS-1:0] ckpt_tid_q;
-  rob_id_t [CHECKPOINTS-1:0] ckpt_rob_q;
+  rob_id_t [CHECKPOINTS-1:0] ckpt_rob_q;  // index of the branch
 
   // RESTORE REQUESTS
   logic    [NUM_THREADS-1:0] ckpt_restore;
@@ -61,7 +61,9 @@ module kv_checkpoint_store
   // A restore frees its own checkpoint and every checkpoint whose branch lies
   // in the killed range. A full flush frees all of the thread's checkpoints,
   // including those of branches that will never resolve. Every release comes
-  // from flopped flush events and the table.
+  // from flopped flush events and the table. The kill compare relies on the
+  // table holding the branch's index, which stays in the thread's queue until
+  // the branch resolves and is therefore within a lap of any kill point.
   logic [CHECKPOINTS-1:0] release_hit;
   logic [CHECKPOINTS-1:0] released;
 

@@ -14,7 +14,7 @@ interface kv_ckpt_if;
   logic [1:0] alloc_valid;
   ckpt_id_t [1:0] alloc_id;
   tid_t [1:0] alloc_tid;
-  rob_id_t [1:0] alloc_rob;  // first index of the group
+  rob_id_t [1:0] alloc_rob;  // index of the branch
 
   // RN1 records the allocation state of the groups it holds, for dispatch
   logic [1:0] alloc_state_valid;  // not masked by the kill, which dispatch applies
@@ -60,11 +60,19 @@ interface kv_ckpt_if;
 
   modport rn(output snap_valid, output snap_id, output snap_tid);
 
-  modport ds(input alloc_state_valid, input alloc_state_id, input alloc_state_tid, input alloc_state);
+  modport ds(
+      input alloc_state_valid,
+      input alloc_state_id,
+      input alloc_state_tid,
+      input alloc_state
+  );
 
   // Allocation state leaving the rename cluster for dispatch
   modport state(
-      output alloc_state_valid, output alloc_state_id, output alloc_state_tid, output alloc_state
+      output alloc_state_valid,
+      output alloc_state_id,
+      output alloc_state_tid,
+      output alloc_state
   );
 
 endinterface

@@ -112,14 +112,16 @@ module kv_thread_select_rn1
   end
 
   // CHECKPOINT RESERVATION
-  // Reservations leave from flops in RN1, a kill of the thread in that cycle
-  // masking them. The reservation names the group's first reorder buffer
-  // index. A partial kill always names a branch, which ends its group, so
-  // this index releases the checkpoint exactly as its branch's own would.
+  // Reservations leave in RN1, a kill of the thread in that cycle masking
+  // them. Each names the index of its branch, the last micro-op of the take,
+  // added up in RN1 from the flopped base and take. The group's first index
+  // will not do, because the micro-ops ahead of the branch can commit, and a
+  // kill point more than a lap after a committed index compares wrongly.
   logic        [  POSITIONS-1:0] pos_ckpt;
   ckpt_id_t    [  POSITIONS-1:0] pos_ckpt_id;
   offer_mask_t [  POSITIONS-1:0] pos_place;
   rob_id_t     [NUM_THREADS-1:0] rob_base_q;
+  take_t       [  POSITIONS-1:0] pos_take_q;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -134,7 +136,8 @@ module kv_thread_select_rn1
       ckpt.alloc_valid[p] = pos_ckpt_q[p] && !kill_valid[pos_tid_q[p]];
       ckpt.alloc_id[p] = pos_ckpt_id_q[p];
       ckpt.alloc_tid[p] = pos_tid_q[p];
-      ckpt.alloc_rob[p] = rob_base_q[pos_tid_q[p]];
+      ckpt.alloc_rob[p] =
+          rob_plus(rob_base_q[pos_tid_q[p]], pos_tid_q[p], pos_take_q[p] - take_t'(1));
     end
   end
 
@@ -147,8 +150,6 @@ module kv_thread_select_rn1
       pos_place_q <= pos_place;
     end
   end
-
-  take_t [POSITIONS-1:0] pos_take_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

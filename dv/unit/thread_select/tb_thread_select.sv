@@ -752,19 +752,23 @@ module tb_thread_select;
       end
     end
 
-    // Reservations of the previous cycle, from flops
+    // Reservations of the previous cycle, each naming its branch, the last
+    // micro-op of the thread's take
     for (int p = 0; p < 2; p++) begin
       bit expected;
       int t;
+      int branch_rob;
       t = m_ck_tid_prev[p];
       expected = m_ck_granted[0][p] && !u_flush_if.kill[t].valid;
+      branch_rob = id_add(m_rob_tail_prev[t], ROB_IDX_W, ROB_ENTRIES, t, u_cfg_if.mode,
+                          m_take_prev[t] - 1);
       if (u_ckpt_if.alloc_valid[p] != expected) begin
         $error("cycle %0d: checkpoint reservation %0d valid %0b, model %0b", cycle, p,
                u_ckpt_if.alloc_valid[p], expected);
         errors++;
       end else if (expected) begin
         if (int'(u_ckpt_if.alloc_id[p]) != m_ck_granted_id[0][p] || int'(u_ckpt_if.alloc_tid[p]) != t
-            || int'(u_ckpt_if.alloc_rob[p]) != m_rob_tail_prev[t]) begin
+            || int'(u_ckpt_if.alloc_rob[p]) != branch_rob) begin
           $error("cycle %0d: checkpoint reservation %0d differs from the model", cycle, p);
           errors++;
         end
