@@ -375,6 +375,155 @@ module tb_thread_select_ckpt;
     end
   endtask
 
+  // CHECKPOINT HELD ACROSS A LAP
+  // Thread 0 takes three ALU micro-ops, a load and a branch as one group. A
+  // second branch sits almost a lap later, its index three below the first
+  // branch's with the other wrap bit, as when the group's older micro-ops
+  // have committed and the queue has filled behind the branch. The second
+  // branch's restore must leave the first branch's checkpoint held, thread 1
+  // must not be granted it meanwhile, and the first branch must still hold
+  // it at its own restore.
+  localparam int LAP_OFFSET = 10;
+  localparam int LAP_GROUP = 5;
+
+  function automatic rob_id_t lap_rob(input int wrap, input int offset);
+    return rob_id_t'((wrap << ROB_IDX_W) | (int'(u_cfg_if.part.rob_base[0]) + offset));
+  endfunction
+
+  task automatic lap_case();
+    rob_id_t first_rob;
+    rob_id_t branch_rob;
+    rob_id_t young_rob;
+    int held;
+    int young;
+    int granted;
+
+    do_reset(MODE_SMT4);
+    first_rob = lap_rob(0, LAP_OFFSET);
+    branch_rob = lap_rob(0, LAP_OFFSET + LAP_GROUP - 1);
+    young_rob = lap_rob(1, LAP_OFFSET + LAP_GROUP - 1 - 3);
+
+    // Group ending in the first branch
+    u_credit_if.rob_tail[0] = first_rob;
+    fe_count[0] = TAKE_W'(LAP_GROUP);
+    for (int i = 0; i < 3; i++) begin
+      fe_uop[0][i] = '0;
+      fe_uop[0][i].uclass = UC_ALU;
+      fe_uop[0][i].src1 = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(1)};
+      fe_uop[0][i].dst = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(i + 10)};
+    end
+    fe_uop[0][3] = '0;
+    fe_uop[0][3].uclass = UC_LOAD;
+    fe_uop[0][3].src1 = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(2)};
+    fe_uop[0][3].dst = '{valid: 1'b1, rclass: RC_INT, areg: areg_t'(5)};
+    fe_uop[0][4] = branch_uop();
+    #1;
+    if (int'(fe_take[0]) != LAP_GROUP) begin
+      fail($sformatf("thread 0 took %0d of the branch group", fe_take[0]));
+      return;
+    end
+    step();
+    fe_count = '0;
+    u_credit_if.rob_tail[0] = lap_rob(0, LAP_OFFSET + LAP_GROUP);
+    #1;
+    if (!u_ckpt_if.alloc_valid[0]) begin
+      fail("branch group reserved no checkpoint");
+      return;
+    end
+    held = int'(u_ckpt_if.alloc_id[0]);
+    if (u_ckpt_if.alloc_rob[0] != branch_rob) begin
+      fail($sformatf("reservation of checkpoint %0d names index %0h, branch is at %0h", held,
+                     u_ckpt_if.alloc_rob[0], branch_rob));
+    end
+    repeat (4) step();
+
+    // Second branch, a lap on
+    u_credit_if.rob_tail[0] = young_rob;
+    fe_count[0] = TAKE_W'(1);
+    fe_uop[0] = '0;
+    fe_uop[0][0] = branch_uop();
+    #1;
+    if (int'(fe_take[0]) != 1) begin
+      fail($sformatf("thread 0 took %0d of the second branch", fe_take[0]));
+      return;
+    end
+    step();
+    fe_count = '0;
+    #1;
+    if (!u_ckpt_if.alloc_valid[0]) begin
+      fail("second branch reserved no checkpoint");
+      return;
+    end
+    young = int'(u_ckpt_if.alloc_id[0]);
+    repeat (4) step();
+
+    // Restore of the second branch
+    u_flush_if.kill[0] = '{valid: 1'b1, all: 1'b0, rob: young_rob};
+    u_flush_if.restore_ckpt[0] = 1'b1;
+    u_flush_if.ckpt[0] = ckpt_id_t'(young);
+    step();
+    u_flush_if.kill = '0;
+    u_flush_if.restore_ckpt = '0;
+    u_flush_if.ckpt = '0;
+
+    // Thread 1 takes a branch a cycle while the first branch waits
+    fe_count[1] = TAKE_W'(1);
+    fe_uop[1][0] = branch_uop();
+    granted = 0;
+    for (int k = 0; k < 2 * CHECKPOINTS; k++) begin
+      #1;
+      if (!u_checkpoint_store.used_q[held] || u_checkpoint_store.ckpt_tid_q[held] != tid_t'(0)) begin
+        fail($sformatf("checkpoint %0d of the waiting branch released by the later restore", held));
+        return;
+      end
+      for (int j = 0; j < int'(u_ckpt_if.offer_count); j++) begin
+        if (int'(u_ckpt_if.free_id[j]) == held) begin
+          fail($sformatf("checkpoint %0d of the waiting branch offered", held));
+          return;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (u_ckpt_if.alloc_valid[p]) begin
+          granted++;
+          if (int'(u_ckpt_if.alloc_id[p]) == held) begin
+            fail($sformatf("checkpoint %0d of the waiting branch granted to thread %0d", held,
+                           u_ckpt_if.alloc_tid[p]));
+            return;
+          end
+        end
+      end
+      step();
+    end
+    fe_count = '0;
+    repeat (3) step();
+    if (int'(u_ckpt_if.used[0]) != 1) begin
+      fail($sformatf("thread 0 holds %0d checkpoints after the later restore, expected 1",
+                     u_ckpt_if.used[0]));
+    end
+    if (granted < CHECKPOINTS / 2) begin
+      fail($sformatf("thread 1 was granted only %0d checkpoints", granted));
+    end
+
+    // Restore of the first branch
+    #1;
+    if (!u_checkpoint_store.used_q[held] || u_checkpoint_store.ckpt_tid_q[held] != tid_t'(0)) begin
+      fail($sformatf("thread 0 restores checkpoint %0d that it no longer holds", held));
+    end
+    u_flush_if.kill[0] = '{valid: 1'b1, all: 1'b0, rob: branch_rob};
+    u_flush_if.restore_ckpt[0] = 1'b1;
+    u_flush_if.ckpt[0] = ckpt_id_t'(held);
+    step();
+    u_flush_if.kill = '0;
+    u_flush_if.restore_ckpt = '0;
+    u_flush_if.ckpt = '0;
+    step();
+    if (int'(u_ckpt_if.used[0]) != 0) begin
+      fail($sformatf("thread 0 holds %0d checkpoints after its last restore", u_ckpt_if.used[0]));
+    end
+    $display("lap case: checkpoint %0d held across the restore of checkpoint %0d, %0d granted to thread 1",
+             held, young, granted);
+  endtask
+
   // MAIN
   initial begin
     string test;
@@ -389,6 +538,7 @@ module tb_thread_select_ckpt;
         wrap_case(t, 1);
       end
     end
+    if (test == "all" || test == "lap") lap_case();
     if (errors != 0) $fatal(1, "tb_thread_select_ckpt: %0d errors", errors);
     $display("TEST PASSED tb_thread_select_ckpt");
     $finish;
