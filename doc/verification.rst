@@ -896,6 +896,18 @@ A directed case fills every checkpoint, restores one of thread 0 and
 expects the regain and that checkpoint as the only offer in R+2, then a
 grant that reaches the table.
 
+``tb_thread_select_ckpt`` joins thread select and the checkpoint store.
+Its lap case (``thread_select_ckpt_lap``) takes a five micro-op group of
+thread 0 ending in a branch, then a second branch whose index is three
+below the first branch's with the other wrap bit, as when the group's
+older micro-ops have committed and the queue has filled behind the
+branch. The reservation must name the branch's own index. The second
+branch's restore must leave the first branch's checkpoint used, and while
+thread 1 takes a branch a cycle that checkpoint must be neither offered
+nor granted. The first branch must still hold it at its own restore. A
+copy of the RTL whose reservation names the group's first index fails the
+case in both builds.
+
 The reorder buffer testbench stands in for the flush controller. Its
 model holds a thread's commit in the cycle after a head event or a
 mispredict that the kill of that cycle leaves, which is the rule of the
