@@ -16,6 +16,7 @@ module tb;
   import tb_units_pkg::*;
   import tb_check_pkg::*;
   import tb_perf_pkg::*;
+  import tb_probe_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h4B56_0100;
   localparam logic [11:0] REG_ID = 12'h000;
@@ -268,6 +269,8 @@ module tb;
       scenario_entry = (scenario_name != "") ? build_scenario(images[t], scenario_name, t) : '0;
       if (scenario_entry != '0) begin
         entry = scenario_entry;
+      end else if (probe_named() != "") begin
+        entry = build_probe(images[t], probe_named());
       end else if (directed_name != "") begin
         entry = build_directed(images[t], directed_name);
       end else if ($test$plusargs("LOAD_CHAINS")) begin
@@ -310,7 +313,7 @@ module tb;
       inject_at[t] = -10;
       if (fe[t] != null) fe[t].vector = trap_vector[t];
     end
-    if ($test$plusargs("CHECK_LIMITS") || scenario_name == "limit_held") begin
+    if ($test$plusargs("CHECK_LIMITS") || scenario_name == "limit_held" || probe_named() == "cap_write") begin
       limits = new(tracker, lsu, thread_count);
       limits.checking = $test$plusargs("CHECK_LIMITS");
     end
@@ -2035,6 +2038,214 @@ module tb;
     end
   endfunction
 
+  // CAP WRITES IN FLIGHT
+  // A cap written below what thread 0 holds must refuse every micro-op of its kind from W+2,
+  // two cycles after the write's access cycle W, while the thread still holds the new cap.
+  logic cap_watch = 1'b0;
+  limit_e cap_kind;
+  int unsigned cap_value;
+  longint cap_from;
+  int cap_round = -1;  // latest round whose blocking load was taken
+  longint cap_refusals;
+  longint cap_faults = 0;
+  int unsigned cap_judged = 0;
+
+  always @(negedge clk) begin
+    int unsigned taken_kind;
+    if (cap_round_pc.size() > 0 && models_ready && rst_n && traffic) begin
+      for (int i = 0; i < int'(fe_take[0]); i++) begin
+        if (cap_round + 1 < cap_round_pc.size() && fe_uop[0][i].pc == cap_round_pc[cap_round+1]) cap_round++;
+      end
+      if (cap_watch && cycle >= cap_from) begin
+        taken_kind = 0;
+        for (int i = 0; i < int'(fe_take[0]); i++) if (limit_needs(fe_uop[0][i], cap_kind)) taken_kind++;
+        if (taken_kind > 0 && limits.held[0][cap_kind] >= cap_value) begin
+          report_capped(cap_faults, $sformatf("cycle %0d: thread 0 took %0d of %s while holding %0d under a cap of %0d written in cycle %0d",
+                                              cycle, taken_kind, cap_kind.name(), limits.held[0][cap_kind], cap_value, cap_from - 2));
+        end
+        if (fe_count[0] > fe_take[0] && limit_needs(fe_uop[0][fe_take[0]], cap_kind)) cap_refusals++;
+      end
+
+      // Loads outside the blocking ones are filled at once
+      for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+        if (lsu.held[i].addr >= LIMIT_POINTER) lsu.release_fill(i, cycle + 1);
+      end
+    end
+  end
+
+  task automatic cap_write_rounds();
+    int unsigned waited;
+    foreach (cap_rounds[r]) begin
+      waited = 0;
+      while ((cap_round < r || cap_rounds[r].trigger > 0 && limits.held[0][cap_rounds[r].kind] <= cap_rounds[r].trigger) &&
+             waited < 3000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 3000) begin
+        report_error($sformatf("cap round %0d: thread 0 never held more than %0d of %s", r, cap_rounds[r].trigger,
+                               cap_rounds[r].kind.name()));
+        break;
+      end
+      cap_kind = cap_rounds[r].kind;
+      cap_value = cap_rounds[r].lowered;
+      apb_write(cap_address(cap_kind), cap_value);
+      cap_from = apb_cycle + 2;
+      cap_refusals = 0;
+      cap_watch = 1'b1;
+      $display("cap: round %0d, %s cap written to %0d in access cycle %0d, thread 0 holding %0d", r, cap_kind.name(),
+               cap_value, apb_cycle, limits.held[0][cap_kind]);
+      while (cycle < cap_from + CAP_CHECK_SPAN) @(negedge clk);
+      cap_watch = 1'b0;
+      $display("cap: round %0d, %0d cycles from W+2 with the next micro-op of %s refused, thread 0 holding %0d",
+               r, cap_refusals, cap_kind.name(), limits.held[0][cap_kind]);
+      if (cap_refusals == 0) report_error($sformatf("cap round %0d: no micro-op of %s refused after the write", r, cap_kind.name()));
+      else cap_judged++;
+
+      // Back to the reset value, then the round's blocking load
+      apb_write(cap_address(cap_kind), cap_reset_value(cap_kind));
+      @(negedge clk);
+      for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+        if (lsu.held[i].fill.wb.tid == 0) lsu.release_fill(i, cycle + 1);
+      end
+    end
+    $display("cap: %0d of %0d rounds judged, %0d takes past a lowered cap", cap_judged, cap_rounds.size(), cap_faults);
+    if (cap_judged != cap_rounds.size()) report_error($sformatf("cap writes judged in %0d of %0d rounds", cap_judged, cap_rounds.size()));
+  endtask
+
+  // SHORT RESETS
+  // A short reset in mid-traffic, one cycle unless +SHORT_RESET_CYCLES says otherwise, with six
+  // micro-ops with destinations offered in the first cycle after it. The engine is empty then,
+  // so all six must be taken.
+  int unsigned short_judged = 0;
+
+  task automatic short_resets(input int unsigned count);
+    int unsigned gap;
+    int unsigned length;
+    int unsigned offered;
+    gap = plusarg_int("SHORT_RESET_GAP", 300);
+    length = plusarg_int("SHORT_RESET_CYCLES", 1);
+    for (int unsigned n = 1; n <= count; n++) begin
+      while (cycle < start_cycle + n * gap) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (length) @(posedge clk);
+      release_reset();
+      @(posedge clk);
+      offered = 0;
+      for (int i = 0; i < int'(fe_count[0]); i++) begin
+        if (fe_uop[0][i].dst.valid && !(fe_uop[0][i].dst.rclass == RC_INT && fe_uop[0][i].dst.areg == 0)) offered++;
+      end
+      if (offered != WIDTH) begin
+        report_error($sformatf("cycle %0d: %0d micro-ops with destinations offered in the first cycle after a %0d-cycle reset, six needed",
+                               cycle, offered, length));
+      end else begin
+        short_judged++;
+        if (fe_take[0] != WIDTH) begin
+          report_error($sformatf("cycle %0d: %0d of the six micro-ops with destinations offered in the first cycle after a %0d-cycle reset taken",
+                                 cycle, fe_take[0], length));
+        end
+      end
+    end
+    $display("reset: %0d resets of %0d cycles judged in mid-traffic", short_judged, length);
+  endtask
+
+  // A counter read whose wait state is a one-cycle reset, abandoned by the master in it, then a
+  // CYCLES_LO read that must count from the first cycle after the reset
+  task automatic short_reset_reads(input int unsigned count);
+    logic [31:0] rdata;
+    longint setup;
+    longint expected;
+    for (int unsigned n = 0; n < count; n++) begin
+      repeat (4 + n) @(posedge clk);
+      @(negedge clk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= 1'b0;
+      paddr <= REG_CYCLES_LO;
+      @(posedge clk);
+      setup = cycle;
+      penable <= 1'b1;
+      rst_n <= 1'b0;
+      @(negedge clk);
+      psel <= 1'b0;
+      penable <= 1'b0;
+      @(posedge clk);
+      if (pready !== 1'b0) report_error($sformatf("cycle %0d: pready high in a one-cycle reset", setup + 1));
+      release_reset();
+      repeat (2) begin
+        @(posedge clk);
+        if (pready !== 1'b0 || pslverr !== 1'b0) begin
+          report_error($sformatf("cycle %0d: pready %b pslverr %b after a read abandoned in a one-cycle reset",
+                                 cycle, pready, pslverr));
+        end
+      end
+      apb_read(REG_CYCLES_LO, rdata);
+      expected = apb_cycle - 1 - (setup + 2);
+      if (rdata != 32'(expected)) begin
+        report_error($sformatf("CYCLES_LO reads %0d in cycle %0d after a one-cycle reset in cycle %0d, expected %0d",
+                               rdata, apb_cycle, setup + 1, expected));
+      end
+    end
+    $display("reset: %0d counter reads abandoned in a one-cycle reset", count);
+  endtask
+
+  // REPLAY PAIRS
+  // Each group's two loads and their dependents are offered alone, at least PAIR_GAP cycles
+  // after the group before. Every miss or bank conflict of a group cancels its own dependent's
+  // wakeup, so the thread's replay counter must count two a group.
+  int unsigned pair_taken = 0;
+  int unsigned pair_whole = 0;
+  longint pair_take_at = 0;
+  longint pair_both[2] = '{0, 0};  // cycles with a miss, or a bank conflict, of thread 0 on both load ports
+  logic pair_armed = 1'b0;
+
+  always @(negedge clk) begin
+    logic open;
+    if (pair_pc.size() > 0 && models_ready) begin
+      if (!pair_armed && $test$plusargs("PAIR_BANK")) begin
+        for (int unsigned g = 0; g < PAIR_GROUPS; g++) begin
+          for (int unsigned l = 0; l < 2; l++) lsu.bank_once[0][pair_address(g, l)] = 1'b1;
+        end
+      end
+      pair_armed = 1'b1;
+      if (rst_n && traffic) begin
+        for (int i = 0; i < int'(fe_take[0]); i++) begin
+          if (pair_taken < PAIR_GROUPS && fe_uop[0][i].pc == pair_pc[pair_taken]) begin
+            if (i == 0 && fe_take[0] == 4) pair_whole++;
+            pair_taken++;
+            pair_take_at = cycle;
+          end
+        end
+        if (ld_status[0].valid && ld_status[1].valid && ld_status[0].tid == 0 && ld_status[1].tid == 0) begin
+          if (ld_status[0].status == LD_MISS && ld_status[1].status == LD_MISS) pair_both[0]++;
+          if (ld_status[0].status == LD_BANK && ld_status[1].status == LD_BANK) pair_both[1]++;
+        end
+        open = (pair_taken == 0) ? cycle >= start_cycle + 100 : cycle + 1 >= pair_take_at + PAIR_GAP + pair_taken % 11;
+        fe[0].hold_valid = pair_taken < PAIR_GROUPS;
+        if (pair_taken < PAIR_GROUPS) fe[0].hold_pc = open ? pair_pc[pair_taken+1] : pair_pc[pair_taken];
+      end
+    end
+  end
+
+  task automatic probe_report();
+    logic [31:0] value;
+    logic bank;
+    if (pair_pc.size() == 0) return;
+    bank = $test$plusargs("PAIR_BANK");
+    apb_read(REG_THREAD + (bank ? 12'h010 : 12'h00C), value);
+    $display("pairs: %0d of %0d groups taken, %0d whole in one cycle, %0d cycles with two %s of thread 0, %s reads %0d",
+             pair_taken, PAIR_GROUPS, pair_whole, pair_both[bank], bank ? "bank conflicts" : "misses",
+             bank ? "REPLAY_BANK" : "REPLAY_MISS", value);
+    if (pair_whole != PAIR_GROUPS || pair_both[bank] != PAIR_GROUPS) begin
+      report_error($sformatf("pairs: %0d groups taken whole and %0d cycles with both loads of a group refused, %0d of each needed",
+                             pair_whole, pair_both[bank], PAIR_GROUPS));
+    end
+    if (value != 2 * PAIR_GROUPS) begin
+      report_error($sformatf("%s reads %0d after %0d groups of two loads that each cancelled a dependent's wakeup, expected %0d",
+                             bank ? "REPLAY_BANK" : "REPLAY_MISS", value, PAIR_GROUPS, 2 * PAIR_GROUPS));
+    end
+  endtask
+
   // TEST SEQUENCE
   initial begin
     logic [31:0] rdata;
@@ -2085,6 +2296,7 @@ module tb;
     check_id(rdata, "after reset");
     if ($test$plusargs("APB_RESET_CHECKS")) apb_reset_checks();
     if ($test$plusargs("APB_RESET_PORTS")) apb_reset_ports();
+    if (plusarg_int("SHORT_RESET_READS", 0) > 0) short_reset_reads(plusarg_int("SHORT_RESET_READS", 0));
     if ($test$plusargs("APB_CHECKS")) apb_checks();
     if ($test$plusargs("MODE_STEPS")) mode_offers();
     else configure();
@@ -2121,6 +2333,9 @@ module tb;
       switch_mode(mode_e'(plusarg_int("SWITCH_BACK", MODE_SMT4)));
     end
 
+    if (probe_named() == "cap_write") cap_write_rounds();
+    if (plusarg_int("SHORT_RESETS", 0) > 0) short_resets(plusarg_int("SHORT_RESETS", 0));
+
     while (!sb.all_done()) @(posedge clk);
     traffic <= 1'b0;
 
@@ -2142,6 +2357,7 @@ module tb;
     if (scenario != null) scenario.finish();
     if (limits != null) limits.report();
     finish_offers();
+    probe_report();
     check_targets();
     if (output_checks) $display("events: %0d cycles with an output changing away from the clock edge", output_faults);
     if (error_count == 0) $display("TEST PASSED %s", test_name);

@@ -267,6 +267,7 @@ package tb_units_pkg;
     longint released_kill_all;  // released stores waiting to drain when their thread is flushed
     longint released_kill_younger;  // the same under a branch kill whose id they compare younger to
     logic [NUM_THREADS-1:0] hold_fills;  // every load of these threads that does not fault misses, and its fill waits for release()
+    bit bank_once[NUM_THREADS][logic [63:0]];  // addresses whose next load gets a bank conflict
     held_t held[$];
     recent_kill_t recent_kills[NUM_THREADS][$];
     longint released_in_kill;  // stores released in their thread's kill cycle
@@ -533,9 +534,10 @@ package tb_units_pkg;
           wb.exc_cause = fault;
           wb.exc_tval = addr;
           hits.push_back('{due: view.cycle + 3, bus: WB_LD0 + l, wb: wb});
-        end else if (draw < bank_pct) begin
+        end else if (draw < bank_pct || bank_once[iss.tid].exists(addr)) begin
           status.status = LD_BANK;
           bank_conflicts++;
+          if (bank_once[iss.tid].exists(addr)) bank_once[iss.tid].delete(addr);
         end else begin
           wb.data = load_extract(op, addr, load_word(iss.tid, iss.rob, addr));
           for (int j = loads[iss.tid].size() - 1; j >= 0; j--) begin
