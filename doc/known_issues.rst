@@ -40,7 +40,8 @@ Failing tests
   11 on commit da60952 and passed alone. Two earlier forms of
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the two pool tests below.
+  ``dv/tests/known_issues.list`` holds the pool, cap, reset and replay
+  tests below.
 - ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
   23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
@@ -60,6 +61,30 @@ Failing tests
   refused FP destinations while it holds 126 of the 128 free FP registers
   (round 0 is killed in cycle 487), none of 6 rounds counts, and 4 are
   required. Each recovery still takes its first micro-op in R+2.
+- ``tb_limit_pool_smt2`` fails the same way in two-thread mode (``POLICY=icount``
+  from the make call, ``SEED=11``). In every round
+  the two threads together hold 190 of the 192 integer registers or 126
+  of the 128 FP registers, each thread two short of the pool less what the
+  other holds. No round counts, and two of each kind are required.
+- ``tb_cap_write_in_flight`` fails on every one of its eight rounds
+  (``SEED=11``) with ``a_own_exact`` of ``kv_thread_select_room_chk``
+  in W+1, for example "thread 0 granted 0 of resource 7 past its room -56"
+  after CAP_INT_REG is written to 20 in cycle 51 while the thread holds
+  72. From W+2 no round takes past the new cap.
+- ``tb_reset_one_cycle`` takes none of the six micro-ops with
+  destinations offered in the first cycle after each of its four
+  one-cycle resets (``SEED=11``, for example "cycle 321: 0 of the six
+  micro-ops with destinations offered in the first cycle after a 1-cycle
+  reset taken"). The same run with resets of two or three cycles
+  (``+SHORT_RESET_CYCLES``) passes.
+- ``tb_reset_one_cycle_apb`` fails on ``a_data_in_read`` of
+  ``kv_perf_counters_chk`` in the first cycle after each one-cycle reset
+  that falls on a counter read's wait state. ``pready``, ``pslverr`` and
+  the next CYCLES_LO value are as expected.
+- ``tb_replay_pair_miss`` reads REPLAY_MISS as 40 after 40 groups of two
+  loads that miss in one cycle, where 80 is expected, and
+  ``tb_replay_pair_bank`` reads REPLAY_BANK as 40 the same way. Two
+  events of one thread in one cycle are counted once.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
@@ -502,7 +527,7 @@ Test gaps
   of the pair took six. ``tb_kill_load_reuse`` does not turn these checks
   on.
 - Many entries of the top-level list fix their own mode, and some their
-  policy, so a run of the lists in one pair runs only 33 of the 88
+  policy, so a run of the lists in one pair runs only 34 of the 94
   top-level tests in that pair's mode and policy
   (``doc/verification.rst``, Results). The pool tests run in one-thread
   mode in every pair.
@@ -525,6 +550,21 @@ Test gaps
   with ``rob_younger`` from ``kv_pkg``, and the recovery scenarios count an
   overtaking restore with it. Only the kill decisions of the testbenches
   have a rule of their own.
+- The interface specification says that the caps take effect in the
+  cycle after the write, and ``tb_cap_write_in_flight`` judges only from
+  W+2, two cycles after the write's access cycle W, because thread select
+  builds the limits of a cycle from the caps of the cycle before. Which
+  of the two is meant must be settled in the specification.
+- The interface specification gives no minimum reset length and says only
+  that the engine can accept micro-ops with destinations in the first
+  cycle after reset. ``tb_reset_one_cycle`` requires all six offered
+  micro-ops to be taken there, because one thread in an empty engine meets
+  none of the limits of Offer and take.
+- The paired loads of ``tb_replay_pair_miss`` and ``tb_replay_pair_bank``
+  take their base from x31, which holds the data area, because the
+  testbench's memory has nothing at the small addresses that a base of x0
+  would reach. The base is ready before each group is offered, as x0
+  would be.
 - The counter wrap test loads its start values with ``force`` and
   ``release``. When the low half of the cycle count is loaded with
   0xFFFFFFFF, the next CYCLES_HI read shows two carries, so the test loads

@@ -284,6 +284,42 @@ because the ports show where an ALU micro-op or branch was steered only when
 it issues. The check can therefore see an over-grant a few cycles late, or
 not at all when releases hide it.
 
+Probe images
+~~~~~~~~~~~~
+
+``+PROBE`` picks one of three straight-line images of ``tb_probe_pkg``,
+each for one thread:
+
+- ``cap_write`` runs eight rounds. Each holds a load at the head and
+  offers a run of one kind behind it (integer or FP destinations, one of
+  the four queues, or checkpoints). The testbench then writes the kind's
+  cap below what the thread holds, as the round starts for a queue and
+  past 60 registers or 20 checkpoints otherwise. From W+2, two cycles
+  after the write's access cycle W, the thread must take nothing of the
+  kind while the limit count of the section above holds at least the new
+  cap, and it must be refused at least once in the 40 cycles judged. The
+  cap then goes back to its reset value and the load is filled. The last
+  round writes a cap of zero. Nothing is judged in W+1.
+- ``reset_stream`` alternates load misses with runs of 240 ALU micro-ops,
+  so with ``+MISS_PCT=100`` the engine is full most of the time.
+  ``+SHORT_RESETS=n`` drops ``rst_n`` for one cycle (``+SHORT_RESET_CYCLES``
+  changes that) every ``+SHORT_RESET_GAP`` cycles, and the program starts
+  again after each reset. Its first six micro-ops all have destinations.
+  They are offered in the first cycle after the reset and must all be
+  taken, because the engine is empty then. ``+SHORT_RESET_READS=n`` runs
+  before traffic and sets up a CYCLES_LO read whose wait state is a reset
+  of one cycle, in which the master drops ``psel``. ``pready`` and
+  ``pslverr`` must stay low in that cycle and the two after it, and the
+  next CYCLES_LO read must count from zero in the first cycle after the
+  reset.
+- ``replay_pairs`` holds 40 groups of two loads and one dependent of each.
+  The front end offers each group alone, at least 30 cycles after the one
+  before, and all four must be taken in one cycle. Both loads miss (with
+  ``+MISS_PCT=100``), or with ``+PAIR_BANK`` both meet one bank conflict,
+  and both statuses must come in one cycle. Each miss or conflict cancels
+  the wakeup of its own dependent, so REPLAY_MISS or REPLAY_BANK of thread
+  0 must read 80.
+
 Forced corners
 ~~~~~~~~~~~~~~
 
@@ -716,6 +752,19 @@ register state.
      - the same port check on a random image of every class with 30%
        mispredicts, with at least 3 killed FP micro-ops due in their kill
        cycle
+   * - ``tb_reset_one_cycle``
+     - ``reset_stream`` in one thread with every load missing for 400
+       cycles, and four resets of one cycle while the engine is full. All
+       six micro-ops with destinations offered in the first cycle after
+       each reset must be taken
+   * - ``tb_reset_one_cycle_apb``
+     - three CYCLES_LO reads whose wait state is a one-cycle reset, dropped
+       by the master in it, then a CYCLES_LO read that must count from the
+       first cycle after the reset
+   * - ``tb_replay_pair_miss``, ``tb_replay_pair_bank``
+     - ``replay_pairs`` in one thread: 40 groups whose two loads both miss,
+       or both meet a bank conflict, in one cycle. REPLAY_MISS or
+       REPLAY_BANK must read 80
    * - ``tb_apb_reset_ports``
      - reads of MODE (written to two threads before each reset), of
        CYCLES_LO, VERTICAL_WASTE and thread 0's COMMITTED, and of the
@@ -738,6 +787,14 @@ register state.
    * - ``tb_limit_int_pool``, ``tb_limit_fp_pool``
      - one thread, six rounds at the whole free pool of integer (192) or FP
        (128) registers, four of which must count
+   * - ``tb_limit_pool_smt2``
+     - two threads, both running the rounds with no cap, three rounds each
+       at the integer and FP pools. Each thread must reach the pool less
+       what the other holds, and two rounds of each kind must count
+   * - ``tb_cap_write_in_flight``
+     - ``cap_write`` in one thread: every cap lowered below what the thread
+       holds while it is taking, and a cap of zero. No take of the kind
+       from W+2 while the thread holds the new cap
    * - ``tb_limit_last``
      - as ``tb_limit_ids`` with ``+LIMIT_LAST``, two rounds each at the
        reorder buffer queue, load ids, store ids, checkpoints and both
@@ -1254,9 +1311,9 @@ Many entries of the lists fix their own mode, and some their policy, on
 their list line. They run in those settings whatever the command line
 gives, because the line's plusargs come first:
 
-- ``dv/tests/top.list`` has 88 entries. 33 follow both settings of make,
-  42 fix the mode and follow the policy (8 in ``smt1``, 14 in ``smt2``,
-  20 in ``smt4``), and 13 fix both (table below).
+- ``dv/tests/top.list`` has 94 entries. 34 follow both settings of make,
+  46 fix the mode and follow the policy (11 in ``smt1``, 15 in ``smt2``,
+  20 in ``smt4``), and 14 fix both (table below).
 - ``dv/tests/perf.list`` has 7 entries. ``perf_counters`` follows both
   settings, five fix the mode and follow the policy, and
   ``perf_gate_progress`` fixes ``smt4`` with ``icount_gate``.
@@ -1265,7 +1322,7 @@ gives, because the line's plusargs come first:
 .. csv-table:: Top-level entries that fix both mode and policy
    :header: "mode", "policy", "tests"
 
-   "``smt1``", "``rr``", "``tb_ckpt_full_restore``"
+   "``smt1``", "``rr``", "``tb_ckpt_full_restore``, ``tb_reset_one_cycle``"
    "``smt1``", "``icount_gate``", "``tb_smt1_gate_random``"
    "``smt2``", "``rr``", "``tb_smt2_rr_random``"
    "``smt2``", "``icount``", "``tb_corner_hold_regs``, ``tb_smt2_icount_random``, ``tb_smt2_programs``"
@@ -1277,7 +1334,10 @@ gives, because the line's plusargs come first:
 The two pool tests fail in every run, because the thread stops at 190 of
 192 integer and 126 of 128 FP registers, so that no round holds the whole
 pool (``doc/known_issues.rst``, Failing tests). Their list lines fix
-``smt1``, so they run in one-thread mode in every pair.
+``smt1``, so they run in one-thread mode in every pair. The tests added
+with them for the two-thread pool, caps written in flight, one-cycle
+resets and paired replays fail on the present RTL as listed there too,
+and have no runs in the tables below.
 
 A test passes with exit status 0 and a ``TEST PASSED`` line. Every
 top-level test prints its own name on that line. Most unit benches print
