@@ -160,6 +160,8 @@ CI. On the present RTL (commit 681f3c0):
 - The two lists pass in all nine mode and policy pairs at seed 11, and at
   two more seeds under smt4 with ICOUNT and miss gating and under smt1
   with round robin, apart from the two listed pool tests
-  (`doc/verification.rst`, Results).
+  (`doc/verification.rst`, Results). Six top-level tests added since,
+  for the two-thread pool, caps written in flight, one-cycle resets and
+  paired replays, fail and are listed in `doc/known_issues.rst`.
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
