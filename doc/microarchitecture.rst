@@ -371,6 +371,14 @@ deductions and the grant total of every pair of takes are summed beside the
 fit, from the offers and the reserve registers, and the two takes only
 select them into their flops (see Fit, steering and outputs).
 
+The thread choice takes the first two eligible threads in the thread
+order. A thread is eligible when it is active, offers at least one
+micro-op, is not killed in the cycle, no drain or repartition hold is on,
+and its first offered micro-op fits its own, pool and offer limits. That
+last check reads only the first slot's needs and bit 1 of each room, so
+the choice does not wait for the prefix fit. A thread that could take
+nothing leaves its position to the others under every policy.
+
 The early value for cycle x is formed in x-1 from the counts of x-1, the
 grant pipeline registers and the reserve registers, and it is clamped to
 -6 to 18. Below -6 no regain can lift the limit above zero, and above 18

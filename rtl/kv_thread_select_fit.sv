@@ -162,15 +162,25 @@ module kv_thread_select_fit
 
   // THREAD ORDER
   // The order comes registered. The first two eligible threads in it take
-  // part, each position selected one-hot. Reset is left out of eligibility
-  // and of fe_take, to keep it off the fit. A take in a reset cycle reaches
-  // only registers that the same edge resets, and the engine masks fe_take
-  // with its reset.
+  // part, each position selected one-hot. A thread whose limits have no
+  // room for its first offer would take nothing, so it leaves the positions
+  // to the others. That compare uses only the first slot's needs and the
+  // first bit of each limit room, to keep the choice ahead of the fit.
+  // Reset is left out of eligibility and of fe_take, to keep it off the
+  // fit. A take in a reset cycle reaches only registers that the same edge
+  // resets, and the engine masks fe_take with its reset.
+  tmask_t first_room;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      first_room[t] = 1'b1;
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (needs[t][0][r] && !(lim_own[t][r][1] && lim_pool[t][r][1] && lim_offer[t][r][1])) begin
+          first_room[t] = 1'b0;
+        end
+      end
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
-                    && (fe_count[t] != '0);
+                    && (fe_count[t] != '0) && first_room[t];
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
