@@ -491,6 +491,10 @@ register state.
        drain of an idle engine (busy in W+2 and W+6, clear in W+8)
    * - ``tb_recovery_short``
      - the recovery target on a short independent stream
+   * - ``tb_recovery_short_icount``
+     - the same stream at simulator seed 4 under ICOUNT, where thread 0's
+       first offer is a load with its load-id split full for several
+       cycles while another thread recovers
    * - ``tb_corner_recoveries``
      - a random control stream in four threads with forced corners and
        injected faults: at least 20 double recoveries, 2 of them with an
@@ -1012,8 +1016,10 @@ Unit tests take neither mode nor policy. The testbench reads both with
 ``$value$plusargs``, which returns the first match on the command line, and
 ``make test`` puts them after the plusargs of the test's own line, so a
 mode or policy named in a list line overrides make's. Results counts the
-entries that do. Tests named in ``dv/tests/known_issues.list`` run and are
-reported without failing the target.
+entries that do. A line can also fix its simulator seed with ``@seed=N``,
+which then replaces ``SEED`` for that test. Tests named in
+``dv/tests/known_issues.list`` run and are reported without failing the
+target.
 
 A subset is run under one pair of settings with, for example::
 

@@ -63,6 +63,9 @@ def run(test, binary, folder, seed, timeout):
     if os.path.exists(data):
         os.remove(data)
     args = [arg for arg in test["args"] if not arg.startswith("@define=")]
+    for word in [arg for arg in args if arg.startswith("@seed=")]:
+        args.remove(word)
+        seed = int(word.split("=", 1)[1])
     if "@random_init" in args:
         args.remove("@random_init")
         args.append("+verilator+rand+reset+2")

@@ -49,8 +49,11 @@ def command(test, seed, extra, defines, rtl):
     words += [files_opt, os.path.join(rtl, "kv_engine.f")]
     words += [files_opt, os.path.join(rtl, "chk/kv_chk.f")]
     words += [files_opt, os.path.join(ROOT, test["list"])]
-    words += [env["KV_TOP_OPT"], test["top"], env["KV_SEED_OPT"], str(seed)]
     args = list(test["args"])
+    for word in [arg for arg in args if arg.startswith("@seed=")]:
+        args.remove(word)
+        seed = int(word.split("=", 1)[1])
+    words += [env["KV_TOP_OPT"], test["top"], env["KV_SEED_OPT"], str(seed)]
     for word in [arg for arg in args if arg.startswith("@define=")]:
         args.remove(word)
         words.insert(len(shlex.split(env["KV_SIM"])), env["KV_DEFINE_OPT"] + word.split("=", 1)[1])
