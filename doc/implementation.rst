@@ -240,14 +240,11 @@ There are no timing exceptions, and the clock is not relaxed for any path.
    * - ports
      - input delay max / min (ps)
      - output delay max / min (ps)
-   * - ``rst_n`` and the other inputs (LSU events, APB, trap vectors, ``irq``)
+   * - ``rst_n`` and the other inputs (front end offer, LSU events, APB, trap vectors, ``irq``)
      - 500 / 50
      -
    * - ``wb*`` (writeback buses)
      - 1,700 / 50
-     -
-   * - ``fe_uop*``, ``fe_count*``
-     - 300 / 50
      -
    * - all outputs
      -

@@ -11,9 +11,8 @@ set_clock_uncertainty 100 [get_clocks {core_clk core_clk_io}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set result_inputs [get_ports {wb*}]
-set front_inputs [get_ports {fe_uop* fe_count*}]
 
-# Inputs from the outside units' flops
+# Inputs from the outside units' flops, the front end's offer included
 set_input_delay -clock core_clk_io -max 500 $data_inputs
 set_input_delay -clock core_clk_io -min 50 $data_inputs
 set_input_delay -clock core_clk_io -max 500 [get_ports rst_n]
@@ -24,10 +23,6 @@ set_input_delay -clock core_clk_io -min 50 [get_ports rst_n]
 # write are left behind them.
 set_input_delay -clock core_clk_io -max 1700 $result_inputs
 set_input_delay -clock core_clk_io -min 50 $result_inputs
-
-# The front end's offer comes from its flops; the take goes back the same cycle.
-set_input_delay -clock core_clk_io -max 300 $front_inputs
-set_input_delay -clock core_clk_io -min 50 $front_inputs
 
 set_output_delay -clock core_clk_io -max 700 [all_outputs]
 set_output_delay -clock core_clk_io -min -50 [all_outputs]

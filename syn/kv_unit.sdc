@@ -19,8 +19,6 @@ set port_hold_extra [expr {$uncertainty - $hold_uncertainty}]
 # The delays of kv_engine.sdc, first match wins: pattern, max, min (ps)
 set engine_input_delays {
   {wb*       1700 50}
-  {fe_uop*    300 50}
-  {fe_count*  300 50}
   {*          500 50}
 }
 set engine_output_delays {
