@@ -374,10 +374,18 @@ select them into their flops (see Fit, steering and outputs).
 The thread choice takes the first two eligible threads in the thread
 order. A thread is eligible when it is active, offers at least one
 micro-op, is not killed in the cycle, no drain or repartition hold is on,
-and its first offered micro-op fits its own, pool and offer limits. That
-last check reads only the first slot's needs and bit 1 of each room, so
-the choice does not wait for the prefix fit. A thread that could take
-nothing leaves its position to the others under every policy.
+and its first offered micro-op fits its own limits. That last check reads
+only the first slot's needs and bit 1 of each own room, a mux of
+registers, so the choice does not wait for the prefix fit. A thread
+stalled on its own limits leaves its position to the others under every
+policy. The pool and pre-pick limits settle later and are left out, so a
+thread whose first micro-op finds a shared pool empty still takes a
+position.
+
+The first position's fit and take are found for every thread beside the
+thread choice, against that thread's own, pool and pre-pick limits and,
+for a recovering thread, the room it leaves the second position. The
+choice then selects one thread's fit vector and take.
 
 The early value for cycle x is formed in x-1 from the counts of x-1, the
 grant pipeline registers and the reserve registers, and it is clamped to

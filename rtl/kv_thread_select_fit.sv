@@ -162,10 +162,11 @@ module kv_thread_select_fit
 
   // THREAD ORDER
   // The order comes registered. The first two eligible threads in it take
-  // part, each position selected one-hot. A thread whose limits have no
+  // part, each position selected one-hot. A thread whose own limits have no
   // room for its first offer would take nothing, so it leaves the positions
-  // to the others. That compare uses only the first slot's needs and the
-  // first bit of each limit room, to keep the choice ahead of the fit.
+  // to the others. That compare reads only the first slot's needs and bit 1
+  // of each own room, a mux of registers. The pool and pre-pick rooms are
+  // left out, because they settle well after the offer.
   // Reset is left out of eligibility and of fe_take, to keep it off the
   // fit. A take in a reset cycle reaches only registers that the same edge
   // resets, and the engine masks fe_take with its reset.
@@ -175,9 +176,7 @@ module kv_thread_select_fit
     for (int t = 0; t < NUM_THREADS; t++) begin
       first_room[t] = 1'b1;
       for (int r = 0; r < NUM_RES; r++) begin
-        if (needs[t][0][r] && !(lim_own[t][r][1] && lim_pool[t][r][1] && lim_offer[t][r][1])) begin
-          first_room[t] = 1'b0;
-        end
+        if (needs[t][0][r] && !lim_own[t][r][1]) first_room[t] = 1'b0;
       end
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
                     && (fe_count[t] != '0) && first_room[t];
@@ -207,10 +206,13 @@ module kv_thread_select_fit
     end
   end
 
-  // OWN FITS
-  // Whether the first i offers of a thread fit its own limits does not
-  // depend on its position, so it is found for every thread.
+  // THREAD FITS
+  // Whether the first i offers of a thread fit its own limits, and its own,
+  // pool and pre-pick limits together, does not depend on its position, so
+  // both are found for every thread beside the thread choice.
   logic [NUM_THREADS-1:0][WIDTH:1] own_fits;
+  logic [NUM_THREADS-1:0][WIDTH:1] solo_fits;
+  tmask_t alone;  // first micro-op fits on its own
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -219,20 +221,34 @@ module kv_thread_select_fit
         for (int r = 0; r < NUM_RES; r++) begin
           if (level_over(level[t][r][i], lim_own[t][r])) own_fits[t][i] = 1'b0;
         end
+        solo_fits[t][i] = own_fits[t][i];
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (level_over(
+                  level[t][r][i], lim_pool[t][r]
+              ) || level_over(
+                  level[t][r][i], lim_offer[t][r]
+              )) begin
+            solo_fits[t][i] = 1'b0;
+          end
+        end
       end
+      alone[t] = solo_fits[t][1];
     end
   end
 
   // FIT
-  // The first thread takes the longest prefix within its limits. The second
-  // thread's take is found for each of the seven takes of the first, against
-  // what that take uses of every shared limit, and the first take picks one
-  // at the end. Each take is read off the edge of its fit vector.
+  // The first thread takes the longest prefix within its limits. Its fit
+  // and take are found for every thread and the thread choice picks one, so
+  // the choice and the fit settle side by side. The second thread's take is
+  // found for each of the seven takes of the first, against what that take
+  // uses of every shared limit, and the first take picks one at the end.
+  // Each take is read off the edge of its fit vector.
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
   logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
-  logic first_recover;
-  logic leave_room;  // recovering first thread keeps room for the second
   logic second_alone;  // second's first micro-op fits on its own
+  logic [NUM_THREADS-1:0][WIDTH:1] lead_fits;  // fits of each thread as the first
+  logic [NUM_THREADS-1:0][WIDTH:0] lead_at;
+  take_t [NUM_THREADS-1:0] lead_take;
   logic [WIDTH:0][WIDTH:0] second_at;  // second takes j after a first take of k
 
   always_comb begin
@@ -261,41 +277,36 @@ module kv_thread_select_fit
     // of the second's first micro-op when that one fits at all, but never
     // gives up its own first micro-op. Other threads then lose at most one
     // cycle also when two recoveries fall in adjacent cycles.
-    first_recover = (pos_sel[0] & recover) != '0;
-    leave_room = first_recover && has[1];
-    second_alone = pos_own_fits[1][1];
-    for (int r = 0; r < NUM_RES; r++) begin
-      if (level_over(
-              pos_level[1][r][1], pos_pool[1][r]
-          ) || level_over(
-              pos_level[1][r][1], pos_offer[1][r]
-          )) begin
-        second_alone = 1'b0;
+    second_alone = (pos_sel[1] & alone) != '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic leave_room;  // recovering thread keeps room for the second
+      leave_room = recover[t] && second_alone;
+      for (int i = 1; i <= WIDTH; i++) begin
+        lead_fits[t][i] = solo_fits[t][i] && !(leave_room && (i == WIDTH));
+        for (int r = 0; r < NUM_RES; r++) begin
+          if (leave_room && (i > 1) && (SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
+                  level[t][r][i], pos_level[1][r][1], pos_pool[1][r]
+              ) || level_sum_over(
+                  level[t][r][i], pos_level[1][r][1], pos_offer[1][r]
+              ))) begin
+            lead_fits[t][i] = 1'b0;
+          end
+        end
       end
+      lead_at[t]   = take_edge(lead_fits[t]);
+      lead_take[t] = take_count(lead_at[t]);
     end
 
-    for (int i = 1; i <= WIDTH; i++) begin
-      first_fits[i] = pos_own_fits[0][i] && !(leave_room && second_alone && (i == WIDTH));
-      for (int r = 0; r < NUM_RES; r++) begin
-        if (level_over(
-                pos_level[0][r][i], pos_pool[0][r]
-            ) || level_over(
-                pos_level[0][r][i], pos_offer[0][r]
-            )) begin
-          first_fits[i] = 1'b0;
-        end
-        if (leave_room && second_alone && (i > 1) && (SHARED_RES[r] || OFFERED_RES[r])
-            && (level_sum_over(
-                pos_level[0][r][i], pos_level[1][r][1], pos_pool[1][r]
-            ) || level_sum_over(
-                pos_level[0][r][i], pos_level[1][r][1], pos_offer[1][r]
-            ))) begin
-          first_fits[i] = 1'b0;
-        end
+    first_fits = '0;
+    first_at = '0;
+    pos_take[0] = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pos_sel[0][t]) begin
+        first_fits |= lead_fits[t];
+        first_at |= lead_at[t];
+        pos_take[0] |= lead_take[t];
       end
     end
-    first_at = take_edge(first_fits);
-    pos_take[0] = take_count(first_at);
 
     for (int k = 0; k <= WIDTH; k++) begin
       for (int i = 1; i <= WIDTH; i++) begin
@@ -392,9 +403,8 @@ module kv_thread_select_fit
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       take[t] = '0;
-      for (int p = 0; p < POSITIONS; p++) begin
-        if (pos_sel[p][t]) take[t] = pos_take[p];
-      end
+      if (pos_sel[0][t]) take[t] = lead_take[t];
+      else if (pos_sel[1][t]) take[t] = pos_take[1];
       for (int r = 0; r < NUM_RES; r++) begin
         if (pos_sel[0][t]) begin
           grant[t][r] = pos_grant[0][r];

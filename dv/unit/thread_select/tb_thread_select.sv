@@ -486,7 +486,7 @@ module tb_thread_select;
     int   second_first[NR];  // needs of the second thread's first micro-op, when it fits
     bit   keep_room;
 
-    // A thread with no room for its first offer takes no position
+    // A thread with no own room for its first offer takes no position
     for (int t = 0; t < NT; t++) begin
       eligible[t] = u_cfg_if.active[t] && !u_flush_if.kill[t].valid && !u_cfg_if.drain
                     && fe_count[t] != 0;
@@ -496,9 +496,7 @@ module tb_thread_select;
         limits(t, own[0], pool[0], offer[0]);
         uop_need(fe_uop[t][0], m_queue[t][0], need);
         for (int r = 0; r < NR; r++) begin
-          if (need[r] > own[0][r] || need[r] > pool[0][r] || need[r] > offer[0][r]) begin
-            eligible[t] = 0;
-          end
+          if (need[r] > own[0][r]) eligible[t] = 0;
         end
       end
     end
