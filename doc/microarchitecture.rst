@@ -380,7 +380,10 @@ registers, so the choice does not wait for the prefix fit. A thread
 stalled on its own limits leaves its position to the others under every
 policy. The pool and pre-pick limits settle later and are left out, so a
 thread whose first micro-op finds a shared pool empty still takes a
-position.
+position. A thread in R+2 skips the room check and keeps its place ahead
+of the others. The order alone gives the two positions for each of the
+16 sets of eligible threads, and the eligible set picks one of them, so
+the offer reaches the choice through a single mux.
 
 The first position's fit and take are found for every thread beside the
 thread choice, against that thread's own, pool and pre-pick limits and,

@@ -164,37 +164,52 @@ module kv_thread_select_fit
   // The order comes registered. The first two eligible threads in it take
   // part, each position selected one-hot. A thread whose own limits have no
   // room for its first offer would take nothing, so it leaves the positions
-  // to the others. That compare reads only the first slot's needs and bit 1
-  // of each own room, a mux of registers. The pool and pre-pick rooms are
-  // left out, because they settle well after the offer.
+  // to the others. That check reads only the first slot's needs and bit 1
+  // of each own room. The pool and pre-pick rooms are left out, because
+  // they settle well after the offer, and a recovering thread skips the
+  // check, so it keeps its place ahead of the others and its regain stays
+  // off the choice. The choice is formed from the order alone for every
+  // set of eligible threads, and the eligible set picks one.
   // Reset is left out of eligibility and of fe_take, to keep it off the
   // fit. A take in a reset cycle reaches only registers that the same edge
   // resets, and the engine masks fe_take with its reset.
+  localparam int unsigned THREAD_SETS = 2 ** NUM_THREADS;
+
   tmask_t first_room;
+  tmask_t [THREAD_SETS-1:0][POSITIONS-1:0] set_sel;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       first_room[t] = 1'b1;
       for (int r = 0; r < NUM_RES; r++) begin
-        if (needs[t][0][r] && !lim_own[t][r][1]) first_room[t] = 1'b0;
+        if (needs[t][0][r] && !lim_own[t][r][1] && !recover[t]) first_room[t] = 1'b0;
       end
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
                     && (fe_count[t] != '0) && first_room[t];
     end
 
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic any_ahead;
-      logic two_ahead;
-      any_ahead = 1'b0;
-      two_ahead = 1'b0;
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        if ((u != t) && eligible[u] && ahead_of[u][t]) begin
-          two_ahead = two_ahead || any_ahead;
-          any_ahead = 1'b1;
+    for (int m = 0; m < THREAD_SETS; m++) begin
+      tmask_t candidate;
+      candidate = tmask_t'(m);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic any_ahead;
+        logic two_ahead;
+        any_ahead = 1'b0;
+        two_ahead = 1'b0;
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          if ((u != t) && candidate[u] && ahead_of[u][t]) begin
+            two_ahead = two_ahead || any_ahead;
+            any_ahead = 1'b1;
+          end
         end
+        set_sel[m][0][t] = candidate[t] && !any_ahead;
+        set_sel[m][1][t] = candidate[t] && any_ahead && !two_ahead;
       end
-      pos_sel[0][t] = eligible[t] && !any_ahead;
-      pos_sel[1][t] = eligible[t] && any_ahead && !two_ahead;
+    end
+
+    pos_sel = '0;
+    for (int m = 0; m < THREAD_SETS; m++) begin
+      if (eligible == tmask_t'(m)) pos_sel = set_sel[m];
     end
 
     for (int p = 0; p < POSITIONS; p++) begin

@@ -486,13 +486,14 @@ module tb_thread_select;
     int   second_first[NR];  // needs of the second thread's first micro-op, when it fits
     bit   keep_room;
 
-    // A thread with no own room for its first offer takes no position
+    // A thread with no own room for its first offer takes no position,
+    // unless it is recovering
     for (int t = 0; t < NT; t++) begin
       eligible[t] = u_cfg_if.active[t] && !u_flush_if.kill[t].valid && !u_cfg_if.drain
                     && fe_count[t] != 0;
       steer_thread(t, m_queue[t]);
       m_take[t] = 0;
-      if (eligible[t]) begin
+      if (eligible[t] && !(prev.valid && prev.kill_valid[t] && prev.active[t])) begin
         limits(t, own[0], pool[0], offer[0]);
         uop_need(fe_uop[t][0], m_queue[t][0], need);
         for (int r = 0; r < NR; r++) begin
