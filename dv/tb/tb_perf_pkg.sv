@@ -2232,6 +2232,7 @@ package tb_perf_pkg;
     // Rename positions
     longint report_at[NUM_THREADS];
     longint kill_at[NUM_THREADS];
+    longint full_at[NUM_THREADS];
     longint sole_checks;
     longint sole_missed;
     longint sole_faults;
@@ -2261,6 +2262,7 @@ package tb_perf_pkg;
       for (int t = 0; t < NUM_THREADS; t++) begin
         report_at[t] = -10;
         kill_at[t] = -10;
+        full_at[t] = -10;
       end
     endfunction
 
@@ -2378,7 +2380,13 @@ package tb_perf_pkg;
       uop_t first;
       if (view.kill[t].valid || view.redirect[t].valid || kill_at[t] > view.cycle - SOLE_ROOM_QUIET) return -1;
       held = tracker.entries[t].size() - view.take[t];
-      if (held >= tracker.queue_size) return (report_at[t] <= view.cycle - SOLE_ROOM_QUIET) ? 0 : -1;
+      if (held >= tracker.queue_size) begin
+        full_at[t] = view.cycle;
+        return (report_at[t] <= view.cycle - SOLE_ROOM_QUIET) ? 0 : -1;
+      end
+      // The specification does not say in which cycle an entry freed by a commit can be taken
+      // again, so room that the last commits opened is not judged until the quiet time has passed.
+      if (full_at[t] > view.cycle - SOLE_ROOM_QUIET) return -1;
       first = view.uops[t][0];
       if (first.exc_valid || first.needs_ckpt) return -1;
       if (first.uclass == UC_NONE && !first.dst.valid) return 1;
