@@ -290,7 +290,11 @@ in all. ICOUNT ranks the threads by their micro-ops in rename and dispatch
 or holding an issue queue entry, fewest first, ties in round robin order.
 Under ICOUNT with miss gating, a thread with ``miss_pending`` high goes
 behind every other thread and takes only the slots and thread places they
-leave. A thread's take ends at its first micro-op with ``needs_ckpt``. It
+leave. A thread whose first offered micro-op does not fit its own share
+of the reorder buffer, load or store ids, or its caps, takes no place, so
+the two places go to threads that can use them. A thread in the cycle
+after its restore cycle is exempt and goes first. A thread's take ends at
+its first micro-op with ``needs_ckpt``. It
 takes nothing from a thread that is not active in the current mode, from a
 thread in the cycle it is redirected, and from any thread while a mode
 change drains the engine.
