@@ -1503,6 +1503,9 @@ package tb_isa_pkg;
   localparam int unsigned ROB_FILL_EPISODES = 6;
   localparam int unsigned ROB_FILL_LENGTH = 300;  // micro-ops behind each held load
   localparam int unsigned QUEUE_FILL_WRONG = 40;  // wrong-path multiplies behind a held load
+  localparam int unsigned QUEUE_FILL_AHEAD = 12;  // multiplies on the same load ahead of the branch
+  localparam int unsigned QUEUE_FILL_GAP = 12;  // fences between them and the branch
+  localparam int unsigned QUEUE_FILL_OFFSET = 1024;  // data offset of the loads held until after R
   localparam int unsigned TIMING_ALU_CHAIN = 48;
   localparam int unsigned TIMING_LOAD_CHAIN = 24;
   localparam int unsigned TIMING_MUL_CHAIN = 16;
@@ -2102,11 +2105,17 @@ package tb_isa_pkg;
         if (tid != 0) begin
           s.alu_stream(STREAM_ALU_LENGTH);
         end else begin
+          // The multiplies ahead of the branch leave the filled queue at least WIDTH entries
+          // fuller than the other one by the time the branch is taken, a few fences later, so that
+          // steering puts the branch in the other queue and its issue frees no entry of the share
+          // before R. They wait on a load that the scenario driver releases only at the kill.
           for (int unsigned k = 0; k < SCENARIO_ROUNDS; k++) begin
             s.data(8 * k, 64'd1);
+            s.put(insn_ld(5'd9, 5'd31, 12'(QUEUE_FILL_OFFSET + 8 * k)));
+            for (int i = 0; i < QUEUE_FILL_AHEAD; i++) s.put(insn_muldiv(fill_op, 5'd14, 5'd9, 5'd9));
+            repeat (QUEUE_FILL_GAP) s.put(32'h0ff0_000f);
             s.put(insn_ld(5'd5, 5'd31, 12'(8 * k)));
-            s.put_mispredicted(enc_b(13'(4 * (QUEUE_FILL_WRONG + 3)), 5'd0, 5'd5, 3'b001));
-            s.put(insn_ld(5'd9, 5'd31, 12'(1024 + 8 * k)));
+            s.put_mispredicted(enc_b(13'(4 * (QUEUE_FILL_WRONG + 2)), 5'd0, 5'd5, 3'b001));
             for (int i = 0; i < QUEUE_FILL_WRONG; i++) s.put(insn_muldiv(fill_op, 5'd10, 5'd9, 5'd9));
             s.put(enc_j(21'(QUEUE_FILL_SINK - s.pc), 5'd0));
             s.put(insn_muldiv(fill_op, 5'd11, 5'd12, 5'd12));  // correct path

@@ -710,6 +710,7 @@ package tb_perf_pkg;
     longint case_rounds;
     int mul_taken;
     int mul_issued;
+    int mul_wrong;  // taken behind the mispredicted branch, none issued before the kill
     int unsigned ckpt_taken;
     logic refilling;
     longint refill_from;
@@ -812,6 +813,7 @@ package tb_perf_pkg;
       case_rounds = 0;
       mul_taken = 0;
       mul_issued = 0;
+      mul_wrong = 0;
       ckpt_taken = 0;
       refilling = 1'b1;
       refill_from = 0;
@@ -1016,8 +1018,9 @@ package tb_perf_pkg;
           $display("scenario: round %0d, thread %0d killed in cycle %0d with %0d %s waiting (share %0d), %s",
                    round, t, view.cycle, mul_taken - mul_issued, fill_class().name(), share,
                    refused(last_view, t, 1'b0, fill_class()) ? "one refused in R" : "none refused in R");
-          mul_taken = 0;
-          mul_issued = 0;
+          // What the kill leaves are the older ones, which still wait
+          mul_taken -= mul_wrong;
+          mul_wrong = 0;
         end
         "regs_held": begin
           seen = inflight_before[t] >= 7 * tracker.queue_size / 8 && int_destinations(view, 1) > 0;
@@ -1164,6 +1167,8 @@ package tb_perf_pkg;
       end
       for (int s = 0; s < int'(view.take[0]); s++) begin
         if (view.uops[0][s].uclass == fill_class()) mul_taken++;
+        if (view.uops[0][s].uclass == fill_class()) mul_wrong++;
+        if (mispredict_at[0].exists(view.uops[0][s].pc)) mul_wrong = 0;
         if (view.uops[0][s].needs_ckpt) begin
           if (mispredict_at[0].exists(view.uops[0][s].pc)) ckpt_taken = 0;
           ckpt_taken++;
@@ -1172,6 +1177,33 @@ package tb_perf_pkg;
       if (view.iss[fill_port()].valid && view.iss[fill_port()].tid == 0 && view.iss[fill_port()].uclass == fill_class()) begin
         mul_issued++;
       end
+    endfunction
+
+    // QUEUE SHARE
+    // The load under the multiplies (divides) ahead of thread 0's branch is released at the kill,
+    // so that none of them issues before R
+    function void release_share_load(input port_view_t view);
+      if (!view.kill[0].valid || view.kill[0].all) return;
+      for (int i = lsu.held.size() - 1; i >= 0; i--) begin
+        if (lsu.held[i].fill.wb.tid == 0 && lsu.held[i].addr >= RANDOM_DATA + QUEUE_FILL_OFFSET) begin
+          lsu.release_fill(i, view.cycle + 1);
+        end
+      end
+    endfunction
+
+    // Thread 0 still holds multiplies (divides) of earlier rounds, which may issue up to R and free
+    // an entry of its share. The round waits until they have committed.
+    function logic share_backlog();
+      int index;
+      rob_id_t load;
+      index = lsu.find_held(0, RANDOM_DATA + 64'(QUEUE_FILL_OFFSET + 8 * round));
+      if (index < 0) return 1'b1;
+      load = lsu.held[index].fill.wb.rob;
+      foreach (tracker.entries[0][i]) begin
+        if (tracker.uop_of[0][tracker.entries[0][i].seq[15:0]].uclass != fill_class()) continue;
+        if (tb_kill_pkg::bench_younger(load, tracker.entries[0][i].rob)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void add_actor(input int tid, input int unsigned offset0, input int unsigned stride,
@@ -1213,6 +1245,7 @@ package tb_perf_pkg;
           watch_recovery(view);
           step_rounds(view);
           if (name inside {"regs_held", "ckpt_held"}) pace_refill(view);
+          if (name inside {"queue_share", "queue_share_b"}) release_share_load(view);
         end
         "pool_held", "cap_held": begin
           count_int_held(view);
@@ -1532,6 +1565,7 @@ package tb_perf_pkg;
         ROUND_WAIT: begin
           all = 1'b1;
           foreach (actors[i]) if (lsu.find_held(actors[i].tid, actor_addr(i)) < 0) all = 1'b0;
+          if (name inside {"queue_share", "queue_share_b"} && share_backlog()) all = 1'b0;
           if (all) begin
             state = ROUND_SETTLE;
             settle = settle_cycles;
