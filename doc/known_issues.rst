@@ -50,17 +50,6 @@ Failing tests
   round number, so that the two branches reach different ports and the
   round robin order turns, because under round robin the rounds otherwise
   repeated without both threads being killed in one cycle.
-- ``tb_tr9_queue_share`` and ``tb_tr9_queue_share_b`` fail with
-  ``make test ONLY=tb_tr9`` (two threads from their list lines, round
-  robin, seed 1). Their case counts in 1 and 0 of 12 rounds, and 8 are
-  required. A round counts only when thread 0 is refused a multiply (a
-  divide) in R. Thread 0 now stops at its share of 30 entries, the queue
-  less thread 1's reserve of two, and the first multiply to issue before
-  R frees an entry that thread 0 takes in R. On the earlier limits it took
-  thread 1's reserve as well and held 31 or 32 entries, so it was still
-  refused in R. No recovery check fails in either test. The scenario needs
-  rounds that keep thread 0 refused in R, and the tests are not on
-  ``dv/tests/known_issues.list``.
 - ``tb_ckpt_owner`` fails on the present RTL with ``MODE=smt4``,
   ``POLICY=rr`` and ``SEED=1``. Y's restore frees B's checkpoint, which
   goes to branches of threads 1 to 3 while B waits for H: checkpoint 24 is

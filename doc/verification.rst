@@ -589,16 +589,19 @@ register state.
        select in the kill cycle, and 150 killed tags reused within 300
        cycles, 80 of them within 32
    * - ``tb_tr9_queue_share``
-     - two threads. Thread 0 parks 40 wrong-path multiplies in queue A
-       behind a held load, behind a branch on another held load, which
-       then resolves mispredicted, and its correct path starts with a
-       multiply. Thread 1 runs independent ALU micro-ops. A round counts
-       when at least 16 multiplies wait at the kill and a multiply was
-       refused in R, and 8 of 12 rounds must count
+     - two threads. Thread 0 puts 12 multiplies on a held load, then 12
+       fences and a branch on another held load, which resolves
+       mispredicted, and up to 40 wrong-path multiplies on the first load.
+       The multiplies ahead of the branch steer it to queue B, and their
+       load is released at the kill. A round starts once the multiplies of
+       earlier rounds have committed. The correct path starts with a
+       multiply, and thread 1 runs independent ALU micro-ops. A round
+       counts when at least 16 multiplies wait at the kill and a multiply
+       was refused in R, and 8 of 12 rounds must count
    * - ``tb_tr9_queue_share_b``
-     - as ``tb_tr9_queue_share`` with divides, which fill queue B, in
-       place of the multiplies, and a correct path that starts with a
-       divide
+     - as ``tb_tr9_queue_share`` with divides, which fill queue B and
+       steer the branch to queue A, in place of the multiplies, and a
+       correct path that starts with a divide
    * - ``tb_tr9_regs_held``
      - two threads. Thread 0's wrong path puts 124 independent integer
        destinations behind a held load, and its correct path starts with
