@@ -44,13 +44,13 @@ Failing tests
   the present form passed every run (``doc/verification.rst``, Results).
   ``dv/tests/known_issues.list`` holds the sharing, pool, cap, reset and
   replay tests below.
-- ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
-  23, and in every policy at seed 1, since
-  thread select leaves room for the second position's first micro-op
-  behind a recovering thread. The test now moves each double round by the
-  round number, so that the two branches reach different ports and the
-  round robin order turns, because under round robin the rounds otherwise
-  repeated without both threads being killed in one cycle.
+- ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
+  (its list line fixes four threads). Threads 2 and 3 take in every cycle
+  when they offer, and then meet the kill with about five pre-picked tags,
+  so they offer nothing in the eight cycles before each planned kill.
+  Each round also starts later by the round number modulo four, because
+  under round robin the rounds otherwise repeated without both threads
+  being killed in one cycle.
 - ``tb_tr9_queue_share`` and ``tb_tr9_queue_share_b`` fail with
   ``make test ONLY=tb_tr9`` (two threads from their list lines, round
   robin, seed 1). Their case counts in 1 and 0 of 12 rounds, and 8 are

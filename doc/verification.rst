@@ -661,8 +661,10 @@ register state.
      - four threads. Threads 0 and 1 mispredict on held loads lined up on
        one cycle, with wrong paths of fences that take no register, while
        threads 2 and 3 run streams of integer destinations over the ALU,
-       load and FP ports. Both recovering threads must be taken in R+2. A
-       round counts when both are killed in one cycle and threads 2 and 3
+       load and FP ports. Threads 2 and 3 offer nothing in the eight
+       cycles before each planned kill, until thread 0 or 1 resolves, so
+       that the pre-picked tags are refilled by R+1. Both recovering
+       threads must be taken in R+2. A round counts when both are killed in one cycle and threads 2 and 3
        took six integer destinations in it, and 4 of 36 rounds must count.
        Thread 0 adds an independent ALU micro-op in every other pair of
        rounds and thread 1 in odd rounds, and each round's target moves by

@@ -653,6 +653,8 @@ package tb_perf_pkg;
 
   localparam int unsigned REFILL_REFUSED = 8;  // cycles refused in a row that end a refill
   localparam int unsigned LIMIT_SETTLE = 400;
+  localparam int DOUBLE_QUIET = 8;  // cycles without an offer of threads 2 and 3 ahead of a double kill
+  localparam int DOUBLE_LATE = 4;  // cycles past the target that the quiet may last
 
   class scenario_driver;
     string name;
@@ -714,6 +716,7 @@ package tb_perf_pkg;
     logic refilling;
     longint refill_from;
     int unsigned refused_run;
+    longint double_resolved;  // last resolution of thread 0 or 1 in the double rounds
 
     // Consumers written around a wakeup
     int unsigned wake_index;
@@ -807,6 +810,7 @@ package tb_perf_pkg;
         offer_limit[t] = WIDTH;
       end
       last_view = '{default: 0};
+      double_resolved = -1000;
       take_checks = 0;
       take_late = 0;
       case_rounds = 0;
@@ -1213,6 +1217,7 @@ package tb_perf_pkg;
           watch_recovery(view);
           step_rounds(view);
           if (name inside {"regs_held", "ckpt_held"}) pace_refill(view);
+          if (name == "double_take") pace_double(view);
         end
         "pool_held", "cap_held": begin
           count_int_held(view);
@@ -1404,6 +1409,20 @@ package tb_perf_pkg;
         if (refused_run >= REFILL_REFUSED || state == ROUND_LIVE) refilling = 1'b0;
       end
       offer_limit[1] = (refilling && view.cycle >= refill_from) ? 1 : WIDTH;
+    endfunction
+
+    // DOUBLE TAKE
+    // Threads 2 and 3 stay quiet ahead of the planned kill so that the pre-picked tags refill
+    // for their six-tag take in R+1. They offer again from the kill cycle, so that their lost
+    // rename cycles in R+1 to R+4 are still checked.
+    function void pace_double(input port_view_t view);
+      logic quiet;
+      for (int b = 0; b < NUM_WB; b++) begin
+        if (view.wb[b].valid && view.wb[b].br_valid && view.wb[b].br_mispredict && view.wb[b].tid < 2) double_resolved = view.cycle;
+      end
+      quiet = state == ROUND_LIVE && view.cycle + 1 + DOUBLE_QUIET >= target && view.cycle + 1 <= target + DOUBLE_LATE &&
+              double_resolved + DOUBLE_QUIET < target;
+      for (int t = 2; t < NUM_THREADS; t++) offer_limit[t] = quiet ? 0 : WIDTH;
     endfunction
 
     function void plan(input longint now);
