@@ -357,9 +357,9 @@ module kv_dispatch_alloc
   // The free counts are registers of their own, so the credits leave flops
   // with no subtract behind them. The cycle after a repartition shows no
   // free entries, because the new sizes are in force only from that cycle.
-  // Reset takes the one-thread sizes as constants, because the partition
-  // input still shows the mode from before a reset of one cycle.
-  localparam part_t RESET_PART = mode_partition(MODE_SMT1);
+  // Reset takes the sizes of the reset mode as constants, because the
+  // partition input still shows the mode from before a reset of one cycle.
+  localparam part_t RESET_PART = mode_partition(kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode);
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin

@@ -1039,8 +1039,13 @@ module tb_dispatch;
     end
   endtask
 
+  // Reset puts the reset mode in force, as the register block does, and a
+  // test in another mode repartitions to it afterwards.
   task automatic do_reset();
     rst_n = 1'b0;
+    mode = kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode;
+    u_cfg_if.mode = mode;
+    u_cfg_if.active = mode_active(mode);
     quiet_inputs();
     repeat (3) @(posedge clk);
     #1;
@@ -1405,13 +1410,11 @@ module tb_dispatch;
     seen_regain_case = 0;
     seed = $urandom;
     $display("tb_dispatch: first random draw %0d", seed);
-    mode = MODE_SMT4;
-    u_cfg_if.mode = MODE_SMT4;
-    u_cfg_if.active = mode_active(MODE_SMT4);
     u_cfg_if.policy = POLICY_RR;
     knob_kill = 20;
     knob_hot = 70;
     do_reset();
+    repartition_to(MODE_SMT4);
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (test_name == "tr2") begin
@@ -1446,7 +1449,8 @@ module tb_dispatch;
       step();
     end
     do_reset();
-    random_phase("after reset", MODE_SMT4, 2000);
+    random_phase("after reset", kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode, 2000);
+    repartition_to(MODE_SMT4);
     dr4_case();
 
     $display("wake captures %0d, close %0d, cancelled sources %0d, group dependences %0d, dropped wakeups %0d, restores %0d, flushes %0d, repartitions %0d, killed DS slots %0d",
