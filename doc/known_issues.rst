@@ -42,8 +42,8 @@ Failing tests
   11 on commit da60952 and passed alone. Two earlier forms of
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the sharing, pool, cap, reset and
-  replay tests below.
+  ``dv/tests/known_issues.list`` holds the rename position and pool tests
+  below.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle
   when they offer, and then meet the kill with about five pre-picked tags,
@@ -51,22 +51,6 @@ Failing tests
   Each round also starts later by the round number modulo four, because
   under round robin the rounds otherwise repeated without both threads
   being killed in one cycle.
-- ``tb_ckpt_owner`` fails on the present RTL with ``MODE=smt4``,
-  ``POLICY=rr`` and ``SEED=1``. Y's restore frees B's checkpoint, which
-  goes to branches of threads 1 to 3 while B waits for H: checkpoint 24 is
-  carried by thread 0's branch 104 (taken in cycle 153, unresolved) and by
-  thread 2's branch 19a (taken in cycle 207). The checkpoint store's
-  ``a_restore_used`` fires at the restore in the next mispredicted round,
-  thread 0's map then has no valid entry, and the run ends at the
-  watchdog. With ``POLICY=icount`` and ``SEED=11`` the eight rounds run to
-  the end, and in cycle 475 checkpoint 0 is carried by unresolved branches
-  of threads 1 and 3 at once.
-- ``tb_reserve_iq_int``, ``tb_reserve_iq_mem``, ``tb_reserve_iq_fp`` and
-  ``tb_reserve_ckpt`` fail on the present RTL at ``SEED=1``. Thread 3
-  renames 4, 2, 2 and 1 micro-ops in the 600 cycles beside the stalled
-  threads, where 30 are required, and offers without a take for 599
-  cycles in a row. When it starts, the stalled threads keep 59 of 64, 38 of
-  40, 30 of 32 and 31 of 32 waiting, so its reserve was free.
 - ``tb_sole_room_rr``, ``tb_sole_room_icount`` and ``tb_sole_room_gate``
   fail on the present RTL at ``SEED=1``. In 978, 1,207 and 1,207 judged
   cycles, 592, 2,034 and 2,034 takes of a thread with room are missing
@@ -77,25 +61,6 @@ Failing tests
   the two threads together hold 190 of the 192 integer registers or 126
   of the 128 FP registers, each thread two short of the pool less what the
   other holds. No round counts, and two of each kind are required.
-- ``tb_cap_write_in_flight`` fails on every one of its eight rounds
-  (``SEED=11``) with ``a_own_exact`` of ``kv_thread_select_room_chk``
-  in W+1, for example "thread 0 granted 0 of resource 7 past its room -56"
-  after CAP_INT_REG is written to 20 in cycle 51 while the thread holds
-  72. From W+2 no round takes past the new cap.
-- ``tb_reset_one_cycle`` takes none of the six micro-ops with
-  destinations offered in the first cycle after each of its four
-  one-cycle resets (``SEED=11``, for example "cycle 321: 0 of the six
-  micro-ops with destinations offered in the first cycle after a 1-cycle
-  reset taken"). The same run with resets of two or three cycles
-  (``+SHORT_RESET_CYCLES``) passes.
-- ``tb_reset_one_cycle_apb`` fails on ``a_data_in_read`` of
-  ``kv_perf_counters_chk`` in the first cycle after each one-cycle reset
-  that falls on a counter read's wait state. ``pready``, ``pslverr`` and
-  the next CYCLES_LO value are as expected.
-- ``tb_replay_pair_miss`` reads REPLAY_MISS as 40 after 40 groups of two
-  loads that miss in one cycle, where 80 is expected, and
-  ``tb_replay_pair_bank`` reads REPLAY_BANK as 40 the same way. Two
-  events of one thread in one cycle are counted once.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
