@@ -402,11 +402,15 @@ the limit stays at 6 after the largest deduction, which is two takes.
 - Pool value: the pool count, less the total grant of x-2, for a queue
   less the total of the groups in RN2 and DS, and less the reserves of the
   other threads. A thread killed in x-1 leaves its own groups out of these
-  totals, because they never reach a count. Each reserve is formed here
-  from the counts of x-1, like the pool count, and is no less than the
-  thread's reserve register. A reserve a cycle older would still show a
-  unit that its thread has just released as held while the pool count
-  shows it free, and another thread could take it.
+  totals, because they never reach a count. For a queue or checkpoints,
+  each reserve is formed here from the counts of x-1, like the pool count,
+  and is no less than the thread's reserve register. A reserve a cycle
+  older would still show a unit that its thread has just released as held
+  while the pool count shows it free, and another thread could take it.
+  A register pool takes the reserve registers instead, because the free
+  list shows a commit or recovery release one cycle after dispatch's
+  in-flight count does, in the same cycle as the register. It also adds
+  the OR of the in-flight regains of x-1 (see Recovery regain).
 - Reserve of a thread: what it still lacks of its share (6 registers per
   class, 1 checkpoint, 2 entries per queue), counting its grants up to the
   previous cycle. An inactive thread is owed nothing.
@@ -605,6 +609,18 @@ R+2 takes its registers from what the recovery freed, from the thread's
 own reserve or from what the pool has left. A recovery that frees no
 register of the class, by a thread that holds at least its reserve while
 the pool is used up, leaves that micro-op waiting for a release.
+
+The free list shows the tags of an in-flight regain of R+2 only from R+3,
+so the register pool values formed in R+2 add the OR of that cycle's
+regains. Without it, the grants that the regain allowed in R+2 would come
+off every pool value of R+3 while no count showed the tags. When a second
+thread recovers one cycle after the first, its R+2 is the first thread's
+R+3, and the first thread's grants and reserve would use up the second
+thread's regain. With the regain added and the register reserves taken
+from the reserve registers, the pool value of a recovering thread in R+2,
+before its regain, is at least zero whenever the other threads' grants
+fitted their own limits, so it takes its first correct-path micro-op
+whenever its recovery freed a register of the class.
 
 The free list counts, for each recovering thread, the banks that receive a
 tag freed for it, and limits that count by the queue's room after the

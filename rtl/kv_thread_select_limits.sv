@@ -176,13 +176,16 @@ module kv_thread_select_limits
   end
 
   // RESERVES OF THE POOL VALUES
-  // A pool value takes each reserve from the counts it is formed with. The
-  // reserve register still shows a unit that its thread has just released
-  // as held, while the free count already shows it free, so another thread
-  // could take it. The grants in RN1 are left out, because the pool value
-  // takes off their whole total. The reserve is no less than the register,
-  // which the deductions of this cycle's grants were formed with, so a
-  // count that shows a grant early costs room but never overfills the pool.
+  // A queue or checkpoint pool value takes each reserve from the counts it
+  // is formed with. The reserve register still shows a unit that its thread
+  // has just released as held, while the free count already shows it free,
+  // so another thread could take it. The grants in RN1 are left out, because
+  // the pool value takes off their whole total. The reserve is no less than
+  // the register, which the deductions of this cycle's grants were formed
+  // with, so a count that shows a grant early costs room but never overfills
+  // the pool. A register pool takes the reserve register alone, because
+  // the free list shows a release a cycle after dispatch's in-flight count
+  // does, in the same cycle as the register.
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_now;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_pool;
   calc_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_others;
@@ -190,10 +193,6 @@ module kv_thread_select_limits
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       reserve_now[t] = '0;
-      reserve_now[t][RES_INT] =
-          reserve_left(cfg.active[t], calc_t'(REG_RESERVE), calc_t'(credit.int_inflight[t]));
-      reserve_now[t][RES_FP] =
-          reserve_left(cfg.active[t], calc_t'(REG_RESERVE), calc_t'(credit.fp_inflight[t]));
       reserve_now[t][RES_CKPT] =
           reserve_left(cfg.active[t], calc_t'(CKPT_RESERVE), calc_t'(ckpt.used[t]));
       for (int q = 0; q < NUM_IQS; q++) begin
@@ -219,12 +218,27 @@ module kv_thread_select_limits
     end
   end
 
+  // POOL REGAINS
+  take_t [NUM_RES-1:0] pool_regained;
+
+  always_comb begin
+    pool_regained = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        pool_regained[r] |= take_t'(regain_pool[t][r]);
+      end
+    end
+  end
+
   // EARLY LIMITS
   // Each count lacks the grants of the groups ahead of it. Counts kept by
   // dispatch, the free lists and the checkpoint store show a grant from two
   // cycles after TS, the queues from four. The grant of the cycle before TS
   // is left to the deduction. A pool value of a thread killed in this cycle
   // leaves out its own groups in RN1, RN2 and DS, which never reach a count.
+  // A register pool value also adds this cycle's pool regain. Grants of this
+  // cycle may use those tags and come off every pool value as deductions,
+  // while the free count shows them only from the next cycle.
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_d;
   early_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_early_d;
 
@@ -247,8 +261,8 @@ module kv_thread_select_limits
         own_room[RES_IQ0+q] = calc_t'(cfg.cap_iq[q]) - calc_t'(iq_occ[q][t]);
       end
 
-      pool_room[RES_INT]  = calc_t'(int_fl.free_count);
-      pool_room[RES_FP]   = calc_t'(fp_fl.free_count);
+      pool_room[RES_INT]  = calc_t'(int_fl.free_count) + calc_t'(pool_regained[RES_INT]);
+      pool_room[RES_FP]   = calc_t'(fp_fl.free_count) + calc_t'(pool_regained[RES_FP]);
       pool_room[RES_CKPT] = calc_t'(ckpt.free_count);
       for (int q = 0; q < NUM_IQS; q++) begin
         pool_room[RES_IQ0+q] = calc_t'(iq_free[q]) - calc_t'(flight_total_q[RES_IQ0+q]);
@@ -310,7 +324,6 @@ module kv_thread_select_limits
   // a thread is in its restore cycle less REG_HOLD as well, so the others
   // leave the held tags for it. The kill flops pick between the two.
   logic restoring;
-  take_t [NUM_RES-1:0] pool_regained;
   take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
   reach_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_reach;
   reach_t [NUM_RES-1:0] offer_picked;
@@ -320,12 +333,6 @@ module kv_thread_select_limits
 
   always_comb begin
     restoring = (kill_valid & cfg.active) != '0;
-    pool_regained = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        pool_regained[r] |= take_t'(regain_pool[t][r]);
-      end
-    end
 
     // Reaches of every option, straight from the flops
     offer_regain = '0;

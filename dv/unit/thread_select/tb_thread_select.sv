@@ -36,6 +36,8 @@ module tb_thread_select;
     int      fp_inflight[NT];
     int      int_free;
     int      fp_free;
+    int      int_regained;  // OR of the in-flight regains
+    int      fp_regained;
     int      ck_free;
     int      ck_used[NT];
     int      occ[NQ][NT];
@@ -257,9 +259,9 @@ module tb_thread_select;
   // cannot show yet, within -WIDTH to 3 WIDTH, then less the deduction of
   // the grant of x-1 and plus the regain of x. Dispatch, the free lists and
   // the checkpoint store show a grant of TS cycle c from c+2, the queues from
-  // c+4. The pool values take the reserves from the counts of x-1, and the
-  // deductions those of x-2. Pre-picked tags and checkpoint offers are read
-  // in x itself.
+  // c+4. The queue and checkpoint pool values take the reserves from the
+  // counts of x-1, the register pool values and the deductions those of
+  // x-2. Pre-picked tags and checkpoint offers are read in x itself.
   function automatic int clamp_early(input int value);
     if (value < -int'(WIDTH)) return -int'(WIDTH);
     if (value > 3 * int'(WIDTH)) return 3 * int'(WIDTH);
@@ -299,22 +301,15 @@ module tb_thread_select;
     return max0(share - held);
   endfunction
 
-  // Reserve thread u is owed in the pool values, from the counts of the
-  // previous cycle and its groups in RN2 and DS, and no less than the
-  // reserve register
+  // Reserve thread u is owed in the queue and checkpoint pool values, from
+  // the counts of the previous cycle and its groups in RN2 and DS, and no
+  // less than the reserve register. The register pools take the register.
   function automatic int owed_now(input int u, input int r);
     int held;
     int share;
     if (!prev.active[u]) return 0;
     case (r)
-      R_INT: begin
-        held  = prev.int_inflight[u];
-        share = REG_RESERVE;
-      end
-      R_FP: begin
-        held  = prev.fp_inflight[u];
-        share = REG_RESERVE;
-      end
+      R_INT, R_FP: return 0;
       R_CK: begin
         held  = prev.ck_used[u];
         share = CKPT_RESERVE;
@@ -424,10 +419,11 @@ module tb_thread_select;
 
       pool[r] = WIDTH;
       if (is_shared(r)) begin
-        // A killed thread's own groups never reach a count
+        // A killed thread's own groups never reach a count. The free list
+        // shows the tags of a register regain a cycle later.
         case (r)
-          R_INT: room = prev.int_free;
-          R_FP: room = prev.fp_free;
+          R_INT: room = prev.int_free + prev.int_regained;
+          R_FP: room = prev.fp_free + prev.fp_regained;
           R_CK: room = prev.ck_free;
           default: begin
             room = prev.iq_free[r-R_IQ];
@@ -960,6 +956,8 @@ module tb_thread_select;
     end
     prev.int_free = int'(u_int_fl_if.free_count);
     prev.fp_free = int'(u_fp_fl_if.free_count);
+    prev.int_regained = regain_of(0, R_INT, 1);
+    prev.fp_regained = regain_of(0, R_FP, 1);
     prev.ck_free = int'(u_ckpt_if.free_count);
   endtask
 
@@ -993,6 +991,8 @@ module tb_thread_select;
     end
     prev.int_free = INT_PREGS - NT * ARCH_REGS;
     prev.fp_free = FP_PREGS - NT * ARCH_REGS;
+    prev.int_regained = 0;
+    prev.fp_regained = 0;
     prev.ck_free = CHECKPOINTS;
   endtask
 
