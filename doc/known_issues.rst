@@ -42,8 +42,8 @@ Failing tests
   11 on commit da60952 and passed alone. Two earlier forms of
   ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
   the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the sharing, pool, cap, reset and
-  replay tests below.
+  ``dv/tests/known_issues.list`` holds the sharing, cap, reset and replay
+  tests below.
 - ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
   23, and in every policy at seed 1, since
   thread select leaves room for the second position's first micro-op
@@ -83,11 +83,6 @@ Failing tests
   cycles, 592, 2,034 and 2,034 takes of a thread with room are missing
   (two can be missing in one cycle). The first is in cycle 184 under round
   robin, where thread 0 has room and is not taken.
-- ``tb_limit_pool_smt2`` fails the same way in two-thread mode (``POLICY=icount``
-  from the make call, ``SEED=11``). In every round
-  the two threads together hold 190 of the 192 integer registers or 126
-  of the 128 FP registers, each thread two short of the pool less what the
-  other holds. No round counts, and two of each kind are required.
 - ``tb_cap_write_in_flight`` fails on every one of its eight rounds
   (``SEED=11``) with ``a_own_exact`` of ``kv_thread_select_room_chk``
   in W+1, for example "thread 0 granted 0 of resource 7 past its room -56"
@@ -363,18 +358,22 @@ Design weaknesses
 - The free lists show released registers in their free count one cycle
   late, which only hides free registers.
 - The register pools keep nothing back for a recovering thread beyond the
-  reserves of the other active threads. A thread whose recovery frees no
+  reserves of the other active threads. A recovery that frees a register
+  of a class lets its thread take a micro-op of that class in R+2, also
+  when another thread recovered one cycle earlier (``tb_limit_pool_smt2``
+  builds that case in every round). A thread whose recovery frees no
   register of a class, for example after a wrong path of micro-ops
   without destinations, and which holds at least its reserve while the
   other threads have used up the pool, cannot take a micro-op that needs
   that class in R+2 and waits for a release. Keeping two registers back
-  from every thread outside a restore cycle would cover the case, but then
-  no thread could hold the whole pool less the other threads' reserves.
-  Which tests, if any, build the case was not checked.
-- The pool values of thread select take each reserve from the counts of
-  their own cycle, which adds a compare, a maximum and a three-way sum of
-  small values to the cycle that forms the limit options. Neither full
-  synthesis has been run on this form.
+  from every thread outside a restore cycle would cover that case, but
+  then no thread could hold the whole pool less the other threads'
+  reserves. Which tests, if any, build it was not checked.
+- The queue and checkpoint pool values of thread select take each reserve
+  from the counts of their own cycle, which adds a compare, a maximum and
+  a three-way sum of small values to the cycle that forms the limit
+  options. The register pool values add the OR of the in-flight regains
+  to their sum instead. Neither full synthesis has been run on this form.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
