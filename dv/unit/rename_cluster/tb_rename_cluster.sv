@@ -352,8 +352,8 @@ module tb_rename_cluster;
     @(posedge clk);
     #1;
     rst_n = 1'b0;
-    u_cfg_if.mode = mode;
-    u_cfg_if.active = mode_active(mode);
+    u_cfg_if.mode = MODE_SMT1;
+    u_cfg_if.active = mode_active(MODE_SMT1);
     u_cfg_if.policy = POLICY_RR;
     u_cfg_if.cap_int_reg = PCOUNT_W'(cap_int);
     u_cfg_if.cap_fp_reg = PCOUNT_W'(FREE_FP);
@@ -409,6 +409,19 @@ module tb_rename_cluster;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // Reset puts one-thread mode in force, as the register block does, so
+    // another mode is entered through a repartition
+    if (mode != MODE_SMT1) begin
+      u_cfg_if.repartition = 1'b1;
+      @(posedge clk);
+      #1;
+      u_cfg_if.repartition = 1'b0;
+      u_cfg_if.mode = mode;
+      u_cfg_if.active = mode_active(mode);
+      repeat (2) @(posedge clk);
+      #1;
+    end
   endtask
 
   // Idle cycles, then every tag that no live micro-op holds is free again
