@@ -149,6 +149,7 @@ module tb_thread_select;
   // Scenario counters
   int        rec_first_seen;
   int        rec_pair_seen;
+  int        rec_adjacent_seen;
   int        rec_queue_seen;
   int        rec_prepick_seen;
   int        seen_stall[16];
@@ -1501,6 +1502,64 @@ module tb_thread_select;
     step();
   endtask
 
+  // Thread `first` recovers one cycle before thread `second` while every
+  // thread holds more than its reserve and the integer pool is used up. The
+  // first takes six tags in its R+2 against its own regain, and the
+  // second, whose recovery frees one register, must still take a micro-op
+  // in its R+2. Its pool value of R+2 is formed while the free count shows
+  // neither recovery.
+  task automatic adjacent_recovery_case(input int first, input int second);
+    set_config(MODE_SMT4, POLICY_RR);
+    drive_plain();
+    repeat (4) step();
+
+    drive_plain();
+    for (int t = 0; t < NT; t++) u_credit_if.int_inflight[t] = PCOUNT_W'(40);
+    u_int_fl_if.free_count = '0;
+    fe_count = '0;
+    repeat (3) engine_step();
+    fe_count[first]  = TAKE_W'(WIDTH);
+    fe_count[second] = TAKE_W'(WIDTH);
+    repeat (2) engine_step();
+
+    // R+1 of the first thread
+    u_flush_if.kill[first] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    engine_step();
+
+    // R+2 of the first thread, R+1 of the second
+    u_flush_if.kill[first] = '0;
+    u_flush_if.kill[second] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    u_credit_if.int_inflight[first] = '0;
+    u_credit_if.regain_int[first] = TAKE_W'(WIDTH);
+    fl_regain[0][first] = WIDTH;
+    #2;
+    if (fe_take[first] != TAKE_W'(WIDTH)) begin
+      $error("cycle %0d: first recovering thread %0d took %0d in R+2, six expected", cycle, first,
+             fe_take[first]);
+      errors++;
+    end
+    engine_step();
+    clear_regains();
+
+    // R+2 of the second thread
+    u_flush_if.kill[second] = '0;
+    u_credit_if.int_inflight[second] = PCOUNT_W'(39);
+    u_credit_if.regain_int[second] = TAKE_W'(1);
+    fl_regain[0][second] = 1;
+    u_int_fl_if.free_count = PCOUNT_W'(40);
+    #2;
+    if (fe_take[second] == 0) begin
+      $error("cycle %0d: thread %0d took nothing in R+2 a cycle after thread %0d's (pool %b)",
+             cycle, second, first, u_thread_select.lim_pool[second][kv_thread_select_pkg::RES_INT]);
+      errors++;
+    end else begin
+      rec_adjacent_seen++;
+    end
+    engine_step();
+    clear_regains();
+    step();
+  endtask
+
   // Pre-picked tags limit integer grants even with a large free pool.
   task automatic prepick_case();
     set_config(MODE_SMT4, POLICY_RR);
@@ -2025,6 +2084,7 @@ module tb_thread_select;
     errors = 0;
     rec_first_seen = 0;
     rec_pair_seen = 0;
+    rec_adjacent_seen = 0;
     rec_queue_seen = 0;
     rec_prepick_seen = 0;
     res_on = 0;
@@ -2069,6 +2129,7 @@ module tb_thread_select;
       if (NT > 1) begin
         recovery_case(victim, (victim + NT - 1) % NT, 1'b0, 1'b1);
         recovery_case(victim, (victim + NT - 1) % NT, 1'b1, 1'b1);
+        adjacent_recovery_case(victim, (victim + 1) % NT);
       end
     end
 
@@ -2117,7 +2178,7 @@ module tb_thread_select;
       $error("resource model cases did not run");
       errors++;
     end
-    if (rec_first_seen == 0 || (NT > 1 && rec_pair_seen == 0)) begin
+    if (rec_first_seen == 0 || (NT > 1 && (rec_pair_seen == 0 || rec_adjacent_seen != NT))) begin
       $error("recovery cases did not complete");
       errors++;
     end
