@@ -44,13 +44,17 @@ Failing tests
   the present form passed every run (``doc/verification.rst``, Results).
   ``dv/tests/known_issues.list`` holds the sharing, cap, reset and replay
   tests below.
-- ``tb_tr10_double`` passes in every mode and policy at seeds 5, 11 and
-  23, and in every policy at seed 1, since
-  thread select leaves room for the second position's first micro-op
-  behind a recovering thread. The test now moves each double round by the
-  round number, so that the two branches reach different ports and the
-  round robin order turns, because under round robin the rounds otherwise
-  repeated without both threads being killed in one cycle.
+- ``tb_tr10_double`` fails on the present RTL under round robin and ICOUNT
+  at seed 11 and under ICOUNT at seed 5 (four-thread mode from its list
+  line), and it failed the same way on commit 4216afa. Its case, both
+  threads killed in one cycle while threads 2 and 3 take six integer
+  destinations, occurs in none of the rounds, where four are required.
+  Under ICOUNT with miss gating at seed 11 it passes. The cause was not
+  looked into, and the test is not on ``dv/tests/known_issues.list``. The
+  test moves each double round by the round number, so that the two
+  branches reach different ports and the round robin order turns, because
+  under round robin the rounds otherwise repeated without both threads
+  being killed in one cycle.
 - ``tb_tr9_queue_share`` and ``tb_tr9_queue_share_b`` fail with
   ``make test ONLY=tb_tr9`` (two threads from their list lines, round
   robin, seed 1). Their case counts in 1 and 0 of 12 rounds, and 8 are
