@@ -365,11 +365,12 @@ Design weaknesses
   reserves of the other active threads. A recovery that frees a register
   of a class lets its thread take a micro-op of that class in R+2, also
   when another thread recovered one cycle earlier (``tb_limit_pool_smt2``
-  builds that case in every round). A thread whose recovery frees no
-  register of a class, for example after a wrong path of micro-ops
-  without destinations, and which holds at least its reserve while the
-  other threads have used up the pool, cannot take a micro-op that needs
-  that class in R+2 and waits for a release. Keeping two registers back
+  builds that case in every round), unless another thread is owed a
+  reserve that the pool count does not cover. A thread whose recovery
+  frees no register of a class, for example after a wrong path of
+  micro-ops without destinations, and which holds at least its reserve
+  while the other threads have used up the pool, cannot take a micro-op
+  that needs that class in R+2 and waits for a release. Keeping two registers back
   from every thread outside a restore cycle would cover that case, but
   then no thread could hold the whole pool less the other threads'
   reserves. Which tests, if any, build it was not checked.

@@ -617,10 +617,10 @@ off every pool value of R+3 while no count showed the tags. When a second
 thread recovers one cycle after the first, its R+2 is the first thread's
 R+3, and the first thread's grants and reserve would use up the second
 thread's regain. With the regain added and the register reserves taken
-from the reserve registers, the pool value of a recovering thread in R+2,
-before its regain, is at least zero whenever the other threads' grants
-fitted their own limits, so it takes its first correct-path micro-op
-whenever its recovery freed a register of the class.
+from the reserve registers, the other threads' grants of R+1 no longer
+use up a recovering thread's own regain. Only a reserve that another
+thread is owed and that the pool count does not cover can still hold its
+first correct-path micro-op in R+2.
 
 The free list counts, for each recovering thread, the banks that receive a
 tag freed for it, and limits that count by the queue's room after the
