@@ -36,6 +36,8 @@ module tb_thread_select;
     int      fp_inflight[NT];
     int      int_free;
     int      fp_free;
+    int      int_regained;  // OR of the in-flight regains
+    int      fp_regained;
     int      ck_free;
     int      ck_used[NT];
     int      occ[NQ][NT];
@@ -147,6 +149,7 @@ module tb_thread_select;
   // Scenario counters
   int        rec_first_seen;
   int        rec_pair_seen;
+  int        rec_adjacent_seen;
   int        rec_queue_seen;
   int        rec_prepick_seen;
   int        seen_stall[16];
@@ -257,9 +260,9 @@ module tb_thread_select;
   // cannot show yet, within -WIDTH to 3 WIDTH, then less the deduction of
   // the grant of x-1 and plus the regain of x. Dispatch, the free lists and
   // the checkpoint store show a grant of TS cycle c from c+2, the queues from
-  // c+4. The pool values take the reserves from the counts of x-1, and the
-  // deductions those of x-2. Pre-picked tags and checkpoint offers are read
-  // in x itself.
+  // c+4. The queue and checkpoint pool values take the reserves from the
+  // counts of x-1, the register pool values and the deductions those of
+  // x-2. Pre-picked tags and checkpoint offers are read in x itself.
   function automatic int clamp_early(input int value);
     if (value < -int'(WIDTH)) return -int'(WIDTH);
     if (value > 3 * int'(WIDTH)) return 3 * int'(WIDTH);
@@ -299,22 +302,15 @@ module tb_thread_select;
     return max0(share - held);
   endfunction
 
-  // Reserve thread u is owed in the pool values, from the counts of the
-  // previous cycle and its groups in RN2 and DS, and no less than the
-  // reserve register
+  // Reserve thread u is owed in the queue and checkpoint pool values, from
+  // the counts of the previous cycle and its groups in RN2 and DS, and no
+  // less than the reserve register. The register pools take the register.
   function automatic int owed_now(input int u, input int r);
     int held;
     int share;
     if (!prev.active[u]) return 0;
     case (r)
-      R_INT: begin
-        held  = prev.int_inflight[u];
-        share = REG_RESERVE;
-      end
-      R_FP: begin
-        held  = prev.fp_inflight[u];
-        share = REG_RESERVE;
-      end
+      R_INT, R_FP: return 0;
       R_CK: begin
         held  = prev.ck_used[u];
         share = CKPT_RESERVE;
@@ -424,10 +420,11 @@ module tb_thread_select;
 
       pool[r] = WIDTH;
       if (is_shared(r)) begin
-        // A killed thread's own groups never reach a count
+        // A killed thread's own groups never reach a count. The free list
+        // shows the tags of a register regain a cycle later.
         case (r)
-          R_INT: room = prev.int_free;
-          R_FP: room = prev.fp_free;
+          R_INT: room = prev.int_free + prev.int_regained;
+          R_FP: room = prev.fp_free + prev.fp_regained;
           R_CK: room = prev.ck_free;
           default: begin
             room = prev.iq_free[r-R_IQ];
@@ -960,6 +957,8 @@ module tb_thread_select;
     end
     prev.int_free = int'(u_int_fl_if.free_count);
     prev.fp_free = int'(u_fp_fl_if.free_count);
+    prev.int_regained = regain_of(0, R_INT, 1);
+    prev.fp_regained = regain_of(0, R_FP, 1);
     prev.ck_free = int'(u_ckpt_if.free_count);
   endtask
 
@@ -993,6 +992,8 @@ module tb_thread_select;
     end
     prev.int_free = INT_PREGS - NT * ARCH_REGS;
     prev.fp_free = FP_PREGS - NT * ARCH_REGS;
+    prev.int_regained = 0;
+    prev.fp_regained = 0;
     prev.ck_free = CHECKPOINTS;
   endtask
 
@@ -1498,6 +1499,64 @@ module tb_thread_select;
         rec_first_seen++;
       end
     end
+    step();
+  endtask
+
+  // Thread `first` recovers one cycle before thread `second` while every
+  // thread holds more than its reserve and the integer pool is used up. The
+  // first takes six tags in its R+2 against its own regain, and the
+  // second, whose recovery frees one register, must still take a micro-op
+  // in its R+2. Its pool value of R+2 is formed while the free count shows
+  // neither recovery.
+  task automatic adjacent_recovery_case(input int first, input int second);
+    set_config(MODE_SMT4, POLICY_RR);
+    drive_plain();
+    repeat (4) step();
+
+    drive_plain();
+    for (int t = 0; t < NT; t++) u_credit_if.int_inflight[t] = PCOUNT_W'(40);
+    u_int_fl_if.free_count = '0;
+    fe_count = '0;
+    repeat (3) engine_step();
+    fe_count[first]  = TAKE_W'(WIDTH);
+    fe_count[second] = TAKE_W'(WIDTH);
+    repeat (2) engine_step();
+
+    // R+1 of the first thread
+    u_flush_if.kill[first] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    engine_step();
+
+    // R+2 of the first thread, R+1 of the second
+    u_flush_if.kill[first] = '0;
+    u_flush_if.kill[second] = '{valid: 1'b1, all: 1'b0, rob: '0};
+    u_credit_if.int_inflight[first] = '0;
+    u_credit_if.regain_int[first] = TAKE_W'(WIDTH);
+    fl_regain[0][first] = WIDTH;
+    #2;
+    if (fe_take[first] != TAKE_W'(WIDTH)) begin
+      $error("cycle %0d: first recovering thread %0d took %0d in R+2, six expected", cycle, first,
+             fe_take[first]);
+      errors++;
+    end
+    engine_step();
+    clear_regains();
+
+    // R+2 of the second thread
+    u_flush_if.kill[second] = '0;
+    u_credit_if.int_inflight[second] = PCOUNT_W'(39);
+    u_credit_if.regain_int[second] = TAKE_W'(1);
+    fl_regain[0][second] = 1;
+    u_int_fl_if.free_count = PCOUNT_W'(40);
+    #2;
+    if (fe_take[second] == 0) begin
+      $error("cycle %0d: thread %0d took nothing in R+2 a cycle after thread %0d's (pool %b)",
+             cycle, second, first, u_thread_select.lim_pool[second][kv_thread_select_pkg::RES_INT]);
+      errors++;
+    end else begin
+      rec_adjacent_seen++;
+    end
+    engine_step();
+    clear_regains();
     step();
   endtask
 
@@ -2025,6 +2084,7 @@ module tb_thread_select;
     errors = 0;
     rec_first_seen = 0;
     rec_pair_seen = 0;
+    rec_adjacent_seen = 0;
     rec_queue_seen = 0;
     rec_prepick_seen = 0;
     res_on = 0;
@@ -2069,6 +2129,7 @@ module tb_thread_select;
       if (NT > 1) begin
         recovery_case(victim, (victim + NT - 1) % NT, 1'b0, 1'b1);
         recovery_case(victim, (victim + NT - 1) % NT, 1'b1, 1'b1);
+        adjacent_recovery_case(victim, (victim + 1) % NT);
       end
     end
 
@@ -2117,7 +2178,7 @@ module tb_thread_select;
       $error("resource model cases did not run");
       errors++;
     end
-    if (rec_first_seen == 0 || (NT > 1 && rec_pair_seen == 0)) begin
+    if (rec_first_seen == 0 || (NT > 1 && (rec_pair_seen == 0 || rec_adjacent_seen != NT))) begin
       $error("recovery cases did not complete");
       errors++;
     end
