@@ -2465,7 +2465,9 @@ package tb_perf_pkg;
       int unknown;
       int unsigned slots;
       int roomy[$];
-      offer_limit[0] = 4;
+      // Thread 0 offers two a cycle to keep its micro-ops between take and issue below
+      // SOLE_ROOM_QUEUED. At four a cycle about 24 are on their way and almost no cycle is judged.
+      offer_limit[0] = 2;
       for (int i = 0; i < WIDTH; i++) if (view.cm[i].valid) report_at[view.cm[i].tid] = view.cycle;
       for (int t = 0; t < NUM_THREADS; t++) if (view.kill[t].valid) kill_at[t] = view.cycle;
       unknown = 0;
