@@ -842,7 +842,7 @@ register state.
      - four threads under each policy. Threads 1 to 3 fill their reorder
        buffer queues with fences behind a divide of 1,200 cycles
        (``+DIV_CYCLES``; thread 2's is an FP divide, and thread 3's waits
-       for thread 1's), while thread 0 offers four independent ALU
+       for thread 1's), while thread 0 offers two independent ALU
        micro-ops a cycle. In every cycle in which one or two offering
        threads have room for their first offer and every other offering
        thread has none, each of them must be taken, unless the other took
@@ -879,7 +879,10 @@ threads whose lives overlap by more than four cycles, which leaves room for
 the rename stages at either end, must carry different checkpoints. For the
 rename positions, a thread has no room when the tracker holds a full
 reorder buffer queue for it and it has had no commit reported or kill for
-three cycles, because its count is then exact. It has room when its first
+three cycles, because its count is then exact. Its room is not judged in
+the three cycles after its queue was last full, because the specification
+gives no cycle in which an entry freed by a commit can be taken again. It
+has room when its first
 offer is a fence and its queue is not full, or when its first offer is an
 ALU micro-op, it has at least 12 free entries, all threads together hold at
 most 16 unissued queue entries, and the integer pool keeps twelve registers
