@@ -33,17 +33,8 @@ Failing tests
 -------------
 
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
-  the runs that ``doc/verification.rst`` records for the present RTL,
-  apart from runs stopped by the runner's wall-clock limit of 1,800 s on
-  a loaded machine and the pool tests ``tb_limit_int_pool`` and
-  ``tb_limit_fp_pool``. Those runs predate the present thread select
-  limits, on which both pool tests pass. ``tb_intmix_miss`` and
-  ``tb_smt2_programs`` were stopped so under smt2 with miss gating at seed
-  11 on commit da60952 and passed alone. Two earlier forms of
-  ``tb_commit_kill_adjacent_smt4`` failed for too few adjacent kills, and
-  the present form passed every run (``doc/verification.rst``, Results).
-  ``dv/tests/known_issues.list`` holds the rename position tests
-  below.
+  the runs that ``doc/verification.rst`` records for the present RTL, and
+  ``dv/tests/known_issues.list`` is empty.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle
   when they offer, and then meet the kill with about five pre-picked tags,
@@ -51,11 +42,6 @@ Failing tests
   Each round also starts later by the round number modulo four, because
   under round robin the rounds otherwise repeated without both threads
   being killed in one cycle.
-- ``tb_sole_room_rr``, ``tb_sole_room_icount`` and ``tb_sole_room_gate``
-  fail on the present RTL at ``SEED=1``. In 978, 1,207 and 1,207 judged
-  cycles, 592, 2,034 and 2,034 takes of a thread with room are missing
-  (two can be missing in one cycle). The first is in cycle 184 under round
-  robin, where thread 0 has room and is not taken.
 - ``tb_tr9_regs_held`` and ``tb_tr9_ckpt_held`` build their case under
   ICOUNT with miss gating only because their scenarios limit thread 1 to
   one offered micro-op a cycle while thread 0 refills, from R+5 of each
@@ -263,12 +249,12 @@ Mutants
 Design weaknesses
 -----------------
 
-- A thread that is over its own limit still takes a position in thread
-  select, because eligibility looks only at its offer. It takes nothing
-  there, and the position is lost to the other threads
-  (``tb_sole_room_rr``, ``_icount`` and ``_gate``). The recovery check of
-  ``tb_recovery_short`` cannot tell a cycle lost in this way, or one in
+- The recovery check of ``tb_recovery_short`` cannot tell a cycle in
+  which a thread that takes nothing holds a rename position, or one in
   which the thread is at its own limit, from one lost to the recovery.
+  ``tb_sole_room_rr``, ``_icount`` and ``_gate`` find no position lost in
+  this way on the present RTL, in 1,228 to 1,245 judged cycles at seeds 1
+  and 11.
   ``tb_recovery_short`` fails with ``MODE=smt4`` and ``SEED=4`` under
   ICOUNT and under ICOUNT with miss gating (thread 0 loses three rename
   cycles to thread 2's recovery resolved in cycle 242) and passes under
@@ -279,6 +265,16 @@ Design weaknesses
   and ids by the counts at the ports, so the second position goes to a
   thread that takes nothing. An earlier trace at seed 1 found thread 0 at
   its load-id split in every counted cycle.
+- The rename position check of ``tb_sole_room_rr``, ``_icount`` and
+  ``_gate`` judges thread 0 only at two micro-ops a cycle. At four a cycle
+  about 24 of its micro-ops are between take and issue, above the 16
+  unissued queue entries that the check allows, and almost no cycle is
+  judged. A full queue's room is not judged in the cycle of its first
+  commit report and the cycle after it either, because the specification
+  gives no cycle in which an entry freed by a commit can be taken again.
+  Without that rule the check reports four missed takes at seed 11 under
+  round robin and six under ICOUNT, each in one of those two cycles, and
+  the thread is taken from the cycle after them.
 - The kill on thread select's RN1 slots and on its checkpoint
   reservations is applied twice, in thread select and again in rename or
   the checkpoint store. Planted copies with one of the two masks removed

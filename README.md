@@ -123,16 +123,18 @@ the commit-log comparison.
 ## Measured results
 
 Measured in the product configuration with seed 1 on the RTL of commit
-7f71b2f (`doc/results.rst` has the details and the counters behind each
-figure).
+8a6ae9b, by `make perf SEED=1 POLICY=rr` and, for the recovery tests, by
+`make perf SEED=1 POLICY=icount PERF_ONLY=perf_recovery` and the same with
+`POLICY=icount_gate` (`doc/results.rst` has the details and the counters
+behind each figure). Each target test fixes its mode.
 
 | target | required | measured | run |
 |---|---|---|---|
-| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.812 at one branch in ten micro-ops, 5.411 at one in five | `make perf`, `perf_rename_rate` and `perf_rename_rate_br5` |
-| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 1,021 recoveries | `make perf`, `perf_recovery_smt4`, `perf_recovery_smt2` |
-| rename cycles lost by other threads to a recovery | at most 1 | at most 1 in 1,971 checks (two checks lost one) | same runs |
-| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.706 | `make perf`, `perf_commit_miss` |
-| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 161 cycles | `make perf`, `perf_gate_progress` |
+| micro-ops renamed per cycle, SMT4, independent streams, back end never stalling | at least 5.4 | 5.825 at one branch in ten micro-ops, 5.420 at one in five | `perf_rename_rate` and `perf_rename_rate_br5`, round robin |
+| first correct-path micro-op renamed after a mispredict | within 3 cycles | 3 cycles in all 990 recoveries under round robin, all 971 under ICOUNT and all 971 under ICOUNT with miss gating | `perf_recovery_smt4` and `perf_recovery_smt2` |
+| rename cycles lost by other threads to a recovery | at most 1 | none in 1,830 checks under round robin, 1,847 under ICOUNT and 1,847 under ICOUNT with miss gating | same runs |
+| committed micro-ops per cycle, SMT4, mixed integer programs, 10% misses | at least 3.0 | 3.745 | `perf_commit_miss`, round robin |
+| longest gap without a commit under ICOUNT with miss gating | under 2,000 cycles | 227 cycles | `perf_gate_progress` |
 
 Timing, area and layout figures are in `doc/implementation.rst` (Results),
 test runs in `doc/verification.rst` (Results), coverage in
