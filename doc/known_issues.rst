@@ -52,15 +52,28 @@ Failing tests
 Timing and layout
 -----------------
 
-- Both builds meet 360 MHz on the RTL of commit 681f3c0, by +24.6 ps at
-  full size (``make synth``) and +12.7 ps in the reduced build (``make
-  pnr-synth``, commit 897506e, the same RTL), with the RN1 key alignment
-  and ``fe_take`` as the worst paths (``doc/implementation.rst``,
-  Results). The margins are small, and the flat synthesis moves by more
-  than 100 ps on a small change elsewhere: a variant with ``fe_take``
-  counted in a cone of its own gave -128.9 ps in the reduced build, all in
-  the scheduler cluster's shadow masks. A change to the rename cluster or
-  the scheduler cluster needs both syntheses again.
+- Neither build meets 360 MHz in its synthesis timing on the RTL of
+  commit 8a6ae9b: ``make synth`` misses by 246.3 ps and ``make
+  pnr-synth`` by 289.5 ps (``doc/implementation.rst``, Results). This is
+  the first attempt at the clock since the front end's offer took the
+  500 ps input delay of every other flop-launched input and thread
+  positions came to need room for the first offer. At full size the worst
+  paths run from thread select's own early limits through the position
+  eligibility, the thread choice and the second position's fit into the
+  pool deduction registers (48 levels). In the reduced build they run from
+  ``fe_uop`` through the first offer's needs, the eligibility and the fit
+  to ``fe_take`` (33 levels). The layout estimate of both syntheses meets
+  the clock (+52 ps and +36 ps), and the routed rename cluster meets setup
+  with its paths from ``fe_uop`` to ``fe_take`` at +36.9 ps. With the
+  offer at 300 ps, as before, the register paths at full size would still
+  miss. The engine therefore runs at 360 MHz only as far as the layout
+  figures hold, and its synthesis timing does not show it.
+- The position eligibility reads the own limit of the first offer
+  through the recovering thread's regain shift, although a recovering
+  thread skips the check, so synthesis times the regain path into the
+  thread choice. A separate register of room for one micro-op per thread
+  and resource, picked by the flopped grant like the own limit, would keep
+  the shift off that path. It was not made in this attempt.
 - The regains made inside the rename cluster (the checkpoint store's
   ``regain``, the free lists' ``regain_option``) are registers of their
   units shifted into the limit rooms in the TS cycle. They are not folded
@@ -84,49 +97,45 @@ Timing and layout
 - The pre-picked term of a recovering thread's R+2 limit is a lower bound
   of the refill. With an empty pre-pick queue a recovering thread alone
   gets at most four tags in R+2, and the exact amount shows in R+3.
-- ``make pnr`` fails on commit 897506e, the second and last layout
-  attempt of the release (``doc/implementation.rst``, Results, Layout).
-  Eight of the nine units are routed with every net and no DRC marker,
-  meet setup and hold at WC and BC and are proved equal to their RTL in
-  the engine. Register read (260,557 cells in synthesis) is not laid out.
-  Its detailed routing was stopped by the 8 GB memory cap of a layout
-  (``LAYOUT_CAP_MB``) at 8,200 MB, in the second pass of its first
-  iteration with two threads, after global routing had left 19.4% of the
-  die above capacity (117% at the worst spot) and the first iteration
-  146,390 violations. In the first attempt (commit a3701ce, at half
-  utilization) global routing stopped with 95% of the die over capacity. Its best figure is therefore a global route, and
-  it has no timing, DRC or proof figures. The release is not made.
-- The boundary check fails on the present RTL (``make pnr-boundary``,
-  commit 897506e) with 12 port pairs, and ``make pnr-budget`` fails with
-  it. Every pair is a path from a register of another unit through the
-  rename cluster's fit to ``fe_take``: dispatch's five regains, the four
-  queues' regains, the kill, ``cfg.active`` and ``cfg.drain``. The plan's
-  TS cycle needs them there, because the recovering thread's limits of
-  R+2 take the regain registers of R+1, a killed thread takes no position
-  in its kill cycle, and ``fe_take`` answers the offer of its own cycle.
-  The check counts the engine output as a second boundary, and only the
-  path from ``fe_uop`` and ``fe_count`` is exempt. These paths are not
-  exempted here, because that would widen the exception list. No crossing
-  keeps logic on both sides.
-- The budget has 27 crossing bits whose early share, with its floor,
+- ``make pnr`` fails. On commit 8a6ae9b the eight units other than
+  register read were laid out again from one synthesis that keeps the
+  units, and each is routed with every net and no DRC marker, meets setup
+  and hold at WC and BC and is proved equal to its RTL in the engine
+  (``doc/implementation.rst``, Results, Layout). Register read, whose RTL
+  has not changed, was not laid out again. In the two layout attempts of
+  the release (commits a3701ce and 897506e) its detailed routing was
+  stopped by the 8 GB memory cap of a layout (``LAYOUT_CAP_MB``), at
+  8,200 MB in the first iteration with 146,390 violations, after global
+  routing had left 19.4% of the die above capacity (117% at the worst
+  spot). Its best figure is therefore a global route, and it has no
+  timing, DRC or proof figures. The release is not made.
+- The boundary check fails on the present RTL (``make pnr-boundary``, run
+  by ``make pnr-budget`` on commit 8a6ae9b) with 12 port pairs, and ``make
+  pnr-budget`` fails with it. Every pair is a path from a register of
+  another unit through the rename cluster's fit to ``fe_take``:
+  dispatch's five regains, the four queues' regains, the kill,
+  ``cfg.active`` and ``cfg.drain``. The plan's TS cycle needs them there,
+  because the recovering thread's limits of R+2 take the regain registers
+  of R+1, a killed thread takes no position in its kill cycle, and
+  ``fe_take`` answers the offer of its own cycle. The check counts the
+  engine output as a second boundary, and only the path from ``fe_uop``
+  and ``fe_count`` is exempt. These paths are not exempted here, because
+  that would widen the exception list. No crossing keeps logic on both
+  sides.
+- The budget has 51 crossing bits whose early share, with its floor,
   hold room and wire, does not fit before the time the loading unit needs
-  them (``make pnr-budget``, commit 897506e). Twenty-six are bits of the
-  paths to ``fe_take`` above (the queues' regains, five kill bits and
-  ``cfg.drain``), needed at 601 to 1,442 ps by the rename cluster. The
-  other is a kill bit into the scheduler cluster, needed at 888 ps by the
-  shadow masks, where the share ends at 940 ps. The layouts took these
-  shares as port delays and still met setup, the rename cluster by
-  +31.0 ps on its paths from input to output.
-- The unit timing before layout fails (``make pnr-units-timing``, commit
-  897506e) for three units: the rename cluster (-290.9 ps), the scheduler
-  cluster (-416.7 ps) and the reorder buffer (-71.0 ps). The worst path of
-  the scheduler cluster runs from the kill input through two nets of 77
-  and 95 loads into integer queue A's payload. That run times each unit's
-  netlist from the kept-unit synthesis without buffering its large nets,
-  while the layout repairs them, and the three units meet setup after
-  routing.
+  them (``make pnr-budget``, commit 8a6ae9b). All are bits of the paths to
+  ``fe_take`` above: dispatch's regains of the load and store ids and of
+  both register classes, the four queues' regains, two kill bits and
+  ``cfg.drain``, needed by the rename cluster at 359 to 677 ps. The
+  layouts took these shares as port delays and still met setup.
+- ``make pnr-units-timing``, the unit timing before layout, was not run on
+  this RTL. On commit 897506e it failed for the rename cluster
+  (-290.9 ps), the scheduler cluster (-416.7 ps) and the reorder buffer
+  (-71.0 ps), which all met setup after routing, because that run does
+  not buffer the large nets that the layout repairs.
 - The synthesis that keeps the units misses on chains between units
-  (``make pnr-synth-units``, commit 897506e): -346.4 ps, 761,155 cells.
+  (``make pnr-synth-units``, commit 8a6ae9b): -473.7 ps, 764,089 cells.
   Its estimate is not a target, and the layouts and the flat syntheses
   time these chains.
 - The reorder buffer holds a thread's commit in its restore cycle from a
@@ -158,7 +167,8 @@ Timing and layout
   flat synthesis of both builds, with its wire estimate, and the wire
   allowance of the budget table cover them (design review row TR-8).
 - ``make pnr-equivalence-units`` (the synthesized units of one synthesis)
-  was not run on the present RTL.
+  and ``make gls`` were not run on the present RTL. The routed units are
+  proved instead.
 
 Formal
 ------
