@@ -520,95 +520,98 @@ The unit proofs do not cover:
 Results
 -------
 
-The present RTL is that of commit 681f3c0. Commits 897506e and 97dcc31
-change only the layout settings, the make include and the testbench, so
-their runs count as runs of this RTL. Full-size synthesis ran on 681f3c0
-with six tool threads, and the reduced build and every layout target on
-897506e, beside simulations. Both builds meet 2,778 ps. Eight of the nine
-layout units meet setup and hold at both corners after routing and are
-proved equal to their RTL, and register read is not laid out, so ``make
-pnr`` fails.
+The present RTL is that of commit 8a6ae9b. Both syntheses and every layout
+target below ran on it, with three tool threads and beside simulations.
+Neither build meets 2,778 ps in its own synthesis timing, by -246.3 ps at
+full size and -289.5 ps in the reduced build, while the layout estimate of
+both meets it. Eight of the nine layout units meet setup and hold at both
+corners after routing and are proved equal to their RTL. Register read,
+whose RTL is that of the earlier layouts, was not laid out again, so
+``make pnr`` fails.
 
 Product build
 ~~~~~~~~~~~~~
 
-.. list-table:: Product build (``make synth``, commit 681f3c0)
+.. list-table:: Product build (``make synth``, commit 8a6ae9b)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - +24.6 ps (total 0.0 ps)
+     - -246.3 ps (total -24,830.2 ps)
    * - size
-     - 1,654,006 cells, 156,964 registers, 220,011.5 um2
+     - 1,664,966 cells, 157,016 registers, 220,831.2 um2
    * - worst setup slack of the layout estimate
-     - +43 ps
+     - +52 ps, from thread select's ``recover_q`` to ``fe_take``
    * - worst path
-     - ``fe_count`` through the thread choice and the fit into the RN1
-       lookup keys, 28 levels
+     - thread select's own early limit (``own_early_q``) through the
+       position eligibility, the thread choice and the second position's
+       fit into a pool deduction register (``pool_deduct_q``), 48 levels
    * - run time
-     - 280 s
+     - 869 s
 
-The worst path is the RN1 key alignment of design review row TR-15
-(``rn1_keys``), which reaches the key registers through the fit's
-per-slot bits.
+The ten worst paths all end in thread select's deduction and grant total
+registers and start at its own early limits. The position eligibility
+reads the own limit of the first offer, which for a recovering thread is
+the early limit shifted by its regain, and the thread choice then waits
+for it.
 
 Reduced build
 ~~~~~~~~~~~~~
 
-.. list-table:: Reduced build (``make pnr-synth``, commit 897506e)
+.. list-table:: Reduced build (``make pnr-synth``, commit 8a6ae9b)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - +12.7 ps (total 0.0 ps)
+     - -289.5 ps (total -16,582.0 ps)
    * - size
-     - 784,363 cells, 76,957 registers, 103,350.6 um2
+     - 787,319 cells, 76,939 registers, 103,777.6 um2
    * - worst setup slack of the layout estimate
-     - +19 ps
+     - +36 ps, from a writeback input to the reorder buffer's head
+       events
    * - worst path
-     - the integer free list's queue count through the pre-pick room and
-       the fit to ``fe_take``, 26 levels
-   * - worst path between registers of the rename cluster
-     - +35.5 ps, from one deduction register to another, 38 levels
+     - ``fe_uop`` through the first offer's needs, the position
+       eligibility, the thread choice and the fit to ``fe_take``, 33
+       levels
    * - run time
-     - 235 s
+     - 226 s
 
 Watched paths
 ~~~~~~~~~~~~~
 
-.. csv-table:: Watched paths (``make synth``, commit 681f3c0, and ``make pnr-synth``, commit 897506e)
+.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit 8a6ae9b)
    :header: "path", "name", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "wakeup-select, integer queues", "``select_int``", "+153.8", "32", "+300.2", "35"
-   "wakeup-select, queue A into queue B", "``select_int_cross``", "+235.1", "34", "+300.2", "35"
-   "wakeup-select, FP queue", "``select_fp``", "+114.8", "36", "+244.3", "33"
-   "wakeup-select, memory queue", "``select_mem``", "+124.1", "36", "+186.0", "35"
-   "FP queue wakeup into the other queues", "``fp_wake``", "+749.2", "26", "+686.0", "28"
-   "shadow masks, integer queues", "``mask_int``", "+57.5", "38", "+190.3", "20"
-   "shadow masks, FP queue", "``mask_fp``", "+44.6", "38", "+178.7", "37"
-   "shadow masks, memory queue", "``mask_mem``", "+34.6", "40", "+149.8", "40"
-   "CAM lookup, integer map", "``cam_int``", "+1,466.1", "18", "+1,430.2", "17"
-   "CAM lookup, FP map", "``cam_fp``", "+1,359.3", "15", "+1,571.1", "12"
-   "writeback to operand", "``wb_operand``", "+723.6", "5", "+738.9", "4"
-   "RN1 key alignment", "``rn1_keys``", "+24.6", "28", "+305.1", "31"
+   "wakeup-select, integer queues", "``select_int``", "+172.0", "32", "+270.6", "19"
+   "wakeup-select, queue A into queue B", "``select_int_cross``", "+181.1", "32", "+616.0", "26"
+   "wakeup-select, FP queue", "``select_fp``", "+178.0", "37", "+274.7", "23"
+   "wakeup-select, memory queue", "``select_mem``", "+144.5", "38", "+143.9", "22"
+   "FP queue wakeup into the other queues", "``fp_wake``", "+591.4", "28", "+1,100.9", "20"
+   "shadow masks, integer queues", "``mask_int``", "+97.4", "27", "+12.8", "25"
+   "shadow masks, FP queue", "``mask_fp``", "+121.4", "35", "+244.2", "23"
+   "shadow masks, memory queue", "``mask_mem``", "+74.2", "36", "+51.1", "22"
+   "CAM lookup, integer map", "``cam_int``", "+1,391.3", "16", "+1,563.7", "15"
+   "CAM lookup, FP map", "``cam_fp``", "+1,242.5", "18", "+1,572.9", "12"
+   "writeback to operand", "``wb_operand``", "+676.9", "7", "+743.3", "4"
+   "RN1 key alignment", "``rn1_keys``", "+88.3", "43", "-17.5", "37"
 
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Worst path ending in each unit (``make synth``, commit 681f3c0, and ``make pnr-synth``, commit 897506e)
+.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit 8a6ae9b)
    :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "``u_rename_cluster``", "+24.6", "28", "+35.5", "38"
-   "``u_sched_cluster``", "+34.6", "40", "+149.8", "40"
-   "``u_flush_ctrl``", "+37.2", "13", "+195.7", "11"
-   "``u_rob``", "+67.1", "33", "+87.8", "16"
-   "``u_dispatch``", "+260.1", "29", "+478.7", "27"
-   "``u_perf_counters``", "+462.8", "37", "+454.6", "40"
-   "``u_regread``", "+572.3", "26", "+547.4", "21"
-   "``u_commit_stage``", "+594.1", "26", "+837.5", "23"
-   "``u_ctrl_apb``", "+1,537.6", "11", "+1,584.3", "8"
+   "``u_rename_cluster``", "-246.3", "48", "-253.4", "38"
+   "``u_flush_ctrl``", "+12.0", "10", "+247.3", "10"
+   "``u_sched_cluster``", "+74.2", "36", "+12.8", "25"
+   "``u_rob``", "+117.5", "13", "+162.3", "14"
+   "``u_dispatch``", "+343.7", "30", "+671.4", "28"
+   "``u_commit_stage``", "+365.8", "32", "+904.0", "24"
+   "``u_perf_counters``", "+410.9", "41", "+480.1", "39"
+   "``u_regread``", "+546.8", "24", "+711.6", "22"
+   "``u_ctrl_apb``", "+1,513.4", "10", "+1,601.7", "11"
 
 The margins are small. The flat synthesis can move a path by more than
 100 ps when the RTL changes elsewhere, so these figures hold for this RTL
@@ -617,128 +620,106 @@ only.
 Units kept
 ~~~~~~~~~~
 
-``make pnr-synth-units`` on commit 897506e gave 761,155 cells and 78,948
-registers in 177 s. Its own worst slack, -346.4 ps, is that of chains
+``make pnr-synth-units`` on commit 8a6ae9b gave 764,089 cells and 78,934
+registers in 496 s. Its own worst slack, -473.7 ps, is that of chains
 between units, which the flat syntheses and the layouts time, and it is
 not a target.
 
 .. csv-table:: Cells of each layout unit in that synthesis
    :header: "unit", "cells"
 
-   "``u_regread``", "260,557"
-   "``u_sched_cluster``", "191,871"
-   "``u_rename_cluster``", "181,361"
-   "``u_rob``", "110,632"
-   "``u_perf_counters``", "7,015"
-   "``u_dispatch``", "5,407"
-   "``u_flush_ctrl``", "1,591"
+   "``u_regread``", "260,532"
+   "``u_sched_cluster``", "192,396"
+   "``u_rename_cluster``", "184,821"
+   "``u_rob``", "110,099"
+   "``u_perf_counters``", "6,978"
+   "``u_dispatch``", "5,393"
+   "``u_flush_ctrl``", "1,592"
    "``u_commit_stage``", "1,422"
-   "``u_ctrl_apb``", "497"
+   "``u_ctrl_apb``", "502"
 
 Boundary and budget
 ~~~~~~~~~~~~~~~~~~~
 
-``make pnr-boundary`` on commit 897506e fails with 12 port pairs, and
-``make pnr-budget`` fails with it. No crossing keeps logic on both sides.
-Every pair runs from a register of another unit into the rename cluster
-and through thread select's fit to ``fe_take``, which the check counts as
-a second boundary:
+``make pnr-budget`` on commit 8a6ae9b ran the boundary check, which fails
+with 12 port pairs, and the budget fails with it. No crossing keeps logic
+on both sides. Every pair runs from a register of another unit into the
+rename cluster and through thread select's fit to ``fe_take``, which the
+check counts as a second boundary:
 
-.. csv-table:: Paths across two boundaries (``make pnr-boundary``, commit 897506e)
+.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit 8a6ae9b)
    :header: "from", "input of the rename cluster", "pairs", "depth in the cluster"
 
-   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "26"
-   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "26"
-   "``u_flush_ctrl``", "``flush.kill``", "1", "26"
-   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "26"
+   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "29"
+   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "29"
+   "``u_flush_ctrl``", "``flush.kill``", "1", "29"
+   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "29"
 
 The exempt paths (``syn/boundary_exceptions.json``) are those from
 ``fe_uop`` and ``fe_count`` to ``fe_take`` and the kill mask on the valid
 bit of each issued micro-op. The budget gives every crossing bit its
-share, but 27 bits do not fit. Twenty-six of them are on the paths above
-(20 bits of the queues' regains, 5 kill bits and ``cfg.drain``), which
-the rename cluster needs by 601 to 1,442 ps. The last is a kill bit into
-the scheduler cluster, needed by its shadow masks at 888 ps, where the
-share with its wire ends at 940 ps. The layouts take these shares as
-their port delays (``doc/known_issues.rst``).
+share, but 51 bits do not fit, all on the paths above: 24 bits of
+dispatch's regains, 24 of the queues' regains, two kill bits and
+``cfg.drain``, which the rename cluster needs by 359 to 677 ps. The
+layouts take these shares as their port delays (``doc/known_issues.rst``).
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-units-timing`` on commit 897506e fails for three units. It
-times each unit's netlist from the kept-unit synthesis with its port
-delays and does not buffer the large nets that the layout repairs.
-
-.. csv-table:: Unit timing before layout (``make pnr-units-timing``, commit 897506e)
-   :header: "unit", "worst slack (ps)", "total (ps)", "cells"
-
-   "``u_sched_cluster``", "-416.7", "-1,682,085.2", "191,871"
-   "``u_rename_cluster``", "-290.9", "-14,091.8", "182,102"
-   "``u_rob``", "-71.0", "-4,270.4", "110,654"
-   "``u_flush_ctrl``", "+99.1", "0.0", "1,591"
-   "``u_regread``", "+153.3", "0.0", "260,557"
-   "``u_commit_stage``", "+156.1", "0.0", "1,422"
-   "``u_dispatch``", "+230.5", "0.0", "5,412"
-   "``u_ctrl_apb``", "+261.8", "0.0", "497"
-   "``u_perf_counters``", "+269.3", "0.0", "7,015"
-
-The worst path of the scheduler cluster runs from the kill input through
-nets of 77 and 95 loads into integer queue A's payload. All three units
-meet setup after routing (below).
+``make pnr-units-timing`` was not run on this RTL (``doc/known_issues.rst``).
 
 .. _unit layout table:
 
 Layout
 ~~~~~~
 
-``make pnr`` on commit 897506e laid out the nine units with three
-layouts at a time and three threads each, and register read alone beside
-them with two threads. Eight units are routed with every net, no DRC
-marker and no negative slack at either corner, and each is proved equal
-to its RTL in its place in the engine, as is the engine's own logic
-(glue, 363 cells). Register read was stopped by the memory cap of 8 GB
-after 1,230 s, at 8,200 MB in the first iteration of detailed routing
-with 146,390 violations to repair. Its global routing had used 51.5% of
-the routing resources, with 19.4% of the die above capacity and 117% at
-the worst spot. ``make pnr`` therefore fails with two misses, register
-read's layout figures and its proof.
+The eight units other than register read were laid out on commit 8a6ae9b
+from the netlist of ``make pnr-synth-units`` and the delays of ``make
+pnr-budget``, by their ``signoff.txt`` targets of ``tools/impl.mk`` with
+two layouts at a time and three threads each, and proved by ``make
+pnr-equivalence-routed``. Each is routed with every net, no DRC marker and
+no negative slack at either corner, and each is proved equal to its RTL in
+its place in the engine, as is the engine's own logic (glue, 363 cells).
+Register read has not changed since the layouts of commit 897506e, where
+its detailed routing was stopped by the memory cap of 8 GB in both
+attempts of the release, and it was not laid out again. ``make
+pnr-report`` therefore fails with two misses, register read's layout
+figures and its proof.
 
-.. csv-table:: Unit layouts of the reduced build (``make pnr``, commit 897506e)
+.. csv-table:: Unit layouts of the reduced build (commit 8a6ae9b)
    :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
 
-   "``u_sched_cluster``", "234,426", "29,975.5", "58.1", "+18.4 / +221.8", "+37.3 / +18.3", "0", "236,122 of 236,122", "proved", "929", "4,223"
-   "``u_rename_cluster``", "227,540", "26,718.7", "58.7", "+31.0 / +214.7", "+56.0 / +17.7", "0", "231,360 of 231,360", "proved", "723", "3,498"
-   "``u_rob``", "141,881", "18,059.3", "59.1", "+36.8 / +217.2", "+47.1 / +18.2", "0", "143,620 of 143,620", "proved", "488", "2,200"
-   "``u_perf_counters``", "8,158", "1,017.4", "56.2", "+370.5 / +1,215.9", "+52.6 / +18.6", "0", "8,543 of 8,543", "proved", "61", "314"
-   "``u_dispatch``", "7,435", "929.3", "5.0", "+58.7 / +229.4", "+45.2 / +19.6", "0", "8,001 of 8,001", "proved", "65", "473"
-   "``u_flush_ctrl``", "7,221", "737.7", "17.1", "+95.8 / +252.9", "+46.0 / +18.8", "0", "7,807 of 7,807", "proved", "50", "274"
-   "``u_commit_stage``", "5,113", "552.5", "12.8", "+61.2 / +128.8", "+49.8 / +20.2", "0", "5,809 of 5,809", "proved", "45", "156"
-   "``u_ctrl_apb``", "1,167", "116.8", "9.1", "+75.8 / +242.2", "+51.0 / +16.1", "0", "1,195 of 1,195", "proved", "45", "313"
-   "``u_regread``", "260,557 in synthesis", "-", "-", "-", "-", "-", "stopped in detailed routing", "not run", "1,230", "8,200"
+   "``u_sched_cluster``", "236,398", "29,786.5", "57.7", "+53.5 / +227.0", "+37.7 / +14.4", "0", "238,081 of 238,081", "proved", "668", "3,966"
+   "``u_rename_cluster``", "232,107", "27,182.3", "59.0", "+22.4 / +210.8", "+53.3 / +16.4", "0", "235,947 of 235,947", "proved", "517", "3,278"
+   "``u_rob``", "140,048", "17,862.0", "58.6", "+27.9 / +221.1", "+40.0 / +12.8", "0", "141,787 of 141,787", "proved", "257", "2,193"
+   "``u_perf_counters``", "8,153", "1,021.9", "56.4", "+347.5 / +1,225.2", "+56.7 / +19.6", "0", "8,546 of 8,546", "proved", "46", "224"
+   "``u_dispatch``", "7,364", "924.8", "5.0", "+50.2 / +229.3", "+48.5 / +18.9", "0", "7,930 of 7,930", "proved", "56", "216"
+   "``u_flush_ctrl``", "7,161", "730.4", "16.9", "+74.7 / +260.7", "+49.3 / +19.3", "0", "7,747 of 7,747", "proved", "55", "419"
+   "``u_commit_stage``", "5,192", "552.3", "12.8", "+62.3 / +121.7", "+50.4 / +20.9", "0", "5,888 of 5,888", "proved", "45", "243"
+   "``u_ctrl_apb``", "1,175", "115.6", "9.0", "+81.3 / +243.9", "+65.3 / +17.6", "0", "1,203 of 1,203", "proved", "46", "220"
+   "``u_regread``", "260,532 in synthesis", "-", "-", "-", "-", "-", "not laid out on this RTL", "not run", "-", "-"
 
 Cells and area are those of the routed unit without fill and tap cells.
 The setup and hold columns give the worst slack of the unit at each
 corner, and the paths from an input to an output of a unit are among
-them. The equivalence column is the check of the routed module in its
-place in the engine (``make pnr-equivalence-routed``, run by ``make
-pnr``). The rename cluster's check took 205 s, the scheduler cluster's
-245 s and the reorder buffer's 29 s, and every other check less than
-5 s.
+them. The rename cluster's paths from an input to an output, those to
+``fe_take`` among them, meet setup at WC by +36.9 ps. The rename cluster's check took
+272 s, the scheduler cluster's 577 s and the reorder buffer's 85 s, and
+every other check less than 10 s.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gls`` on commit 897506e passed ``tb_xstart`` and ``tb_qsort`` on
-the netlist of ``make pnr-synth`` of the same commit, with every flop
-starting unknown. ``tb_qsort`` ran 6,641 cycles and gave the same cycle,
-rename and commit counts as the RTL run of the same test and seed.
+``make gls`` was not run on this RTL. On commit 897506e it passed
+``tb_xstart`` and ``tb_qsort`` on the netlist of ``make pnr-synth``.
 
 Not run
 ~~~~~~~
 
-- ``make pnr-equivalence-units``, the proofs of the synthesized units, was
-  not run on this RTL. The routed units are proved instead (above).
-- ``make boundary-rtl`` was not run on this RTL. ``make pnr-boundary``
-  checks the same rule on the synthesized units.
+- ``make pnr-equivalence-units``, the proofs of the synthesized units,
+  ``make pnr-units-timing``, ``make boundary-rtl`` and ``make gls`` were
+  not run on this RTL. The routed units are proved instead (above), and
+  ``make pnr-budget`` runs the boundary check on the synthesized units.
+- Register read was not laid out again (above).
 - No routed run holds the wires between units, hold between units or a
   common clock tree (What the unit layouts leave out).

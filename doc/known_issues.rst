@@ -33,8 +33,26 @@ Failing tests
 -------------
 
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
-  the runs that ``doc/verification.rst`` records for the present RTL, and
-  ``dv/tests/known_issues.list`` is empty.
+  the simulator runs that ``doc/verification.rst`` records for the present
+  RTL. ``dv/tests/known_issues.list`` holds the two checkpoint owner tests
+  below, which fail in the coverage build.
+- ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` fail in ``make coverage``
+  (Verilator, seed 1) on the RTL of commit 8a6ae9b, and pass under the
+  simulator with ``make test`` at seeds 1 to 5 and 11. In the coverage
+  run of ``tb_ckpt_owner``, checkpoint 25 is carried in cycle 326 by
+  thread 2's branch 0b7 (taken in cycle 152, not resolved) and by its
+  younger branch 188 (taken in cycle 171, resolved or killed in cycle 184).
+  In ``tb_reserve_ckpt``, checkpoint 4 is carried in cycle 983 by thread
+  0's branch 000 (taken in cycle 152, not resolved) and by thread 1's
+  branch 145 (taken in cycle 158). The failure is the same with every
+  register of the coverage build started at zero or at random values, so
+  it does not come from a register left without a reset. Whether the
+  engine gives out a held checkpoint or the testbench's view of the ports
+  in the coverage build is at fault was not traced. The coverage build
+  drives the inputs at the clock edge and draws other random values than
+  the simulator, so its stimulus differs. A real fault of this kind would
+  corrupt data, because the older branch's restore would take the younger
+  branch's snapshot.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle
   when they offer, and then meet the kill with about five pre-picked tags,
@@ -64,7 +82,8 @@ Timing and layout
   ``fe_uop`` through the first offer's needs, the eligibility and the fit
   to ``fe_take`` (33 levels). The layout estimate of both syntheses meets
   the clock (+52 ps and +36 ps), and the routed rename cluster meets setup
-  with its paths from ``fe_uop`` to ``fe_take`` at +36.9 ps. With the
+  on its paths from an input to an output, those to ``fe_take`` among
+  them, by +36.9 ps. With the
   offer at 300 ps, as before, the register paths at full size would still
   miss. The engine therefore runs at 360 MHz only as far as the layout
   figures hold, and its synthesis timing does not show it.
@@ -469,6 +488,13 @@ Design weaknesses
   partition.
 - The full-flush recovery point reaches the flush controller as a new head
   field of ``kv_commit_if`` (``head_rob``), beside the other head events.
+- Thread select's limit registers reset to constants that functions of
+  ``kv_thread_select_limits`` form from the reset mode and caps, beside the
+  arithmetic that forms the same limits in operation. A change to one that
+  is not made to the other leaves wrong limits in the first cycle after a
+  reset. The one-cycle reset cases of the thread select bench and of
+  ``tb_reset_one_cycle`` take a full group in that cycle, but they do not
+  compare every limit.
 - The select checker trusts the shadow mask on the select interface, takes
   bank conflicts from the load status by thread and reorder buffer id, and
   fails a test if a load's status never arrives.

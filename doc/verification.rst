@@ -1335,64 +1335,33 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-These are the runs on the present RTL, that of commit 681f3c0. Commit
-fc7bcd3 holds the same RTL, and commit 97dcc31 changes the testbench of
-the control-register unit tests only (below). The mode, policy and seed
-columns give the settings of the make call, and an entry that fixes its
-own runs in it (below). Every full run of both lists holds 164 tests, of
-which the two pool tests are listed known issues.
+These are the runs on the present RTL, that of commit 8a6ae9b. Commits
+47ae0cb and 3edbd26 hold the same RTL and change only the testbench's
+rename position scenario and documents. The mode, policy and seed columns
+give the settings of the make call, and an entry that fixes its own runs
+in it (below). Every full run of both lists holds 183 tests, and
+``dv/tests/known_issues.list`` is empty.
 
 .. csv-table:: Runs on the present RTL
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
-   "``make test``, both lists", "``smt1``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt1``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt1``", "``icount_gate``", "11", "97dcc31", "162", "0", "2"
-   "``make test``, both lists", "``smt2``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt2``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt2``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt4``", "``rr``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt4``", "``icount``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt4``", "``icount_gate``", "11", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt4``", "``icount_gate``", "5", "fc7bcd3", "162", "0", "2"
-   "``make test``, both lists", "``smt4``", "``icount_gate``", "23", "fc7bcd3", "161", "1, ``ctrl_apb_pnr_cfg``", "2"
-   "``make test``, both lists", "``smt1``", "``rr``", "5", "97dcc31", "162", "0", "2"
-   "``make test``, both lists", "``smt1``", "``rr``", "23", "97dcc31", "162", "0", "2"
-   "``make test ONLY=ctrl_apb SEED=n``, nine unit entries", "-", "-", "1 to 30", "97dcc31", "270", "0", "none"
-   "``make lint`` (``.ci/run``)", "-", "-", "-", "897506e", "passed", "0", "none"
-   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "897506e", "162", "0", "2"
-   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "897506e", "6 targets, every commit log matched", "0", "none"
-   "``make elab`` (``.ci/run``)", "-", "-", "-", "897506e", "passed", "0", "none"
-   "``make formal`` (``.ci/run``)", "-", "-", "-", "897506e", "7 of 7 proofs", "0", "none"
-   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "897506e", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
-   "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "897506e", "lines 99.5%, branches 97.4%, 132 of 137 bins hit and the other 5 listed", "0", "none"
-   "``make gls``, ``tb_xstart`` and ``tb_qsort`` on the reduced netlist", "``smt1``", "``rr``", "1", "897506e", "2", "0", "none"
-   "``.ci/run``, every step", "as above", "as above", "1", "97dcc31", "passed", "0", "2"
-
-The ``ctrl_apb_pnr_cfg`` failure at seed 23 was a fault of the
-testbench. Its MODE-write sequence must see at least 12 writes that take
-a lone group in their completion cycle, but it left the even writes only
-one to twelve cycles after the groups of the previous round, which stay in
-flight for up to seven, so the count reached 12 only by chance (11 at seed
-23). Commit 97dcc31 makes those writes wait until the earlier groups have
-left, and the check is unchanged. The nine control-register entries then
-passed at seeds 1 to 30. The mode and policy of ``make`` do not reach the
-unit tests, so the whole run at seed 23 under ``smt4`` with
-``icount_gate`` is the run of commit fc7bcd3 with these entries passing
-on commit 97dcc31. ``make spike PROG=sw/qsort.elf THREADS=4`` is one of the
-six targets of ``make spike-all``.
-
+   "``make test``, both lists", "``smt4``", "``icount``", "11", "47ae0cb", "183", "0", "none"
+   "``make perf`` (``doc/results.rst``)", "the entry's own", "``rr``", "1", "8a6ae9b", "7", "0", "none"
+   "``make perf PERF_ONLY=perf_recovery``", "the entry's own", "``icount``", "1", "8a6ae9b", "2", "0", "none"
+   "``make perf PERF_ONLY=perf_recovery``", "the entry's own", "``icount_gate``", "1", "8a6ae9b", "2", "0", "none"
+   "``make mutants ROWS=M24,M30,M32,M42,M45,M50,M55,M56``", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "8a6ae9b", "6 killed, 2 proved equivalent", "0 survived", "none"
+CI_ROWS
 Many entries of the lists fix their own mode, and some their policy, on
 their list line. They run in those settings whatever the command line
 gives, because the line's plusargs come first:
 
-- ``dv/tests/top.list`` has 94 entries. 34 follow both settings of make,
-  46 fix the mode and follow the policy (11 in ``smt1``, 15 in ``smt2``,
-  20 in ``smt4``), and 14 fix both (table below).
+- ``dv/tests/top.list`` has 103 entries. 34 follow both settings of make,
+  47 fix the mode and follow the policy (11 in ``smt1``, 15 in ``smt2``,
+  21 in ``smt4``), and 22 fix both (table below).
 - ``dv/tests/perf.list`` has 7 entries. ``perf_counters`` follows both
   settings, five fix the mode and follow the policy, and
   ``perf_gate_progress`` fixes ``smt4`` with ``icount_gate``.
-- The 76 entries of ``dv/tests/unit.list`` take neither setting.
+- The 80 entries of ``dv/tests/unit.list`` take neither setting.
 
 .. csv-table:: Top-level entries that fix both mode and policy
    :header: "mode", "policy", "tests"
@@ -1402,30 +1371,25 @@ gives, because the line's plusargs come first:
    "``smt2``", "``rr``", "``tb_smt2_rr_random``"
    "``smt2``", "``icount``", "``tb_corner_hold_regs``, ``tb_smt2_icount_random``, ``tb_smt2_programs``"
    "``smt2``", "``icount_gate``", "``tb_smt2_gate_random``"
-   "``smt4``", "``rr``", "``tb_apb``, ``tb_smt4_rr_random``"
-   "``smt4``", "``icount``", "``tb_mode_switch``, ``tb_smt4_icount_random``"
-   "``smt4``", "``icount_gate``", "``tb_smt4_gate_random``, ``tb_smt4_programs``"
-
-The two pool tests fail in every run, because the thread stops at 190 of
-192 integer and 126 of 128 FP registers, so that no round holds the whole
-pool (``doc/known_issues.rst``, Failing tests). Their list lines fix
-``smt1``, so they run in one-thread mode in every pair. The tests added
-with them for the two-thread pool, caps written in flight, one-cycle
-resets and paired replays fail on the present RTL as listed there too,
-and have no runs in the tables below.
+   "``smt4``", "``rr``", "``tb_apb``, ``tb_reserve_ckpt``, ``tb_reserve_iq_fp``, ``tb_reserve_iq_int``, ``tb_reserve_iq_mem``, ``tb_smt4_rr_random``, ``tb_sole_room_rr``"
+   "``smt4``", "``icount``", "``tb_mode_switch``, ``tb_recovery_short_icount``, ``tb_smt4_icount_random``, ``tb_sole_room_icount``"
+   "``smt4``", "``icount_gate``", "``tb_smt4_gate_random``, ``tb_smt4_programs``, ``tb_sole_room_gate``"
 
 A test passes with exit status 0 and a ``TEST PASSED`` line. Every
 top-level test prints its own name on that line. Most unit benches print
 their own label instead (``ctrl_apb`` for ``ctrl_apb_pnr_cfg``), and the
-runner accepts any ``TEST PASSED`` line from them.
+runner accepts any ``TEST PASSED`` line from them. A checker bound in the
+engine that fires prints an error and makes the simulator exit with 1, so
+the test fails even though the testbench may still print its ``TEST
+PASSED`` line.
 
 Not run
 ~~~~~~~
 
-- ``make perf`` ran on this RTL (commit 440ccbf, seven tests, none
-  failed), but its figures were not read into ``doc/results.rst``, which
-  still gives those of commit 9963560, whose RTL differs only in where the
-  kill drops the checkpoint allocation state.
+- The lists were not run on this RTL in the other seven mode and policy
+  pairs, nor at other seeds.
+- ``make spike PROG=sw/qsort.elf THREADS=4`` ran only as one of the
+  targets of ``make spike-all``.
 - The top-level tests have no coverage run in the reduced configuration.
 
 Limits of the testbench

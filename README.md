@@ -142,28 +142,32 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0, and the release is not made: register read has
-no layout, and the boundary check between units fails.
-`doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. On the present RTL (commit 681f3c0):
+This is not release 1.0, and the release is not made: neither build
+meets the clock in synthesis, register read has no layout, and the
+boundary check between units fails. `doc/known_issues.rst` lists what is
+not built, not yet passing or not in CI. On the present RTL (commit
+8a6ae9b):
 
-- Both builds meet the 360 MHz clock, by 24.6 ps at full size (`make
-  synth`) and 12.7 ps in the reduced build (`make pnr-synth`), with small
-  margins that move by more than 100 ps on small changes.
-- `make pnr` fails. Eight of the nine layout units are routed with no DRC
-  marker, meet setup and hold at WC and BC and are proved equal to their
-  RTL in the engine. Register read was stopped by the 8 GB memory cap of
-  a layout in detailed routing, in both layout attempts of this release.
-- `make pnr-boundary`, and with it `make pnr-budget`, fail on 12 paths
-  from other units' registers through thread select's fit to `fe_take`,
-  which the plan's thread select cycle needs. `make pnr-units-timing`
-  fails for three units whose layouts meet the clock.
-- `make gls` passes on the netlist of `make pnr-synth`.
-- The two lists pass in all nine mode and policy pairs at seed 11, and at
-  two more seeds under smt4 with ICOUNT and miss gating and under smt1
-  with round robin, apart from the two listed pool tests
-  (`doc/verification.rst`, Results). Six top-level tests added since,
-  for the two-thread pool, caps written in flight, one-cycle resets and
-  paired replays, fail and are listed in `doc/known_issues.rst`.
+- Neither build meets 360 MHz in its synthesis timing. `make synth`
+  misses by 246.3 ps at full size and `make pnr-synth` by 289.5 ps in the
+  reduced build, on thread select's paths through the position choice and
+  the fit, from its own limits and from the front end's offer, which now
+  has the same 500 ps input delay as every other flop-launched input
+  (`doc/interface.rst`, Port timing). The layout estimates of both
+  syntheses meet the clock, by 52 ps and 36 ps.
+- `make pnr` fails. The eight units other than register read are routed
+  with no DRC marker, meet setup and hold at WC and BC and are proved
+  equal to their RTL in the engine. Register read, unchanged since, was
+  stopped by the 8 GB memory cap of a layout in detailed routing in both
+  layout attempts of this release and was not laid out again.
+- `make pnr-budget` fails, with the boundary check that it runs, on 12
+  paths from other units' registers through thread select's fit to
+  `fe_take`, which the plan's thread select cycle needs.
+- `make gls`, `make pnr-units-timing` and `make pnr-equivalence-units`
+  were not run on this RTL.
+- Both lists pass under smt4 with ICOUNT at seed 11 and under smt1 with
+  round robin at seed 1, and the known-issues list is empty
+  (`doc/verification.rst`, Results). The other mode and policy pairs were
+  not run on this RTL.
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
