@@ -38,7 +38,7 @@ Failing tests
   below, which fail in the coverage build.
 - ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` fail in ``make coverage``
   (Verilator, seed 1) on the RTL of commit 8a6ae9b, and pass under the
-  simulator with ``make test`` at seeds 1 to 5 and 11. In the coverage
+  simulator with ``make test`` at seeds 1 to 15. In the coverage
   run of ``tb_ckpt_owner``, checkpoint 25 is carried in cycle 326 by
   thread 2's branch 0b7 (taken in cycle 152, not resolved) and by its
   younger branch 188 (taken in cycle 171, resolved or killed in cycle 184).
