@@ -1359,6 +1359,7 @@ below and are now listed in ``dv/tests/known_issues.list``
    "``make formal`` (``.ci/run``)", "-", "-", "-", "3edbd26", "7 of 7 proofs", "0", "none"
    "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "3edbd26", "34 rows, 31 killed and 3 proved equivalent", "0 survived", "none"
    "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "3edbd26", "lines 97.4%, branches 96.2%, 132 of 137 bins hit and the other 5 listed", "2, ``tb_ckpt_owner`` and ``tb_reserve_ckpt``", "none"
+   "``.ci/run``, every step, with the two checkpoint owner tests listed", "as above", "as above", "1", "b400d47", "passed, coverage lines 97.4% and branches 96.2%", "0", "2, in the coverage build"
    "``make test``, the two checkpoint owner tests", "the entries' own", "the entries' own", "2 to 10 and 12 to 15", "b400d47", "28", "0", "none"
 
 Many entries of the lists fix their own mode, and some their policy, on
