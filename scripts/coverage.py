@@ -10,7 +10,7 @@ import subprocess
 import sys
 import time
 
-from regress import read_known, read_list
+from regress import read_known, read_list, take_seed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 GOAL = 90.0
@@ -63,9 +63,7 @@ def run(test, binary, folder, seed, timeout):
     if os.path.exists(data):
         os.remove(data)
     args = [arg for arg in test["args"] if not arg.startswith("@define=")]
-    for word in [arg for arg in args if arg.startswith("@seed=")]:
-        args.remove(word)
-        seed = int(word.split("=", 1)[1])
+    args, seed = take_seed(args, seed)
     if "@random_init" in args:
         args.remove("@random_init")
         args.append("+verilator+rand+reset+2")

@@ -40,6 +40,14 @@ def read_known(path):
     return known
 
 
+def take_seed(args, seed):
+    # A list line's @seed=N replaces the seed of the call.
+    for word in [arg for arg in args if arg.startswith("@seed=")]:
+        args.remove(word)
+        seed = int(word.split("=", 1)[1])
+    return args, seed
+
+
 def command(test, seed, extra, defines, rtl):
     env = os.environ
     words = shlex.split(env["KV_SIM"])
@@ -49,10 +57,7 @@ def command(test, seed, extra, defines, rtl):
     words += [files_opt, os.path.join(rtl, "kv_engine.f")]
     words += [files_opt, os.path.join(rtl, "chk/kv_chk.f")]
     words += [files_opt, os.path.join(ROOT, test["list"])]
-    args = list(test["args"])
-    for word in [arg for arg in args if arg.startswith("@seed=")]:
-        args.remove(word)
-        seed = int(word.split("=", 1)[1])
+    args, seed = take_seed(list(test["args"]), seed)
     words += [env["KV_TOP_OPT"], test["top"], env["KV_SEED_OPT"], str(seed)]
     for word in [arg for arg in args if arg.startswith("@define=")]:
         args.remove(word)
