@@ -284,16 +284,10 @@ Design weaknesses
   ``tb_sole_room_rr``, ``_icount`` and ``_gate`` find no position lost in
   this way on the present RTL, in 1,228 to 1,245 judged cycles at seeds 1
   and 11.
-  ``tb_recovery_short`` fails with ``MODE=smt4`` and ``SEED=4`` under
-  ICOUNT and under ICOUNT with miss gating (thread 0 loses three rename
-  cycles to thread 2's recovery resolved in cycle 242) and passes under
-  round robin. A trace of the ports in that run shows thread 0 offering a
-  load from cycle 236 with all 16 of its load ids in flight up to cycle
-  243. In cycles 244 (R+2) and 245 only thread 2 is taken, although
-  threads 1 and 3 offer an FP micro-op and a load with room in their queues
-  and ids by the counts at the ports, so the second position goes to a
-  thread that takes nothing. An earlier trace at seed 1 found thread 0 at
-  its load-id split in every counted cycle.
+  A thread whose first offer does not fit its own limits takes no place
+  (``doc/interface.rst``, Offer and take). The case of ``MODE=smt4``
+  and ``SEED=4`` under ICOUNT, in which such a thread held the second
+  position, runs in the suite as ``tb_recovery_short_icount``.
 - The rename position check of ``tb_sole_room_rr``, ``_icount`` and
   ``_gate`` judges thread 0 only at two micro-ops a cycle. At four a cycle
   about 24 of its micro-ops are between take and issue, above the 16
@@ -353,7 +347,8 @@ Design weaknesses
   from the counts of their own cycle, which adds a compare, a maximum and
   a three-way sum of small values to the cycle that forms the limit
   options. The register pool values add the OR of the in-flight regains
-  to their sum instead. Neither full synthesis has been run on this form.
+  to their sum instead. In both syntheses of commit 8a6ae9b no path into
+  the limit options is among the ten worst.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
@@ -567,11 +562,6 @@ Test gaps
   with ``rob_younger`` from ``kv_pkg``, and the recovery scenarios count an
   overtaking restore with it. Only the kill decisions of the testbenches
   have a rule of their own.
-- The interface specification says that the caps take effect in the
-  cycle after the write, and ``tb_cap_write_in_flight`` judges only from
-  W+2, two cycles after the write's access cycle W, because thread select
-  builds the limits of a cycle from the caps of the cycle before. Which
-  of the two is meant must be settled in the specification.
 - The interface specification gives no minimum reset length and says only
   that the engine can accept micro-ops with destinations in the first
   cycle after reset. ``tb_reset_one_cycle`` requires all six offered
