@@ -2325,13 +2325,11 @@ package tb_perf_pkg;
 
     // Called after the takes of the cycle have reached the tracker
     function void watch(input port_view_t view);
-      int unsigned size;
       if (first_cycle < 0) first_cycle = view.cycle;
       owners.observe(view);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        size = tracker.entries[t].size();
         for (int s = 0; s < int'(view.take[t]); s++) begin
-          if (view.uops[t][s].needs_ckpt) owners.take(t, tracker.entries[t][size - view.take[t] + s].rob, view.cycle);
+          if (view.uops[t][s].needs_ckpt) owners.take(t, rob_id_t'(rob_of_take(t, s, view)), view.cycle);
         end
       end
       case (name)
@@ -2342,8 +2340,12 @@ package tb_perf_pkg;
       endcase
     endfunction
 
+    // The index is formed outside the queue subscript. Inside one, Verilator reads the packed
+    // take of thread t without its mask, so the takes of the higher threads move the index.
     function int rob_of_take(input int t, input int s, input port_view_t view);
-      return tracker.entries[t][tracker.entries[t].size() - view.take[t] + s].rob;
+      int index;
+      index = tracker.entries[t].size() - int'(view.take[t]) + s;
+      return tracker.entries[t][index].rob;
     endfunction
 
     function void step_owner(input port_view_t view);
