@@ -49,6 +49,13 @@ which apply only where the list entry sets neither. A list entry marked
 randomizes every variable without an initializer in the whole model,
 testbench included, where the simulator randomizes the engine only.
 
+Verilator 5.052 reads a select of a packed value (an element, bit, part or
+member) without its mask when the select stands in arithmetic inside the
+subscript of a queue or dynamic array, so ``q[n - take[t]]`` takes the
+higher elements of ``take`` with it. The simulator reads it correctly. The
+testbench therefore forms such an index in a variable before the
+subscript.
+
 A run counts only if it exits with 0 and prints ``TEST PASSED``. Counts are
 summed per source point over every passing run, every instance and every
 configuration, so a point is covered when any of them reached it. The

@@ -34,25 +34,10 @@ Failing tests
 
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
   the simulator runs that ``doc/verification.rst`` records for the present
-  RTL. ``dv/tests/known_issues.list`` holds the two checkpoint owner tests
-  below, which fail in the coverage build.
-- ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` fail in ``make coverage``
-  (Verilator, seed 1) on the RTL of commit 8a6ae9b, and pass under the
-  simulator with ``make test`` at seeds 1 to 15. In the coverage
-  run of ``tb_ckpt_owner``, checkpoint 25 is carried in cycle 326 by
-  thread 2's branch 0b7 (taken in cycle 152, not resolved) and by its
-  younger branch 188 (taken in cycle 171, resolved or killed in cycle 184).
-  In ``tb_reserve_ckpt``, checkpoint 4 is carried in cycle 983 by thread
-  0's branch 000 (taken in cycle 152, not resolved) and by thread 1's
-  branch 145 (taken in cycle 158). The failure is the same with every
-  register of the coverage build started at zero or at random values, so
-  it does not come from a register left without a reset. Whether the
-  engine gives out a held checkpoint or the testbench's view of the ports
-  in the coverage build is at fault was not traced. The coverage build
-  drives the inputs at the clock edge and draws other random values than
-  the simulator, so its stimulus differs. A real fault of this kind would
-  corrupt data, because the older branch's restore would take the younger
-  branch's snapshot.
+  RTL, and ``dv/tests/known_issues.list`` holds no test.
+  ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` pass in the coverage build at
+  seed 1 with the testbench of commit 862ca9b. The whole of
+  ``make coverage`` has not been run since.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle
   when they offer, and then meet the kill with about five pre-picked tags,

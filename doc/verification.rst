@@ -889,6 +889,11 @@ most 16 unissued queue entries, and the integer pool keeps twelve registers
 per thread beside what is in flight. Any other thread is unknown, and a
 cycle with an unknown offering thread is not judged.
 
+A copy of the RTL whose checkpoint store also frees the next id on every
+correct resolution fails ``tb_ckpt_owner`` (cycle 181) and
+``tb_reserve_ckpt`` (cycle 862) at the checkpoint rule in both builds at
+seed 1, before any bound checker fires.
+
 Random images start by writing every integer and FP register. Register x31
 holds the base of an 8 KiB data area at 0x30000 and x30 the link of JALR
 pairs, so neither is written by the body. Branches and jumps only go
@@ -1341,8 +1346,9 @@ rename position scenario and documents. The mode, policy and seed columns
 give the settings of the make call, and an entry that fixes its own runs
 in it (below). Every full run of both lists holds 183 tests. The two
 checkpoint owner tests failed in the coverage build of the first CI run
-below and are now listed in ``dv/tests/known_issues.list``
-(``doc/known_issues.rst``), and the CI run was made again.
+below, and the CI run was made again with them listed as known issues.
+They pass in that build with the testbench of commit 862ca9b and are no
+longer listed.
 
 .. csv-table:: Runs on the present RTL
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"

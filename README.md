@@ -168,10 +168,5 @@ not built, not yet passing or not in CI. On the present RTL (commit
 - Both lists pass under smt4 with ICOUNT at seed 11 and under smt1 with
   round robin at seed 1 (`doc/verification.rst`, Results). The other mode
   and policy pairs were not run on this RTL.
-- `tb_ckpt_owner` and `tb_reserve_ckpt` fail in the coverage build, where
-  a checkpoint is carried by two live branches, and pass under the
-  simulator. The cause was not traced, so a checkpoint given out twice,
-  which would corrupt data, is not ruled out. Both are listed known
-  issues.
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
