@@ -161,6 +161,27 @@ dict for {name options} $watched {
   }
 }
 
+# PATH GROUPS
+# Register to register, from the inputs and to the outputs. An empty list
+# would report the worst path of the whole design, and a group with no
+# timed path has no slack line, so both are written as missing.
+set groups [dict create \
+  reg [list -from [all_registers -clock_pins] -to [all_registers -data_pins]] \
+  in [list -from [all_inputs -no_clocks]] \
+  out [list -to [all_outputs]]]
+dict for {name options} $groups {
+  set found 1
+  foreach {option objects} $options {
+    if {[llength $objects] == 0} { set found 0 }
+  }
+  if {$found} {
+    report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/group_$name.txt
+  } else {
+    set channel [open $opt(out)/group_$name.txt w]
+    close $channel
+  }
+}
+
 # Worst path into the registers of each top-level unit
 set units {}
 foreach register [all_registers -cells] {
@@ -210,6 +231,10 @@ puts $channel "registers [llength $registers]"
 puts $channel "area_um2 [format %.1f $area]"
 puts $channel "wns_ps [format %.1f [worst_slack -max]]"
 puts $channel "tns_ps [format %.1f [total_negative_slack -max]]"
+foreach name [dict keys $groups] {
+  set paths [read_paths $opt(out)/group_$name.txt]
+  puts $channel "wns_${name}_ps [expr {[llength $paths] ? [lindex $paths 0 0] : {missing}}]"
+}
 foreach path [read_paths $opt(out)/paths.txt] { puts $channel "path $path" }
 foreach name [dict keys $watched] {
   set paths [read_paths $opt(out)/watch_$name.txt]
