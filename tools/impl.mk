@@ -21,11 +21,17 @@ GATESYN_RUN = gatesyn --run-record $(2)/run.json $(CURDIR)/tools/synth.tcl \
   $(foreach lib,$(ASAP7_SLOW_LIBS),-lib $(lib)) \
   $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)') $(3)
 
-# Checks of a synthesis result folder $(1): every figure, ten paths, the
-# watched paths and the notes of the log.
+# Path groups of the summary: register to register, from inputs, to outputs
+GATESYN_GROUPS := reg in out
+
+# Checks of a synthesis result folder $(1): every figure, the slack of each
+# path group, ten paths, the watched paths and the notes of the log.
 define GATESYN_CHECK
 	@for key in cells registers area_um2 wns_ps tns_ps run_time_s; do \
 	  grep -q "^$$key " $(1)/summary.txt || { echo "synthesis: no $$key in $(1)/summary.txt"; exit 1; }; \
+	done
+	@for group in $(GATESYN_GROUPS); do \
+	  grep -q "^wns_$${group}_ps -\?[0-9]" $(1)/summary.txt || { echo "synthesis: no timed $$group path in $(1)/summary.txt"; exit 1; }; \
 	done
 	@test "$$(grep -c '^path ' $(1)/summary.txt)" -eq 10 || { echo "synthesis: not ten paths in $(1)/summary.txt"; exit 1; }
 	@for watch in select_int select_int_cross select_fp select_mem fp_wake mask_int mask_fp mask_mem cam_int cam_fp wb_operand rn1_keys; do \
@@ -36,6 +42,19 @@ define GATESYN_CHECK
 	@if grep -q 'FLOW-042' $(1)/synth.log; then \
 	  echo "note: FLOW-042, the clock is out of reach, so gatesyn relaxed every path to the worst one"; fi
 	@cat $(1)/summary.txt
+endef
+
+# Setup slack of a result folder $(1) against the clock, with the slack of
+# each path group and the groups that miss.
+define GATESYN_SLACK
+	@for group in $(GATESYN_GROUPS); do \
+	  echo "synthesis: worst slack of $$group paths $$(awk -v key=wns_$${group}_ps '$$1 == key {print $$2}' $(1)/summary.txt) ps"; \
+	done
+	@awk '$$1 == "wns_ps" {wns = $$2} \
+	  $$1 ~ /^wns_[a-z]+_ps$$/ && $$2 < 0 {missed = missed " " substr($$1, 5, length($$1) - 7)} \
+	  END {if (wns < 0 || missed != "") { \
+	    print "synthesis: setup slack " wns " ps at 2778 ps, groups that miss:" (missed == "" ? " none" : missed); exit 1}}' \
+	  $(1)/summary.txt
 endef
 
 .PHONY: synth pnr-synth
@@ -50,8 +69,7 @@ synth:
 	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(SYNTH_DIR)/summary.txt; \
 	if [ $$status -ne 0 ]; then tail -20 $(SYNTH_DIR)/synth.log; echo "synthesis: exit $$status"; exit 1; fi
 	$(call GATESYN_CHECK,$(SYNTH_DIR))
-	@wns=$$(awk '$$1 == "wns_ps" {print $$2}' $(SYNTH_DIR)/summary.txt); \
-	awk -v slack=$$wns 'BEGIN {exit !(slack >= 0)}' || { echo "synthesis: setup slack $$wns ps at 2778 ps"; exit 1; }
+	$(call GATESYN_SLACK,$(SYNTH_DIR))
 
 # FLAT SYNTHESIS OF THE REDUCED BUILD
 # The paths between units are timed here, with the wire estimate of
@@ -68,6 +86,7 @@ pnr-synth:
 	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/synth/summary.txt; \
 	if [ $$status -ne 0 ]; then tail -20 $(PNR_DIR)/synth/synth.log; echo "synthesis: exit $$status"; exit 1; fi
 	$(call GATESYN_CHECK,$(PNR_DIR)/synth)
+	$(call GATESYN_SLACK,$(PNR_DIR)/synth)
 
 # UNITS
 # The reduced build is synthesized with every unit instance of kv_engine kept
