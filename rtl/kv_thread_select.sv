@@ -25,6 +25,7 @@ module kv_thread_select
 
   // LIMITS AND ORDER
   room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own;
+  logic [NUM_THREADS-1:0][NUM_RES-1:0] own_one;
   room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool;
   room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer;
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve;
@@ -79,6 +80,7 @@ module kv_thread_select
       .grant_total(grant_total),
       .offer_limit(offer_limit),
       .lim_own(lim_own),
+      .own_one(own_one),
       .lim_pool(lim_pool),
       .lim_offer(lim_offer),
       .reserve(reserve),
@@ -99,6 +101,7 @@ module kv_thread_select
       .iq_a(iq_a),
       .iq_b(iq_b),
       .lim_own(lim_own),
+      .own_one(own_one),
       .lim_pool(lim_pool),
       .lim_offer(lim_offer),
       .reserve(reserve),

@@ -15,6 +15,7 @@ module kv_thread_select_fit
 
     // LIMITS AND ORDER
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,
+    input logic [NUM_THREADS-1:0][NUM_RES-1:0] own_one,  // room for one before any regain
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,
     input room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve,
@@ -164,12 +165,11 @@ module kv_thread_select_fit
   // The order comes registered. The first two eligible threads in it take
   // part, each position selected one-hot. A thread whose own limits have no
   // room for its first offer would take nothing, so it leaves the positions
-  // to the others. That check reads only the first slot's needs and bit 1
-  // of each own room. The pool and pre-pick rooms are left out, because
-  // they settle well after the offer, and a recovering thread skips the
-  // check, so it keeps its place ahead of the others and its regain stays
-  // off the choice. The choice is formed from the order alone for every
-  // set of eligible threads, and the eligible set picks one.
+  // to the others. That check reads the first slot's class and flags and the
+  // flopped own room for one, which has no regain in it. A recovering thread
+  // skips the check, so it keeps its place ahead of the others and its regain
+  // stays off the choice. The choice is formed from the order alone for
+  // every set of eligible threads, and the eligible set picks one.
   // Reset is left out of eligibility and of fe_take, to keep it off the
   // fit. A take in a reset cycle reaches only registers that the same edge
   // resets, and the engine masks fe_take with its reset.
@@ -180,10 +180,31 @@ module kv_thread_select_fit
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      first_room[t] = 1'b1;
-      for (int r = 0; r < NUM_RES; r++) begin
-        if (needs[t][0][r] && !lim_own[t][r][1] && !recover[t]) first_room[t] = 1'b0;
+      queue_t balanced;
+      logic   unit_room;
+      logic   dst_room;
+      if (lean_a_q) balanced = queue_t'(IQ_A);
+      else if (lean_b_q) balanced = queue_t'(IQ_B);
+      else if (phase[t]) balanced = queue_t'(IQ_B);
+      else balanced = queue_t'(IQ_A);
+
+      dst_room = !fe_uop[t][0].dst.valid || ((fe_uop[t][0].dst.rclass == RC_INT) ?
+          ((fe_uop[t][0].dst.areg == '0) || own_one[t][RES_INT]) : own_one[t][RES_FP]);
+      unique case (fe_uop[t][0].uclass)
+        UC_ALU, UC_BR: unit_room = own_one[t][RES_IQ0+int'(balanced)];
+        UC_MUL, UC_I2F: unit_room = own_one[t][RES_IQ0+IQ_A];
+        UC_DIV: unit_room = own_one[t][RES_IQ0+IQ_B];
+        UC_LOAD: unit_room = own_one[t][RES_IQ0+IQ_MEM] && own_one[t][RES_LQ];
+        UC_STORE: unit_room = own_one[t][RES_IQ0+IQ_MEM] && own_one[t][RES_SQ];
+        UC_FP, UC_FDIV: unit_room = own_one[t][RES_IQ0+IQ_FP];
+        default: unit_room = 1'b1;
+      endcase
+      if (fe_uop[t][0].uclass inside {UC_ALU, UC_BR, UC_MUL, UC_DIV, UC_I2F, UC_LOAD, UC_STORE,
+                                      UC_FP, UC_FDIV}) begin
+        unit_room = unit_room && dst_room && (!fe_uop[t][0].needs_ckpt || own_one[t][RES_CKPT]);
       end
+
+      first_room[t] = recover[t] || (own_one[t][RES_ROB] && (fe_uop[t][0].exc_valid || unit_room));
       eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
                     && (fe_count[t] != '0) && first_room[t];
     end

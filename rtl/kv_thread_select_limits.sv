@@ -25,6 +25,7 @@ module kv_thread_select_limits
     // LIMITS AND ORDER FOR THIS CYCLE
     input take_t [NUM_RES-1:0] offer_limit,  // checkpoint ids left to grant
     output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_own,  // thread's own cap or partition
+    output logic [NUM_THREADS-1:0][NUM_RES-1:0] own_one,  // own room for one, without the regain
     output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_pool,  // shared pool less the others' reserves
     output room_t [NUM_THREADS-1:0][NUM_RES-1:0] lim_offer,  // pre-picked tags and offered ids
     output take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve,  // pool reserve each thread is owed
@@ -379,6 +380,7 @@ module kv_thread_select_limits
           if (pool_deduct_q[t][r] == deduct_t'(d)) pool_picked = pool_reach[t][r][d];
         end
 
+        own_one[t][r] = own_picked[1];
         lim_own[t][r] = recover_q[t] ? room_regained(own_reach[t][r], regain_own[t][r]) :
             own_picked;
         lim_pool[t][r] = '1;
