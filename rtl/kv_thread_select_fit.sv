@@ -65,7 +65,6 @@ module kv_thread_select_fit
   assign second_own = pos_own[1];
   assign second_pool = pos_pool[1];
   assign second_offer = pos_offer[1];
-  take_t [WIDTH:0] second_take;  // for each take of the first thread
 
   // STEERING
   // ALU and branch micro-ops alternate between the integer queues by slot,
@@ -177,6 +176,10 @@ module kv_thread_select_fit
 
   tmask_t first_room;
   tmask_t [THREAD_SETS-1:0][POSITIONS-1:0] set_sel;
+  logic [THREAD_SETS-1:0][NUM_THREADS-1:0][NUM_THREADS-1:0] set_pair;
+  tmask_t [THREAD_SETS-1:0] set_lone;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] pair_sel;  // t first and u second
+  tmask_t lone_sel;  // first with no second
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -226,11 +229,23 @@ module kv_thread_select_fit
         set_sel[m][0][t] = candidate[t] && !any_ahead;
         set_sel[m][1][t] = candidate[t] && any_ahead && !two_ahead;
       end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        set_lone[m][t] = set_sel[m][0][t] && (set_sel[m][1] == '0);
+        for (int u = 0; u < NUM_THREADS; u++) begin
+          set_pair[m][t][u] = (u != t) && set_sel[m][0][t] && set_sel[m][1][u];
+        end
+      end
     end
 
-    pos_sel = '0;
+    pos_sel  = '0;
+    pair_sel = '0;
+    lone_sel = '0;
     for (int m = 0; m < THREAD_SETS; m++) begin
-      if (eligible == tmask_t'(m)) pos_sel = set_sel[m];
+      if (eligible == tmask_t'(m)) begin
+        pos_sel  = set_sel[m];
+        pair_sel = set_pair[m];
+        lone_sel = set_lone[m];
+      end
     end
 
     for (int p = 0; p < POSITIONS; p++) begin
@@ -249,9 +264,13 @@ module kv_thread_select_fit
   logic [NUM_THREADS-1:0][WIDTH:1] own_fits;
   logic [NUM_THREADS-1:0][WIDTH:1] solo_fits;
   tmask_t alone;  // first micro-op fits on its own
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] shared_room;  // pool and pre-pick rooms together
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        shared_room[t][r] = lim_pool[t][r] & lim_offer[t][r];
+      end
       for (int i = 1; i <= WIDTH; i++) begin
         own_fits[t][i] = allowed[t][i];
         for (int r = 0; r < NUM_RES; r++) begin
@@ -259,33 +278,153 @@ module kv_thread_select_fit
         end
         solo_fits[t][i] = own_fits[t][i];
         for (int r = 0; r < NUM_RES; r++) begin
-          if (level_over(
-                  level[t][r][i], lim_pool[t][r]
-              ) || level_over(
-                  level[t][r][i], lim_offer[t][r]
-              )) begin
-            solo_fits[t][i] = 1'b0;
-          end
+          if (level_over(level[t][r][i], shared_room[t][r])) solo_fits[t][i] = 1'b0;
         end
       end
       alone[t] = solo_fits[t][1];
     end
   end
 
+  // PAIR FITS
+  // Both positions' fits are found for every ordered pair of threads, beside
+  // the thread choice, and the pair choice picks one at the end. The second
+  // thread's fit is found for each of the seven takes of the first, against
+  // what that take uses of every shared limit. Each take is read off the
+  // edge of its fit vector.
+  // A recovering thread in the first position leaves a slot, and the room
+  // of the second's first micro-op when that one fits at all, but never
+  // gives up its own first micro-op. Other threads then lose at most one
+  // cycle also when two recoveries fall in adjacent cycles.
+  logic [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:1][WIDTH:0] fits_less;  // within the rooms less a
+  level_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] count_at;  // prefix k holds a, one-hot
+  logic [NUM_THREADS-1:0][WIDTH:0] solo_at;
+  take_t [NUM_THREADS-1:0] solo_take;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] leave_room;  // recovering t keeps room for u
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:1] keep_over;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:1] lead_fits;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:0] lead_at;
+  take_t [NUM_THREADS-1:0][NUM_THREADS-1:0] lead_take;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:0][WIDTH:1] follow_fits;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:0][WIDTH:0] follow_at;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH:0] pair_second_at;
+  take_t [NUM_THREADS-1:0][NUM_THREADS-1:0] pair_second_take;
+
+  // Shared rooms less every amount the first thread can use
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int i = 1; i <= WIDTH; i++) begin
+          for (int a = 0; a <= WIDTH; a++) begin
+            fits_less[t][r][i][a] =
+                !level_sum_over(level[t][r][i], level_t'((2 ** (a + 1)) - 1), shared_room[t][r]);
+          end
+        end
+        for (int k = 0; k <= WIDTH; k++) begin
+          count_at[t][r][k] = level[t][r][k] & ~(level[t][r][k] >> 1);
+        end
+      end
+      solo_at[t]   = take_edge(solo_fits[t]);
+      solo_take[t] = take_count(solo_at[t]);
+    end
+  end
+
+  // First position
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        leave_room[t][u] = recover[t] && alone[u];
+        keep_over[t][u]  = '0;
+        for (int i = 2; i <= WIDTH; i++) begin
+          for (int r = 0; r < NUM_RES; r++) begin
+            if (SHARED_RES[r] && level_sum_over(
+                    level[t][r][i], level[u][r][1], shared_room[u][r]
+                )) begin
+              keep_over[t][u][i] = 1'b1;
+            end
+          end
+        end
+        keep_over[t][u][WIDTH] = 1'b1;
+        for (int i = 1; i <= WIDTH; i++) begin
+          lead_fits[t][u][i] = solo_fits[t][i] && !(leave_room[t][u] && keep_over[t][u][i]);
+        end
+        lead_at[t][u]   = take_edge(lead_fits[t][u]);
+        lead_take[t][u] = take_count(lead_at[t][u]);
+      end
+    end
+  end
+
+  // Second position, for each take of the first
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        pair_second_at[t][u]   = '0;
+        pair_second_take[t][u] = '0;
+        for (int k = 0; k <= WIDTH; k++) begin
+          for (int i = 1; i <= WIDTH; i++) begin
+            follow_fits[t][u][k][i] = (i + k <= WIDTH) && own_fits[u][i];
+            for (int r = 0; r < NUM_RES; r++) begin
+              if (SHARED_RES[r] && ((count_at[t][r][k] & fits_less[u][r][i]) == '0)) begin
+                follow_fits[t][u][k][i] = 1'b0;
+              end
+            end
+          end
+          follow_at[t][u][k] = take_edge(follow_fits[t][u][k]);
+          if (lead_at[t][u][k]) begin
+            pair_second_at[t][u] |= follow_at[t][u][k];
+            pair_second_take[t][u] |= take_count(follow_at[t][u][k]);
+          end
+        end
+      end
+    end
+  end
+
   // FIT
-  // The first thread takes the longest prefix within its limits. Its fit
-  // and take are found for every thread and the thread choice picks one, so
-  // the choice and the fit settle side by side. The second thread's take is
-  // found for each of the seven takes of the first, against what that take
-  // uses of every shared limit, and the first take picks one at the end.
-  // Each take is read off the edge of its fit vector.
+  // The pair choice picks the takes and the fits for RN1
+  always_comb begin
+    first_fits = '0;
+    first_at = '0;
+    pos_take = '0;
+    second_fits = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take[t] = '0;
+      if (lone_sel[t]) begin
+        first_fits |= solo_fits[t];
+        first_at |= solo_at[t];
+        pos_take[0] |= solo_take[t];
+        take[t] |= solo_take[t];
+      end
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (pair_sel[t][u]) begin
+          first_fits |= lead_fits[t][u];
+          first_at |= lead_at[t][u];
+          second_fits |= follow_fits[t][u];
+          pos_take[0] |= lead_take[t][u];
+          pos_take[1] |= pair_second_take[t][u];
+          take[t] |= lead_take[t][u];
+        end
+        if (pair_sel[u][t]) take[t] |= pair_second_take[u][t];
+      end
+    end
+  end
+
+  // GRANTS AND DEDUCTIONS
+  // Another thread's grant shrinks a pool limit only by what it took beyond
+  // the reserve it was owed, because that reserve was set aside already.
+  // Every sum is formed for each pair of takes beside the fit. The first
+  // take selects them while the second take settles, and the second take
+  // selects the result into the flops.
+  logic [WIDTH:0] second_at;  // second thread takes j, one-hot
   take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
-  logic [POSITIONS-1:0][WIDTH:1] pos_own_fits;
-  logic second_alone;  // second's first micro-op fits on its own
-  logic [NUM_THREADS-1:0][WIDTH:1] lead_fits;  // fits of each thread as the first
-  logic [NUM_THREADS-1:0][WIDTH:0] lead_at;
-  take_t [NUM_THREADS-1:0] lead_take;
-  logic [WIDTH:0][WIDTH:0] second_at;  // second takes j after a first take of k
+  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] first_deduct_at;  // for the first position's thread
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] second_deduct_at;
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] other_deduct_at;  // for a thread outside the group
+  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] total_at;
+  deduct_t [NUM_RES-1:0][WIDTH:0] first_deduct;  // for each take of the second
+  deduct_t [NUM_RES-1:0][WIDTH:0] second_deduct;
+  deduct_t [NUM_RES-1:0][WIDTH:0] other_deduct;
+  deduct_t [NUM_RES-1:0][WIDTH:0] total_after;
+  deduct_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] deduct_after;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -295,7 +434,6 @@ module kv_thread_select_fit
       pos_pool[p] = '0;
       pos_offer[p] = '0;
       pos_reserve[p] = '0;
-      pos_own_fits[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (pos_sel[p][t]) begin
           pos_prefix[p] = pos_prefix[p] | prefix[t];
@@ -304,86 +442,8 @@ module kv_thread_select_fit
           pos_pool[p] = pos_pool[p] | lim_pool[t];
           pos_offer[p] = pos_offer[p] | lim_offer[t];
           pos_reserve[p] = pos_reserve[p] | reserve[t];
-          pos_own_fits[p] = pos_own_fits[p] | own_fits[t];
         end
       end
-    end
-
-    // A recovering thread in the first position leaves a slot, and the room
-    // of the second's first micro-op when that one fits at all, but never
-    // gives up its own first micro-op. Other threads then lose at most one
-    // cycle also when two recoveries fall in adjacent cycles.
-    second_alone = (pos_sel[1] & alone) != '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      logic leave_room;  // recovering thread keeps room for the second
-      leave_room = recover[t] && second_alone;
-      for (int i = 1; i <= WIDTH; i++) begin
-        lead_fits[t][i] = solo_fits[t][i] && !(leave_room && (i == WIDTH));
-        for (int r = 0; r < NUM_RES; r++) begin
-          if (leave_room && (i > 1) && (SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
-                  level[t][r][i], pos_level[1][r][1], pos_pool[1][r]
-              ) || level_sum_over(
-                  level[t][r][i], pos_level[1][r][1], pos_offer[1][r]
-              ))) begin
-            lead_fits[t][i] = 1'b0;
-          end
-        end
-      end
-      lead_at[t]   = take_edge(lead_fits[t]);
-      lead_take[t] = take_count(lead_at[t]);
-    end
-
-    first_fits = '0;
-    first_at = '0;
-    pos_take[0] = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pos_sel[0][t]) begin
-        first_fits |= lead_fits[t];
-        first_at |= lead_at[t];
-        pos_take[0] |= lead_take[t];
-      end
-    end
-
-    for (int k = 0; k <= WIDTH; k++) begin
-      for (int i = 1; i <= WIDTH; i++) begin
-        second_fits[k][i] = (i + k <= WIDTH) && pos_own_fits[1][i];
-        for (int r = 0; r < NUM_RES; r++) begin
-          if ((SHARED_RES[r] || OFFERED_RES[r]) && (level_sum_over(
-                  pos_level[1][r][i], pos_level[0][r][k], pos_pool[1][r]
-              ) || level_sum_over(
-                  pos_level[1][r][i], pos_level[0][r][k], pos_offer[1][r]
-              ))) begin
-            second_fits[k][i] = 1'b0;
-          end
-        end
-      end
-      second_at[k]   = take_edge(second_fits[k]);
-      second_take[k] = take_count(second_at[k]);
-    end
-
-    pos_take[1] = '0;
-    for (int k = 0; k <= WIDTH; k++) begin
-      if (first_at[k]) pos_take[1] |= second_take[k];
-    end
-  end
-
-  // GRANTS AND DEDUCTIONS
-  // Another thread's grant shrinks a pool limit only by what it took beyond
-  // the reserve it was owed, because that reserve was set aside already.
-  // Every sum is formed for each pair of takes beside the fit, so the takes
-  // only select the sums into the flops.
-  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] first_deduct_at;  // for the first position's thread
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] second_deduct_at;
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] other_deduct_at;  // for a thread outside the group
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] total_at;
-  logic [WIDTH:0][WIDTH:0] pair_at;  // first takes k and second takes j
-  deduct_t [NUM_RES-1:0] first_deduct;
-  deduct_t [NUM_RES-1:0] second_deduct;
-  deduct_t [NUM_RES-1:0] other_deduct;
-
-  always_comb begin
-    for (int p = 0; p < POSITIONS; p++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         for (int k = 0; k <= WIDTH; k++) begin
           pos_excess[p][r][k] = (pos_prefix[p][r][k] > pos_reserve[p][r])
@@ -411,47 +471,53 @@ module kv_thread_select_fit
   end
 
   always_comb begin
-    for (int k = 0; k <= WIDTH; k++) begin
-      for (int j = 0; j <= WIDTH; j++) begin
-        pair_at[k][j] = first_at[k] && second_at[k][j];
+    second_at = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (pair_sel[t][u]) second_at |= pair_second_at[t][u];
       end
     end
+    second_at[0]  = second_at[0] || !has[1];
 
-    first_deduct = '0;
+    first_deduct  = '0;
     second_deduct = '0;
-    other_deduct = '0;
+    other_deduct  = '0;
+    total_after   = '0;
+    for (int k = 0; k <= WIDTH; k++) begin
+      if (first_at[k]) begin
+        for (int r = 0; r < NUM_RES; r++) begin
+          first_deduct[r] |= first_deduct_at[r][k];
+          second_deduct[r] |= second_deduct_at[r][k];
+          other_deduct[r] |= other_deduct_at[r][k];
+          total_after[r] |= total_at[r][k];
+        end
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pos_sel[0][t]) deduct_after[t] = first_deduct;
+      else if (pos_sel[1][t]) deduct_after[t] = second_deduct;
+      else deduct_after[t] = other_deduct;
+    end
+
+    pos_grant   = '0;
     grant_total = '0;
-    pos_grant = '0;
+    pool_deduct = '0;
     for (int r = 0; r < NUM_RES; r++) begin
       for (int k = 0; k <= WIDTH; k++) begin
         if (first_at[k]) pos_grant[0][r] |= pos_prefix[0][r][k];
-        for (int j = 0; j <= WIDTH; j++) begin
-          if (pair_at[k][j]) begin
-            pos_grant[1][r] |= pos_prefix[1][r][j];
-            first_deduct[r] |= first_deduct_at[r][k][j];
-            second_deduct[r] |= second_deduct_at[r][k][j];
-            other_deduct[r] |= other_deduct_at[r][k][j];
-            grant_total[r] |= total_at[r][k][j];
-          end
+        if (second_at[k]) begin
+          pos_grant[1][r] |= pos_prefix[1][r][k];
+          grant_total[r] |= total_after[r][k];
+          for (int t = 0; t < NUM_THREADS; t++) pool_deduct[t][r] |= deduct_after[t][r][k];
         end
       end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      take[t] = '0;
-      if (pos_sel[0][t]) take[t] = lead_take[t];
-      else if (pos_sel[1][t]) take[t] = pos_take[1];
       for (int r = 0; r < NUM_RES; r++) begin
-        if (pos_sel[0][t]) begin
-          grant[t][r] = pos_grant[0][r];
-          pool_deduct[t][r] = first_deduct[r];
-        end else if (pos_sel[1][t]) begin
-          grant[t][r] = pos_grant[1][r];
-          pool_deduct[t][r] = second_deduct[r];
-        end else begin
-          grant[t][r] = '0;
-          pool_deduct[t][r] = other_deduct[r];
-        end
+        if (pos_sel[0][t]) grant[t][r] = pos_grant[0][r];
+        else if (pos_sel[1][t]) grant[t][r] = pos_grant[1][r];
+        else grant[t][r] = '0;
       end
     end
   end
