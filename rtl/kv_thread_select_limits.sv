@@ -326,33 +326,39 @@ module kv_thread_select_limits
   // leave the held tags for it. The kill flops pick between the two.
   logic restoring;
   take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
-  reach_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_reach;
+  calc_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_value;
   reach_t [NUM_RES-1:0] offer_picked;
-  reach_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_reach;
   room_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_room;
   reach_t [NUM_THREADS-1:0][NUM_RES-1:0] own_reach;  // early value of a recovering thread
 
   always_comb begin
     restoring = (kill_valid & cfg.active) != '0;
 
-    // Reaches of every option, straight from the flops
+    // Each option is picked as a value and then turned into a reach, which
+    // keeps the load on the option flops low
     offer_regain = '0;
     for (int k = 0; k <= WIDTH; k++) begin
       if (take_kept_q[RES_INT] == take_t'(k)) offer_regain[RES_INT] = int_fl.regain_option[k];
       if (take_kept_q[RES_FP] == take_t'(k)) offer_regain[RES_FP] = fp_fl.regain_option[k];
     end
-    offer_reach = '0;
+    offer_value = '0;
     for (int x = 0; x <= DEDUCT_MAX; x++) begin
-      offer_reach[RES_INT][x] = reach_of(calc_t'(signed'(int_fl.offer_option[x])));
-      offer_reach[RES_FP][x]  = reach_of(calc_t'(signed'(fp_fl.offer_option[x])));
+      offer_value[RES_INT][x] = calc_t'(signed'(int_fl.offer_option[x]));
+      offer_value[RES_FP][x]  = calc_t'(signed'(fp_fl.offer_option[x]));
     end
     offer_picked = '0;
     for (int r = RES_INT; r <= RES_FP; r++) begin
+      calc_t value;
+      logic  hit;
+      value = '0;
+      hit   = 1'b0;
       for (int k = 0; k <= WIDTH; k++) begin
         if (grant_total_q[r] == deduct_t'(k)) begin
-          offer_picked[r] = restoring ? offer_reach[r][k+REG_HOLD] : offer_reach[r][k];
+          value = restoring ? offer_value[r][k+REG_HOLD] : offer_value[r][k];
+          hit   = 1'b1;
         end
       end
+      if (hit) offer_picked[r] = reach_of(value);
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -361,24 +367,28 @@ module kv_thread_select_limits
         for (int g = 0; g <= WIDTH; g++) begin
           own_room[t][r][g] = room_of(own_option_q[t][r][g]);
         end
-        for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          pool_reach[t][r][d] = reach_of(calc_t'(pool_option_q[t][r][d]));
-        end
       end
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        room_t  own_picked;
-        reach_t pool_picked;
+        room_t   own_picked;
+        reach_t  pool_picked;
+        option_t pool_value;
+        logic    pool_hit;
         own_picked = '0;
         for (int g = 0; g <= WIDTH; g++) begin
           if (grant_q[t][r] == take_t'(g)) own_picked = own_room[t][r][g];
         end
-        pool_picked = '0;
+        pool_value = '0;
+        pool_hit   = 1'b0;
         for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          if (pool_deduct_q[t][r] == deduct_t'(d)) pool_picked = pool_reach[t][r][d];
+          if (pool_deduct_q[t][r] == deduct_t'(d)) begin
+            pool_value = pool_option_q[t][r][d];
+            pool_hit   = 1'b1;
+          end
         end
+        pool_picked = pool_hit ? reach_of(calc_t'(pool_value)) : '0;
 
         own_one[t][r] = own_picked[1];
         lim_own[t][r] = recover_q[t] ? room_regained(own_reach[t][r], regain_own[t][r]) :
