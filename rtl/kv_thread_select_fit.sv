@@ -414,7 +414,7 @@ module kv_thread_select_fit
   // take selects them while the second take settles, and the second take
   // selects the result into the flops.
   logic [WIDTH:0] second_at;  // second thread takes j, one-hot
-  take_t [POSITIONS-1:0][NUM_RES-1:0] pos_reserve;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] excess;  // beyond the reserve, by take
   take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
   deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] first_deduct_at;  // for the first position's thread
   deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] second_deduct_at;
@@ -427,13 +427,21 @@ module kv_thread_select_fit
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] deduct_after;
 
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int k = 0; k <= WIDTH; k++) begin
+          excess[t][r][k] = (prefix[t][r][k] > reserve[t][r]) ? prefix[t][r][k] - reserve[t][r] : '0;
+        end
+      end
+    end
+
     for (int p = 0; p < POSITIONS; p++) begin
       pos_prefix[p] = '0;
       pos_level[p] = '0;
       pos_own[p] = '0;
       pos_pool[p] = '0;
       pos_offer[p] = '0;
-      pos_reserve[p] = '0;
+      pos_excess[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (pos_sel[p][t]) begin
           pos_prefix[p] = pos_prefix[p] | prefix[t];
@@ -441,13 +449,7 @@ module kv_thread_select_fit
           pos_own[p] = pos_own[p] | lim_own[t];
           pos_pool[p] = pos_pool[p] | lim_pool[t];
           pos_offer[p] = pos_offer[p] | lim_offer[t];
-          pos_reserve[p] = pos_reserve[p] | reserve[t];
-        end
-      end
-      for (int r = 0; r < NUM_RES; r++) begin
-        for (int k = 0; k <= WIDTH; k++) begin
-          pos_excess[p][r][k] = (pos_prefix[p][r][k] > pos_reserve[p][r])
-                                ? pos_prefix[p][r][k] - pos_reserve[p][r] : '0;
+          pos_excess[p] = pos_excess[p] | excess[t];
         end
       end
     end
