@@ -36,7 +36,7 @@ Failing tests
   the simulator runs that ``doc/verification.rst`` records for the present
   RTL, and ``dv/tests/known_issues.list`` holds no test.
   ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` pass in the coverage build at
-  seed 1 with the testbench of commit 862ca9b. The whole of
+  seed 1 with the testbench of commit 7be3005. The whole of
   ``make coverage`` has not been run since.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle

@@ -1347,7 +1347,7 @@ give the settings of the make call, and an entry that fixes its own runs
 in it (below). Every full run of both lists holds 183 tests. The two
 checkpoint owner tests failed in the coverage build of the first CI run
 below, and the CI run was made again with them listed as known issues.
-They pass in that build with the testbench of commit 862ca9b and are no
+They pass in that build with the testbench of commit 7be3005 and are no
 longer listed.
 
 .. csv-table:: Runs on the present RTL
@@ -1367,9 +1367,9 @@ longer listed.
    "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "3edbd26", "lines 97.4%, branches 96.2%, 132 of 137 bins hit and the other 5 listed", "2, ``tb_ckpt_owner`` and ``tb_reserve_ckpt``", "none"
    "``.ci/run``, every step, with the two checkpoint owner tests listed", "as above", "as above", "1", "b400d47", "passed, coverage lines 97.4% and branches 96.2%", "0", "2, in the coverage build"
    "``make test``, the two checkpoint owner tests", "the entries' own", "the entries' own", "2 to 10 and 12 to 15", "b400d47", "28", "0", "none"
-   "``scripts/coverage.py dv/tests/top.list --only``, the two checkpoint owner tests", "the entries' own", "the entries' own", "1", "4516271", "2", "0", "none"
-   "``make test``, the two checkpoint owner tests", "the entries' own", "the entries' own", "1 to 5", "4516271", "10", "0", "none"
-   "``make test``, top-level list", "``smt1``", "``rr``", "1", "4516271", "103", "0", "none"
+   "``scripts/coverage.py dv/tests/top.list --only``, the two checkpoint owner tests", "the entries' own", "the entries' own", "1", "35704e6", "2", "0", "none"
+   "``make test``, the two checkpoint owner tests", "the entries' own", "the entries' own", "1 to 5", "35704e6", "10", "0", "none"
+   "``make test``, top-level list", "``smt1``", "``rr``", "1", "35704e6", "103", "0", "none"
 
 Many entries of the lists fix their own mode, and some their policy, on
 their list line. They run in those settings whatever the command line
