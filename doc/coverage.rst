@@ -141,15 +141,14 @@ test would reach it or why none does.
 Results
 -------
 
-Measured by ``make coverage`` in a clean clone of commit 0c4331c with an
+Measured by ``make coverage`` in a clean clone of commit a637f6b with an
 empty HOME, after the rest of ``.ci/run`` had passed on the same RTL
 (``doc/verification.rst``, Results), with seed 1 and ``+MODE=smt1
 +POLICY=rr`` where a list entry sets neither. Every top-level test passed
-and was merged. The target failed only because five bins that the new
-tests hit were still listed as unhit (the memory queue filled whole and
-up to the other threads' reserves, one thread under ICOUNT with gating,
-and a switch from one thread to two). Commit 81cbef9 took them off the
-list, and the target passed on it with the same figures.
+and 103 runs were merged. The target failed only because the checkpoint
+stall bin of thread 2 was hit and still listed as unhit. Commit 522019c
+took it off the list, and ``make coverage`` passed on it in the same
+clone with the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -158,17 +157,17 @@ list, and the target passed on it with the same figures.
      - lines
      - branches
      - cover bins
-   * - top level, 71 of 71 tests
-     - 3,447/3,463, 99.5%
-     - 709/728, 97.4%
-     - 132/137 hit, 5 listed as unhit
+   * - top level, 103 runs
+     - 3,572/3,664, 97.5%
+     - 746/775, 96.3%
+     - 133/137 hit, 4 listed as unhit
    * - goal
      - 90%
      - 90%
      - every bin hit or listed
 
-Per file, with the four exclusions applied (files without statements are
-left out):
+Per file, with the four exclusions applied, as measured on commit 0c4331c
+(files without statements are left out):
 
 .. list-table::
    :header-rows: 1

@@ -20,11 +20,12 @@ Flow
      - what it does
    * - ``make synth``
      - product (``rtl/kv_engine.f``)
-     - flat synthesis at the slow corner, reports in ``build/impl/synth``
+     - flat synthesis at the slow corner, reports in ``build/impl/synth``,
+       failing on negative slack
    * - ``make pnr-synth``
      - reduced (``rtl/kv_engine_pnr.f``)
      - flat synthesis at the slow corner, reports and the netlist of
-       ``make gls`` in ``build/impl/pnr``
+       ``make gls`` in ``build/impl/pnr``, failing on negative slack
    * - ``make pnr``
      - reduced
      - synthesis with the units of ``kv_engine`` kept as modules, layout of
@@ -520,148 +521,161 @@ The unit proofs do not cover:
 Results
 -------
 
-The present RTL is that of commit 8a6ae9b. Both syntheses and every layout
-target below ran on it, with three tool threads and beside simulations.
-Neither build meets 2,778 ps in its own synthesis timing, by -246.3 ps at
-full size and -289.5 ps in the reduced build, while the layout estimate of
-both meets it. Eight of the nine layout units meet setup and hold at both
-corners after routing and are proved equal to their RTL. Register read,
-whose RTL is that of the earlier layouts, was not laid out again, so
-``make pnr`` fails.
+The present RTL is that of commit 5c68aaa. Both syntheses, the synthesis
+that keeps the units, the budget and the layout and proof of the rename
+cluster ran on it, with two or three tool threads and beside simulations.
+The reduced build meets 2,778 ps in its own synthesis timing (+29.3 ps).
+The full-size build misses it by 107.8 ps, on thread select's paths and
+on one path of the flush controller, while its layout estimate meets it.
+The rename cluster, the only layout unit whose RTL changed, was laid out
+again and is proved equal to its RTL, and it misses setup at WC by
+13.2 ps on its paths from an input to an output. The other seven laid-out
+units keep their layouts of commit 8a6ae9b, whose RTL they still have.
+Register read was not laid out again, so ``make pnr`` fails.
+
+Both syntheses write the worst setup slack of three path groups to their
+summary: register to register (``wns_reg_ps``), from an input
+(``wns_in_ps``) and to an output (``wns_out_ps``).
 
 Product build
 ~~~~~~~~~~~~~
 
-.. list-table:: Product build (``make synth``, commit 8a6ae9b)
+.. list-table:: Product build (``make synth``, commit 5c68aaa)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - -246.3 ps (total -24,830.2 ps)
+     - -107.8 ps (total -7,914.4 ps)
+   * - worst slack by group
+     - register to register -83.0 ps, from an input -107.8 ps, to an
+       output -98.8 ps
    * - size
-     - 1,664,966 cells, 157,016 registers, 220,831.2 um2
+     - 1,665,834 cells, 157,016 registers, 221,351.2 um2
    * - worst setup slack of the layout estimate
-     - +52 ps, from thread select's ``recover_q`` to ``fe_take``
+     - +51 ps, from a writeback input to the reorder buffer's head events
    * - worst path
-     - thread select's own early limit (``own_early_q``) through the
-       position eligibility, the thread choice and the second position's
-       fit into a pool deduction register (``pool_deduct_q``), 48 levels
+     - ``fe_uop`` through the first offer's decode, the thread choice, the
+       fit and the take selects into a pool deduction register
+       (``pool_deduct_q``), 33 levels
    * - run time
-     - 869 s
+     - 857 s
 
-The ten worst paths all end in thread select's deduction and grant total
-registers and start at its own early limits. The position eligibility
-reads the own limit of the first offer, which for a recovering thread is
-the early limit shifted by its regain, and the thread choice then waits
-for it.
+The ten worst paths all belong to thread select. They run from ``fe_uop``
+into the deduction registers, and from a deduction register through the
+fit to ``fe_take`` (-98.8 ps, 30 levels) or through the fit and the take
+selects into another deduction register (-83.0 ps, 41 levels). The take
+selects drive nets of 25 to 144 loads. The flush controller's worst path,
+from a writeback input to ``redirect_q``, misses by 77.2 ps, although its
+RTL has not changed.
 
 Reduced build
 ~~~~~~~~~~~~~
 
-.. list-table:: Reduced build (``make pnr-synth``, commit 8a6ae9b)
+.. list-table:: Reduced build (``make pnr-synth``, commit 5c68aaa)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - -289.5 ps (total -16,582.0 ps)
+     - +29.3 ps (total 0 ps)
+   * - worst slack by group
+     - register to register +29.3 ps, from an input +43.6 ps, to an
+       output +30.3 ps
    * - size
-     - 787,319 cells, 76,939 registers, 103,777.6 um2
+     - 786,870 cells, 76,939 registers, 103,905.0 um2
    * - worst setup slack of the layout estimate
-     - +36 ps, from a writeback input to the reorder buffer's head
-       events
+     - +11 ps, from the replay cancel to an integer queue's shadow mask
    * - worst path
-     - ``fe_uop`` through the first offer's needs, the position
-       eligibility, the thread choice and the fit to ``fe_take``, 33
-       levels
+     - the replay cancel (``cancel_q``) to an integer queue's shadow mask
+       (``mask_q``), 32 levels
    * - run time
-     - 226 s
+     - 167 s
 
 Watched paths
 ~~~~~~~~~~~~~
 
-.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit 8a6ae9b)
+.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit 5c68aaa)
    :header: "path", "name", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "wakeup-select, integer queues", "``select_int``", "+172.0", "32", "+270.6", "19"
-   "wakeup-select, queue A into queue B", "``select_int_cross``", "+181.1", "32", "+616.0", "26"
-   "wakeup-select, FP queue", "``select_fp``", "+178.0", "37", "+274.7", "23"
-   "wakeup-select, memory queue", "``select_mem``", "+144.5", "38", "+143.9", "22"
-   "FP queue wakeup into the other queues", "``fp_wake``", "+591.4", "28", "+1,100.9", "20"
-   "shadow masks, integer queues", "``mask_int``", "+97.4", "27", "+12.8", "25"
-   "shadow masks, FP queue", "``mask_fp``", "+121.4", "35", "+244.2", "23"
-   "shadow masks, memory queue", "``mask_mem``", "+74.2", "36", "+51.1", "22"
-   "CAM lookup, integer map", "``cam_int``", "+1,391.3", "16", "+1,563.7", "15"
-   "CAM lookup, FP map", "``cam_fp``", "+1,242.5", "18", "+1,572.9", "12"
-   "writeback to operand", "``wb_operand``", "+676.9", "7", "+743.3", "4"
-   "RN1 key alignment", "``rn1_keys``", "+88.3", "43", "-17.5", "37"
+   "wakeup-select, integer queues", "``select_int``", "+53.7", "23", "+307.2", "22"
+   "wakeup-select, queue A into queue B", "``select_int_cross``", "+145.4", "33", "+453.8", "25"
+   "wakeup-select, FP queue", "``select_fp``", "+135.0", "33", "+160.6", "29"
+   "wakeup-select, memory queue", "``select_mem``", "+34.1", "34", "+168.8", "29"
+   "FP queue wakeup into the other queues", "``fp_wake``", "+680.9", "25", "+997.7", "22"
+   "shadow masks, integer queues", "``mask_int``", "+65.8", "36", "+29.3", "32"
+   "shadow masks, FP queue", "``mask_fp``", "+70.3", "36", "+85.2", "32"
+   "shadow masks, memory queue", "``mask_mem``", "+78.3", "36", "+41.6", "33"
+   "CAM lookup, integer map", "``cam_int``", "+1,312.1", "17", "+1,398.6", "17"
+   "CAM lookup, FP map", "``cam_fp``", "+1,264.2", "18", "+1,429.7", "16"
+   "writeback to operand", "``wb_operand``", "+708.5", "5", "+699.5", "6"
+   "RN1 key alignment", "``rn1_keys``", "+27.7", "39", "+180.9", "35"
 
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit 8a6ae9b)
+.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit 5c68aaa)
    :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "``u_rename_cluster``", "-246.3", "48", "-253.4", "38"
-   "``u_flush_ctrl``", "+12.0", "10", "+247.3", "10"
-   "``u_sched_cluster``", "+74.2", "36", "+12.8", "25"
-   "``u_rob``", "+117.5", "13", "+162.3", "14"
-   "``u_dispatch``", "+343.7", "30", "+671.4", "28"
-   "``u_commit_stage``", "+365.8", "32", "+904.0", "24"
-   "``u_perf_counters``", "+410.9", "41", "+480.1", "39"
-   "``u_regread``", "+546.8", "24", "+711.6", "22"
-   "``u_ctrl_apb``", "+1,513.4", "10", "+1,601.7", "11"
+   "``u_rename_cluster``", "-107.8", "33", "+84.8", "32"
+   "``u_flush_ctrl``", "-77.2", "16", "+258.4", "10"
+   "``u_rob``", "+6.2", "16", "+115.3", "15"
+   "``u_sched_cluster``", "+34.1", "34", "+29.3", "32"
+   "``u_dispatch``", "+217.2", "34", "+577.9", "25"
+   "``u_perf_counters``", "+305.2", "44", "+501.4", "41"
+   "``u_regread``", "+403.8", "28", "+678.0", "26"
+   "``u_commit_stage``", "+590.0", "25", "+813.3", "28"
+   "``u_ctrl_apb``", "+1,558.7", "10", "+1,500.2", "8"
 
 The margins are small. The flat synthesis can move a path by more than
-100 ps when the RTL changes elsewhere, so these figures hold for this RTL
-only.
+100 ps when the RTL changes elsewhere, as the flush controller shows, so
+these figures hold for this RTL only.
 
 Units kept
 ~~~~~~~~~~
 
-``make pnr-synth-units`` on commit 8a6ae9b gave 764,089 cells and 78,934
-registers in 496 s. Its own worst slack, -473.7 ps, is that of chains
-between units, which the flat syntheses and the layouts time, and it is
-not a target.
+``make pnr-synth-units`` on commit 5c68aaa gave 762,585 cells and 78,934
+registers. Its own worst slack, -153.2 ps, is that of chains between
+units, which the flat syntheses and the layouts time, and it is not a
+target.
 
 .. csv-table:: Cells of each layout unit in that synthesis
    :header: "unit", "cells"
 
    "``u_regread``", "260,532"
-   "``u_sched_cluster``", "192,396"
-   "``u_rename_cluster``", "184,821"
+   "``u_sched_cluster``", "192,441"
+   "``u_rename_cluster``", "183,283"
    "``u_rob``", "110,099"
    "``u_perf_counters``", "6,978"
-   "``u_dispatch``", "5,393"
+   "``u_dispatch``", "5,381"
    "``u_flush_ctrl``", "1,592"
    "``u_commit_stage``", "1,422"
-   "``u_ctrl_apb``", "502"
+   "``u_ctrl_apb``", "503"
 
 Boundary and budget
 ~~~~~~~~~~~~~~~~~~~
 
-``make pnr-budget`` on commit 8a6ae9b ran the boundary check, which fails
+``make pnr-budget`` on commit 5c68aaa ran the boundary check, which fails
 with 12 port pairs, and the budget fails with it. No crossing keeps logic
 on both sides. Every pair runs from a register of another unit into the
 rename cluster and through thread select's fit to ``fe_take``, which the
 check counts as a second boundary:
 
-.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit 8a6ae9b)
+.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit 5c68aaa)
    :header: "from", "input of the rename cluster", "pairs", "depth in the cluster"
 
-   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "29"
-   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "29"
-   "``u_flush_ctrl``", "``flush.kill``", "1", "29"
-   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "29"
+   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "32"
+   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "32"
+   "``u_flush_ctrl``", "``flush.kill``", "1", "32"
+   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "32"
 
 The exempt paths (``syn/boundary_exceptions.json``) are those from
 ``fe_uop`` and ``fe_count`` to ``fe_take`` and the kill mask on the valid
 bit of each issued micro-op. The budget gives every crossing bit its
-share, but 51 bits do not fit, all on the paths above: 24 bits of
-dispatch's regains, 24 of the queues' regains, two kill bits and
-``cfg.drain``, which the rename cluster needs by 359 to 677 ps. The
-layouts take these shares as their port delays (``doc/known_issues.rst``).
+share, but two bits do not fit: two bits of the kill into the rename
+cluster, which settle at 208 and 210 ps with an early share of 600 ps and
+are needed at 568 and 572 ps. The layout of the rename cluster takes these
+shares as its port delays (``doc/known_issues.rst``).
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -673,24 +687,33 @@ Unit timing before layout
 Layout
 ~~~~~~
 
-The eight units other than register read were laid out on commit 8a6ae9b
-from the netlist of ``make pnr-synth-units`` and the delays of ``make
-pnr-budget``, by their ``signoff.txt`` targets of ``tools/impl.mk`` with
-two layouts at a time and three threads each, and proved by ``make
-pnr-equivalence-routed``. Each is routed with every net, no DRC marker and
-no negative slack at either corner, and each is proved equal to its RTL in
-its place in the engine, as is the engine's own logic (glue, 363 cells).
-Register read has not changed since the layouts of commit 897506e, where
+The rename cluster was laid out on commit 5c68aaa from the netlist of
+``make pnr-synth-units`` and the delays of ``make pnr-budget``, by its
+``signoff.txt`` target of ``tools/impl.mk`` with three threads, and proved
+by ``make pnr-equivalence-routed``, as was the engine's own logic (glue,
+363 cells). It is routed with every net and no DRC marker, meets hold at
+both corners and setup at BC, and misses setup at WC by 13.2 ps (total
+-22.3 ps) on paths from an input to an output, the worst from
+``flush.kill[9]`` to ``fe_take[3]``. That kill bit is one of the two whose
+budget share does not fit (Boundary and budget). Its paths between
+registers meet setup at WC by +0.9 ps. The other seven units other than
+register read were laid out on commit 8a6ae9b in the same way, with two
+layouts at a time, and their RTL has not changed since. Each of them is
+routed with every net, no DRC marker and no negative slack at either
+corner, and each was proved equal to its RTL in its place in the engine.
+``make pnr-equivalence-routed`` on this RTL proved only the rename cluster
+and the glue, because the layouts of the other units were not in its
+build folder. Register read has not changed since the layouts of commit 897506e, where
 its detailed routing was stopped by the memory cap of 8 GB in both
 attempts of the release, and it was not laid out again. ``make
-pnr-report`` therefore fails with two misses, register read's layout
-figures and its proof.
+pnr-report`` therefore fails, on register read and on the rename
+cluster's setup at WC.
 
-.. csv-table:: Unit layouts of the reduced build (commit 8a6ae9b)
+.. csv-table:: Unit layouts of the reduced build (rename cluster on commit 5c68aaa, the others on 8a6ae9b)
    :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
 
    "``u_sched_cluster``", "236,398", "29,786.5", "57.7", "+53.5 / +227.0", "+37.7 / +14.4", "0", "238,081 of 238,081", "proved", "668", "3,966"
-   "``u_rename_cluster``", "232,107", "27,182.3", "59.0", "+22.4 / +210.8", "+53.3 / +16.4", "0", "235,947 of 235,947", "proved", "517", "3,278"
+   "``u_rename_cluster``", "228,566", "27,047.3", "58.7", "-13.2 / +199.6", "+49.9 / +6.4", "0", "232,993 of 232,993", "proved", "417", "3,387"
    "``u_rob``", "140,048", "17,862.0", "58.6", "+27.9 / +221.1", "+40.0 / +12.8", "0", "141,787 of 141,787", "proved", "257", "2,193"
    "``u_perf_counters``", "8,153", "1,021.9", "56.4", "+347.5 / +1,225.2", "+56.7 / +19.6", "0", "8,546 of 8,546", "proved", "46", "224"
    "``u_dispatch``", "7,364", "924.8", "5.0", "+50.2 / +229.3", "+48.5 / +18.9", "0", "7,930 of 7,930", "proved", "56", "216"
@@ -702,9 +725,8 @@ figures and its proof.
 Cells and area are those of the routed unit without fill and tap cells.
 The setup and hold columns give the worst slack of the unit at each
 corner, and the paths from an input to an output of a unit are among
-them. The rename cluster's paths from an input to an output, those to
-``fe_take`` among them, meet setup at WC by +36.9 ps. The rename cluster's check took
-272 s, the scheduler cluster's 577 s and the reorder buffer's 85 s, and
+them. The rename cluster's check took 91 s on commit 5c68aaa. On commit
+8a6ae9b the scheduler cluster's took 577 s, the reorder buffer's 85 s and
 every other check less than 10 s.
 
 Gate-level runs
@@ -721,5 +743,7 @@ Not run
   not run on this RTL. The routed units are proved instead (above), and
   ``make pnr-budget`` runs the boundary check on the synthesized units.
 - Register read was not laid out again (above).
+- The rename cluster was laid out once on this RTL. No second layout or
+  timing ECO of it was made for its miss at WC.
 - No routed run holds the wires between units, hold between units or a
   common clock tree (What the unit layouts leave out).

@@ -35,9 +35,8 @@ Failing tests
 - No test of ``dv/tests/unit.list`` or ``dv/tests/top.list`` failed in
   the simulator runs that ``doc/verification.rst`` records for the present
   RTL, and ``dv/tests/known_issues.list`` holds no test.
-  ``tb_ckpt_owner`` and ``tb_reserve_ckpt`` pass in the coverage build at
-  seed 1 with the testbench of commit 7be3005. The whole of
-  ``make coverage`` has not been run since.
+  ``make coverage`` passed on commit 522019c with every test, the two
+  checkpoint owner tests among them.
 - ``tb_tr10_double`` passes under every policy at seeds 1, 5, 11 and 23
   (its list line fixes four threads). Threads 2 and 3 take in every cycle
   when they offer, and then meet the kill with about five pre-picked tags,
@@ -55,37 +54,37 @@ Failing tests
 Timing and layout
 -----------------
 
-- Neither build meets 360 MHz in its synthesis timing on the RTL of
-  commit 8a6ae9b: ``make synth`` misses by 246.3 ps and ``make
-  pnr-synth`` by 289.5 ps (``doc/implementation.rst``, Results). This is
-  the first attempt at the clock since the front end's offer took the
-  500 ps input delay of every other flop-launched input and thread
-  positions came to need room for the first offer. At full size the worst
-  paths run from thread select's own early limits through the position
-  eligibility, the thread choice and the second position's fit into the
-  pool deduction registers (48 levels). In the reduced build they run from
-  ``fe_uop`` through the first offer's needs, the eligibility and the fit
-  to ``fe_take`` (33 levels). The layout estimate of both syntheses meets
-  the clock (+52 ps and +36 ps), and the routed rename cluster meets setup
-  on its paths from an input to an output, those to ``fe_take`` among
-  them, by +36.9 ps. With the
-  offer at 300 ps, as before, the register paths at full size would still
-  miss. The engine therefore runs at 360 MHz only as far as the layout
-  figures hold, and its synthesis timing does not show it.
-- The position eligibility reads the own limit of the first offer
-  through the recovering thread's regain shift, although a recovering
-  thread skips the check, so synthesis times the regain path into the
-  thread choice. A separate register of room for one micro-op per thread
-  and resource, picked by the flopped grant like the own limit, would keep
-  the shift off that path. It was not made in this attempt.
+- The full-size build misses 360 MHz in its synthesis timing on the RTL
+  of commit 5c68aaa: ``make synth`` gives -107.8 ps, -83.0 ps between
+  registers, -107.8 ps from an input and -98.8 ps to an output
+  (``doc/implementation.rst``, Results). This is the second attempt at
+  the clock since thread positions came to need room for the first offer
+  (the first gave -246.3 ps). The worst paths run from ``fe_uop``, and from thread select's pool
+  deduction registers, through the thread choice, the fit and the take
+  selects into the deduction registers or to ``fe_take``, where the take
+  selects drive nets of 25 to 144 loads. Before the room rule the same
+  constraints gave -43.4 ps, all of it on the paths from the offer, so
+  the paths from the offer are still longer than then and the register
+  paths still miss. Selects of the take duplicated for each group of
+  consumers (each thread's deduction, the grant totals, ``fe_take``) were
+  not tried. The flush controller also misses by 77.2 ps, from a
+  writeback input to its redirect register, although its RTL has not
+  changed. The reduced build meets the clock (``make pnr-synth``,
+  +29.3 ps), and the layout estimate of the full-size build meets it
+  (+51 ps).
 - The regains made inside the rename cluster (the checkpoint store's
   ``regain``, the free lists' ``regain_option``) are registers of their
   units shifted into the limit rooms in the TS cycle. They are not folded
   into thread select's option registers in R+1.
-- The limit rework was checked for equivalence with thread select of the
-  previous commit (top ``kv_thread_select``, both configurations), and
-  both checks ended without an answer (exit 2) after 25 and 30 minutes
-  with ``fe_take`` among the open compare points. It rests on the tests.
+- Thread select of commit 5c68aaa was checked against that of commit
+  9254dbe with the equivalence checker, top ``kv_thread_select``, outside
+  the make targets. The form of commit 325eaf4 was proved equal in both
+  configurations, and those of 242d61e and 391c16d in the reduced one. In
+  the product configuration the checks of these two ended without an answer
+  (exit 2) after 44 and 40 minutes, and the final form of 5c68aaa was not
+  proved in either configuration. The final form was compared with the
+  old one in a simulation of both side by side under the same random
+  inputs, 200,000 cycles at four threads and at two, with no difference.
 - Thread select alone was synthesized at the product configuration with
   the project's synthesis script before the flat runs (top
   ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and
@@ -101,10 +100,15 @@ Timing and layout
 - The pre-picked term of a recovering thread's R+2 limit is a lower bound
   of the refill. With an empty pre-pick queue a recovering thread alone
   gets at most four tags in R+2, and the exact amount shows in R+3.
-- ``make pnr`` fails. On commit 8a6ae9b the eight units other than
-  register read were laid out again from one synthesis that keeps the
-  units, and each is routed with every net and no DRC marker, meets setup
-  and hold at WC and BC and is proved equal to its RTL in the engine
+- ``make pnr`` fails. The rename cluster was laid out again on commit
+  5c68aaa. It is routed with every net and no DRC marker, meets hold at
+  both corners and setup at BC, and is proved equal to its RTL in the
+  engine, but it misses setup at WC by 13.2 ps, from ``flush.kill[9]`` to
+  ``fe_take[3]``. This is its first layout on this RTL, and no ECO was
+  tried. The seven units other than register read and the
+  rename cluster keep their layouts of
+  commit 8a6ae9b, which met setup and hold at both corners and were
+  proved equal to the RTL that they still have
   (``doc/implementation.rst``, Results, Layout). Register read, whose RTL
   has not changed, was not laid out again. In the two layout attempts of
   the release (commits a3701ce and 897506e) its detailed routing was
@@ -114,7 +118,7 @@ Timing and layout
   spot). Its best figure is therefore a global route, and it has no
   timing, DRC or proof figures. The release is not made.
 - The boundary check fails on the present RTL (``make pnr-boundary``, run
-  by ``make pnr-budget`` on commit 8a6ae9b) with 12 port pairs, and ``make
+  by ``make pnr-budget`` on commit 5c68aaa) with 12 port pairs, and ``make
   pnr-budget`` fails with it. Every pair is a path from a register of
   another unit through the rename cluster's fit to ``fe_take``:
   dispatch's five regains, the four queues' regains, the kill,
@@ -126,20 +130,19 @@ Timing and layout
   and ``fe_count`` is exempt. These paths are not exempted here, because
   that would widen the exception list. No crossing keeps logic on both
   sides.
-- The budget has 51 crossing bits whose early share, with its floor,
+- The budget has two crossing bits whose early share, with its floor,
   hold room and wire, does not fit before the time the loading unit needs
-  them (``make pnr-budget``, commit 8a6ae9b). All are bits of the paths to
-  ``fe_take`` above: dispatch's regains of the load and store ids and of
-  both register classes, the four queues' regains, two kill bits and
-  ``cfg.drain``, needed by the rename cluster at 359 to 677 ps. The
-  layouts took these shares as port delays and still met setup.
+  them (``make pnr-budget``, commit 5c68aaa): ``flush.kill[9]`` and
+  ``flush.kill[19]`` into the rename cluster, needed at 572 and 568 ps.
+  The layout took these shares as port delays, and its setup miss at WC
+  starts at the first of them.
 - ``make pnr-units-timing``, the unit timing before layout, was not run on
   this RTL. On commit 897506e it failed for the rename cluster
   (-290.9 ps), the scheduler cluster (-416.7 ps) and the reorder buffer
   (-71.0 ps), which all met setup after routing, because that run does
   not buffer the large nets that the layout repairs.
 - The synthesis that keeps the units misses on chains between units
-  (``make pnr-synth-units``, commit 8a6ae9b): -473.7 ps, 764,089 cells.
+  (``make pnr-synth-units``, commit 5c68aaa): -153.2 ps, 762,585 cells.
   Its estimate is not a target, and the layouts and the flat syntheses
   time these chains.
 - The reorder buffer holds a thread's commit in its restore cycle from a
@@ -239,18 +242,16 @@ Coverage
 Mutants
 -------
 
-- No row is waived. M24, the waiver before, and M56 and M57 are proved
+- No row is waived. M24, the waiver before, and M57 are proved
   equivalent by synthesis of the mutant copy and the equivalence checker
-  (``dv/mutants/equivalent.tsv``). M56 is proved only when the mutant copy
-  is synthesized at the lowest effort, and its check takes up to 21
-  minutes on a loaded machine, so the mutant step of CI can take longer
-  than the half hour that CI aims at.
-- The table holds 34 rows, 15 on control lines and 19 on data lines. The
+  (``dv/mutants/equivalent.tsv``).
+- The table holds 33 rows, 15 on control lines and 18 on data lines. The
   draws that replaced rows could not give one control row alone, so the
   share of control rows has stayed under half (``dv/mutants/README.rst``).
 - Survivors M07, M11 and M51 left the table with their jobs, and no line of
   the present RTL does them. M19 and M46 came back as M56 and M57
-  (``dv/mutants/README.rst``).
+  (``dv/mutants/README.rst``). M56 left when its line was removed, and
+  its fault was not put on the line that now forms the excess.
 - The lines of M33 and M52 were rewritten with the stall pick and the
   reorder buffer's head events. Both rows were set by hand to the line that
   now does their job, with the same operator, so their old and new text
@@ -333,7 +334,8 @@ Design weaknesses
   a three-way sum of small values to the cycle that forms the limit
   options. The register pool values add the OR of the in-flight regains
   to their sum instead. In both syntheses of commit 8a6ae9b no path into
-  the limit options is among the ten worst.
+  the limit options was among the ten worst, and on the RTL of commit
+  5c68aaa the reduced build meets the clock on every path.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
@@ -418,9 +420,14 @@ Design weaknesses
 - Thread select keeps its limits as flopped options: seven own limits per
   thread and resource and thirteen pool limits per thread and shared
   resource, with the deductions and grant totals summed beside the fit for
-  each of the 49 pairs of takes. This costs registers and adders that the
-  fit no longer waits for. Its size has not been measured in a full
-  synthesis.
+  each of the 49 pairs of takes. The fits of both positions are formed for
+  every ordered pair of threads (twelve at four threads) beside the thread
+  choice. This costs registers, adders and fit logic that the fit no
+  longer waits for, and its share of the area has not been measured.
+- The pair fits equal a fit after the position muxes only while each
+  position holds at most one thread. That holds because the thread order
+  register resets to a strict order and is loaded only with one, which no
+  checker asserts.
 - A recovering thread in the first position takes at most five micro-ops
   in R+2 when the second position's first micro-op fits, so that thread is
   not held off by the recovery.
@@ -478,6 +485,10 @@ Design weaknesses
 - The select checker trusts the shadow mask on the select interface, takes
   bank conflicts from the load status by thread and reorder buffer id, and
   fails a test if a load's status never arrives.
+- The checkpoint owner check of the sharing scenarios passes a run in
+  which it compared no pair of branches, and it skips an issued branch
+  whose take it has no record of. Failing on such a branch could also
+  fail on a branch that issues again after its resolution.
 
 Test gaps
 ---------

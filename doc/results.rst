@@ -2,7 +2,7 @@ Results
 =======
 
 These are the figures measured at the top level with seed 1, in the
-product configuration, on the RTL of commit 8a6ae9b. ``make perf SEED=1
+product configuration, on the RTL of commit 5c68aaa. ``make perf SEED=1
 POLICY=rr`` ran every target test, and ``make perf SEED=1 POLICY=icount
 PERF_ONLY=perf_recovery`` and the same with ``POLICY=icount_gate`` ran the
 recovery tests under the other two policies. A test's own mode and policy

@@ -1340,17 +1340,39 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-These are the runs on the present RTL, that of commit 8a6ae9b. Commits
-47ae0cb and 3edbd26 hold the same RTL and change only the testbench's
-rename position scenario and documents. The mode, policy and seed columns
-give the settings of the make call, and an entry that fixes its own runs
-in it (below). Every full run of both lists holds 183 tests. The two
-checkpoint owner tests failed in the coverage build of the first CI run
-below, and the CI run was made again with them listed as known issues.
-They pass in that build with the testbench of commit 7be3005 and are no
-longer listed.
+These are the runs on the present RTL, that of commit 5c68aaa. Commits
+a637f6b and 522019c hold the same RTL and change only documents and the
+coverage and mutant lists. The thread select runs were made on the same
+RTL with the testbench of commit 9254dbe, before the checkpoint owner
+check was mended. The mode, policy and seed columns give the settings of
+the make call, and an entry that fixes its own runs in it (below). Every
+full run of both lists holds 183 tests.
 
 .. csv-table:: Runs on the present RTL
+   :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
+
+   "``make test``, both lists", "``smt1``", "``rr``", "1", "5c68aaa RTL, 9254dbe testbench", "183", "0", "none"
+   "``make test``, both lists", "``smt4``", "``icount``", "11", "5c68aaa RTL, 9254dbe testbench", "183", "0", "none"
+   "``make perf`` (``doc/results.rst``)", "the entry's own", "``rr``", "1", "5c68aaa RTL, 9254dbe testbench", "7", "0", "none"
+   "``make perf PERF_ONLY=perf_recovery``", "the entry's own", "``icount``", "1", "5c68aaa RTL, 9254dbe testbench", "2", "0", "none"
+   "``make perf PERF_ONLY=perf_recovery``", "the entry's own", "``icount_gate``", "1", "a637f6b", "2", "0", "none"
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "a637f6b", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "a637f6b", "183", "0", "none"
+   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "a637f6b", "6 targets, every commit log matched", "0", "none"
+   "``make elab`` (``.ci/run``)", "-", "-", "-", "a637f6b", "passed", "0", "none"
+   "``make formal`` (``.ci/run``)", "-", "-", "-", "a637f6b", "7 of 7 proofs", "0", "none"
+   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "a637f6b", "33 rows, 31 killed and 2 proved equivalent", "0 survived", "none"
+   "``make coverage`` (``.ci/run``), top-level list", "``smt1``", "``rr``", "1", "a637f6b", "every test, lines 97.5%, branches 96.3%, 133 of 137 bins hit", "0", "failed: one hit bin still listed as unhit"
+   "``make coverage``, top-level list, same clone", "``smt1``", "``rr``", "1", "522019c", "passed, same figures, 4 bins listed as unhit", "0", "none"
+
+Earlier runs, on the RTL of commit 8a6ae9b. Commits 47ae0cb and 3edbd26
+hold that RTL and change only the testbench's rename position scenario
+and documents. The two checkpoint owner tests failed in the coverage
+build of the first CI run below, and the CI run was made again with them
+listed as known issues. They pass in that build with the testbench of
+commit 7be3005 and are no longer listed.
+
+.. csv-table:: Runs on the RTL of commit 8a6ae9b
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
    "``make test``, both lists", "``smt4``", "``icount``", "11", "47ae0cb", "183", "0", "none"

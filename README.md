@@ -123,7 +123,7 @@ the commit-log comparison.
 ## Measured results
 
 Measured in the product configuration with seed 1 on the RTL of commit
-8a6ae9b, by `make perf SEED=1 POLICY=rr` and, for the recovery tests, by
+5c68aaa, by `make perf SEED=1 POLICY=rr` and, for the recovery tests, by
 `make perf SEED=1 POLICY=icount PERF_ONLY=perf_recovery` and the same with
 `POLICY=icount_gate` (`doc/results.rst` has the details and the counters
 behind each figure). Each target test fixes its mode.
@@ -142,31 +142,36 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0, and the release is not made: neither build
-meets the clock in synthesis, register read has no layout, and the
-boundary check between units fails. `doc/known_issues.rst` lists what is
-not built, not yet passing or not in CI. On the present RTL (commit
-8a6ae9b):
+This is not release 1.0, and the release is not made: the full-size
+build misses the clock in synthesis, register read has no layout, the
+rename cluster's layout misses setup at WC, and the boundary check
+between units fails. `doc/known_issues.rst` lists what is not built, not
+yet passing or not in CI. On the present RTL (commit 5c68aaa):
 
-- Neither build meets 360 MHz in its synthesis timing. `make synth`
-  misses by 246.3 ps at full size and `make pnr-synth` by 289.5 ps in the
-  reduced build, on thread select's paths through the position choice and
-  the fit, from its own limits and from the front end's offer, which now
-  has the same 500 ps input delay as every other flop-launched input
-  (`doc/interface.rst`, Port timing). The layout estimates of both
-  syntheses meet the clock, by 52 ps and 36 ps.
-- `make pnr` fails. The eight units other than register read are routed
-  with no DRC marker, meet setup and hold at WC and BC and are proved
-  equal to their RTL in the engine. Register read, unchanged since, was
-  stopped by the 8 GB memory cap of a layout in detailed routing in both
-  layout attempts of this release and was not laid out again.
+- `make pnr-synth` meets 360 MHz in the reduced build (+29.3 ps).
+  `make synth` misses by 107.8 ps at full size (83.0 ps between
+  registers), on thread select's paths from the front end's offer and
+  from its deduction registers through the thread choice and the fit, and
+  on one path of the flush controller. Its layout estimate meets the
+  clock by 51 ps. Both targets fail on negative slack and print the slack
+  of register, input and output paths.
+- `make pnr` fails. The rename cluster was laid out again on this RTL:
+  it is routed with no DRC marker, meets hold at WC and BC and setup at
+  BC, and is proved equal to its RTL in the engine, but misses setup at
+  WC by 13.2 ps from the kill to `fe_take`. The seven other units besides
+  register read keep their layouts of commit 8a6ae9b, whose RTL they
+  still have, which met setup and hold at WC and BC and were proved equal.
+  Register read, unchanged since, was stopped by the 8 GB memory cap of a
+  layout in detailed routing in both layout attempts of this release and
+  was not laid out again.
 - `make pnr-budget` fails, with the boundary check that it runs, on 12
   paths from other units' registers through thread select's fit to
   `fe_take`, which the plan's thread select cycle needs.
 - `make gls`, `make pnr-units-timing` and `make pnr-equivalence-units`
   were not run on this RTL.
 - Both lists pass under smt4 with ICOUNT at seed 11 and under smt1 with
-  round robin at seed 1 (`doc/verification.rst`, Results). The other mode
-  and policy pairs were not run on this RTL.
+  round robin at seed 1, and `make coverage` passes with every test
+  (`doc/verification.rst`, Results). The other mode and policy pairs
+  were not run on this RTL.
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
