@@ -148,18 +148,16 @@ set watched [dict create \
   wb_operand [list -from [get_ports -quiet wb*] -to [unit_cells u_regread.iss_q*]] \
   rn1_keys [list -from [concat $front_offers [unit_registers u_rename_cluster.u_thread_select.*]] \
     -to [unit_registers u_rename_cluster.u_thread_select.u_rn1.key_q*]]]
-dict for {name options} $watched {
-  set found 1
+proc report_worst {options file} {
   foreach {option objects} $options {
-    if {[llength $objects] == 0} { set found 0 }
+    if {[llength $objects] == 0} {
+      close [open $file w]
+      return
+    }
   }
-  if {$found} {
-    report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/watch_$name.txt
-  } else {
-    set channel [open $opt(out)/watch_$name.txt w]
-    close $channel
-  }
+  report_checks {*}$options -path_count 1 -digits 1 > $file
 }
+dict for {name options} $watched { report_worst $options $opt(out)/watch_$name.txt }
 
 # PATH GROUPS
 # Register to register, from the inputs and to the outputs. An empty list
@@ -169,18 +167,7 @@ set groups [dict create \
   reg [list -from [all_registers -clock_pins] -to [all_registers -data_pins]] \
   in [list -from [all_inputs -no_clocks]] \
   out [list -to [all_outputs]]]
-dict for {name options} $groups {
-  set found 1
-  foreach {option objects} $options {
-    if {[llength $objects] == 0} { set found 0 }
-  }
-  if {$found} {
-    report_checks {*}$options -path_count 1 -digits 1 > $opt(out)/group_$name.txt
-  } else {
-    set channel [open $opt(out)/group_$name.txt w]
-    close $channel
-  }
-}
+dict for {name options} $groups { report_worst $options $opt(out)/group_$name.txt }
 
 # Worst path into the registers of each top-level unit
 set units {}
