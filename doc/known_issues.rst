@@ -78,13 +78,14 @@ Timing and layout
   into thread select's option registers in R+1.
 - Thread select of commit 5c68aaa was checked against that of commit
   9254dbe with the equivalence checker, top ``kv_thread_select``, outside
-  the make targets. The form of commit 325eaf4 was proved equal in both
-  configurations, and those of 242d61e and 391c16d in the reduced one. In
-  the product configuration the checks of these two ended without an answer
-  (exit 2) after 44 and 40 minutes, and the final form of 5c68aaa was not
-  proved in either configuration. The final form was compared with the
-  old one in a simulation of both side by side under the same random
-  inputs, 200,000 cycles at four threads and at two, with no difference.
+  the make targets. It is proved equal in the reduced configuration (exit
+  0, 1,590 s), as are the intermediate forms of commits 325eaf4, 242d61e
+  and 391c16d. In the product configuration only the form of 325eaf4 is
+  proved. The checks of 242d61e, 391c16d and 5c68aaa ended without an
+  answer (exit 2) after 40 to 45 minutes, with no relation found between
+  the registers. A simulation of the old and the new thread select side
+  by side under the same random inputs, in both configurations, showed no
+  difference in 3.6 million cycles on the form of 5c68aaa.
 - Thread select alone was synthesized at the product configuration with
   the project's synthesis script before the flat runs (top
   ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and
