@@ -59,8 +59,8 @@ Timing and layout
   registers, -107.8 ps from an input and -98.8 ps to an output
   (``doc/implementation.rst``, Results). This is the second attempt at
   the clock since thread positions came to need room for the first offer
-  (the first gave -246.3 ps). The worst paths run from ``fe_uop``, and from thread select's pool
-  deduction registers, through the thread choice, the fit and the take
+  (the first gave -246.3 ps). The worst paths run from ``fe_uop``, and
+  from thread select's pool deduction registers, through the thread choice, the fit and the take
   selects into the deduction registers or to ``fe_take``, where the take
   selects drive nets of 25 to 144 loads. Before the room rule the same
   constraints gave -43.4 ps, all of it on the paths from the offer, so
@@ -106,10 +106,9 @@ Timing and layout
   both corners and setup at BC, and is proved equal to its RTL in the
   engine, but it misses setup at WC by 13.2 ps, from ``flush.kill[9]`` to
   ``fe_take[3]``. This is its first layout on this RTL, and no ECO was
-  tried. The seven units other than register read and the
-  rename cluster keep their layouts of
-  commit 8a6ae9b, which met setup and hold at both corners and were
-  proved equal to the RTL that they still have
+  tried. The seven units other than register read and the rename
+  cluster keep their layouts of commit 8a6ae9b, which met setup and hold
+  at both corners and were proved equal to the RTL that they still have
   (``doc/implementation.rst``, Results, Layout). Register read, whose RTL
   has not changed, was not laid out again. In the two layout attempts of
   the release (commits a3701ce and 897506e) its detailed routing was
