@@ -34,6 +34,9 @@ module kv_thread_select_chk
     input tmask_t eligible,
     input logic has_first,
     input tid_t first_tid,
+    input logic has_second,
+    input tid_t second_tid,
+    input tmask_t second,  // thread in the second position, one-hot
     input logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_of
 );
 
@@ -170,6 +173,60 @@ module kv_thread_select_chk
   a_order_strict :
   assert property (@(posedge clk) disable iff (!rst_n) order_strict)
   else $error("thread select: thread order is not strict");
+
+  // A cycle in the order passes the check above, but leaves no eligible
+  // thread of the cycle first and more than one second
+  logic order_transitive;
+
+  always_comb begin
+    order_transitive = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        for (int v = 0; v < NUM_THREADS; v++) begin
+          if ((v != t) && ahead_of[t][u] && ahead_of[u][v] && !ahead_of[t][v]) begin
+            order_transitive = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_order_transitive :
+  assert property (@(posedge clk) disable iff (!rst_n) order_transitive)
+  else $error("thread select: thread order is not transitive");
+
+  // POSITIONS
+  // The fit does not show the first position's select, so it is rebuilt
+  // from the order as the eligible threads with no eligible thread ahead.
+  tmask_t first;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      first[t] = eligible[t];
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if ((u != t) && eligible[u] && ahead_of[u][t]) first[t] = 1'b0;
+      end
+    end
+  end
+
+  a_first_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first))
+  else $error("thread select: first position holds %0d threads", $countones(first));
+
+  a_second_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(second))
+  else $error("thread select: second position holds %0d threads", $countones(second));
+
+  a_position_tid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    has_first == (first != '0) && (!has_first || first[first_tid])
+    && has_second == (second != '0) && (!has_second || second[second_tid]))
+  else $error("thread select: position threads disagree with the selects");
+
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    has_second |-> has_first && (second_tid != first_tid))
+  else $error("thread select: second position held without a distinct first");
 
   // Queue by class, and ALU or branch to either integer queue
   logic [WIDTH-1:0][1:0] expected_queue;
@@ -317,5 +374,8 @@ bind kv_thread_select kv_thread_select_chk u_thread_select_chk (
     .eligible(u_fit.eligible),
     .has_first(has[0]),
     .first_tid(pos_tid[0]),
+    .has_second(has[1]),
+    .second_tid(pos_tid[1]),
+    .second(u_fit.second),
     .ahead_of(ahead_of)
 );
