@@ -211,11 +211,11 @@ module kv_thread_select_chk
 
   a_first_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first))
-  else $error("thread select: first position holds %0d threads", $countones(first));
+  else $error("thread select: first position holds %0d threads", $countones($sampled(first)));
 
   a_second_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(second))
-  else $error("thread select: second position holds %0d threads", $countones(second));
+  else $error("thread select: second position holds %0d threads", $countones($sampled(second)));
 
   a_position_tid :
   assert property (@(posedge clk) disable iff (!rst_n)
