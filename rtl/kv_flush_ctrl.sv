@@ -25,48 +25,40 @@ module kv_flush_ctrl
 
   // BRANCH RESOLUTIONS
   wb_t       [NUM_BRANCH_PORTS-1:0] resolution;
-  logic      [NUM_BRANCH_PORTS-1:0] resolution_live;  // not in a range killed this cycle
-  logic      [NUM_BRANCH_PORTS-1:0] mispredict;
-  logic      [NUM_BRANCH_PORTS-1:0] correct;
+  logic                             first_younger;  // port 0's branch is younger than port 1's
+  logic                             second_younger;
 
-  assign resolution[0] = wbus.wb[WB_P0];
-  assign resolution[1] = wbus.wb[WB_P2];
+  assign resolution[0]  = wbus.wb[WB_P0];
+  assign resolution[1]  = wbus.wb[WB_P2];
+  assign first_younger  = rob_younger(resolution[0].rob, resolution[1].rob);
+  assign second_younger = rob_younger(resolution[1].rob, resolution[0].rob);
 
+  // THREAD DECODE AND KILL FILTER
   // The kill being broadcast filters this cycle's resolutions, because they
-  // may have left the branch unit before it saw the kill. Every thread's kill
-  // is compared and the thread id only selects the result.
+  // may have left the branch unit before it saw the kill. Each resolution is
+  // compared with every thread's kill straight from the bus, and the decode
+  // of its thread id picks the result, so the id never waits for a compare.
+  logic [NUM_THREADS-1:0][NUM_BRANCH_PORTS-1:0] live;  // not in a range killed this cycle
+  logic [NUM_THREADS-1:0][NUM_BRANCH_PORTS-1:0] claim;  // mispredict before the kill filter
+  logic [NUM_THREADS-1:0][NUM_BRANCH_PORTS-1:0] hit;  // live mispredict
+  logic [NUM_THREADS-1:0][NUM_BRANCH_PORTS-1:0] correct;  // live, frees a checkpoint
+
   always_comb begin
-    for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
-      logic killed;
-      killed = 1'b0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (resolution[i].tid == tid_t'(t) && is_killed(kill_q[t], resolution[i].rob)) begin
-          killed = 1'b1;
-        end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
+        logic on_thread;
+        on_thread = resolution[i].tid == tid_t'(t);
+        live[t][i] = resolution[i].valid && resolution[i].br_valid && on_thread && cfg.active[t]
+                     && !is_killed(kill_q[t], resolution[i].rob);
+        claim[t][i] = resolution[i].valid && resolution[i].br_valid
+                      && resolution[i].br_mispredict && on_thread;
+        hit[t][i] = live[t][i] && resolution[i].br_mispredict;
+        correct[t][i] = live[t][i] && !resolution[i].br_mispredict && resolution[i].ckpt_valid;
       end
-      resolution_live[i] = resolution[i].valid && resolution[i].br_valid
-                           && cfg.active[resolution[i].tid] && !killed;
-      mispredict[i] = resolution_live[i] && resolution[i].br_mispredict;
-      correct[i] = resolution_live[i] && !resolution[i].br_mispredict && resolution[i].ckpt_valid;
     end
   end
 
   // OLDEST EVENT PER THREAD
-  // The two resolutions are compared with each other straight from the
-  // buses, beside the kill filter, so neither the pick of the older
-  // mispredict nor the checkpoint free waits for a compare after a pick.
-  logic                   same_thread;
-  logic                   first_younger;  // port 0's branch is younger than port 1's
-  logic                   second_younger;
-  logic [NUM_THREADS-1:0] head_irq;  // interrupt taken
-  logic [NUM_THREADS-1:0] head_event;
-  logic [NUM_THREADS-1:0] branch_event;
-  wb_t  [NUM_THREADS-1:0] oldest_branch;
-
-  assign same_thread    = resolution[0].tid == resolution[1].tid;
-  assign first_younger  = rob_younger(resolution[0].rob, resolution[1].rob);
-  assign second_younger = rob_younger(resolution[1].rob, resolution[0].rob);
-
   // A thread in its restore cycle has no head event. Its head is the
   // recovery point of that restore, and the reorder buffer reports the
   // head unmasked. The reorder buffer offers an interrupt at the head
@@ -74,23 +66,41 @@ module kv_flush_ctrl
   // The pick between the two branches of a thread ignores the kill filter.
   // A resolution removed by the kill is younger than every one of its thread
   // that survives it, so the age compare alone already passes it over.
+  logic [NUM_THREADS-1:0] head_irq;  // interrupt taken
+  (* keep = "true" *)
+  logic [NUM_THREADS-1:0] head_event;
+  (* keep = "true" *)
+  logic [NUM_THREADS-1:0] branch_event;
+  (* keep = "true" *)
+  logic [NUM_THREADS-1:0] pick_second;  // port 1 holds the older claim
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [NUM_BRANCH_PORTS-1:0] hit;
-      logic [NUM_BRANCH_PORTS-1:0] claim;  // before the kill filter
-      for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
-        hit[i] = mispredict[i] && resolution[i].tid == tid_t'(t);
-        claim[i] = resolution[i].valid && resolution[i].br_valid && resolution[i].br_mispredict
-                   && resolution[i].tid == tid_t'(t);
-      end
       head_irq[t] = commit.head_irq[t] && irq[t];
       head_event[t] = cfg.active[t] && !kill_q[t].valid
                       && (commit.head_exc[t] || commit.head_refetch[t] || head_irq[t]);
-      branch_event[t] = |hit;
-      if (claim[1] && (!claim[0] || first_younger)) begin
-        oldest_branch[t] = resolution[1];
-      end else begin
-        oldest_branch[t] = resolution[0];
+      branch_event[t] = |hit[t];
+      pick_second[t] = claim[t][1] && (!claim[t][0] || first_younger);
+    end
+  end
+
+  // TAKE COPIES
+  // A take selects about 80 bits of the decision, so it is built once for
+  // each pc part and once for the kill and checkpoint fields (copy
+  // PC_PARTS). Synthesis joins equal nets into one late net of that fanout,
+  // so the copies are marked dont_touch, and the three signals above are kept
+  // to stop each copy at one gate.
+  localparam int unsigned PC_PARTS = 4;
+  localparam int unsigned PC_PART_W = XLEN / PC_PARTS;
+
+  (* dont_touch = "true" *)
+  logic [NUM_THREADS-1:0][PC_PARTS:0][NUM_BRANCH_PORTS-1:0] take;  // restore from this port
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int copy = 0; copy <= PC_PARTS; copy++) begin
+        take[t][copy][0] = !head_event[t] && branch_event[t] && !pick_second[t];
+        take[t][copy][1] = !head_event[t] && branch_event[t] && pick_second[t];
       end
     end
   end
@@ -107,27 +117,25 @@ module kv_flush_ctrl
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [XLEN-1:0] head_target;
       kill_d[t] = '0;
-      restore_d[t] = 1'b0;
-      ckpt_d[t] = '0;
       redirect_d[t] = '0;
       trap_d[t] = '0;
 
+      // Head event
+      if (commit.head_refetch[t] && !commit.head_exc[t]) begin
+        head_target = commit.head_pc[t];
+      end else begin
+        head_target = trap_vector[t];
+      end
       if (head_event[t]) begin
-        kill_d[t].valid = 1'b1;
-        kill_d[t].all = 1'b1;
-        kill_d[t].rob = commit.head_rob[t];
-        redirect_d[t].valid = 1'b1;
         if (commit.head_exc[t]) begin
           redirect_d[t].cause = RD_TRAP;
-          redirect_d[t].pc = trap_vector[t];
           trap_d[t].valid = 1'b1;
         end else if (commit.head_refetch[t]) begin
           redirect_d[t].cause = RD_REFETCH;
-          redirect_d[t].pc = commit.head_pc[t];
         end else begin
           redirect_d[t].cause = RD_INTERRUPT;
-          redirect_d[t].pc = trap_vector[t];
           trap_d[t].valid = 1'b1;
           trap_d[t].is_irq = 1'b1;
         end
@@ -136,14 +144,23 @@ module kv_flush_ctrl
           trap_d[t].pc = commit.head_pc[t];
           trap_d[t].tval = commit.head_tval[t];
         end
-      end else if (branch_event[t]) begin
-        kill_d[t].valid = 1'b1;
-        kill_d[t].rob = oldest_branch[t].rob;
-        restore_d[t] = 1'b1;
-        ckpt_d[t] = oldest_branch[t].ckpt;
-        redirect_d[t].valid = 1'b1;
-        redirect_d[t].cause = RD_MISPREDICT;
-        redirect_d[t].pc = oldest_branch[t].br_target;
+      end
+
+      // Kill, restore and redirect
+      kill_d[t].valid = head_event[t] || branch_event[t];
+      kill_d[t].all = head_event[t];
+      kill_d[t].rob = ({ROB_ID_W{head_event[t]}} & commit.head_rob[t])
+                      | ({ROB_ID_W{take[t][PC_PARTS][0]}} & resolution[0].rob)
+                      | ({ROB_ID_W{take[t][PC_PARTS][1]}} & resolution[1].rob);
+      restore_d[t] = |take[t][PC_PARTS];
+      ckpt_d[t] = ({CKPT_W{take[t][PC_PARTS][0]}} & resolution[0].ckpt)
+                  | ({CKPT_W{take[t][PC_PARTS][1]}} & resolution[1].ckpt);
+      redirect_d[t].valid = head_event[t] || branch_event[t];
+      for (int part = 0; part < PC_PARTS; part++) begin
+        redirect_d[t].pc[part*PC_PART_W+:PC_PART_W] =
+            ({PC_PART_W{head_event[t]}} & head_target[part*PC_PART_W+:PC_PART_W])
+            | ({PC_PART_W{take[t][part][0]}} & resolution[0].br_target[part*PC_PART_W+:PC_PART_W])
+            | ({PC_PART_W{take[t][part][1]}} & resolution[1].br_target[part*PC_PART_W+:PC_PART_W]);
       end
     end
   end
@@ -155,14 +172,17 @@ module kv_flush_ctrl
   // same thread on the other port can kill it.
   logic     [NUM_BRANCH_PORTS-1:0] free_d;
   ckpt_id_t [NUM_BRANCH_PORTS-1:0] free_id_d;
-  logic     [NUM_BRANCH_PORTS-1:0] behind_other;  // younger than a mispredict on the other port
-
-  assign behind_other[0] = mispredict[1] && same_thread && first_younger;
-  assign behind_other[1] = mispredict[0] && same_thread && second_younger;
 
   always_comb begin
     for (int i = 0; i < NUM_BRANCH_PORTS; i++) begin
-      free_d[i] = correct[i] && !head_event[resolution[i].tid] && !behind_other[i];
+      logic behind;  // this port's branch is younger than the other's
+      behind = (i == 0) ? first_younger : second_younger;
+      free_d[i] = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (correct[t][i] && !head_event[t] && !(hit[t][1-i] && behind)) begin
+          free_d[i] = 1'b1;
+        end
+      end
       free_id_d[i] = free_d[i] ? resolution[i].ckpt : '0;
     end
   end
