@@ -1439,13 +1439,27 @@ checker asserts the value, and that the kill, redirect and trap are the
 decision flops of the previous cycle.
 
 The two branch resolutions of a cycle are compared with each other, and
-each with every thread's kill, in parallel from the writeback inputs.
-Between two mispredicts of one thread the older is taken by the compare
-made before the kill filter, because a resolution removed by the kill is
-always younger than one of its thread that survives it. The flush checker
-asserts that every restore names the oldest live mispredict. A correct
-resolution frees its checkpoint unless its thread has a head event or a
-mispredict of the same thread on the other port is older.
+each with every thread's kill, in parallel from the writeback inputs. A
+decode of each resolution's thread id then selects the results per
+thread, so the id never waits for a compare. Between two mispredicts of
+one thread the older is taken by the compare made before the kill filter,
+because a resolution removed by the kill is always younger than one of its
+thread that survives it. The flush checker asserts that every restore
+names the oldest live mispredict. A correct resolution frees its
+checkpoint unless its thread has a head event or a mispredict of the same
+thread on the other port is older.
+
+The writeback arrives late in the cycle, so the decision is kept short
+behind it. Each thread forms one take per branch port from its head event,
+its live mispredict and the pick of the older port. The kill's ``rob``
+and the redirect ``pc`` are each an AND-OR of the head's value and the two
+ports' values under these takes, and the checkpoint is one of the two
+ports' values, so only the take follows the kill filter. A take selects about 80 bits, so it is built five
+times per thread and port, once for each quarter of ``pc`` and once for
+the kill and checkpoint fields. The copies carry the ``dont_touch``
+attribute and the three signals they are built from carry ``keep``.
+Without them synthesis joins the copies into one late net of about 80
+loads.
 
 Commit
 ------
