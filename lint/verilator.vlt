@@ -14,5 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_wb_if.sv" -match "*order_viol*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_cfg_if.sv" -match "*'mode'*"
 
 // The pre-pick count is carried for the bound checkers and testbenches; thread
-// select reads the free lists' flopped differences instead
+// select reads the free lists' flopped levels instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kv_fl_if.sv" -match "*'prepick_count'*"

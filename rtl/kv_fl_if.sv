@@ -14,10 +14,8 @@ interface kv_fl_if;
   // cycle before, in take order.
   tid_t [WIDTH-1:0] taken_tid;
   rob_id_t [WIDTH-1:0] taken_rob;
-  // Registered. The pre-pick count of this cycle less x, for x = 0 to
-  // 2 * WIDTH, in two's complement. Thread select picks one by its own
-  // flopped grant total.
-  logic [2*WIDTH:0][$clog2(PREPICK_DEPTH+1):0] offer_option;
+  // Registered. Bit x is set when prepick_count is at least x.
+  logic [PREPICK_DEPTH:1] prepick_level;
   // Registered, nonzero only at R+2: for each take k of R+1, a lower bound
   // on the tags freed by the recoveries of R+1 that the refill of R+2 adds
   // to the pre-pick queue, ORed over the recovering threads.
@@ -27,7 +25,7 @@ interface kv_fl_if;
       output free_count,
       output prepick_count,
       output prepick_tag,
-      output offer_option,
+      output prepick_level,
       output regain_option,
       input grant,
       input taken_tid,
@@ -37,7 +35,7 @@ interface kv_fl_if;
   modport ts(
       input free_count,
       input prepick_count,
-      input offer_option,
+      input prepick_level,
       input regain_option,
       output grant
   );

@@ -358,20 +358,17 @@ module kv_free_list
   assign fl.prepick_count = queue_count_q;
   assign fl.prepick_tag   = queue_q;
 
-  // PRE-PICK OPTIONS
-  // Thread select reads the pre-pick count less its grant total of the
-  // previous cycle. Every difference is flopped here, so its limit waits
-  // only for a mux.
-  localparam int unsigned OFFER_W = QCOUNT_W + 1;
-
-  logic [2*WIDTH:0][OFFER_W-1:0] offer_option_q;
+  // PRE-PICK LEVEL
+  // Thread select shifts the pre-pick count as a level by its grants, so
+  // its limit waits for no compare.
+  logic [PREPICK_DEPTH:1] prepick_level_q;
 
   always_ff @(posedge clk) begin
-    for (int x = 0; x <= 2 * WIDTH; x++) begin
+    for (int x = 1; x <= PREPICK_DEPTH; x++) begin
       if (!rst_n) begin
-        offer_option_q[x] <= OFFER_W'(RESET_QUEUED) - OFFER_W'(x);
+        prepick_level_q[x] <= RESET_QUEUED >= x;
       end else begin
-        offer_option_q[x] <= OFFER_W'(queue_count_next) - OFFER_W'(x);
+        prepick_level_q[x] <= queue_count_next >= qcount_t'(x);
       end
     end
   end
@@ -465,7 +462,7 @@ module kv_free_list
     end
   end
 
-  assign fl.offer_option  = offer_option_q;
+  assign fl.prepick_level = prepick_level_q;
   assign fl.regain_option = regain_any_q;
 
 endmodule

@@ -321,45 +321,47 @@ module kv_thread_select_limits
   // limits take the OR of every thread's regain, which is at least each
   // regain and at most their sum, so the second of two recovering threads
   // finds what the first one's recovery freed. The pre-pick limit is the
-  // free list's count less the total grant of the previous cycle, and while
-  // a thread is in its restore cycle less REG_HOLD as well, so the others
-  // leave the held tags for it. The kill flops pick between the two.
+  // free list's count, a level, shifted by the total grant of the previous
+  // cycle, and while a thread is in its restore cycle by REG_HOLD as well,
+  // so the others leave the held tags for it.
   logic restoring;
   take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
-  calc_t [NUM_RES-1:0][DEDUCT_MAX:0] offer_value;
-  reach_t [NUM_RES-1:0] offer_picked;
+  room_t [NUM_RES-1:0] offer_free;  // no thread in its restore cycle
+  room_t [NUM_RES-1:0] offer_held;  // REG_HOLD tags left for a restoring thread
   room_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_room;
   reach_t [NUM_THREADS-1:0][NUM_RES-1:0] own_reach;  // early value of a recovering thread
 
+  // Pre-pick rooms for both cases. The kill flops arrive last, so they only
+  // pick one room at the end.
   always_comb begin
-    restoring = (kill_valid & cfg.active) != '0;
-
-    // Each option is picked as a value and then turned into a reach, which
-    // keeps the load on the option flops low
     offer_regain = '0;
     for (int k = 0; k <= WIDTH; k++) begin
       if (take_kept_q[RES_INT] == take_t'(k)) offer_regain[RES_INT] = int_fl.regain_option[k];
       if (take_kept_q[RES_FP] == take_t'(k)) offer_regain[RES_FP] = fp_fl.regain_option[k];
     end
-    offer_value = '0;
-    for (int x = 0; x <= DEDUCT_MAX; x++) begin
-      offer_value[RES_INT][x] = calc_t'(signed'(int_fl.offer_option[x]));
-      offer_value[RES_FP][x]  = calc_t'(signed'(fp_fl.offer_option[x]));
-    end
-    offer_picked = '0;
+
+    offer_free = '0;
+    offer_held = '0;
     for (int r = RES_INT; r <= RES_FP; r++) begin
-      calc_t value;
-      logic  hit;
-      value = '0;
-      hit   = 1'b0;
-      for (int k = 0; k <= WIDTH; k++) begin
-        if (grant_total_q[r] == deduct_t'(k)) begin
-          value = restoring ? offer_value[r][k+REG_HOLD] : offer_value[r][k];
-          hit   = 1'b1;
-        end
+      logic [PREPICK_DEPTH:1] queued;
+      early_level_t available;
+      logic [REACH_W+REG_HOLD-1:0] reach;  // the reach with and without the held tags
+      queued = (r == RES_INT) ? int_fl.prepick_level : fp_fl.prepick_level;
+      for (int i = 0; i <= EARLY_SPAN; i++) begin
+        if (i + EARLY_LOW <= 0) available[i] = 1'b1;
+        else if (i + EARLY_LOW <= int'(PREPICK_DEPTH)) available[i] = queued[i+EARLY_LOW];
+        else available[i] = 1'b0;
       end
-      if (hit) offer_picked[r] = reach_of(value);
+      reach = (REACH_W + REG_HOLD)'(level_down(available, take_hot(take_t'(grant_total_q[r]))));
+      if (grant_total_q[r] <= deduct_t'(WIDTH)) begin
+        offer_free[r] = room_regained(reach[REACH_W-1:0], offer_regain[r]);
+        offer_held[r] = room_regained(reach[REG_HOLD+:REACH_W], offer_regain[r]);
+      end
     end
+  end
+
+  always_comb begin
+    restoring = (kill_valid & cfg.active) != '0;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
@@ -401,7 +403,7 @@ module kv_thread_select_limits
         if (r == RES_CKPT) begin
           lim_offer[t][r] = room_of(offer_limit[r]);
         end else if (OFFERED_RES[r]) begin
-          lim_offer[t][r] = room_regained(offer_picked[r], offer_regain[r]);
+          lim_offer[t][r] = restoring ? offer_held[r] : offer_free[r];
         end
       end
     end

@@ -72,6 +72,13 @@ package kv_thread_select_pkg;
     return early_t'(value);
   endfunction
 
+  // An early value is kept as a level, bit i set when the value is at least
+  // EARLY_LOW + i. The clamp keeps every value at EARLY_LOW or above, so bit
+  // 0 is always set.
+  localparam int unsigned EARLY_SPAN = EARLY_HIGH - EARLY_LOW;
+
+  typedef logic [EARLY_SPAN:0] early_level_t;
+
   // A limit option is kept within -WIDTH to WIDTH, which loses nothing once
   // a regain of at most WIDTH is added and the sum clamped to a take
   localparam int unsigned DEDUCT_MAX = 2 * WIDTH;
@@ -137,6 +144,27 @@ package kv_thread_select_pkg;
   localparam int unsigned REACH_W = 2 * WIDTH + 1;
 
   typedef logic [REACH_W-1:0] reach_t;
+
+  // A take or deduction part that shifts a level is decoded one-hot
+  typedef logic [WIDTH:0] take_hot_t;
+
+  function automatic take_hot_t take_hot(input take_t value);
+    take_hot_t hot;
+    for (int k = 0; k <= WIDTH; k++) hot[k] = value == take_t'(k);
+    return hot;
+  endfunction
+
+  // Bit i of the result is bit i + a of the level, for the one-hot amount a
+  function automatic early_level_t level_down(input early_level_t level, input take_hot_t amount);
+    early_level_t shifted;
+    shifted = '0;
+    for (int a = 0; a <= WIDTH; a++) begin
+      for (int i = 0; i + a <= EARLY_SPAN; i++) begin
+        if (amount[a] && level[i+a]) shifted[i] = 1'b1;
+      end
+    end
+    return shifted;
+  endfunction
 
   function automatic room_t room_of(input take_t limit);
     room_t room;

@@ -42,6 +42,7 @@ module tb_free_list;
   rob_id_t [NUM_CLASSES-1:0][WIDTH-1:0]                taken_rob_q;
   int                                                  prepick_count_s[NUM_CLASSES];
   ptag_t   [NUM_CLASSES-1:0][PREPICK_DEPTH-1:0]        prepick_tag_s;
+  logic    [NUM_CLASSES-1:0][PREPICK_DEPTH:1]          prepick_level_s;
   int                                                  free_count_s[NUM_CLASSES];
   logic    [NUM_CLASSES-1:0][MAX_REGS-1:0]             dut_avail;
   logic    [NUM_CLASSES-1:0][MAX_REGS-1:0]             dut_inflight;
@@ -64,6 +65,8 @@ module tb_free_list;
     prepick_count_s[1] = int'(u_fp_fl_if.prepick_count);
     prepick_tag_s[0]   = u_int_fl_if.prepick_tag;
     prepick_tag_s[1]   = u_fp_fl_if.prepick_tag;
+    prepick_level_s[0] = u_int_fl_if.prepick_level;
+    prepick_level_s[1] = u_fp_fl_if.prepick_level;
     free_count_s[0]    = int'(u_int_fl_if.free_count);
     free_count_s[1]    = int'(u_fp_fl_if.free_count);
     dut_avail          = '0;
@@ -232,9 +235,16 @@ module tb_free_list;
       int recount;
       queued = '0;
       if ($isunknown(prepick_count_s[c]) || $isunknown(free_count_s[c]) ||
-          $isunknown(prepick_tag_s[c])) begin
+          $isunknown(prepick_tag_s[c]) || $isunknown(prepick_level_s[c])) begin
         fail($sformatf("class %0d: unknown value on an output", c));
         continue;
+      end
+      for (int x = 1; x <= PREPICK_DEPTH; x++) begin
+        if (prepick_level_s[c][x] != (prepick_count_s[c] >= x)) begin
+          fail($sformatf("class %0d: prepick_level %b with prepick_count %0d", c,
+                         prepick_level_s[c], prepick_count_s[c]));
+          break;
+        end
       end
       if (prepick_count_s[c] > PREPICK_DEPTH || prepick_count_s[c] > model_free[c]) begin
         fail($sformatf("class %0d: prepick_count %0d with %0d free", c, prepick_count_s[c],

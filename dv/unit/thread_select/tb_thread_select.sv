@@ -56,14 +56,14 @@ module tb_thread_select;
   `include "tb_rename_path_units.svh"
   `undef TB_THREAD_SELECT
 
-  // The free lists' options follow the driven counts. A pre-pick regain is
+  // The free lists' levels follow the driven counts. A pre-pick regain is
   // driven per thread and shown as their OR for every take.
   int fl_regain[2][NT];  // integer and FP
 
   always_comb begin
-    for (int x = 0; x <= 2 * WIDTH; x++) begin
-      u_int_fl_if.offer_option[x] = 5'(int'(u_int_fl_if.prepick_count) - x);
-      u_fp_fl_if.offer_option[x]  = 5'(int'(u_fp_fl_if.prepick_count) - x);
+    for (int x = 1; x <= PREPICK_DEPTH; x++) begin
+      u_int_fl_if.prepick_level[x] = int'(u_int_fl_if.prepick_count) >= x;
+      u_fp_fl_if.prepick_level[x]  = int'(u_fp_fl_if.prepick_count) >= x;
     end
     for (int k = 0; k <= WIDTH; k++) begin
       int int_any;

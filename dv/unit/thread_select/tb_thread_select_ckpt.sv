@@ -13,12 +13,12 @@ module tb_thread_select_ckpt;
 
   int errors;
 
-  // FREE LIST OPTIONS
-  // The options follow the driven pre-pick counts, and no recovery frees tags.
+  // FREE LIST LEVEL AND REGAIN
+  // The level follows the driven pre-pick counts, and no recovery frees tags.
   always_comb begin
-    for (int x = 0; x <= 2 * WIDTH; x++) begin
-      u_int_fl_if.offer_option[x] = 5'(int'(u_int_fl_if.prepick_count) - x);
-      u_fp_fl_if.offer_option[x]  = 5'(int'(u_fp_fl_if.prepick_count) - x);
+    for (int x = 1; x <= PREPICK_DEPTH; x++) begin
+      u_int_fl_if.prepick_level[x] = int'(u_int_fl_if.prepick_count) >= x;
+      u_fp_fl_if.prepick_level[x]  = int'(u_fp_fl_if.prepick_count) >= x;
     end
     u_int_fl_if.regain_option = '0;
     u_fp_fl_if.regain_option  = '0;
