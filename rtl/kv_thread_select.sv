@@ -37,8 +37,9 @@ module kv_thread_select
 
   // GRANTS
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant;
-  deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct;
-  deduct_t [NUM_RES-1:0] grant_total;
+  take_hot_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second;
+  take_hot_t [NUM_RES-1:0] first_grant_hot;
   take_t [NUM_THREADS-1:0] take_q;
 
   // OFFERS, ORDER AND FIT
@@ -76,8 +77,10 @@ module kv_thread_select
       .iq_mem(iq_mem),
       .iq_fp(iq_fp),
       .grant(grant),
-      .pool_deduct(pool_deduct),
-      .grant_total(grant_total),
+      .deduct_first(deduct_first),
+      .deduct_second(deduct_second),
+      .first_grant_hot(first_grant_hot),
+      .second_grant(pos_grant[1]),
       .offer_limit(offer_limit),
       .lim_own(lim_own),
       .own_one(own_one),
@@ -108,8 +111,9 @@ module kv_thread_select
       .recover(recover),
       .ahead_of(ahead_of),
       .grant(grant),
-      .pool_deduct(pool_deduct),
-      .grant_total(grant_total),
+      .deduct_first(deduct_first),
+      .deduct_second(deduct_second),
+      .first_grant_hot(first_grant_hot),
       .steer(steer),
       .needs(needs),
       .level(level),

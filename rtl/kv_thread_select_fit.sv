@@ -24,8 +24,9 @@ module kv_thread_select_fit
 
     // GRANTS, FLOPPED BY THE LIMITS
     output take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
-    output deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct,  // own grant plus the others' excess
-    output deduct_t [NUM_RES-1:0] grant_total,
+    output take_hot_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first,  // one-hot
+    output take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second,
+    output take_hot_t [NUM_RES-1:0] first_grant_hot,  // first position's grant
 
     // OFFERS, ORDER AND FIT
     output queue_t [NUM_THREADS-1:0][WIDTH-1:0] steer,
@@ -409,22 +410,23 @@ module kv_thread_select_fit
 
   // GRANTS AND DEDUCTIONS
   // Another thread's grant shrinks a pool limit only by what it took beyond
-  // the reserve it was owed, because that reserve was set aside already.
-  // Every sum is formed for each pair of takes beside the fit. The first
-  // take selects them while the second take settles, and the second take
-  // selects the result into the flops.
+  // the reserve it was owed, because that reserve was set aside already. A
+  // thread's deduction is kept in two parts, one for each position: its own
+  // grant where it holds the position, and otherwise the excess of that
+  // position's grant. Each part is picked for every take beside the fit, so
+  // only that position's take selects it into the flops, and the limits
+  // shift by both parts in the next cycle. An empty position takes zero.
+  // The first part is kept one-hot. The second take settles later and has
+  // the grants to select as well, so its part stays binary, which keeps its
+  // load low, and the limits decode it while they shift by the first.
+  logic [WIDTH:0] first_taken;  // first thread takes k, one-hot
   logic [WIDTH:0] second_at;  // second thread takes j, one-hot
   take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] excess;  // beyond the reserve, by take
-  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess;
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] first_deduct_at;  // for the first position's thread
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] second_deduct_at;
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] other_deduct_at;  // for a thread outside the group
-  deduct_t [NUM_RES-1:0][WIDTH:0][WIDTH:0] total_at;
-  deduct_t [NUM_RES-1:0][WIDTH:0] first_deduct;  // for each take of the second
-  deduct_t [NUM_RES-1:0][WIDTH:0] second_deduct;
-  deduct_t [NUM_RES-1:0][WIDTH:0] other_deduct;
-  deduct_t [NUM_RES-1:0][WIDTH:0] total_after;
-  deduct_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] deduct_after;
+  take_t [POSITIONS-1:0][NUM_RES-1:0][WIDTH:0] pos_excess_row;
+  take_hot_t [NUM_RES-1:0][WIDTH:0] first_prefix_hot;
+  take_hot_t [NUM_RES-1:0][WIDTH:0] first_excess_hot;
+  take_hot_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] first_part;  // by the first take
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] second_part;  // by the second take
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -441,7 +443,7 @@ module kv_thread_select_fit
       pos_own[p] = '0;
       pos_pool[p] = '0;
       pos_offer[p] = '0;
-      pos_excess[p] = '0;
+      pos_excess_row[p] = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (pos_sel[p][t]) begin
           pos_prefix[p] = pos_prefix[p] | prefix[t];
@@ -449,68 +451,57 @@ module kv_thread_select_fit
           pos_own[p] = pos_own[p] | lim_own[t];
           pos_pool[p] = pos_pool[p] | lim_pool[t];
           pos_offer[p] = pos_offer[p] | lim_offer[t];
-          pos_excess[p] = pos_excess[p] | excess[t];
+          pos_excess_row[p] = pos_excess_row[p] | excess[t];
         end
       end
     end
 
-    first_deduct_at = '0;
-    second_deduct_at = '0;
-    other_deduct_at = '0;
-    total_at = '0;
+    first_prefix_hot = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pos_sel[0][t]) first_prefix_hot = first_prefix_hot | count_at[t];
+    end
     for (int r = 0; r < NUM_RES; r++) begin
-      if (SHARED_RES[r]) begin
+      for (int k = 0; k <= WIDTH; k++) begin
+        first_prefix_hot[r][k][0] |= !has[0];
+        first_excess_hot[r][k] = take_hot(pos_excess_row[0][r][k]);
+      end
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
         for (int k = 0; k <= WIDTH; k++) begin
-          for (int j = 0; j <= WIDTH; j++) begin
-            first_deduct_at[r][k][j] = deduct_t'(pos_prefix[0][r][k]) + deduct_t'(pos_excess[1][r][j]);
-            second_deduct_at[r][k][j] = deduct_t'(pos_prefix[1][r][j]) + deduct_t'(pos_excess[0][r][k]);
-            other_deduct_at[r][k][j] = deduct_t'(pos_excess[0][r][k]) + deduct_t'(pos_excess[1][r][j]);
-            total_at[r][k][j] = deduct_t'(pos_prefix[0][r][k]) + deduct_t'(pos_prefix[1][r][j]);
-          end
+          first_part[t][r][k]  = pos_sel[0][t] ? count_at[t][r][k] : first_excess_hot[r][k];
+          second_part[t][r][k] = pos_sel[1][t] ? prefix[t][r][k] : pos_excess_row[1][r][k];
         end
       end
     end
   end
 
   always_comb begin
+    first_taken = first_at;
+    first_taken[0] = first_at[0] || !has[0];
     second_at = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int u = 0; u < NUM_THREADS; u++) begin
         if (pair_sel[t][u]) second_at |= pair_second_at[t][u];
       end
     end
-    second_at[0]  = second_at[0] || !has[1];
+    second_at[0] = second_at[0] || !has[1];
 
-    first_deduct  = '0;
-    second_deduct = '0;
-    other_deduct  = '0;
-    total_after   = '0;
-    for (int k = 0; k <= WIDTH; k++) begin
-      if (first_at[k]) begin
-        for (int r = 0; r < NUM_RES; r++) begin
-          first_deduct[r] |= first_deduct_at[r][k];
-          second_deduct[r] |= second_deduct_at[r][k];
-          other_deduct[r] |= other_deduct_at[r][k];
-          total_after[r] |= total_at[r][k];
-        end
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pos_sel[0][t]) deduct_after[t] = first_deduct;
-      else if (pos_sel[1][t]) deduct_after[t] = second_deduct;
-      else deduct_after[t] = other_deduct;
-    end
-
-    pos_grant   = '0;
-    grant_total = '0;
-    pool_deduct = '0;
+    pos_grant = '0;
+    first_grant_hot = '0;
+    deduct_first = '0;
+    deduct_second = '0;
     for (int r = 0; r < NUM_RES; r++) begin
       for (int k = 0; k <= WIDTH; k++) begin
-        if (first_at[k]) pos_grant[0][r] |= pos_prefix[0][r][k];
+        if (first_taken[k]) begin
+          pos_grant[0][r] |= pos_prefix[0][r][k];
+          first_grant_hot[r] |= first_prefix_hot[r][k];
+          for (int t = 0; t < NUM_THREADS; t++) deduct_first[t][r] |= first_part[t][r][k];
+        end
         if (second_at[k]) begin
           pos_grant[1][r] |= pos_prefix[1][r][k];
-          grant_total[r] |= total_after[r][k];
-          for (int t = 0; t < NUM_THREADS; t++) pool_deduct[t][r] |= deduct_after[t][r][k];
+          for (int t = 0; t < NUM_THREADS; t++) deduct_second[t][r] |= second_part[t][r][k];
         end
       end
     end

@@ -19,8 +19,10 @@ module kv_thread_select_limits
 
     // GRANT OF THIS CYCLE
     input take_t [NUM_THREADS-1:0][NUM_RES-1:0] grant,
-    input deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct,  // own grant plus the others' excess
-    input deduct_t [NUM_RES-1:0] grant_total,
+    input take_hot_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first,  // one-hot
+    input take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second,
+    input take_hot_t [NUM_RES-1:0] first_grant_hot,  // first position's grant
+    input take_t [NUM_RES-1:0] second_grant,
 
     // LIMITS AND ORDER FOR THIS CYCLE
     input take_t [NUM_RES-1:0] offer_limit,  // checkpoint ids left to grant
@@ -90,13 +92,21 @@ module kv_thread_select_limits
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] ds_q;
   deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] flight_q;  // groups in RN2 and DS
   deduct_t [NUM_RES-1:0] flight_total_q;
-  deduct_t [NUM_RES-1:0] grant_total_q;
   take_t [NUM_RES-1:0] take_kept_q;  // tags RN1 took in the previous cycle
-  deduct_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_deduct_q;
+  take_hot_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_first_q;
+  take_t [NUM_THREADS-1:0][NUM_RES-1:0] deduct_second_q;
+  take_hot_t [NUM_RES-1:0] first_grant_q;
+  take_t [NUM_RES-1:0] second_grant_q;
 
-  // RESERVES AND EARLY LIMITS
+  // RESERVES AND EARLY LEVELS
+  // An own level is read up to twice WIDTH, a room of WIDTH above a grant of WIDTH
+  localparam int unsigned OWN_SPAN = 2 * WIDTH - EARLY_LOW;
+
+  typedef logic [OWN_SPAN:0] own_level_t;
+
   take_t [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_q;
+  own_level_t [NUM_THREADS-1:0][NUM_RES-1:0] own_level_q;
+  early_level_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_level_q;
 
   // ORDER
   tmask_t recover_q;
@@ -239,11 +249,18 @@ module kv_thread_select_limits
   // leaves out its own groups in RN1, RN2 and DS, which never reach a count.
   // A register pool value also adds this cycle's pool regain. Grants of this
   // cycle may use those tags and come off every pool value as deductions,
-  // while the free count shows them only from the next cycle.
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] own_early_d;
-  early_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_early_d;
+  // while the free count shows them only from the next cycle. The deduction
+  // of the next cycle is known only after this cycle's fit, so each value is
+  // flopped as a level that the deduction shifts.
+  own_level_t [NUM_THREADS-1:0][NUM_RES-1:0] own_level_d;
+  early_level_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_level_d;
+  calc_t [NUM_RES-1:0] grant_total;
 
   always_comb begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      grant_total[r] = calc_t'(take_count(first_grant_q[r])) + calc_t'(second_grant_q[r]);
+    end
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       calc_t [NUM_RES-1:0] own_room;
       calc_t [NUM_RES-1:0] pool_room;
@@ -275,61 +292,38 @@ module kv_thread_select_limits
       end
 
       for (int r = 0; r < NUM_RES; r++) begin
-        own_early_d[t][r] = sat_early(own_room[r] - calc_t'(grant_kept[t][r]) -
-                                      (QUEUE_RES[r] ? calc_t'(flight_kept[t][r]) : '0));
-        pool_early_d[t][r] = early_t'(EARLY_HIGH);
+        own_level_d[t][r] =
+            own_level_t'(early_level(own_room[r] - calc_t'(grant_kept[t][r]) -
+                                     (QUEUE_RES[r] ? calc_t'(flight_kept[t][r]) : '0)));
+        pool_level_d[t][r] = '1;
         if (SHARED_RES[r]) begin
-          pool_early_d[t][r] = sat_early(
-              pool_room[r] - calc_t'(grant_total_q[r]) + pool_ahead[r] - reserve_others[t][r]);
-        end
-      end
-    end
-  end
-
-  // LIMIT OPTIONS
-  // The deduction of the next cycle is known only after this cycle's fit,
-  // so every limit that it can select is formed now and flopped. The own
-  // limit has an option for each own grant, and the pool limit one for each
-  // deduction.
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_option_d;
-  take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_option_q;
-  option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_option_d;
-  option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_option_q;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        for (int g = 0; g <= WIDTH; g++) begin
-          own_option_d[t][r][g] = sat_take(calc_t'(own_early_d[t][r]) - calc_t'(g));
-        end
-        for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          pool_option_d[t][r][d] = option_t'(WIDTH);
-          if (SHARED_RES[r]) begin
-            pool_option_d[t][r][d] = sat_option(calc_t'(pool_early_d[t][r]) - calc_t'(d));
-          end
+          pool_level_d[t][r] =
+              early_level(pool_room[r] - grant_total[r] + pool_ahead[r] - reserve_others[t][r]);
         end
       end
     end
   end
 
   // LIMITS OF THIS CYCLE
-  // Each limit is a flopped option picked by a flopped grant, and a regain
-  // shifts its reach into a room beside the fit. A recovering thread took
-  // nothing in its restore cycle, so its own limit is its early value plus
-  // its regain, and every other thread has no own regain. What a recovery
-  // freed in a shared pool is free for every thread. The pool and pre-pick
-  // limits take the OR of every thread's regain, which is at least each
-  // regain and at most their sum, so the second of two recovering threads
-  // finds what the first one's recovery freed. The pre-pick limit is the
-  // free list's count, a level, shifted by the total grant of the previous
-  // cycle, and while a thread is in its restore cycle by REG_HOLD as well,
-  // so the others leave the held tags for it.
+  // Each limit is a flopped level shifted into a room beside the fit by
+  // one-hot decodes of registers, with no adder and no compare. The own
+  // level is shifted by the thread's grant of the previous cycle. A
+  // recovering thread took nothing in its restore cycle, so its own limit
+  // is its early value plus its regain, and every other thread has no own
+  // regain. The pool level is shifted by the deduction, kept in two parts:
+  // the thread's own prefix where it held a position, and otherwise the
+  // excess of that position's thread. What a recovery freed in a shared
+  // pool is free for every thread. The pool and pre-pick limits take the OR
+  // of every thread's regain, which is at least each regain and at most
+  // their sum, so the second of two recovering threads finds what the first
+  // one's recovery freed. The pre-pick limit is the free list's count less
+  // the total grant of the previous cycle, and while a thread is in its
+  // restore cycle less REG_HOLD as well, so the others leave the held tags
+  // for it.
   logic restoring;
   take_t [NUM_RES-1:0] offer_regain;  // tags the refill of this cycle adds
   room_t [NUM_RES-1:0] offer_free;  // no thread in its restore cycle
   room_t [NUM_RES-1:0] offer_held;  // REG_HOLD tags left for a restoring thread
-  room_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_room;
-  reach_t [NUM_THREADS-1:0][NUM_RES-1:0] own_reach;  // early value of a recovering thread
 
   // Pre-pick rooms for both cases. The kill flops arrive last, so they only
   // pick one room at the end.
@@ -346,14 +340,20 @@ module kv_thread_select_limits
       logic [PREPICK_DEPTH:1] queued;
       early_level_t available;
       logic [REACH_W+REG_HOLD-1:0] reach;  // the reach with and without the held tags
+      logic hit;
       queued = (r == RES_INT) ? int_fl.prepick_level : fp_fl.prepick_level;
       for (int i = 0; i <= EARLY_SPAN; i++) begin
         if (i + EARLY_LOW <= 0) available[i] = 1'b1;
         else if (i + EARLY_LOW <= int'(PREPICK_DEPTH)) available[i] = queued[i+EARLY_LOW];
         else available[i] = 1'b0;
       end
-      reach = (REACH_W + REG_HOLD)'(level_down(available, take_hot(take_t'(grant_total_q[r]))));
-      if (grant_total_q[r] <= deduct_t'(WIDTH)) begin
+      reach = (REACH_W + REG_HOLD)
+          '(level_down(level_down(available, first_grant_q[r]), take_hot(second_grant_q[r])));
+      hit = 1'b0;
+      for (int a = 0; a <= WIDTH; a++) begin
+        if (first_grant_q[r][a] && (second_grant_q[r] <= take_t'(int'(WIDTH) - a))) hit = 1'b1;
+      end
+      if (hit) begin
         offer_free[r] = room_regained(reach[REACH_W-1:0], offer_regain[r]);
         offer_held[r] = room_regained(reach[REG_HOLD+:REACH_W], offer_regain[r]);
       end
@@ -365,40 +365,25 @@ module kv_thread_select_limits
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        own_reach[t][r] = reach_of(calc_t'(own_early_q[t][r]));
-        for (int g = 0; g <= WIDTH; g++) begin
-          own_room[t][r][g] = room_of(own_option_q[t][r][g]);
-        end
-      end
-    end
+        early_level_t own_granted;
+        room_t own_picked;
+        reach_t pool_reach;
+        own_granted = level_down(early_level_t'(own_level_q[t][r]), take_hot(grant_q[t][r]));
+        for (int j = 1; j <= WIDTH; j++) own_picked[j] = own_granted[j-EARLY_LOW];
 
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        room_t   own_picked;
-        reach_t  pool_picked;
-        option_t pool_value;
-        logic    pool_hit;
-        own_picked = '0;
-        for (int g = 0; g <= WIDTH; g++) begin
-          if (grant_q[t][r] == take_t'(g)) own_picked = own_room[t][r][g];
-        end
-        pool_value = '0;
-        pool_hit   = 1'b0;
-        for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          if (pool_deduct_q[t][r] == deduct_t'(d)) begin
-            pool_value = pool_option_q[t][r][d];
-            pool_hit   = 1'b1;
-          end
-        end
-        pool_picked = pool_hit ? reach_of(calc_t'(pool_value)) : '0;
+        // Bit 0 stays set, because the pool limit is clamped at -WIDTH before
+        // the regain is added
+        pool_reach = reach_t'(level_down(level_down(pool_level_q[t][r], deduct_first_q[t][r]),
+                                         take_hot(deduct_second_q[t][r])));
+        pool_reach[0] = 1'b1;
 
         own_one[t][r] = own_picked[1];
-        lim_own[t][r] = recover_q[t] ? room_regained(own_reach[t][r], regain_own[t][r]) :
-            own_picked;
+        lim_own[t][r] = recover_q[t] ?
+            room_regained(own_level_q[t][r][REACH_W-1:0], regain_own[t][r]) : own_picked;
         lim_pool[t][r] = '1;
         lim_offer[t][r] = '1;
         if (SHARED_RES[r]) begin
-          lim_pool[t][r] = room_regained(pool_picked, pool_regained[r]);
+          lim_pool[t][r] = room_regained(pool_reach, pool_regained[r]);
         end
         if (r == RES_CKPT) begin
           lim_offer[t][r] = room_of(offer_limit[r]);
@@ -476,9 +461,8 @@ module kv_thread_select_limits
   // counts behind them may still hold the traffic before a short reset.
   typedef calc_t [NUM_RES-1:0] res_calc_t;
   typedef take_t [NUM_THREADS-1:0][NUM_RES-1:0] res_take_t;
-  typedef early_t [NUM_THREADS-1:0][NUM_RES-1:0] res_early_t;
-  typedef take_t [NUM_THREADS-1:0][NUM_RES-1:0][WIDTH:0] own_options_t;
-  typedef option_t [NUM_THREADS-1:0][NUM_RES-1:0][DEDUCT_MAX:0] pool_options_t;
+  typedef own_level_t [NUM_THREADS-1:0][NUM_RES-1:0] own_levels_t;
+  typedef early_level_t [NUM_THREADS-1:0][NUM_RES-1:0] pool_levels_t;
 
   localparam mode_e RESET_MODE = kv_ctrl_regs_pkg::CTRL_REGS_RESET.mode;
   localparam part_t RESET_PART = mode_partition(RESET_MODE);
@@ -520,10 +504,10 @@ module kv_thread_select_limits
     return owed;
   endfunction
 
-  function automatic res_early_t pool_early_empty();
-    res_take_t  owed;
-    res_calc_t  room;
-    res_early_t early;
+  function automatic pool_levels_t pool_level_empty();
+    res_take_t owed;
+    res_calc_t room;
+    pool_levels_t level;
     owed = reserve_empty();
     room = '0;
     room[RES_INT] = calc_t'(INT_PREGS - NUM_THREADS * ARCH_REGS);
@@ -540,55 +524,25 @@ module kv_thread_select_limits
         for (int u = 0; u < NUM_THREADS; u++) begin
           if (u != t) value -= calc_t'(owed[u][r]);
         end
-        early[t][r] = SHARED_RES[r] ? sat_early(value) : early_t'(EARLY_HIGH);
+        level[t][r] = SHARED_RES[r] ? early_level(value) : '1;
       end
     end
-    return early;
+    return level;
   endfunction
 
-  function automatic res_early_t own_early_empty();
-    res_calc_t  room;
-    res_early_t early;
+  function automatic own_levels_t own_level_empty();
+    res_calc_t   room;
+    own_levels_t level;
     room = own_room_empty();
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) early[t][r] = sat_early(room[r]);
+      for (int r = 0; r < NUM_RES; r++) level[t][r] = own_level_t'(early_level(room[r]));
     end
-    return early;
-  endfunction
-
-  function automatic own_options_t own_option_empty();
-    res_early_t   early;
-    own_options_t option;
-    early = own_early_empty();
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        for (int g = 0; g <= WIDTH; g++) begin
-          option[t][r][g] = sat_take(calc_t'(early[t][r]) - calc_t'(g));
-        end
-      end
-    end
-    return option;
-  endfunction
-
-  function automatic pool_options_t pool_option_empty();
-    res_early_t early;
-    pool_options_t option;
-    early = pool_early_empty();
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        for (int d = 0; d <= DEDUCT_MAX; d++) begin
-          option[t][r][d] = option_t'(WIDTH);
-          if (SHARED_RES[r]) option[t][r][d] = sat_option(calc_t'(early[t][r]) - calc_t'(d));
-        end
-      end
-    end
-    return option;
+    return level;
   endfunction
 
   localparam res_take_t RESERVE_EMPTY = reserve_empty();
-  localparam res_early_t OWN_EARLY_EMPTY = own_early_empty();
-  localparam own_options_t OWN_OPTION_EMPTY = own_option_empty();
-  localparam pool_options_t POOL_OPTION_EMPTY = pool_option_empty();
+  localparam own_levels_t OWN_LEVEL_EMPTY = own_level_empty();
+  localparam pool_levels_t POOL_LEVEL_EMPTY = pool_level_empty();
 
   // REGISTERS
   always_ff @(posedge clk) begin
@@ -598,9 +552,13 @@ module kv_thread_select_limits
       ds_q <= '0;
       flight_q <= '0;
       flight_total_q <= '0;
-      grant_total_q <= '0;
       take_kept_q <= '0;
-      pool_deduct_q <= '0;
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int t = 0; t < NUM_THREADS; t++) deduct_first_q[t][r] <= take_hot(take_t'(0));
+        first_grant_q[r] <= take_hot(take_t'(0));
+      end
+      deduct_second_q <= '0;
+      second_grant_q <= '0;
       recover_q <= '0;
       rr_q <= '0;
       gated_q <= '0;
@@ -619,9 +577,15 @@ module kv_thread_select_limits
       end
       flight_q <= flight_d;
       flight_total_q <= flight_total_d;
-      grant_total_q <= grant_total;
       take_kept_q <= take_kept_d;
-      pool_deduct_q <= pool_deduct;
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          deduct_first_q[t][r]  <= SHARED_RES[r] ? deduct_first[t][r] : take_hot(take_t'(0));
+          deduct_second_q[t][r] <= SHARED_RES[r] ? deduct_second[t][r] : '0;
+        end
+        first_grant_q[r]  <= SHARED_RES[r] ? first_grant_hot[r] : take_hot(take_t'(0));
+        second_grant_q[r] <= SHARED_RES[r] ? second_grant[r] : '0;
+      end
       recover_q <= kill_valid & cfg.active;
       rr_q <= rr_d;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -634,14 +598,12 @@ module kv_thread_select_limits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserve_q <= RESERVE_EMPTY;
-      own_early_q <= OWN_EARLY_EMPTY;
-      own_option_q <= OWN_OPTION_EMPTY;
-      pool_option_q <= POOL_OPTION_EMPTY;
+      own_level_q <= OWN_LEVEL_EMPTY;
+      pool_level_q <= POOL_LEVEL_EMPTY;
     end else begin
       reserve_q <= reserve_d;
-      own_early_q <= own_early_d;
-      own_option_q <= own_option_d;
-      pool_option_q <= pool_option_d;
+      own_level_q <= own_level_d;
+      pool_level_q <= pool_level_d;
     end
   end
 

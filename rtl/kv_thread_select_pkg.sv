@@ -57,20 +57,12 @@ package kv_thread_select_pkg;
   // regain can lift the limit above zero, so the clamp there loses nothing.
   localparam int EARLY_LOW = -int'(WIDTH);
   localparam int EARLY_HIGH = 3 * WIDTH;
-  localparam int unsigned EARLY_W = 6;
   localparam int unsigned CALC_W = PCOUNT_W + 4;
 
-  typedef logic signed [EARLY_W-1:0] early_t;
   typedef logic [TAKE_W-1:0] take_t;
   typedef logic [TAKE_W:0] deduct_t;  // up to two takes
   typedef logic signed [CALC_W-1:0] calc_t;
   typedef logic [NUM_RES-1:0] res_mask_t;
-
-  function automatic early_t sat_early(input calc_t value);
-    if (value < calc_t'(EARLY_LOW)) return early_t'(EARLY_LOW);
-    if (value > calc_t'(EARLY_HIGH)) return early_t'(EARLY_HIGH);
-    return early_t'(value);
-  endfunction
 
   // An early value is kept as a level, bit i set when the value is at least
   // EARLY_LOW + i. The clamp keeps every value at EARLY_LOW or above, so bit
@@ -79,16 +71,12 @@ package kv_thread_select_pkg;
 
   typedef logic [EARLY_SPAN:0] early_level_t;
 
-  // A limit option is kept within -WIDTH to WIDTH, which loses nothing once
-  // a regain of at most WIDTH is added and the sum clamped to a take
-  localparam int unsigned DEDUCT_MAX = 2 * WIDTH;
-
-  typedef logic signed [TAKE_W:0] option_t;
-
-  function automatic option_t sat_option(input calc_t value);
-    if (value < -calc_t'(WIDTH)) return -option_t'(WIDTH);
-    if (value > calc_t'(WIDTH)) return option_t'(WIDTH);
-    return option_t'(value);
+  function automatic early_level_t early_level(input calc_t value);
+    early_level_t level;
+    for (int i = 0; i <= EARLY_SPAN; i++) begin
+      level[i] = (i == 0) || (value >= calc_t'(EARLY_LOW + i));
+    end
+    return level;
   endfunction
 
   // Threads whose kill is valid this cycle
@@ -138,9 +126,9 @@ package kv_thread_select_pkg;
   // least j, so the compare with a prefix level is a plain AND-OR.
   typedef logic [WIDTH:1] room_t;
 
-  // An option before its regain is kept as a reach over -WIDTH to WIDTH,
-  // bit i set when the option is at least i - WIDTH. A regain of g then
-  // shifts the reach into a room with no adder and no clamp.
+  // A limit before its regain is kept as a reach over -WIDTH to WIDTH, bit i
+  // set when the limit is at least i - WIDTH. A regain of g then shifts the
+  // reach into a room with no adder and no clamp.
   localparam int unsigned REACH_W = 2 * WIDTH + 1;
 
   typedef logic [REACH_W-1:0] reach_t;
@@ -172,13 +160,7 @@ package kv_thread_select_pkg;
     return room;
   endfunction
 
-  function automatic reach_t reach_of(input calc_t value);
-    reach_t reach;
-    for (int i = 0; i < REACH_W; i++) reach[i] = value >= calc_t'(i - int'(WIDTH));
-    return reach;
-  endfunction
-
-  // Room of the option plus the regain, the same as the sum clamped to a take
+  // Room of the limit plus the regain, the same as the sum clamped to a take
   function automatic room_t room_regained(input reach_t reach, input take_t regain);
     room_t room;
     room = '0;
