@@ -176,6 +176,7 @@ module kv_thread_select_fit
   localparam int unsigned THREAD_SETS = 2 ** NUM_THREADS;
 
   tmask_t first_room;
+  tmask_t offering;  // eligible but for a kill
   tmask_t [THREAD_SETS-1:0][POSITIONS-1:0] set_sel;
   logic [THREAD_SETS-1:0][NUM_THREADS-1:0][NUM_THREADS-1:0] set_pair;
   tmask_t [THREAD_SETS-1:0] set_lone;
@@ -209,9 +210,12 @@ module kv_thread_select_fit
       end
 
       first_room[t] = recover[t] || (own_one[t][RES_ROB] && (fe_uop[t][0].exc_valid || unit_room));
-      eligible[t] = cfg.active[t] && !kill_valid[t] && !cfg.drain && !repartition_q
-                    && (fe_count[t] != '0) && first_room[t];
+      offering[t] = cfg.active[t] && !cfg.drain && !repartition_q && (fe_count[t] != '0)
+                    && first_room[t];
     end
+
+    // The kill flops arrive last, so they enter the eligible set at the end
+    eligible = offering & ~kill_valid;
 
     for (int m = 0; m < THREAD_SETS; m++) begin
       tmask_t candidate;
