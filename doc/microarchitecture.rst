@@ -334,42 +334,37 @@ the offered slots against all of them in parallel:
   of each class, the checkpoint ids offered by the store).
 
 The TS cycle holds only this, and every limit is complete at the clock
-edge. Each limit is a flopped option picked by a flopped grant, so the fit
-waits for a mux and never for a sum:
+edge. A limit reaches the fit as its room, bit j set when the limit is at
+least j (j of 1 to 6), and a prefix is over the limit when some bit of its
+level is set where the room is clear. The sum of two prefixes is checked
+the same way against the pairs of their level bits. Each value behind a
+limit is flopped as a level, bit i set when the value is at least i - 6,
+and the room is that level shifted by registered amounts. A shift is a
+one-hot decode of a register and an AND-OR, so the fit waits for no adder,
+compare or value mux, and no regain is added with an adder:
 
-- Own limit: the limits register, for every own grant g of 0 to 6, the
-  early value less g, clamped to 0 to 6, and the thread's grant of the
-  previous cycle picks one. A thread in R+2 took nothing in its restore
-  cycle, so its own limit is instead its early value plus its own regain.
-- Pool limit: the limits register, for every deduction d of 0 to 12, the
-  early value less d, clamped to -6 to 6, and the flopped deduction picks
-  one. The OR of the threads' regains is added, and the sum clamped to 0
-  to 6. A clamp at -6 and at 6 loses nothing once a regain of at most 6 is
-  added.
+- Own limit: the own level shifted by the thread's grant of the previous
+  cycle. A thread in R+2 took nothing in its restore cycle, so its own
+  limit is instead its early value plus its own regain.
+- Pool limit: the pool level shifted by the thread's deduction, in its two
+  parts (below), and then up by the OR of the threads' regains. The early
+  value less the deduction is taken as no less than -6 before the regain is
+  added, which loses nothing for a regain of at most 6.
 - Pre-pick limit of a class: each free list flops its pre-pick count of
-  the next cycle less x, for x of 0 to 12 (``kv_fl_if.offer_option``).
-  Thread select's flopped grant total picks one, and while any thread is
-  in its restore cycle the pick moves up by ``REG_HOLD``, so the kill flops
-  select it and no constant is added. The free list's regain option is
-  added.
-
-No regain is added with an adder. A limit reaches the fit as its room,
-bit j set when the limit is at least j (j of 1 to 6), and a prefix is
-over the limit when some bit of its level is set where the room is clear.
-Each option is decoded from its register into a reach over -6 to 6, bit m
-set when the option is at least m, and the flopped select picks a reach.
-A regain g then shifts it, so room bit j is reach bit j - g: a one-hot
-decode of the regain registers and an AND-OR, which also does the clamp.
-The sum of two prefixes is checked the same way against the pairs of
-their level bits.
+  the next cycle as a level (``kv_fl_if.prepick_level``). Thread select
+  shifts it by the two positions' grants of the previous cycle, whose sum
+  is the grant total, and then up by the free list's regain option. A grant
+  total above 6 leaves no room. The room is formed both as it is and less
+  ``REG_HOLD``, and while any thread is in its restore cycle the kill flops
+  pick the second at the end, so the kill passes no shift.
 - Checkpoint offer limit: the store's ``offer_count`` less the reservations
   now in RN1, picked by the reservation flops.
 
 The prefix fit, the thread choice and ``fe_take`` follow. Nothing after the
 fit but the grant registers, ``fe_take`` and the lookup key alignment. The
-deductions and the grant total of every pair of takes are summed beside the
-fit, from the offers and the reserve registers, and the two takes only
-select them into their flops (see Fit, steering and outputs).
+deduction parts and the grant of each position are picked for every take
+beside the fit, and that position's take alone selects them into their
+flops (see Fit, steering and outputs).
 
 The thread choice takes the first two eligible threads in the thread
 order. A thread is eligible when it is active, offers at least one
@@ -393,18 +388,21 @@ choice then selects one thread's fit vector and take.
 The early value for cycle x is formed in x-1 from the counts of x-1, the
 grant pipeline registers and the reserve registers, and it is clamped to
 -6 to 18. Below -6 no regain can lift the limit above zero, and above 18
-the limit stays at 6 after the largest deduction, which is two takes.
+the limit stays at 6 after the largest deduction, which is two takes. The
+value is flopped as a level over that range, the own value up to 12, which
+is a room of 6 above a grant of 6.
 
 - Own value: the count, less the thread's grant of x-2, and for a queue
   also less its groups in RN2 and DS. A thread killed in x-1 drops its
   pending grants, because its groups in RN1, RN2 and DS never reach a
   count.
-- Pool value: the pool count, less the total grant of x-2, for a queue
-  less the total of the groups in RN2 and DS, and less the reserves of the
-  other threads. A thread killed in x-1 leaves its own groups out of these
-  totals, because they never reach a count. For a queue or checkpoints,
-  each reserve is formed here from the counts of x-1, like the pool count,
-  and is no less than the thread's reserve register. A reserve a cycle
+- Pool value: the pool count, less the total grant of x-2 (the sum of the
+  two positions' grant registers), for a queue less the total of the
+  groups in RN2 and DS, and less the reserves of the other threads. A
+  thread killed in x-1 leaves its own groups out of these totals, because
+  they never reach a count. For a queue or checkpoints, each reserve is
+  formed here from the counts of x-1, like the pool count, and is no less
+  than the thread's reserve register. A reserve a cycle
   older would still show a unit that its thread has just released as held
   while the pool count shows it free, and another thread could take it.
   A register pool takes the reserve registers instead, because the free
@@ -417,9 +415,12 @@ the limit stays at 6 after the largest deduction, which is two takes.
 
 The deduction that TS takes off a pool value is the thread's own grant of
 x-1 plus, for each other thread, what that thread's grant took beyond its
-reserve register, because the reserve was already set aside. The sums are
-formed beside the second thread's fit for each take of the first, and the
-first take selects one into the deduction flops.
+reserve register, because the reserve was already set aside. At most two
+threads take in a cycle, so the deduction is kept in two parts, one per
+position: the thread's own grant where it held the position, and otherwise
+that position's excess. An empty position gives zero. Nothing is added
+after the fit, and the pool level is shifted by one part and then the
+other.
 
 .. list-table:: Grant pipeline registers of thread select
    :header-rows: 1
@@ -438,32 +439,32 @@ first take selects one into the deduction flops.
        group that enters from ``grant_q`` and the group that leaves DS
    * - ``flight_total_q``
      - per queue, the sum of ``flight_q`` over the threads
-   * - ``grant_total_q``
-     - per shared resource, the total grant of the previous cycle
+   * - ``first_grant_q``, ``second_grant_q``
+     - per shared resource, the grant of each position in the previous
+       cycle, one-hot for the first and binary for the second, whose sum is
+       the grant total
    * - ``take_kept_q``
      - per register class, the tags that RN1 took in the previous cycle,
        which is the grant total less a thread killed in that cycle, the
        take count of the free list
-   * - ``pool_deduct_q``
-     - per thread and shared resource, the deduction of the previous
-       cycle's grants
+   * - ``deduct_first_q``, ``deduct_second_q``
+     - per thread and shared resource, the two parts of the deduction of
+       the previous cycle's grants, one-hot for the first position and
+       binary for the second
    * - ``reserve_q``
      - per thread and shared resource, the reserve that the deductions
        take
-   * - ``own_early_q``
-     - per thread and resource, the own early value, read in R+2
-   * - ``own_option_q``, ``pool_option_q``
-     - per thread and resource, the own limit for each own grant and the
-       pool limit for each deduction
+   * - ``own_level_q``, ``pool_level_q``
+     - per thread and resource, the own and pool early values as levels
 
 The second thread is checked against what the first thread actually
 takes. Its fit is evaluated for each of the seven takes of the first
 beside the first thread's fit, and for every shared or offered resource
 its prefix plus the first thread's prefix at that take must stay within
-its pool and offer limits. The first take then selects the second take,
-the grants and the deductions. Checking the second thread against the
-most the first could take would leave it no tags after any six-tag take,
-because the pre-pick queue holds only twelve.
+its pool and offer limits. The first take then selects the second take.
+Checking the second thread against the most the first could take would
+leave it no tags after any six-tag take, because the pre-pick queue holds
+only twelve.
 
 Lag rule
 ~~~~~~~~
@@ -527,11 +528,10 @@ The argument for each resource is as follows:
 - Each register class: RN1 takes the tags in c+1, and the in-flight count
   and the free count show them from c+2. Commit releases and recovery frees
   only raise them.
-- Pre-pick queue: the count shows the takes of c+1 from c+2. Its
-  differences are flopped in the free list in the cycle the count is
-  formed and read in TS less the grant of the previous cycle, so the
-  refill of the previous cycle is used at once. A refill seen late only
-  hides tags.
+- Pre-pick queue: the count shows the takes of c+1 from c+2. Its level
+  is flopped in the free list in the cycle the count is formed and read in
+  TS less the grant of the previous cycle, so the refill of the previous
+  cycle is used at once. A refill seen late only hides tags.
 - Checkpoints: the store takes the flopped reservation of c in c+1, so its
   free and per-thread counts show it from c+2. Releases only raise them.
 - Checkpoint offers: the store removes a reserved id from its offers in the
@@ -667,13 +667,18 @@ the fit. The second thread's keys stay packed behind the first thread's in
 program order, as rename expects, so a slot chooses among the first
 thread's offer and up to six offers of the second, one-hot.
 
-The sums that the next cycle needs are formed before the takes are known.
-For every pair of a first take k and a second take j, the deduction of the
-first position's thread (its prefix at k plus the second's excess at j),
-that of the second position's thread, that of any other thread (both
-excesses) and the grant total of each shared resource are added beside the
-fit, and the pair of takes selects them into ``pool_deduct_q`` and
-``grant_total_q``. An excess is a prefix less the thread's reserve
+What the next cycle needs is picked before the takes are known, and
+nothing is summed after the fit. For every take k of the first position
+and every thread, the first deduction part (the thread's own prefix at k
+if it holds that position, else that position's excess at k) and that
+position's prefix are picked beside the fit, and the first take alone
+selects them into ``deduct_first_q`` and ``first_grant_q``. The second
+position's part and prefix are picked likewise for every take j, and the
+second take selects them into ``deduct_second_q`` and ``second_grant_q``.
+The first part is kept one-hot, so the limits shift by it at once. The
+second take settles later and also selects the grants, so its part stays
+binary to keep the load on it low, and the limits decode it while they
+shift by the first. An excess is a prefix less the thread's reserve
 register, clamped at zero.
 
 Thread select is split into four modules, each with the interfaces of the
@@ -739,10 +744,10 @@ cycle's free count of one integer queue exceeds the other's by at least
 entries. Multiply and integer-to-FP micro-ops always go to queue A and
 divides to queue B.
 
-In reset, ``reserve_q``, ``own_early_q``, ``own_option_q`` and
-``pool_option_q`` load the limits of the empty engine in the reset mode and
-with the reset caps, so the first cycle after a reset of any length, one
-cycle included, has them whatever the counts showed before. While reset is
+In reset, ``reserve_q``, ``own_level_q`` and ``pool_level_q`` load the
+limits of the empty engine in the reset mode and with the reset caps, so
+the first cycle after a reset of any length, one cycle included, has them
+whatever the counts showed before. While reset is
 held no thread is eligible and nothing is taken.
 
 The reorder buffer, load ids and store ids are split by mode into one,
@@ -919,10 +924,10 @@ recovering threads and clamped to ``WIDTH``:
   R+1 (``take_kept_q``), so the free list's take count does not reach the
   output, which is a register.
 
-``kv_fl_if.offer_option`` holds, from flops, the pre-pick count of the
-cycle less x for x of 0 to 2 x ``WIDTH``, in two's complement. The free
-list forms it from the queue count it loads, so it equals
-``prepick_count`` less x.
+``kv_fl_if.prepick_level`` holds, from flops, the pre-pick count of the
+cycle as a level, bit x set when the count is at least x. The free list
+forms it from the queue count it loads, so it always matches
+``prepick_count``.
 
 A full queue in R+1 gives no regain, because the refill of R+2 then adds
 only what R+2 takes. Tags of the owner register freed in R+1 count with the
