@@ -2,12 +2,15 @@
 module kv_sched_alloc
   import kv_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 32
+    parameter int unsigned ENTRIES = 32,
+    parameter int unsigned COPIES  = 1    // separate builds of alloc for the write fan-out
 ) (
-    input  logic [ENTRIES-1:0]              free,
-    input  logic [  WIDTH-1:0]              wr_valid,
-    output logic [  WIDTH-1:0][ENTRIES-1:0] alloc,     // one-hot entry per write slot
-    output logic [ENTRIES-1:0]              taken      // entry written by any slot
+    input logic [ENTRIES-1:0] free,
+    input logic [WIDTH-1:0] wr_valid,
+    output logic [WIDTH-1:0][ENTRIES-1:0] alloc,  // one-hot entry per write slot
+    output logic [COPIES-1:0][WIDTH-1:0][ENTRIES-1:0] alloc_copy,
+    output logic [WIDTH-1:0] spill,  // valid slot left without an entry
+    output logic [ENTRIES-1:0] taken  // entry written by any slot
 );
 
   // Each free entry learns how many free entries lie below it, up to WIDTH,
@@ -53,35 +56,69 @@ module kv_sched_alloc
   end
 
   // SLOT TO ENTRY
-  therm_t [ENTRIES-1:0]            free_below;
-  logic   [ENTRIES-1:0][WIDTH-1:0] free_rank;  // one-hot, zero past WIDTH - 1
-  logic   [  WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot
-  therm_t                          slots_valid;
+  therm_t [ENTRIES-1:0] free_below;
+  (* keep = "true" *)
+  logic [ENTRIES-1:0][WIDTH-1:0] entry_rank;  // one-hot for a free entry, zero past WIDTH - 1
+  logic [WIDTH-1:0] slot_valid;
+  (* keep = "true" *)
+  logic [WIDTH-1:0][WIDTH-1:0] slot_rank;  // one-hot, zero for an idle slot
+  therm_t free_total;
+
+  assign slot_valid = wr_valid;
+
+  function automatic logic [WIDTH-1:0] rank_of(input logic [WIDTH-1:0] valid, input int slot);
+    int below;
+    below = 0;
+    for (int k = 0; k < slot; k++) begin
+      below = below + int'(valid[k]);
+    end
+    return valid[slot] ? (WIDTH'(1) << below) : '0;
+  endfunction
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       free_below[i] = (i == 0) ? '0 : g_level[LEVELS].count[i-1];
       for (int r = 0; r < WIDTH; r++) begin
-        free_rank[i][r] = ((r == 0) || free_below[i][(r==0)?1 : r]) && !free_below[i][r+1];
+        entry_rank[i][r] = free[i] && ((r == 0) || free_below[i][(r==0)?1 : r])
+                           && !free_below[i][r+1];
       end
     end
+    free_total = g_level[LEVELS].count[ENTRIES-1];
     for (int s = 0; s < WIDTH; s++) begin
-      int below;
-      below = 0;
-      for (int k = 0; k < s; k++) begin
-        below = below + int'(wr_valid[k]);
-      end
-      slot_rank[s] = WIDTH'(1) << below;
+      slot_rank[s] = rank_of(slot_valid, s);
+      spill[s] = slot_valid[s] && !(|(slot_rank[s] & free_total));
       for (int i = 0; i < ENTRIES; i++) begin
-        alloc[s][i] = wr_valid[s] && free[i] && |(free_rank[i] & slot_rank[s]);
+        alloc[s][i] = |(entry_rank[i] & slot_rank[s]);
       end
     end
   end
+
+  // WRITE COPIES
+  // Each copy of alloc drives one part of the queue's write, so no select
+  // net carries the whole entry. Synthesis would join equal nets, so the
+  // copies are marked dont_touch, and the entry and slot ranks are kept to
+  // end each copy at one gate.
+  (* dont_touch = "true" *)
+  logic [COPIES-1:0][WIDTH-1:0][ENTRIES-1:0] copy_alloc;
+
+  always_comb begin
+    for (int c = 0; c < COPIES; c++) begin
+      for (int s = 0; s < WIDTH; s++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          copy_alloc[c][s][i] = |(entry_rank[i] & slot_rank[s]);
+        end
+      end
+    end
+  end
+
+  assign alloc_copy = copy_alloc;
 
   // ENTRIES TAKEN
   // The valid slots take the free entries of the lowest ranks, so an entry
   // is taken when fewer free entries lie below it than there are valid
   // slots. This needs no slot mapping.
+  therm_t slots_valid;
+
   always_comb begin
     slots_valid = '0;
     for (int s = 0; s < WIDTH; s++) begin

@@ -132,7 +132,9 @@ module kv_sched_core
 
   // AGE
   logic [ENTRIES-1:0][ENTRIES-1:0] older;
-  logic [  WIDTH-1:0][ENTRIES-1:0] alloc;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [  WIDTH-1:0][ENTRIES-1:0] alloc;  // for the checkers
+  // verilator lint_on UNUSEDSIGNAL
   logic [ENTRIES-1:0]              taken;
 
   kv_age_matrix #(
@@ -297,12 +299,38 @@ module kv_sched_core
     end
   end
 
+  // ALLOCATION
+  // The entry state takes three copies of alloc: ready bits, masks and
+  // valid; sources; other fields. The payload takes one copy per slice.
+  localparam int unsigned PAYLOAD_W = $bits(payload_t);
+  localparam int unsigned PC_W = KEEP_PC ? $bits(pc_payload_t) : 0;
+  localparam int unsigned STORE_W = PAYLOAD_W + PC_W;
+  localparam int unsigned SLICE_W = 20;
+  localparam int unsigned SLICES = (STORE_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned STATE_COPIES = 3;
+  localparam int unsigned COPIES = STATE_COPIES + SLICES;
+
+  logic [COPIES-1:0][WIDTH-1:0][ENTRIES-1:0] alloc_copy;
+  logic [WIDTH-1:0] spill;
+
+  kv_sched_alloc #(
+      .ENTRIES(ENTRIES),
+      .COPIES (COPIES)
+  ) u_alloc (
+      .free      (~valid_q),
+      .wr_valid  (iq.wr_valid),
+      .alloc     (alloc),
+      .alloc_copy(alloc_copy),
+      .spill     (spill),
+      .taken     (taken)
+  );
+
   // PAYLOAD
-  payload_t    [WIDTH-1:0]            wr_payload;
+  payload_t    [WIDTH-1:0]              wr_payload;
   // verilator lint_off UNUSEDSIGNAL
-  pc_payload_t [WIDTH-1:0]            wr_pc_payload;  // open without KEEP_PC
+  pc_payload_t [WIDTH-1:0]              wr_pc_payload;  // open without KEEP_PC
   // verilator lint_on UNUSEDSIGNAL
-  logic        [WIDTH-1:0][IDX_W-1:0] wr_index;
+  logic        [WIDTH-1:0][STORE_W-1:0] wr_store;
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
@@ -314,66 +342,122 @@ module kv_sched_core
       wr_payload[s].sq_id = iq.wr_entry[s].sq_id;
       wr_pc_payload[s].pc = iq.wr_entry[s].pc;
       wr_pc_payload[s].fe_tag = iq.wr_entry[s].fe_tag;
-      wr_index[s] = '0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (alloc[s][i]) begin
-          wr_index[s] |= IDX_W'(i);
+    end
+  end
+
+  // The memory queue never reads the PC or front-end tag, so it is built
+  // without them.
+  if (KEEP_PC) begin : g_pc
+    always_comb begin
+      for (int s = 0; s < WIDTH; s++) begin
+        wr_store[s] = {wr_pc_payload[s], wr_payload[s]};
+      end
+    end
+  end else begin : g_no_pc
+    assign wr_store = wr_payload;
+  end
+
+  // Slice write selects
+  // A valid slot that finds no free entry writes entry 0, and the highest
+  // such slot wins. This keeps the array equal to a write by index, whose
+  // index is zero when alloc is.
+  (* keep = "true" *)
+  logic                                         spill_any;
+  (* keep = "true" *)
+  logic [  WIDTH-1:0]                           spill_last;
+  logic [ SLICES-1:0][  WIDTH-1:0][ENTRIES-1:0] store_select;
+  (* keep = "true" *)
+  logic [ENTRIES-1:0][ SLICES-1:0]              store_write;
+  logic [ENTRIES-1:0][STORE_W-1:0]              store_data;
+
+  always_comb begin
+    spill_any = |spill;
+    for (int s = 0; s < WIDTH; s++) begin
+      spill_last[s] = spill[s];
+      for (int t = s + 1; t < WIDTH; t++) begin
+        spill_last[s] = spill_last[s] && !spill[t];
+      end
+    end
+    for (int c = 0; c < SLICES; c++) begin
+      store_select[c] = alloc_copy[STATE_COPIES+c];
+      for (int s = 0; s < WIDTH; s++) begin
+        store_select[c][s][0] = (alloc_copy[STATE_COPIES+c][s][0] && !spill_any) || spill_last[s];
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int c = 0; c < SLICES; c++) begin
+        store_write[i][c] = 1'b0;
+        for (int s = 0; s < WIDTH; s++) begin
+          store_write[i][c] = store_write[i][c] | store_select[c][s][i];
+        end
+      end
+      for (int b = 0; b < STORE_W; b++) begin
+        store_data[i][b] = 1'b0;
+        for (int s = 0; s < WIDTH; s++) begin
+          store_data[i][b] = store_data[i][b] | (store_select[b/SLICE_W][s][i] && wr_store[s][b]);
         end
       end
     end
   end
 
-  kv_ram_mp #(
-      .DEPTH      (ENTRIES),
-      .DATA_W     ($bits(payload_t)),
-      .WRITE_PORTS(WIDTH),
-      .READ_PORTS (PORTS)
-  ) u_payload (
-      .clk  (clk),
-      .we   (iq.wr_valid),
-      .waddr(wr_index),
-      .wdata(wr_payload),
-      .raddr(pick_index),
-      .rdata(payload)
-  );
+  logic [STORE_W-1:0] store_q[ENTRIES];
 
-  // The memory queue never reads the PC or front-end tag, so it is built
-  // without their array.
-  if (KEEP_PC) begin : g_pc
-    kv_ram_mp #(
-        .DEPTH      (ENTRIES),
-        .DATA_W     ($bits(pc_payload_t)),
-        .WRITE_PORTS(WIDTH),
-        .READ_PORTS (PORTS)
-    ) u_pc_payload (
-        .clk  (clk),
-        .we   (iq.wr_valid),
-        .waddr(wr_index),
-        .wdata(wr_pc_payload),
-        .raddr(pick_index),
-        .rdata(pc_payload)
-    );
-  end else begin : g_no_pc
-    assign pc_payload = '0;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int b = 0; b < STORE_W; b++) begin
+        if (store_write[i][b/SLICE_W]) begin
+          store_q[i][b] <= store_data[i][b];
+        end
+      end
+    end
   end
 
-  // ALLOCATION
-  kv_sched_alloc #(
-      .ENTRIES(ENTRIES)
-  ) u_alloc (
-      .free    (~valid_q),
-      .wr_valid(iq.wr_valid),
-      .alloc   (alloc),
-      .taken   (taken)
-  );
+  // Read by index
+  // Entries past the last one of a queue whose depth is no power of two
+  // read zero, in the simulator and in a netlist alike.
+  localparam int unsigned SPAN = 1 << IDX_W;
+
+  logic [STORE_W-1:0] store_view[SPAN];
+  logic [PORTS-1:0][STORE_W-1:0] store_read;
+
+  for (genvar e = 0; e < SPAN; e++) begin : g_view
+    if (e < ENTRIES) begin : g_real
+      assign store_view[e] = store_q[e];
+    end else begin : g_zero
+      assign store_view[e] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      store_read[p] = store_view[pick_index[p]];
+      payload[p] = store_read[p][PAYLOAD_W-1:0];
+    end
+  end
+
+  if (KEEP_PC) begin : g_pc_read
+    always_comb begin
+      for (int p = 0; p < PORTS; p++) begin
+        pc_payload[p] = store_read[p][STORE_W-1:PAYLOAD_W];
+      end
+    end
+  end else begin : g_no_pc_read
+    assign pc_payload = '0;
+  end
 
   // Written entry, one-hot over the slots
   // In the memory queue a write that this cycle's kill removes still takes
   // its entry, which is left free, so the kill compare stays out of the
   // allocation path.
-  logic      [  WIDTH-1:0] write_live;
-  logic      [ENTRIES-1:0] written;
-  iq_entry_t [ENTRIES-1:0] write_entry;
+  (* keep = "true" *)
+  logic      [       WIDTH-1:0]              write_live;
+  (* keep = "true" *)
+  logic      [STATE_COPIES-1:0][ENTRIES-1:0] written_copy;
+  logic      [     ENTRIES-1:0]              written;  // ready bits, masks and valid
+  logic      [     ENTRIES-1:0]              written_source;
+  logic      [     ENTRIES-1:0]              written_field;
+  iq_entry_t [     ENTRIES-1:0]              write_source;
+  iq_entry_t [     ENTRIES-1:0]              write_entry;
 
   always_comb begin
     for (int s = 0; s < WIDTH; s++) begin
@@ -383,12 +467,23 @@ module kv_sched_core
             !is_killed(flush.kill[iq.wr_entry[s].tid], iq.wr_entry[s].rob);
       end
     end
+    for (int c = 0; c < STATE_COPIES; c++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        written_copy[c][i] = 1'b0;
+        for (int s = 0; s < WIDTH; s++) begin
+          written_copy[c][i] = written_copy[c][i] | (alloc_copy[c][s][i] && write_live[s]);
+        end
+      end
+    end
+    written = written_copy[0];
+    written_source = written_copy[1];
+    written_field = written_copy[2];
     for (int i = 0; i < ENTRIES; i++) begin
-      written[i] = 1'b0;
-      write_entry[i] = '0;
+      write_source[i] = '0;
+      write_entry[i]  = '0;
       for (int s = 0; s < WIDTH; s++) begin
-        written[i] = written[i] | (alloc[s][i] && write_live[s]);
-        write_entry[i] = write_entry[i] | (alloc[s][i] ? iq.wr_entry[s] : '0);
+        write_source[i] = write_source[i] | (alloc_copy[1][s][i] ? iq.wr_entry[s] : '0);
+        write_entry[i]  = write_entry[i] | (alloc_copy[2][s][i] ? iq.wr_entry[s] : '0);
       end
     end
   end
@@ -489,8 +584,8 @@ module kv_sched_core
       write_ready[i] = '0;
       write_mask[i]  = '0;
       for (int s = 0; s < WIDTH; s++) begin
-        write_ready[i] = write_ready[i] | (alloc[s][i] ? slot_ready[s] : '0);
-        write_mask[i]  = write_mask[i] | (alloc[s][i] ? slot_mask[s] : '0);
+        write_ready[i] = write_ready[i] | (alloc_copy[0][s][i] ? slot_ready[s] : '0);
+        write_mask[i]  = write_mask[i] | (alloc_copy[0][s][i] ? slot_mask[s] : '0);
       end
     end
   end
@@ -499,7 +594,7 @@ module kv_sched_core
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       offset_next[i] = offset_q[i];
-      if (written[i]) begin
+      if (written_field[i]) begin
         offset_next[i] = MEMORY ? '0 : result_offset(write_entry[i].uclass);
       end
     end
@@ -578,24 +673,26 @@ module kv_sched_core
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ENTRIES; i++) begin
-      if (written[i]) begin
+      if (written_source[i]) begin
         src_q[i][0] <= '{
-            write_entry[i].src1_valid,
-            write_entry[i].src1_class,
-            write_entry[i].src1_tag
+            write_source[i].src1_valid,
+            write_source[i].src1_class,
+            write_source[i].src1_tag
         };
         src_q[i][1] <= '{
-            write_entry[i].src2_valid,
-            write_entry[i].src2_class,
-            write_entry[i].src2_tag
+            write_source[i].src2_valid,
+            write_source[i].src2_class,
+            write_source[i].src2_tag
         };
         if (SRCS > 2) begin
           src_q[i][SRCS-1] <= '{
-              write_entry[i].src3_valid,
-              write_entry[i].src3_class,
-              write_entry[i].src3_tag
+              write_source[i].src3_valid,
+              write_source[i].src3_class,
+              write_source[i].src3_tag
           };
         end
+      end
+      if (written_field[i]) begin
         tid_q[i] <= write_entry[i].tid;
         rob_q[i] <= write_entry[i].rob;
         uclass_q[i] <= write_entry[i].uclass;
