@@ -1204,6 +1204,17 @@ order, so the age matrix (``kv_age_matrix``) takes only the set of entries
 written in the cycle and orders two of them by index. That set comes
 straight from the prefix count, without the mapping of slots to entries.
 
+The write of a dispatch slot into its entry is selected by the one-hot
+allocation itself, with no entry index formed and decoded again. The
+allocation module builds several copies of each select, and each copy
+drives one part of the write: the ready bits, masks and valid, the
+sources, the other entry fields, and each 20-bit slice of the payload.
+The copies are marked ``dont_touch`` so that synthesis does not join them
+into one net of the whole entry's fan-out, and they start from the kept
+entry ranks and slot valids. A valid slot that finds no free entry writes
+the payload of entry 0, the highest such slot winning, as an indexed write
+with a zero index would.
+
 The wakeup-select loop of a queue holds only the ready bits, the request
 gating from flops, the age-matrix pick, the tag and mask multiplexer, the
 broadcast and the tag compare. The mask of a pick is the OR of its
