@@ -218,8 +218,8 @@ Two units are laid out at a time by default (``LAYOUT_JOBS``), the
 largest first. A unit of more than 200,000 cells in the synthesis that
 keeps the units (``LAYOUT_LARGE``) is laid out one at a time beside them
 with two threads (``LAYOUT_LARGE_THREADS``), because detailed routing
-needs less memory with fewer threads. Register read is the only such
-unit. Each layout runs under a cap of 8 GB on the sum of its processes
+needs less memory with fewer threads. Register read and the scheduler
+cluster (205,896 cells on commit e003867) are such units. Each layout runs under a cap of 8 GB on the sum of its processes
 (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past it.
 
 Constraints
@@ -521,17 +521,18 @@ The unit proofs do not cover:
 Results
 -------
 
-The present RTL is that of commit 5c68aaa. Both syntheses, the synthesis
-that keeps the units, the budget and the layout and proof of the rename
-cluster ran on it, with two or three tool threads and beside simulations.
-The reduced build meets 2,778 ps in its own synthesis timing (+29.3 ps).
-The full-size build misses it by 107.8 ps, on thread select's paths and
-on one path of the flush controller, while its layout estimate meets it.
-The rename cluster, the only layout unit whose RTL changed, was laid out
-again and is proved equal to its RTL, and it misses setup at WC by
-13.2 ps on its paths from an input to an output. The other seven laid-out
-units keep their layouts of commit 8a6ae9b, whose RTL they still have.
-Register read was not laid out again, so ``make pnr`` fails.
+The present RTL is that of commit e003867. Both syntheses ran on it. The
+synthesis that keeps the units, the budget, and the layouts and proofs of
+the rename cluster and the flush controller ran on commit b915be8, whose
+RTL differs only in the scheduler core's queue write, and the scheduler
+cluster was synthesized with its units kept and laid out again on
+e003867. Every run used two to four tool threads, beside simulations.
+The reduced build meets 2,778 ps in its own synthesis timing
+(+30.7 ps). The full-size build misses it by 36.7 ps, on paths from the
+checkpoint store's regain register through thread select's fit to
+``fe_take``, while its paths between registers and from its inputs meet
+and its layout estimate meets the clock. Register read was not laid out
+again, so ``make pnr`` fails.
 
 Both syntheses write the worst setup slack of three path groups to their
 summary: register to register (``wns_reg_ps``), from an input
@@ -540,142 +541,141 @@ summary: register to register (``wns_reg_ps``), from an input
 Product build
 ~~~~~~~~~~~~~
 
-.. list-table:: Product build (``make synth``, commit 5c68aaa)
+.. list-table:: Product build (``make synth``, commit e003867)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - -107.8 ps (total -7,914.4 ps)
+     - -36.7 ps (total -36.7 ps)
    * - worst slack by group
-     - register to register -83.0 ps, from an input -107.8 ps, to an
-       output -98.8 ps
+     - register to register +20.6 ps, from an input +22.1 ps, to an
+       output -36.7 ps
    * - size
-     - 1,665,834 cells, 157,016 registers, 221,351.2 um2
+     - 1,663,522 cells, 156,022 registers, 221,835.7 um2
    * - worst setup slack of the layout estimate
-     - +51 ps, from a writeback input to the reorder buffer's head events
+     - +35 ps, from a writeback input to the reorder buffer's head events
    * - worst path
-     - ``fe_uop`` through the first offer's decode, the thread choice, the
-       fit and the take selects into a pool deduction register
-       (``pool_deduct_q``), 33 levels
+     - the checkpoint store's ``regain_q`` through the regain shift of
+       thread select's checkpoint rooms and the fit to ``fe_take``,
+       23 levels
    * - run time
-     - 857 s
+     - 1,087 s
 
-The ten worst paths all belong to thread select. They run from ``fe_uop``
-into the deduction registers, and from a deduction register through the
-fit to ``fe_take`` (-98.8 ps, 30 levels) or through the fit and the take
-selects into another deduction register (-83.0 ps, 41 levels). The take
-selects drive nets of 25 to 144 loads. The flush controller's worst path,
-from a writeback input to ``redirect_q``, misses by 77.2 ps, although its
-RTL has not changed.
+Only one path misses. Its start, the checkpoint store's regain register,
+drives an AND4 gate with 25 loads and an inverter with 30 loads, which
+take about 500 ps between them. The same register starts the worst path
+between registers (+20.6 ps, into ``first_grant_q``). The worst path from
+``fe_uop`` to ``fe_take`` has +32.4 ps.
 
 Reduced build
 ~~~~~~~~~~~~~
 
-.. list-table:: Reduced build (``make pnr-synth``, commit 5c68aaa)
+.. list-table:: Reduced build (``make pnr-synth``, commit e003867)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - +29.3 ps (total 0 ps)
+     - +30.7 ps (total 0 ps)
    * - worst slack by group
-     - register to register +29.3 ps, from an input +43.6 ps, to an
-       output +30.3 ps
+     - register to register +256.5 ps, from an input +30.7 ps, to an
+       output +30.7 ps
    * - size
-     - 786,870 cells, 76,939 registers, 103,905.0 um2
+     - 785,324 cells, 76,457 registers, 103,881.0 um2
    * - worst setup slack of the layout estimate
-     - +11 ps, from the replay cancel to an integer queue's shadow mask
+     - +56 ps, from a writeback input to the reorder buffer's head events
    * - worst path
-     - the replay cancel (``cancel_q``) to an integer queue's shadow mask
-       (``mask_q``), 32 levels
+     - ``fe_uop`` through the fit to ``fe_take``, 24 levels
    * - run time
-     - 167 s
+     - 886 s
 
 Watched paths
 ~~~~~~~~~~~~~
 
-.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit 5c68aaa)
+.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit e003867)
    :header: "path", "name", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "wakeup-select, integer queues", "``select_int``", "+53.7", "23", "+307.2", "22"
-   "wakeup-select, queue A into queue B", "``select_int_cross``", "+145.4", "33", "+453.8", "25"
-   "wakeup-select, FP queue", "``select_fp``", "+135.0", "33", "+160.6", "29"
-   "wakeup-select, memory queue", "``select_mem``", "+34.1", "34", "+168.8", "29"
-   "FP queue wakeup into the other queues", "``fp_wake``", "+680.9", "25", "+997.7", "22"
-   "shadow masks, integer queues", "``mask_int``", "+65.8", "36", "+29.3", "32"
-   "shadow masks, FP queue", "``mask_fp``", "+70.3", "36", "+85.2", "32"
-   "shadow masks, memory queue", "``mask_mem``", "+78.3", "36", "+41.6", "33"
-   "CAM lookup, integer map", "``cam_int``", "+1,312.1", "17", "+1,398.6", "17"
-   "CAM lookup, FP map", "``cam_fp``", "+1,264.2", "18", "+1,429.7", "16"
-   "writeback to operand", "``wb_operand``", "+708.5", "5", "+699.5", "6"
-   "RN1 key alignment", "``rn1_keys``", "+27.7", "39", "+180.9", "35"
+   "wakeup-select, integer queues", "``select_int``", "+339.9", "23", "+581.7", "27"
+   "wakeup-select, queue A into queue B", "``select_int_cross``", "+374.4", "35", "+581.7", "27"
+   "wakeup-select, FP queue", "``select_fp``", "+391.3", "32", "+542.1", "30"
+   "wakeup-select, memory queue", "``select_mem``", "+354.3", "32", "+533.3", "30"
+   "FP queue wakeup into the other queues", "``fp_wake``", "+738.3", "28", "+864.8", "26"
+   "shadow masks, integer queues", "``mask_int``", "+226.8", "33", "+426.7", "32"
+   "shadow masks, FP queue", "``mask_fp``", "+268.5", "33", "+430.7", "32"
+   "shadow masks, memory queue", "``mask_mem``", "+321.3", "33", "+413.6", "33"
+   "CAM lookup, integer map", "``cam_int``", "+1,365.2", "16", "+1,476.6", "17"
+   "CAM lookup, FP map", "``cam_fp``", "+1,330.9", "16", "+1,523.6", "12"
+   "writeback to operand", "``wb_operand``", "+679.9", "7", "+703.2", "6"
+   "RN1 key alignment", "``rn1_keys``", "+119.3", "34", "+145.0", "31"
 
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit 5c68aaa)
+.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit e003867)
    :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "``u_rename_cluster``", "-107.8", "33", "+84.8", "32"
-   "``u_flush_ctrl``", "-77.2", "16", "+258.4", "10"
-   "``u_rob``", "+6.2", "16", "+115.3", "15"
-   "``u_sched_cluster``", "+34.1", "34", "+29.3", "32"
-   "``u_dispatch``", "+217.2", "34", "+577.9", "25"
-   "``u_perf_counters``", "+305.2", "44", "+501.4", "41"
-   "``u_regread``", "+403.8", "28", "+678.0", "26"
-   "``u_commit_stage``", "+590.0", "25", "+813.3", "28"
-   "``u_ctrl_apb``", "+1,558.7", "10", "+1,500.2", "8"
+   "``u_rename_cluster``", "+20.6", "30", "+39.9", "31"
+   "``u_rob``", "+84.6", "19", "+172.9", "16"
+   "``u_flush_ctrl``", "+113.2", "15", "+332.3", "12"
+   "``u_dispatch``", "+164.8", "32", "+662.5", "25"
+   "``u_sched_cluster``", "+226.8", "33", "+367.1", "32"
+   "``u_perf_counters``", "+351.0", "42", "+397.4", "40"
+   "``u_regread``", "+496.3", "30", "+703.2", "6"
+   "``u_commit_stage``", "+660.1", "24", "+805.0", "28"
+   "``u_ctrl_apb``", "+1,568.0", "9", "+1,552.6", "7"
 
-The margins are small. The flat synthesis can move a path by more than
-100 ps when the RTL changes elsewhere, as the flush controller shows, so
-these figures hold for this RTL only.
+The ``fe_take`` paths end at an output, not in a unit, so the rename
+cluster's row does not show the miss. The flat synthesis moves the slack
+of a unit whose RTL did not change by 100 to 200 ps from one RTL change
+to the next (``doc/known_issues.rst``), so these figures hold for this
+RTL only.
 
 Units kept
 ~~~~~~~~~~
 
-``make pnr-synth-units`` on commit 5c68aaa gave 762,585 cells and 78,934
-registers. Its own worst slack, -153.2 ps, is that of chains between
-units, which the flat syntheses and the layouts time, and it is not a
-target.
+``make pnr-synth-units`` on commit b915be8 gave 756,554 cells and 78,443
+registers. Its own worst slack, -389.7 ps (from the flush controller's
+kill into a payload register of the memory queue), is that of chains
+between units, which the flat syntheses and the layouts time, and it is
+not a target.
 
-.. csv-table:: Cells of each layout unit in that synthesis
+.. csv-table:: Cells of the changed layout units in that synthesis
    :header: "unit", "cells"
 
-   "``u_regread``", "260,532"
-   "``u_sched_cluster``", "192,441"
-   "``u_rename_cluster``", "183,283"
-   "``u_rob``", "110,099"
-   "``u_perf_counters``", "6,978"
-   "``u_dispatch``", "5,381"
-   "``u_flush_ctrl``", "1,592"
-   "``u_commit_stage``", "1,422"
-   "``u_ctrl_apb``", "503"
+   "``u_rename_cluster``", "176,807"
+   "``u_flush_ctrl``", "1,661"
 
 Boundary and budget
 ~~~~~~~~~~~~~~~~~~~
 
-``make pnr-budget`` on commit 5c68aaa ran the boundary check, which fails
+``make pnr-budget`` on commit b915be8 ran the boundary check, which fails
 with 12 port pairs, and the budget fails with it. No crossing keeps logic
 on both sides. Every pair runs from a register of another unit into the
 rename cluster and through thread select's fit to ``fe_take``, which the
 check counts as a second boundary:
 
-.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit 5c68aaa)
+.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit b915be8)
    :header: "from", "input of the rename cluster", "pairs", "depth in the cluster"
 
-   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "32"
-   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "32"
-   "``u_flush_ctrl``", "``flush.kill``", "1", "32"
-   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "32"
+   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "21"
+   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "21"
+   "``u_flush_ctrl``", "``flush.kill``", "1", "21"
+   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "21"
 
 The exempt paths (``syn/boundary_exceptions.json``) are those from
 ``fe_uop`` and ``fe_count`` to ``fe_take`` and the kill mask on the valid
 bit of each issued micro-op. The budget gives every crossing bit its
-share, but two bits do not fit: two bits of the kill into the rename
-cluster, which settle at 208 and 210 ps with an early share of 600 ps and
-are needed at 568 and 572 ps. The layout of the rename cluster takes these
-shares as its port delays (``doc/known_issues.rst``).
+share, but three do not fit:
+
+.. csv-table:: Crossing bits whose share does not fit (``make pnr-budget``, commit b915be8)
+   :header: "bit", "into", "early share (ps)", "settles at (ps)", "needed at (ps)"
+
+   "``flush.kill[4]``", "``u_rename_cluster``", "1,160", "767", "1,406"
+   "``flush.kill[4]``", "``u_sched_cluster``", "1,160", "767", "1,437"
+   "``flush.kill[9]``", "``u_sched_cluster``", "660", "269", "947"
+
+The layouts take these shares as their port delays.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -687,37 +687,44 @@ Unit timing before layout
 Layout
 ~~~~~~
 
-The rename cluster was laid out on commit 5c68aaa from the netlist of
-``make pnr-synth-units`` and the delays of ``make pnr-budget``, by its
-``signoff.txt`` target of ``tools/impl.mk`` with three threads, and proved
-by ``make pnr-equivalence-routed``, as was the engine's own logic (glue,
-363 cells). It is routed with every net and no DRC marker, meets hold at
-both corners and setup at BC, and misses setup at WC by 13.2 ps (total
--22.3 ps) on paths from an input to an output, the worst from
-``flush.kill[9]`` to ``fe_take[3]``. That kill bit is one of the two whose
-budget share does not fit (Boundary and budget). Its paths between
-registers meet setup at WC by +0.9 ps. The other seven units other than
-register read were laid out on commit 8a6ae9b in the same way, with two
-layouts at a time, and their RTL has not changed since. Each of them is
+The rename cluster and the flush controller were laid out on commit
+b915be8 from the netlist of ``make pnr-synth-units`` and the delays of
+``make pnr-budget``, by their ``signoff.txt`` targets of
+``tools/impl.mk`` with three and two threads, side by side, and proved by
+``make pnr-equivalence-routed``, as was the engine's own logic (glue,
+363 cells). Their RTL at commit e003867 is the same. Both are routed with
+every net and no DRC marker and meet setup and hold at WC and BC. The
+rename cluster's worst setup path at WC runs from thread select's stall
+cause register (``second_cause_q``) to ``perf.stall_source``, and its
+paths from an input to an output meet with +83.9 ps at WC.
+The scheduler cluster was synthesized with the units kept on commit
+e003867 (770,344 cells), given the delays of ``make pnr-budget`` on that
+netlist, laid out with three threads and proved by ``make
+pnr-equivalence-routed`` in the same build folder. It was laid out by
+its own ``signoff.txt`` target, so with three threads rather than the two
+of a large unit in ``make pnr-layout-units``. It is routed with every
+net and no DRC marker and meets setup and hold at WC and BC. That budget
+run failed on the same 12 boundary pairs and had two bits that do not
+fit, ``flush.kill[0]`` and ``flush.kill[4]`` into the rename cluster,
+and none into the scheduler cluster.
+The five units other than register read that were not laid out again
+keep their layouts of commit 8a6ae9b, whose RTL they still have. Each is
 routed with every net, no DRC marker and no negative slack at either
 corner, and each was proved equal to its RTL in its place in the engine.
-``make pnr-equivalence-routed`` on this RTL proved only the rename cluster
-and the glue, because the layouts of the other units were not in its
-build folder. Register read has not changed since the layouts of commit 897506e, where
+Register read has not changed since the layouts of commit 897506e, where
 its detailed routing was stopped by the memory cap of 8 GB in both
 attempts of the release, and it was not laid out again. ``make
-pnr-report`` therefore fails, on register read and on the rename
-cluster's setup at WC.
+pnr-report`` therefore fails, on register read.
 
-.. csv-table:: Unit layouts of the reduced build (rename cluster on commit 5c68aaa, the others on 8a6ae9b)
+.. csv-table:: Unit layouts of the reduced build (rename cluster and flush controller on commit b915be8, scheduler cluster on e003867, the others on 8a6ae9b)
    :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
 
-   "``u_sched_cluster``", "236,398", "29,786.5", "57.7", "+53.5 / +227.0", "+37.7 / +14.4", "0", "238,081 of 238,081", "proved", "668", "3,966"
-   "``u_rename_cluster``", "228,566", "27,047.3", "58.7", "-13.2 / +199.6", "+49.9 / +6.4", "0", "232,993 of 232,993", "proved", "417", "3,387"
+   "``u_sched_cluster``", "245,186", "31,195.4", "56.8", "+54.2 / +220.8", "+59.7 / +10.8", "0", "246,836 of 246,836", "proved", "602", "4,056"
+   "``u_rename_cluster``", "221,667", "26,154.4", "58.8", "+32.1 / +215.3", "+46.0 / +12.1", "0", "225,290 of 225,290", "proved", "556", "3,381"
    "``u_rob``", "140,048", "17,862.0", "58.6", "+27.9 / +221.1", "+40.0 / +12.8", "0", "141,787 of 141,787", "proved", "257", "2,193"
    "``u_perf_counters``", "8,153", "1,021.9", "56.4", "+347.5 / +1,225.2", "+56.7 / +19.6", "0", "8,546 of 8,546", "proved", "46", "224"
    "``u_dispatch``", "7,364", "924.8", "5.0", "+50.2 / +229.3", "+48.5 / +18.9", "0", "7,930 of 7,930", "proved", "56", "216"
-   "``u_flush_ctrl``", "7,161", "730.4", "16.9", "+74.7 / +260.7", "+49.3 / +19.3", "0", "7,747 of 7,747", "proved", "55", "419"
+   "``u_flush_ctrl``", "7,192", "733.9", "17.0", "+86.8 / +250.7", "+45.7 / +19.6", "0", "7,778 of 7,778", "proved", "51", "380"
    "``u_commit_stage``", "5,192", "552.3", "12.8", "+62.3 / +121.7", "+50.4 / +20.9", "0", "5,888 of 5,888", "proved", "45", "243"
    "``u_ctrl_apb``", "1,175", "115.6", "9.0", "+81.3 / +243.9", "+65.3 / +17.6", "0", "1,203 of 1,203", "proved", "46", "220"
    "``u_regread``", "260,532 in synthesis", "-", "-", "-", "-", "-", "not laid out on this RTL", "not run", "-", "-"
@@ -725,25 +732,25 @@ cluster's setup at WC.
 Cells and area are those of the routed unit without fill and tap cells.
 The setup and hold columns give the worst slack of the unit at each
 corner, and the paths from an input to an output of a unit are among
-them. The rename cluster's check took 91 s on commit 5c68aaa. On commit
-8a6ae9b the scheduler cluster's took 577 s, the reorder buffer's 85 s and
-every other check less than 10 s.
+them. The rename cluster's check took 152 s and the flush controller's
+2 s on commit b915be8, and the scheduler cluster's 474 s on e003867. On
+commit 8a6ae9b the reorder buffer's took 85 s and every other check less
+than 10 s.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gls`` was not run on this RTL. On commit 897506e it passed
-``tb_xstart`` and ``tb_qsort`` on the netlist of ``make pnr-synth``.
+``make gls`` on commit e003867 passed ``tb_xstart`` (the netlist leaves
+reset from X with every control output known) and ``tb_qsort`` on the
+netlist of ``make pnr-synth``.
 
 Not run
 ~~~~~~~
 
 - ``make pnr-equivalence-units``, the proofs of the synthesized units,
-  ``make pnr-units-timing``, ``make boundary-rtl`` and ``make gls`` were
-  not run on this RTL. The routed units are proved instead (above), and
-  ``make pnr-budget`` runs the boundary check on the synthesized units.
+  ``make pnr-units-timing`` and ``make boundary-rtl`` were not run on
+  this RTL. The routed units are proved instead (above), and ``make
+  pnr-budget`` runs the boundary check on the synthesized units.
 - Register read was not laid out again (above).
-- The rename cluster was laid out once on this RTL. No second layout or
-  timing ECO of it was made for its miss at WC.
 - No routed run holds the wires between units, hold between units or a
   common clock tree (What the unit layouts leave out).

@@ -55,70 +55,75 @@ Timing and layout
 -----------------
 
 - The full-size build misses 360 MHz in its synthesis timing on the RTL
-  of commit 5c68aaa: ``make synth`` gives -107.8 ps, -83.0 ps between
-  registers, -107.8 ps from an input and -98.8 ps to an output
-  (``doc/implementation.rst``, Results). This is the second attempt at
-  the clock since thread positions came to need room for the first offer
-  (the first gave -246.3 ps). The worst paths run from ``fe_uop``, and
-  from thread select's pool deduction registers, through the thread choice, the fit and the take
-  selects into the deduction registers or to ``fe_take``, where the take
-  selects drive nets of 25 to 144 loads. Before the room rule the same
-  constraints gave -43.4 ps, all of it on the paths from the offer, so
-  the paths from the offer are still longer than then and the register
-  paths still miss. Selects of the take duplicated for each group of
-  consumers (each thread's deduction, the grant totals, ``fe_take``) were
-  not tried. The flush controller also misses by 77.2 ps, from a
-  writeback input to its redirect register, although its RTL has not
-  changed. The reduced build meets the clock (``make pnr-synth``,
-  +29.3 ps), and the layout estimate of the full-size build meets it
-  (+51 ps).
+  of commit e003867 by 36.7 ps (``make synth``, ``doc/implementation.rst``,
+  Results), on paths from an output of the rename cluster's checkpoint
+  store (``regain_q``) through thread select's regain shift and fit to
+  ``fe_take``. The paths between registers meet (+20.6 ps), as do those
+  from an input (+22.1 ps). In that netlist the regain register drives a
+  single AND4 gate with 25 loads and an inverter with 30 loads (about
+  500 ps together), so the fix is a copy of the decoded regain for each
+  group of loads, which was not tried. This is the third full-size run of
+  the session (the first two gave -85.4 ps and -114.8 ps, both in the
+  scheduler cluster, before its queue write was shortened), and the
+  second attempt at the clock since thread select's limits became
+  levels. The reduced build meets the clock (``make pnr-synth``,
+  +30.7 ps), and the layout estimate of the full-size build meets it
+  (+35 ps).
+- The flat synthesis moves the slack of units whose RTL did not change by
+  100 to 200 ps from one RTL change to the next. On unchanged scheduler
+  RTL, four runs of this session gave the scheduler cluster's worst path
+  +34.1, -31.5, -198.4 and -114.8 ps, and the flush controller's old RTL
+  gave -77.2, +107.1 and -44.8 ps. A met figure therefore holds for its
+  commit only.
+- The flush controller, the scheduler core's queue write and its
+  allocation keep copies of their late selects apart with the
+  ``dont_touch`` attribute on the copies and ``keep`` on the signals they
+  are built from. A synthesis tool that ignores these attributes joins the
+  copies into one net again, and the paths behind them lose most of their
+  margin (the flush controller's unit synthesis gave +110 to +142 ps
+  without them, against +243 ps with them). The copies get no buffers,
+  so each drives about 15 to 20 loads from one gate.
 - The regains made inside the rename cluster (the checkpoint store's
   ``regain``, the free lists' ``regain_option``) are registers of their
   units shifted into the limit rooms in the TS cycle. They are not folded
-  into thread select's option registers in R+1.
-- Thread select of commit 5c68aaa was checked against that of commit
-  9254dbe with the equivalence checker, top ``kv_thread_select``, outside
-  the make targets. It is proved equal in the reduced configuration (exit
-  0, 1,590 s), as are the intermediate forms of commits 325eaf4, 242d61e
-  and 391c16d. In the product configuration only the form of 325eaf4 is
-  proved. The checks of 242d61e, 391c16d and 5c68aaa ended without an
-  answer (exit 2) after 40 to 45 minutes, with no relation found between
-  the registers. A simulation of the old and the new thread select side
-  by side under the same random inputs, in both configurations, showed no
-  difference in 3.6 million cycles on the form of 5c68aaa.
-- Thread select alone was synthesized at the product configuration with
-  the project's synthesis script before the flat runs (top
-  ``kv_thread_select``, four tool threads, 300 ps on ``fe_uop`` and
-  ``fe_count``, 700 ps on ``fe_take`` and every other port at the clock
-  edge). Its worst slack was -62.3 ps, from ``fe_count`` through the
-  thread choice, whose position selects fan out to about 160 loads, the
-  fit and ``fe_take`` (28 levels). With the other units' regain registers
-  at the clock edge that run did not show the regain path that the flat
-  runs find.
+  into thread select's limit registers in R+1, and the checkpoint store's
+  regain is the start of the full-size miss above.
+- The rename cluster of commit 8d436f3 (thread select with its limits as
+  levels and two-part deductions, the free lists' pre-pick level) was run
+  beside that of commit b8dd63e under the same random inputs, in both
+  configurations, outside the make targets: 18 runs of 200,000 cycles,
+  every output equal in every cycle. The flush controller of commit
+  6811de6 was run beside that of b8dd63e in the same way (40 runs of
+  500,000 cycles, every output equal) and its unit netlist proved equal
+  to the old RTL by the equivalence checker. The scheduler core's new
+  queue write (commit 883ec7b) was checked by the unit and top-level
+  tests only, with no side-by-side run or proof against the old form.
 - The second thread's slots are not placed in reverse order from the last
   position. Rename expects a group packed in program order, so the RN1 key
   mux after the fit stays one-hot over up to seven offers per slot.
 - The pre-picked term of a recovering thread's R+2 limit is a lower bound
   of the refill. With an empty pre-pick queue a recovering thread alone
   gets at most four tags in R+2, and the exact amount shows in R+3.
-- ``make pnr`` fails. The rename cluster was laid out again on commit
-  5c68aaa. It is routed with every net and no DRC marker, meets hold at
-  both corners and setup at BC, and is proved equal to its RTL in the
-  engine, but it misses setup at WC by 13.2 ps, from ``flush.kill[9]`` to
-  ``fe_take[3]``. This is its first layout on this RTL, and no ECO was
-  tried. The seven units other than register read and the rename
-  cluster keep their layouts of commit 8a6ae9b, which met setup and hold
-  at both corners and were proved equal to the RTL that they still have
-  (``doc/implementation.rst``, Results, Layout). Register read, whose RTL
-  has not changed, was not laid out again. In the two layout attempts of
-  the release (commits a3701ce and 897506e) its detailed routing was
+- ``make pnr`` fails. The rename cluster and the flush controller were
+  laid out on the RTL they have at commit e003867, from the synthesis that
+  keeps the units of commit b915be8, whose RTL of these two units is the
+  same. Each is routed with every net and no DRC marker, meets setup and
+  hold at WC and BC and is proved equal to its RTL in the engine
+  (``doc/implementation.rst``, Results, Layout). The scheduler cluster,
+  whose RTL changed at commit 883ec7b, was laid out on commit e003867 and
+  meets setup and hold at both corners with no DRC marker, and is proved
+  equal to its RTL as well. The five units other than register read and
+  these three keep their layouts of commit 8a6ae9b, which met setup and hold at both corners and
+  were proved equal to the RTL that they still have. Register read, whose
+  RTL has not changed, was not laid out again. In the two layout attempts
+  of the release (commits a3701ce and 897506e) its detailed routing was
   stopped by the 8 GB memory cap of a layout (``LAYOUT_CAP_MB``), at
   8,200 MB in the first iteration with 146,390 violations, after global
   routing had left 19.4% of the die above capacity (117% at the worst
   spot). Its best figure is therefore a global route, and it has no
   timing, DRC or proof figures. The release is not made.
 - The boundary check fails on the present RTL (``make pnr-boundary``, run
-  by ``make pnr-budget`` on commit 5c68aaa) with 12 port pairs, and ``make
+  by ``make pnr-budget`` on commit b915be8) with 12 port pairs, and ``make
   pnr-budget`` fails with it. Every pair is a path from a register of
   another unit through the rename cluster's fit to ``fe_take``:
   dispatch's five regains, the four queues' regains, the kill,
@@ -130,19 +135,23 @@ Timing and layout
   and ``fe_count`` is exempt. These paths are not exempted here, because
   that would widen the exception list. No crossing keeps logic on both
   sides.
-- The budget has two crossing bits whose early share, with its floor,
+- The budget has three crossing bits whose early share, with its floor,
   hold room and wire, does not fit before the time the loading unit needs
-  them (``make pnr-budget``, commit 5c68aaa): ``flush.kill[9]`` and
-  ``flush.kill[19]`` into the rename cluster, needed at 572 and 568 ps.
-  The layout took these shares as port delays, and its setup miss at WC
-  starts at the first of them.
+  them (``make pnr-budget``, commit b915be8): ``flush.kill[4]`` into the
+  rename cluster (settles at 767 ps, needed at 1,406 ps, early share
+  1,160 ps) and into the scheduler cluster (needed at 1,437 ps), and
+  ``flush.kill[9]`` into the scheduler cluster (settles at 269 ps, needed
+  at 947 ps, early share 660 ps). ``kill[4]`` leaves a register of the
+  flush controller, yet it settles later than the other kill bits (269 to
+  632 ps), which was not looked into. The layouts took these shares as
+  port delays and meet setup with them.
 - ``make pnr-units-timing``, the unit timing before layout, was not run on
   this RTL. On commit 897506e it failed for the rename cluster
   (-290.9 ps), the scheduler cluster (-416.7 ps) and the reorder buffer
   (-71.0 ps), which all met setup after routing, because that run does
   not buffer the large nets that the layout repairs.
 - The synthesis that keeps the units misses on chains between units
-  (``make pnr-synth-units``, commit 5c68aaa): -153.2 ps, 762,585 cells.
+  (``make pnr-synth-units``, commit b915be8): -389.7 ps, 756,554 cells.
   Its estimate is not a target, and the layouts and the flat syntheses
   time these chains.
 - The reorder buffer holds a thread's commit in its restore cycle from a
@@ -174,8 +183,7 @@ Timing and layout
   flat synthesis of both builds, with its wire estimate, and the wire
   allowance of the budget table cover them (design review row TR-8).
 - ``make pnr-equivalence-units`` (the synthesized units of one synthesis)
-  and ``make gls`` were not run on the present RTL. The routed units are
-  proved instead.
+  was not run on the present RTL. The routed units are proved instead.
 
 Formal
 ------
@@ -333,9 +341,8 @@ Design weaknesses
   from the counts of their own cycle, which adds a compare, a maximum and
   a three-way sum of small values to the cycle that forms the limit
   options. The register pool values add the OR of the in-flight regains
-  to their sum instead. In both syntheses of commit 8a6ae9b no path into
-  the limit options was among the ten worst, and on the RTL of commit
-  5c68aaa the reduced build meets the clock on every path.
+  to their sum instead. In both syntheses of commit e003867 no path into
+  the limit registers was among the ten worst.
 - Each reorder buffer payload bank has one read port per thread, addressed
   by the thread's window row alone, so that the read does not wait for the
   commit pick. The plan asks for one read port per committing thread (two),
@@ -417,17 +424,29 @@ Design weaknesses
   last slot. Rename expects the slots packed in program order, so the key
   mux after the fit is a one-hot choice among up to seven offers per slot
   rather than a two-way one.
-- Thread select keeps its limits as flopped options: seven own limits per
-  thread and resource and thirteen pool limits per thread and shared
-  resource, with the deductions and grant totals summed beside the fit for
-  each of the 49 pairs of takes. The fits of both positions are formed for
-  every ordered pair of threads (twelve at four threads) beside the thread
-  choice. This costs registers, adders and fit logic that the fit no
-  longer waits for, and its share of the area has not been measured.
+- Thread select keeps each thread's own limits as a level for each own
+  grant and its pool limits as one level of the early value, which the
+  deduction parts and the regain shift in the TS cycle. Each deduction is
+  kept in two parts, one loaded by the first position's take and one by
+  the second's. The fits of both positions are formed for every ordered
+  pair of threads (twelve at four threads) beside the thread choice. The
+  share of these registers and of the fit logic in the area has not been
+  measured.
 - The pair fits equal a fit after the position muxes only while each
-  position holds at most one thread. That holds because the thread order
-  register resets to a strict order and is loaded only with one, which no
-  checker asserts.
+  position holds at most one thread, which holds while the thread order
+  is a strict total order. The thread select checker asserts that the
+  order is irreflexive, total and transitive and that each position holds
+  at most one thread (``a_order_strict``, ``a_order_transitive``,
+  ``a_first_single``, ``a_second_single``). A copy with a cyclic order of
+  three threads failed ``a_order_transitive`` in ``tb_smt4_rr_random``,
+  which passes that copy with the strictness check alone, so the top-level
+  checks see such an order only through the checker. In two-thread builds
+  transitivity cannot fail.
+- With two regains whose OR is 7 (6 and 1, say) and a pool value below
+  -6, the pool room of one micro-op is set whatever the value, because
+  the limit is clamped at -6 before the regain is added. The restructured
+  limits keep this case bit for bit. Whether it can grant a queue entry or
+  register beyond the pool was not checked.
 - A recovering thread in the first position takes at most five micro-ops
   in R+2 when the second position's first micro-op fits, so that thread is
   not held off by the recovery.

@@ -1470,9 +1470,9 @@ behind it. Each thread forms one take per branch port from its head event,
 its live mispredict and the pick of the older port. The kill's ``rob``
 and the redirect ``pc`` are each an AND-OR of the head's value and the two
 ports' values under these takes, and the checkpoint is one of the two
-ports' values, so only the take follows the kill filter. A take selects about 80 bits, so it is built five
-times per thread and port, once for each quarter of ``pc`` and once for
-the kill and checkpoint fields. The copies carry the ``dont_touch``
+ports' values, so only the take follows the kill filter. A take selects
+about 80 bits, so it is built five times per thread and port, once for
+each quarter of ``pc`` and once for the kill and checkpoint fields. The copies carry the ``dont_touch``
 attribute and the three signals they are built from carry ``keep``.
 Without them synthesis joins the copies into one late net of about 80
 loads.

@@ -1340,15 +1340,32 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-These are the runs on the present RTL, that of commit 5c68aaa. Commits
-a637f6b and 522019c hold the same RTL and change only documents and the
-coverage and mutant lists. The thread select runs were made on the same
-RTL with the testbench of commit 9254dbe, before the checkpoint owner
-check was mended. The mode, policy and seed columns give the settings of
-the make call, and an entry that fixes its own runs in it (below). Every
-full run of both lists holds 183 tests.
+These are the runs on the present RTL, that of commit e003867. The mode,
+policy and seed columns give the settings of the make call. Every full
+run of both lists holds 183 tests.
 
 .. csv-table:: Runs on the present RTL
+   :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
+
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "e003867", "183", "0", "none"
+   "``make test``, both lists, stopped for time", "``smt1``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
+   "``make test``, both lists, stopped for time", "``smt2``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
+   "``make test``, both lists, stopped for time", "``smt4``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
+   "``make gls`` (``tb_xstart``, ``tb_qsort``)", "``smt1``", "``rr``", "1", "e003867", "2", "0", "none"
+
+The other six mode and policy pairs (ICOUNT and ICOUNT with gating in
+each mode) and ``make perf`` were not run on this RTL. The rest of that
+``.ci/run`` (``make spike-all``, ``make elab``, ``make formal``, ``make
+mutants`` and ``make coverage``) had not ended when these figures were
+written, and its results are not recorded here.
+
+Runs on the RTL of commit 5c68aaa (commits a637f6b and 522019c hold the
+same RTL). The thread select runs were made on the same RTL with the
+testbench of commit 9254dbe, before the checkpoint owner check was
+mended.
+
+.. csv-table:: Runs on the RTL of commit 5c68aaa
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
    "``make test``, both lists", "``smt1``", "``rr``", "1", "5c68aaa RTL, 9254dbe testbench", "183", "0", "none"

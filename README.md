@@ -123,7 +123,9 @@ the commit-log comparison.
 ## Measured results
 
 Measured in the product configuration with seed 1 on the RTL of commit
-5c68aaa, by `make perf SEED=1 POLICY=rr` and, for the recovery tests, by
+5c68aaa (the targets were not measured again on the present RTL, whose
+rename cluster and flush controller gave the same outputs as those of
+5c68aaa in side-by-side runs), by `make perf SEED=1 POLICY=rr` and, for the recovery tests, by
 `make perf SEED=1 POLICY=icount PERF_ONLY=perf_recovery` and the same with
 `POLICY=icount_gate` (`doc/results.rst` has the details and the counters
 behind each figure). Each target test fixes its mode.
@@ -143,35 +145,39 @@ test runs in `doc/verification.rst` (Results), coverage in
 ## Status
 
 This is not release 1.0, and the release is not made: the full-size
-build misses the clock in synthesis, register read has no layout, the
-rename cluster's layout misses setup at WC, and the boundary check
-between units fails. `doc/known_issues.rst` lists what is not built, not
-yet passing or not in CI. On the present RTL (commit 5c68aaa):
+build misses the clock in synthesis, register read has no layout, and
+the boundary check between units fails. `doc/known_issues.rst` lists
+what is not built, not yet passing or not in CI. On the present RTL
+(commit e003867):
 
-- `make pnr-synth` meets 360 MHz in the reduced build (+29.3 ps).
-  `make synth` misses by 107.8 ps at full size (83.0 ps between
-  registers), on thread select's paths from the front end's offer and
-  from its deduction registers through the thread choice and the fit, and
-  on one path of the flush controller. Its layout estimate meets the
-  clock by 51 ps. Both targets fail on negative slack and print the slack
-  of register, input and output paths.
-- `make pnr` fails. The rename cluster was laid out again on this RTL:
-  it is routed with no DRC marker, meets hold at WC and BC and setup at
-  BC, and is proved equal to its RTL in the engine, but misses setup at
-  WC by 13.2 ps from the kill to `fe_take`. The seven other units besides
-  register read keep their layouts of commit 8a6ae9b, whose RTL they
-  still have, which met setup and hold at WC and BC and were proved equal.
-  Register read, unchanged since, was stopped by the 8 GB memory cap of a
-  layout in detailed routing in both layout attempts of this release and
-  was not laid out again.
+- `make pnr-synth` meets 360 MHz in the reduced build (+30.7 ps).
+  `make synth` misses by 36.7 ps at full size, on paths from the
+  checkpoint store's regain register through thread select's fit to
+  `fe_take`. Its paths between registers (+20.6 ps) and from its inputs
+  (+22.1 ps) meet, and its layout estimate meets the clock by 35 ps. Both
+  targets fail on negative slack and print the slack of register, input
+  and output paths.
+- `make pnr` fails. The rename cluster and the flush controller were laid
+  out again on their present RTL: each is routed with no DRC marker,
+  meets setup and hold at WC and BC, and is proved equal to its RTL in
+  the engine. The scheduler cluster, whose queue write changed, was laid
+  out again in the same way with the same result. The units that were not laid out again keep
+  their layouts of commit 8a6ae9b, whose RTL they still have, which met
+  setup and hold at WC and BC and were proved equal. Register read,
+  unchanged since, was stopped by the 8 GB memory cap of a layout in
+  detailed routing in both layout attempts of this release and was not
+  laid out again.
 - `make pnr-budget` fails, with the boundary check that it runs, on 12
-  paths from other units' registers through thread select's fit to
-  `fe_take`, which the plan's thread select cycle needs.
-- `make gls`, `make pnr-units-timing` and `make pnr-equivalence-units`
+  port pairs from other units' registers through thread select's fit to
+  `fe_take`, which the plan's thread select cycle needs, and three kill
+  bits whose budget share does not fit.
+- `make gls` passes `tb_xstart` and `tb_qsort` on the netlist of
+  `make pnr-synth`. `make pnr-units-timing` and `make pnr-equivalence-units`
   were not run on this RTL.
-- Both lists pass under smt4 with ICOUNT at seed 11 and under smt1 with
-  round robin at seed 1, and `make coverage` passes with every test
-  (`doc/verification.rst`, Results). The other mode and policy pairs
-  were not run on this RTL.
+- Both lists pass under smt1 with round robin at seed 1 in `.ci/run`.
+  Of the nine mode and policy pairs, only smt1, smt2 and smt4 under round
+  robin at seed 11 were started on this RTL, and each was stopped for
+  time after 42 of its 183 tests, all of which passed
+  (`doc/verification.rst`, Results).
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
