@@ -69,6 +69,12 @@ Timing and layout
   levels. The reduced build meets the clock (``make pnr-synth``,
   +30.7 ps), and the layout estimate of the full-size build meets it
   (+35 ps).
+- The scheduler core's payload left the RAM wrapper (``kv_ram_mp``) when
+  its write came to be taken from the allocation copies, and is now a flop
+  array in ``kv_sched_core.sv`` with a read by index of the same shape as
+  the wrapper's. The house style keeps arrays behind wrappers, and the
+  wrapper has no write port that takes a one-hot select per slice of the
+  data, so the array was not moved back.
 - The flat synthesis moves the slack of units whose RTL did not change by
   100 to 200 ps from one RTL change to the next. On unchanged scheduler
   RTL, four runs of this session gave the scheduler cluster's worst path
