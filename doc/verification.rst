@@ -1349,6 +1349,8 @@ run of both lists holds 183 tests.
 
    "``make lint`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
    "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "e003867", "183", "0", "none"
+   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "e003867", "6 targets, every commit log matched", "0", "none"
+   "``make elab`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
    "``make test``, both lists, stopped for time", "``smt1``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt2``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt4``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
@@ -1356,8 +1358,8 @@ run of both lists holds 183 tests.
 
 The other six mode and policy pairs (ICOUNT and ICOUNT with gating in
 each mode) and ``make perf`` were not run on this RTL. The rest of that
-``.ci/run`` (``make spike-all``, ``make elab``, ``make formal``, ``make
-mutants`` and ``make coverage``) had not ended when these figures were
+``.ci/run`` (``make formal``, ``make mutants`` and ``make coverage``) had
+not ended when these figures were
 written, and its results are not recorded here.
 
 Runs on the RTL of commit 5c68aaa (commits a637f6b and 522019c hold the
