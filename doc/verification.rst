@@ -1351,6 +1351,9 @@ run of both lists holds 183 tests.
    "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "e003867", "183", "0", "none"
    "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "e003867", "6 targets, every commit log matched", "0", "none"
    "``make elab`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
+   "``make formal`` (``.ci/run``)", "-", "-", "-", "e003867", "7 of 7 proofs", "0", "none"
+   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "e003867", "30 rows, 29 killed and 1 proved equivalent", "0 survived", "failed: M24, M45 and M50 not run, their lines had moved"
+   "``make mutants ROWS=M24,M45,M50`` after ``relocate``", "the entry's own", "the entry's own", "1", "758ee48", "M45 and M50 killed, M24 proved equivalent", "0", "none"
    "``make test``, both lists, stopped for time", "``smt1``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt2``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt4``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
