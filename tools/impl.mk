@@ -154,8 +154,10 @@ endef
 # PLACE AND ROUTE
 # Synthesis keeps the units, every unit is laid out (the large ones one at a time),
 # the routed units are proved in the engine, and the report reader fails on
-# any miss, missing figure or unproved unit. A failed step does not stop the
-# others, so that the table shows every unit.
+# any miss, missing figure or unproved unit, and on a budget that does not
+# fit. A failed step does not stop the others, so that the table shows every
+# unit. The boundary check that pnr-budget runs is shown in the report but
+# does not fail pnr.
 pnr:
 	@if [ -s $(UNITS_NETLIST) ] && diff -rq rtl $(UNITS_DIR)/rtl > /dev/null \
 	  && [ $(UNITS_NETLIST) -nt $(IMPL_SDC) ] && [ $(UNITS_NETLIST) -nt $(CURDIR)/tools/synth.tcl ]; then \
@@ -367,7 +369,7 @@ pnr-equivalence-routed:
 
 pnr-report:
 	python3 $(CURDIR)/tools/pnr_report.py --sizes $(UNITS_DIR)/sizes.txt --layouts $(LAYOUT_DIR) \
-	  --proofs $(ROUTED_DIR)/check/units.txt --output $(UNITS_DIR)/pnr.txt
+	  --proofs $(ROUTED_DIR)/check/units.txt --budget $(BUDGET_DIR) --output $(UNITS_DIR)/pnr.txt
 
 # UNIT EQUIVALENCE OF THE SYNTHESIS
 pnr-equivalence-units:

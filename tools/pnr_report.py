@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Table of the unit layouts and their proofs, failing on any miss or missing figure."""
+"""Table of the unit layouts and their proofs, failing on any miss, missing figure or unfit budget."""
 
 import argparse
 import math
@@ -33,11 +33,46 @@ def read_proofs(path):
     return proofs
 
 
+def read_status(path):
+    """Exit status that a make step wrote, or None if there is none."""
+    if not path.is_file():
+        return None
+    words = path.read_text().split()
+    return words[0] if len(words) == 1 else None
+
+
+def read_budget(folder):
+    """Misses of the budget between units, and a line on the boundary check, which is shown but not counted."""
+    misses = []
+    status = read_status(folder / "budget.status")
+    table = folder / "budget.txt"
+    if status is None:
+        misses.append(f"budget: no exit status in {folder / 'budget.status'}")
+    elif status != "0":
+        misses.append(f"budget: exit {status}")
+    if not table.is_file():
+        misses.append(f"budget: no table {table}")
+    else:
+        lines = table.read_text().splitlines()
+        if not lines or not lines[0].startswith("period ") or not any(line.startswith("crossing bits ") for line in lines):
+            misses.append(f"budget: {table} has no head lines")
+        misses += [f"budget {line[5:]}" for line in lines if line.startswith("miss ")]
+    boundary = read_status(folder / "boundary.status")
+    if boundary is None:
+        note = "boundary check: no result"
+    elif boundary == "0":
+        note = "boundary check: passes"
+    else:
+        note = f"boundary check: exit {boundary}, not counted here"
+    return misses, note
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sizes", required=True)
     parser.add_argument("--layouts", required=True)
     parser.add_argument("--proofs", required=True)
+    parser.add_argument("--budget", required=True, help="folder of make pnr-budget")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
 
@@ -95,14 +130,16 @@ def main():
             value("setup_registers_ps WC"), value("setup_registers_ps BC")]))
     if not glue_proved:
         misses.append("glue: equivalence not proved")
+    budget_misses, boundary_note = read_budget(pathlib.Path(args.budget))
+    misses += budget_misses
 
-    text = "\n".join(rows) + "\n" + "".join(f"miss {miss}\n" for miss in misses)
+    text = "\n".join(rows) + "\n" + f"{boundary_note}\n" + "".join(f"miss {miss}\n" for miss in misses)
     pathlib.Path(args.output).write_text(text)
     print(text, end="")
     if misses:
         print(f"pnr: {len(misses)} misses")
         return 1
-    print("pnr: every unit routed, met at WC and BC, and proved")
+    print("pnr: the budget fits, and every unit is routed, met at WC and BC, and proved")
     return 0
 
 
