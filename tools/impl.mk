@@ -38,6 +38,7 @@ define GATESYN_CHECK
 	  grep -q "^watch_$$watch -\?[0-9]" $(1)/summary.txt || { echo "synthesis: no $$watch path in $(1)/summary.txt"; exit 1; }; \
 	done
 	@grep -q 'FLOW-040' $(1)/synth.log || { echo "synthesis: no FLOW-040 figures in $(1)/synth.log"; exit 1; }
+	@if grep 'SDC-002' $(1)/synth.log; then echo "synthesis: the SDC reader skipped a line of $(IMPL_SDC)"; exit 1; fi
 	@grep -h 'FLOW-040' $(1)/synth.log
 	@if grep -q 'FLOW-042' $(1)/synth.log; then \
 	  echo "note: FLOW-042, the clock is out of reach, so gatesyn relaxed every path to the worst one"; fi
@@ -147,6 +148,7 @@ define UNITS_SYNTH_STEPS
 	echo "run_time_s $$(( $$(date +%s) - start ))" >> $(UNITS_DIR)/synth/summary.txt; \
 	if [ $$status -ne 0 ]; then tail -20 $(UNITS_DIR)/synth/synth.log; echo "synthesis: exit $$status"; exit 1; fi
 	test -s $(UNITS_NETLIST)
+	@if grep 'SDC-002' $(UNITS_DIR)/synth/synth.log; then echo "synthesis: the SDC reader skipped a line of $(IMPL_SDC)"; exit 1; fi
 	@grep -h 'FLOW-040' $(UNITS_DIR)/synth/synth.log
 	@grep -v '^path ' $(UNITS_DIR)/synth/summary.txt
 endef
@@ -155,17 +157,22 @@ endef
 # Synthesis keeps the units, every unit is laid out (the large ones one at a time),
 # the routed units are proved in the engine, and the report reader fails on
 # any miss, missing figure or unproved unit, and on a budget that does not
-# fit. A failed step does not stop the others, so that the table shows every
-# unit. The boundary check that pnr-budget runs is shown in the report but
-# does not fail pnr.
+# fit. The flat synthesis of the reduced build then times the paths between
+# units and the engine's own logic, and its netlist runs the gate-level
+# tests. Both must pass too. A failed step does not stop the others, so that
+# the table shows every unit. The boundary check that pnr-budget runs is
+# shown in the report but does not fail pnr.
 pnr:
 	@if [ -s $(UNITS_NETLIST) ] && diff -rq rtl $(UNITS_DIR)/rtl > /dev/null \
 	  && [ $(UNITS_NETLIST) -nt $(IMPL_SDC) ] && [ $(UNITS_NETLIST) -nt $(CURDIR)/tools/synth.tcl ]; then \
 	  echo "pnr: the synthesis in $(UNITS_DIR) is of the present rtl/, constraints and script, and is kept"; \
 	else $(MAKE) --no-print-directory pnr-synth-units; fi
+	rm -f $(UNITS_DIR)/flat.status $(UNITS_DIR)/gls.status
 	-$(MAKE) --no-print-directory pnr-budget
 	-$(MAKE) --no-print-directory pnr-layout-units
 	-$(MAKE) --no-print-directory pnr-equivalence-routed
+	$(MAKE) --no-print-directory pnr-synth; echo $$? > $(UNITS_DIR)/flat.status
+	$(MAKE) --no-print-directory gls; echo $$? > $(UNITS_DIR)/gls.status
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-synth-units:
@@ -338,8 +345,7 @@ pnr-boundary:
 # it came to its end. Whether they pass is for the report. The flow gets no
 # make options from here, because with jobs of make it looks for the SDC of
 # a step before the step has written it.
-$(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(wildcard $(CURDIR)/syn/config.mk $(CURDIR)/syn/kv_unit.sdc $(CURDIR)/syn/*.tcl)
-	test -f $(BUDGET_DELAYS)/$*.txt || { echo "layout $*: no port delays, run make pnr-budget"; exit 1; }
+$(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(BUDGET_DELAYS)/%.txt $(wildcard $(CURDIR)/syn/config.mk $(CURDIR)/syn/kv_unit.sdc $(CURDIR)/syn/*.tcl)
 	rm -rf $(@D) && mkdir -p $(@D)/in
 	$(UNIT_NETLIST) extract $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/in/unit.v > $(@D)/module.txt
 	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/ports.txt > /dev/null
@@ -369,7 +375,8 @@ pnr-equivalence-routed:
 
 pnr-report:
 	python3 $(CURDIR)/tools/pnr_report.py --sizes $(UNITS_DIR)/sizes.txt --layouts $(LAYOUT_DIR) \
-	  --proofs $(ROUTED_DIR)/check/units.txt --budget $(BUDGET_DIR) --output $(UNITS_DIR)/pnr.txt
+	  --proofs $(ROUTED_DIR)/check/units.txt --budget $(BUDGET_DIR) \
+	  --flat $(UNITS_DIR)/flat.status --gls $(UNITS_DIR)/gls.status --output $(UNITS_DIR)/pnr.txt
 
 # UNIT EQUIVALENCE OF THE SYNTHESIS
 pnr-equivalence-units:

@@ -21,6 +21,10 @@ def read_signoff(path):
     return figures
 
 
+# A worst slack this large comes from a corner with no constrained path.
+UNTIMED_PS = 1e6
+
+
 def read_proofs(path):
     """Exit status of the check of each unit instance; eqcheck passes only on 0."""
     proofs = {}
@@ -73,6 +77,8 @@ def main():
     parser.add_argument("--layouts", required=True)
     parser.add_argument("--proofs", required=True)
     parser.add_argument("--budget", required=True, help="folder of make pnr-budget")
+    parser.add_argument("--flat", required=True, help="exit status of the flat synthesis of the reduced build")
+    parser.add_argument("--gls", required=True, help="exit status of the gate-level tests")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
 
@@ -114,6 +120,8 @@ def main():
                     number = math.nan
                 if not math.isfinite(number):
                     misses.append(f"{instance}: {kind} slack at {corner} is {slack}, not a figure")
+                elif abs(number) >= UNTIMED_PS:
+                    misses.append(f"{instance}: {kind} slack {slack} ps at {corner}, no timed path")
                 elif number < 0:
                     misses.append(f"{instance}: {kind} slack {slack} ps at {corner}")
         if value("drc_markers") != "0":
@@ -132,6 +140,12 @@ def main():
         misses.append("glue: equivalence not proved")
     budget_misses, boundary_note = read_budget(pathlib.Path(args.budget))
     misses += budget_misses
+    for name, path in (("flat synthesis", args.flat), ("gate-level tests", args.gls)):
+        status = read_status(pathlib.Path(path))
+        if status is None:
+            misses.append(f"{name}: no exit status in {path}")
+        elif status != "0":
+            misses.append(f"{name}: exit {status}")
 
     text = "\n".join(rows) + "\n" + f"{boundary_note}\n" + "".join(f"miss {miss}\n" for miss in misses)
     pathlib.Path(args.output).write_text(text)
@@ -139,7 +153,8 @@ def main():
     if misses:
         print(f"pnr: {len(misses)} misses")
         return 1
-    print("pnr: the budget fits, and every unit is routed, met at WC and BC, and proved")
+    print("pnr: the budget fits, every unit is routed, met at WC and BC, and proved, the flat synthesis meets the clock "
+              "and the gate-level tests pass")
     return 0
 
 
