@@ -86,8 +86,16 @@ proc port_delay {direction ports max min} {
   }
 }
 
-# A bit with no other end (a constant input or an open output) is left
-# without a delay, because no path of the engine runs through it.
+# IDLE BITS
+# A bit with no path of the engine through it (a constant input, an open
+# output, a bit whose other end reaches nothing) gets the whole cycle, with
+# the minimum delays of a crossing bit. The lines below replace these
+# delays on every bit that has a share.
+foreach port [all_inputs] {
+  if {[get_full_name $port] ne "clk"} { port_delay input $port 0 [expr {$hold_share - $port_hold_extra}] }
+}
+port_delay output [all_outputs] 0 [expr {$uncertainty - $hold_share - $port_hold_extra}]
+
 set ported 0
 foreach line $port_lines {
   if {[llength $line] == 0} { continue }
