@@ -345,7 +345,8 @@ pnr-boundary:
 # it came to its end. Whether they pass is for the report. The flow gets no
 # make options from here, because with jobs of make it looks for the SDC of
 # a step before the step has written it.
-$(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(BUDGET_DELAYS)/%.txt $(wildcard $(CURDIR)/syn/config.mk $(CURDIR)/syn/kv_unit.sdc $(CURDIR)/syn/*.tcl)
+$(LAYOUT_DIR)/%/signoff.txt: $(UNITS_NETLIST) $(BUDGET_DELAYS)/%.txt $(wildcard $(CURDIR)/syn/config.mk $(CURDIR)/syn/kv_unit.sdc $(CURDIR)/syn/*.tcl) \
+  $(CURDIR)/tools/routed_repair.tcl
 	rm -rf $(@D) && mkdir -p $(@D)/in
 	$(UNIT_NETLIST) extract $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/in/unit.v > $(@D)/module.txt
 	$(UNIT_NETLIST) ports $(UNITS_NETLIST) --top $(IMPL_TOP) --unit $* --output $(@D)/ports.txt > /dev/null
