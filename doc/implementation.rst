@@ -208,6 +208,14 @@ a cluster.
   estimate of the routed wires. Without that repair two outputs of the
   scheduler cluster lost 23 ps of hold at BC to routing and missed by
   3.5 ps.
+- Register read is repaired once more for setup and hold on its detailed
+  routes, with extracted wires and 5 ps in hand, before the filler cells
+  go in. Before routing, the slack of its port paths was estimated 20 to
+  54 ps off, because its clock tree and its long port wires were timed on
+  estimated wires. Its select inputs arrive up to 2,500 ps into the cycle
+  and still need hold buffers, and its issue outputs must hold for 150 ps
+  at BC, so these paths have no room for such an error. The DRC report of
+  register read is written again from its final wires.
 - ``syn/signoff.tcl`` writes the figures of each unit after the final
   extraction: cells and area without fill and tap cells, utilization,
   worst and total slack for setup and hold at each corner, the signal nets

@@ -76,5 +76,13 @@ export TNS_END_PERCENT = 5
 # scheduler cluster lost 23 ps of hold at BC to routing and missed by 3.5 ps.
 export SKIP_INCREMENTAL_REPAIR = 0
 
+# Register read is repaired once more on its detailed routes. Before routing
+# its clock tree and long port wires were timed up to 54 ps off, and without
+# this its select inputs missed setup at WC by 19.2 ps and five issue outputs
+# missed hold at BC by up to 15.9 ps.
+ifneq ($(filter $(UNIT),u_regread),)
+export PRE_FILLCELL_TCL = $(dir $(DESIGN_CONFIG))../tools/routed_repair.tcl
+endif
+
 # SIGNOFF
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
