@@ -28,3 +28,10 @@ set_output_delay -clock core_clk_io -max 700 [all_outputs]
 set_output_delay -clock core_clk_io -min -50 [all_outputs]
 
 set_load 2 [all_outputs]
+
+# The library's own slew limit, set on the design so that synthesis builds
+# buffer trees for wide nets. Without it a register or decode with 25 to 40
+# loads was left on one small cell, which cost up to 500 ps on the paths
+# behind it, and the kill of the flush controller settled too late for the
+# budget between units.
+set_max_transition 320 [current_design]
