@@ -14,3 +14,12 @@ repair_routed_timing -setup_margin 5 -hold_margin 5 \
 # of the last router call need not match the wires that stay. The report that
 # sign-off counts is written again from the design as it is.
 drt::check_drc -output_file $::env(REPORTS_DIR)/5_route_drc.rpt
+
+# Sign-off counts the lines that begin with "violation type", so a report
+# with faults in another form must not pass as clean.
+set channel [open $::env(REPORTS_DIR)/5_route_drc.rpt r]
+set report [read $channel]
+close $channel
+if {[string trim $report] ne "" && ![regexp -line {^\s*violation type} $report]} {
+  error "routed_repair.tcl: the DRC report of drt::check_drc is not in the router's form"
+}
