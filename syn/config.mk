@@ -55,13 +55,13 @@ export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # REPAIR
-# Hold is repaired with 20 ps to spare, for the change from estimated to
-# routed wires, and again after the clock tree with a higher buffer limit,
-# because every port of a unit needs its own hold delay and the small units
-# have more port bits than cells. With 10 ps, rename and dispatch still
-# missed hold at BC after routing by up to 7.8 ps, on outputs launched
-# straight from a register.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with 10 ps to spare before routing, and again after the
+# clock tree with a higher buffer limit, because every port of a unit needs
+# its own hold delay and the small units have more port bits than cells.
+# What routing takes from hold is mended by the repair on the routed wires
+# below. The 20 ps that covered it before left hold buffers on registered
+# outputs with an early share that the setup window at WC had no room for.
+export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))repair_hold.tcl
 
 # Setup repair works on the worst 5% of the failing endpoints only. With all
@@ -76,13 +76,14 @@ export TNS_END_PERCENT = 5
 # scheduler cluster lost 23 ps of hold at BC to routing and missed by 3.5 ps.
 export SKIP_INCREMENTAL_REPAIR = 0
 
-# Register read is repaired once more on its detailed routes. Before routing
-# its clock tree and long port wires were timed up to 54 ps off, and without
-# this its select inputs missed setup at WC by 19.2 ps and five issue outputs
-# missed hold at BC by up to 15.9 ps.
-ifneq ($(filter $(UNIT),u_regread),)
+# Every unit is repaired once more on its detailed routes. Before routing
+# the clock tree and long port wires were timed up to 54 ps off, and
+# registered outputs with an early share carry hold buffers that leave no
+# room for that. Without this register read's select inputs missed setup at
+# WC by 19.2 ps, five of its issue outputs missed hold at BC by up to
+# 15.9 ps, and a kill output of the flush controller missed setup at WC by
+# 0.6 ps.
 export PRE_FILLCELL_TCL = $(dir $(DESIGN_CONFIG))../tools/routed_repair.tcl
-endif
 
 # SIGNOFF
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
