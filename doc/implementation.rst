@@ -28,10 +28,11 @@ Flow
        ``make gls`` in ``build/impl/pnr``, failing on negative slack
    * - ``make pnr``
      - reduced
-     - synthesis with the units of ``kv_engine`` kept as modules, layout of
-       every unit with ``syn/config.mk`` and ``syn/kv_unit.sdc``, the
-       equivalence check of every routed unit in its place in the engine,
-       and the table of results, all in ``build/impl/units``
+     - synthesis with the units of ``kv_engine`` kept as modules, the
+       budget between units, layout of every unit with ``syn/config.mk``
+       and ``syn/kv_unit.sdc``, the equivalence check of every routed unit
+       in its place in the engine, then ``make pnr-synth`` and ``make
+       gls``, and the table of results, in ``build/impl/units``
    * - ``make pnr-equivalence-units``
      - reduced
      - the same synthesis, then the equivalence check of each synthesized
@@ -54,8 +55,9 @@ Flow
        (``doc/verification.rst``, Gate-level runs)
 
 The steps of ``make pnr`` can be run one at a time as ``make
-pnr-synth-units``, ``make pnr-layout-units``, ``make
-pnr-equivalence-routed`` and ``make pnr-report``. ``make pnr-layout-unit
+pnr-synth-units``, ``make pnr-budget``, ``make pnr-layout-units``, ``make
+pnr-equivalence-routed``, ``make pnr-synth``, ``make gls`` and ``make
+pnr-report``. ``make pnr-layout-unit
 UNIT=u_rob`` lays out a single unit instance, and ``make pnr-budget``
 runs the boundary check on that synthesis and derives the budget between
 units from it (Constraints). ``make pnr`` runs the budget before the
@@ -64,8 +66,9 @@ in CI.
 
 A target passes only on a complete result:
 
-- ``make synth`` fails if a figure, the ten worst paths or a watched path
-  is missing from its summary, or if the setup slack is negative.
+- ``make synth`` and ``make pnr-synth`` fail if a figure, the ten worst
+  paths or a watched path is missing from the summary, if the SDC reader
+  skipped a line, or if the setup slack is negative.
 - ``make boundary-rtl`` and ``make pnr-boundary`` fail on any crossing
   that breaks the boundary rule, on a cell or statement that the check
   does not know, and on a combinational loop.
@@ -76,9 +79,21 @@ A target passes only on a complete result:
 - ``make pnr`` fails unless every unit has its sign-off figures, every net
   of every unit is routed, the router leaves no DRC marker, setup and hold
   slack are not negative at WC and BC, and every routed unit and the
-  engine's own logic end their equivalence checks with a proof. A layout
-  or check that stops early leaves its row of the table unfinished, which
-  fails the target. A failed unit does not stop the others.
+  engine's own logic end their equivalence checks with a proof. A corner
+  whose worst slack shows no timed path fails too. A layout or check that
+  stops early leaves its row of the table unfinished, which fails the
+  target. A failed unit does not stop the others.
+- ``make pnr`` also fails if the budget does not fit, that is if
+  ``budget.txt`` is missing or lists a miss, or the budget step left no
+  exit status or a non-zero one. The layouts still run with such a budget.
+  The report shows the boundary check's result but does not count it,
+  because ``make pnr-budget`` already fails on it.
+- ``make pnr`` then runs the flat synthesis of the reduced build and the
+  gate-level runs on its netlist, and fails if either fails. The flat
+  synthesis times the paths between units and the engine's own logic,
+  which no unit layout holds.
+- A unit is laid out again when its netlist, its port delays, the layout
+  settings of ``syn/`` or the repair hook change.
 - ``make pnr`` synthesizes from a copy of ``rtl/`` taken at its start, and
   the references of the equivalence checks are written from the same copy.
   It reuses an existing synthesis only if that copy equals ``rtl/`` and
@@ -190,8 +205,8 @@ a cluster.
 - Global placement of the other units is neither timing- nor
   routability-driven, to keep the large units within their share of time
   and memory.
-- Hold is repaired with a margin of 20 ps, for the change from estimated
-  to routed wires. After the clock tree a second hold repair may add up to
+- Hold is repaired with a margin of 10 ps before routing. After the
+  clock tree a second hold repair may add up to
   as many buffers as the unit has cells, in up to three passes
   (``syn/repair_hold.tcl``). Every port bit needs its own hold delay, and
   the small units have more port bits than cells.
@@ -208,14 +223,18 @@ a cluster.
   estimate of the routed wires. Without that repair two outputs of the
   scheduler cluster lost 23 ps of hold at BC to routing and missed by
   3.5 ps.
-- Register read is repaired once more for setup and hold on its detailed
+- Every unit is repaired once more for setup and hold on its detailed
   routes, with extracted wires and 5 ps in hand, before the filler cells
-  go in. Before routing, the slack of its port paths was estimated 20 to
-  54 ps off, because its clock tree and its long port wires were timed on
-  estimated wires. Its select inputs arrive up to 2,500 ps into the cycle
-  and still need hold buffers, and its issue outputs must hold for 150 ps
-  at BC, so these paths have no room for such an error. The DRC report of
-  register read is written again from its final wires.
+  go in (``tools/routed_repair.tcl``). Before routing, the slack of
+  register read's port paths was estimated 20 to 54 ps off, because its
+  clock tree and its long port wires were timed on estimated wires. Its
+  select inputs arrive up to 2,500 ps into the cycle and still need hold
+  buffers, and registered outputs with an early share must hold for
+  100 ps at BC, so these paths have no room for such an error. The
+  repair on routed wires also mends the hold that routing takes, which a
+  margin of 20 ps before routing used to cover, and that margin left a
+  kill output of the flush controller 0.6 ps short of setup at WC. The
+  DRC report is written again from the final wires.
 - ``syn/signoff.tcl`` writes the figures of each unit after the final
   extraction: cells and area without fill and tap cells, utilization,
   worst and total slack for setup and hold at each corner, the signal nets
@@ -227,7 +246,7 @@ largest first. A unit of more than 200,000 cells in the synthesis that
 keeps the units (``LAYOUT_LARGE``) is laid out one at a time beside them
 with two threads (``LAYOUT_LARGE_THREADS``), because detailed routing
 needs less memory with fewer threads. Register read and the scheduler
-cluster (205,896 cells on commit e003867) are such units. Each layout runs under a cap of 8 GB on the sum of its processes
+cluster (261,444 and 206,474 cells on commit 1731dc6) are such units. Each layout runs under a cap of 8 GB on the sum of its processes
 (``LAYOUT_CAP_MB``, ``syn/run_capped.py``) and is stopped past it.
 
 Constraints
@@ -242,6 +261,10 @@ given on a virtual clock ``core_clk_io`` of the same period, because the
 flops of the outside units hang on the same clock tree as the engine's and
 synthesis counts their delays from the clock's edge at the registers.
 There are no timing exceptions, and the clock is not relaxed for any path.
+The library's slew limit of 320 ps is also set on the design, because
+synthesis builds buffer trees for wide nets only under a limit on the
+design. Without it, registers and decodes with 25 to 55 loads were left
+on one small cell, and the full-size synthesis missed the clock on them.
 
 .. list-table::
    :header-rows: 1
@@ -287,8 +310,10 @@ own gates.
   the wire allowance between them. ``make pnr-budget`` writes these delays
   for each unit as runs of bits, and the SDC reads them (``UNIT_DELAYS``).
 - A bit with several other ends takes the largest maximum and the smallest
-  minimum of them. A bit with no other end (a constant input or an open
-  output) has no delay, because no path of the engine runs through it.
+  minimum of them. A bit with no path of the engine through it (a
+  constant input, an open output, or a bit whose other end reaches
+  nothing) gets the whole cycle as its maximum delay (0 ps) and the
+  minimum delay of a bit between units.
 - For hold, an output between units must not change before 100 ps after
   its clock, and the loading unit's input delay assumes exactly that. Hold
   at the ports is still judged with the full 100 ps of uncertainty,
@@ -529,18 +554,18 @@ The unit proofs do not cover:
 Results
 -------
 
-The present RTL is that of commit e003867. Both syntheses ran on it. The
-synthesis that keeps the units, the budget, and the layouts and proofs of
-the rename cluster and the flush controller ran on commit b915be8, whose
-RTL differs only in the scheduler core's queue write, and the scheduler
-cluster was synthesized with its units kept and laid out again on
-e003867. Every run used two to four tool threads, beside simulations.
-The reduced build meets 2,778 ps in its own synthesis timing
-(+30.7 ps). The full-size build misses it by 36.7 ps, on paths from the
-checkpoint store's regain register through thread select's fit to
-``fe_take``, while its paths between registers and from its inputs meet
-and its layout estimate meets the clock. Register read was not laid out
-again, so ``make pnr`` fails.
+The RTL is that of commit e003867, unchanged since. ``make synth`` ran
+from a clean checkout of commit 56ef519 and ``make pnr`` from one of commit
+1731dc6, both plain, on 8 cores. The commits between them change only the
+layout settings and the repair hook, which ``make synth`` does not read,
+and the commits after 1731dc6 change only documents and tool notes.
+Both targets pass. The full-size build meets 2,778 ps in its synthesis
+timing with +40.4 ps, the reduced build meets it in its own with
++71.6 ps, every unit of the reduced build is routed with no DRC
+marker, meets setup and hold at WC and BC and is proved equal to its RTL,
+the budget between units fits, and the gate-level runs pass. ``make pnr``
+took 81 minutes, with a ``.ci/run`` of the same commit beside it for most
+of that time.
 
 Both syntheses write the worst setup slack of three path groups to their
 summary: register to register (``wns_reg_ps``), from an input
@@ -549,216 +574,208 @@ summary: register to register (``wns_reg_ps``), from an input
 Product build
 ~~~~~~~~~~~~~
 
-.. list-table:: Product build (``make synth``, commit e003867)
+.. list-table:: Product build (``make synth``, commit 56ef519)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - -36.7 ps (total -36.7 ps)
+     - +40.4 ps (total 0 ps)
    * - worst slack by group
-     - register to register +20.6 ps, from an input +22.1 ps, to an
-       output -36.7 ps
+     - register to register +83.2 ps, from an input +40.4 ps, to an
+       output +51.6 ps
    * - size
-     - 1,663,522 cells, 156,022 registers, 221,835.7 um2
+     - 1,669,640 cells, 156,022 registers, 223,364.1 um2
    * - worst setup slack of the layout estimate
-     - +35 ps, from a writeback input to the reorder buffer's head events
+     - +58 ps, from a writeback input to the reorder buffer's head events
    * - worst path
-     - the checkpoint store's ``regain_q`` through the regain shift of
-       thread select's checkpoint rooms and the fit to ``fe_take``,
-       23 levels
+     - ``fe_uop`` through thread select's fit to its stall cause register
+       (``second_cause_q``), 33 levels
    * - run time
-     - 1,087 s
+     - 495 s
 
-Only one path misses. Its start, the checkpoint store's regain register,
-drives an AND4 gate with 25 loads and an inverter with 30 loads, which
-take about 500 ps between them. The same register starts the worst path
-between registers (+20.6 ps, into ``first_grant_q``). The worst path from
-``fe_uop`` to ``fe_take`` has +32.4 ps.
+The worst path to an output runs from ``fe_uop`` to ``fe_take`` with
++51.6 ps, and the worst between registers from the replay controller's
+cancel to a shadow mask of integer queue B with +83.2 ps. The same RTL
+missed by 36.7 ps before the slew limit was set on the design
+(Constraints, Engine).
 
 Reduced build
 ~~~~~~~~~~~~~
 
-.. list-table:: Reduced build (``make pnr-synth``, commit e003867)
+.. list-table:: Reduced build (``make pnr-synth``, run by ``make pnr`` on commit 1731dc6)
    :header-rows: 1
 
    * - figure
      - value
    * - worst setup slack
-     - +30.7 ps (total 0 ps)
+     - +71.6 ps (total 0 ps)
    * - worst slack by group
-     - register to register +256.5 ps, from an input +30.7 ps, to an
-       output +30.7 ps
+     - register to register +253.1 ps, from an input +71.6 ps, to
+       an output +73.0 ps
    * - size
-     - 785,324 cells, 76,457 registers, 103,881.0 um2
+     - 787,901 cells, 76,457 registers, 104,552.9 um2
    * - worst setup slack of the layout estimate
-     - +56 ps, from a writeback input to the reorder buffer's head events
+     - +64 ps, from a writeback input to the reorder buffer's head events
    * - worst path
-     - ``fe_uop`` through the fit to ``fe_take``, 24 levels
+     - ``fe_uop`` through thread select's fit to an RN1 position register (``pos_place_q``), 30 levels
    * - run time
-     - 886 s
+     - 302 s
 
 Watched paths
 ~~~~~~~~~~~~~
 
-.. csv-table:: Watched paths (``make synth`` and ``make pnr-synth``, commit e003867)
+.. csv-table:: Watched paths (``make synth`` on commit 56ef519 and ``make pnr-synth`` on 1731dc6)
    :header: "path", "name", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "wakeup-select, integer queues", "``select_int``", "+339.9", "23", "+581.7", "27"
-   "wakeup-select, queue A into queue B", "``select_int_cross``", "+374.4", "35", "+581.7", "27"
-   "wakeup-select, FP queue", "``select_fp``", "+391.3", "32", "+542.1", "30"
-   "wakeup-select, memory queue", "``select_mem``", "+354.3", "32", "+533.3", "30"
-   "FP queue wakeup into the other queues", "``fp_wake``", "+738.3", "28", "+864.8", "26"
-   "shadow masks, integer queues", "``mask_int``", "+226.8", "33", "+426.7", "32"
-   "shadow masks, FP queue", "``mask_fp``", "+268.5", "33", "+430.7", "32"
-   "shadow masks, memory queue", "``mask_mem``", "+321.3", "33", "+413.6", "33"
-   "CAM lookup, integer map", "``cam_int``", "+1,365.2", "16", "+1,476.6", "17"
-   "CAM lookup, FP map", "``cam_fp``", "+1,330.9", "16", "+1,523.6", "12"
-   "writeback to operand", "``wb_operand``", "+679.9", "7", "+703.2", "6"
-   "RN1 key alignment", "``rn1_keys``", "+119.3", "34", "+145.0", "31"
+   "wakeup-select, integer queues", "``select_int``", "+229.7", "35", "+485.8", "30"
+   "wakeup-select, queue A into queue B", "``select_int_cross``", "+272.8", "35", "+485.8", "30"
+   "wakeup-select, FP queue", "``select_fp``", "+256.6", "37", "+485.8", "30"
+   "wakeup-select, memory queue", "``select_mem``", "+266.4", "35", "+548.7", "30"
+   "FP queue wakeup into the other queues", "``fp_wake``", "+677.4", "28", "+926.8", "28"
+   "shadow masks, integer queues", "``mask_int``", "+83.2", "40", "+461.4", "32"
+   "shadow masks, FP queue", "``mask_fp``", "+84.5", "40", "+467.3", "32"
+   "shadow masks, memory queue", "``mask_mem``", "+141.7", "37", "+443.9", "33"
+   "CAM lookup, integer map", "``cam_int``", "+1,406.9", "16", "+1,551.8", "14"
+   "CAM lookup, FP map", "``cam_fp``", "+1,355.4", "16", "+1,552.6", "13"
+   "writeback to operand", "``wb_operand``", "+680.4", "7", "+704.2", "6"
+   "RN1 key alignment", "``rn1_keys``", "+167.3", "31", "+229.7", "30"
 
 Worst path per unit
 ~~~~~~~~~~~~~~~~~~~
 
-.. csv-table:: Worst path ending in each unit (``make synth`` and ``make pnr-synth``, commit e003867)
+.. csv-table:: Worst path ending in each unit (``make synth`` on commit 56ef519 and ``make pnr-synth`` on 1731dc6)
    :header: "unit", "product (ps)", "levels", "reduced (ps)", "levels"
 
-   "``u_rename_cluster``", "+20.6", "30", "+39.9", "31"
-   "``u_rob``", "+84.6", "19", "+172.9", "16"
-   "``u_flush_ctrl``", "+113.2", "15", "+332.3", "12"
-   "``u_dispatch``", "+164.8", "32", "+662.5", "25"
-   "``u_sched_cluster``", "+226.8", "33", "+367.1", "32"
-   "``u_perf_counters``", "+351.0", "42", "+397.4", "40"
-   "``u_regread``", "+496.3", "30", "+703.2", "6"
-   "``u_commit_stage``", "+660.1", "24", "+805.0", "28"
-   "``u_ctrl_apb``", "+1,568.0", "9", "+1,552.6", "7"
+   "``u_rename_cluster``", "+40.4", "33", "+71.6", "30"
+   "``u_sched_cluster``", "+83.2", "40", "+416.4", "11"
+   "``u_rob``", "+129.2", "17", "+188.4", "14"
+   "``u_flush_ctrl``", "+156.4", "15", "+311.2", "11"
+   "``u_dispatch``", "+311.2", "32", "+577.9", "21"
+   "``u_perf_counters``", "+416.5", "42", "+445.9", "41"
+   "``u_commit_stage``", "+464.3", "34", "+795.8", "23"
+   "``u_regread``", "+591.7", "28", "+704.2", "6"
+   "``u_ctrl_apb``", "+1,587.4", "10", "+1,391.3", "7"
 
-The ``fe_take`` paths end at an output, not in a unit, so the rename
-cluster's row does not show the miss. The flat synthesis moves the slack
-of a unit whose RTL did not change by 100 to 200 ps from one RTL change
-to the next (``doc/known_issues.rst``), so these figures hold for this
-RTL only.
+The ``fe_take`` paths end at an output, not in a unit. The flat
+synthesis moves the slack of a unit whose RTL did not change by 100 to
+200 ps from one RTL change to the next (``doc/known_issues.rst``), so
+these figures hold for this RTL and these constraints only.
 
 Units kept
 ~~~~~~~~~~
 
-``make pnr-synth-units`` on commit b915be8 gave 756,554 cells and 78,443
-registers. Its own worst slack, -389.7 ps (from the flush controller's
-kill into a payload register of the memory queue), is that of chains
-between units, which the flat syntheses and the layouts time, and it is
-not a target.
+``make pnr-synth-units`` in that run of ``make pnr`` gave 773,097 cells
+and 78,445 registers. Its own worst slack, +16.7 ps, is not a target,
+because the layouts and the flat syntheses time the chains between units.
 
-.. csv-table:: Cells of the changed layout units in that synthesis
+.. csv-table:: Cells of the layout units in that synthesis
    :header: "unit", "cells"
 
-   "``u_rename_cluster``", "176,807"
-   "``u_flush_ctrl``", "1,661"
+   "``u_regread``", "261,444"
+   "``u_sched_cluster``", "206,474"
+   "``u_rename_cluster``", "177,064"
+   "``u_rob``", "111,271"
+   "``u_perf_counters``", "6,980"
+   "``u_dispatch``", "5,422"
+   "``u_flush_ctrl``", "1,644"
+   "``u_commit_stage``", "1,422"
+   "``u_ctrl_apb``", "504"
 
 Boundary and budget
 ~~~~~~~~~~~~~~~~~~~
 
-``make pnr-budget`` on commit b915be8 ran the boundary check, which fails
-with 12 port pairs, and the budget fails with it. No crossing keeps logic
-on both sides. Every pair runs from a register of another unit into the
-rename cluster and through thread select's fit to ``fe_take``, which the
-check counts as a second boundary:
+``make pnr-budget`` in the same run gave every one of the 5,470 crossing
+bits that carry a path its share, and every share fits. The other 5,064
+crossing bits are constant or load a bit that reaches nothing. The
+boundary check that it runs fails with 12 port pairs, and the target
+fails with it. ``make pnr`` reports that result but does not count it
+(``doc/known_issues.rst``). No crossing keeps logic on both sides. Every
+pair runs from a register of another unit into the rename cluster and
+through thread select's fit to ``fe_take``, which the check counts as a
+second boundary:
 
-.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit b915be8)
+.. csv-table:: Paths across two boundaries (``make pnr-budget``, commit 1731dc6)
    :header: "from", "input of the rename cluster", "pairs", "depth in the cluster"
 
-   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "21"
-   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "21"
-   "``u_flush_ctrl``", "``flush.kill``", "1", "21"
-   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "21"
+   "``u_dispatch``", "``credit.regain_rob``, ``regain_lq``, ``regain_sq``, ``regain_int``, ``regain_fp``", "5", "23"
+   "``u_sched_cluster``", "``iq_a.regain``, ``iq_b.regain``, ``iq_fp.regain``, ``iq_mem.regain``", "4", "23"
+   "``u_flush_ctrl``", "``flush.kill``", "1", "23"
+   "``u_ctrl_apb``", "``cfg.active``, ``cfg.drain``", "2", "23"
 
 The exempt paths (``syn/boundary_exceptions.json``) are those from
 ``fe_uop`` and ``fe_count`` to ``fe_take`` and the kill mask on the valid
-bit of each issued micro-op. The budget gives every crossing bit its
-share, but three do not fit:
-
-.. csv-table:: Crossing bits whose share does not fit (``make pnr-budget``, commit b915be8)
-   :header: "bit", "into", "early share (ps)", "settles at (ps)", "needed at (ps)"
-
-   "``flush.kill[4]``", "``u_rename_cluster``", "1,160", "767", "1,406"
-   "``flush.kill[4]``", "``u_sched_cluster``", "1,160", "767", "1,437"
-   "``flush.kill[9]``", "``u_sched_cluster``", "660", "269", "947"
-
-The layouts take these shares as their port delays.
+bit of each issued micro-op.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr-units-timing`` was not run on this RTL (``doc/known_issues.rst``).
+``make pnr-units-timing``, run after ``make pnr`` on the same build
+folder of commit 1731dc6, fails for the scheduler cluster alone.
+
+.. csv-table:: Unit synthesis with the port delays of the layout (``make pnr-units-timing``, commit 1731dc6)
+   :header: "unit", "worst setup slack (ps)", "cells", "run time (s)"
+
+   "``u_sched_cluster``", "-254.5", "206,458", "46"
+   "``u_rename_cluster``", "+15.9", "177,074", "43"
+   "``u_regread``", "+153.3", "261,444", "57"
+   "``u_commit_stage``", "+156.1", "1,422", "1"
+   "``u_perf_counters``", "+164.8", "6,980", "1"
+   "``u_rob``", "+199.5", "111,294", "22"
+   "``u_dispatch``", "+200.7", "5,422", "1"
+   "``u_ctrl_apb``", "+262.3", "504", "0"
+   "``u_flush_ctrl``", "+281.2", "1,644", "1"
+
+The scheduler cluster's worst path runs from ``ds_in.slot`` through the
+FP queue's allocation to its payload register (``store_q``), and its
+routed layout meets setup (``doc/known_issues.rst``).
 
 .. _unit layout table:
 
 Layout
 ~~~~~~
 
-The rename cluster and the flush controller were laid out on commit
-b915be8 from the netlist of ``make pnr-synth-units`` and the delays of
-``make pnr-budget``, by their ``signoff.txt`` targets of
-``tools/impl.mk`` with three and two threads, side by side, and proved by
-``make pnr-equivalence-routed``, as was the engine's own logic (glue,
-363 cells). Their RTL at commit e003867 is the same. Both are routed with
-every net and no DRC marker and meet setup and hold at WC and BC. The
-rename cluster's worst setup path at WC runs from thread select's stall
-cause register (``second_cause_q``) to ``perf.stall_source``, and its
-paths from an input to an output meet with +83.9 ps at WC.
-The scheduler cluster was synthesized with the units kept on commit
-e003867 (770,344 cells), given the delays of ``make pnr-budget`` on that
-netlist, laid out with three threads and proved by ``make
-pnr-equivalence-routed`` in the same build folder. It was laid out by
-its own ``signoff.txt`` target, so with three threads rather than the two
-of a large unit in ``make pnr-layout-units``. It is routed with every
-net and no DRC marker and meets setup and hold at WC and BC. That budget
-run failed on the same 12 boundary pairs and had two bits that do not
-fit, ``flush.kill[0]`` and ``flush.kill[4]`` into the rename cluster,
-and none into the scheduler cluster.
-The five units other than register read that were not laid out again
-keep their layouts of commit 8a6ae9b, whose RTL they still have. Each is
-routed with every net, no DRC marker and no negative slack at either
-corner, and each was proved equal to its RTL in its place in the engine.
-Register read has not changed since the layouts of commit 897506e, where
-its detailed routing was stopped by the memory cap of 8 GB in both
-attempts of the release, and it was not laid out again. ``make
-pnr-report`` therefore fails, on register read.
+Every unit was laid out by ``make pnr`` on commit 1731dc6 from the
+netlist of its synthesis and the delays of its budget, the two large
+units one at a time with two threads and the others two at a time with
+four, and proved by its equivalence step, as was the engine's own logic
+(glue). Every unit is routed with every net and no DRC marker and meets
+setup and hold at WC and BC. The worst setup paths at WC of the
+scheduler cluster (``perf.replay_miss``), the flush controller
+(``flush.kill``) and register read (a ``sel_mem.uop`` input into its
+register) are outputs launched from a register, or inputs that end at
+one, whose hold buffers take most of their window.
 
-.. csv-table:: Unit layouts of the reduced build (rename cluster and flush controller on commit b915be8, scheduler cluster on e003867, the others on 8a6ae9b)
+.. csv-table:: Unit layouts of the reduced build (``make pnr``, commit 1731dc6)
    :header: "unit", "cells", "area (um2)", "utilization (%)", "setup WC / BC (ps)", "hold WC / BC (ps)", "DRC markers", "routed nets", "equivalence", "run time (s)", "peak memory (MB)"
 
-   "``u_sched_cluster``", "245,186", "31,195.4", "56.8", "+54.2 / +220.8", "+59.7 / +10.8", "0", "246,836 of 246,836", "proved", "602", "4,056"
-   "``u_rename_cluster``", "221,667", "26,154.4", "58.8", "+32.1 / +215.3", "+46.0 / +12.1", "0", "225,290 of 225,290", "proved", "556", "3,381"
-   "``u_rob``", "140,048", "17,862.0", "58.6", "+27.9 / +221.1", "+40.0 / +12.8", "0", "141,787 of 141,787", "proved", "257", "2,193"
-   "``u_perf_counters``", "8,153", "1,021.9", "56.4", "+347.5 / +1,225.2", "+56.7 / +19.6", "0", "8,546 of 8,546", "proved", "46", "224"
-   "``u_dispatch``", "7,364", "924.8", "5.0", "+50.2 / +229.3", "+48.5 / +18.9", "0", "7,930 of 7,930", "proved", "56", "216"
-   "``u_flush_ctrl``", "7,192", "733.9", "17.0", "+86.8 / +250.7", "+45.7 / +19.6", "0", "7,778 of 7,778", "proved", "51", "380"
-   "``u_commit_stage``", "5,192", "552.3", "12.8", "+62.3 / +121.7", "+50.4 / +20.9", "0", "5,888 of 5,888", "proved", "45", "243"
-   "``u_ctrl_apb``", "1,175", "115.6", "9.0", "+81.3 / +243.9", "+65.3 / +17.6", "0", "1,203 of 1,203", "proved", "46", "220"
-   "``u_regread``", "260,532 in synthesis", "-", "-", "-", "-", "-", "not laid out on this RTL", "not run", "-", "-"
+   "``u_regread``", "378,954", "45,790.8", "25.4", "+6.5 / +87.9", "+33.0 / +7.3", "0", "381,173 of 381,173", "proved", "2,064", "7,379"
+   "``u_sched_cluster``", "245,376", "31,146.8", "56.3", "+2.4 / +204.3", "+49.0 / +9.8", "0", "247,225 of 247,225", "proved", "1,489", "4,199"
+   "``u_rename_cluster``", "217,835", "25,839.0", "57.7", "+50.7 / +220.6", "+49.3 / +8.7", "0", "221,570 of 221,570", "proved", "623", "3,225"
+   "``u_rob``", "139,644", "17,866.7", "58.3", "+57.5 / +229.5", "+31.2 / +9.9", "0", "141,383 of 141,383", "proved", "397", "2,240"
+   "``u_perf_counters``", "7,819", "998.5", "55.1", "+320.3 / +1,222.6", "+32.5 / +10.4", "0", "8,212 of 8,212", "proved", "71", "378"
+   "``u_commit_stage``", "7,385", "731.4", "16.9", "+55.7 / +135.4", "+28.9 / +10.2", "0", "8,081 of 8,081", "proved", "65", "243"
+   "``u_dispatch``", "7,116", "899.3", "4.9", "+81.5 / +243.0", "+32.1 / +9.3", "0", "7,685 of 7,685", "proved", "80", "395"
+   "``u_flush_ctrl``", "6,545", "684.8", "15.8", "+7.6 / +218.1", "+23.9 / +9.3", "0", "7,131 of 7,131", "proved", "70", "375"
+   "``u_ctrl_apb``", "1,247", "119.2", "9.3", "+49.1 / +232.0", "+64.2 / +8.2", "0", "1,275 of 1,275", "proved", "60", "222"
 
 Cells and area are those of the routed unit without fill and tap cells.
 The setup and hold columns give the worst slack of the unit at each
-corner, and the paths from an input to an output of a unit are among
-them. The rename cluster's check took 152 s and the flush controller's
-2 s on commit b915be8, and the scheduler cluster's 474 s on e003867. On
-commit 8a6ae9b the reorder buffer's took 85 s and every other check less
-than 10 s.
+corner, and the paths from an input to an output of a unit are among them.
+The checks took 347 s for the scheduler cluster, 274 s for the rename
+cluster, 124 s for register read, 38 s for the reorder buffer and 5 s or
+less for every other unit and for the engine's own logic (881 cells).
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gls`` on commit e003867 passed ``tb_xstart`` (the netlist leaves
-reset from X with every control output known) and ``tb_qsort`` on the
-netlist of ``make pnr-synth``.
+``make gls``, run by ``make pnr`` on commit 1731dc6, passed ``tb_xstart`` (the netlist leaves reset from X with every control output known) and ``tb_qsort`` on the netlist of ``make pnr-synth``.
 
 Not run
 ~~~~~~~
 
 - ``make pnr-equivalence-units``, the proofs of the synthesized units,
-  ``make pnr-units-timing`` and ``make boundary-rtl`` were not run on
-  this RTL. The routed units are proved instead (above), and ``make
+  and ``make boundary-rtl`` were not run on this RTL. The routed units are proved instead (above), and ``make
   pnr-budget`` runs the boundary check on the synthesized units.
-- Register read was not laid out again (above).
 - No routed run holds the wires between units, hold between units or a
   common clock tree (What the unit layouts leave out).

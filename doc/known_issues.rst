@@ -54,21 +54,12 @@ Failing tests
 Timing and layout
 -----------------
 
-- The full-size build misses 360 MHz in its synthesis timing on the RTL
-  of commit e003867 by 36.7 ps (``make synth``, ``doc/implementation.rst``,
-  Results), on paths from an output of the rename cluster's checkpoint
-  store (``regain_q``) through thread select's regain shift and fit to
-  ``fe_take``. The paths between registers meet (+20.6 ps), as do those
-  from an input (+22.1 ps). In that netlist the regain register drives a
-  single AND4 gate with 25 loads and an inverter with 30 loads (about
-  500 ps together), so the fix is a copy of the decoded regain for each
-  group of loads, which was not tried. This is the third full-size run of
-  the session (the first two gave -85.4 ps and -114.8 ps, both in the
-  scheduler cluster, before its queue write was shortened), and the
-  second attempt at the clock since thread select's limits became
-  levels. The reduced build meets the clock (``make pnr-synth``,
-  +30.7 ps), and the layout estimate of the full-size build meets it
-  (+35 ps).
+- The full-size synthesis meets 360 MHz only since the library's slew
+  limit of 320 ps is set on the design in ``syn/kv_engine.sdc``
+  (``doc/implementation.rst``, Constraints). Without it, synthesis left
+  wide nets on single small cells, and the same RTL missed by 36.7 ps.
+  Its worst paths now run from ``fe_uop`` through thread select's fit,
+  with +40.4 ps.
 - The scheduler core's payload left the RAM wrapper (``kv_ram_mp``) when
   its write came to be taken from the allocation copies, and is now a flop
   array in ``kv_sched_core.sv`` with a read by index of the same shape as
@@ -92,8 +83,7 @@ Timing and layout
 - The regains made inside the rename cluster (the checkpoint store's
   ``regain``, the free lists' ``regain_option``) are registers of their
   units shifted into the limit rooms in the TS cycle. They are not folded
-  into thread select's limit registers in R+1, and the checkpoint store's
-  regain is the start of the full-size miss above.
+  into thread select's limit registers in R+1.
 - The rename cluster of commit 8d436f3 (thread select with its limits as
   levels and two-part deductions, the free lists' pre-pick level) was run
   beside that of commit b8dd63e under the same random inputs, in both
@@ -110,27 +100,28 @@ Timing and layout
 - The pre-picked term of a recovering thread's R+2 limit is a lower bound
   of the refill. With an empty pre-pick queue a recovering thread alone
   gets at most four tags in R+2, and the exact amount shows in R+3.
-- ``make pnr`` fails. The rename cluster and the flush controller were
-  laid out on the RTL they have at commit e003867, from the synthesis that
-  keeps the units of commit b915be8, whose RTL of these two units is the
-  same. Each is routed with every net and no DRC marker, meets setup and
-  hold at WC and BC and is proved equal to its RTL in the engine
-  (``doc/implementation.rst``, Results, Layout). The scheduler cluster,
-  whose RTL changed at commit 883ec7b, was laid out on commit e003867 and
-  meets setup and hold at both corners with no DRC marker, and is proved
-  equal to its RTL as well. The five units other than register read and
-  these three keep their layouts of commit 8a6ae9b, which met setup and hold at both corners and
-  were proved equal to the RTL that they still have. Register read, whose
-  RTL has not changed, was not laid out again. In the two layout attempts
-  of the release (commits a3701ce and 897506e) its detailed routing was
-  stopped by the 8 GB memory cap of a layout (``LAYOUT_CAP_MB``), at
-  8,200 MB in the first iteration with 146,390 violations, after global
-  routing had left 19.4% of the die above capacity (117% at the worst
-  spot). Its best figure is therefore a global route, and it has no
-  timing, DRC or proof figures. The release is not made.
+- The unit layouts of ``make pnr`` (commit 1731dc6) meet with thin
+  margins: setup at WC +2.4 ps in the scheduler cluster, +6.5 ps in
+  register read and +7.6 ps in the flush controller, and hold at BC
+  between +7.3 and +10.4 ps in every unit. The worst setup paths are
+  registered outputs with an early share, or late inputs that end at a
+  register, whose hold buffers fill most of their window. The layouts
+  move with their netlists as the flat synthesis does, so a change to a
+  unit can bring a miss back.
+- Register read's layout peaks at 7,379 MB with two threads, against the
+  cap of 8,192 MB of a layout (``LAYOUT_CAP_MB``), which stops the
+  layout and fails ``make pnr``. Its detailed routing reached the cap
+  with four threads in earlier layouts.
+- Hold inside a unit is checked with 30 ps of clock uncertainty and setup
+  with 100 ps (``doc/implementation.rst``, Constraints, Units), while the
+  engine's SDC gives 100 ps to both. Hold at the unit ports keeps the full
+  100 ps.
 - The boundary check fails on the present RTL (``make pnr-boundary``, run
-  by ``make pnr-budget`` on commit b915be8) with 12 port pairs, and ``make
-  pnr-budget`` fails with it. Every pair is a path from a register of
+  by ``make pnr-budget`` on commit 1731dc6) with 12 port pairs, and ``make
+  pnr-budget`` fails with it. ``make pnr`` reports this result without
+  counting it, because each of these paths is timed whole in the rename
+  cluster's layout, from its input delay to the output delay of
+  ``fe_take``. Every pair is a path from a register of
   another unit through the rename cluster's fit to ``fe_take``:
   dispatch's five regains, the four queues' regains, the kill,
   ``cfg.active`` and ``cfg.drain``. The plan's TS cycle needs them there,
@@ -141,25 +132,15 @@ Timing and layout
   and ``fe_count`` is exempt. These paths are not exempted here, because
   that would widen the exception list. No crossing keeps logic on both
   sides.
-- The budget has three crossing bits whose early share, with its floor,
-  hold room and wire, does not fit before the time the loading unit needs
-  them (``make pnr-budget``, commit b915be8): ``flush.kill[4]`` into the
-  rename cluster (settles at 767 ps, needed at 1,406 ps, early share
-  1,160 ps) and into the scheduler cluster (needed at 1,437 ps), and
-  ``flush.kill[9]`` into the scheduler cluster (settles at 269 ps, needed
-  at 947 ps, early share 660 ps). ``kill[4]`` leaves a register of the
-  flush controller, yet it settles later than the other kill bits (269 to
-  632 ps), which was not looked into. The layouts took these shares as
-  port delays and meet setup with them.
-- ``make pnr-units-timing``, the unit timing before layout, was not run on
-  this RTL. On commit 897506e it failed for the rename cluster
-  (-290.9 ps), the scheduler cluster (-416.7 ps) and the reorder buffer
-  (-71.0 ps), which all met setup after routing, because that run does
-  not buffer the large nets that the layout repairs.
-- The synthesis that keeps the units misses on chains between units
-  (``make pnr-synth-units``, commit b915be8): -389.7 ps, 756,554 cells.
-  Its estimate is not a target, and the layouts and the flat syntheses
-  time these chains.
+- ``make pnr-units-timing``, the unit timing before layout that the plan
+  asks for, fails on commit 1731dc6 for the scheduler cluster only
+  (-254.5 ps, from ``ds_in.slot`` through the FP queue's allocation to
+  its payload register ``store_q``). Every other unit meets, the rename
+  cluster with the least (+15.9 ps). The scheduler cluster's routed
+  layout meets setup (+2.4 ps at WC), because the layout buffers the
+  nets of the ``dont_touch`` copies in that path, which this synthesis
+  leaves on single small gates (an inverter with 20 loads, about 180 ps).
+  ``make pnr`` does not run this target.
 - The reorder buffer holds a thread's commit in its restore cycle from a
   register of its own (``restore_q``), loaded by the rule with which the
   flush controller loads its kill, so that decision is made in two units.
@@ -171,8 +152,10 @@ Timing and layout
   outputs, the APB response among them, are logic of ``kv_engine`` between
   the units. The issue mask compares the kill's reorder buffer id with that
   of each issued micro-op, so the engine's own logic holds nine age
-  compares that no unit layout contains. Only the flat synthesis of both
-  builds times them, as it does the wires between units.
+  compares that no unit layout contains. This logic (881 cells in the
+  reduced build) is proved equal to its RTL by ``make pnr``, but only
+  the flat synthesis of both builds times it, as it does the wires
+  between units.
 - The memory queue's read budget and store turn take the pick, and the
   kill is masked last on the exempt issue valid, as in the integer and FP
   queues. An elaboration of the scheduler cluster and register read alone

@@ -1340,30 +1340,32 @@ testbench of the register block checks it there (``ctrl_apb_pnr_cfg``).
 Results
 -------
 
-These are the runs on the present RTL, that of commit e003867. The mode,
-policy and seed columns give the settings of the make call. Every full
-run of both lists holds 183 tests.
+These are the runs on the present RTL, that of commit e003867, which
+commits up to 1731dc6 leave unchanged. The mode, policy and seed columns
+give the settings of the make call. Every full run of both lists holds 183
+tests.
 
 .. csv-table:: Runs on the present RTL
    :header: "target", "mode", "policy", "seed", "commit", "passed", "failed", "known issues"
 
-   "``make lint`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
-   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "e003867", "183", "0", "none"
-   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "e003867", "6 targets, every commit log matched", "0", "none"
-   "``make elab`` (``.ci/run``)", "-", "-", "-", "e003867", "passed", "0", "none"
-   "``make formal`` (``.ci/run``)", "-", "-", "-", "e003867", "7 of 7 proofs", "0", "none"
-   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "e003867", "30 rows, 29 killed and 1 proved equivalent", "0 survived", "failed: M24, M45 and M50 not run, their lines had moved"
-   "``make mutants ROWS=M24,M45,M50`` after ``relocate``", "the entry's own", "the entry's own", "1", "758ee48", "M45 and M50 killed, M24 proved equivalent", "0", "none"
+   "``make lint`` (``.ci/run``)", "-", "-", "-", "1731dc6", "passed", "0", "none"
+   "``make test``, both lists (``.ci/run``)", "``smt1``", "``rr``", "1", "1731dc6", "183", "0", "none"
+   "``make spike-all`` (``.ci/run``), three programs on one and four threads", "``smt1`` and ``smt4``", "``rr``", "1", "1731dc6", "6 targets, every commit log matched", "0", "none"
+   "``make elab`` (``.ci/run``)", "-", "-", "-", "1731dc6", "passed", "0", "none"
+   "``make formal`` (``.ci/run``)", "-", "-", "-", "1731dc6", "7 of 7 proofs", "0", "none"
+   "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "1731dc6", "33 rows, 31 killed and 2 proved equivalent", "0 survived", "none"
+   "``make coverage`` (``.ci/run``)", "``smt1``", "``rr``", "1", "1731dc6", "lines 98.0%, branches 96.6%, 133 of 137 cover bins with 4 listed as unhit", "0", "none"
    "``make test``, both lists, stopped for time", "``smt1``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt2``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt4``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
-   "``make gls`` (``tb_xstart``, ``tb_qsort``)", "``smt1``", "``rr``", "1", "e003867", "2", "0", "none"
+   "``make gls`` (``tb_xstart``, ``tb_qsort``), run by ``make pnr``", "``smt1``", "``rr``", "1", "1731dc6", "2", "0", "none"
 
 The other six mode and policy pairs (ICOUNT and ICOUNT with gating in
-each mode) and ``make perf`` were not run on this RTL. The rest of that
-``.ci/run`` (``make formal``, ``make mutants`` and ``make coverage``) had
-not ended when these figures were
-written, and its results are not recorded here.
+each mode) and ``make perf`` were not run on this RTL. An earlier
+``.ci/run`` of the same RTL, on a machine loaded by two other runs, failed
+``tb_intmix_miss`` on the test runner's wall-clock limit of 1,800 s and
+was stopped. It passed in the run above, in 1,541.6 s, with ``make pnr``
+running beside it.
 
 Runs on the RTL of commit 5c68aaa (commits a637f6b and 522019c hold the
 same RTL). The thread select runs were made on the same RTL with the

@@ -38,11 +38,31 @@ engine and are behavioral models in the testbench.
 
 Both configurations come from `rtl/kv_pkg.sv`. The place-and-route build
 (`rtl/kv_engine_pnr.f`) defines `KV_CFG_PNR` and reduces the design to two
-threads and half-size tables. It is laid out unit by unit, each unit from
-one synthesis that keeps the units as modules, and each routed unit is
-proved equal to its RTL in its place in the engine. The figures of every
-unit, and which units are not laid out yet, are in the unit layout table
-of `doc/implementation.rst` (Results, Layout).
+threads and half-size tables. It is far past 40,000 cells, so `make pnr`
+lays it out unit by unit, from one configuration (`syn/config.mk`) and one
+SDC (`syn/kv_unit.sdc`):
+
+- One synthesis of the reduced engine keeps each of its nine unit
+  instances as a module (`make pnr-synth-units`).
+- A budget splits every path between units into port delays for both
+  sides, and it must fit (`make pnr-budget`, whose boundary check is
+  reported but not counted, see Status).
+- Every unit is placed and routed alone from its module, with those port
+  delays, and signed off at WC and BC. The units over 200,000 cells
+  (register read and the scheduler cluster) run one at a time with two
+  threads, beside the others, which run two at a time.
+- Every routed unit is proved equal to its RTL in its place in the
+  engine, and so is the engine's own logic between the units (reset masks
+  and the kill mask on the issue ports, 881 cells), which no layout
+  holds.
+- The flat synthesis of the reduced build then times the paths between
+  units, and its netlist runs the gate-level tests (`make pnr-synth`,
+  `make gls`).
+
+`make pnr` fails if any of these misses. It takes about an hour and a
+half on 8 cores and needs the RISC-V compiler of the test programs for
+its gate-level tests. The figures of every unit are in the unit layout
+table of `doc/implementation.rst` (Results, Layout).
 
 ## Layout
 
@@ -106,7 +126,7 @@ The CI runs `make ci`, which is
 | `make perf MODE=smt2 POLICY=icount_gate MISS=10` | runs the target measurements and prints the counters they are taken from |
 | `make model` | the Murphi models of the load replay protocol (outside CI) |
 | `make coverage` | line, branch and cover point coverage under Verilator, on the top-level tests |
-| `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build unit by unit with the proof of every routed unit (outside CI) |
+| `make synth`, `make pnr` | synthesis at full size, and place and route of the reduced build unit by unit with the proof of every routed unit, its flat synthesis and the gate-level tests (outside CI) |
 | `make pnr-equivalence-units` | each unit of the synthesized reduced build proved equal to its RTL in its place in the engine (outside CI) |
 | `make boundary-rtl` | the boundary rule between units checked on the elaborated RTL of the reduced build (outside CI) |
 | `make pnr-boundary` | the boundary rule checked on the synthesis that keeps the units (outside CI) |
@@ -144,36 +164,33 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0, and the release is not made: the full-size
-build misses the clock in synthesis, register read has no layout, and
-the boundary check between units fails. `doc/known_issues.rst` lists
-what is not built, not yet passing or not in CI. On the present RTL
-(commit e003867):
+This is not release 1.0. `make synth` and `make pnr` pass, but the
+nine mode and policy runs of the suite have not all been run on the
+present RTL, and the boundary check between units fails.
+`doc/known_issues.rst` lists what is not built, not yet passing or not in
+CI. The RTL is that of commit e003867, unchanged since, and the commits
+after 1731dc6 change only documents and tool notes, so no layout or
+synthesis was run again after them.
 
-- `make pnr-synth` meets 360 MHz in the reduced build (+30.7 ps).
-  `make synth` misses by 36.7 ps at full size, on paths from the
-  checkpoint store's regain register through thread select's fit to
-  `fe_take`. Its paths between registers (+20.6 ps) and from its inputs
-  (+22.1 ps) meet, and its layout estimate meets the clock by 35 ps. Both
-  targets fail on negative slack and print the slack of register, input
-  and output paths.
-- `make pnr` fails. The rename cluster and the flush controller were laid
-  out again on their present RTL: each is routed with no DRC marker,
-  meets setup and hold at WC and BC, and is proved equal to its RTL in
-  the engine. The scheduler cluster, whose queue write changed, was laid
-  out again in the same way with the same result. The units that were not laid out again keep
-  their layouts of commit 8a6ae9b, whose RTL they still have, which met
-  setup and hold at WC and BC and were proved equal. Register read,
-  unchanged since, was stopped by the 8 GB memory cap of a layout in
-  detailed routing in both layout attempts of this release and was not
-  laid out again.
-- `make pnr-budget` fails, with the boundary check that it runs, on 12
-  port pairs from other units' registers through thread select's fit to
-  `fe_take`, which the plan's thread select cycle needs, and three kill
-  bits whose budget share does not fit.
-- `make gls` passes `tb_xstart` and `tb_qsort` on the netlist of
-  `make pnr-synth`. `make pnr-units-timing` and `make pnr-equivalence-units`
-  were not run on this RTL.
+- `make synth` meets 360 MHz at full size (+40.4 ps, commit 56ef519).
+  Its paths between registers have +83.2 ps, from its inputs +40.4 ps
+  and to its outputs +51.6 ps.
+- `make pnr` passes (commit 1731dc6, 81 minutes on 8 cores beside a CI
+  run). Every
+  unit is routed with no DRC marker, meets setup and hold at WC and BC
+  and is proved equal to its RTL in the engine, the budget between units
+  fits, the flat synthesis of the reduced build meets the clock
+  (+71.6 ps), and the gate-level runs pass `tb_xstart` and `tb_qsort`.
+  The margins are thin: setup at WC is +2.4 ps in the scheduler cluster,
+  and hold at BC is +7.3 to +10.4 ps.
+- The boundary check that `make pnr-budget` runs fails on 12 port pairs
+  from other units' registers through thread select's fit to `fe_take`,
+  which the plan's thread select cycle needs. `make pnr` reports it
+  without counting it, because each such path is timed whole in the
+  rename cluster's layout.
+- `make pnr-units-timing` fails for the scheduler cluster alone
+  (-254.5 ps), whose routed layout meets setup. `make
+  pnr-equivalence-units` was not run on this RTL.
 - Both lists pass under smt1 with round robin at seed 1 in `.ci/run`.
   Of the nine mode and policy pairs, only smt1, smt2 and smt4 under round
   robin at seed 11 were started on this RTL, and each was stopped for
