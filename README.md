@@ -176,13 +176,12 @@ synthesis was run again after them.
   Its paths between registers have +83.2 ps, from its inputs +40.4 ps
   and to its outputs +51.6 ps.
 - `make pnr` passes (commit 1731dc6, 81 minutes on 8 cores beside a CI
-  run). Every
-  unit is routed with no DRC marker, meets setup and hold at WC and BC
-  and is proved equal to its RTL in the engine, the budget between units
-  fits, the flat synthesis of the reduced build meets the clock
-  (+71.6 ps), and the gate-level runs pass `tb_xstart` and `tb_qsort`.
-  The margins are thin: setup at WC is +2.4 ps in the scheduler cluster,
-  and hold at BC is +7.3 to +10.4 ps.
+  run). Every unit is routed with no DRC marker, meets setup and hold at
+  WC and BC and is proved equal to its RTL in the engine, the budget
+  between units fits, the flat synthesis of the reduced build meets the
+  clock (+71.6 ps), and the gate-level runs pass `tb_xstart` and
+  `tb_qsort`. The margins are thin: setup at WC is +2.4 ps in the
+  scheduler cluster, and hold at BC is +7.3 to +10.4 ps.
 - The boundary check that `make pnr-budget` runs fails on 12 port pairs
   from other units' registers through thread select's fit to `fe_take`,
   which the plan's thread select cycle needs. `make pnr` reports it
