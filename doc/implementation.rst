@@ -263,7 +263,7 @@ synthesis counts their delays from the clock's edge at the registers.
 There are no timing exceptions, and the clock is not relaxed for any path.
 The library's slew limit of 320 ps is also set on the design, because
 synthesis builds buffer trees for wide nets only under a limit on the
-design. Without it, registers and decodes with 25 to 55 loads were left
+design. Without it, registers and decodes with 25 to 40 loads were left
 on one small cell, and the full-size synthesis missed the clock on them.
 
 .. list-table::
