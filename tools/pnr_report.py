@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Table of the unit layouts and their proofs, failing on any miss, missing figure or unfit budget."""
+"""Table of the unit layouts and their proofs, failing on any miss, missing figure, unfit budget, or failed flat
+synthesis or gate-level run."""
 
 import argparse
 import math
