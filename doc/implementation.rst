@@ -555,17 +555,17 @@ Results
 -------
 
 The RTL is that of commit e003867, unchanged since. ``make synth`` ran
-from a clean checkout of commit 56ef519 and ``make pnr`` from one of commit
-1731dc6, both plain, on 8 cores. The commits between them change only the
-layout settings and the repair hook, which ``make synth`` does not read,
-and the commits after 1731dc6 change only documents and tool notes.
-Both targets pass. The full-size build meets 2,778 ps in its synthesis
-timing with +40.4 ps, the reduced build meets it in its own with
-+71.6 ps, every unit of the reduced build is routed with no DRC
-marker, meets setup and hold at WC and BC and is proved equal to its RTL,
-the budget between units fits, and the gate-level runs pass. ``make pnr``
-took 81 minutes, with a ``.ci/run`` of the same commit beside it for most
-of that time.
+from a clean checkout of commit 56ef519 and ``make pnr`` from one of
+commit 1731dc6, both plain, on 8 cores. The commits between them change
+only the layout settings and the repair hook, which ``make synth`` does
+not read, and the commits after 1731dc6 change only documents, tool notes
+and comments. Both targets pass. The full-size build meets 2,778 ps in its
+synthesis timing with +40.4 ps, the reduced build meets it in its own with
++71.6 ps, every unit of the reduced build is routed with no DRC marker,
+meets setup and hold at WC and BC and is proved equal to its RTL, the
+budget between units fits, and the gate-level runs pass. ``make pnr`` took
+81 minutes, with a ``.ci/run`` of the same commit beside it for most of
+that time.
 
 Both syntheses write the worst setup slack of three path groups to their
 summary: register to register (``wns_reg_ps``), from an input

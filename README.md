@@ -164,13 +164,13 @@ test runs in `doc/verification.rst` (Results), coverage in
 
 ## Status
 
-This is not release 1.0. `make synth` and `make pnr` pass, but the
-nine mode and policy runs of the suite have not all been run on the
-present RTL, and the boundary check between units fails.
-`doc/known_issues.rst` lists what is not built, not yet passing or not in
-CI. The RTL is that of commit e003867, unchanged since, and the commits
-after 1731dc6 change only documents and tool notes, so no layout or
-synthesis was run again after them.
+This is not release 1.0. `make synth` and `make pnr` pass, but the nine
+mode and policy runs of the suite have not all been run on the present
+RTL, and the boundary check between units fails. `doc/known_issues.rst`
+lists what is not built, not yet passing or not in CI. The RTL is that of
+commit e003867, unchanged since, and the commits after 1731dc6 change only
+documents, tool notes and comments, so no layout or synthesis was run
+again after them.
 
 - `make synth` meets 360 MHz at full size (+40.4 ps, commit 56ef519).
   Its paths between registers have +83.2 ps, from its inputs +40.4 ps
