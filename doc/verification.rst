@@ -1355,13 +1355,20 @@ tests.
    "``make formal`` (``.ci/run``)", "-", "-", "-", "1731dc6", "7 of 7 proofs", "0", "none"
    "``make mutants`` (``.ci/run``)", "the entry's own, else ``smt1``", "the entry's own, else ``rr``", "1", "1731dc6", "33 rows, 31 killed and 2 proved equivalent", "0 survived", "none"
    "``make coverage`` (``.ci/run``)", "``smt1``", "``rr``", "1", "1731dc6", "lines 98.0%, branches 96.6%, 133 of 137 cover bins with 4 listed as unhit", "0", "none"
+   "``make test``, both lists", "``smt4``", "``icount``", "11", "1731dc6", "183", "0", "none"
+   "``make test``, both lists", "``smt2``", "``icount_gate``", "11", "1731dc6", "183", "0", "none"
+   "``make test``, both lists", "``smt1``", "``icount``", "11", "1731dc6", "183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt1``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt2``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make test``, both lists, stopped for time", "``smt4``", "``rr``", "11", "e003867", "42 of 183", "0", "none"
    "``make gls`` (``tb_xstart``, ``tb_qsort``), run by ``make pnr``", "``smt1``", "``rr``", "1", "1731dc6", "2", "0", "none"
 
-The other six mode and policy pairs (ICOUNT and ICOUNT with gating in
-each mode) and ``make perf`` were not run on this RTL. An earlier
+Of the nine mode and policy pairs at seed 11, three ran in full on this
+RTL (``smt4`` with ICOUNT, ``smt2`` with ICOUNT and gating, ``smt1`` with
+ICOUNT), one after another on the machine after ``make pnr`` had ended,
+in 36, 26 and 28 minutes. The three round-robin pairs were stopped after
+42 tests each, and ``smt2`` with ICOUNT, ``smt1`` and ``smt4`` with
+ICOUNT and gating, and ``make perf`` were not run on this RTL. An earlier
 ``.ci/run`` of the same RTL, on a machine loaded by two other runs, failed
 ``tb_intmix_miss`` on the test runner's wall-clock limit of 1,800 s and
 was stopped. It passed in the run above, in 1,541.6 s, with ``make pnr``

@@ -191,9 +191,10 @@ again after them.
   (-254.5 ps), whose routed layout meets setup. `make
   pnr-equivalence-units` was not run on this RTL.
 - Both lists pass under smt1 with round robin at seed 1 in `.ci/run`.
-  Of the nine mode and policy pairs, only smt1, smt2 and smt4 under round
-  robin at seed 11 were started on this RTL, and each was stopped for
-  time after 42 of its 183 tests, all of which passed
+  Of the nine mode and policy pairs at seed 11, smt4 with ICOUNT, smt2
+  with ICOUNT and gating, and smt1 with ICOUNT pass all 183 tests on this
+  RTL. The three round-robin pairs were stopped for time after 42 tests
+  each, all of which passed, and the other three pairs were not run
   (`doc/verification.rst`, Results).
 - The wires and hold between units are in no routed run, and the
   register invariants are proved only to a bounded depth.
